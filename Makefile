@@ -1,0 +1,33 @@
+# Build, lint and test of the Chambeshi-FA fabric adapter.
+SHELL := bash
+BUILD ?= build
+TOP := chb_fabric_adapter
+BUILDS := full nopack nomc nopack_nomc pnr proof
+TESTS ?=
+
+include tools/tools.mk
+-include model/model.mk
+
+.PHONY: all lint test elab clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+
+all: lint test elab
+
+# LINT
+lint: $(BUILDS:%=lint-%)
+
+$(BUILDS:%=lint-%): lint-%:
+	verilator --lint-only -Wall rtl/lint.vlt -f rtl/chb_$*.f --top-module $(TOP)
+	slang -q -f rtl/chb_$*.f --top $(TOP)
+
+# TESTS (TESTS=dv/unit/NAME runs one folder)
+test:
+	bash dv/run_tests.sh $(BUILD)/test $(SIM_SCRIPT) $(TESTS)
+
+# ELABORATION FOR SYNTHESIS
+elab: $(BUILDS:%=elab-%)
+
+$(BUILDS:%=elab-%): elab-%:
+	$(call ELAB_CMD,rtl/chb_$*.f)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,2 @@
++incdir+rtl
+-f rtl/chb_rtl.f

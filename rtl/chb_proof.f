@@ -1,0 +1,3 @@
++incdir+rtl
++define+CHB_PROOF
+-f rtl/chb_rtl.f

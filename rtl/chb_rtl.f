@@ -1,0 +1,6 @@
+rtl/chb_pkg.sv
+rtl/chb_fifo.sv
+rtl/chb_ram_1p.sv
+rtl/chb_ram_1r1w.sv
+rtl/chb_rst_sync.sv
+rtl/chb_fabric_adapter.sv
