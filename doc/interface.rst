@@ -1,0 +1,416 @@
+Chambeshi-FA interface specification
+====================================
+
+Chambeshi-FA sits between one packet processor and an 8-plane cell fabric. Packets
+from the host are cut into 256-byte cells, queued per destination adapter and class,
+and sent against credit granted by the destination. Each flow is spread evenly over
+the live planes. At the destination the cells are put back in order per source and
+class, rebuilt into packets and scheduled out to 16 egress ports.
+
+This note specifies what is seen at the ports and registers. Unit notes in the same
+folder describe the internals. The names of types and constants are those of the
+package ``chb_pkg``.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk_i``, at 575 MHz, and one active-low asynchronous
+reset, ``rst_ni``, whose release must be synchronous to ``clk_i``. There is one reset
+domain, the APB port included.
+
+Reset clears every control state. RAM contents are not reset and every table is
+covered by valid bits or counters. After reset is released the block runs an init
+phase until the status bit ``init_done`` is set. During reset and init:
+
+* ``host_rx_ready_o`` is low, so no host packet is accepted.
+* ``host_tx_valid_o`` is low.
+* The links send idle cells once out of reset, and everything received is discarded
+  without being counted.
+* The APB port answers from the first cycle after reset is released. Configuration
+  may be written during init.
+
+When one adapter of a system is reset, the other adapters lose the cells in flight to
+and from it. Pair resync, which recovers the credit and sequence state of such a pair,
+is not built yet. Until then every resequencer context leaves reset expecting
+sequence 0, so a system is reset as a whole.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 14 56
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - core clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - reset, active low
+   * - ``adapter_id_i``
+     - in
+     - 8
+     - this adapter's number, a strap held stable while out of reset
+   * - ``host_rx_valid_i``, ``host_rx_ready_o``
+     - in, out
+     - 1, 1
+     - host receive beat handshake
+   * - ``host_rx_data_i``
+     - in
+     - 1,024
+     - host receive data
+   * - ``host_rx_seg_i``
+     - in
+     - 2 x ``host_rx_seg_t``
+     - per-segment control and sideband
+   * - ``host_tx_valid_o``, ``host_tx_ready_i``
+     - out, in
+     - 1, 1
+     - host transmit beat handshake
+   * - ``host_tx_data_o``
+     - out
+     - 1,024
+     - host transmit data
+   * - ``host_tx_seg_o``
+     - out
+     - 2 x ``host_tx_seg_t``
+     - per-segment control and sideband
+   * - ``host_tx_pause_i``
+     - in
+     - 16
+     - pause per egress port
+   * - ``link_tx_valid_o``, ``link_tx_start_o``
+     - out
+     - 8, 8
+     - beat valid and first beat of a cell, per link
+   * - ``link_tx_data_o``
+     - out
+     - 8 x 128
+     - transmit beat per link
+   * - ``link_tx_ready_i``
+     - in
+     - 8
+     - PCS ready per link
+   * - ``link_rx_valid_i``, ``link_rx_start_i``
+     - in
+     - 8, 8
+     - receive beat valid and first beat of a cell
+   * - ``link_rx_data_i``
+     - in
+     - 8 x 128
+     - receive beat per link
+   * - ``link_up_i``
+     - in
+     - 8
+     - PCS link up per link
+   * - ``link_xoff_i``
+     - in
+     - 8 x 8
+     - xoff per link and class from the fabric element
+   * - ``psel_i`` .. ``pslverr_o``
+     - 
+     - 
+     - APB4 slave, 16-bit address, 32-bit data
+   * - ``irq_o``
+     - out
+     - 1
+     - interrupt, level, active high
+
+Link and class counts in the table are those of the full build. The pnr build has
+the same ports. The proof build has 4 links and 2 classes.
+
+Byte order
+----------
+
+Byte order is little-endian throughout. Byte ``i`` of a bus is bits ``[8*i +: 8]``.
+Host lane ``k`` is ``data[128*k +: 128]`` and segment ``s`` is ``data[512*s +: 512]``.
+
+Host receive bus
+----------------
+
+A beat carries 128 bytes in 2 segments of 4 lanes of 16 bytes. It moves when
+``host_rx_valid_i`` and ``host_rx_ready_o`` are both high. The host must hold a beat
+and its sideband stable while ready is low.
+
+* A packet starts on any lane. Its bytes fill the following lanes in order, so every
+  lane between a packet's start and its end carries data, and a beat in the middle of
+  a packet is full.
+* Each segment holds at most one packet start and at most one packet end. When a
+  segment holds both, the end comes first (``eop_lane < sop_lane``), so up to two
+  packets start in one beat.
+* ``sop`` and ``sop_lane`` mark a start, and ``meta`` is valid with it: destination
+  adapter, egress port, class, declared length in bytes, multicast flag and group.
+* ``eop``, ``eop_lane`` and ``eop_bytes`` mark an end. ``eop_bytes`` is the number of
+  valid bytes in the end lane less one. ``err`` with ``eop`` is the host error flag.
+* Lanes outside any packet are idle and ignored.
+
+The segmenter takes two packet starts per beat and 128 bytes per cycle for large
+packets. Without packing every packet starts a new cell, so small packets are limited
+by the ingress cell rate of one cell every 2 cycles and the host sees ready low.
+
+Host errors
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - case
+     - action
+   * - declared length below 64 bytes
+     - packet dropped whole at its start, counted as runt
+   * - destination not below ``adapter_count``
+     - dropped whole at its start, counted as bad destination
+   * - refused by admission
+     - dropped whole at its start, counted per class as tail drop
+   * - multicast group with no destination
+     - dropped whole, counted
+   * - bytes seen differ from the declared length
+     - extra bytes discarded or missing bytes padded, packet marked bad, counted
+   * - a new start on a pipeline whose packet has not ended
+     - the open packet is completed with pad and marked bad, counted as missing end
+   * - host error flag at the end
+     - packet marked bad, counted
+
+A packet marked bad is carried to the destination, which discards and counts it.
+
+Host transmit bus
+-----------------
+
+The host transmit bus follows the rules of the receive bus, without ``err``. Its
+sideband at each start gives the source adapter, egress port, class and length.
+``host_tx_ready_i`` may fall at any beat.
+
+A port whose ``host_tx_pause_i`` bit is high starts no new packet later than
+``PauseBound`` (64) cycles after the bit rises. A packet that has started is always
+completed.
+
+Fabric links
+------------
+
+Each link carries a 128-bit beat per cycle in each direction. A cell is 16 beats.
+``link_tx_start_o`` marks beat 0. A transmit beat moves when ``link_tx_valid_o`` and
+``link_tx_ready_i`` are both high. Receive beats may have bubbles, and a receive beat
+with ``link_rx_start_i`` begins a cell.
+
+A transmitter sends a cell every 16 beats: a data cell, a control cell, a keepalive
+at the configured interval, or an idle cell when nothing waits. Control cells are
+owed 1 cell slot in ``ctrl_share`` (16 by default) when they wait, and data takes
+every slot that control leaves unused.
+
+No data cell of a class whose xoff bit is high on a link starts on that link later
+than ``XoffBound`` (64) cycles after the bit rises.
+
+Receive checks
+~~~~~~~~~~~~~~
+
+Every received cell is checked before it is used. A cell that fails is dropped and
+counted on its link by exactly one cause, in this order of precedence:
+
+#. framing: a start that is not 16 beats after the previous start, or a beat without
+   start after 16 beats (the partial cell is dropped);
+#. header CRC-16;
+#. type not one of idle, data, control, fabric and keepalive;
+#. plane field not equal to the link number;
+#. for data and control cells, destination not equal to ``adapter_id_i``;
+#. for data and control cells, source not below ``adapter_count``;
+#. payload CRC-32C.
+
+A received cell that finds the two-cell receive buffer full is dropped and counted as
+an overrun. Every error is also reported to plane health.
+
+Cell format
+-----------
+
+Beat 0 is the 128-bit header, ``cell_hdr_t``, with its most significant field on
+bit 127. Beats 1 to 15 carry cell bytes 16 to 255. Payload byte ``p`` is cell byte
+``16 + p``, for ``p`` from 0 to 235, and cell bytes 252 to 255 carry the CRC-32C of
+the payload, least significant byte first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - field
+     - bits
+     - meaning
+   * - ``ctype``
+     - 3
+     - 0 idle, 1 data, 2 control, 3 fabric, 4 keepalive; others illegal
+   * - ``dest``
+     - 8
+     - destination adapter
+   * - ``src``
+     - 8
+     - source adapter
+   * - ``cls``
+     - 3
+     - class
+   * - ``seq``
+     - 14
+     - data cells: sequence number per source, destination and class
+   * - ``plane``
+     - 3
+     - link number the cell was sent on
+   * - ``first_offset``
+     - 8
+     - data cells: payload offset of the first in-cell header, 255 if none
+   * - ``fill``
+     - 8
+     - data cells: payload bytes used, 1 to 236
+   * - ``cont_bad``
+     - 1
+     - data cells: the packet continuing from the flow's previous cell is bad
+   * - ``msg_count``
+     - 4
+     - control cells: messages carried, 1 to 14
+   * - ``credit_cum``
+     - 32
+     - data cells: the flow's packet bytes charged so far, this cell included,
+       modulo 2^32
+   * - ``reserved``
+     - 20
+     - zero when sent, ignored when received
+   * - ``hcrc``
+     - 16
+     - CRC-16 of bits 127 to 16
+
+The header CRC uses the polynomial 0x1021 with initial value 0xFFFF, no reflection
+and no final inversion, over header bits 127 down to 16, most significant first.
+The payload CRC is the standard CRC-32C (Castagnoli, reflected, initial value and
+final inversion 0xFFFFFFFF) over the 236 payload bytes in order. Idle and keepalive
+cells have a zero payload with its correct CRC.
+
+Data cells
+~~~~~~~~~~
+
+A data cell's payload is a slice of its flow's byte stream. Every packet is preceded
+by an 8-byte in-cell header, ``ich_t``, stored as a little-endian 64-bit word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - field
+     - bits
+     - meaning
+   * - ``len``
+     - 14 (bits 13:0)
+     - packet length in bytes
+   * - ``port``
+     - 4 (17:14)
+     - egress port at the destination
+   * - ``cls``
+     - 3 (20:18)
+     - class
+   * - ``bad``
+     - 1 (21)
+     - packet is bad and must be discarded
+   * - ``reserved``
+     - 42 (63:22)
+     - zero
+
+Packets follow each other back to back, and a packet may continue into the flow's
+next cell. An in-cell header never straddles two cells. The bytes before
+``first_offset`` (or all ``fill`` bytes when ``first_offset`` is 255) continue the
+packet open from the previous cell. After a packet's last byte the next in-cell
+header follows if it lies within ``fill``. The charge of a cell is the number of host
+packet bytes it carries, that is ``fill`` less 8 for each in-cell header. Pad bytes of
+a bad packet count as packet bytes.
+
+Sequence numbers run per flow (source, destination, class) in the order cells are
+dequeued. A VOQ flush uses up one sequence number, so the destination sees a gap and
+discards the packet that the flushed cells belonged to.
+
+Control cells
+~~~~~~~~~~~~~
+
+A control cell carries ``msg_count`` messages of 16 bytes, ``ctrl_msg_t``, at payload
+bytes ``16*i``. Unused message slots and payload bytes 224 to 235 are zero. Each
+message has a type, its sender, a class and a 113-bit body. The body formats are in
+the package (``report_body_t``, ``grant_body_t``, ``resync_body_t``), and their
+handling is specified in the credit note (credit.rst).
+
+A message is malformed, and is dropped and counted while the rest of the cell is used,
+when its type is not one of report, grant, resync request and resync answer, its class
+is not below the class count, its sender differs from the cell's source, or a field is
+out of range.
+
+Fabric cells
+~~~~~~~~~~~~
+
+Fabric cells come from the fabric element of a plane. Payload bytes 0 to 31 hold a
+reachability bitmap in which bit ``d`` (bit ``d mod 8`` of byte ``d / 8``) is set when
+destination ``d`` can be reached over that plane. Fabric cells need not carry a
+destination or source.
+
+Flows, contexts and queues
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - object
+     - key
+     - count in the full build
+   * - VOQ (ingress flow)
+     - destination, class
+     - 2,048
+   * - resequencer context
+     - source, class
+     - 2,048
+   * - egress queue
+     - egress port, class
+     - 128
+
+Packets of one flow are delivered in the order they were received from the host,
+whatever planes their cells took. Packets of different flows have no order between
+them.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - case
+     - outcome
+   * - two packets of one beat to one VOQ
+     - stored in lane order, the lower lane first
+   * - a grant and a flush of the same VOQ in one cycle
+     - the flush takes effect first and the grant is then applied, so its credit is
+       returned through the next report
+   * - an arrival and a release on one resequencer context
+     - the arrival is classified against the state after the release
+   * - an APB write to a counter in the cycle it counts
+     - specified in the register note (registers.rst)
+
+Latency
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - path, on an empty system with credit held
+     - bound
+   * - start of a 1,500-byte packet in to its first cell on a link
+     - 48 cycles
+   * - last cell in on a link to end of packet out on the host bus
+     - 64 cycles plus the plane skew
+
+Registers
+---------
+
+The APB4 port has a 16-bit address and 32-bit data. Accesses take no wait states.
+``pslverr_o`` is raised for an unmapped address and for a write to a read-only
+register. The register map, the counters and the interrupts are specified in the
+register note (registers.rst).
