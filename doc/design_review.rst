@@ -1,0 +1,154 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had no part in
+it. They worked concrete cases through the plan and reported only faults they could
+show. A second review of the plan added cases P1 to P5. Each row gives the failing
+case, its severity, the fix taken into the design and the test or run that covers it.
+"Not run yet" means the covering test is planned and does not exist or does not pass
+yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - A cell arrives for the sequence whose lookup the release cascade has in flight.
+       The lookup misses the entry not yet written, the cascade stops and the good
+       cell is later skipped as lost, leaking its entry and granules.
+     - high
+     - Lookups compare with inserts not yet written and a pending match is a hit. An
+       insert whose sequence equals next expected at write time is released.
+     - resequencer pipeline model (``make model``); resequencer unit test not run yet
+   * - R2
+     - Many contexts each hold part of a jumbo packet. The egress buffer fills with
+       incomplete packets, granting stops and nothing completes.
+     - high
+     - Below a watermark of one maximum packet plus one grant, grant only to the
+       context of the oldest open packet, up to its remaining bytes plus one cell
+       payload (see P4).
+     - not run yet (jumbo incast in the pnr build)
+   * - R3
+     - Credit charged on cell payload bytes lets 64-byte packets spend 72 bytes of
+       each grant, so pacing delivers 91 % of the rate.
+     - high
+     - Credit, backlog and pacing count host packet bytes.
+     - system tests at 64 and 65 bytes
+   * - R4
+     - In a 256-adapter system one control cell serves one destination in turn, so a
+       grant waits about 14 us and the credit loop collapses.
+     - high
+     - Two urgency levels, urgent destinations served oldest first, cumulative counts
+       so one message carries every grant since the last, and control may use any
+       slot data leaves idle.
+     - control-cell engine unit test with 255 pending destinations and one hot pair
+   * - R5
+     - A second multicast packet starts in the beat that ends a jumbo multicast packet
+       and its head is lost.
+     - high
+     - Replication buffer of one jumbo plus one beat with two packet descriptors, and
+       host ready low while a waiting multicast packet has no room.
+     - segmenter unit test, multicast build
+   * - R6
+     - A VOQ is flushed while a packet is half sent. The next cell takes the next
+       sequence number and the destination completes the packet with another
+       packet's bytes.
+     - high
+     - A flush uses up one sequence number, and the segmenter drops the rest of a
+       packet in progress to that VOQ.
+     - VOQ manager unit test; system flush test not run yet
+   * - R7
+     - A grant is rejected because it exceeds the reported backlog, so the applied
+       count never advances and reservations leak until granting stops.
+     - high
+     - Every grant within the cap is applied and excess credit is returned in the
+       next report. Only jumps past the cap are rejected.
+     - credit message model (``make model``); credit unit test
+   * - R8
+     - A duplicate, or a cell arriving after its gap was skipped, releases its
+       reservation a second time and the buffer later overflows.
+     - high
+     - Reservations are released by differences of cumulative byte counts in
+       sequence order, so a sequence number releases at most once.
+     - not run yet (duplication test with idle reservation check)
+   * - R9
+     - Software resync overwrites next expected, stranding stored cells and later
+       releasing a stale entry into the new stream.
+     - high
+     - Contexts move to a new next expected only through the skip cascade and start
+       unsynchronized after reset.
+     - resequencer pipeline model; resync test not run yet
+   * - R10
+     - Resync zeroes cumulative grant counts, so a grant sent before the resync later
+       gives credit that no reservation covers.
+     - high
+     - Counters are never zeroed and each side adopts the other's counts from the
+       resync answer.
+     - credit message model; adapter reset test not run yet
+   * - R11
+     - The spray decision loop with credit and pointer updates does not close in the
+       2-cycle slot, so a flow either misses timing or reaches only about 60 Gb/s.
+     - high
+     - Only arbitration closes in the loop. Updates trail by up to two decisions and a
+       flow wins again early only while its cells and credit cover every decision in
+       flight.
+     - spray unit test single-flow rate; timing run not run yet
+   * - R12
+     - With one plane down and control at its full share, 64-byte traffic stays just
+       under 400 Gb/s.
+     - medium
+     - Data takes idle control slots and control coalesces per destination with a
+       hold time, so control stays under 1 in 32 at full load.
+     - link unit test control share; plane-pull test not run yet
+   * - R13
+     - The 32-entry open-cell pool thrashes when more VOQs receive small packets.
+     - medium
+     - No change in size. The specification states the active-VOQ figure for full
+       packing rate and the rate beyond it.
+     - segmenter unit test packing rate at 32 and 64 active VOQs
+   * - P1
+     - A corrupt cell is dropped, so the destination never learns how many packet
+       bytes it carried and cannot release the right reservation. Reservations leak
+       or are over-released at 1e-5 loss within seconds.
+     - high
+     - Data headers carry the flow's cumulative charged bytes and reports carry the
+       cumulative bytes used or returned and the next send sequence. Reservations are
+       released by differences in sequence order.
+     - format in place; release test not run yet
+   * - P2
+     - The last cell of a flow is lost and no later cell shows the gap, so the packet
+       stays open with its granules and reservation, and under low buffer the oldest
+       open packet blocks every grant.
+     - high
+     - The next send sequence in refresh reports starts the gap timeout. A source
+       whose reports stop for a set time has its open packets discarded and its
+       reservations released.
+     - not built yet
+   * - P3
+     - A unicast packet starts in the beat that ends a multicast packet and is mixed
+       into the replayed copies' VOQ stream, or overtakes them.
+     - high
+     - Any packet starting in the beat that ends a multicast packet waits in the spare
+       beat of the replication buffer until the last copy is written.
+     - segmenter unit test, multicast build
+   * - P4
+     - Below the watermark a grant covering only the oldest packet's remaining bytes
+       cannot move its packed last cell, which also carries the next packet's head,
+       so the egress deadlocks.
+     - high
+     - Below the watermark grant the remaining bytes plus one cell payload, rounded up
+       to whole grants, and raise the watermark to cover that amount.
+     - not built yet
+   * - P5
+     - The source's own link to one plane fails. The destination keeps that plane in
+       its receive-live mask, so every gap waits for the timeout one after another,
+       far beyond the 20 us recovery target.
+     - high
+     - When a gap timer starts it records the highest sequence seen, and on expiry
+       every sequence still missing up to that value is skipped in one cascade.
+     - resequencer pipeline model; not built yet in RTL
