@@ -14,16 +14,72 @@ module chb_ram_1p #(
 );
   `include "chb_assert.svh"
 
-  logic [Width-1:0] mem_q[Words];
-  logic [Width-1:0] rdata_q;
+`ifdef CHB_MACROS
+  localparam bit UseMacro = (Words * Width) > 4096;
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
 
-  // Contents are never reset, so every user keeps its own valid state.
-  always_ff @(posedge clk_i) begin
-    if (req_i && we_i) mem_q[addr_i] <= wdata_i;
-    if (req_i && !we_i) rdata_q <= mem_q[addr_i];
+  if (UseMacro) begin : g_macro
+    // MACRO TILES
+    // Tiles of 256 words (64 for small arrays) by 256 bits; spare bits are tied off.
+    localparam int unsigned TileWords = (Words >= 256) ? 256 : 64;
+    localparam int unsigned TileAddrW = $clog2(TileWords);
+    localparam int unsigned Rows = (Words + TileWords - 1) / TileWords;
+    localparam int unsigned Cols = (Width + 255) / 256;
+    localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+
+    logic [Rows-1:0][Cols*256-1:0] tile_rdata;
+    logic [Cols*256-1:0] wdata_wide;
+    logic [RowW-1:0] row;
+    logic [RowW-1:0] row_q;
+
+    assign wdata_wide = (Cols * 256)'(wdata_i);
+    assign row = (Rows > 1) ? RowW'(addr_i >> TileAddrW) : '0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) row_q <= '0;
+      else if (req_i && !we_i) row_q <= row;
+    end
+
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      for (genvar c = 0; c < Cols; c++) begin : g_col
+        if (TileWords == 256) begin : g_256
+          fakeram7_256x256 u_tile (
+            .clk    (clk_i),
+            .ce_in  (req_i && (row == RowW'(r))),
+            .we_in  (we_i),
+            .addr_in(TileAddrW'(addr_i)),
+            .wd_in  (wdata_wide[256*c+:256]),
+            .rd_out (tile_rdata[r][256*c+:256])
+          );
+        end else begin : g_64
+          fakeram7_64x256 u_tile (
+            .clk    (clk_i),
+            .ce_in  (req_i && (row == RowW'(r))),
+            .we_in  (we_i),
+            .addr_in(TileAddrW'(addr_i)),
+            .wd_in  (wdata_wide[256*c+:256]),
+            .rd_out (tile_rdata[r][256*c+:256])
+          );
+        end
+      end
+    end
+
+    assign rdata_o = Width'(tile_rdata[row_q]);
+  end else begin : g_flops
+    // FLOP ARRAY
+    logic [Width-1:0] mem_q[Words];
+    logic [Width-1:0] rdata_q;
+
+    // Contents are never reset, so every user keeps its own valid state.
+    always_ff @(posedge clk_i) begin
+      if (req_i && we_i) mem_q[addr_i] <= wdata_i;
+      if (req_i && !we_i) rdata_q <= mem_q[addr_i];
+    end
+
+    assign rdata_o = rdata_q;
   end
-
-  assign rdata_o = rdata_q;
 
   `CHB_ASSERT(a_addr_range, req_i |-> 32'(addr_i) < Words)
   `CHB_ASSERT_KNOWN(a_req_known, req_i)

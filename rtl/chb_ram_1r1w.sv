@@ -15,16 +15,66 @@ module chb_ram_1r1w #(
 );
   `include "chb_assert.svh"
 
-  logic [Width-1:0] mem_q[Words];
-  logic [Width-1:0] rd_data_q;
+`ifdef CHB_MACROS
+  localparam bit UseMacro = (Words * Width) > 4096;
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
 
-  // A read of the address written in the same cycle returns the old data.
-  always_ff @(posedge clk_i) begin
-    if (wr_en_i) mem_q[wr_addr_i] <= wr_data_i;
-    if (rd_en_i) rd_data_q <= mem_q[rd_addr_i];
+  if (UseMacro) begin : g_macro
+    // MACRO TILES
+    // Register-file tiles of 128 words by 64 bits; spare bits are tied off.
+    localparam int unsigned TileWords = 128;
+    localparam int unsigned TileAddrW = 7;
+    localparam int unsigned Rows = (Words + TileWords - 1) / TileWords;
+    localparam int unsigned Cols = (Width + 63) / 64;
+    localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+
+    logic [Rows-1:0][Cols*64-1:0] tile_rdata;
+    logic [Cols*64-1:0] wdata_wide;
+    logic [RowW-1:0] rd_row;
+    logic [RowW-1:0] wr_row;
+    logic [RowW-1:0] rd_row_q;
+
+    assign wdata_wide = (Cols * 64)'(wr_data_i);
+    assign rd_row = (Rows > 1) ? RowW'(rd_addr_i >> TileAddrW) : '0;
+    assign wr_row = (Rows > 1) ? RowW'(wr_addr_i >> TileAddrW) : '0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) rd_row_q <= '0;
+      else if (rd_en_i) rd_row_q <= rd_row;
+    end
+
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      for (genvar c = 0; c < Cols; c++) begin : g_col
+        fakeregfile_128x64 u_tile (
+          .rclk     (clk_i),
+          .ren_in   (rd_en_i && (rd_row == RowW'(r))),
+          .raddr_in (TileAddrW'(rd_addr_i)),
+          .rdata_out(tile_rdata[r][64*c+:64]),
+          .wclk     (clk_i),
+          .wen_in   (wr_en_i && (wr_row == RowW'(r))),
+          .waddr_in (TileAddrW'(wr_addr_i)),
+          .wdata_in (wdata_wide[64*c+:64]),
+          .wmask_in ({64{1'b1}})
+        );
+      end
+    end
+
+    assign rd_data_o = Width'(tile_rdata[rd_row_q]);
+  end else begin : g_flops
+    // FLOP ARRAY
+    logic [Width-1:0] mem_q[Words];
+    logic [Width-1:0] rd_data_q;
+
+    // A read of the address written in the same cycle returns the old data.
+    always_ff @(posedge clk_i) begin
+      if (wr_en_i) mem_q[wr_addr_i] <= wr_data_i;
+      if (rd_en_i) rd_data_q <= mem_q[rd_addr_i];
+    end
+
+    assign rd_data_o = rd_data_q;
   end
-
-  assign rd_data_o = rd_data_q;
 
   `CHB_ASSERT(a_rd_range, rd_en_i |-> 32'(rd_addr_i) < Words)
   `CHB_ASSERT(a_wr_range, wr_en_i |-> 32'(wr_addr_i) < Words)
