@@ -256,6 +256,7 @@ package chb_pkg;
 
   localparam int unsigned AdmLatency = 2;
   localparam int unsigned StampLatency = 2;
+  localparam int unsigned DeqLatency = 5;  // deq_valid to deq_rsp_valid, VOQ manager to spray
 
   // BOUNDS STATED AT THE PORTS (cycles)
   localparam int unsigned XoffBound = 64;
@@ -344,7 +345,6 @@ package chb_pkg;
     logic [NumClasses-1:0][IcellW:0] class_reserve;
     logic [IcellW:0] shared_limit;
     logic [IcellW:0] voq_limit;
-    logic [15:0] unreach_flush_time;
   } voq_cfg_t;
 
   typedef struct packed {logic [3:0] threshold_shift;} spray_cfg_t;
@@ -385,6 +385,7 @@ package chb_pkg;
     logic [19:0] clean_interval;
     logic [19:0] flap_hold;
     logic [19:0] reach_age;
+    logic [15:0] unreach_flush_time;  // cycles a destination is unreachable before a flush
   } ph_cfg_t;
 
   typedef struct packed {
@@ -414,7 +415,7 @@ package chb_pkg;
   } seg_ev_t;
 
   typedef struct packed {
-    logic [NumClasses-1:0] tail_drop;
+    logic [NumClasses-1:0][1:0] tail_drop;  // 0 to 2 per class, one per admission lane
     logic [15:0] flush_cells;
   } voq_ev_t;
 
@@ -434,12 +435,16 @@ package chb_pkg;
     logic [3:0] msg_malformed;
     logic grant_stale;
     logic grant_over_cap;
+    logic report_stale;  // report not newer than the last one kept
+    logic report_bad;  // report acknowledges grants or bytes never issued
+    logic release_bad;  // data cell credit_cum beyond the bytes granted
   } ctrl_ev_t;
 
   typedef struct packed {
     logic duplicate;
     logic late;
     logic out_of_window;
+    logic ahead_drop;  // in window but ahead of next, in-order form only
     logic unsynced;
     logic stash_full;
     logic gap_skip;

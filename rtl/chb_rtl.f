@@ -3,4 +3,7 @@ rtl/chb_fifo.sv
 rtl/chb_ram_1p.sv
 rtl/chb_ram_1r1w.sv
 rtl/chb_rst_sync.sv
+rtl/chb_link_tx.sv
+rtl/chb_link_rx.sv
+rtl/chb_plane_health.sv
 rtl/chb_fabric_adapter.sv

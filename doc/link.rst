@@ -1,0 +1,331 @@
+Link layer and plane health
+===========================
+
+Every fabric link has a transmitter (``chb_link_tx``) and a receiver
+(``chb_link_rx``), and one plane health unit (``chb_plane_health``) watches all eight.
+The transmitter fills every 16-beat cell slot of its link with a data, control,
+keepalive or idle cell. The receiver frames and checks what arrives, holds each cell
+until its checks are done and hands the good ones on. Plane health turns the receive
+reports, the fabric reachability cells and the PCS link-up inputs into the spray mask,
+the reachability of every destination and the flush requests.
+
+Cells follow the format of the interface specification (section Cell format). All
+timing below is in core clock cycles.
+
+Link transmit
+-------------
+
+Cell slots
+~~~~~~~~~~
+
+The first beat of the first cell appears in the third cycle after reset, and from then
+on cells go back to back, so ``tx_valid_o`` stays high. A beat moves when
+``tx_ready_i`` is high, and a stalled beat holds its data. Beat 0 is the header with
+``tx_start_o`` high. Beats 1 to 15 carry the payload and the CRC-32C trailer.
+
+The next cell is chosen in the cycle the last beat of the current one moves. The first
+of these that applies wins:
+
+#. an idle cell while ``init_done_i`` is low;
+#. a keepalive cell, when one is due;
+#. a waiting control cell that is owed its slot;
+#. the data cell at the head of the FIFO, unless its class is in xoff or
+   ``plane_live_i`` is low;
+#. any waiting control cell;
+#. an idle cell.
+
+A waiting control cell is owed its slot once ``ctrl_share`` - 1 data or idle cells
+have been sent since the last control cell. While data and control both wait, control
+therefore gets exactly one slot in ``ctrl_share`` and data takes every other slot.
+Keepalive slots are not counted. A ``ctrl_share`` of 0 or 1 gives control every slot
+it asks for.
+
+A keepalive falls due every ``keepalive_interval`` cycles, counted from reset, and goes
+in the next slot. Without PCS stalls it starts within 17 cycles of falling due. Dues
+that meet before the keepalive is sent are merged. An interval of 0 turns keepalives
+off. During init no keepalive is sent, and one that fell due goes out first after init.
+
+Headers and CRCs
+~~~~~~~~~~~~~~~~
+
+The header CRC-16 is written for every cell. For control, keepalive and idle cells
+the transmitter builds the whole header: the type, ``src`` from ``self_id_i``,
+``plane`` equal to the link number, and for control cells ``dest`` and ``msg_count``
+from the control-cell engine. Every other field is zero, and so is the payload of
+keepalive and idle cells. Their CRC-32C is computed here, one beat at a time as the
+beats go out.
+
+A data cell keeps the header built by the spray scheduler and the CRC-32C that the
+segmenter stored with it. A payload corrupted in the ingress buffer is therefore caught
+at the destination.
+
+Data FIFO
+~~~~~~~~~
+
+Data cells wait in a two-cell FIFO (``data_ready_o`` is its room). The cell on the
+wire is held in its own register, so two more can wait behind it. A control cell is
+taken from ``ctrl_cell_i`` in the cycle it is chosen, when ``ctrl_ready_o`` is high.
+
+Xoff and plane down
+~~~~~~~~~~~~~~~~~~~
+
+``xoff_i`` is registered, and a data cell of a class in xoff is not chosen. Such a cell
+at the head of the FIFO waits, with the cells behind it, while control, keepalive and
+idle cells go. A data cell of that class can start no later than the cycle after xoff
+rises, well inside ``XoffBound`` (64 cycles).
+
+A data cell starts only if ``plane_live_i`` was high in the cycle before its first
+beat. While ``plane_live_i`` is low the FIFO drops one cell per cycle and
+``tx_drop_o`` pulses once for each, one cycle later. This covers cells that the spray
+scheduler pushes after the plane went down. A cell already on the wire is completed.
+
+Reset and init
+~~~~~~~~~~~~~~
+
+``data_ready_o`` and ``ctrl_ready_o`` are low in reset and in the first cycle after
+it. While ``init_done_i`` is low only idle cells are sent. The FIFO still accepts data
+cells, and they wait for init to end.
+
+Link receive
+------------
+
+Framing
+~~~~~~~
+
+A beat is taken in every cycle ``rx_valid_i`` is high, and bubbles are ignored.
+
+* A beat with ``rx_start_i`` begins a cell, which is complete at its 16th beat.
+* A start before the 16th beat is a framing error. The partial cell is dropped and the
+  new cell begins.
+* A beat without start outside a cell is discarded. The first such beat after a
+  complete cell is one framing error, and the rest of the run is not counted again.
+* Beats before the first start after reset are discarded without counting.
+
+Checks
+~~~~~~
+
+The header is checked as beat 0 arrives and the payload CRC-32C is computed beat by
+beat. A complete cell is judged two cycles after its last beat. A cell that fails is
+dropped and counted by the first failing check, in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - order
+     - pulse
+     - check
+   * - 1
+     - ``framing_o``
+     - framing, as above
+   * - 2
+     - ``hdr_crc_o``
+     - CRC-16 over header bits 127 to 16
+   * - 3
+     - ``bad_type_o``
+     - type one of idle, data, control, fabric and keepalive
+   * - 4
+     - ``bad_plane_o``
+     - ``plane`` equal to the link number, for every type
+   * - 5
+     - ``not_self_o``
+     - ``dest`` equal to ``self_id_i``, for data and control cells
+   * - 6
+     - ``bad_src_o``
+     - ``src`` below ``adapter_count``, for data and control cells
+   * - 7
+     - ``pay_crc_o``
+     - CRC-32C of the 236 payload bytes equal to the trailer
+
+Each failing cell gives exactly one cause pulse and one ``error_o`` pulse. A framing
+pulse comes one cycle after the beat that shows the error, and the other causes two
+cycles after the last beat. A framing error and a bad cell can be found in the same
+cycle (junk right after a bad cell), and then the second ``error_o`` pulse follows one
+cycle later. Overruns are not reported on ``error_o``, because they say nothing about
+the plane.
+
+Receive buffer
+~~~~~~~~~~~~~~
+
+The buffer has two cell slots. A cell takes a free slot at its first beat and keeps it
+while it is checked. A good data or control cell keeps its slot until it leaves on
+``data_*`` or ``ctrl_*``. Each of the two outputs presents its cells in arrival order,
+and a data cell waiting for ``data_ready_i`` does not hold back a control cell. A slot
+freed by a handshake or a verdict can take a cell starting in the same cycle.
+
+A good data, control or fabric cell that found no free slot at its first beat is
+dropped and counted on ``overrun_o``. Idle and keepalive cells need no slot and are
+never overrun. A cell that fails a check is counted by its cause, with or without a
+slot.
+
+Good cells leave two cycles after their last beat:
+
+* data and control cells on their valid and ready outputs;
+* fabric cells as a ``reach_valid_o`` pulse, with payload bits ``NumAdapters``-1 to 0
+  on ``reach_o.reach`` and the link number on ``reach_o.plane``;
+* keepalive cells as a ``keepalive_o`` pulse;
+* idle cells are discarded.
+
+A cell whose first beat arrives while ``init_done_i`` is low is discarded without any
+count, and so are junk beats seen while it is low.
+
+Plane health
+------------
+
+Every output is registered, so a change of the inputs shows on the outputs in the next
+cycle. Each plane is either up or failed, and after reset every plane is failed.
+
+Failure and rejoin
+~~~~~~~~~~~~~~~~~~
+
+* Keepalives are present on a plane during the ``keepalive_timeout`` cycles that follow
+  each ``rx_keepalive_i`` pulse. After reset they are absent.
+* Errors are counted per plane in windows of ``err_window`` cycles that run back to
+  back from the first cycle after reset. The count includes the current cycle.
+* A plane fails in a cycle in which its link is down (``link_up_i`` low), its
+  keepalives are absent, or its error count in the current window exceeds
+  ``err_threshold``.
+* A failed plane counts consecutive clean cycles. A clean cycle has the link up,
+  keepalives present, the window count within the threshold and no error. Any other
+  cycle restarts the count. The plane rejoins in the cycle the count reaches its clean
+  interval (a clean interval of 0 acts as 1).
+* The clean interval starts at ``clean_interval``. A plane that fails after being up
+  for at most ``flap_hold`` cycles (its first join after reset included) doubles it,
+  up to 8 times ``clean_interval``. A later failure restores ``clean_interval``.
+
+``ev_o.plane_down`` and ``ev_o.plane_up`` pulse for each failure and each rejoin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - output
+     - value for plane ``p`` in the next cycle
+   * - ``spray_mask_o[p]``
+     - ``plane_enable[p]`` and ``link_up_i[p]`` and plane ``p`` up
+   * - ``rx_live_o[p]``
+     - ``link_up_i[p]`` and keepalives present
+   * - ``reach_o[d][p]``
+     - bit ``d`` of the last fabric bitmap of plane ``p``, held for ``reach_age``
+       cycles after that fabric cell and zero after (zero after reset; an age of 0
+       acts as 1)
+
+``plane_enable`` only masks a plane. Its health is tracked whether it is enabled or
+not.
+
+Flush requests
+~~~~~~~~~~~~~~
+
+A destination is unreachable when ``reach_o[d] & spray_mask_o`` is zero. Plane health
+looks at one destination per cycle, so destination ``d`` is sampled in cycles ``d``,
+``d + NumAdapters`` and so on, counting the first cycle after reset as 0. Let R be
+``unreach_flush_time`` divided by ``NumAdapters``, rounded up. The sample that finds
+a destination unreachable for the R+1th time in a row raises ``flush_valid_o`` with
+``flush_dest_o`` two cycles later, and the run is counted from one again. Only
+destinations below ``adapter_count`` are flushed.
+
+A destination that stays unreachable is therefore flushed between
+``unreach_flush_time`` and ``unreach_flush_time`` + 2 x ``NumAdapters`` cycles after it
+became unreachable, and again every R x ``NumAdapters`` cycles while it stays so.
+Reachability that comes and goes between two samples is not seen. Requests can come in
+consecutive cycles for different destinations, so the VOQ manager must take one every
+cycle.
+
+Configuration
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 62
+
+   * - field
+     - bits
+     - meaning
+   * - ``link.keepalive_interval``
+     - 16
+     - cycles between keepalives, 0 for none
+   * - ``link.ctrl_share``
+     - 5
+     - control is owed one slot in this many
+   * - ``ph.plane_enable``
+     - 1 per plane
+     - planes allowed in the spray mask
+   * - ``ph.err_window``
+     - 16
+     - error window in cycles
+   * - ``ph.err_threshold``
+     - 8
+     - errors allowed in one window
+   * - ``ph.keepalive_timeout``
+     - 16
+     - cycles keepalives stay present after one arrives, must be above
+       ``keepalive_interval`` of the far end
+   * - ``ph.clean_interval``
+     - 20
+     - clean cycles before a failed plane rejoins
+   * - ``ph.flap_hold``
+     - 20
+     - a failure within this many cycles of a rejoin doubles the clean interval
+   * - ``ph.reach_age``
+     - 20
+     - cycles a fabric bitmap is held
+   * - ``ph.unreach_flush_time``
+     - 16
+     - cycles a destination is unreachable before it is flushed
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/link`` loops one transmitter (link 1) through a channel
+model into one receiver and runs plane health beside them, in the pnr build (256
+adapters, 8 classes, 8 planes). Plane health takes the receiver's reports on plane 1
+and stimulus from the testbench on the others. The channel can flip any header or
+payload bit, change the type, destination, source or plane with a correct header CRC,
+forge a whole header with a correct CRC, cut a cell short, remove or add a start flag,
+add junk beats, insert fabric cells in place of idle cells, stall the PCS ready and put
+bubbles on the receive valid.
+
+We check against models in the testbench, each with its own table-driven CRCs:
+
+* every transmitted cell against what was pushed, field by field, with both CRCs;
+* the receiver against a reference framer and checker that sees the same beats, so
+  each cause pulse, keepalive and ``error_o`` pulse is matched to one expected event
+  within 4 cycles, and good cells come out in order with every missing one covered by
+  an overrun count;
+* the xoff bound as a concurrent assertion per class, the control share slot by slot,
+  the keepalive interval, and the drop of queued cells while the plane is down;
+* plane health cycle by cycle against a model of the rules above, flush requests
+  included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - run
+     - what it drives
+   * - ``basic``
+     - mixed traffic on a clean channel, no overrun and no error allowed
+   * - ``faults``, ``faults_b``
+     - every fault kind, stalls, bubbles and receive backpressure, two seeds
+   * - ``share``
+     - saturated data and control at shares 16, 4, 1 and 0, then each alone
+   * - ``xoff``
+     - saturated data with random xoff per class
+   * - ``plane_down``
+     - ``plane_live_i`` toggled under load
+   * - ``overrun``
+     - the data output held, exactly two cells kept and the rest counted
+   * - ``reset``
+     - twelve resets in mid-traffic, offers in the first cycle after each
+   * - ``init``
+     - a reset followed by a long init under traffic and faults
+   * - ``health``
+     - link down, error threshold, keepalive loss, flap doubling to 8 times and back,
+       enable, reachability aging and flushes
+   * - ``health_random``
+     - random link, keepalive, error, reachability and enable changes with resets
+
+Every run passes in Verilator and in the event-driven simulator, the Verilator runs
+with all flops starting from random values. The proof build (4 adapters, 2 classes,
+4 planes) and link numbers other than 1 are linted but not simulated, and the three
+units have not been through synthesis or timing yet.
