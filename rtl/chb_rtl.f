@@ -6,4 +6,8 @@ rtl/chb_rst_sync.sv
 rtl/chb_link_tx.sv
 rtl/chb_link_rx.sv
 rtl/chb_plane_health.sv
+rtl/chb_reseq.sv
+rtl/chb_egress_arb.sv
+rtl/chb_egress_out.sv
+rtl/chb_egress_sched.sv
 rtl/chb_fabric_adapter.sv

@@ -1,0 +1,7 @@
++incdir+rtl
++define+CHB_PROOF
+rtl/chb_pkg.sv
+rtl/chb_fifo.sv
+rtl/chb_ram_1r1w.sv
+rtl/chb_reseq.sv
+dv/unit/reseq/tb_reseq.sv
