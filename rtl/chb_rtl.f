@@ -10,4 +10,11 @@ rtl/chb_reseq.sv
 rtl/chb_egress_arb.sv
 rtl/chb_egress_out.sv
 rtl/chb_egress_sched.sv
+rtl/chb_ctrl_pick.sv
+rtl/chb_ctrl_grant_sched.sv
+rtl/chb_ctrl_tx.sv
+rtl/chb_ctrl_rx.sv
+rtl/chb_req_credit.sv
+rtl/chb_egress_credit.sv
+rtl/chb_ctrl_engine.sv
 rtl/chb_fabric_adapter.sv

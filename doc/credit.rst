@@ -1,0 +1,485 @@
+Credit loop
+===========
+
+A data cell leaves its VOQ only against credit granted by its destination. Three units
+carry the loop. On the ingress side the request and credit unit (``chb_req_credit``)
+keeps credit per VOQ, stamps departing cells and reports backlog. On the egress side the
+egress credit scheduler (``chb_egress_credit``) grants against reported demand and free
+egress buffer. The control-cell engine (``chb_ctrl_engine``) packs the messages of both
+units into control cells per peer adapter and checks the messages it receives.
+
+Every count that crosses the fabric is cumulative, so a message is absolute and
+idempotent. A lost message is repaired by any later one, a duplicate or a reordered old
+one changes nothing, and one grant message carries every grant issued since the last.
+Credit, backlog and pacing count host packet bytes. The charge of a cell is the packet
+bytes it carries, without in-cell headers or pad.
+
+Counts and comparisons
+----------------------
+
+We say that a count ``a`` is ahead of ``b`` when ``(a - b) mod 2^n`` is not zero and
+below ``2^(n-1)``, with ``n`` the width of the count. A count that is not ahead is equal
+or behind. Sequence numbers compare the same way with ``n = 14``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - count
+     - width
+     - meaning
+   * - ``credit_cum``
+     - 32
+     - per VOQ, packet bytes charged to departed cells plus credit bytes returned
+   * - grant count
+     - 16 on the wire
+     - per VOQ, grants of ``GrantBytes`` (2,048) issued by the destination or applied
+       at the source. The egress scheduler keeps 21 bits, so that grant bytes wrap with
+       ``credit_cum``.
+   * - ``report_seq``
+     - 16
+     - per VOQ, reports built (the first report after reset is 1)
+   * - ``seq``
+     - 14
+     - per VOQ, sequence number of the next departure or flush
+
+Messages
+--------
+
+A message is a ``ctrl_msg_t`` of 16 bytes. ``sender`` is the adapter that built it and
+``cls`` the class of the VOQ or context it concerns. A report travels from the source of
+a flow to its destination and concerns the VOQ ``{destination, cls}`` of the sender. A
+grant travels from the destination to the source and concerns the VOQ
+``{sender, cls}`` of the receiver.
+
+.. list-table:: Report body (``report_body_t``), type 1
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - field
+     - bits
+     - value when built
+   * - ``backlog``
+     - 24
+     - uncredited backlog, ``max(B - C, 0)``, where ``B`` is the VOQ's queued packet
+       bytes from its last VOQ update and ``C`` the credit kept after this report's
+       return
+   * - ``grant_cum``
+     - 16
+     - grant count applied at the source
+   * - ``report_seq``
+     - 16
+     - this report's number
+   * - ``credit_cum``
+     - 32
+     - ``credit_cum`` after this report's return
+   * - ``next_seq``
+     - 14
+     - sequence number the VOQ's next departure or flush will take
+   * - ``reserved``
+     - 11
+     - zero
+
+.. list-table:: Grant body (``grant_body_t``), type 2
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - field
+     - bits
+     - value when built
+   * - ``grant_cum``
+     - 16
+     - grants issued to the context, low 16 bits
+   * - ``sync``
+     - 1
+     - 1 when the message is sent by credit sync and no grant was issued to the context
+       since its last grant message, else 0
+   * - ``reserved``
+     - 96
+     - zero
+
+Resync messages (types 3 and 4) belong to pair resync, which is not built yet. Until
+then the engine drops them as malformed.
+
+Request and credit unit
+-----------------------
+
+Per VOQ the unit keeps the following state. All of it reads as zero after reset, through
+valid bits in flops beside the RAMs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - state
+     - use
+   * - credit
+     - byte credit, 24 bits, never negative
+   * - applied, ``credit_cum``, ``seq``, ``report_seq``
+     - the counts above
+   * - cells, backlog, head charge
+     - copy of the last VOQ update
+   * - last reported demand and report time
+     - for the report triggers and the rate limit
+   * - flags
+     - report owed, refresh mark, in hold-off queue, flush owed, eligibility sent
+
+Departure
+~~~~~~~~~
+
+A departure (``dep_valid_i``, ``dep_i``) subtracts its charge from credit, adds it to
+``credit_cum`` and takes the next sequence number. ``stamp_o`` carries that sequence
+number and ``credit_cum`` after the cell, exactly ``StampLatency`` (2) cycles after
+``dep_valid_i``. A departure arriving with a flush owed for its VOQ takes one more
+sequence number first, so the flush gap always comes before the cell.
+
+A flush (``flush_valid_i``) marks a sequence number owed. The unit uses it up in a free
+cycle, or at the next departure of the VOQ, whichever comes first. A departure and a
+flush of one VOQ in the same cycle are taken in that order.
+
+Grant
+~~~~~
+
+A grant for VOQ ``v`` with count ``g`` and applied count ``a`` is handled as follows,
+in the order grants arrive.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - case
+     - action
+   * - ``g`` not ahead of ``a``
+     - ignored, and counted as ``grant_stale`` unless ``sync`` is set
+   * - ``g - a`` above ``grant_cap``, or credit would pass ``2^24 - 1``
+     - rejected and counted as ``grant_over_cap``
+   * - otherwise
+     - applied: ``a = g``, credit grows by ``(g - a) * 2048``
+
+A grant is applied whatever the backlog, also for a VOQ just flushed or with no demand.
+A grant with ``sync`` set always leaves a report owed, so an acknowledgement lost on the
+way back is sent again. ``grant_cap`` must be at least the ``source_cap`` of every
+destination.
+
+Report
+~~~~~~
+
+A report for VOQ ``v`` is built from the state at the time the engine reads it. The
+credit kept is ``C = 0`` when credit is below the head charge, and ``C = min(credit, B)``
+otherwise. The rest of the credit is returned: it is added to ``credit_cum`` and leaves
+the unit in this report. Credit beyond the backlog is returned because the destination
+holds a reservation for it. Credit too small for the head cell is returned because the
+destination reserves in whole grants, and a source waiting on such a residue while the
+destination waits on its reservation would hold the loop still.
+
+A report is owed when, after a VOQ update, a grant or a flush, any of these holds:
+
+* Demand, ``max(B - credit, 0)``, differs from the last reported demand.
+* Credit exceeds the backlog.
+* Credit is not zero and below the head charge.
+
+The report is urgent when demand moves from zero to non-zero or back, compared with the
+last report. An urgent report flags its destination pending at once. A normal report
+flags it at once if the VOQ's last report is at least ``report_gap * 16`` cycles old.
+Otherwise the VOQ waits in a 16-entry hold-off queue until that time has passed, and
+flags its destination then. With the queue full the destination is flagged at once. A
+departure alone raises no report, since the VOQ update of its dequeue follows.
+
+The refresh sweep moves to the next destination below ``adapter_count`` every
+``refresh`` cycles (0 turns it off). VOQs of that destination with a refresh mark get a
+report owed and the destination is flagged at the normal level. A VOQ is marked when a
+report is owed, when a departure or flush changes its ``next_seq``, and when a report
+is built with demand above zero. The sweep clears the marks it takes. So a VOQ with
+demand is reported every ``refresh * adapter_count`` cycles, and every other VOQ once
+more after its last change.
+
+When the engine reads a destination, every VOQ of it with a report owed is reported and
+its flag is cleared.
+
+Eligibility
+~~~~~~~~~~~
+
+For the spray scheduler the unit sends ``elig_o`` for a VOQ whenever one of these flags
+changes.
+
+* ``eligible`` is set with cells above zero and credit of at least the head charge.
+* ``deep`` is set with at least 3 cells and credit of at least the head charge plus 472
+  bytes (two cells at the largest charge of 236 bytes).
+
+``credit_idle_o[v]`` is high while credit is above zero and the VOQ holds no cell.
+
+A VOQ update in cycle ``t`` is reflected in cycle ``t + 3``, together with every
+departure, grant and report taken before it. If the flags changed, ``elig_valid_o`` is
+high in ``t + 3``. A change caused by a departure, grant, flush or report goes out three
+cycles after the unit takes it up, unless a change caused by a VOQ update takes the port
+in that cycle. It is then sent in a later free cycle with the state current then.
+
+Credit never goes negative only if the spray scheduler and the VOQ manager keep two
+rules, which the unit cannot check itself.
+
+* The departure of a cell reaches the unit no later than the VOQ update that leaves the
+  cell out.
+* A VOQ the scheduler has chosen is chosen again before the eligibility for the VOQ
+  update of that dequeue has arrived (``t + 3``) only while its last ``deep`` flag was
+  set, and at most twice.
+
+Departures come at most one every 2 cycles. Together with grants from the engine spaced
+by at least one cycle this bounds the unit's grant queue to 4 entries.
+
+Egress credit scheduler
+-----------------------
+
+Per context ``{source, class}`` the scheduler keeps the last kept report, the grants
+issued (21 bits) and the release position: ``released``, a byte count comparable with
+``credit_cum``, and ``done_next``, the sequence numbers released or skipped by the
+resequencer. All of it reads as zero after reset.
+
+Reports
+~~~~~~~
+
+A report for context ``c`` is dropped and counted as ``report_stale`` when its
+``report_seq`` is not ahead of the last kept one. A report that is ahead but whose
+``grant_cum`` is ahead of the grants issued, or whose ``credit_cum`` is ahead of the
+grant bytes issued (``issued * 2048``), is dropped and counted as ``report_bad``. Any
+other report is kept whole.
+
+From the kept report the scheduler derives three things.
+
+* Demand left is ``backlog - (issued - grant_cum) * 2048``, the report's backlog less
+  the grants in flight.
+* The context is unacknowledged while issued differs from ``grant_cum``.
+* The context is held while the report shows no backlog and grants of the context are
+  still reserved.
+
+Grants
+~~~~~~
+
+A grant is issued to context ``c`` of source ``s`` when all of these hold.
+
+* Demand left is above zero.
+* The outstanding grants of ``s``, summed over its classes, are below ``source_cap``.
+* ``free_granules_i`` is at least ``66 * (R + 1)``, where ``R`` is the outstanding
+  grants of every context.
+* The pacing bucket is not negative.
+* ``s`` is below ``adapter_count``.
+
+One grant uses at most 66 granules of 128 bytes (8,448 bytes of buffer). Whole packets
+take at most one granule per 32 packet bytes, since every piece of a cell starts on a
+granule boundary and the worst case is a 64-byte packet split over two cells. The two
+packets cut by the ends of a grant's byte range add one granule each.
+
+Strict classes (``class_strict``) go first, the highest class number first. The other
+classes share grants by deficit round robin, where a class keeps its turn for
+``class_weight`` grants (0 counts as 1) while it has candidates. Inside a class sources
+are served round robin, starting after the source granted last. The pacing bucket counts
+in 1/64 byte. Each cycle it gains the sum of ``port_rate`` over ports whose
+``pause_i`` is low, up to one grant (131,072), and each grant takes 131,072 from it. At
+400 Gb/s that is one grant every 23 cycles. The scheduler has one grant in flight at a
+time and issues at most one every 6 cycles.
+
+A new grant flags its source urgent to the engine. When the engine reads a source,
+every context of it with a new grant or a sync flag gets one grant message.
+
+Release
+~~~~~~~
+
+The outstanding grants of a context are ``issued - floor(released / 2048)``. They never
+go negative, and every issued grant is outstanding from the cycle it is issued.
+
+The resequencer sends one ``done_i`` per sequence number, in sequence order per context.
+Each advances ``done_next``. One that is not skipped carries the cell's ``credit_cum``.
+If that is ahead of ``released`` and within the grant bytes issued it becomes
+``released``. If it is beyond the grant bytes issued nothing is released and
+``release_bad`` is counted. A skipped sequence number releases nothing itself, since the
+next cell's count covers it.
+
+Returned credit reaches the scheduler only in reports. Once ``done_next`` has reached
+the ``next_seq`` of the last kept report, every cell charged in that report has been
+released or skipped, so the report's ``credit_cum`` may be released as well. This is
+checked at every done and after every kept report. A report never releases bytes of
+cells still in flight.
+
+Credit sync
+~~~~~~~~~~~
+
+Every ``sync_interval`` cycles (0 turns it off) a sweep visits the sources below
+``adapter_count``, one a cycle. Each context that is unacknowledged or held gets a sync
+flag, and its source is flagged pending at the normal level. The grant message that
+follows carries the current count, with ``sync`` set unless a grant was issued since.
+At the source a sync grant owes a report, which acknowledges the count and carries any
+returned credit.
+
+Control-cell engine
+-------------------
+
+Transmit
+~~~~~~~~
+
+The engine keeps pending destinations, not messages. An urgent pend from either unit
+puts the destination in a queue ordered by arrival, once. A normal pend sets a flag.
+
+The engine builds one cell at a time. It serves the head of the urgent queue once that
+has waited ``hold`` cycles and a plane live to it (``spray_mask_i & reach_i[d]``) has a
+free cell buffer. While the head is not ripe it serves normal destinations round robin,
+but only when at least three live cell buffers are free, so that an urgent cell always
+finds one. A ripe head with no live plane is moved to the normal level.
+
+To build a cell the engine reads the request and credit unit for reports to ``d`` and
+the egress scheduler for grants to ``d`` at the same time. Each answers with a stream of
+messages on its ``*_msg_valid`` port, one a cycle at most and not necessarily
+back to back, and marks the last. An empty read is answered with one message of type 0
+marked last. At most one read per unit is open. With no messages no cell is sent. Up to
+14 messages go in one cell, and a 15th or 16th message goes in a second cell at once.
+
+A cell goes to the next plane after the one used last whose buffer is free and which is
+live to the destination. Link transmit then sends it within the control share. If every
+plane to the destination goes down while the cell waits for a buffer, the cell is
+dropped, and the refresh and credit sync send its counts again.
+
+Receive
+~~~~~~~
+
+The engine takes one control cell at a time from the eight link receivers, round robin.
+It checks every message slot below ``msg_count`` in one cycle. A message is malformed,
+dropped and counted in ``msg_malformed`` when:
+
+* Its type is not report or grant. Resync types are included until pair resync is
+  built.
+* ``cls`` is not below ``NumClasses``.
+* ``sender`` differs from the cell's source or is not below ``NumAdapters``.
+* A reserved bit of its body is set.
+* A report's ``backlog`` exceeds ``IngressCells * 236``.
+
+A cell with ``msg_count`` 0 or above 14 is dropped and counted as one malformed message.
+The good messages are delivered in slot order, one a cycle: grants to the request and
+credit unit, reports to the egress scheduler. Two grants are never delivered in
+adjacent cycles. Slots at or above ``msg_count`` are not read.
+
+Configuration and counters
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - field
+     - meaning
+   * - ``ctrl.hold``
+     - cycles an urgent destination waits before its cell is built
+   * - ``ctrl.refresh``
+     - cycles between refresh sweep steps, 0 off
+   * - ``ctrl.report_gap``
+     - least time between normal reports of a VOQ, in units of 16 cycles
+   * - ``ctrl.grant_cap``
+     - largest grant step a source applies
+   * - ``ecs.class_strict``, ``ecs.class_weight``
+     - strict classes, and grants per turn of the other classes
+   * - ``ecs.port_rate``
+     - egress rate per port in 1/64 byte per cycle
+   * - ``ecs.source_cap``
+     - outstanding grants per source
+   * - ``ecs.sync_interval``
+     - cycles between credit sync sweeps, 0 off
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - ``ctrl_ev_t`` field
+     - increment
+   * - ``msg_malformed``
+     - malformed messages in a checked cell (up to 14 a cycle)
+   * - ``grant_stale``
+     - grant not ahead of the applied count, sync grants excluded
+   * - ``grant_over_cap``
+     - grant rejected for its step or for credit overflow
+   * - ``report_stale``
+     - report not newer than the last kept one
+   * - ``report_bad``
+     - report acknowledging grants or bytes never issued
+   * - ``release_bad``
+     - data cell ``credit_cum`` beyond the grant bytes issued
+
+Loss and errors
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - case
+     - recovery
+   * - report lost
+     - the next report of the VOQ, a refresh, or the report a sync grant asks for
+   * - grant lost
+     - the next grant message of the context, or credit sync
+   * - message duplicated or reordered
+     - older counts are ignored and counted as stale
+   * - grant beyond demand, grant for a flushed VOQ
+     - applied, and the credit returned in the next report
+   * - forged grant past the cap, forged or inconsistent report
+     - dropped and counted
+   * - data cell lost
+     - the next cell's ``credit_cum`` releases its bytes, and for a flow's last cell the
+       report with a larger ``next_seq`` does, once the resequencer has skipped it
+
+Pair resync and the low-buffer watermark are not built yet. Until the resequencer uses
+a report's ``next_seq`` to start a gap timeout, a flow's lost last cell is skipped only
+when a later cell arrives, and the reservation of its bytes is held until then.
+
+Hot pair latency
+----------------
+
+With 255 destinations always pending at the normal level and one hot pair sending
+urgent messages, the engine bounds the hot pair's latency, from its urgent pend to its
+cell leaving on a link, to ``hold + 568`` cycles when every link gives control one slot
+in 16 under full data load. The bound is the hold, two cell builds of at most 20 cycles
+(one in progress and its own), one share period of 256 cycles for a cell buffer to free,
+since a buffer frees just after its link used its control slot, one more period for that
+link's next control slot, and one cell slot.
+
+Verification
+------------
+
+``dv/unit/ctrl`` joins two sets of the three units through a testbench control channel
+with delay per plane, loss and duplication, a VOQ and spray model, and a resequencer and
+egress buffer model, in the proof build. Reference models check every stamp, every report
+(``backlog`` plus the credit kept equals the VOQ's bytes, ``report_seq``, ``next_seq``),
+the grant and report counters, that no grant goes beyond the demand of a kept report,
+that the reservation of each context covers its cells in flight, that no source passes
+its cap, and that after the traffic every cell is delivered and every credit and
+reservation returns to zero. ``dv/unit/ctrl_engine`` runs the engine alone in the full
+build for the hot pair bound and for malformed messages of every kind.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - run
+     - stimulus
+   * - ``ctrl:loop``
+     - bursts of demand on every VOQ of both adapters, flushes
+   * - ``ctrl:lossy``
+     - 5 % control loss and duplication, 1 % data loss, flushes, source cap 2
+   * - ``ctrl:sparse``
+     - 25 % control loss and few cells, so final grants are often lost
+   * - ``ctrl:outage``
+     - every control cell lost for 2,000 cycles after each burst, 2 % data loss
+   * - ``ctrl:reset``
+     - both adapters reset in mid-traffic, then more bursts
+   * - ``ctrl:forged``
+     - grants past the cap, reports acknowledging grants never issued, a data cell count
+       beyond the grants
+   * - ``ctrl_engine:hot_pair``
+     - hot pair beside 255 pending destinations, planes down for a while, reset
+   * - ``ctrl_engine:malformed``
+     - 400 cells of random good and malformed messages, reset in mid-run
+
+Every run passes in both simulators. The hot pair runs measured a latency of at most
+452 cycles against the bound of 600 (``hold`` 32), with a mean near 190.
+
+These were not measured here: the control share of link slots at full load, which needs
+the links and data traffic of the system test, and timing of the RTL. Two recovery
+paths are not told apart by the tests: credit sync of held contexts and the refresh
+mark set by departures. Removing either one still passes every run, because other
+reports bring the same counts across.

@@ -1,0 +1,13 @@
++incdir+rtl
++define+CHB_PROOF
+rtl/chb_pkg.sv
+rtl/chb_fifo.sv
+rtl/chb_ram_1r1w.sv
+rtl/chb_ctrl_pick.sv
+rtl/chb_req_credit.sv
+rtl/chb_ctrl_grant_sched.sv
+rtl/chb_egress_credit.sv
+rtl/chb_ctrl_tx.sv
+rtl/chb_ctrl_rx.sv
+rtl/chb_ctrl_engine.sv
+dv/unit/ctrl/tb_ctrl.sv

@@ -1,0 +1,7 @@
++incdir+rtl
+rtl/chb_pkg.sv
+rtl/chb_ctrl_pick.sv
+rtl/chb_ctrl_tx.sv
+rtl/chb_ctrl_rx.sv
+rtl/chb_ctrl_engine.sv
+dv/unit/ctrl_engine/tb_ctrl_engine.sv

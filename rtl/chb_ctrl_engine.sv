@@ -1,0 +1,99 @@
+// Control-cell engine: credit messages packed per destination and checked on receipt.
+module chb_ctrl_engine
+  import chb_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+  input glb_cfg_t glb_i,
+  input ctrl_cfg_t cfg_i,
+  input logic [AdapterIdW-1:0] self_id_i,
+  input logic [NumPlanes-1:0] spray_mask_i,
+  input logic [NumAdapters-1:0][NumPlanes-1:0] reach_i,
+
+  // LINKS
+  input logic [NumPlanes-1:0] rx_valid_i,
+  output logic [NumPlanes-1:0] rx_ready_o,
+  input rxcell_t [NumPlanes-1:0] rx_cell_i,
+  output logic [NumPlanes-1:0] tx_valid_o,
+  input logic [NumPlanes-1:0] tx_ready_i,
+  output ctrl_cell_t [NumPlanes-1:0] tx_cell_o,
+
+  // REQUEST AND CREDIT UNIT
+  output logic grant_valid_o,
+  output ctrl_msg_t grant_msg_o,
+  input logic rpt_pend_valid_i,
+  input logic [AdapterW-1:0] rpt_pend_dest_i,
+  input logic rpt_pend_urgent_i,
+  output logic rpt_rd_valid_o,
+  output logic [AdapterW-1:0] rpt_rd_dest_o,
+  input logic rpt_msg_valid_i,
+  input logic rpt_msg_last_i,
+  input ctrl_msg_t rpt_msg_i,
+
+  // EGRESS CREDIT SCHEDULER
+  output logic report_valid_o,
+  output ctrl_msg_t report_msg_o,
+  input logic gnt_pend_valid_i,
+  input logic [AdapterW-1:0] gnt_pend_src_i,
+  input logic gnt_pend_urgent_i,
+  output logic gnt_rd_valid_o,
+  output logic [AdapterW-1:0] gnt_rd_src_o,
+  input logic gnt_msg_valid_i,
+  input logic gnt_msg_last_i,
+  input ctrl_msg_t gnt_msg_i,
+
+  // EVENTS
+  output logic [3:0] msg_malformed_o
+);
+  `include "chb_assert.svh"
+
+chb_ctrl_tx u_tx (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .hold_i           (cfg_i.hold),
+    .spray_mask_i     (spray_mask_i),
+    .reach_i          (reach_i),
+    .tx_valid_o       (tx_valid_o),
+    .tx_ready_i       (tx_ready_i),
+    .tx_cell_o        (tx_cell_o),
+    .rpt_pend_valid_i (rpt_pend_valid_i),
+    .rpt_pend_dest_i  (rpt_pend_dest_i),
+    .rpt_pend_urgent_i(rpt_pend_urgent_i),
+    .rpt_rd_valid_o   (rpt_rd_valid_o),
+    .rpt_rd_dest_o    (rpt_rd_dest_o),
+    .rpt_msg_valid_i  (rpt_msg_valid_i),
+    .rpt_msg_last_i   (rpt_msg_last_i),
+    .rpt_msg_i        (rpt_msg_i),
+    .gnt_pend_valid_i (gnt_pend_valid_i),
+    .gnt_pend_src_i   (gnt_pend_src_i),
+    .gnt_pend_urgent_i(gnt_pend_urgent_i),
+    .gnt_rd_valid_o   (gnt_rd_valid_o),
+    .gnt_rd_src_o     (gnt_rd_src_o),
+    .gnt_msg_valid_i  (gnt_msg_valid_i),
+    .gnt_msg_last_i   (gnt_msg_last_i),
+    .gnt_msg_i        (gnt_msg_i)
+  );
+
+  chb_ctrl_rx u_rx (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .rx_valid_i    (rx_valid_i),
+    .rx_ready_o    (rx_ready_o),
+    .rx_cell_i     (rx_cell_i),
+    .grant_valid_o (grant_valid_o),
+    .grant_msg_o   (grant_msg_o),
+    .report_valid_o(report_valid_o),
+    .report_msg_o  (report_msg_o),
+    .malformed_o   (msg_malformed_o)
+  );
+
+  // Outgoing messages are built by the credit units and must carry this adapter as sender.
+  `CHB_ASSERT(a_report_sender,
+              rpt_msg_valid_i && rpt_msg_i.mtype != MsgNone |-> rpt_msg_i.sender == self_id_i)
+  `CHB_ASSERT(a_grant_sender,
+              gnt_msg_valid_i && gnt_msg_i.mtype != MsgNone |-> gnt_msg_i.sender == self_id_i)
+
+  logic unused_bits;
+  assign unused_bits = ^{glb_i, cfg_i.refresh, cfg_i.report_gap, cfg_i.grant_cap, self_id_i};
+
+endmodule

@@ -1,0 +1,220 @@
+// Grant decision of the egress credit scheduler: pacing, class order and source round robin.
+module chb_ctrl_grant_sched
+  import chb_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+  input logic [NumClasses-1:0] class_strict_i,
+  input logic [NumClasses-1:0][7:0] class_weight_i,
+  input logic [NumPorts-1:0][13:0] port_rate_i,  // 1/64 byte per cycle
+  input logic [NumPorts-1:0] pause_i,
+  input logic [NumVoqs-1:0] wants_i,  // indexed by context {src, cls}
+  input logic [NumAdapters-1:0] src_ok_i,
+  input logic buffer_ok_i,
+  output logic req_valid_o,
+  output logic [CtxW-1:0] req_ctx_o,
+  input logic req_take_i,  // request enters the scheduler lane
+  input logic done_valid_i,  // request left the lane, granted or cancelled
+  input logic done_granted_i
+);
+  `include "chb_assert.svh"
+
+  localparam int unsigned TokenW = 21;
+  localparam int signed GrantCost = GrantBytes * 64;  // port rates are in 1/64 byte per cycle
+  localparam int unsigned RateW = 18;
+  localparam int unsigned SettleCycles = 2;
+
+  typedef enum logic [1:0] {
+    Idle,
+    Asking,
+    InLane,
+    Settle
+  } state_e;
+
+  state_e state_q;
+  logic [1:0] settle_q;
+  logic [ClassW-1:0] req_cls_q;
+  logic [AdapterW-1:0] req_src_q;
+  logic req_new_round_q;
+  logic req_strict_q;
+
+  // PACING
+  logic [RateW-1:0] rate_sum_q;
+  logic [RateW-1:0] rate_sum;
+  logic signed [TokenW-1:0] tokens_q;
+  logic signed [TokenW-1:0] tokens_sum;
+  logic commit;
+
+  assign commit = done_valid_i && done_granted_i;
+
+  always_comb begin
+    rate_sum = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (!pause_i[p]) rate_sum = rate_sum + RateW'(port_rate_i[p]);
+    end
+  end
+
+  assign tokens_sum = tokens_q + TokenW'(signed'({1'b0, rate_sum_q}));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rate_sum_q <= '0;
+      tokens_q   <= '0;
+    end else begin
+      rate_sum_q <= rate_sum;
+      // One grant of burst is kept when the scheduler has nothing to grant.
+      tokens_q <= ((tokens_sum > TokenW'(GrantCost)) ? TokenW'(GrantCost) : tokens_sum)
+                - (commit ? TokenW'(GrantCost) : '0);
+    end
+  end
+
+  // CANDIDATES PER CLASS
+  logic [NumClasses-1:0][NumAdapters-1:0] grantable;
+  logic [NumClasses-1:0] class_any;
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      for (int s = 0; s < NumAdapters; s++) begin
+        grantable[c][s] = wants_i[s*NumClasses+c] && src_ok_i[s];
+      end
+      class_any[c] = (grantable[c] != '0);
+    end
+  end
+
+  // CLASS CHOICE
+  logic [NumClasses-1:0][7:0] deficit_q;
+  logic [ClassW-1:0] dwrr_cur_q;
+  logic [NumClasses-1:0] strict_any;
+  logic [NumClasses-1:0] shared_any;
+  logic strict_found;
+  logic [ClassW-1:0] strict_cls;
+  logic next_found;
+  logic [ClassW-1:0] next_cls;
+  logic pick_found;
+  logic [ClassW-1:0] pick_cls;
+  logic pick_new_round;
+
+  assign strict_any = class_any & class_strict_i;
+  assign shared_any = class_any & ~class_strict_i;
+
+  // Higher class numbers go first among the strict classes.
+  always_comb begin
+    strict_found = 1'b0;
+    strict_cls   = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (strict_any[c]) begin
+        strict_found = 1'b1;
+        strict_cls   = ClassW'(c);
+      end
+    end
+  end
+
+  chb_ctrl_pick #(
+    .Width(NumClasses)
+  ) u_class_pick (
+    .req_i  (shared_any),
+    .start_i(dwrr_cur_q + 1'b1),
+    .valid_o(next_found),
+    .index_o(next_cls)
+  );
+
+  always_comb begin
+    pick_found = 1'b0;
+    pick_cls = '0;
+    pick_new_round = 1'b0;
+    if (strict_found) begin
+      pick_found = 1'b1;
+      pick_cls   = strict_cls;
+    end else if (shared_any[dwrr_cur_q] && deficit_q[dwrr_cur_q] != '0) begin
+      pick_found = 1'b1;
+      pick_cls   = dwrr_cur_q;
+    end else if (next_found) begin
+      pick_found = 1'b1;
+      pick_cls = next_cls;
+      pick_new_round = 1'b1;
+    end
+  end
+
+  // SOURCE CHOICE
+  logic [NumClasses-1:0][AdapterW-1:0] rr_q;
+  logic src_found;
+  logic [AdapterW-1:0] src_pick;
+
+  chb_ctrl_pick #(
+    .Width(NumAdapters)
+  ) u_src_pick (
+    .req_i  (grantable[pick_cls]),
+    .start_i(rr_q[pick_cls] + 1'b1),
+    .valid_o(src_found),
+    .index_o(src_pick)
+  );
+
+  // REQUEST
+  logic decide;
+
+  assign decide = (state_q == Idle) && pick_found && src_found && buffer_ok_i
+                && !tokens_q[TokenW-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= Idle;
+      settle_q <= '0;
+      req_cls_q <= '0;
+      req_src_q <= '0;
+      req_new_round_q <= 1'b0;
+      req_strict_q <= 1'b0;
+      deficit_q <= '0;
+      dwrr_cur_q <= '0;
+      rr_q <= '0;
+    end else begin
+      unique case (state_q)
+        Idle: begin
+          if (decide) begin
+            state_q <= Asking;
+            req_cls_q <= pick_cls;
+            req_src_q <= src_pick;
+            req_new_round_q <= pick_new_round;
+            req_strict_q <= strict_found;
+          end
+        end
+        Asking: begin
+          if (req_take_i) state_q <= InLane;
+        end
+        InLane: begin
+          if (done_valid_i) begin
+            state_q  <= Settle;
+            settle_q <= 2'(SettleCycles - 1);
+          end
+        end
+        Settle: begin
+          // Waits for the registered source and buffer checks to see the grant.
+          if (settle_q == '0) state_q <= Idle;
+          settle_q <= settle_q - 1'b1;
+        end
+        default: state_q <= Idle;
+      endcase
+      if (commit) begin
+        rr_q[req_cls_q] <= req_src_q;
+        if (!req_strict_q) begin
+          if (req_new_round_q) begin
+            dwrr_cur_q <= req_cls_q;
+            deficit_q[req_cls_q] <= (class_weight_i[req_cls_q] == '0)
+                                  ? 8'd0 : class_weight_i[req_cls_q] - 8'd1;
+          end else begin
+            deficit_q[req_cls_q] <= deficit_q[req_cls_q] - 8'd1;
+          end
+        end
+      end
+    end
+  end
+
+  assign req_valid_o = (state_q == Asking);
+  assign req_ctx_o   = {req_src_q, req_cls_q};
+
+  `CHB_ASSERT(a_take_when_asked, req_take_i |-> state_q == Asking)
+  `CHB_ASSERT(a_done_when_in_lane, done_valid_i |-> state_q == InLane)
+  `CHB_ASSERT(a_pacing_bounded, tokens_q >= -TokenW'(GrantCost))
+  `CHB_COVER(c_strict_grant, commit && req_strict_q)
+  `CHB_COVER(c_new_round, commit && req_new_round_q)
+
+endmodule

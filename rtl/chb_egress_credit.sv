@@ -1,0 +1,760 @@
+// Egress credit scheduler: grants per source and class against reported demand and free buffer.
+module chb_egress_credit
+  import chb_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+  input glb_cfg_t glb_i,
+  input ecs_cfg_t cfg_i,
+  input logic [AdapterIdW-1:0] self_id_i,
+  input logic [NumPorts-1:0] pause_i,
+  input logic [GranuleW:0] free_granules_i,
+
+  // RESEQUENCER
+  input logic done_valid_i,
+  input seq_done_t done_i,
+
+  // CONTROL-CELL ENGINE
+  input logic report_valid_i,
+  input ctrl_msg_t report_msg_i,
+  output logic gnt_pend_valid_o,
+  output logic [AdapterW-1:0] gnt_pend_src_o,
+  output logic gnt_pend_urgent_o,
+  input logic gnt_rd_valid_i,
+  input logic [AdapterW-1:0] gnt_rd_src_i,
+  output logic gnt_msg_valid_o,
+  output logic gnt_msg_last_o,
+  output ctrl_msg_t gnt_msg_o,
+
+  // EVENTS
+  output logic report_stale_o,
+  output logic report_bad_o,
+  output logic release_bad_o
+);
+  `include "chb_assert.svh"
+
+  localparam int unsigned GrantShift = $clog2(GrantBytes);
+  localparam int unsigned IssuedW = 32 - GrantShift;  // grant bytes wrap with credit_cum
+  // Worst-case buffer of one grant: whole packets take one 128-byte granule per 32 packet
+  // bytes at most (a 64-byte packet split over two cells), and the two packets cut by the
+  // ends of the grant's byte range add one granule each.
+  localparam int unsigned GrantGranules = GrantBytes / 32 + 2;
+  localparam int unsigned SrcOutW = 9;
+  localparam int unsigned TotalW = AdapterW + SrcOutW;
+  localparam int unsigned TimeW = 16;
+
+  typedef enum logic [1:0] {
+    OpNone   = 2'd0,
+    OpReport = 2'd1,
+    OpRead   = 2'd2,
+    OpIssue  = 2'd3
+  } mop_e;
+
+  typedef enum logic [1:0] {
+    DopNone   = 2'd0,
+    DopDone   = 2'd1,
+    DopSettle = 2'd2
+  } dop_e;
+
+  // Last report and grants issued, owned by the message lane
+  typedef struct packed {
+    logic [23:0] backlog;
+    logic [15:0] acked;  // grants applied at the source when it reported
+    logic [15:0] report_seq;
+    logic [SeqW-1:0] next;
+    logic [31:0] cum;
+    logic [IssuedW-1:0] issued;
+  } rpt_state_t;
+
+  // Copy of the release inputs for the done lane
+  typedef struct packed {
+    logic [SeqW-1:0] next;
+    logic [31:0] cum;
+    logic [IssuedW-1:0] issued;
+  } rpt_copy_t;
+
+  // Release position, owned by the done lane
+  typedef struct packed {
+    logic [31:0] released;
+    logic [SeqW-1:0] done_next;
+  } rel_state_t;
+
+  function automatic logic ahead32(input logic [31:0] a, input logic [31:0] b);
+    logic [31:0] diff;
+    diff = a - b;
+    return (diff != '0) && !diff[31];
+  endfunction
+
+  function automatic logic within_granted(input logic [31:0] cum, input logic [IssuedW-1:0] issued);
+    return $signed({issued, GrantShift'(0)} - cum) >= 0;
+  endfunction
+
+  function automatic logic wants_more(input logic [23:0] backlog, input logic [15:0] issued,
+                                      input logic [15:0] acked);
+    return {3'd0, backlog} > {issued - acked, GrantShift'(0)};
+  endfunction
+
+  logic [AdapterW:0] src_count;
+
+  assign src_count = (glb_i.adapter_count == '0 || glb_i.adapter_count > 9'(NumAdapters))
+                   ? (AdapterW + 1)'(NumAdapters) : (AdapterW + 1)'(glb_i.adapter_count);
+
+  // PER-CONTEXT FLAGS
+  logic [NumVoqs-1:0] rpt_valid_q, rpt_valid_d;  // message lane RAMs written
+  logic [NumVoqs-1:0] rel_valid_q, rel_valid_d;
+  logic [NumVoqs-1:0] wants_q, wants_d;
+  logic [NumVoqs-1:0] unacked_q, unacked_d;
+  logic [NumVoqs-1:0] held_q, held_d;  // reserved while the last report showed no demand
+  logic [NumVoqs-1:0] settle_q, settle_d;
+  logic [NumVoqs-1:0] gnt_new_q, gnt_new_d;
+  logic [NumVoqs-1:0] gnt_sync_q, gnt_sync_d;
+
+  // RESERVATIONS IN GRANTS
+  logic [NumAdapters-1:0][SrcOutW-1:0] src_out_q;
+  logic [NumAdapters-1:0] src_ok_q;
+  logic [TotalW-1:0] total_out_q;
+  logic buffer_ok_q;
+  logic [TotalW+7:0] need_granules;
+
+  assign need_granules = (TotalW + 8)'(total_out_q + 1'b1) * (TotalW + 8)'(GrantGranules);
+
+  // SCHEDULER
+  logic sched_req_valid;
+  logic [CtxW-1:0] sched_req_ctx;
+  logic sched_take;
+  logic sched_done;
+  logic sched_granted;
+
+  chb_ctrl_grant_sched u_sched (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .class_strict_i(cfg_i.class_strict),
+    .class_weight_i(cfg_i.class_weight),
+    .port_rate_i   (cfg_i.port_rate),
+    .pause_i       (pause_i),
+    .wants_i       (wants_q),
+    .src_ok_i      (src_ok_q),
+    .buffer_ok_i   (buffer_ok_q),
+    .req_valid_o   (sched_req_valid),
+    .req_ctx_o     (sched_req_ctx),
+    .req_take_i    (sched_take),
+    .done_valid_i  (sched_done),
+    .done_granted_i(sched_granted)
+  );
+
+  // GRANT READ STREAM
+  logic rd_active_q;
+  logic [AdapterW-1:0] rd_src_q;
+  logic [NumClasses-1:0] rd_mask_q;
+  logic [NumClasses-1:0] rd_sync_q;
+  logic [CtxW-1:0] rd_base;
+  logic [NumClasses-1:0] rd_mask_new;
+  logic [NumClasses-1:0] rd_sync_new;
+  logic [ClassW-1:0] rd_cls;
+  logic rd_last;
+
+  assign rd_base = {gnt_rd_src_i, ClassW'(0)};
+  assign rd_mask_new = gnt_new_q[rd_base+:NumClasses] | gnt_sync_q[rd_base+:NumClasses];
+  assign rd_sync_new = gnt_sync_q[rd_base+:NumClasses] & ~gnt_new_q[rd_base+:NumClasses];
+
+  always_comb begin
+    rd_cls = '0;
+    for (int c = NumClasses - 1; c >= 0; c--) begin
+      if (rd_mask_q[c]) rd_cls = ClassW'(c);
+    end
+    rd_last = (rd_mask_q & ~(NumClasses'(1) << rd_cls)) == '0;
+  end
+
+  // MESSAGE LANE, STAGE 0
+  report_body_t report_body;
+  mop_e m0_op;
+  logic [CtxW-1:0] m0_ctx;
+  logic m0_sync;
+  logic m0_last;
+
+  assign report_body = report_body_t'(report_msg_i.body);
+
+  always_comb begin
+    m0_op = OpNone;
+    m0_ctx = '0;
+    m0_sync = 1'b0;
+    m0_last = 1'b0;
+    sched_take = 1'b0;
+    if (report_valid_i) begin
+      m0_op  = OpReport;
+      m0_ctx = {report_msg_i.sender[AdapterW-1:0], report_msg_i.cls[ClassW-1:0]};
+    end else if (rd_active_q) begin
+      m0_op   = OpRead;
+      m0_ctx  = {rd_src_q, rd_cls};
+      m0_sync = rd_sync_q[rd_cls];
+      m0_last = rd_last;
+    end else if (sched_req_valid) begin
+      m0_op = OpIssue;
+      m0_ctx = sched_req_ctx;
+      sched_take = 1'b1;
+    end
+  end
+
+  // MESSAGE LANE RAMS
+  rpt_state_t rpt_rdata;
+  rpt_copy_t copy_rdata;
+  logic m2_valid;
+  mop_e m2_op;
+  logic [CtxW-1:0] m2_ctx;
+  rpt_state_t m2_rpt;
+  rpt_copy_t m2_copy;
+
+  assign m2_copy.next = m2_rpt.next;
+  assign m2_copy.cum = m2_rpt.cum;
+  assign m2_copy.issued = m2_rpt.issued;
+
+  chb_ram_1r1w #(
+    .Words(NumVoqs),
+    .Width($bits(rpt_state_t))
+  ) u_rpt_ram (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .rd_en_i  (m0_op != OpNone),
+    .rd_addr_i(m0_ctx),
+    .rd_data_o(rpt_rdata),
+    .wr_en_i  (m2_valid),
+    .wr_addr_i(m2_ctx),
+    .wr_data_i(m2_rpt)
+  );
+
+  // MESSAGE LANE, STAGE 1
+  logic m1_valid;
+  mop_e m1_op;
+  logic [CtxW-1:0] m1_ctx;
+  logic m1_sync;
+  logic m1_last;
+  logic m1_rpt_valid;
+  report_body_t m1_body;
+  logic m3_valid;
+  logic [CtxW-1:0] m3_ctx;
+  rpt_state_t m3_rpt;
+
+  rpt_state_t rpt_fwd;
+  rpt_state_t rpt_new;
+  logic m1_stale;
+  logic m1_bad;
+  logic m1_granted;
+  logic [15:0] seq_diff;
+  logic report_newer;
+  logic report_ok;
+
+  always_comb begin
+    if (m2_valid && m2_ctx == m1_ctx) rpt_fwd = m2_rpt;
+    else if (m3_valid && m3_ctx == m1_ctx) rpt_fwd = m3_rpt;
+    else rpt_fwd = m1_rpt_valid ? rpt_rdata : '0;
+  end
+
+  always_comb begin
+    rpt_new = rpt_fwd;
+    m1_stale = 1'b0;
+    m1_bad = 1'b0;
+    m1_granted = 1'b0;
+    seq_diff = m1_body.report_seq - rpt_fwd.report_seq;
+    report_newer = (seq_diff != '0) && !seq_diff[15];
+    report_ok = ($signed(rpt_fwd.issued[15:0] - m1_body.grant_cum) >= 0) &&
+      within_granted(m1_body.credit_cum, rpt_fwd.issued);
+    unique case (m1_op)
+      OpReport: begin
+        m1_stale = !report_newer;
+        m1_bad   = report_newer && !report_ok;
+        if (report_newer && report_ok) begin
+          rpt_new.backlog = m1_body.backlog;
+          rpt_new.acked = m1_body.grant_cum;
+          rpt_new.report_seq = m1_body.report_seq;
+          rpt_new.next = m1_body.next_seq;
+          rpt_new.cum = m1_body.credit_cum;
+        end
+      end
+      OpIssue: begin
+        // The demand and the buffer are checked again with the latest state.
+        m1_granted = wants_more(rpt_fwd.backlog, rpt_fwd.issued[15:0], rpt_fwd.acked) &&
+          buffer_ok_q;
+        if (m1_granted) rpt_new.issued = rpt_fwd.issued + 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  // MESSAGE LANE, STAGE 2 REGISTERS
+  logic m2_stale;
+  logic m2_bad;
+  logic m2_granted;
+  logic m2_accept;
+  logic m2_sync;
+  logic m2_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m1_valid <= 1'b0;
+      m1_op <= OpNone;
+      m1_ctx <= '0;
+      m1_sync <= 1'b0;
+      m1_last <= 1'b0;
+      m1_rpt_valid <= 1'b0;
+      m1_body <= '0;
+      m2_valid <= 1'b0;
+      m2_op <= OpNone;
+      m2_ctx <= '0;
+      m2_rpt <= '0;
+      m2_stale <= 1'b0;
+      m2_bad <= 1'b0;
+      m2_granted <= 1'b0;
+      m2_accept <= 1'b0;
+      m2_sync <= 1'b0;
+      m2_last <= 1'b0;
+      m3_valid <= 1'b0;
+      m3_ctx <= '0;
+      m3_rpt <= '0;
+    end else begin
+      m1_valid <= (m0_op != OpNone);
+      m1_op <= m0_op;
+      m1_ctx <= m0_ctx;
+      m1_sync <= m0_sync;
+      m1_last <= m0_last;
+      m1_rpt_valid <= rpt_valid_q[m0_ctx];
+      m1_body <= report_body;
+      m2_valid <= m1_valid;
+      m2_op <= m1_op;
+      m2_ctx <= m1_ctx;
+      m2_rpt <= rpt_new;
+      m2_stale <= m1_stale;
+      m2_bad <= m1_bad;
+      m2_granted <= m1_granted;
+      m2_accept <= (m1_op == OpReport) && !m1_stale && !m1_bad;
+      m2_sync <= m1_sync;
+      m2_last <= m1_last;
+      m3_valid <= m2_valid;
+      m3_ctx <= m2_ctx;
+      m3_rpt <= m2_rpt;
+    end
+  end
+
+  assign sched_done = m2_valid && m2_op == OpIssue;
+  assign sched_granted = m2_granted;
+
+  // DONE LANE, STAGE 0
+  dop_e d0_op;
+  logic [CtxW-1:0] d0_ctx;
+  logic settle_any;
+  logic [CtxW-1:0] settle_pick;
+  logic settle_cand_valid_q;
+  logic [CtxW-1:0] settle_cand_q;
+
+  chb_ctrl_pick #(
+    .Width(NumVoqs)
+  ) u_settle_pick (
+    .req_i  (settle_q),
+    .start_i('0),
+    .valid_o(settle_any),
+    .index_o(settle_pick)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_cand_valid_q <= 1'b0;
+      settle_cand_q <= '0;
+    end else begin
+      settle_cand_valid_q <= settle_any;
+      settle_cand_q <= settle_pick;
+    end
+  end
+
+  always_comb begin
+    d0_op  = DopNone;
+    d0_ctx = '0;
+    if (done_valid_i) begin
+      d0_op  = DopDone;
+      d0_ctx = done_i.ctx;
+    end else if (settle_cand_valid_q && settle_q[settle_cand_q]) begin
+      d0_op  = DopSettle;
+      d0_ctx = settle_cand_q;
+    end
+  end
+
+  // DONE LANE RAMS
+  rel_state_t rel_rdata;
+  logic d2_valid;
+  dop_e d2_op;
+  logic [CtxW-1:0] d2_ctx;
+  rel_state_t d2_rel;
+
+  chb_ram_1r1w #(
+    .Words(NumVoqs),
+    .Width($bits(rel_state_t))
+  ) u_rel_ram (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .rd_en_i  (d0_op != DopNone),
+    .rd_addr_i(d0_ctx),
+    .rd_data_o(rel_rdata),
+    .wr_en_i  (d2_valid),
+    .wr_addr_i(d2_ctx),
+    .wr_data_i(d2_rel)
+  );
+
+  // The copy may trail the message lane by a few cycles, which only delays a release.
+  chb_ram_1r1w #(
+    .Words(NumVoqs),
+    .Width($bits(rpt_copy_t))
+  ) u_copy_ram (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .rd_en_i  (d0_op != DopNone),
+    .rd_addr_i(d0_ctx),
+    .rd_data_o(copy_rdata),
+    .wr_en_i  (m2_valid),
+    .wr_addr_i(m2_ctx),
+    .wr_data_i(m2_copy)
+  );
+
+  // DONE LANE, STAGE 1
+  logic d1_valid;
+  dop_e d1_op;
+  logic [CtxW-1:0] d1_ctx;
+  logic d1_skipped;
+  logic [31:0] d1_cum;
+  logic d1_rel_valid;
+  logic d1_copy_valid;
+  logic d3_valid;
+  logic [CtxW-1:0] d3_ctx;
+  rel_state_t d3_rel;
+
+  rel_state_t rel_fwd;
+  rpt_copy_t copy_in;
+  rel_state_t rel_new;
+  logic [SeqW-1:0] next_after;
+  logic [SeqW-1:0] quiet_diff;
+  logic quiet;
+  logic cell_ahead;
+  logic cell_ok;
+  logic report_ahead;
+  logic report_in_range;
+  logic report_over_cell;
+  logic use_cell;
+  logic use_report;
+  logic d1_bad;
+
+  always_comb begin
+    if (d2_valid && d2_ctx == d1_ctx) rel_fwd = d2_rel;
+    else if (d3_valid && d3_ctx == d1_ctx) rel_fwd = d3_rel;
+    else rel_fwd = d1_rel_valid ? rel_rdata : '0;
+    copy_in = d1_copy_valid ? copy_rdata : '0;
+  end
+
+  // Candidates are compared in parallel: the cell's count, the last report's count once every
+  // sequence number below its next_seq is done, and the current release position.
+  always_comb begin
+    rel_new = rel_fwd;
+    next_after = (d1_op == DopDone) ? rel_fwd.done_next + 1'b1 : rel_fwd.done_next;
+    quiet_diff = next_after - copy_in.next;
+    quiet = !quiet_diff[SeqW-1];
+    cell_ahead = (d1_op == DopDone) && !d1_skipped && ahead32(d1_cum, rel_fwd.released);
+    cell_ok = within_granted(d1_cum, copy_in.issued);
+    report_ahead = quiet && ahead32(copy_in.cum, rel_fwd.released);
+    report_in_range = within_granted(copy_in.cum, copy_in.issued);
+    report_over_cell = ahead32(copy_in.cum, d1_cum);
+    use_cell = cell_ahead && cell_ok;
+    use_report = report_ahead && report_in_range && (!use_cell || report_over_cell);
+    d1_bad = cell_ahead && !cell_ok;
+    rel_new.done_next = next_after;
+    if (use_report) rel_new.released = copy_in.cum;
+    else if (use_cell) rel_new.released = d1_cum;
+  end
+
+  // DONE LANE, STAGE 2 REGISTERS
+  logic [IssuedW-1:0] d2_old_released;
+  logic [IssuedW-1:0] d2_issued;
+  logic d2_bad;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d1_valid <= 1'b0;
+      d1_op <= DopNone;
+      d1_ctx <= '0;
+      d1_skipped <= 1'b0;
+      d1_cum <= '0;
+      d1_rel_valid <= 1'b0;
+      d1_copy_valid <= 1'b0;
+      d2_valid <= 1'b0;
+      d2_op <= DopNone;
+      d2_ctx <= '0;
+      d2_rel <= '0;
+      d2_old_released <= '0;
+      d2_issued <= '0;
+      d2_bad <= 1'b0;
+      d3_valid <= 1'b0;
+      d3_ctx <= '0;
+      d3_rel <= '0;
+    end else begin
+      d1_valid <= (d0_op != DopNone);
+      d1_op <= d0_op;
+      d1_ctx <= d0_ctx;
+      d1_skipped <= done_i.skipped;
+      d1_cum <= done_i.credit_cum;
+      d1_rel_valid <= rel_valid_q[d0_ctx];
+      d1_copy_valid <= rpt_valid_q[d0_ctx];
+      d2_valid <= d1_valid;
+      d2_op <= d1_op;
+      d2_ctx <= d1_ctx;
+      d2_rel <= rel_new;
+      d2_old_released <= rel_fwd.released[31:GrantShift];
+      d2_issued <= copy_in.issued;
+      d2_bad <= d1_bad;
+      d3_valid <= d2_valid;
+      d3_ctx <= d2_ctx;
+      d3_rel <= d2_rel;
+    end
+  end
+
+  // RELEASE IN WHOLE GRANTS
+  logic [IssuedW-1:0] release_grants;
+  logic [IssuedW-1:0] outstanding_after;
+  logic [AdapterW-1:0] d2_src;
+  logic [AdapterW-1:0] m2_src;
+  logic issue_commit;
+
+  assign release_grants = d2_valid ? d2_rel.released[31:GrantShift] - d2_old_released : '0;
+  assign outstanding_after = d2_issued - d2_rel.released[31:GrantShift];
+  assign d2_src = AdapterW'(d2_ctx >> ClassW);
+  assign m2_src = AdapterW'(m2_ctx >> ClassW);
+  assign issue_commit = m2_valid && m2_op == OpIssue && m2_granted;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      src_out_q <= '0;
+      total_out_q <= '0;
+      src_ok_q <= '0;
+      buffer_ok_q <= 1'b0;
+    end else begin
+      for (int s = 0; s < NumAdapters; s++) begin
+        src_out_q[s] <= src_out_q[s]
+                      + ((issue_commit && m2_src == AdapterW'(s)) ? SrcOutW'(1) : '0)
+                      - ((d2_src == AdapterW'(s)) ? SrcOutW'(release_grants) : '0);
+        src_ok_q[s] <= (src_out_q[s] < SrcOutW'(cfg_i.source_cap))
+                     && ((AdapterW + 1)'(s) < src_count);
+      end
+      total_out_q <= total_out_q + TotalW'(issue_commit) - TotalW'(release_grants);
+      buffer_ok_q <= (TotalW + 8)'(free_granules_i) >= need_granules;
+    end
+  end
+
+  // SYNC SWEEP
+  logic [TimeW-1:0] sync_cnt_q;
+  logic sync_active_q;
+  logic [AdapterW-1:0] sync_ptr_q;
+  logic [CtxW-1:0] sync_base;
+  logic [NumClasses-1:0] sync_mask;
+  logic sync_step;
+  logic sync_start;
+
+  assign sync_base = {sync_ptr_q, ClassW'(0)};
+  assign sync_mask = unacked_q[sync_base+:NumClasses] | held_q[sync_base+:NumClasses];
+  assign sync_start = glb_i.enable && (cfg_i.sync_interval != '0)
+                    && (sync_cnt_q >= cfg_i.sync_interval - 16'd1);
+  // The sweep yields the pending output to an urgent grant.
+  assign sync_step = sync_active_q && !issue_commit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_cnt_q <= '0;
+      sync_active_q <= 1'b0;
+      sync_ptr_q <= '0;
+    end else begin
+      sync_cnt_q <= sync_start ? '0 : sync_cnt_q + 1'b1;
+      if (sync_start && !sync_active_q) begin
+        sync_active_q <= 1'b1;
+        sync_ptr_q <= '0;
+      end else if (sync_step) begin
+        if ((AdapterW + 1)'(sync_ptr_q) + 1'b1 >= src_count) sync_active_q <= 1'b0;
+        sync_ptr_q <= sync_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  // FLAG UPDATES
+  logic rd_active_d;
+  logic [NumClasses-1:0] rd_mask_d;
+
+  always_comb begin
+    rpt_valid_d = rpt_valid_q;
+    rel_valid_d = rel_valid_q;
+    wants_d = wants_q;
+    unacked_d = unacked_q;
+    held_d = held_q;
+    settle_d = settle_q;
+    gnt_new_d = gnt_new_q;
+    gnt_sync_d = gnt_sync_q;
+    rd_active_d = rd_active_q;
+    rd_mask_d = rd_mask_q;
+
+    if (gnt_rd_valid_i) begin
+      gnt_new_d[rd_base+:NumClasses] = '0;
+      gnt_sync_d[rd_base+:NumClasses] = '0;
+      rd_active_d = (rd_mask_new != '0);
+      rd_mask_d = rd_mask_new;
+    end else if (m0_op == OpRead) begin
+      rd_mask_d[rd_cls] = 1'b0;
+      rd_active_d = !rd_last;
+    end
+
+    if (d0_op == DopSettle) settle_d[settle_cand_q] = 1'b0;
+
+    if (sync_step)
+      gnt_sync_d[sync_base+:NumClasses] = gnt_sync_d[sync_base+:NumClasses] | sync_mask;
+
+    // Done lane results
+    if (d2_valid) begin
+      rel_valid_d[d2_ctx] = 1'b1;
+      if (outstanding_after == '0) held_d[d2_ctx] = 1'b0;
+    end
+
+    // Message lane results, after the done lane so a new report wins
+    if (m2_valid) begin
+      rpt_valid_d[m2_ctx] = 1'b1;
+      if (m2_accept || issue_commit) begin
+        wants_d[m2_ctx]   = wants_more(m2_rpt.backlog, m2_rpt.issued[15:0], m2_rpt.acked);
+        unacked_d[m2_ctx] = (m2_rpt.issued[15:0] != m2_rpt.acked);
+      end
+      if (m2_accept) begin
+        settle_d[m2_ctx] = 1'b1;
+        if (m2_rpt.backlog == '0) held_d[m2_ctx] = 1'b1;
+      end
+      if (issue_commit) gnt_new_d[m2_ctx] = 1'b1;
+    end
+  end
+
+  // OUTPUT REGISTERS
+  logic pend_valid_q;
+  logic [AdapterW-1:0] pend_src_q;
+  logic pend_urgent_q;
+  logic gnt_msg_valid_q;
+  logic gnt_msg_last_q;
+  ctrl_msg_t gnt_msg_q;
+  grant_body_t gnt_body;
+
+  always_comb begin
+    gnt_body = '0;
+    gnt_body.grant_cum = m2_rpt.issued[15:0];
+    gnt_body.sync = m2_sync;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rpt_valid_q <= '0;
+      rel_valid_q <= '0;
+      wants_q <= '0;
+      unacked_q <= '0;
+      held_q <= '0;
+      settle_q <= '0;
+      gnt_new_q <= '0;
+      gnt_sync_q <= '0;
+      rd_active_q <= 1'b0;
+      rd_src_q <= '0;
+      rd_mask_q <= '0;
+      rd_sync_q <= '0;
+      pend_valid_q <= 1'b0;
+      pend_src_q <= '0;
+      pend_urgent_q <= 1'b0;
+      gnt_msg_valid_q <= 1'b0;
+      gnt_msg_last_q <= 1'b0;
+      gnt_msg_q <= '0;
+    end else begin
+      rpt_valid_q <= rpt_valid_d;
+      rel_valid_q <= rel_valid_d;
+      wants_q <= wants_d;
+      unacked_q <= unacked_d;
+      held_q <= held_d;
+      settle_q <= settle_d;
+      gnt_new_q <= gnt_new_d;
+      gnt_sync_q <= gnt_sync_d;
+      rd_active_q <= rd_active_d;
+      rd_mask_q <= rd_mask_d;
+      if (gnt_rd_valid_i) begin
+        rd_src_q  <= gnt_rd_src_i;
+        rd_sync_q <= rd_sync_new;
+      end
+      if (issue_commit) begin
+        pend_valid_q <= 1'b1;
+        pend_src_q <= m2_src;
+        pend_urgent_q <= 1'b1;
+      end else begin
+        pend_valid_q <= sync_step && (sync_mask != '0);
+        pend_src_q <= sync_ptr_q;
+        pend_urgent_q <= 1'b0;
+      end
+      // An empty read is answered by one null message that closes the stream.
+      if (gnt_rd_valid_i && rd_mask_new == '0) begin
+        gnt_msg_valid_q <= 1'b1;
+        gnt_msg_last_q <= 1'b1;
+        gnt_msg_q <= '0;
+      end else begin
+        gnt_msg_valid_q <= m2_valid && m2_op == OpRead;
+        gnt_msg_last_q <= m2_last;
+        gnt_msg_q.mtype <= MsgGrant;
+        gnt_msg_q.sender <= self_id_i;
+        gnt_msg_q.cls <= ClassIdW'(m2_ctx[ClassW-1:0]);
+        gnt_msg_q.body <= gnt_body;
+      end
+    end
+  end
+
+  assign gnt_pend_valid_o = pend_valid_q;
+  assign gnt_pend_src_o = pend_src_q;
+  assign gnt_pend_urgent_o = pend_urgent_q;
+  assign gnt_msg_valid_o = gnt_msg_valid_q;
+  assign gnt_msg_last_o = gnt_msg_last_q;
+  assign gnt_msg_o = gnt_msg_q;
+  assign report_stale_o = m2_valid && m2_op == OpReport && m2_stale;
+  assign report_bad_o = m2_valid && m2_op == OpReport && m2_bad;
+  assign release_bad_o = d2_valid && d2_bad;
+
+  logic unused_bits;
+  assign unused_bits = ^{report_msg_i.mtype, report_body.reserved, m1_body.reserved};
+
+  // ASSERTIONS
+  logic issue_s1;
+  logic src_under_cap;
+  logic [TotalW+7:0] free_all;
+  logic [TotalW-1:0] total_after;
+  logic [TotalW:0] total_avail;
+  logic same_src;
+  logic [SrcOutW:0] src_avail;
+  logic m1_read;
+  logic m2_read;
+
+  assign issue_s1 = m1_valid && m1_op == OpIssue && m1_granted;
+  assign src_under_cap = src_out_q[AdapterW'(m1_ctx>>ClassW)] < SrcOutW'(cfg_i.source_cap);
+  assign free_all = (TotalW + 8)'(free_granules_i);
+  assign total_after = total_out_q + 1'b1 - TotalW'(release_grants);
+  assign total_avail = (TotalW + 1)'(total_out_q) + (TotalW + 1)'(issue_commit);
+  assign same_src = issue_commit && m2_src == d2_src;
+  assign src_avail = (SrcOutW + 1)'(src_out_q[d2_src]) + (SrcOutW + 1)'(same_src);
+  assign m1_read = m1_valid && m1_op == OpRead;
+  assign m2_read = m2_valid && m2_op == OpRead;
+
+  // A grant leaves stage 1 only if the buffer seen one cycle earlier covers every
+  // reservation plus this one, and its source is under the cap.
+  `CHB_ASSERT(a_grant_has_reservation, issue_s1 |-> $past(free_all)
+                                       >= need_granules && src_under_cap)
+  `CHB_ASSERT(a_grant_reserves, issue_commit |=> total_out_q == $past(total_after))
+  `CHB_ASSERT(a_reservation_never_negative, d2_valid |-> !outstanding_after[IssuedW-1])
+  `CHB_ASSERT(a_total_never_negative, d2_valid |-> total_avail >= (TotalW + 1)'(release_grants))
+  `CHB_ASSERT(a_source_never_negative, d2_valid |-> src_avail >= (SrcOutW + 1)'(release_grants))
+  `CHB_ASSERT(a_read_one_at_a_time, gnt_rd_valid_i |-> !rd_active_q && !m1_read && !m2_read)
+  `CHB_ASSERT(a_done_ctx_range, done_valid_i |-> 32'(done_i.ctx) < NumVoqs)
+  `CHB_ASSERT_KNOWN(a_done_valid_known, done_valid_i)
+  `CHB_ASSERT_KNOWN(a_report_valid_known, report_valid_i)
+  `CHB_ASSERT_KNOWN(a_rd_valid_known, gnt_rd_valid_i)
+  `CHB_ASSERT_KNOWN(a_msg_valid_known, gnt_msg_valid_o)
+  `CHB_ASSERT_KNOWN(a_pend_valid_known, gnt_pend_valid_o)
+  `CHB_COVER(c_report_release, d2_valid && d2_op == DopSettle && release_grants != '0)
+  `CHB_COVER(c_grant, issue_commit)
+  `CHB_COVER(c_grant_cancel, m2_valid && m2_op == OpIssue && !m2_granted)
+  `CHB_COVER(c_stale_report, report_stale_o)
+
+endmodule
