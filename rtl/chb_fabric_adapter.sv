@@ -238,7 +238,9 @@ module chb_fabric_adapter
     .rpt_rd_dest_i   (rpt_rd_dest),
     .rpt_msg_valid_o (rpt_msg_valid),
     .rpt_msg_last_o  (rpt_msg_last),
-    .rpt_msg_o       (rpt_msg)
+    .rpt_msg_o       (rpt_msg),
+    .grant_stale_o   (ctrl_ev.grant_stale),
+    .grant_over_cap_o(ctrl_ev.grant_over_cap)
   );
 
   // SPRAY SCHEDULER
@@ -361,7 +363,7 @@ module chb_fabric_adapter
     .gnt_msg_valid_i (gnt_msg_valid),
     .gnt_msg_last_i  (gnt_msg_last),
     .gnt_msg_i       (gnt_msg),
-    .ev_o            (ctrl_ev)
+    .msg_malformed_o (ctrl_ev.msg_malformed)
   );
 
   // EGRESS CREDIT SCHEDULER
@@ -384,7 +386,10 @@ module chb_fabric_adapter
     .gnt_rd_src_i    (gnt_rd_src),
     .gnt_msg_valid_o (gnt_msg_valid),
     .gnt_msg_last_o  (gnt_msg_last),
-    .gnt_msg_o       (gnt_msg)
+    .gnt_msg_o       (gnt_msg),
+    .report_stale_o  (ctrl_ev.report_stale),
+    .report_bad_o    (ctrl_ev.report_bad),
+    .release_bad_o   (ctrl_ev.release_bad)
   );
 
   // RESEQUENCER
