@@ -17,4 +17,5 @@ rtl/chb_ctrl_rx.sv
 rtl/chb_req_credit.sv
 rtl/chb_egress_credit.sv
 rtl/chb_ctrl_engine.sv
+rtl/chb_regs.sv
 rtl/chb_fabric_adapter.sv
