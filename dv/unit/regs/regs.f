@@ -1,0 +1,5 @@
++incdir+rtl
++define+CHB_PNR
+rtl/chb_pkg.sv
+rtl/chb_regs.sv
+dv/unit/regs/tb_regs.sv
