@@ -188,8 +188,8 @@ sideband at each start gives the source adapter, egress port, class and length.
 ``host_tx_ready_i`` may fall at any beat.
 
 A port whose ``host_tx_pause_i`` bit is high starts no new packet later than
-``PauseBound`` (64) cycles after the bit rises. A packet that has started is always
-completed.
+``PauseBound`` (64) cycles after the bit rises, not counting cycles in which
+``host_tx_ready_i`` is low. A packet that has started is always completed.
 
 Fabric links
 ------------
@@ -223,7 +223,8 @@ counted on its link by exactly one cause, in this order of precedence:
 #. payload CRC-32C.
 
 A received cell that finds the two-cell receive buffer full is dropped and counted as
-an overrun. Every error is also reported to plane health.
+an overrun. Every error other than an overrun is also reported to plane health,
+because an overrun says nothing about the plane.
 
 Cell format
 -----------
