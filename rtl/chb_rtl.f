@@ -18,4 +18,10 @@ rtl/chb_req_credit.sv
 rtl/chb_egress_credit.sv
 rtl/chb_ctrl_engine.sv
 rtl/chb_regs.sv
+rtl/chb_voq_flush.sv
+rtl/chb_voq_admit.sv
+rtl/chb_voq_mgr.sv
+rtl/chb_spray_arb.sv
+rtl/chb_spray_thresh.sv
+rtl/chb_spray.sv
 rtl/chb_fabric_adapter.sv

@@ -1,0 +1,344 @@
+VOQ manager and spray scheduler
+===============================
+
+The VOQ manager (``chb_voq_mgr``) holds the ingress cells in one linked list per VOQ and
+answers admission requests from the segmenter. The spray scheduler (``chb_spray``) picks
+one VOQ for one link every 2 cycles, dequeues its head cell, gets the cell's sequence
+number and cumulative charge from the request and credit unit and pushes the finished
+data cell into that link's transmit FIFO. We own both sides of the dequeue interface
+between them.
+
+VOQ manager
+-----------
+
+Storage and schedule
+~~~~~~~~~~~~~~~~~~~~
+
+A cell is stored as 2,048 bits: the payload, its CRC-32C and ``icell_meta_t``, with the
+spare bits written as zero. Bank 0 holds the low 1,024 bits and bank 1 the high 1,024
+bits. Both are one-port RAMs (``chb_ram_1p``).
+
+The unit works in 2-cycle slots. Slots start at even cycles counted from the first cycle
+out of reset. In the first cycle of a slot bank 0 writes and bank 1 reads, and in the
+second cycle the roles swap, so each slot takes one enqueue and one dequeue and every
+bank cycle is used under full load.
+
+* An enqueue writes its low half in the first cycle of its slot and its high half in the
+  second.
+* A dequeue reads its two halves in the third and fourth cycles after it arrives, in
+  whichever order the phase gives.
+
+List state per VOQ (head, head charge, tail, cells, backlog) lives in two copies of a
+1R1W RAM, one read by dequeues and one by enqueues and flushes. Both copies take every
+write. Each entry of the link RAM holds the next cell and that cell's charge, so a
+dequeue learns the new head and its charge from one read.
+
+Free cells come from three places, in this order of use:
+
+* a cell freed by a dequeue two slots earlier, once its reads are done;
+* the linked free list in the link RAM;
+* a counter of cells never used, which lets reset finish without a RAM walk.
+
+A freed cell that no enqueue takes is pushed onto the free list.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - port
+     - dir
+     - behaviour
+   * - ``adm_req_valid_i[i]``, ``adm_req_i[i]``
+     - in
+     - admission request on lane ``i`` (``voq``, ``cells``), taken every cycle
+   * - ``adm_rsp_valid_o[i]``, ``adm_rsp_ok_o[i]``
+     - out
+     - answer, exactly ``AdmLatency`` (2) cycles after the request
+   * - ``cell_valid_i``, ``cell_ready_o``, ``cell_i``
+     - in, out, in
+     - cells to enqueue. Ready is low during init and while the staging register holds a
+       cell not yet written, which a flush delays by one slot.
+   * - ``deq_valid_i``, ``deq_voq_i``
+     - in
+     - dequeue, at most once every 2 cycles, any phase
+   * - ``deq_rsp_valid_o``, ``deq_rsp_o``
+     - out
+     - the head cell, exactly ``DeqLatency`` (5) cycles after the dequeue
+   * - ``upd_valid_o``, ``upd_o``
+     - out
+     - VOQ state after every enqueue, dequeue and flush, at most one per cycle
+   * - ``ph_flush_valid_i``, ``ph_flush_dest_i``
+     - in
+     - flush every class of a destination, taken every cycle
+   * - ``sw_flush_valid_i``, ``sw_flush_voq_i``
+     - in
+     - flush one VOQ, at most once every 2 cycles
+   * - ``flush_valid_o``, ``flush_voq_o``
+     - out
+     - a VOQ was flushed in this cycle
+   * - ``init_done_o``
+     - out
+     - high once the unit takes traffic
+   * - ``ev_o``
+     - out
+     - counter increments, see Counters
+
+After reset the unit writes every VOQ entry once. ``init_done_o`` rises ``NumVoqs``
+cycles after reset is released (2,048 in the full build). Until then ``cell_ready_o`` is
+low, every admission request is refused and no dequeue may arrive.
+
+Updates
+~~~~~~~
+
+``upd_o`` carries the VOQ's cells, backlog (the sum of the charges of its cells) and the
+charge of its head cell, which is 0 when the VOQ is empty. An enqueue or a flush reports
+2 cycles after the start of its slot and a dequeue 3 cycles after it. When an enqueue and
+a dequeue of the same VOQ fall in one slot, the dequeue takes the head first and the new
+cell is appended after it, so a VOQ that held one cell ends with the new cell as its head.
+The pair gives a single update, with the cell count unchanged.
+
+A dequeue of an empty VOQ fails an assertion and changes nothing.
+
+Admission
+~~~~~~~~~
+
+A request for ``n`` cells of VOQ ``v`` in class ``c`` is admitted when all of these
+hold:
+
+* ``queued(v) + reserved(v) + n <= voq_limit``, where ``queued(v)`` is the cell count of
+  the last ``upd_o`` for ``v`` at or before the request cycle;
+* the part of ``n`` beyond ``class_reserve[c]`` less the class's private use fits in the
+  shared pool, which holds at most ``shared_limit`` cells;
+* the cells queued and reserved in all classes, plus ``n``, do not exceed
+  ``IngressCells``;
+* the VOQ already holds a reservation, or ``n`` is 0, or one of the ``min(64, NumVoqs)``
+  reservation entries is free.
+
+A request sees every ``upd_o`` up to its own cycle and every earlier request. Lane 0 is
+decided before lane 1 of the same cycle. A class takes its private cells first, and a
+release returns shared cells first. Limits may be changed at any time and apply to later
+requests. We expect ``sum(class_reserve) + shared_limit <= IngressCells``, but the total
+check keeps the buffer safe either way.
+
+Each enqueued cell takes one reserved cell of its VOQ. A cell that arrives without a
+reservation is still stored and counted against its class, with no limit checked. A
+cell's accounting is released at the ``upd_o`` of its dequeue.
+
+Flush
+~~~~~
+
+A flush removes the VOQ's whole list by splicing it onto the free list in one slot. Let
+``f`` be the cycle of ``flush_valid_o``. The flush was chosen at the slot start ``f - 8``
+and takes the enqueue position of the slot that starts at ``f - 2``. Where a flush meets
+other operations on the same VOQ, the outcome is fixed as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - operation on the flushed VOQ
+     - outcome
+   * - dequeue arriving before ``f - 7``
+     - applied before the flush, answered by ``f - 3`` at the latest
+   * - dequeue arriving from ``f - 7`` to ``f``
+     - no answer (``deq_rsp_valid_o`` stays low) and no change
+   * - dequeue arriving after ``f``
+     - applied to the VOQ as it is after the flush
+   * - cell enqueued in a slot that starts before ``f - 2``
+     - removed and counted
+   * - cell not yet enqueued by then
+     - stays in the VOQ. A cell accepted in cycle ``c`` is enqueued in the first slot
+       that starts after ``c`` and is not taken by a flush.
+   * - admission request made up to ``f - 2``
+     - in progress. Its reservation is released at ``f``, and the segmenter must drop
+       the rest of the packet.
+   * - admission request made from ``f - 1``
+     - keeps its reservation
+
+At ``f`` the unit also sends ``upd_o`` with zero cells, backlog and head charge. Every
+dequeue answered before the flush has its departure, and so its sequence number, ahead of
+``flush_valid_o``, which lets the request and credit unit use up one sequence number in
+order. Software flushes wait in a 2-entry FIFO and are taken first. Plane health flushes
+are kept as a destination bitmap, and the lowest destination is flushed one class at a
+time from class 0. One flush starts per slot. A flush requested for an empty VOQ is still
+announced. With nothing waiting, ``flush_valid_o`` follows a software request by 9 or 10
+cycles.
+
+Counters
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - field
+     - increment
+   * - ``tail_drop[c]``
+     - refused requests of class ``c`` in the answer cycle, 0 to 2
+   * - ``flush_cells``
+     - cells removed by the flush announced in this cycle. It also counts 1 for a
+       staged cell that found no free cell and was dropped, which only a cell without
+       reservation can meet.
+
+Spray scheduler
+---------------
+
+Decision
+~~~~~~~~
+
+Links are served in a fixed rotation, one link per 2-cycle slot. A flow (VOQ) requests a
+link when it is nonempty by its last ``voq_upd_i``, credited by its last ``elig_i``,
+not blocked in flight, pointed at that link, and its class is not in xoff on it. The link
+must also have room, which means its registered ``tx_ready_i`` is high and it has no
+decision of ours still on the way to its FIFO.
+
+The requests for a slot are worked out during the previous slot as per-class destination
+bitmaps. Only the arbitration closes in the 2-cycle loop:
+
+* cycle 1 applies the previous winner's term, the live set of each destination and the
+  class masks, takes the first class with a request (class 0 highest), and keeps the
+  preferred destinations of that class if any;
+* cycle 2 runs round robin over the destinations, from a per-class pointer that moves
+  past each winner.
+
+A destination is preferred when its VOQ's backlog is nonzero and at least the class total
+shifted right by ``threshold_shift``. The bit is evaluated at every update of the VOQ and
+is also refreshed by a sweep of one VOQ per cycle. Without the sweep, a full VOQ that
+neither receives nor sends keeps a stale bit and can starve behind a preferred one.
+
+Pointers
+~~~~~~~~
+
+Each flow has a plane pointer. After reset a flow's pointer is its destination plus its
+class, modulo the plane count, so the first decisions find requests on every link. A win
+moves the pointer to the plane after the link just used. The pointer acts as the first
+live plane at or after it, so a plane that leaves the live set is skipped from the next
+decision on. The live set (``spray_mask_i & reach_i[dest]``) is sampled at each slot
+boundary. Counted since a flow's live set last changed, its cells on its live planes then
+differ by at most one. A simulation checker in the RTL asserts this at every win.
+
+Decisions in flight
+~~~~~~~~~~~~~~~~~~~
+
+A decision's effects reach the scheduler only through the VOQ update, about 5 cycles
+later, and through the eligibility update that follows its departure. A flow that won one
+of the last 6 decisions is in flight. It may win again only while its last ``elig_i`` had
+``deep`` set. The winner of the previous slot may take the next link in the rotation
+directly, which is what lets a single flow win every slot.
+
+This places two requirements on the request and credit unit:
+
+* ``elig_i`` reflects a departure within 5 cycles of its ``dep_valid_o``;
+* ``deep`` means the flow's credit and its cells (by the last ``voq_upd_i``) each cover
+  at least 7 more departures of up to 236 bytes.
+
+Output
+~~~~~~
+
+The winner's dequeue leaves in the cycle after the decision. ``dep_valid_o`` and
+``dep_o`` (VOQ and charge) are driven in the cycle the answer arrives, and the cell waits
+in one buffer for its stamp, which must come exactly ``StampLatency`` (2) cycles later.
+The data cell is pushed in the stamp cycle, with the header built as the interface
+specification gives (``hcrc`` left for link transmit). A push must be accepted, and the
+unit asserts that ``tx_ready_i`` is high for it. Link transmit's ready must therefore
+depend only on room in its FIFO, which only this unit fills with data. A flow's cells
+enter a link FIFO in decision order, and so in sequence order.
+
+``xoff_i`` goes through one register. A cell decided before a rising xoff is seen is
+pushed at most 9 cycles after xoff rises, and finds at most one other cell waiting in
+that link's FIFO.
+
+A flow whose pointer names a link in xoff for its class waits for that link, because
+skipping it would break the plane balance. Under a long xoff on one link, a class
+therefore stops on every plane once its flows have reached that link.
+
+On ``flush_valid_i`` the flow is no longer nonempty until an update shows new cells, and
+a winner flushed in the last 3 cycles is dropped before its dequeue. A dequeue in the VOQ
+manager's fence gets no answer, and then no departure or push follows. ``voq_upd_i`` must
+stay low for ``NumVoqs`` cycles after reset, while the backlog RAMs are written, which
+the VOQ manager's own init ensures.
+
+Latencies
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - path
+     - cycles
+   * - ``adm_req_valid_i`` to ``adm_rsp_valid_o``
+     - 2
+   * - ``deq_valid_i`` to ``deq_rsp_valid_o``
+     - 5
+   * - decision to ``deq_valid_o``
+     - 1
+   * - decision to push on the link
+     - 8
+   * - ``sw_flush_valid_i`` to ``flush_valid_o``, nothing waiting
+     - 9 or 10
+
+Verification
+------------
+
+The unit testbenches are ``dv/unit/voq_mgr`` (proof build) and ``dv/unit/spray`` (pnr
+build). Each has its own reference models and runs in both simulators with the runs
+listed in its ``runs`` file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - run
+     - checks
+   * - ``voq_mgr`` ``random``
+     - two-lane admission, cells, dequeues and both flush kinds against the model of
+       cell order and content per VOQ, every update, every answer and both counters
+   * - ``same_slot``
+     - enqueue and dequeue of one VOQ in one slot, with one and with several cells queued
+   * - ``exhaust``
+     - the whole buffer filled three times, the free list and recycled cells reused
+   * - ``taildrop``, ``reserve``
+     - per-class drops, the class reserve and the shared pool
+   * - ``flush_progress``
+     - flush of a VOQ with a packet in progress, then a full-buffer request that only
+       passes if no reservation leaked
+   * - ``ph_flush``, ``reset_mid``
+     - destination flushes, and reset in mid-traffic with a request and a cell offered in
+       the first cycle out of reset
+   * - ``spray`` ``single_flow``
+     - rate of one flow on 8 and on 7 planes
+   * - ``full_load``
+     - one decision every 2 cycles with many flows
+   * - ``balance``
+     - plane counts per flow over 60 live-set changes
+   * - ``priority``, ``threshold``
+     - strict class priority, preference over the threshold and round robin fairness
+   * - ``xoff``
+     - latest start of a data cell after xoff, with links that take control cells
+   * - ``flush``, ``credit``, ``reset_mid``
+     - fenced dequeues, no dequeue beyond announced cells, no credit overdrawn with 2 KB
+       grants, and reset in mid-traffic
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - result (both simulators)
+     - measured
+   * - single flow, 8 planes
+     - 0.5 cells per cycle, 543 Gb/s of payload at 575 MHz
+   * - single flow, 7 planes
+     - 0.4375 cells per cycle, 475 Gb/s of payload
+   * - decisions at full load
+     - 5,000 in 10,000 cycles
+   * - round robin over 4 equal destinations
+     - 2,497 to 2,503 cells each of 10,000
+   * - latest data cell start after xoff
+     - 26 cycles (bound 64)
+
+Synthesis has not been run on these units, so the 2-cycle loop and the lane 1 admission
+path are not yet timed.

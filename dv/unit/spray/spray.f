@@ -1,0 +1,8 @@
++incdir+rtl
++define+CHB_PNR
+rtl/chb_pkg.sv
+rtl/chb_ram_1r1w.sv
+rtl/chb_spray_arb.sv
+rtl/chb_spray_thresh.sv
+rtl/chb_spray.sv
+dv/unit/spray/tb_spray.sv

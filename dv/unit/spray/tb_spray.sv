@@ -1,0 +1,910 @@
+// Unit testbench of the spray scheduler with behavioural VOQ, credit and link models.
+module tb_spray;
+  import chb_pkg::*;
+
+  localparam int MaxCycles = 400000;
+  localparam int DeepCells = 7;  // departures that deep must cover
+  localparam int CellCycles = 16;
+  localparam int LinkFifo = 2;
+  localparam real ClockGhz = 0.575;
+
+  // DUT PORTS
+  logic clk;
+  logic rst_ni;
+  spray_cfg_t cfg;
+  logic [AdapterIdW-1:0] self_id;
+  logic voq_upd_valid;
+  voq_upd_t voq_upd;
+  logic elig_valid;
+  elig_upd_t elig;
+  logic flush_valid;
+  logic [VoqW-1:0] flush_voq;
+  logic [NumPlanes-1:0] spray_mask;
+  logic [NumAdapters-1:0][NumPlanes-1:0] reach;
+  logic [NumPlanes-1:0][NumClasses-1:0] xoff;
+  logic deq_valid;
+  logic [VoqW-1:0] deq_voq;
+  logic deq_rsp_valid;
+  icell_t deq_rsp;
+  logic dep_valid;
+  departure_t dep;
+  logic stamp_valid;
+  stamp_t stamp;
+  logic [NumPlanes-1:0] tx_valid;
+  txcell_t tx_cell;
+  logic [NumPlanes-1:0] tx_ready;
+
+  chb_spray dut (
+    .clk_i          (clk),
+    .rst_ni         (rst_ni),
+    .cfg_i          (cfg),
+    .self_id_i      (self_id),
+    .voq_upd_valid_i(voq_upd_valid),
+    .voq_upd_i      (voq_upd),
+    .elig_valid_i   (elig_valid),
+    .elig_i         (elig),
+    .flush_valid_i  (flush_valid),
+    .flush_voq_i    (flush_voq),
+    .spray_mask_i   (spray_mask),
+    .reach_i        (reach),
+    .xoff_i         (xoff),
+    .deq_valid_o    (deq_valid),
+    .deq_voq_o      (deq_voq),
+    .deq_rsp_valid_i(deq_rsp_valid),
+    .deq_rsp_i      (deq_rsp),
+    .dep_valid_o    (dep_valid),
+    .dep_o          (dep),
+    .stamp_valid_i  (stamp_valid),
+    .stamp_i        (stamp),
+    .tx_valid_o     (tx_valid),
+    .tx_cell_o      (tx_cell),
+    .tx_ready_i     (tx_ready)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  longint cyc;
+  longint now;  // cycles since reset release
+  string test_name;
+
+  task automatic fail(input string msg);
+    $fatal(1, "cycle %0d: %s", now, msg);
+  endtask
+
+  function automatic int dest_of(input int v);
+    return v / NumClasses;
+  endfunction
+
+  function automatic int cls_of(input int v);
+    return v % NumClasses;
+  endfunction
+
+  // VOQ MODEL
+  icell_t vq[NumVoqs][$];
+  int backlog[NumVoqs];
+  // Updates sent and dequeues taken, per flow, to check that a dequeue relies only on
+  // cells announced before its decision.
+  typedef struct {
+    longint t;
+    int cells;
+  } ann_t;
+  ann_t ann_hist[NumVoqs][$];
+  longint deq_hist[NumVoqs][$];
+  longint last_flush[NumVoqs];
+  bit endless[NumVoqs];  // refilled to keep cells queued
+  int fill_depth;
+  int depth_of[NumVoqs];  // fill depth of one flow, 0 for the common one
+  int fixed_charge;  // 0 for random charges
+  longint upd_at[longint];  // cycle to VOQ of a scheduled update
+  longint fence_from[NumVoqs];  // dequeues from this cycle up to the flush get no answer
+  longint fence_to[NumVoqs];
+  longint flush_at[NumVoqs];
+  int next_id;
+  int deq_parity;  // parity of the cycles that carry dequeues
+
+  typedef struct {
+    longint due;
+    bit valid;
+    icell_t data;
+  } rsp_t;
+  rsp_t rsp_q[$];
+
+  // CREDIT MODEL
+  longint credit[NumVoqs];
+  bit credit_endless[NumVoqs];
+  int cells_seen[NumVoqs];  // cells in the last update sent
+  bit sent_elig[NumVoqs];
+  bit sent_deep[NumVoqs];
+  bit touched[NumVoqs];
+  int seq[NumVoqs];
+  longint cum[NumVoqs];
+  int deep_cells;
+
+  typedef struct {
+    longint due;
+    int voq;
+    icell_t data;
+    int seq;
+    longint cum;
+  } push_t;
+  push_t push_q[$];
+
+  // LINK MODEL
+  txcell_t link_fifo[NumPlanes][$];
+  longint link_busy_until[NumPlanes];
+  int link_since_ctrl[NumPlanes];  // cell slots since the last control cell
+  bit ctrl_slots;  // links take up to one control cell in 16 slots
+  longint xoff_rise[NumPlanes][NumClasses];  // -1 while low
+  longint xoff_worst;
+  int last_seq_on_link[NumVoqs][NumPlanes];
+
+  // BALANCE CHECK
+  int plane_count[NumVoqs][NumPlanes];
+  longint count_from[NumAdapters];  // decisions before this cycle are not counted
+  logic [NumPlanes-1:0] live_now[NumAdapters];
+
+  // STATISTICS
+  longint n_push;
+  longint n_push_flow[NumVoqs];
+  longint last_push[NumVoqs];
+  longint n_push_cls[NumClasses];
+  longint n_deq;
+  longint n_deq_window;
+  longint n_fenced;
+  longint n_balance_checks;
+
+  function automatic void model_reset();
+    for (int v = 0; v < NumVoqs; v++) begin
+      vq[v].delete();
+      backlog[v] = 0;
+      ann_hist[v].delete();
+      deq_hist[v].delete();
+      last_flush[v] = -1;
+      endless[v] = 1'b0;
+      depth_of[v] = 0;
+      fence_from[v] = -1;
+      fence_to[v] = -1;
+      flush_at[v] = -1;
+      credit[v] = 0;
+      credit_endless[v] = 1'b0;
+      cells_seen[v] = 0;
+      sent_elig[v] = 1'b0;
+      sent_deep[v] = 1'b0;
+      touched[v] = 1'b0;
+      seq[v] = 0;
+      cum[v] = 0;
+      n_push_flow[v] = 0;
+      last_push[v] = -1;
+      for (int l = 0; l < NumPlanes; l++) begin
+        last_seq_on_link[v][l] = -1;
+        plane_count[v][l] = 0;
+      end
+    end
+    upd_at.delete();
+    rsp_q.delete();
+    push_q.delete();
+    for (int l = 0; l < NumPlanes; l++) begin
+      link_fifo[l].delete();
+      link_busy_until[l] = 0;
+      link_since_ctrl[l] = 0;
+      for (int c = 0; c < NumClasses; c++) xoff_rise[l][c] = -1;
+    end
+    for (int d = 0; d < NumAdapters; d++) count_from[d] = 0;
+  endfunction
+
+  function automatic icell_t new_cell(input int v);
+    icell_t c;
+    for (int w = 0; w < PayloadBits / 32; w++) c.payload[32*w+:32] = $urandom;
+    c.payload[31:0] = next_id;
+    next_id++;
+    c.voq = VoqW'(v);
+    c.pcrc = $urandom;
+    c.meta.fill = 8'(PayloadBytes);
+    c.meta.first_offset = 8'($urandom);
+    c.meta.cont_bad = 1'($urandom);
+    c.meta.charge = fixed_charge != 0 ? 8'(fixed_charge) : 8'($urandom_range(1, PayloadBytes));
+    return c;
+  endfunction
+
+  // An arrival needs a free update slot one cycle ahead.
+  function automatic bit arrive(input int v);
+    icell_t c;
+    if (upd_at.exists(now + 1)) return 1'b0;
+    c = new_cell(v);
+    vq[v].push_back(c);
+    backlog[v] += c.meta.charge;
+    upd_at[now+1] = v;
+    return 1'b1;
+  endfunction
+
+  // Cells of the last update sent 3 or more cycles ago and not before the VOQ's last
+  // flush, less the dequeues taken since.
+  function automatic int known_cells(input int v);
+    int k;
+    int n;
+    k = -1;
+    foreach (ann_hist[v][i]) begin
+      if (ann_hist[v][i].t <= now - 3 && ann_hist[v][i].t >= last_flush[v]) k = i;
+    end
+    if (k < 0) return 0;
+    n = ann_hist[v][k].cells;
+    foreach (deq_hist[v][i]) if (deq_hist[v][i] >= ann_hist[v][k].t) n--;
+    while (deq_hist[v].size() > 32) void'(deq_hist[v].pop_front());
+    return n;
+  endfunction
+
+  // OBSERVE ONE CYCLE
+  task automatic observe();
+    // link starts
+    for (int l = 0; l < NumPlanes; l++) begin
+      if (ctrl_slots && now >= link_busy_until[l] && link_fifo[l].size() > 0 &&
+          link_since_ctrl[l] >= 15 && $urandom_range(1) == 0) begin
+        link_busy_until[l] = now + CellCycles;
+        link_since_ctrl[l] = 0;
+      end
+      if (now >= link_busy_until[l] && link_fifo[l].size() > 0) begin
+        txcell_t tc;
+        tc = link_fifo[l].pop_front();
+        link_busy_until[l] = now + CellCycles;
+        link_since_ctrl[l]++;
+        if (xoff_rise[l][tc.hdr.cls] >= 0) begin
+          longint late;
+          late = now - xoff_rise[l][tc.hdr.cls];
+          if (late > xoff_worst) xoff_worst = late;
+          if (late > XoffBound) fail($sformatf("link %0d class %0d starts %0d cycles after xoff",
+                                               l, tc.hdr.cls, late));
+        end
+      end
+    end
+
+    // dequeue
+    if (deq_valid) begin
+      int v;
+      rsp_t r;
+      v = deq_voq;
+      deq_parity = now % 2;
+      n_deq++;
+      n_deq_window++;
+      r.due = now + DeqLatency;
+      r.valid = 1'b0;
+      if (fence_from[v] >= 0 && now >= fence_from[v] && now <= fence_to[v]) begin
+        n_fenced++;
+      end else begin
+        if (vq[v].size() == 0) fail($sformatf("dequeue of empty voq %0d", v));
+        if (known_cells(v) <= 0) begin
+          fail($sformatf("dequeue of voq %0d without a cell announced 3 cycles before", v));
+        end
+        deq_hist[v].push_back(now);
+        r.valid = 1'b1;
+        r.data = vq[v].pop_front();
+        backlog[v] -= r.data.meta.charge;
+        if (upd_at.exists(now + 3)) fail("model: update slot of a dequeue taken");
+        upd_at[now+3] = v;
+      end
+      rsp_q.push_back(r);
+    end
+
+    // departure
+    if (dep_valid !== deq_rsp_valid) fail("departure does not follow the dequeue answer");
+    if (dep_valid) begin
+      int v;
+      push_t p;
+      v = dep.voq;
+      if (dep.voq !== deq_rsp.voq || dep.charge !== deq_rsp.meta.charge) fail("departure fields");
+      if (!credit_endless[v]) begin
+        credit[v] -= dep.charge;
+        if (credit[v] < 0) fail($sformatf("voq %0d credit overdrawn to %0d", v, credit[v]));
+      end
+      cum[v] += dep.charge;
+      p.due = now + StampLatency;
+      p.voq = v;
+      p.data = deq_rsp;
+      p.seq = seq[v] % (1 << SeqW);
+      p.cum = cum[v] % (64'd1 << 32);
+      seq[v]++;
+      push_q.push_back(p);
+      touched[v] = 1'b1;
+    end
+
+    // push into a link
+    if (tx_valid != '0) begin
+      int l;
+      push_t p;
+      int v;
+      l = -1;
+      for (int k = 0; k < NumPlanes; k++) if (tx_valid[k]) l = k;
+      if ($countones(tx_valid) != 1) fail("push on more than one link");
+      if (push_q.size() == 0 || push_q[0].due != now) fail("push without a stamped departure");
+      p = push_q.pop_front();
+      v = p.voq;
+      if (link_fifo[l].size() >= LinkFifo) fail($sformatf("push into full link %0d", l));
+      if (tx_cell.hdr.ctype !== CellData || int'(tx_cell.hdr.dest) != dest_of(v) ||
+          int'(tx_cell.hdr.cls) != cls_of(v) || tx_cell.hdr.src !== self_id ||
+          int'(tx_cell.hdr.seq) != p.seq || int'(tx_cell.hdr.plane) != l ||
+          tx_cell.hdr.first_offset !== p.data.meta.first_offset ||
+          tx_cell.hdr.fill !== p.data.meta.fill || tx_cell.hdr.cont_bad !== p.data.meta.cont_bad ||
+          tx_cell.hdr.msg_count !== '0 || tx_cell.hdr.credit_cum !== 32'(p.cum) ||
+          tx_cell.hdr.reserved !== '0) begin
+        fail($sformatf("header of voq %0d seq %0d on link %0d: %p", v, p.seq, l, tx_cell.hdr));
+      end
+      if (tx_cell.payload !== p.data.payload || tx_cell.pcrc !== p.data.pcrc) begin
+        fail($sformatf("payload of voq %0d seq %0d is cell %0d, expected %0d", v, p.seq,
+                       tx_cell.payload[31:0], p.data.payload[31:0]));
+      end
+      if (last_seq_on_link[v][l] >= 0 &&
+          ((p.seq - last_seq_on_link[v][l]) & ((1 << SeqW) - 1)) >= (1 << (SeqW - 1))) begin
+        fail($sformatf("voq %0d seq %0d enters link %0d after seq %0d", v, p.seq, l,
+                       last_seq_on_link[v][l]));
+      end
+      last_seq_on_link[v][l] = p.seq;
+      link_fifo[l].push_back(tx_cell);
+      n_push++;
+      n_push_flow[v]++;
+      last_push[v] = now;
+      n_push_cls[cls_of(v)]++;
+      balance_push(v, l);
+    end
+
+    // updates sent this cycle are what the credit model sees
+    if (voq_upd_valid) begin
+      cells_seen[voq_upd.voq] = voq_upd.cells;
+      touched[voq_upd.voq] = 1'b1;
+    end
+  endtask
+
+  // Counts per plane since the flow's live set changed, decided at least 4 cycles later.
+  task automatic balance_push(input int v, input int l);
+    int d;
+    int lo;
+    int hi;
+    d = dest_of(v);
+    if (now - 8 < count_from[d]) return;
+    if (!live_now[d][l]) fail($sformatf("voq %0d sent on link %0d outside its live set", v, l));
+    plane_count[v][l]++;
+    lo = 1 << 30;
+    hi = 0;
+    for (int k = 0; k < NumPlanes; k++) begin
+      if (live_now[d][k]) begin
+        if (plane_count[v][k] < lo) lo = plane_count[v][k];
+        if (plane_count[v][k] > hi) hi = plane_count[v][k];
+      end
+    end
+    n_balance_checks++;
+    if (hi - lo > 1) fail($sformatf("voq %0d plane counts differ by %0d", v, hi - lo));
+  endtask
+
+  // DRIVE ONE CYCLE
+  task automatic drive_models();
+    // dequeue answers
+    deq_rsp_valid <= 1'b0;
+    if (rsp_q.size() > 0 && rsp_q[0].due == now) begin
+      rsp_t r;
+      r = rsp_q.pop_front();
+      deq_rsp_valid <= r.valid;
+      deq_rsp <= r.data;
+    end
+
+    // stamps
+    stamp_valid <= 1'b0;
+    if (push_q.size() > 0) begin
+      foreach (push_q[i]) begin
+        if (push_q[i].due == now) begin
+          stamp_valid <= 1'b1;
+          stamp <= '{seq: SeqW'(push_q[i].seq), credit_cum: 32'(push_q[i].cum)};
+        end
+      end
+    end
+
+    // flushes
+    flush_valid <= 1'b0;
+    for (int v = 0; v < NumVoqs; v++) begin
+      if (flush_at[v] == now) begin
+        flush_valid <= 1'b1;
+        flush_voq <= VoqW'(v);
+        vq[v].delete();
+        backlog[v] = 0;
+        flush_at[v] = -1;
+        last_flush[v] = now;
+        seq[v]++;
+        for (int l = 0; l < NumPlanes; l++) plane_count[v][l] = 0;
+      end
+    end
+
+    // VOQ updates
+    voq_upd_valid <= 1'b0;
+    if (upd_at.exists(now)) begin
+      int v;
+      v = upd_at[now];
+      upd_at.delete(now);
+      voq_upd_valid <= 1'b1;
+      ann_hist[v].push_back('{t: now, cells: vq[v].size()});
+      if (ann_hist[v].size() > 16) void'(ann_hist[v].pop_front());
+      voq_upd <= '{
+          voq: VoqW'(v),
+          cells: (IcellW + 1)'(vq[v].size()),
+          backlog: 24'(backlog[v]),
+          head_charge: vq[v].size() > 0 ? vq[v][0].meta.charge : 8'd0
+      };
+    end
+
+    // eligibility, falls first
+    elig_valid <= 1'b0;
+    begin
+      int pick;
+      bit pick_fall;
+      pick = -1;
+      pick_fall = 1'b0;
+      for (int v = 0; v < NumVoqs; v++) begin
+        if (touched[v]) begin
+          bit e;
+          bit dp;
+          bit fall;
+          e = (credit_endless[v] || credit[v] >= PayloadBytes) && cells_seen[v] > 0;
+          dp = (credit_endless[v] || credit[v] >= deep_cells * PayloadBytes) &&
+              cells_seen[v] >= deep_cells;
+          if (e == sent_elig[v] && dp == sent_deep[v]) begin
+            touched[v] = 1'b0;
+          end else begin
+            fall = (sent_elig[v] && !e) || (sent_deep[v] && !dp);
+            if (pick < 0 || (fall && !pick_fall)) begin
+              pick = v;
+              pick_fall = fall;
+            end
+          end
+        end
+      end
+      if (pick >= 0) begin
+        bit e;
+        bit dp;
+        e = (credit_endless[pick] || credit[pick] >= PayloadBytes) && cells_seen[pick] > 0;
+        dp = (credit_endless[pick] || credit[pick] >= deep_cells * PayloadBytes) &&
+            cells_seen[pick] >= deep_cells;
+        elig_valid <= 1'b1;
+        elig <= '{voq: VoqW'(pick), eligible: e, deep: dp};
+        sent_elig[pick] = e;
+        sent_deep[pick] = dp;
+        touched[pick] = 1'b0;
+      end
+    end
+
+    // link room
+    for (int l = 0; l < NumPlanes; l++) tx_ready[l] <= link_fifo[l].size() < LinkFifo;
+  endtask
+
+  // Endless flows keep fill_depth cells queued, one arrival per cycle at most.
+  task automatic refill();
+    int start;
+    start = $urandom_range(NumVoqs - 1);
+    for (int k = 0; k < NumVoqs; k++) begin
+      int v;
+      v = (start + k) % NumVoqs;
+      if (endless[v] && flush_at[v] < 0 &&
+          vq[v].size() < (depth_of[v] != 0 ? depth_of[v] : fill_depth)) begin
+        void'(arrive(v));
+        return;
+      end
+    end
+  endtask
+
+  task automatic step();
+    @(posedge clk);
+    cyc++;
+    if (cyc > MaxCycles) fail("watchdog: test did not finish");
+    observe();
+    now++;
+    refill();
+    drive_models();
+  endtask
+
+  // LIVE SET AND XOFF
+  task automatic set_live(input logic [NumPlanes-1:0] mask,
+                          input logic [NumAdapters-1:0][NumPlanes-1:0] r);
+    for (int d = 0; d < NumAdapters; d++) begin
+      logic [NumPlanes-1:0] nl;
+      nl = mask & r[d];
+      if (nl != live_now[d]) begin
+        count_from[d] = now + 4;
+        for (int c = 0; c < NumClasses; c++) begin
+          for (int l = 0; l < NumPlanes; l++) plane_count[d*NumClasses+c][l] = 0;
+        end
+      end
+      live_now[d] = nl;
+    end
+    spray_mask <= mask;
+    reach <= r;
+  endtask
+
+  task automatic set_xoff(input int l, input int c, input bit on);
+    if (on && xoff_rise[l][c] < 0) xoff_rise[l][c] = now;
+    if (!on) xoff_rise[l][c] = -1;
+    xoff[l][c] <= on;
+  endtask
+
+  task automatic do_reset();
+    logic [NumAdapters-1:0][NumPlanes-1:0] all;
+    rst_ni <= 1'b0;
+    voq_upd_valid <= 1'b0;
+    elig_valid <= 1'b0;
+    flush_valid <= 1'b0;
+    deq_rsp_valid <= 1'b0;
+    stamp_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+    model_reset();
+    now = 0;
+    for (int d = 0; d < NumAdapters; d++) begin
+      all[d] = '1;
+      live_now[d] = '1;
+    end
+    spray_mask <= '1;
+    reach <= all;
+    xoff <= '0;
+    voq_upd_valid <= 1'b0;
+    flush_valid <= 1'b0;
+    deq_rsp_valid <= 1'b0;
+    stamp_valid <= 1'b0;
+    tx_ready <= '1;
+    rst_ni <= 1'b1;
+    // an eligibility update in the first cycle out of reset is taken
+    elig_valid <= 1'b1;
+    elig <= '{voq: '0, eligible: 1'b1, deep: 1'b0};
+    sent_elig[0] = 1'b1;
+    @(posedge clk);
+    cyc++;
+    if (deq_valid) fail("dequeue in the first cycle out of reset");
+    now++;
+    elig_valid <= 1'b0;
+    // updates wait for the VOQ manager's init, which is as long as this unit's
+    repeat (NumVoqs + 2) step();
+  endtask
+
+  function automatic void flows_endless(input int lo, input int hi, input int stride);
+    for (int v = lo; v <= hi; v += stride) begin
+      endless[v] = 1'b1;
+      credit_endless[v] = 1'b1;
+    end
+  endfunction
+
+  // Schedules a flush 8 cycles ahead, so dequeues in its fence can be dropped.
+  // The flush update takes a cycle of the parity that dequeue updates never use.
+  task automatic schedule_flush(input int v);
+    longint f;
+    f = now + 8;
+    if (f % 2 != deq_parity) f++;
+    if (upd_at.exists(f)) fail("model: flush update slot taken");
+    flush_at[v] = f;
+    fence_from[v] = f - 7;
+    fence_to[v] = f;
+    upd_at[f] = v;
+  endtask
+
+  task automatic window_reset();
+    n_deq_window = 0;
+    n_push = 0;
+    for (int v = 0; v < NumVoqs; v++) n_push_flow[v] = 0;
+    for (int c = 0; c < NumClasses; c++) n_push_cls[c] = 0;
+  endtask
+
+  // TESTS
+  task automatic test_single_flow();
+    real rate;
+    real gbps;
+    int v;
+    v = 5 * NumClasses + 2;
+    fixed_charge = 228;
+    flows_endless(v, v, 1);
+    repeat (200) step();
+    window_reset();
+    repeat (20000) step();
+    rate = real'(n_push) / 20000.0;
+    gbps = rate * 236.0 * 8.0 * ClockGhz;
+    $display("RESULT single flow, 8 planes: %0.4f cells/cycle, one cell every %0.2f cycles, %0.1f Gb/s payload, %0.1f Gb/s packet bytes",
+             rate, 1.0 / rate, gbps, rate * 228.0 * 8.0 * ClockGhz);
+    if (gbps < 400.0) fail("single flow below 400 Gb/s");
+    set_live(8'b1111_0111, reach);
+    repeat (200) step();
+    window_reset();
+    repeat (20000) step();
+    rate = real'(n_push) / 20000.0;
+    gbps = rate * 236.0 * 8.0 * ClockGhz;
+    $display("RESULT single flow, 7 planes: %0.4f cells/cycle, %0.1f Gb/s payload", rate, gbps);
+    if (gbps < 400.0) fail("single flow on 7 planes below 400 Gb/s");
+  endtask
+
+  task automatic test_full_load();
+    // queues fill before credit arrives
+    for (int v = 0; v < NumVoqs; v += 37) endless[v] = 1'b1;
+    repeat (1500) step();
+    flows_endless(0, NumVoqs - 1, 37);
+    for (int v = 0; v < NumVoqs; v += 37) touched[v] = 1'b1;
+    repeat (400) step();
+    window_reset();
+    repeat (10000) step();
+    $display("RESULT full load: %0d decisions in 10000 cycles", n_deq_window);
+    if (n_deq_window != 5000) fail($sformatf("%0d decisions in 10000 cycles, expected 5000",
+                                             n_deq_window));
+  endtask
+
+  task automatic test_balance();
+    logic [NumAdapters-1:0][NumPlanes-1:0] r;
+    for (int d = 0; d < 6; d++) begin
+      for (int c = 0; c < 3; c++) begin
+        endless[d*NumClasses+c] = 1'b1;
+        credit_endless[d*NumClasses+c] = 1'b1;
+      end
+    end
+    for (int round = 0; round < 60; round++) begin
+      logic [NumPlanes-1:0] mask;
+      mask = NumPlanes'($urandom) | NumPlanes'(1 << $urandom_range(NumPlanes - 1));
+      for (int d = 0; d < NumAdapters; d++) r[d] = '1;
+      for (int d = 0; d < 6; d++) begin
+        if ($urandom_range(2) == 0) r[d] = NumPlanes'($urandom) | NumPlanes'(1 << $urandom_range(NumPlanes - 1));
+      end
+      set_live(mask, r);
+      repeat ($urandom_range(60, 400)) step();
+    end
+    if (n_balance_checks < 1000) fail("too few cells counted for balance");
+    $display("RESULT balance: %0d cells checked over 60 live-set changes", n_balance_checks);
+  endtask
+
+  task automatic test_priority();
+    // class 0 on destinations 0..7 with deep queues, class 1 on 8..15
+    for (int d = 0; d < 8; d++) begin
+      endless[d*NumClasses] = 1'b1;
+      depth_of[d*NumClasses] = 100;
+    end
+    for (int d = 8; d < 16; d++) endless[d*NumClasses+1] = 1'b1;
+    repeat (2000) step();
+    for (int d = 0; d < 8; d++) flows_endless(d * NumClasses + 0, d * NumClasses + 0, 1);
+    for (int d = 8; d < 16; d++) flows_endless(d * NumClasses + 1, d * NumClasses + 1, 1);
+    for (int v = 0; v < 16 * NumClasses; v++) touched[v] = 1'b1;
+    repeat (300) step();
+    window_reset();
+    repeat (6000) step();
+    $display("RESULT priority, both classes: class0 %0d class1 %0d", n_push_cls[0], n_push_cls[1]);
+    if (n_push_cls[1] != 0 || n_push_cls[0] < 2900) fail("class 1 served while class 0 waited");
+    // class 0 held off link 3: its flows wait there and class 1 moves in
+    set_xoff(3, 0, 1'b1);
+    repeat (300) step();
+    window_reset();
+    repeat (6000) step();
+    $display("RESULT priority, class 0 xoff on link 3: class0 %0d class1 %0d", n_push_cls[0],
+             n_push_cls[1]);
+    if (n_push_cls[1] == 0) fail("class 1 never used the link class 0 left");
+    set_xoff(3, 0, 1'b0);
+    // class 0 runs dry: class 1 gets everything
+    for (int d = 0; d < 8; d++) endless[d*NumClasses] = 1'b0;
+    repeat (2500) step();
+    window_reset();
+    repeat (4000) step();
+    $display("RESULT priority, class 0 idle: class0 %0d class1 %0d", n_push_cls[0],
+             n_push_cls[1]);
+    if (n_push_cls[1] < 1900) fail("class 1 not served once class 0 is idle");
+  endtask
+
+  task automatic test_threshold();
+    int big;
+    longint others;
+    // destination 0 builds most of the class backlog before it gets credit
+    cfg.threshold_shift = 4'd1;
+    big = 0;
+    fill_depth = 3;
+    depth_of[big] = 200;
+    endless[big] = 1'b1;
+    repeat (1200) step();
+    credit_endless[big] = 1'b1;
+    touched[big] = 1'b1;
+    for (int d = 1; d < 4; d++) flows_endless(d * NumClasses, d * NumClasses, 1);
+    repeat (300) step();
+    window_reset();
+    repeat (8000) step();
+    others = n_push - n_push_flow[big];
+    $display("RESULT threshold: preferred destination %0d cells, others %0d", n_push_flow[big],
+             others);
+    if (n_push_flow[big] < 9 * others) fail("the destination over the threshold was not preferred");
+    // equal backlogs, all over the threshold: round robin shares the class evenly
+    depth_of[big] = 0;
+    fill_depth = 12;
+    fixed_charge = 200;
+    cfg.threshold_shift = 4'd3;
+    repeat (2000) step();
+    window_reset();
+    repeat (20000) step();
+    begin
+      longint lo;
+      longint hi;
+      lo = n_push;
+      hi = 0;
+      for (int d = 0; d < 4; d++) begin
+        if (n_push_flow[d*NumClasses] < lo) lo = n_push_flow[d*NumClasses];
+        if (n_push_flow[d*NumClasses] > hi) hi = n_push_flow[d*NumClasses];
+      end
+      $display("RESULT round robin over 4 destinations: min %0d max %0d of %0d cells", lo, hi,
+               n_push);
+      if (real'(hi) > 1.1 * real'(lo)) fail("round robin shares differ by more than 10%");
+    end
+  endtask
+
+  task automatic test_xoff();
+    ctrl_slots = 1'b1;
+    for (int d = 0; d < 16; d++) begin
+      flows_endless(d * NumClasses + (d % 3), d * NumClasses + (d % 3), 1);
+    end
+    for (int round = 0; round < 3000; round++) begin
+      int l;
+      int c;
+      l = $urandom_range(NumPlanes - 1);
+      c = $urandom_range(2);
+      set_xoff(l, c, xoff_rise[l][c] < 0);
+      repeat ($urandom_range(2, 40)) step();
+    end
+    $display("RESULT xoff: latest data cell start %0d cycles after xoff, bound %0d", xoff_worst,
+             XoffBound);
+    if (xoff_worst <= 0) fail("xoff was never tested against a waiting cell");
+  endtask
+
+  task automatic test_flush();
+    longint flushed_at[NumVoqs];
+    int not_served;
+    for (int v = 0; v < NumVoqs; v++) flushed_at[v] = -1;
+    for (int d = 0; d < 64; d++) flows_endless(d * NumClasses, d * NumClasses, 1);
+    repeat (300) step();
+    for (int round = 0; round < 60; round++) begin
+      int v;
+      v = $urandom_range(63) * NumClasses;
+      if (flush_at[v] < 0) begin
+        schedule_flush(v);
+        flushed_at[v] = flush_at[v];
+      end
+      repeat ($urandom_range(12, 80)) step();
+    end
+    repeat (3000) step();
+    // one flow alone wins every slot, so its flush meets decisions in flight
+    for (int d = 0; d < 64; d++) endless[d*NumClasses] = 1'b0;
+    repeat (3000) step();
+    for (int round = 0; round < 20; round++) begin
+      int v;
+      v = 9 * NumClasses;
+      flows_endless(v, v, 1);
+      repeat ($urandom_range(100, 200)) step();
+      schedule_flush(v);
+      flushed_at[v] = flush_at[v];
+      repeat ($urandom_range(30, 60)) step();
+    end
+    repeat (500) step();
+    not_served = 0;
+    for (int w = 0; w < NumVoqs; w++) if (flushed_at[w] >= 0 && last_push[w] <= flushed_at[w]) not_served++;
+    $display("RESULT flush: %0d dequeues dropped by a fence, %0d cells sent", n_fenced, n_push);
+    if (not_served != 0) fail($sformatf("%0d flows not served after their flush", not_served));
+    if (n_fenced == 0) fail("no dequeue met a fence");
+  endtask
+
+  task automatic test_credit();
+    // credit arrives in 2 KB grants, only while a flow holds less than 4 KB
+    fixed_charge = 0;
+    fill_depth = 10;
+    for (int d = 0; d < 24; d++) endless[d*NumClasses+(d%2)] = 1'b1;
+    for (int t = 0; t < 30000; t++) begin
+      step();
+      if ($urandom_range(29) == 0) begin
+        int v;
+        v = $urandom_range(23) * NumClasses;
+        v += (v / NumClasses) % 2;
+        if (credit[v] < 4096) begin
+          credit[v] += GrantBytes;
+          touched[v] = 1'b1;
+        end
+      end
+    end
+    // every other plane down, so a flow's next live plane comes two decisions later
+    set_live(8'b0101_0101, reach);
+    // sparse single cells with plenty of credit: a flow may not win twice on one cell
+    for (int d = 0; d < 24; d++) begin
+      endless[d*NumClasses+(d%2)] = 1'b0;
+      credit_endless[d*NumClasses+(d%2)] = 1'b1;
+      touched[d*NumClasses+(d%2)] = 1'b1;
+    end
+    repeat (200) step();
+    for (int t = 0; t < 20000; t++) begin
+      step();
+      if ($urandom_range(5) == 0) begin
+        int v;
+        v = $urandom_range(23) * NumClasses;
+        v += (v / NumClasses) % 2;
+        if (vq[v].size() < 2) void'(arrive(v));
+      end
+    end
+    // leaving endless credit, a flow keeps enough for the decisions in flight
+    for (int d = 0; d < 24; d++) begin
+      endless[d*NumClasses+(d%2)] = 1'b1;
+      credit_endless[d*NumClasses+(d%2)] = 1'b0;
+      credit[d*NumClasses+(d%2)] = 2 * DeepCells * PayloadBytes;
+      touched[d*NumClasses+(d%2)] = 1'b1;
+    end
+    for (int t = 0; t < 30000; t++) begin
+      step();
+      if ($urandom_range(29) == 0) begin
+        int v;
+        v = $urandom_range(23) * NumClasses;
+        v += (v / NumClasses) % 2;
+        if (credit[v] < 4096) begin
+          credit[v] += GrantBytes;
+          touched[v] = 1'b1;
+        end
+      end
+    end
+    $display("RESULT credit: %0d cells sent against 2 KB grants, no credit overdrawn", n_push);
+    if (n_push < 2000) fail("too little traffic under limited credit");
+  endtask
+
+  task automatic test_reset_mid();
+    for (int round = 0; round < 3; round++) begin
+      flows_endless(0, 255, 5);
+      repeat ($urandom_range(500, 2000)) step();
+      do_reset();
+    end
+    flows_endless(0, 255, 5);
+    window_reset();
+    repeat (3000) step();
+    if (n_push < 1000) fail("no traffic after reset");
+  endtask
+
+  // MAIN
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "full_load";
+    void'($urandom(seed));
+    cyc = 0;
+    next_id = 0;
+    n_deq = 0;
+    n_fenced = 0;
+    n_balance_checks = 0;
+    xoff_worst = 0;
+    ctrl_slots = 1'b0;
+    fill_depth = 16;
+    fixed_charge = 0;
+    deq_parity = 0;
+    if (!$value$plusargs("deep_cells=%d", deep_cells)) deep_cells = DeepCells;
+    cfg = '0;
+    cfg.threshold_shift = 4'd3;
+    self_id = AdapterIdW'($urandom);
+    rst_ni = 1'b0;
+    elig_valid = 1'b0;
+    elig = '0;
+    voq_upd_valid = 1'b0;
+    voq_upd = '0;
+    flush_valid = 1'b0;
+    flush_voq = '0;
+    deq_rsp_valid = 1'b0;
+    deq_rsp = '0;
+    stamp_valid = 1'b0;
+    stamp = '0;
+    spray_mask = '1;
+    reach = '1;
+    xoff = '0;
+    tx_ready = '1;
+    do_reset();
+
+    case (test_name)
+      "single_flow": test_single_flow();
+      "full_load": test_full_load();
+      "balance": test_balance();
+      "priority": test_priority();
+      "threshold": test_threshold();
+      "xoff": test_xoff();
+      "flush": test_flush();
+      "credit": test_credit();
+      "reset_mid": test_reset_mid();
+      default: fail({"unknown test ", test_name});
+    endcase
+
+    $display("dequeues %0d, fenced %0d, balance checks %0d", n_deq, n_fenced, n_balance_checks);
+    if (n_deq == 0) fail("nothing was dequeued");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

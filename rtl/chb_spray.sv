@@ -1,0 +1,394 @@
+// Spray scheduler: per-flow plane pointers and one link decision every 2 cycles.
+module chb_spray
+  import chb_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+  input spray_cfg_t cfg_i,
+  input logic [AdapterIdW-1:0] self_id_i,
+  input logic voq_upd_valid_i,
+  // Eligibility by head charge is decided by the request and credit unit.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input voq_upd_t voq_upd_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic elig_valid_i,
+  input elig_upd_t elig_i,
+  input logic flush_valid_i,
+  input logic [VoqW-1:0] flush_voq_i,
+  input logic [NumPlanes-1:0] spray_mask_i,
+  input logic [NumAdapters-1:0][NumPlanes-1:0] reach_i,
+  input logic [NumPlanes-1:0][NumClasses-1:0] xoff_i,
+  output logic deq_valid_o,
+  output logic [VoqW-1:0] deq_voq_o,
+  input logic deq_rsp_valid_i,
+  input icell_t deq_rsp_i,
+  output logic dep_valid_o,
+  output departure_t dep_o,
+  input logic stamp_valid_i,
+  input stamp_t stamp_i,
+  output logic [NumPlanes-1:0] tx_valid_o,
+  output txcell_t tx_cell_o,
+  input logic [NumPlanes-1:0] tx_ready_i
+);
+  `include "chb_assert.svh"
+
+  // A winner stays in flight for this many later decisions, which covers the VOQ update
+  // and an eligibility update sent up to 5 cycles after its departure.
+  localparam int unsigned LandSlots = 6;
+  // Cycles from a decision until its push shows in the registered link ready.
+  localparam int unsigned FlightCycles = 10;
+  localparam int unsigned FlightW = $clog2(FlightCycles + 1);
+
+  typedef logic [NumClasses-1:0][NumAdapters-1:0] flow_map_t;
+
+  // Bit q is set when a pointer at plane q selects plane target over this live set.
+  function automatic logic [NumPlanes-1:0] plane_match(input logic [NumPlanes-1:0] live,
+                                                       input logic [PlaneW-1:0] target);
+    logic [NumPlanes-1:0] match;
+    for (int q = 0; q < NumPlanes; q++) begin
+      logic found;
+      found = 1'b0;
+      match[q] = 1'b0;
+      for (int k = 0; k < NumPlanes; k++) begin
+        logic [PlaneW-1:0] p;
+        p = PlaneW'(q + k);
+        if (!found && live[p]) begin
+          found = 1'b1;
+          match[q] = (p == target);
+        end
+      end
+    end
+    return match;
+  endfunction
+
+  // SLOT TIMING
+  logic phase_q;  // 0: class select, 1: round robin
+  logic [PlaneW-1:0] link_q;
+  logic [PlaneW-1:0] next_link;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= 1'b0;
+      link_q <= '0;
+    end else begin
+      phase_q <= !phase_q;
+      if (phase_q) link_q <= link_q + 1'b1;
+    end
+  end
+
+  assign next_link = link_q + 1'b1;
+
+  // REGISTERED INPUTS
+  // The live set changes only at slot boundaries, so a decision sees one live set.
+  logic [NumAdapters-1:0][NumPlanes-1:0] live_q;
+  logic [NumPlanes-1:0][NumClasses-1:0] xoff_q;
+  logic [NumPlanes-1:0] tx_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+      xoff_q <= '0;
+      tx_ready_q <= '0;
+    end else begin
+      if (phase_q) begin
+        for (int d = 0; d < NumAdapters; d++) live_q[d] <= spray_mask_i & reach_i[d];
+      end
+      xoff_q <= xoff_i;
+      tx_ready_q <= tx_ready_i;
+    end
+  end
+
+  // FLOW STATE
+  flow_map_t nonempty_q;
+  flow_map_t credited_q;
+  flow_map_t deep_q;
+  flow_map_t pref;
+  logic [NumAdapters-1:0][NumClasses-1:0][PlaneW-1:0] ptr_q;
+
+  logic win_now;
+  logic [AdapterW-1:0] arb_dest;
+  logic [ClassW-1:0] arb_cls;
+  logic arb_valid;
+  logic kill;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nonempty_q <= '0;
+      credited_q <= '0;
+      deep_q <= '0;
+      // Pointers start spread over the planes so that the first decisions find requests.
+      for (int d = 0; d < NumAdapters; d++) begin
+        for (int c = 0; c < NumClasses; c++) ptr_q[d][c] <= PlaneW'(d + c);
+      end
+    end else begin
+      if (voq_upd_valid_i) begin
+        nonempty_q[voq_upd_i.voq[ClassW-1:0]][voq_upd_i.voq[VoqW-1:ClassW]] <=
+            voq_upd_i.cells != '0;
+      end
+      if (flush_valid_i) nonempty_q[flush_voq_i[ClassW-1:0]][flush_voq_i[VoqW-1:ClassW]] <= 1'b0;
+      if (elig_valid_i) begin
+        credited_q[elig_i.voq[ClassW-1:0]][elig_i.voq[VoqW-1:ClassW]] <= elig_i.eligible;
+        deep_q[elig_i.voq[ClassW-1:0]][elig_i.voq[VoqW-1:ClassW]] <= elig_i.deep;
+      end
+      if (win_now) ptr_q[arb_dest][arb_cls] <= link_q + 1'b1;
+    end
+  end
+
+  chb_spray_thresh u_thresh (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .shift_i      (cfg_i.threshold_shift),
+    .upd_valid_i  (voq_upd_valid_i),
+    .upd_voq_i    (voq_upd_i.voq),
+    .upd_backlog_i(voq_upd_i.backlog),
+    .pref_o     (pref)
+  );
+
+  // RECENT WINNERS
+  logic [LandSlots-1:0] recent_valid_q;
+  logic [LandSlots-1:0][VoqW-1:0] recent_voq_q;
+  flow_map_t in_flight;
+
+  always_comb begin
+    in_flight = '0;
+    for (int k = 0; k < LandSlots; k++) begin
+      if (recent_valid_q[k]) begin
+        in_flight[recent_voq_q[k][ClassW-1:0]][recent_voq_q[k][VoqW-1:ClassW]] = 1'b1;
+      end
+    end
+  end
+
+  // REQUEST PRECOMPUTE FOR THE NEXT SLOT
+  logic [NumAdapters-1:0][NumPlanes-1:0] match_q;
+  flow_map_t pre_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      match_q <= '0;
+      pre_q <= '0;
+    end else if (!phase_q) begin
+      for (int d = 0; d < NumAdapters; d++) match_q[d] <= plane_match(live_q[d], next_link);
+    end else begin
+      for (int c = 0; c < NumClasses; c++) begin
+        for (int d = 0; d < NumAdapters; d++) begin
+          pre_q[c][d] <= nonempty_q[c][d] && credited_q[c][d] &&
+              !(in_flight[c][d] && !deep_q[c][d]) && match_q[d][ptr_q[d][c]];
+        end
+      end
+    end
+  end
+
+  // CORRECTION AND MASKS
+  // The previous winner's pointer moved after the precompute read it. It may take this
+  // link too only while its credit and cells cover every decision in flight.
+  logic win_valid_q;
+  logic [AdapterW-1:0] win_dest_q;
+  logic [ClassW-1:0] win_cls_q;
+  logic [PlaneW-1:0] win_link_q;
+  logic [NumPlanes-1:0][FlightW-1:0] flight_q;
+  logic link_open;
+  logic again;
+  flow_map_t req;
+
+  assign link_open = tx_ready_q[link_q] && (flight_q[link_q] == '0);
+  assign again = deep_q[win_cls_q][win_dest_q] && nonempty_q[win_cls_q][win_dest_q] &&
+      credited_q[win_cls_q][win_dest_q];
+
+  always_comb begin
+    req = pre_q;
+    if (win_valid_q) req[win_cls_q][win_dest_q] = again;
+    for (int c = 0; c < NumClasses; c++) begin
+      for (int d = 0; d < NumAdapters; d++) begin
+        req[c][d] = req[c][d] && live_q[d][link_q] && !xoff_q[link_q][c] && link_open;
+      end
+    end
+  end
+
+  // ARBITRATION
+  chb_spray_arb u_arb (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .first_i    (!phase_q),
+    .req_i      (req),
+    .pref_i     (pref),
+    .win_valid_o(arb_valid),
+    .win_dest_o (arb_dest),
+    .win_cls_o  (arb_cls),
+    .win_take_i (win_now)
+  );
+
+  // A flush announced in the last three cycles reached neither the precompute nor the
+  // correction, so its flow is dropped here.
+  logic [1:0] flush_hist_valid_q;
+  logic [1:0][VoqW-1:0] flush_hist_voq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_hist_valid_q <= '0;
+      flush_hist_voq_q <= '0;
+    end else begin
+      flush_hist_valid_q <= {flush_hist_valid_q[0], flush_valid_i};
+      flush_hist_voq_q <= {flush_hist_voq_q[0], flush_voq_i};
+    end
+  end
+
+  always_comb begin
+    kill = flush_valid_i && flush_voq_i == {arb_dest, arb_cls};
+    for (int k = 0; k < 2; k++) begin
+      if (flush_hist_valid_q[k] && flush_hist_voq_q[k] == {arb_dest, arb_cls}) kill = 1'b1;
+    end
+  end
+
+  assign win_now = arb_valid && !kill;
+
+  // WINNER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_valid_q <= 1'b0;
+      win_dest_q <= '0;
+      win_cls_q <= '0;
+      win_link_q <= '0;
+      recent_valid_q <= '0;
+      recent_voq_q <= '0;
+      flight_q <= '0;
+    end else begin
+      if (phase_q) begin
+        win_valid_q <= win_now;
+        win_dest_q <= arb_dest;
+        win_cls_q <= arb_cls;
+        win_link_q <= link_q;
+        recent_valid_q <= {recent_valid_q[LandSlots-2:0], win_now};
+        recent_voq_q <= {recent_voq_q[LandSlots-2:0], arb_dest, arb_cls};
+      end
+      for (int l = 0; l < NumPlanes; l++) begin
+        if (win_now && link_q == PlaneW'(l)) flight_q[l] <= FlightW'(FlightCycles);
+        else if (flight_q[l] != '0) flight_q[l] <= flight_q[l] - 1'b1;
+      end
+    end
+  end
+
+  assign deq_valid_o = win_valid_q && !phase_q;
+  assign deq_voq_o = {win_dest_q, win_cls_q};
+
+  // DEQUEUE RESPONSE AND DEPARTURE
+  logic [DeqLatency:1] rsp_exp_valid_q;
+  logic [DeqLatency:1][PlaneW-1:0] rsp_exp_link_q;
+  logic [DeqLatency:1][VoqW-1:0] rsp_exp_voq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_exp_valid_q <= '0;
+      rsp_exp_link_q <= '0;
+      rsp_exp_voq_q <= '0;
+    end else begin
+      rsp_exp_valid_q <= {rsp_exp_valid_q[DeqLatency-1:1], deq_valid_o};
+      rsp_exp_link_q <= {rsp_exp_link_q[DeqLatency-1:1], win_link_q};
+      rsp_exp_voq_q <= {rsp_exp_voq_q[DeqLatency-1:1], deq_voq_o};
+    end
+  end
+
+  assign dep_valid_o = deq_rsp_valid_i;
+  assign dep_o.voq = deq_rsp_i.voq;
+  assign dep_o.charge = deq_rsp_i.meta.charge;
+
+  // CELL BUFFER AND PUSH
+  // The cell waits here for its stamp, which comes back StampLatency cycles later.
+  logic [StampLatency:1] stamp_exp_q;
+  logic [PlaneW-1:0] buf_link_q;
+  icell_t buf_q;
+  logic [AdapterW-1:0] buf_dest;
+  logic [ClassW-1:0] buf_cls;
+  cell_hdr_t hdr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stamp_exp_q <= '0;
+      buf_link_q <= '0;
+    end else begin
+      stamp_exp_q <= {stamp_exp_q[StampLatency-1:1], deq_rsp_valid_i};
+      if (deq_rsp_valid_i) buf_link_q <= rsp_exp_link_q[DeqLatency];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (deq_rsp_valid_i) buf_q <= deq_rsp_i;
+  end
+
+  assign buf_dest = buf_q.voq[VoqW-1:ClassW];
+  assign buf_cls = buf_q.voq[ClassW-1:0];
+
+  always_comb begin
+    hdr = '0;
+    hdr.ctype = CellData;
+    hdr.dest = AdapterIdW'(buf_dest);
+    hdr.src = self_id_i;
+    hdr.cls = ClassIdW'(buf_cls);
+    hdr.seq = stamp_i.seq;
+    hdr.plane = PlaneIdW'(buf_link_q);
+    hdr.first_offset = buf_q.meta.first_offset;
+    hdr.fill = buf_q.meta.fill;
+    hdr.cont_bad = buf_q.meta.cont_bad;
+    hdr.credit_cum = stamp_i.credit_cum;
+  end
+
+  always_comb begin
+    tx_valid_o = '0;
+    if (stamp_valid_i) tx_valid_o[buf_link_q] = 1'b1;
+  end
+
+  assign tx_cell_o.hdr = hdr;
+  assign tx_cell_o.payload = buf_q.payload;
+  assign tx_cell_o.pcrc = buf_q.pcrc;
+
+  // ASSERTIONS
+  `CHB_ASSERT(a_deq_spacing, deq_valid_o |=> !deq_valid_o)
+  `CHB_ASSERT(a_rsp_expected, deq_rsp_valid_i |-> rsp_exp_valid_q[DeqLatency] &&
+              deq_rsp_i.voq == rsp_exp_voq_q[DeqLatency])
+  `CHB_ASSERT(a_stamp_exact, stamp_valid_i == stamp_exp_q[StampLatency])
+  `CHB_ASSERT(a_tx_accepted, (tx_valid_o & ~tx_ready_i) == '0)
+  `CHB_ASSERT(a_tx_onehot, $onehot0(tx_valid_o))
+  `CHB_ASSERT(a_win_live, win_now |-> live_q[arb_dest][link_q])
+  `CHB_ASSERT(a_win_phase, arb_valid |-> phase_q)
+  `CHB_ASSERT_KNOWN(a_upd_known, voq_upd_valid_i)
+  `CHB_ASSERT_KNOWN(a_elig_known, elig_valid_i)
+  `CHB_ASSERT_KNOWN(a_rsp_known, deq_rsp_valid_i)
+  `CHB_ASSERT_KNOWN(a_stamp_known, stamp_valid_i)
+  `CHB_COVER(c_again, win_valid_q && !phase_q && again)
+  `CHB_COVER(c_kill, arb_valid && kill)
+  `CHB_COVER(c_flight_block, !phase_q && tx_ready_q[link_q] && flight_q[link_q] != '0)
+
+  // SPRAY BALANCE
+  // Per flow, the live planes that are one cell ahead since its live set last changed.
+  // A win on a plane already ahead, or on a plane outside the live set, breaks the bound.
+`ifndef SYNTHESIS
+  logic [NumClasses-1:0][NumAdapters-1:0][NumPlanes-1:0] ahead_q;
+  logic [NumAdapters-1:0][NumPlanes-1:0] live_seen_q;
+  logic balance_ok;
+
+  assign balance_ok = live_q[arb_dest][link_q] && !ahead_q[arb_cls][arb_dest][link_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumClasses; c++) ahead_q[c] <= '0;
+      live_seen_q <= '0;
+    end else begin
+      live_seen_q <= live_q;
+      for (int d = 0; d < NumAdapters; d++) begin
+        if (live_q[d] != live_seen_q[d]) begin
+          for (int c = 0; c < NumClasses; c++) ahead_q[c][d] <= '0;
+        end
+      end
+      if (win_now && live_q[arb_dest] == live_seen_q[arb_dest]) begin
+        if ((ahead_q[arb_cls][arb_dest] | (NumPlanes'(1) << link_q)) == live_q[arb_dest]) begin
+          ahead_q[arb_cls][arb_dest] <= '0;
+        end else begin
+          ahead_q[arb_cls][arb_dest][link_q] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  `CHB_ASSERT(a_spray_balance, win_now |-> balance_ok)
+`endif
+
+endmodule

@@ -1,0 +1,93 @@
+// Two-cycle link arbiter: strict class priority, threshold preference, then round robin.
+module chb_spray_arb
+  import chb_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+  input logic first_i,
+  input logic [NumClasses-1:0][NumAdapters-1:0] req_i,
+  input logic [NumClasses-1:0][NumAdapters-1:0] pref_i,
+  output logic win_valid_o,
+  output logic [AdapterW-1:0] win_dest_o,
+  output logic [ClassW-1:0] win_cls_o,
+  input logic win_take_i
+);
+  `include "chb_assert.svh"
+
+  // CYCLE 1: CLASS AND PREFERENCE
+  logic [NumClasses-1:0] any_req;
+  logic [NumClasses-1:0] any_pref;
+  logic found;
+  logic [ClassW-1:0] top_cls;
+  logic [NumAdapters-1:0] cand;
+  logic cand_valid_q;
+  logic [ClassW-1:0] cand_cls_q;
+  logic [NumAdapters-1:0] cand_q;
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      any_req[c] = |req_i[c];
+      any_pref[c] = |(req_i[c] & pref_i[c]);
+    end
+    found = 1'b0;
+    top_cls = '0;
+    for (int c = NumClasses - 1; c >= 0; c--) begin
+      if (any_req[c]) begin
+        found = 1'b1;
+        top_cls = ClassW'(c);
+      end
+    end
+    cand = any_pref[top_cls] ? (req_i[top_cls] & pref_i[top_cls]) : req_i[top_cls];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_valid_q <= 1'b0;
+      cand_cls_q <= '0;
+      cand_q <= '0;
+    end else if (first_i) begin
+      cand_valid_q <= found;
+      cand_cls_q <= top_cls;
+      cand_q <= cand;
+    end else begin
+      cand_valid_q <= 1'b0;
+    end
+  end
+
+  // CYCLE 2: ROUND ROBIN OVER DESTINATIONS
+  logic [NumClasses-1:0][AdapterW-1:0] rr_q;  // first destination to consider
+  logic [NumAdapters-1:0] upper;
+  logic upper_any;
+  logic [AdapterW-1:0] upper_first;
+  logic [AdapterW-1:0] lower_first;
+
+  always_comb begin
+    for (int d = 0; d < NumAdapters; d++) begin
+      upper[d] = cand_q[d] && (AdapterW'(d) >= rr_q[cand_cls_q]);
+    end
+    upper_any = |upper;
+    upper_first = '0;
+    lower_first = '0;
+    for (int d = NumAdapters - 1; d >= 0; d--) begin
+      if (upper[d]) upper_first = AdapterW'(d);
+      if (cand_q[d]) lower_first = AdapterW'(d);
+    end
+  end
+
+  assign win_valid_o = cand_valid_q;
+  assign win_dest_o = upper_any ? upper_first : lower_first;
+  assign win_cls_o = cand_cls_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_q <= '0;
+    end else if (win_take_i) begin
+      rr_q[cand_cls_q] <= win_dest_o + 1'b1;
+    end
+  end
+
+  `CHB_ASSERT(a_win_requested, win_valid_o |-> cand_q[win_dest_o])
+  `CHB_ASSERT(a_take_valid, win_take_i |-> win_valid_o)
+  `CHB_ASSERT(a_one_cycle, cand_valid_q |=> !cand_valid_q)
+
+endmodule
