@@ -1,8 +1,16 @@
 rtl/chb_pkg.sv
+rtl/chb_seg_pkg.sv
 rtl/chb_fifo.sv
 rtl/chb_ram_1p.sv
 rtl/chb_ram_1r1w.sv
 rtl/chb_rst_sync.sv
+rtl/chb_seg_crc.sv
+rtl/chb_seg_parse.sv
+rtl/chb_seg_request.sv
+rtl/chb_seg_pool.sv
+rtl/chb_seg_cellbuf.sv
+rtl/chb_seg_mcast.sv
+rtl/chb_segmenter.sv
 rtl/chb_link_tx.sv
 rtl/chb_link_rx.sv
 rtl/chb_plane_health.sv

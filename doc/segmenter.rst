@@ -1,0 +1,369 @@
+Segmenter
+=========
+
+The segmenter takes packets from the host receive bus, checks them, asks the VOQ
+manager to admit each one and cuts it into data cells for its VOQ. Every packet is
+preceded by an 8-byte in-cell header. With packing, packets of one VOQ follow each
+other back to back in the VOQ's open cell. Cells are cut through: a cell leaves as
+soon as it is closed, with its payload CRC-32C already computed.
+
+Pipeline
+--------
+
+A host beat goes through these stages in order:
+
+* an input buffer of two beats, which lets ``host_ready_o`` come from a register;
+* parse (``chb_seg_parse``), which splits the beat into up to three pieces (the end
+  of the open packet and up to two new packets), checks each new packet, cuts bytes
+  beyond the declared length, adds pad, and replays multicast copies;
+* request (``chb_seg_request``), which sends each new packet's admission request with
+  the number of cells it will open;
+* a queue of eight groups, where work waits for its admission answers;
+* placement (``chb_seg_pool``), which places header and data bytes in open cells,
+  opens and closes cells, and keeps the pool of open cells;
+* cell buffers (``chb_seg_cellbuf``), where the bytes are turned to their offset and
+  written, and closed cells wait to be read out;
+* the CRC stage (``chb_seg_crc``) and an output queue of four cells.
+
+Each cycle one group of up to three pieces moves between stages, so the unit takes two
+packet starts and 128 bytes per cycle.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - port
+     - dir
+     - meaning
+   * - ``glb_i.adapter_count``
+     - in
+     - destinations at or above it are unknown
+   * - ``cfg_i.pack_hold``, ``cfg_i.pack_idle``
+     - in
+     - close timers of the open-cell pool, in cycles; 0 turns a timer off
+   * - ``init_done_i``
+     - in
+     - ``host_ready_o`` stays low until it is high
+   * - ``host_valid_i``, ``host_ready_o``, ``host_data_i``, ``host_seg_i``
+     - in, out
+     - host receive bus
+   * - ``adm_req_valid_o[i]``, ``adm_req_o[i]``
+     - out
+     - admission request, ``voq`` and ``cells``; port 1 is used only with port 0
+   * - ``adm_rsp_valid_i[i]``, ``adm_rsp_ok_i[i]``
+     - in
+     - answer to the request on port ``i``, exactly ``AdmLatency`` cycles after it
+   * - ``cell_valid_o``, ``cell_ready_i``, ``cell_o``
+     - out, in
+     - cells to the VOQ manager (``icell_t``)
+   * - ``flush_valid_i``, ``flush_voq_i``
+     - in
+     - VOQ flushed by the VOQ manager, taken in any cycle
+   * - ``credit_idle_i[v]``
+     - in
+     - VOQ ``v`` holds credit but no complete cell
+   * - ``mcg_req_valid_i``, ``mcg_req_i``
+     - in
+     - group table access, taken in any cycle
+   * - ``mcg_rsp_valid_o``, ``mcg_rsp_rdata_o``
+     - out
+     - read answer, 2 cycles after the read
+   * - ``ev_o``
+     - out
+     - counter increments (``seg_ev_t``), one cycle after their events
+
+``host_ready_o`` is low in reset, while ``init_done_i`` is low, and when the input
+buffer is full. Flushes and group table accesses are taken in every cycle out of reset,
+also before ``init_done_i`` rises.
+
+Host receive
+------------
+
+The segmenter follows the host receive rules of the interface specification. It decodes
+each beat in lane order. An end closes the open packet. A start while a packet is open
+closes that packet first as a missing end, and the open packet's bytes are then the full
+lanes before the new start. An end or data lanes with no open packet are ignored.
+
+A new packet is checked at its start, in this order:
+
+#. a declared length below 64 or above 9,216 bytes drops it as a runt;
+#. a multicast packet whose group has no destination below ``adapter_count`` is
+   dropped as an empty group;
+#. a unicast destination not below ``adapter_count`` drops it as a bad destination.
+
+A dropped packet leaves no trace but its counter. Its bytes are consumed up to its end.
+
+A packet that passes is completed to exactly its declared length. Bytes beyond it are
+discarded, and a packet that ends short is padded with zero bytes. Such a packet is
+marked bad, and so is a packet ended by a new start or with ``err`` at its end. The
+cause is counted once, as a missing end first, then a host error, then a length
+mismatch.
+
+Admission
+---------
+
+Each packet that passes its checks sends one request when its start reaches the request
+stage. The first start of a cycle uses port 0 and the second port 1. ``cells`` is the
+number of new cells the packet will open. Without packing it is
+``ceil((len + 8) / 236)``. With packing a packet that lands at fill ``f`` of an open cell
+opens ``ceil((f + len + 8) / 236) - 1`` new cells, or ``ceil((len + 8) / 236)`` when
+its VOQ has no open cell.
+
+The request stage works out ``f`` before the packets ahead of it are admitted, so it
+assumes they all are. When a request for a VOQ is refused, or the VOQ is flushed, the
+VOQ takes no new request until its earlier packets have completed at placement. A
+packet already requested whose count no longer matches the cells it would open is
+dropped at placement.
+It is counted as an admission drop, or as a flush cut when its VOQ was flushed. If it
+was admitted, its admitted cells are sent as empty cells (``fill`` 0, ``first_offset``
+255, zero payload with its CRC), so the VOQ manager receives exactly the cells it
+admitted. Only requests for the refused VOQ issued up to ``AdmLatency + 1`` cycles after
+the refused request, or before the flush of the VOQ, can be dropped this way.
+
+A refused packet is dropped whole and counted as an admission drop.
+
+Cells
+-----
+
+A cell's payload is a slice of its VOQ's byte stream. The segmenter fills the
+``icell_t`` meta as follows.
+
+* ``fill`` is the payload bytes used. Payload bytes at and beyond ``fill`` are zero.
+* ``first_offset`` is the offset of the cell's first in-cell header, or 255 if none.
+* ``charge`` is ``fill`` less 8 for each in-cell header, pad included.
+* ``cont_bad`` marks the packet that continues into the cell as bad.
+* ``pcrc`` is the CRC-32C of the 236 payload bytes.
+
+A bad packet is marked in its in-cell header when that header's cell is still open at
+the packet's end on the host bus. Otherwise ``cont_bad`` is set in the cell holding its
+last byte. With ``h`` the header's offset and ``r`` the smaller of the bytes received
+and the declared length, the header's cell is open when ``h + 8 + r`` is below 236, or
+equal to 236 with at least the declared length received. A cell holding a packet's last
+byte is not closed before that packet's end has been seen.
+
+Without packing a packet starts a new cell at offset 0, and its last cell closes at its
+end. A packet never shares a cell with another.
+
+Packing
+-------
+
+With packing, the pool holds up to ``PoolEntries`` (32) open cells, one per VOQ. A
+packet is appended at its VOQ's fill. A cell closes:
+
+* when it is full;
+* at a packet's end when fewer than 8 bytes are left, so an in-cell header never
+  straddles two cells;
+* when its entry is taken for another VOQ, the least recently used entry first;
+* when its VOQ has shown ``credit_idle_i`` for ``pack_hold`` cycles in a row;
+* when no byte has been added for ``pack_idle`` cycles.
+
+An entry whose VOQ has packets requested or in progress is never taken and never closes
+on a timer, because the requested cell counts were worked out from its fill.
+
+The pool keeps full packing rate while no more than ``PoolEntries`` VOQs receive small
+packets at once. Beyond that, cells are closed early to free entries. We measured the
+figures below with the VOQ manager taking one cell every 2 cycles and the host sending
+back to back, and the unit test checks them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - 64-byte packets
+     - rate
+     - checked against
+   * - 1 to 32 active VOQs, random order
+     - 466 to 484 Gb/s
+     - 400 Gb/s
+   * - 32 active VOQs in strict turn
+     - 457 Gb/s
+     - 400 Gb/s
+   * - 64 active VOQs, random order
+     - 288 Gb/s
+     - 250 Gb/s
+   * - 64 active VOQs in strict turn
+     - 147 Gb/s (one cell per packet)
+     - not checked
+
+A strict turn over more VOQs than entries evicts every cell before its next packet, so
+each packet costs a cell.
+
+Multicast
+---------
+
+The group table holds a bitmap of ``NumAdapters`` destinations for each of the 4,096
+groups, in one ``chb_ram_1p`` per 32-bit word. A software write to a word of a group
+that was never written since reset clears the group's other words, and a group never
+written reads as zero, so no valid bit per word is needed. A read answers
+2 cycles later on ``mcg_rsp_valid_o``. Software accesses take the table port ahead of
+packet lookups, so a lookup may wait a cycle.
+
+A multicast packet's copies go to its group's destinations below ``adapter_count`` in
+ascending order, each with the packet's class, and each is admitted on its own. The
+first copy goes through as the packet arrives, and the packet is kept in the replication
+buffer of one jumbo packet plus one beat. When the packet has ended, the other copies are
+replayed from the buffer, one beat per cycle, while the host sees ready low. The beat
+that ends the packet stays in parse until the last copy is placed, so a packet that
+starts in that beat is not mixed into a copy's VOQ stream and does not overtake it. That
+packet may be multicast too. Its group is looked up once the copies are done.
+
+Without multicast (``CHB_NO_MULTICAST``) every multicast packet is dropped as an empty
+group, and group table reads answer zero.
+
+Flush
+-----
+
+A flush of a VOQ takes effect at placement. The VOQ's packet in progress there has the
+rest of its bytes dropped and is counted as a flush cut, and the VOQ's open cell is
+dropped. Packets that had completed in that cell are counted as flush cuts too. Cells
+already closed are sent. Packets of the VOQ requested before the flush and placed after
+it go into a new cell, unless their cell count no longer matches (see Admission).
+
+Counters
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - ``seg_ev_t`` field
+     - counts
+   * - ``pkts``
+     - packet copies whose last byte has left in a cell
+   * - ``runt``
+     - packets with a declared length outside 64 to 9,216 bytes
+   * - ``bad_dest``
+     - unicast packets to an unknown destination
+   * - ``mc_empty``
+     - multicast packets with no destination
+   * - ``adm_drop``
+     - copies refused, or dropped after a refusal because their count no longer matched
+   * - ``len_mismatch``, ``missing_eop``, ``host_err``
+     - copies placed and marked bad, by cause
+   * - ``flush_cut``
+     - copies cut or discarded in the segmenter by a flush
+
+Every accepted packet copy is counted in exactly one of ``pkts``, ``runt``,
+``bad_dest``, ``mc_empty``, ``adm_drop`` and ``flush_cut``. Bad copies are also counted
+by their cause when placed.
+
+Performance
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - measured in the unit test
+     - result
+   * - start of a 1,500-byte packet in to its first cell out, empty unit
+     - 13 cycles
+   * - 64-byte packets without packing
+     - 147 Gb/s, one cell every 2 cycles
+   * - 65-byte packets with packing, 8 VOQs
+     - 478 Gb/s
+   * - 1,500-byte packets, without and with packing
+     - 493 and 539 Gb/s
+   * - 9,216-byte packets, without and with packing
+     - 530 and 546 Gb/s
+   * - IMIX (7:4:1 of 64, 576 and 1,500 bytes) with packing
+     - 507 Gb/s
+
+The rates are taken with the host sending back to back and the VOQ manager taking a cell
+every other cycle, so every large-packet figure is the cell rate of the VOQ manager.
+
+The segmenter's share of the 48-cycle bound from a packet's start to its first cell on
+a link is 8 cycles, and the 13 measured miss it. They are the input buffer, parse,
+request, 2 cycles to the admission answer and 1 to take it in, placement, rotation,
+write, read-out, the CRC stage and the output queue, and the first cell also waits a
+cycle for the packet's second beat. The admission round trip is most of the excess,
+because no cell can leave before its packet is admitted.
+
+Storage
+-------
+
+Cells are built in ``NumEntries + CloseDepth`` buffers of 236 bytes held in flops, 48
+with packing (90,624 bits) and 12 without. An entry owns the buffer of its open cell. A
+cell that closes keeps its buffer until it is read out. Up to ``CloseDepth`` closes (16
+with packing, 8 without) wait for read-out, and that credit bounds the closed cells, so
+a placement never waits for a buffer. We made the queue 16 deep with packing because
+many cells can fill within a few cycles when VOQs are served in turn, and with 8 the
+32-VOQ rate in strict turn fell to 376 Gb/s.
+
+Verification
+------------
+
+The unit test in ``dv/unit/segmenter`` runs in both simulators, at the pnr size, with
+one folder per build option (``segmenter``, ``segmenter_nopack``, ``segmenter_nomc``
+and ``segmenter_nopack_nomc``). Its host model places packets on lanes with two starts
+per beat and random gaps, and its VOQ manager model answers admission after
+``AdmLatency`` with refusals and takes cells with random ready. From the packets it
+sends, the test rebuilds the byte stream of each VOQ and checks every cell's payload,
+``fill``, ``first_offset``, ``charge``, bad marks and CRC, the CRC with a table-driven
+CRC-32C of its own. It checks every counter, that the cells received per VOQ equal the
+cells admitted, and that a packet lost after a refusal or a flush falls in the window
+stated above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - run
+     - checks
+   * - ``basic``, ``imix``
+     - mixed sizes (64, 65, 237, 1,500, 9,216 and others) and IMIX over many VOQs
+   * - ``errors``
+     - runts, bad destinations, short and long packets, missing ends and host errors,
+       each counted at least once
+   * - ``admission``
+     - refusals, with back-to-back 64-byte packets to few VOQs
+   * - ``backpressure``
+     - long stalls of the cell output
+   * - ``flush``
+     - flushes at random and in the middle of long packets
+   * - ``reset``
+     - resets in mid-traffic and a group table read in the first cycle out of reset
+   * - ``packing``
+     - the idle and hold timers, both off, the least recently used eviction, and more
+       active VOQs than entries
+   * - ``multicast``
+     - group table reads and writes, copies with errors, empty groups, and multicast
+       packets that start in the beat ending another
+   * - ``rate``
+     - the rates above
+   * - ``latency``
+     - the latency above, against the 8-cycle share; this run fails
+
+Timing at 575 MHz has not been closed. We ran synthesis at the slow corner on each
+stage alone, without the multicast RAMs, and it gave these longest paths against the
+1,739 ps clock:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - stage
+     - path
+     - over
+   * - placement with packing
+     - 13.4 ns
+     - 11.7 ns
+   * - placement without packing
+     - 3.0 ns
+     - 1.3 ns
+   * - request
+     - 3.5 ns
+     - 1.8 ns
+
+In the whole unit the longest path, from the parse register through the request stage
+into placement, came to 21.5 ns.
+
+The placement stage handles its three ops one after another within the cycle, and each
+one adds about 3 ns with packing: the pool lookup, the choice of a victim, the cell count
+and the choice of a buffer all wait for the op before. Closing the clock needs the entry
+lookup and eviction in a stage of their own ahead of placement, a compare of the fill
+the request stage assumed in place of the cell count, buffers picked a cycle ahead, and
+the request stage split in two with forwarding between its halves.

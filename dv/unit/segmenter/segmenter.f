@@ -1,0 +1,16 @@
++incdir+rtl
++define+CHB_PNR
+rtl/chb_pkg.sv
+rtl/chb_seg_pkg.sv
+rtl/chb_fifo.sv
+rtl/chb_ram_1p.sv
+rtl/chb_ram_1r1w.sv
+rtl/chb_seg_parse.sv
+rtl/chb_seg_mcast.sv
+rtl/chb_seg_request.sv
+rtl/chb_seg_pool.sv
+rtl/chb_seg_cellbuf.sv
+rtl/chb_seg_crc.sv
+rtl/chb_segmenter.sv
+dv/unit/segmenter/seg_tb_pkg.sv
+dv/unit/segmenter/tb_segmenter.sv

@@ -1,0 +1,125 @@
+// Multicast group table: a destination bitmap per group, one 32-bit RAM per word.
+module chb_seg_mcast
+  import chb_pkg::*;
+  import chb_seg_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // SOFTWARE ACCESS
+  input logic req_valid_i,
+  input mcg_req_t req_i,
+  output logic rsp_valid_o,
+  output logic [31:0] rsp_rdata_o,
+
+  // PACKET LOOKUP
+  input logic lk_req_i,
+  input logic [McGroupW-1:0] lk_group_i,
+  output logic lk_grant_o,
+  output logic [NumAdapters-1:0] lk_bitmap_o
+);
+  `include "chb_assert.svh"
+
+  localparam int unsigned BankW = (NumAdapters < 32) ? NumAdapters : 32;
+
+  logic rd_q;
+  logic [2:0] rd_word_q;
+  logic rsp_valid_q;
+  logic [31:0] rsp_rdata_q;
+
+  if (Multicast) begin : g_table
+    logic [McGroups-1:0] group_valid_q;
+    logic found_q;
+    logic ram_req;
+    logic ram_we;
+    logic [McGroupW-1:0] ram_addr;
+    logic [McBanks-1:0] bank_we;
+    logic [McBanks-1:0][BankW-1:0] bank_wdata;
+    logic [McBanks-1:0][BankW-1:0] bank_rdata;
+    logic [31:0] word_rdata;
+
+    // PORT SHARING
+    // Software goes first so that its read answers after a fixed latency.
+    always_comb begin
+      lk_grant_o = lk_req_i && !req_valid_i;
+      ram_req = req_valid_i || lk_req_i;
+      ram_we = req_valid_i && req_i.write;
+      ram_addr = req_valid_i ? req_i.group : lk_group_i;
+      for (int b = 0; b < McBanks; b++) begin
+        // A first write to a group clears its other words, which were never written.
+        bank_we[b] = ram_we && (req_i.word == 3'(b) || !group_valid_q[req_i.group]);
+        bank_wdata[b] = (req_i.word == 3'(b)) ? req_i.wdata[BankW-1:0] : '0;
+      end
+    end
+
+    for (genvar b = 0; b < McBanks; b++) begin : g_bank
+      chb_ram_1p #(
+        .Words(McGroups),
+        .Width(BankW)
+      ) u_bank (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (ram_req && (!ram_we || bank_we[b])),
+        .we_i   (ram_we),
+        .addr_i (ram_addr),
+        .wdata_i(bank_wdata[b]),
+        .rdata_o(bank_rdata[b])
+      );
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        group_valid_q <= '0;
+        found_q <= 1'b0;
+      end else begin
+        if (ram_we && 32'(req_i.word) < McBanks) group_valid_q[req_i.group] <= 1'b1;
+        if (ram_req && !ram_we) found_q <= group_valid_q[ram_addr];
+      end
+    end
+
+    always_comb begin
+      word_rdata = '0;
+      for (int b = 0; b < McBanks; b++) begin
+        if (rd_word_q == 3'(b)) word_rdata = 32'(bank_rdata[b]);
+      end
+      if (!found_q) word_rdata = '0;
+      lk_bitmap_o = found_q ? NumAdapters'(bank_rdata) : '0;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) rsp_rdata_q <= '0;
+      else if (rd_q) rsp_rdata_q <= word_rdata;
+    end
+  end else begin : g_no_table
+    // Reads answer zero, so the table inputs go unused in this build.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_inputs;
+    assign unused_inputs = ^{req_i, lk_req_i, lk_group_i, rd_word_q};
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign lk_grant_o = 1'b0;
+    assign lk_bitmap_o = '0;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) rsp_rdata_q <= '0;
+      else if (rd_q) rsp_rdata_q <= '0;
+    end
+  end
+
+  // READ ANSWER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_q <= 1'b0;
+      rd_word_q <= '0;
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rd_q <= req_valid_i && !req_i.write;
+      if (req_valid_i) rd_word_q <= req_i.word;
+      rsp_valid_q <= rd_q;
+    end
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_rdata_o = rsp_rdata_q;
+
+  `CHB_ASSERT(a_grant_needs_req, lk_grant_o |-> lk_req_i)
+
+endmodule

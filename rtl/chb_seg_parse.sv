@@ -1,0 +1,514 @@
+// Segmenter front end: host beats to per-packet work, checks, pad and multicast copies.
+module chb_seg_parse
+  import chb_pkg::*;
+  import chb_seg_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+  input logic [8:0] adapter_count_i,
+
+  // BEATS
+  input logic in_valid_i,
+  input logic [HostBits-1:0] in_data_i,
+  input host_rx_seg_t [HostSegs-1:0] in_seg_i,
+  output logic in_pop_o,
+
+  // GROUPS
+  output logic out_valid_o,
+  input logic out_ready_i,
+  output seg_group_t out_group_o,
+
+  // GROUP TABLE LOOKUP
+  output logic lk_req_o,
+  output logic [McGroupW-1:0] lk_group_o,
+  input logic lk_grant_i,
+  input logic [NumAdapters-1:0] lk_bitmap_i,
+
+  // EVENTS
+  output logic [1:0] ev_runt_o,
+  output logic [1:0] ev_bad_dest_o,
+  output logic [1:0] ev_mc_empty_o
+);
+  `include "chb_assert.svh"
+
+  localparam int unsigned ReplWidth = HostBits + 15;
+
+  typedef enum logic [1:0] {
+    EndOpen = 2'd0,
+    EndEop = 2'd1,
+    EndMissing = 2'd2
+  } end_e;
+
+  typedef struct packed {
+    logic sop;
+    logic [7:0] start;
+    logic [7:0] stop;
+    end_e kind;
+    logic err;
+    host_rx_meta_t meta;
+  } piece_t;
+
+  // HOST PACKET STATE
+  logic hp_active_q, hp_active_d;
+  logic hp_drop_q, hp_drop_d;
+  logic hp_mcast_q, hp_mcast_d;
+  logic [VoqW-1:0] hp_voq_q, hp_voq_d;
+  logic [LenW-1:0] hp_len_q, hp_len_d;
+  logic [PortW-1:0] hp_port_q, hp_port_d;
+  logic [ClassIdW-1:0] hp_cls_q, hp_cls_d;
+  logic [6:0] hp_quot_q, hp_quot_d;
+  logic [7:0] hp_rem_q, hp_rem_d;
+  logic [RcvW-1:0] hp_rcv_q, hp_rcv_d;
+
+  // BEAT PROGRESS
+  logic [1:0] cur_q, cur_d;
+  logic beat_open_q, beat_open_d;
+  logic [LenW-1:0] pad_left_q, pad_left_d;
+
+  // MULTICAST
+  logic lk_wait_q;
+  logic lk_have_q, lk_have_d;
+  logic [NumAdapters-1:0] lk_bitmap_q;
+  logic [NumAdapters-1:0] mc_dests_q, mc_dests_d;
+  logic [ReplW-1:0] mc_beats_q, mc_beats_d;
+  cause_e mc_cause_q, mc_cause_d;
+  logic [LenW-1:0] mc_pad_q, mc_pad_d;
+  logic mc_full_q, mc_full_d;
+  logic rp_active_q, rp_active_d;
+  logic [AdapterW-1:0] rp_dest_q, rp_dest_d;
+  logic [ReplW-1:0] rp_ridx_q, rp_ridx_d;
+  logic [ReplW-1:0] rp_eidx_q, rp_eidx_d;
+  logic rp_dv_q, rp_dv_d;
+
+  logic rb_wr;
+  logic [ReplW-1:0] rb_waddr;
+  logic [ReplWidth-1:0] rb_wdata;
+  logic rb_rd;
+  logic [ReplW-1:0] rb_raddr;
+  logic [ReplWidth-1:0] rb_rdata;
+
+  // OUTPUT
+  logic out_valid_q;
+  seg_group_t out_group_q;
+  seg_group_t group;
+  logic advance;
+
+  piece_t [3:0] pieces;  // the fourth stays empty
+  logic [1:0] npieces;
+  logic open_in;
+  logic [NumAdapters-1:0] dest_mask;
+
+  assign advance = !out_valid_q || out_ready_i;
+  assign open_in = (cur_q == 2'd0) ? hp_active_q : beat_open_q;
+
+  // DESTINATIONS IN USE
+  always_comb begin
+    for (int d = 0; d < NumAdapters; d++) dest_mask[d] = (9'(d) < adapter_count_i);
+  end
+
+  // PIECES OF THE HEAD BEAT
+  // A beat holds the end of the open packet and up to two starts, in lane order.
+  always_comb begin
+    logic open;
+    int unsigned n;
+    pieces = '0;
+    n = 0;
+    open = open_in;
+    for (int s = 0; s < HostSegs; s++) begin
+      if (in_seg_i[s].eop && open && n < 3) begin
+        pieces[n].stop = 8'(16 * (4 * s + int'(in_seg_i[s].eop_lane)) + int'(in_seg_i[s].eop_bytes) + 1);
+        pieces[n].kind = EndEop;
+        pieces[n].err = in_seg_i[s].err;
+        n++;
+        open = 1'b0;
+      end
+      if (in_seg_i[s].sop && n < 3) begin
+        if (open) begin
+          pieces[n].stop = 8'(16 * (4 * s + int'(in_seg_i[s].sop_lane)));
+          pieces[n].kind = EndMissing;
+          n++;
+        end
+        if (n < 3) begin
+          pieces[n].sop   = 1'b1;
+          pieces[n].start = 8'(16 * (4 * s + int'(in_seg_i[s].sop_lane)));
+          pieces[n].meta  = in_seg_i[s].meta;
+        end
+        open = 1'b1;
+      end
+    end
+    if (open && n < 3) begin
+      pieces[n].stop = 8'(HostBytes);
+      pieces[n].kind = EndOpen;
+      n++;
+    end
+    npieces = 2'(n);
+  end
+
+  // WORK FOR THIS CYCLE
+  always_comb begin
+    logic stop;
+    logic [1:0] k;
+    logic [1:0] nops;
+    logic [1:0] runt_n, dest_n, empty_n;
+    seg_op_t op;
+    piece_t pc;
+    logic go;
+    logic runt;
+    logic [NumAdapters-1:0] bitmap;
+    logic [AdapterW-1:0] dest;
+    logic [7:0] nbytes;
+    logic [7:0] take;
+    logic [RcvW-1:0] rcv_new;
+    logic have;
+
+    op = '0;
+    have = lk_have_q;
+    pc = '0;
+    go = 1'b0;
+    runt = 1'b0;
+    bitmap = '0;
+    dest = '0;
+    nbytes = '0;
+    take = '0;
+    rcv_new = '0;
+
+    hp_active_d = hp_active_q;
+    hp_drop_d = hp_drop_q;
+    hp_mcast_d = hp_mcast_q;
+    hp_voq_d = hp_voq_q;
+    hp_len_d = hp_len_q;
+    hp_port_d = hp_port_q;
+    hp_cls_d = hp_cls_q;
+    hp_quot_d = hp_quot_q;
+    hp_rem_d = hp_rem_q;
+    hp_rcv_d = hp_rcv_q;
+    cur_d = cur_q;
+    beat_open_d = beat_open_q;
+    pad_left_d = pad_left_q;
+    lk_have_d = lk_have_q || lk_wait_q;
+    mc_dests_d = mc_dests_q;
+    mc_beats_d = mc_beats_q;
+    mc_cause_d = mc_cause_q;
+    mc_pad_d = mc_pad_q;
+    mc_full_d = mc_full_q;
+    rp_active_d = rp_active_q;
+    rp_dest_d = rp_dest_q;
+    rp_ridx_d = rp_ridx_q;
+    rp_eidx_d = rp_eidx_q;
+    rp_dv_d = rp_dv_q;
+    in_pop_o = 1'b0;
+    lk_req_o = 1'b0;
+    lk_group_o = '0;
+    rb_wr = 1'b0;
+    rb_waddr = '0;
+    rb_wdata = '0;
+    rb_rd = 1'b0;
+    rb_raddr = rp_ridx_q;
+    group = '0;
+    group.data = in_data_i;
+    nops = '0;
+    runt_n = '0;
+    dest_n = '0;
+    empty_n = '0;
+    stop = 1'b0;
+    k = cur_q;
+
+    if (advance) begin
+      if (pad_left_q != '0) begin
+        // PAD
+        op = '0;
+        op.zero = 1'b1;
+        op.bytes = (pad_left_q > LenW'(HostBytes)) ? 8'(HostBytes) : 8'(pad_left_q);
+        op.last = (pad_left_q <= LenW'(HostBytes));
+        pad_left_d = pad_left_q - LenW'(op.bytes);
+        group.op[0] = op;
+        group.valid[0] = 1'b1;
+      end else if (rp_active_q) begin
+        // REPLAY
+        if (rp_dv_q) begin
+          op = '0;
+          op.sop = (rp_eidx_q == '0);
+          op.src = rb_rdata[14:8];
+          op.bytes = rb_rdata[7:0];
+          op.endev = (rp_eidx_q == mc_beats_q - 1'b1);
+          op.last = op.endev && mc_full_q;
+          op.cause = op.endev ? mc_cause_q : CauseNone;
+          op.voq = {rp_dest_q, hp_cls_q[ClassW-1:0]};
+          op.len = hp_len_q;
+          op.port = hp_port_q;
+          op.cls = hp_cls_q;
+          op.quot = hp_quot_q;
+          op.rem = hp_rem_q;
+          group.data = rb_rdata[ReplWidth-1:15];
+          group.op[0] = op;
+          group.valid[0] = 1'b1;
+          rp_dv_d = 1'b0;
+          rp_eidx_d = rp_eidx_q + 1'b1;
+          if (op.endev) begin
+            pad_left_d = mc_pad_q;
+            rp_eidx_d  = '0;
+            rp_ridx_d  = '0;
+            if (mc_dests_q == '0) begin
+              rp_active_d = 1'b0;
+            end else begin
+              for (int d = NumAdapters - 1; d >= 0; d--) begin
+                if (mc_dests_q[d]) rp_dest_d = AdapterW'(d);
+              end
+              mc_dests_d = mc_dests_q & ~(NumAdapters'(1) << rp_dest_d);
+            end
+          end
+        end
+      end else if (in_valid_i) begin
+        // HOST PIECES
+        for (int it = 0; it < 3; it++) begin
+          if (!stop && k < npieces) begin
+            pc = pieces[k];
+            go = 1'b1;
+
+            // a new packet, checked before any of its bytes
+            if (pc.sop) begin
+              runt = (pc.meta.len < LenW'(MinPktBytes)) || (pc.meta.len > LenW'(MaxPktBytes));
+              if (Multicast && pc.meta.mcast && !runt && !have) begin
+                lk_req_o = !lk_wait_q;
+                lk_group_o = pc.meta.group;
+                go = 1'b0;
+                stop = 1'b1;
+              end else begin
+                hp_active_d = 1'b1;
+                hp_drop_d = 1'b0;
+                hp_mcast_d = 1'b0;
+                hp_rcv_d = '0;
+                hp_len_d = pc.meta.len;
+                hp_port_d = pc.meta.port;
+                hp_cls_d = pc.meta.cls;
+                {hp_quot_d, hp_rem_d} =
+                    div_payload((LenW + 1)'(pc.meta.len) + (LenW + 1)'(IchBytes));
+                dest = pc.meta.dest[AdapterW-1:0];
+                bitmap = lk_bitmap_q & dest_mask;
+                if (runt) begin
+                  hp_drop_d = 1'b1;
+                  runt_n = runt_n + 1'b1;
+                end else if (pc.meta.mcast) begin
+                  lk_have_d = 1'b0;
+                  have = 1'b0;
+                  if (!Multicast || bitmap == '0) begin
+                    hp_drop_d = 1'b1;
+                    empty_n   = empty_n + 1'b1;
+                  end else begin
+                    for (int d = NumAdapters - 1; d >= 0; d--) begin
+                      if (bitmap[d]) dest = AdapterW'(d);
+                    end
+                    hp_mcast_d = 1'b1;
+                    mc_dests_d = bitmap & ~(NumAdapters'(1) << dest);
+                    mc_beats_d = '0;
+                  end
+                end else if (9'(pc.meta.dest) >= adapter_count_i ||
+                             32'(pc.meta.dest) >= NumAdapters) begin
+                  hp_drop_d = 1'b1;
+                  dest_n = dest_n + 1'b1;
+                end
+                hp_voq_d = {dest, pc.meta.cls[ClassW-1:0]};
+              end
+            end
+
+            // bytes and end
+            if (go) begin
+              nbytes = pc.stop - pc.start;
+              take   = '0;
+              if (hp_rcv_d < RcvW'(hp_len_d)) begin
+                take = (RcvW'(hp_len_d) - hp_rcv_d > RcvW'(nbytes)) ?
+                    nbytes : 8'(RcvW'(hp_len_d) - hp_rcv_d);
+              end
+              rcv_new = (hp_rcv_d + RcvW'(nbytes) < hp_rcv_d) ? '1 : hp_rcv_d + RcvW'(nbytes);
+
+              op = '0;
+              op.sop = pc.sop;
+              op.src = pc.start[6:0];
+              op.bytes = take;
+              op.last = (take != '0) && (hp_rcv_d + RcvW'(take) == RcvW'(hp_len_d));
+              op.voq = hp_voq_d;
+              op.len = hp_len_d;
+              op.port = hp_port_d;
+              op.cls = hp_cls_d;
+              op.quot = hp_quot_d;
+              op.rem = hp_rem_d;
+              if (pc.kind != EndOpen) begin
+                op.endev = 1'b1;
+                if (pc.kind == EndMissing) op.cause = CauseMissingEop;
+                else if (pc.err) op.cause = CauseHostErr;
+                else if (rcv_new != RcvW'(hp_len_d)) op.cause = CauseLength;
+              end
+
+              if (Multicast && hp_mcast_d && take != '0) begin
+                rb_wr = 1'b1;
+                rb_waddr = pc.sop ? '0 : mc_beats_q;
+                rb_wdata = {in_data_i, pc.start[6:0], take};
+                mc_beats_d = rb_waddr + 1'b1;
+              end
+
+              if (!hp_drop_d && (op.sop || op.bytes != '0 || op.endev)) begin
+                group.op[nops] = op;
+                group.valid[nops] = 1'b1;
+                nops = nops + 1'b1;
+              end
+              hp_rcv_d = rcv_new;
+
+              if (pc.kind != EndOpen) begin
+                hp_active_d = 1'b0;
+                if (!hp_drop_d) begin
+                  pad_left_d = (rcv_new < RcvW'(hp_len_d)) ? LenW'(RcvW'(hp_len_d) - rcv_new) : '0;
+                  if (pad_left_d != '0) stop = 1'b1;
+                  if (hp_mcast_d) begin
+                    mc_cause_d = op.cause;
+                    mc_pad_d   = pad_left_d;
+                    mc_full_d  = (rcv_new >= RcvW'(hp_len_d));
+                    if (mc_dests_d != '0) begin
+                      rp_active_d = 1'b1;
+                      rp_eidx_d = '0;
+                      rp_ridx_d = '0;
+                      rp_dv_d = 1'b0;
+                      for (int d = NumAdapters - 1; d >= 0; d--) begin
+                        if (mc_dests_d[d]) rp_dest_d = AdapterW'(d);
+                      end
+                      mc_dests_d = mc_dests_d & ~(NumAdapters'(1) << rp_dest_d);
+                      stop = 1'b1;
+                    end
+                  end
+                end
+              end
+              k = k + 1'b1;
+            end
+          end
+        end
+
+        if (k == cur_q) begin
+          beat_open_d = beat_open_q;
+        end else if (cur_q == 2'd0) begin
+          beat_open_d = hp_active_q;
+        end
+        if (k >= npieces && !(stop && k < npieces)) begin
+          in_pop_o = 1'b1;
+          cur_d = '0;
+        end else begin
+          cur_d = k;
+        end
+      end
+    end
+
+    // replay reads run ahead of the ops by one cycle
+    // A read in the cycle of a store would return the old word, so it waits one cycle.
+    if (rp_active_d && !rp_dv_d && rp_ridx_d < mc_beats_d && !rb_wr) begin
+      rb_rd = 1'b1;
+      rb_raddr = rp_ridx_d;
+      rp_ridx_d = rp_ridx_d + 1'b1;
+      rp_dv_d = 1'b1;
+    end
+
+    ev_runt_o = runt_n;
+    ev_bad_dest_o = dest_n;
+    ev_mc_empty_o = empty_n;
+  end
+
+  // REPLICATION BUFFER
+  if (Multicast) begin : g_repl
+    chb_ram_1r1w #(
+      .Words(ReplBeats),
+      .Width(ReplWidth)
+    ) u_repl (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_en_i  (rb_rd),
+      .rd_addr_i(rb_raddr),
+      .rd_data_o(rb_rdata),
+      .wr_en_i  (rb_wr),
+      .wr_addr_i(rb_waddr),
+      .wr_data_i(rb_wdata)
+    );
+  end else begin : g_no_repl
+    // Nothing is stored without multicast.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_repl;
+    assign unused_repl = ^{rb_rd, rb_raddr, rb_wdata};
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign rb_rdata = '0;
+  end
+
+  // STATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hp_active_q <= 1'b0;
+      hp_drop_q <= 1'b0;
+      hp_mcast_q <= 1'b0;
+      hp_voq_q <= '0;
+      hp_len_q <= '0;
+      hp_port_q <= '0;
+      hp_cls_q <= '0;
+      hp_quot_q <= '0;
+      hp_rem_q <= '0;
+      hp_rcv_q <= '0;
+      cur_q <= '0;
+      beat_open_q <= 1'b0;
+      pad_left_q <= '0;
+      lk_wait_q <= 1'b0;
+      lk_have_q <= 1'b0;
+      lk_bitmap_q <= '0;
+      mc_dests_q <= '0;
+      mc_beats_q <= '0;
+      mc_cause_q <= CauseNone;
+      mc_pad_q <= '0;
+      mc_full_q <= 1'b0;
+      rp_active_q <= 1'b0;
+      rp_dest_q <= '0;
+      rp_ridx_q <= '0;
+      rp_eidx_q <= '0;
+      rp_dv_q <= 1'b0;
+      out_valid_q <= 1'b0;
+      out_group_q <= '0;
+    end else begin
+      hp_active_q <= hp_active_d;
+      hp_drop_q <= hp_drop_d;
+      hp_mcast_q <= hp_mcast_d;
+      hp_voq_q <= hp_voq_d;
+      hp_len_q <= hp_len_d;
+      hp_port_q <= hp_port_d;
+      hp_cls_q <= hp_cls_d;
+      hp_quot_q <= hp_quot_d;
+      hp_rem_q <= hp_rem_d;
+      hp_rcv_q <= hp_rcv_d;
+      cur_q <= cur_d;
+      beat_open_q <= beat_open_d;
+      pad_left_q <= pad_left_d;
+      lk_wait_q <= lk_req_o && lk_grant_i;
+      lk_have_q <= lk_have_d;
+      if (lk_wait_q) lk_bitmap_q <= lk_bitmap_i;
+      mc_dests_q <= mc_dests_d;
+      mc_beats_q <= mc_beats_d;
+      mc_cause_q <= mc_cause_d;
+      mc_pad_q <= mc_pad_d;
+      mc_full_q <= mc_full_d;
+      rp_active_q <= rp_active_d;
+      rp_dest_q <= rp_dest_d;
+      rp_ridx_q <= rp_ridx_d;
+      rp_eidx_q <= rp_eidx_d;
+      rp_dv_q <= rp_dv_d;
+      if (advance) begin
+        out_valid_q <= (group.valid != '0);
+        out_group_q <= group;
+      end
+    end
+  end
+
+  assign out_valid_o = out_valid_q;
+  assign out_group_o = out_group_q;
+
+  `CHB_ASSERT(
+      a_end_first,
+      in_valid_i |-> !(in_seg_i[0].sop && in_seg_i[0].eop && in_seg_i[0].eop_lane >= in_seg_i[0].sop_lane))
+  `CHB_ASSERT(
+      a_end_first_1,
+      in_valid_i |-> !(in_seg_i[1].sop && in_seg_i[1].eop && in_seg_i[1].eop_lane >= in_seg_i[1].sop_lane))
+  `CHB_ASSERT(a_out_stable, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_group_o))
+  `CHB_ASSERT(a_repl_room, rb_wr |-> 32'(rb_waddr) < ReplBeats)
+  `CHB_ASSERT(a_lookup_once, lk_wait_q |-> !lk_have_q)
+
+endmodule

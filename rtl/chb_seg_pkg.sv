@@ -1,0 +1,181 @@
+// Types and helpers shared by the segmenter's modules.
+package chb_seg_pkg;
+  import chb_pkg::*;
+
+  // SIZES
+  localparam int unsigned NumEntries = Packing ? PoolEntries : 4;
+  localparam int unsigned EntryW = $clog2(NumEntries);
+  localparam int unsigned IchLastPos = PayloadBytes - IchBytes;  // last offset a header fits at
+  localparam int unsigned TableSize = 32;  // packets requested and not yet complete
+  localparam int unsigned TableW = $clog2(TableSize);
+  localparam int unsigned GroupDepth = 8;  // groups between request and placement
+  localparam int unsigned RspDepth = 32;  // at least 2 * (GroupDepth + 2), a power of 2
+  // Closes wait here for read-out. With packing, many cells can fill in the same few
+  // cycles, and the queue has to ride that out while the VOQ manager takes a cell every
+  // other cycle.
+  localparam int unsigned CloseDepth = Packing ? 16 : 8;
+  // Cell buffers: an open cell per entry, plus closed cells not yet read out, which the
+  // close credit bounds.
+  localparam int unsigned NumBufs = NumEntries + CloseDepth;
+  localparam int unsigned BufW = $clog2(NumBufs);
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned ReplBeats = MaxPktBytes / HostBytes + 1;
+  localparam int unsigned ReplW = $clog2(ReplBeats + 1);
+  localparam int unsigned McBanks = (NumAdapters + 31) / 32;
+  localparam int unsigned CrcChunks = (PayloadBytes + 15) / 16;
+  localparam int unsigned RcvW = LenW + 1;
+
+  typedef enum logic [1:0] {
+    CauseNone = 2'd0,
+    CauseLength = 2'd1,
+    CauseHostErr = 2'd2,
+    CauseMissingEop = 2'd3
+  } cause_e;
+
+  // One step of work for a packet: its header and data bytes, pad, or its end.
+  typedef struct packed {
+    logic sop;  // in-cell header goes first
+    logic zero;  // pad bytes
+    logic [6:0] src;  // first data byte in the beat
+    logic [7:0] bytes;  // data bytes, 0 to 128
+    logic last;  // holds the packet's last declared byte
+    logic endev;  // the packet's end was seen on the host bus
+    cause_e cause;
+    logic [VoqW-1:0] voq;
+    logic [LenW-1:0] len;
+    logic [PortW-1:0] port;
+    logic [ClassIdW-1:0] cls;
+    logic [6:0] quot;  // (len + 8) / 236
+    logic [7:0] rem;  // (len + 8) % 236
+    logic [6:0] cells;  // cells requested at admission
+    logic [TableW-1:0] tbl;
+  } seg_op_t;
+
+  typedef struct packed {
+    logic [2:0] valid;
+    seg_op_t [2:0] op;
+    logic [HostBits-1:0] data;
+  } seg_group_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [BufW-1:0] buffer;
+    logic [BufW-1:0] spill;  // buffer of the next cell, for bytes past the cell end
+    logic [7:0] pos;
+    logic [7:0] total;  // bytes written, header included
+    logic ich_en;
+    logic [63:0] ich;
+    logic [6:0] src;
+    logic zero;
+  } seg_wr_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [BufW-1:0] buffer;
+    logic [7:0] pos;
+  } seg_patch_t;
+
+  typedef enum logic [1:0] {
+    CloseSend  = 2'd0,
+    CloseEmpty = 2'd1
+  } close_e;
+
+  typedef struct packed {
+    close_e kind;
+    logic [BufW-1:0] buffer;
+    logic [VoqW-1:0] voq;
+    logic [6:0] count;  // empty cells to send
+    icell_meta_t meta;
+    logic [2:0] ends;  // packets completed in the cell
+  } seg_close_t;
+
+  // ARITHMETIC
+  // Quotient and remainder of a stream length by the payload size, by reciprocal.
+  function automatic logic [14:0] div_payload(input logic [LenW:0] bytes);
+    logic [26:0] product;
+    logic [6:0] quot;
+    logic [LenW:0] rem;
+    product = 27'(bytes) * 27'd4443;
+    quot = 7'(product >> 20);
+    rem = bytes - (LenW + 1)'(quot) * (LenW + 1)'(PayloadBytes);
+    if (rem >= (LenW + 1)'(PayloadBytes)) begin
+      quot = quot + 7'd1;
+      rem  = rem - (LenW + 1)'(PayloadBytes);
+    end
+    return {quot, rem[7:0]};
+  endfunction
+
+  // New cells a packet opens at fill fill_at, and the fill it leaves behind.
+  function automatic logic [14:0] cell_count(input logic [7:0] fill_at, input logic [6:0] quot,
+                                             input logic [7:0] rem);
+    logic [8:0] sum;
+    logic [6:0] full;
+    logic [7:0] tail;
+    logic [6:0] cells;
+    logic [7:0] left;
+    sum  = 9'(fill_at) + 9'(rem);
+    full = quot;
+    tail = sum[7:0];
+    if (sum >= 9'(PayloadBytes)) begin
+      full = quot + 7'd1;
+      tail = 8'(sum - 9'(PayloadBytes));
+    end
+    cells = full + 7'(tail != 8'd0) - 7'(fill_at != 8'd0);
+    left  = (tail > 8'(IchLastPos) || !Packing) ? 8'd0 : tail;
+    return {cells, left};
+  endfunction
+
+  // CRC-32C
+  // Payload chunk k adds crc_matrices()[k] times its bits to the final CRC, so a
+  // cell's CRC is a fixed XOR of its payload bits with the constant crc_offset().
+  function automatic logic [CrcChunks-1:0][31:0][127:0] crc_matrices();
+    logic [31:0][127:0] state;
+    logic [31:0][127:0] first;
+    logic [CrcChunks-1:0][31:0][127:0] result;
+    int unsigned tail_bytes;
+
+    // last chunk: 12 bytes, nothing after it
+    state = '0;
+    for (int bit_idx = 0; bit_idx < 8 * (PayloadBytes - 16 * (CrcChunks - 1)); bit_idx++) begin
+      logic [127:0] fb;
+      fb = state[0];
+      fb[bit_idx] = fb[bit_idx] ^ 1'b1;
+      for (int i = 0; i < 31; i++) state[i] = state[i+1] ^ (Crc32cPolyReflected[i] ? fb : '0);
+      state[31] = Crc32cPolyReflected[31] ? fb : '0;
+    end
+    result[CrcChunks-1] = state;
+
+    // a full chunk, then the zero bytes after it
+    state = '0;
+    for (int bit_idx = 0; bit_idx < 128; bit_idx++) begin
+      logic [127:0] fb;
+      fb = state[0];
+      fb[bit_idx] = fb[bit_idx] ^ 1'b1;
+      for (int i = 0; i < 31; i++) state[i] = state[i+1] ^ (Crc32cPolyReflected[i] ? fb : '0);
+      state[31] = Crc32cPolyReflected[31] ? fb : '0;
+    end
+    first = state;
+    for (int k = CrcChunks - 2; k >= 0; k--) begin
+      tail_bytes = (k == CrcChunks - 2) ? PayloadBytes - 16 * (CrcChunks - 1) : 16;
+      state = (k == CrcChunks - 2) ? first : result[k+1];
+      for (int step = 0; step < 8 * int'(tail_bytes); step++) begin
+        logic [127:0] fb;
+        fb = state[0];
+        for (int i = 0; i < 31; i++) state[i] = state[i+1] ^ (Crc32cPolyReflected[i] ? fb : '0);
+        state[31] = Crc32cPolyReflected[31] ? fb : '0;
+      end
+      result[k] = state;
+    end
+    return result;
+  endfunction
+
+  function automatic logic [31:0] crc_offset();
+    logic [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    for (int step = 0; step < 8 * PayloadBytes; step++) begin
+      crc = crc[0] ? ((crc >> 1) ^ Crc32cPolyReflected) : (crc >> 1);
+    end
+    return crc;
+  endfunction
+
+endpackage

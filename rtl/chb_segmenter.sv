@@ -1,0 +1,345 @@
+// Segmenter: host packets into per-VOQ cells for the VOQ manager.
+module chb_segmenter
+  import chb_pkg::*;
+  import chb_seg_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+  input glb_cfg_t glb_i,
+  input seg_cfg_t cfg_i,
+  input logic init_done_i,
+
+  // HOST RECEIVE
+  input logic host_valid_i,
+  output logic host_ready_o,
+  input logic [HostBits-1:0] host_data_i,
+  input host_rx_seg_t [HostSegs-1:0] host_seg_i,
+
+  // VOQ MANAGER
+  output logic [1:0] adm_req_valid_o,
+  output adm_req_t [1:0] adm_req_o,
+  input logic [1:0] adm_rsp_valid_i,
+  input logic [1:0] adm_rsp_ok_i,
+  output logic cell_valid_o,
+  input logic cell_ready_i,
+  output icell_t cell_o,
+  input logic flush_valid_i,
+  input logic [VoqW-1:0] flush_voq_i,
+  input logic [NumVoqs-1:0] credit_idle_i,
+
+  // MULTICAST GROUP TABLE
+  input logic mcg_req_valid_i,
+  input mcg_req_t mcg_req_i,
+  output logic mcg_rsp_valid_o,
+  output logic [31:0] mcg_rsp_rdata_o,
+
+  output seg_ev_t ev_o
+);
+  `include "chb_assert.svh"
+
+  typedef struct packed {
+    logic [HostBits-1:0] data;
+    host_rx_seg_t [HostSegs-1:0] seg;
+  } beat_t;
+
+  // The adapter enable acts elsewhere, not on the segmenter.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_enable;
+  assign unused_enable = glb_i.enable;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // INPUT
+  logic run_q;
+  logic beat_ready;
+  logic beat_valid;
+  beat_t beat_in;
+  beat_t beat;
+  logic beat_pop;
+  logic [1:0] beat_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) run_q <= 1'b0;
+    else run_q <= 1'b1;
+  end
+
+  assign host_ready_o = run_q && init_done_i && beat_ready;
+  assign beat_in = '{data: host_data_i, seg: host_seg_i};
+
+  chb_fifo #(
+    .T    (beat_t),
+    .Depth(2)
+  ) u_beats (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (host_valid_i && host_ready_o),
+    .in_ready_o (beat_ready),
+    .in_data_i  (beat_in),
+    .out_valid_o(beat_valid),
+    .out_ready_i(beat_pop),
+    .out_data_o (beat),
+    .count_o    (beat_count)
+  );
+
+  // PARSE
+  logic parse_valid;
+  logic parse_ready;
+  seg_group_t parse_group;
+  logic lk_req;
+  logic [McGroupW-1:0] lk_group;
+  logic lk_grant;
+  logic [NumAdapters-1:0] lk_bitmap;
+  logic [1:0] ev_runt, ev_bad_dest, ev_mc_empty;
+
+  chb_seg_parse u_parse (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .adapter_count_i(glb_i.adapter_count),
+    .in_valid_i     (beat_valid),
+    .in_data_i      (beat.data),
+    .in_seg_i       (beat.seg),
+    .in_pop_o       (beat_pop),
+    .out_valid_o    (parse_valid),
+    .out_ready_i    (parse_ready),
+    .out_group_o    (parse_group),
+    .lk_req_o       (lk_req),
+    .lk_group_o     (lk_group),
+    .lk_grant_i     (lk_grant),
+    .lk_bitmap_i    (lk_bitmap),
+    .ev_runt_o      (ev_runt),
+    .ev_bad_dest_o  (ev_bad_dest),
+    .ev_mc_empty_o  (ev_mc_empty)
+  );
+
+  chb_seg_mcast u_mcast (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_valid_i(mcg_req_valid_i),
+    .req_i      (mcg_req_i),
+    .rsp_valid_o(mcg_rsp_valid_o),
+    .rsp_rdata_o(mcg_rsp_rdata_o),
+    .lk_req_i   (lk_req),
+    .lk_group_i (lk_group),
+    .lk_grant_o (lk_grant),
+    .lk_bitmap_o(lk_bitmap)
+  );
+
+  // ADMISSION
+  logic req_valid;
+  logic req_ready;
+  seg_group_t req_group;
+  logic [NumEntries-1:0] pool_valid;
+  logic [NumEntries-1:0][VoqW-1:0] pool_voq;
+  logic [NumEntries-1:0][7:0] pool_fill;
+  logic [2:0] rel_valid;
+  logic [2:0][TableW-1:0] rel_tbl;
+  logic [TableSize-1:0] tbl_valid;
+  logic [TableSize-1:0][VoqW-1:0] tbl_voq;
+  logic [TableSize-1:0] tbl_flushed;
+  logic [1:0] now_valid;
+  logic [1:0][VoqW-1:0] now_voq;
+
+  chb_seg_request u_request (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .in_valid_i     (parse_valid),
+    .in_group_i     (parse_group),
+    .in_ready_o     (parse_ready),
+    .out_valid_o    (req_valid),
+    .out_group_o    (req_group),
+    .out_ready_i    (req_ready),
+    .adm_req_valid_o(adm_req_valid_o),
+    .adm_req_o      (adm_req_o),
+    .adm_rsp_valid_i(adm_rsp_valid_i),
+    .adm_rsp_ok_i   (adm_rsp_ok_i),
+    .pool_valid_i   (pool_valid),
+    .pool_voq_i     (pool_voq),
+    .pool_fill_i    (pool_fill),
+    .rel_valid_i    (rel_valid),
+    .rel_tbl_i      (rel_tbl),
+    .flush_valid_i  (flush_valid_i),
+    .flush_voq_i    (flush_voq_i),
+    .tbl_valid_o    (tbl_valid),
+    .tbl_voq_o      (tbl_voq),
+    .tbl_flushed_o  (tbl_flushed),
+    .now_valid_o    (now_valid),
+    .now_voq_o      (now_voq)
+  );
+
+  // Groups wait here for their admission answers.
+  logic grp_valid;
+  logic grp_pop;
+  seg_group_t grp;
+  logic [$clog2(GroupDepth):0] grp_count;
+
+  chb_fifo #(
+    .T    (seg_group_t),
+    .Depth(GroupDepth)
+  ) u_groups (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (req_valid),
+    .in_ready_o (req_ready),
+    .in_data_i  (req_group),
+    .out_valid_o(grp_valid),
+    .out_ready_i(grp_pop),
+    .out_data_o (grp),
+    .count_o    (grp_count)
+  );
+
+  // PLACEMENT
+  logic done_valid;
+  logic done_free;
+  logic [BufW-1:0] done_buf;
+  logic [HostBits-1:0] wr_data;
+  seg_wr_t [2:0] wr;
+  seg_patch_t [2:0] patch;
+  logic [1:0] close_valid;
+  seg_close_t [1:0] close;
+  logic [1:0] ev_adm_drop, ev_len, ev_missing, ev_host_err;
+  logic [2:0] ev_cut;
+
+  chb_seg_pool u_pool (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .cfg_i          (cfg_i),
+    .grp_valid_i    (grp_valid),
+    .grp_i          (grp),
+    .grp_pop_o      (grp_pop),
+    .adm_rsp_valid_i(adm_rsp_valid_i),
+    .adm_rsp_ok_i   (adm_rsp_ok_i),
+    .tbl_valid_i    (tbl_valid),
+    .tbl_voq_i      (tbl_voq),
+    .tbl_flushed_i  (tbl_flushed),
+    .now_valid_i    (now_valid),
+    .now_voq_i      (now_voq),
+    .rel_valid_o    (rel_valid),
+    .rel_tbl_o      (rel_tbl),
+    .pool_valid_o   (pool_valid),
+    .pool_voq_o     (pool_voq),
+    .pool_fill_o    (pool_fill),
+    .flush_valid_i  (flush_valid_i),
+    .flush_voq_i    (flush_voq_i),
+    .credit_idle_i  (credit_idle_i),
+    .done_valid_i   (done_valid),
+    .done_free_i    (done_free),
+    .done_buf_i     (done_buf),
+    .data_o         (wr_data),
+    .wr_o           (wr),
+    .patch_o        (patch),
+    .close_valid_o  (close_valid),
+    .close_o        (close),
+    .ev_adm_drop_o  (ev_adm_drop),
+    .ev_len_o       (ev_len),
+    .ev_missing_o   (ev_missing),
+    .ev_host_err_o  (ev_host_err),
+    .ev_flush_cut_o (ev_cut)
+  );
+
+  // CELLS
+  logic rd_valid;
+  logic rd_room;
+  icell_t rd_cell;
+  logic [2:0] ev_pkts;
+  logic crc_valid;
+  logic crc_busy;
+  icell_t crc_cell;
+  logic [$clog2(OutDepth):0] out_count;
+  logic out_ready;
+
+  chb_seg_cellbuf u_cellbuf (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .data_i       (wr_data),
+    .wr_i         (wr),
+    .patch_i      (patch),
+    .close_valid_i(close_valid),
+    .close_i      (close),
+    .done_valid_o (done_valid),
+    .done_free_o  (done_free),
+    .done_buf_o   (done_buf),
+    .rd_valid_o   (rd_valid),
+    .rd_room_i    (rd_room),
+    .rd_cell_o    (rd_cell),
+    .ev_pkts_o    (ev_pkts)
+  );
+
+  assign rd_room = 32'(out_count) + 32'(crc_busy) < OutDepth;
+
+  chb_seg_crc u_crc (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (rd_valid),
+    .in_cell_i  (rd_cell),
+    .out_valid_o(crc_valid),
+    .out_cell_o (crc_cell),
+    .busy_o     (crc_busy)
+  );
+
+  chb_fifo #(
+    .T    (icell_t),
+    .Depth(OutDepth)
+  ) u_cells (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (crc_valid),
+    .in_ready_o (out_ready),
+    .in_data_i  (crc_cell),
+    .out_valid_o(cell_valid_o),
+    .out_ready_i(cell_ready_i),
+    .out_data_o (cell_o),
+    .count_o    (out_count)
+  );
+
+  // COUNTER EVENTS
+  // Delivered packets and flush cuts can exceed three in a cycle, so the surplus waits.
+  logic [7:0] pkts_acc_q, pkts_acc_d;
+  logic [7:0] cut_acc_q, cut_acc_d;
+  seg_ev_t ev_q, ev_d;
+
+  always_comb begin
+    logic [7:0] pkts_sum;
+    logic [7:0] cut_sum;
+    pkts_sum = pkts_acc_q + 8'(ev_pkts);
+    cut_sum = cut_acc_q + 8'(ev_cut);
+    ev_d = '0;
+    ev_d.pkts = (pkts_sum > 8'd3) ? 2'd3 : pkts_sum[1:0];
+    ev_d.flush_cut = (cut_sum > 8'd3) ? 2'd3 : cut_sum[1:0];
+    pkts_acc_d = pkts_sum - 8'(ev_d.pkts);
+    cut_acc_d = cut_sum - 8'(ev_d.flush_cut);
+    ev_d.runt = ev_runt;
+    ev_d.bad_dest = ev_bad_dest;
+    ev_d.mc_empty = ev_mc_empty;
+    ev_d.adm_drop = ev_adm_drop;
+    ev_d.len_mismatch = ev_len;
+    ev_d.missing_eop = ev_missing;
+    ev_d.host_err = ev_host_err;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pkts_acc_q <= '0;
+      cut_acc_q <= '0;
+      ev_q <= '0;
+    end else begin
+      pkts_acc_q <= pkts_acc_d;
+      cut_acc_q <= cut_acc_d;
+      ev_q <= ev_d;
+    end
+  end
+
+  assign ev_o = ev_q;
+
+  `CHB_ASSERT(a_ready_in_init, !init_done_i |-> !host_ready_o)
+  `CHB_ASSERT(a_cell_hold, cell_valid_o && !cell_ready_i |=> cell_valid_o && $stable(cell_o))
+  `CHB_ASSERT(a_cell_room, crc_valid |-> out_ready)
+  `CHB_ASSERT(a_beat_count, beat_count <= 2'd2)
+  `CHB_ASSERT(a_group_count, 32'(grp_count) <= GroupDepth)
+  `CHB_ASSERT(a_acc_room, pkts_acc_q < 8'd200 && cut_acc_q < 8'd200)
+  `CHB_ASSERT_KNOWN(a_ready_known, host_ready_o)
+  `CHB_ASSERT_KNOWN(a_cell_valid_known, cell_valid_o)
+  `CHB_ASSERT_KNOWN(a_adm_known, adm_req_valid_o)
+
+endmodule
