@@ -82,3 +82,4 @@ expected failures.
 | test | reason |
 |---|---|
 | `egress_sched:pause_jumbo` | A jumbo packet requested right after a run of short ones makes a paused port start 152 cycles after its pause, over the 64-cycle bound. The scheduler learns a packet's length only from its first chunk; the reassembler must give each queue's head-packet length at request time. |
+| `segmenter:latency` | Start of a 1,500-byte packet in to its first cell out takes 13 cycles in the segmenter against the plan's 8-cycle share of the 48-cycle budget; most of it is the admission round trip. |
