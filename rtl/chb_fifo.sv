@@ -17,7 +17,8 @@ module chb_fifo #(
 );
   `include "chb_assert.svh"
 
-  T mem_q[Depth];
+  // Packed so that synthesis keeps the entries in flops, whatever their width.
+  T [Depth-1:0] mem_q;
   logic [PtrW-1:0] wr_ptr_q;
   logic [PtrW-1:0] rd_ptr_q;
   logic [PtrW:0] count_q;
