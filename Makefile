@@ -7,8 +7,9 @@ TESTS ?=
 
 include tools/tools.mk
 -include model/model.mk
+-include formal/formal.mk
 
-.PHONY: all lint test elab clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: all lint test elab mutants clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -28,6 +29,10 @@ elab: $(BUILDS:%=elab-%)
 
 $(BUILDS:%=elab-%): elab-%:
 	$(call ELAB_CMD,rtl/chb_$*.f)
+
+# MUTANTS (the table is dv/mutants/mutants.tsv)
+mutants:
+	python3 dv/mutants/mutants.py run
 
 clean:
 	rm -rf $(BUILD)
