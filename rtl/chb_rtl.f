@@ -15,6 +15,18 @@ rtl/chb_link_tx.sv
 rtl/chb_link_rx.sv
 rtl/chb_plane_health.sv
 rtl/chb_reseq.sv
+rtl/chb_reasm_pkg.sv
+rtl/chb_reasm_fifo2.sv
+rtl/chb_reasm_free_list.sv
+rtl/chb_reasm_buffer.sv
+rtl/chb_reasm_desc_store.sv
+rtl/chb_reasm_writer.sv
+rtl/chb_reasm_rebuild.sv
+rtl/chb_reasm_queues.sv
+rtl/chb_reasm_fetch.sv
+rtl/chb_reasm_reader.sv
+rtl/chb_reasm_reclaim.sv
+rtl/chb_reasm.sv
 rtl/chb_egress_arb.sv
 rtl/chb_egress_out.sv
 rtl/chb_egress_sched.sv

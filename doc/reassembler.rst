@@ -1,0 +1,287 @@
+Reassembler
+===========
+
+The reassembler owns the egress buffer. It splits every good data cell into pieces at its packet
+boundaries, stores the pieces, hands the cell's handle to the resequencer, and later joins the
+released cells of each context into whole packets. Complete packets are queued per egress port and
+class, and the egress scheduler reads them out as granule chunks. The unit is ``chb_reasm`` with its
+submodules ``chb_reasm_*``.
+
+Egress buffer
+-------------
+
+The buffer holds ``EgressGranules`` granules of 128 bytes in eight one-port banks. A granule number
+carries its bank in the low three bits. Every bank has its own free list, which hands out never-used
+granules from a counter and afterwards recycles returned granules through a small RAM, so reset needs
+no walk over any table.
+
+Reads come from the packet reader and always get their bank. Writes go to any bank that is not read in
+that cycle and has a free granule. The writer counts banks from a rotating start, so consecutive small
+packets land in different banks and can later be read in pairs.
+
+``free_granules_o`` is the number of free granules less those already promised to a cell in the
+writer. It is registered, it is what the writer admits cells against, and it returns to
+``EgressGranules`` whenever the unit is idle.
+
+Cell writer
+-----------
+
+The writer takes one cell a cycle from the eight link inputs in round-robin order. Four header
+stages find one in-cell header each, the first at ``first_offset`` and every later one right after
+the packet before it. One header a stage is what the clock allows, because the place of each header
+depends on the length read from the one before. The write stage then admits the cell, writes its
+granules and fills its descriptor.
+
+The write stage holds two cells. The header stages move on while it has room, which is known from
+registers, so the end of a cell's writes never has to reach their wide registers in the same cycle.
+
+A cell is split into the continuing piece (the bytes before ``first_offset``, or all of ``fill`` when
+there is no header) and one piece per packet start, with the in-cell headers removed. Every piece
+starts on a granule boundary, so a cell needs at most six granules. The write stage writes as many as
+there are usable banks, normally all in one cycle.
+
+Admission happens when the cell reaches the head of the write stage. The cell is dropped if its
+granules exceed ``free_granules_o`` (``no_buffer``), otherwise if no handle is free (``no_handle``).
+A dropped cell sends nothing to the resequencer, which sees it as lost. An admitted cell is never
+stopped half written.
+
+The arrival carries ``ctx = {src, cls}`` and ``seq``, ``plane`` and ``credit_cum`` from the cell
+header, with the cell's handle.
+
+Rebuild
+-------
+
+Rebuild takes one resequencer output a cycle. It keeps per context a state in flops and an open
+packet record in a RAM (first piece, last piece, bytes received, length, port, class and bad flag).
+An operation that follows one on the same context in the next cycle takes the record that was just
+written, so releases can cascade at one a cycle.
+
+.. list-table:: Context states
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - Idle
+     - No packet is open.
+   * - Open
+     - A packet has started and not all of its bytes have arrived.
+   * - Skip
+     - A gap was seen. The next continuing bytes are dropped and counted.
+   * - Drain
+     - The rest of a broken packet is being dropped without further counts.
+
+For ``RsqRelease`` the continuing piece is handled first:
+
+- In Open, the piece is linked behind the open packet. The packet is complete when its received
+  bytes equal its length. It is queued, or discarded when its in-cell header or the ``cont_bad`` of
+  any cell it continued into marked it bad.
+- In Open, a piece that would overrun the length, or a cell with a header while the packet is still
+  short, discards the packet as bad.
+- In Skip, a nonempty piece is discarded and counted as a gap discard.
+- In Drain, the piece is discarded silently.
+- In Idle, a nonempty piece has no packet to join and is discarded as bad.
+
+Then every packet start in the cell either completes inside the cell (queued, or discarded when bad
+or of length zero) or, for the last start only, becomes the open packet. A header in the cell ends
+Skip and Drain. A cell without one leaves Skip for Drain once it has continuing bytes.
+
+``RsqGap`` discards the open packet, if any, counts it as a gap discard and moves to Skip.
+``RsqDrop`` returns every piece of the cell and its handle, and counts nothing, because the
+resequencer has counted the drop.
+
+A release or drop frees the cell's handle at once. The pieces stay linked through a piece link RAM
+indexed by each piece's first granule, which is why a handle can be reused before the packet leaves.
+
+Packet queues
+-------------
+
+There are ``NumQueues`` queues, indexed ``{port, cls}``. A queue is a linked list of blocks of
+eight packet descriptors. Each slot position of a block is its own RAM, so two neighbouring packets of
+one queue are always read and written in different RAMs. Every queue owns its tail block and a spare
+block linked behind it, which is refilled in the background, so an enqueue normally finds its next
+block ready. The head keeps the number of the next block, read one cycle after the head enters a
+block.
+
+Up to two packets are queued and two dequeued each cycle. Packets from rebuild first wait in a
+four-entry buffer, so rebuild's handshake never waits on the queue state. Two packets of different
+queues that need the same slot RAM in one cycle are taken one cycle apart. Each queued packet is
+announced on ``pkt_enq_valid_o`` one cycle after it is written, lane 0 first.
+
+Packet reader
+-------------
+
+Requests are taken two at a time into a request buffer while ``pkt_req_ready_o`` is high, which it is
+while the buffer has room for two more. The reader dequeues their descriptors in request order and
+walks each packet's pieces, one piece a cycle, following the piece links. It issues up to two granule
+reads a cycle in stream order, the second only if it is in another bank than the first. Every granule
+is freed in the cycle it is read.
+
+A chunk carries one granule. ``bytes`` is 128 except for the last granule of a piece, so a packet's
+chunks need not be full before its last one. The chunk buffer holds eight chunks, and
+``chunk_ready_i`` takes every valid lane at once.
+
+Discards
+--------
+
+A discarded packet or piece goes to the reclaim engine, which walks the piece links and returns one
+granule a cycle. Returns of the reader go first when both want the same bank. The counters are pulsed
+when the reclaim engine takes the discard, so they can trail the operation that caused them by a few
+cycles.
+
+.. list-table:: Counter events (``ev_o``)
+   :header-rows: 1
+
+   * - Event
+     - Counts
+   * - ``no_buffer``
+     - Cells dropped because their granules exceeded the free count.
+   * - ``no_handle``
+     - Cells dropped because no handle was free, while their granules fitted.
+   * - ``bad_discard``
+     - Complete packets marked bad or of length zero, packets whose pieces do not add up to their
+       length, and continuing pieces that arrive with no packet open.
+   * - ``gap_discard``
+     - Open packets discarded by ``RsqGap``, and the first nonempty continuing piece dropped after a
+       gap.
+
+A packet broken across a gap can therefore count twice, once when its open part is discarded and once
+when its tail is dropped in Skip.
+
+Reset and boundaries
+--------------------
+
+All control state has an asynchronous reset. ``init_done_o`` rises one cycle after reset ends, and no
+port is ready before it. Whatever was in the buffer is lost on reset, and ``free_granules_o`` reads
+``EgressGranules`` from the first cycle after reset.
+
+The unit expects what the segmenter guarantees:
+
+- An in-cell header never straddles two cells and ``fill`` is at most 236.
+- A cell holds at most four packet starts, because packets are at least 64 bytes long. Bytes past a
+  fourth complete packet are ignored.
+- The egress scheduler never requests more packets of a queue than were announced.
+
+Latency
+-------
+
+.. list-table:: Latencies in an idle unit
+   :header-rows: 1
+
+   * - From
+     - To
+     - Cycles
+   * - Cell handshake
+     - ``arr_valid_o``
+     - 6
+   * - ``rsq`` handshake of a packet's last cell
+     - ``pkt_enq_valid_o``
+     - 4
+   * - ``pkt_req`` handshake
+     - First ``chunk_valid_o``
+     - 7
+
+Two figures are over the plan's budget. The cell writer takes six cycles against four, for the four
+header stages. The output path takes seven against four, because the request buffer, the descriptor
+buffer and the piece buffer each add a cycle.
+
+Rates
+-----
+
+These figures were measured by the unit testbench at the pnr size. Sustained runs use eight links
+that each deliver a cell every 16 cycles (1,500-byte runs deliver back to back), and burst runs read
+out queues that were filled while requests were held.
+
+.. list-table:: Measured rates
+   :header-rows: 1
+
+   * - Traffic
+     - Measured
+     - Target
+   * - 64 B packed, sustained
+     - 1.46 packets a cycle
+     - 1.36
+   * - 64 B packed, burst
+     - 1.43 to 1.45 packets a cycle
+     - 2
+   * - 64 B unpacked, burst
+     - 1.77 to 1.82 packets a cycle
+     - 2
+   * - 1,500 B, sustained
+     - 214 bytes a cycle
+     - 128
+   * - 1,500 B, burst
+     - 212 bytes a cycle
+     - 128
+
+The two burst targets at 64 bytes are not met:
+
+- With packing, about a third of 64-byte packets straddle two cells and so take two granules. At two
+  granule reads a cycle this caps the output near 1.5 packets a cycle.
+- Unpacked, two consecutive packets read from the same bank, or two different queues that need the
+  same slot RAM, lose half a cycle each.
+
+Timing
+------
+
+Synthesis of the whole unit at the pnr size, with the RAMs left as black boxes and the slow corner,
+estimates that the 1,739 ps clock is missed by about 10 ps. The latest path is the piece-link chase
+in the packet reader, from the link RAM's read data to its next read address, and it depends on the
+pin timing assumed for the black-box RAM. No layout was run, and the figure is an estimate, not
+sign-off.
+
+Memories
+--------
+
+.. list-table:: Memories in the full build
+   :header-rows: 1
+
+   * - Memory
+     - Size
+     - Ports
+   * - Granule banks
+     - 8 x 2,048 x 1,024 bits
+     - one port
+   * - Granule free lists
+     - 8 x 2,048 x 11 bits
+     - 1R1W
+   * - Cell descriptors
+     - 8,192 x 273 bits
+     - 1R1W
+   * - Handle free list
+     - 8,192 x 13 bits
+     - 1R1W
+   * - Piece links, two copies
+     - 2 x 16,384 x 36 bits
+     - 1R1W
+   * - Open packet records
+     - 2,048 x 86 bits
+     - 1R1W
+   * - Queue slots
+     - 8 x 2,440 x 65 bits
+     - 1R1W
+   * - Block links, two copies, and block free list
+     - 3 x 2,440 x 12 bits
+     - 1R1W
+
+The queue has ``EgressGranules / 8 + 3 x NumQueues + 8`` blocks, which covers a packet in every
+granule plus a head, tail and spare block for every queue. The head learns the block after its own
+from the link RAM, or from the tail's spare while head and tail share a block, so enqueues never
+touch head state.
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/reasm`` runs at the pnr size. It builds the cell stream of several
+flows the way the segmenter packs it and sends it on all eight links with random valid. A resequencer
+model releases cells in order, turns lost and late cells into ``RsqGap`` and duplicates into
+``RsqDrop``. An egress model requests announced packets two at a time with random ``chunk_ready_i``.
+Every delivered packet is compared byte for byte with the packet generated. The discard counts come
+from a model of the rules above, written from the cell stream alone. Exhaustion runs predict exactly
+which cells are dropped and for which reason, and fill the buffer twice so that the second fill uses
+recycled granules. Deep-queue runs build a few queues of hundreds of packets and drain them, over
+enough rounds that queue blocks are recycled.
+
+Streams that break the segmenter's rules (pieces that overrun a packet, orphan continuing bytes,
+headers across cells, a fifth start) are not generated, so those branches of rebuild are not covered
+by a test. Nor is the case where a queue's spare block arrives two or more cycles after its head has
+entered the tail block, which the spare allocation also handles.

@@ -1,0 +1,139 @@
+// Egress buffer: eight one-port granule banks, each with its own free list.
+module chb_reasm_buffer
+  import chb_pkg::*;
+  import chb_reasm_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // READS, FREED AS THEY ARE READ
+  input logic [1:0] rd_valid_i,
+  input granule_t [1:0] rd_granule_i,
+  output logic [1:0][GranuleBits-1:0] rd_data_o,
+  output logic [NumBanks-1:0] busy_o,
+
+  // WRITES TO THE HEAD OF EACH FREE LIST
+  output logic [NumBanks-1:0] free_valid_o,
+  output logic [NumBanks-1:0][IndexW-1:0] free_index_o,
+  input logic [NumBanks-1:0] wr_en_i,
+  input logic [NumBanks-1:0][GranuleBits-1:0] wr_data_i,
+  input logic [2:0] reserve_i,
+
+  // DISCARDED GRANULES
+  input logic reclaim_valid_i,
+  input granule_t reclaim_granule_i,
+  output logic reclaim_ready_o,
+
+  output logic [GranuleW:0] free_granules_o
+);
+  `include "chb_assert.svh"
+
+  localparam int unsigned CountW = $clog2(BankWords + 1);
+
+  logic [NumBanks-1:0][GranuleBits-1:0] bank_rdata;
+  logic [NumBanks-1:0][1:0] read_hit;
+  logic [NumBanks-1:0] push;
+  logic [NumBanks-1:0][IndexW-1:0] push_index;
+  logic [1:0][BankW-1:0] rd_bank_q;
+  logic [GranuleW:0] credit_q;
+  logic [1:0] reader_frees;
+  logic [NumBanks-1:0][CountW-1:0] bank_count;
+  logic reclaim_take;
+
+  logic [1:0][BankW-1:0] rd_bank;
+  logic [1:0][IndexW-1:0] rd_index;
+  logic [BankW-1:0] reclaim_bank;
+  logic [IndexW-1:0] reclaim_index;
+
+  assign rd_bank = {rd_granule_i[1][BankW-1:0], rd_granule_i[0][BankW-1:0]};
+  assign rd_index = {rd_granule_i[1][GranuleW-1:BankW], rd_granule_i[0][GranuleW-1:BankW]};
+  assign reclaim_bank = reclaim_granule_i[BankW-1:0];
+  assign reclaim_index = reclaim_granule_i[GranuleW-1:BankW];
+
+  // BANKS
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    logic req;
+    logic [IndexW-1:0] addr;
+
+    assign read_hit[b][0] = rd_valid_i[0] && (rd_bank[0] == BankW'(b));
+    assign read_hit[b][1] = rd_valid_i[1] && (rd_bank[1] == BankW'(b));
+    assign busy_o[b] = |read_hit[b];
+    assign req = busy_o[b] || wr_en_i[b];
+    assign addr = read_hit[b][0] ? rd_index[0] :
+                  read_hit[b][1] ? rd_index[1] : free_index_o[b];
+
+    chb_ram_1p #(
+      .Words(BankWords),
+      .Width(GranuleBits)
+    ) u_bank (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (req),
+      .we_i   (!busy_o[b]),
+      .addr_i (addr),
+      .wdata_i(wr_data_i[b]),
+      .rdata_o(bank_rdata[b])
+    );
+
+    // A granule read this cycle goes back to its own bank's list, ahead of any discard.
+    assign push[b] = busy_o[b] || (reclaim_take && reclaim_bank == BankW'(b));
+    assign push_index[b] = busy_o[b] ? addr : reclaim_index;
+
+    chb_reasm_free_list #(
+      .Entries(BankWords)
+    ) u_free (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .head_valid_o(free_valid_o[b]),
+      .head_id_o   (free_index_o[b]),
+      .pop_i       (wr_en_i[b]),
+      .push_i      (push[b]),
+      .push_id_i   (push_index[b]),
+      .count_o     (bank_count[b])
+    );
+
+    `CHB_ASSERT(a_one_read, !(read_hit[b][0] && read_hit[b][1]))
+    `CHB_ASSERT(a_write_idle_bank, wr_en_i[b] |-> !busy_o[b] && free_valid_o[b])
+  end
+
+  // DISCARD RETURN
+  assign reclaim_ready_o = !busy_o[reclaim_bank];
+  assign reclaim_take = reclaim_valid_i && reclaim_ready_o;
+
+  // READ DATA
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rd_bank_q <= '0;
+    else begin
+      if (rd_valid_i[0]) rd_bank_q[0] <= rd_bank[0];
+      if (rd_valid_i[1]) rd_bank_q[1] <= rd_bank[1];
+    end
+  end
+
+  assign rd_data_o[0] = bank_rdata[rd_bank_q[0]];
+  assign rd_data_o[1] = bank_rdata[rd_bank_q[1]];
+
+  // FREE COUNT
+  // Granules promised to a cell in the writer are already taken off.
+  assign reader_frees = 2'(rd_valid_i[0]) + 2'(rd_valid_i[1]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) credit_q <= (GranuleW + 1)'(EgressGranules);
+    else
+      credit_q <= credit_q + (GranuleW + 1)'(reader_frees) + (GranuleW + 1)'(reclaim_take)
+                  - (GranuleW + 1)'(reserve_i);
+  end
+
+  assign free_granules_o = credit_q;
+
+  function automatic int unsigned listed(input logic [NumBanks-1:0][CountW-1:0] counts);
+    int unsigned sum = 0;
+    for (int b = 0; b < NumBanks; b++) sum += 32'(counts[b]);
+    return sum;
+  endfunction
+
+  `CHB_ASSERT(a_credit_backed, 32'(credit_q) <= listed(bank_count))
+  `CHB_ASSERT(a_reserve_covered, 32'(reserve_i) <= 32'(credit_q))
+  `CHB_ASSERT(a_credit_range, 32'(credit_q) <= EgressGranules)
+  `CHB_ASSERT(a_reads_distinct, &rd_valid_i |-> rd_bank[0] != rd_bank[1])
+
+endmodule
