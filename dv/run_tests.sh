@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# Runs every test folder (dv/unit/*, dv/sys) in both simulators, folders in parallel.
-# Usage: run_tests.sh BUILD_DIR SIM_SCRIPT [FOLDER...]; JOBS sets the parallel folders.
+# Runs every test folder (dv/unit/*, dv/sys) in both simulators.
+# Usage: run_tests.sh BUILD_DIR SIM_SCRIPT [FOLDER...]
+# JOBS runs in parallel (6); RUN_LIMIT is the wall-clock limit of one run in seconds (900).
 set -u
 build=$1
 sim=$2
@@ -9,74 +10,81 @@ folders=("$@")
 if [ ${#folders[@]} -eq 0 ]; then
   folders=($(ls -d dv/unit/*/ 2>/dev/null | sed 's:/$::') dv/sys)
 fi
-jobs=${JOBS:-4}
+export JOBS=${JOBS:-6}
+export RUN_LIMIT=${RUN_LIMIT:-900}
+export build sim
 known=$(grep -o '^| *`[a-z0-9_]*:[a-z0-9_]*`' README.md 2>/dev/null | sed 's/[|` ]//g')
+mkdir -p "$build"
 
-# One folder: build once in Verilator, then every run in both simulators.
-run_folder() {
-  local dir=$1 name out list top result
+# BUILD (Verilator, one binary per folder)
+build_folder() {
+  local dir=$1 name out
   name=$(basename "$dir")
-  list="$dir/$name.f"
-  top="tb_$name"
   out="$build/$name"
-  result="$out/results.txt"
   mkdir -p "$out"
-  : >"$result"
-  if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique --top-module "$top" \
-      -Mdir "$out/obj" -o sim -f "$list" >"$out/build.log" 2>&1; then
-    echo "FAIL $name:build:verilator $out/build.log" >>"$result"
-    return
+  if verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+      --x-assign unique --x-initial unique --top-module "tb_$name" \
+      -Mdir "$out/obj" -o sim -f "$dir/$name.f" >"$out/build.log" 2>&1; then
+    echo "PASS $name:build:verilator $out/build.log"
+  else
+    echo "FAIL $name:build:verilator $out/build.log"
   fi
+}
+
+# ONE RUN in one simulator
+run_one() {
+  local dir=$1 run=$2 kind=$3 args=$4 name out log seed rc
+  name=$(basename "$dir")
+  out="$build/$name"
+  seed=$(echo "$args" | sed -n 's/.*+seed=\([0-9]*\).*/\1/p')
+  seed=${seed:-1}
+  log="$out/$run.$kind.log"
+  if [ "$kind" = verilator ]; then
+    [ -x "$out/obj/sim" ] || { echo "FAIL $name:$run:$kind $out/build.log"; return; }
+    timeout "$RUN_LIMIT" "$out/obj/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 $args \
+      >"$log" 2>&1
+  else
+    timeout "$RUN_LIMIT" "$sim" "$dir/$name.f" "tb_$name" "$seed" $args >"$log" 2>&1
+  fi
+  rc=$?
+  grep -q "TEST PASSED" "$log" || rc=1
+  echo "$([ $rc -eq 0 ] && echo PASS || echo FAIL) $name:$run:$kind $log"
+}
+export -f build_folder run_one
+
+list=()
+for dir in "${folders[@]}"; do
+  [ -f "$dir/runs" ] && list+=("$dir")
+done
+
+printf '%s\n' "${list[@]}" | xargs -P 4 -I{} bash -c 'build_folder {}' >"$build/results.txt"
+for dir in "${list[@]}"; do
   while read -r run args; do
     [ -z "${run:-}" ] && continue
     case "$run" in \#*) continue ;; esac
-    local seed log rc
-    seed=$(echo "$args" | sed -n 's/.*+seed=\([0-9]*\).*/\1/p')
-    seed=${seed:-1}
-
-    log="$out/$run.verilator.log"
-    timeout 1200 "$out/obj/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 $args >"$log" 2>&1
-    rc=$?
-    grep -q "TEST PASSED" "$log" || rc=1
-    echo "$([ $rc -eq 0 ] && echo PASS || echo FAIL) $name:$run:verilator $log" >>"$result"
-
-    log="$out/$run.sim.log"
-    timeout 1200 "$sim" "$list" "$top" "$seed" $args >"$log" 2>&1
-    rc=$?
-    grep -q "TEST PASSED" "$log" || rc=1
-    echo "$([ $rc -eq 0 ] && echo PASS || echo FAIL) $name:$run:sim $log" >>"$result"
+    for kind in verilator sim; do
+      printf '%s\t%s\t%s\t%s\n' "$dir" "$run" "$kind" "$args"
+    done
   done <"$dir/runs"
-}
-
-for dir in "${folders[@]}"; do
-  [ -f "$dir/runs" ] || continue
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 2; done
-  echo "started $dir"
-  run_folder "$dir" &
-done
-wait
+done | xargs -P "$JOBS" -d '\n' -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r d r k a <<<"{}"; run_one "$d" "$r" "$k" "$a"' \
+  >>"$build/results.txt"
 
 passed=0
 failed=0
 expected=0
-for dir in "${folders[@]}"; do
-  [ -f "$dir/runs" ] || continue
-  result="$build/$(basename "$dir")/results.txt"
-  while read -r status id log; do
-    base=${id%:*}
-    if [ "$status" = PASS ]; then
-      passed=$((passed + 1))
-      echo "PASS $id"
-    elif echo "$known" | grep -qx "$base"; then
-      expected=$((expected + 1))
-      echo "XFAIL $id (a known issue in the README, log in $log)"
-    else
-      failed=$((failed + 1))
-      echo "FAIL $id (log in $log)"
-    fi
-  done <"$result"
-done
+while read -r status id log; do
+  base=${id%:*}
+  if [ "$status" = PASS ]; then
+    passed=$((passed + 1))
+    echo "PASS $id"
+  elif echo "$known" | grep -qx "$base"; then
+    expected=$((expected + 1))
+    echo "XFAIL $id (a known issue in the README, log in $log)"
+  else
+    failed=$((failed + 1))
+    echo "FAIL $id (log in $log)"
+  fi
+done < <(sort -k2 "$build/results.txt")
 echo "known issues failing as listed: $expected"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
