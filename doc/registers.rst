@@ -4,8 +4,10 @@ Registers
 The register block is an APB4 slave with a 16-bit byte address and 32-bit data. Every
 access completes in its access phase (``pready_o`` is tied high). Byte strobes are
 honoured on every writable register, and bytes not strobed keep their value.
-``pslverr_o`` is raised for an address that is not in the map below and for a write to
-a read-only register. ``pprot_i`` is ignored. Reads of write-only bits return zero, and
+A command acts only when the byte holding its command bits is strobed (bit 31 of
+``FLUSH``, bits 1:0 of ``MCG_CMD``). ``pslverr_o`` is raised for an address that is not
+in the map below, including an address that is not a multiple of four, and for a write
+to a read-only register. Such a write changes nothing. ``pprot_i`` is ignored. Reads of write-only bits return zero, and
 bits not listed in a register are reserved, read as zero and ignored on write.
 
 The APB port answers from the first cycle after reset. Configuration written during
@@ -178,7 +180,9 @@ Counters
 --------
 
 Every counter is 32 bits, counts events of its cause and saturates at all ones. A write
-of any value clears it. When a write and an event meet in one cycle, the counter is
+of any value clears it, whatever its strobes. Multi-bit event fields add their value
+(up to 2 per cycle for the segmenter and tail drops, up to 15 malformed messages, and
+the cell count of a VOQ flush). When a write and an event meet in one cycle, the counter is
 cleared and the event is counted, so the counter reads the number of events of that
 cycle afterwards. Counter ``n`` is at ``0x1000 + 4 * n``.
 
@@ -217,8 +221,9 @@ Interrupts
 ----------
 
 A group's status bit is set by any event of the group and stays set until software
-writes a one to it. A clear that meets a new event of the group in one cycle leaves the
-bit set. ``irq_o`` is high while any enabled status bit is set.
+writes a one to it. Accepted packets and admission drops (which the VOQ manager also
+counts as tail drops) set no status bit. A clear that meets a new event of the group
+in one cycle leaves the bit set. ``irq_o`` is high while any enabled status bit is set.
 
 .. list-table::
    :header-rows: 1

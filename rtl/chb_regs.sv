@@ -125,6 +125,7 @@ module chb_regs
   logic read;
   logic [31:0] wmask;
   logic [31:0] rdata;
+  logic [31:0] written;  // register value after a write with the strobes applied
   logic mapped;
   logic read_only;
   logic counter_hit;
@@ -190,6 +191,8 @@ module chb_regs
     return (old & ~mask) | (data & mask);
   endfunction
 
+  assign written = merge(rdata, pwdata_i, wmask);
+
   // CONFIGURATION WRITES
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -199,7 +202,7 @@ module chb_regs
       /* verilator lint_off UNUSEDSIGNAL */
       logic [31:0] word;
       /* verilator lint_on UNUSEDSIGNAL */
-      word = merge(rdata, pwdata_i, wmask);
+      word = written;
       unique case (paddr_i)
         AddrGlb: begin
           cfg_q.glb.enable <= word[0];
@@ -270,10 +273,10 @@ module chb_regs
       mcg_busy_q <= 1'b0;
     end else begin
       sw_flush_valid_q <= write && (paddr_i == AddrFlush) && pstrb_i[3] && pwdata_i[31];
-      if (write && (paddr_i == AddrFlush)) sw_flush_voq_q <= VoqW'(pwdata_i);
+      if (write && (paddr_i == AddrFlush)) sw_flush_voq_q <= VoqW'(written);
       if (write && (paddr_i == AddrMcgAddr)) begin
-        mcg_group_q <= McGroupW'(pwdata_i[McGroupW+2:3]);
-        mcg_word_q <= pwdata_i[2:0];
+        mcg_group_q <= McGroupW'(written[McGroupW+2:3]);
+        mcg_word_q <= written[2:0];
       end
       if (write && (paddr_i == AddrMcgData)) mcg_wdata_q <= merge(mcg_wdata_q, pwdata_i, wmask);
       if (mcg_req_valid_o && !mcg_req_o.write) mcg_busy_q <= 1'b1;
@@ -288,8 +291,8 @@ module chb_regs
   assign sw_flush_voq_o = sw_flush_voq_q;
 
   // A command write starts one table access; bit 0 reads, bit 1 writes.
-  assign mcg_req_valid_o = write && (paddr_i == AddrMcgCmd) && (pwdata_i[1:0] != 2'b00) &&
-      !mcg_busy_q;
+  assign mcg_req_valid_o = write && (paddr_i == AddrMcgCmd) && pstrb_i[0] &&
+      (pwdata_i[1:0] != 2'b00) && !mcg_busy_q;
   always_comb begin
     mcg_req_o = '0;
     mcg_req_o.write = pwdata_i[1];

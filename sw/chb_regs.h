@@ -8,15 +8,20 @@
 #define CHB_STATUS 0x0004u
 #define CHB_STATUS_INIT_DONE (1u << 0)
 #define CHB_STATUS_SPRAY_MASK_SHIFT 8
+#define CHB_STATUS_SPRAY_MASK_MASK (0xFFu << 8)
 #define CHB_STATUS_RX_LIVE_SHIFT 16
+#define CHB_STATUS_RX_LIVE_MASK (0xFFu << 16)
 #define CHB_STATUS_LINK_UP_SHIFT 24
+#define CHB_STATUS_LINK_UP_MASK (0xFFu << 24)
 #define CHB_IRQ_STATUS 0x0008u
 #define CHB_IRQ_ENABLE 0x000Cu
 #define CHB_FLUSH 0x0010u
+#define CHB_FLUSH_VOQ_MASK 0x7FFu
 #define CHB_FLUSH_GO (1u << 31)
 #define CHB_MCG_ADDR 0x0020u
 #define CHB_MCG_ADDR_WORD_MASK 0x7u
 #define CHB_MCG_ADDR_GROUP_SHIFT 3
+#define CHB_MCG_ADDR_GROUP_MASK (0xFFFu << 3)
 #define CHB_MCG_WDATA 0x0024u
 #define CHB_MCG_CMD 0x0028u
 #define CHB_MCG_CMD_READ (1u << 0)
@@ -32,8 +37,9 @@
 #define CHB_IRQ_RSQ (1u << 4)
 #define CHB_IRQ_REASM (1u << 5)
 #define CHB_IRQ_PLANE (1u << 6)
+#define CHB_IRQ_ALL 0x7Fu
 
-/* CONFIGURATION */
+/* CONFIGURATION (field widths of the full build) */
 #define CHB_GLB 0x0100u
 #define CHB_GLB_ENABLE (1u << 0)
 #define CHB_GLB_ADAPTER_COUNT_SHIFT 16
@@ -41,35 +47,59 @@
 #define CHB_SEG 0x0104u
 #define CHB_SEG_PACK_HOLD_MASK 0xFFFu
 #define CHB_SEG_PACK_IDLE_SHIFT 16
+#define CHB_SEG_PACK_IDLE_MASK (0xFFFu << 16)
 #define CHB_VOQ_SHARED 0x0108u
+#define CHB_VOQ_SHARED_MASK 0x7FFFu
 #define CHB_VOQ_LIMIT 0x010Cu
+#define CHB_VOQ_LIMIT_MASK 0x7FFFu
 #define CHB_SPRAY 0x0110u
+#define CHB_SPRAY_THRESHOLD_SHIFT_MASK 0xFu
 #define CHB_LINK 0x0114u
 #define CHB_LINK_KEEPALIVE_MASK 0xFFFFu
 #define CHB_LINK_CTRL_SHARE_SHIFT 16
+#define CHB_LINK_CTRL_SHARE_MASK (0x1Fu << 16)
 #define CHB_CTRL 0x0118u
 #define CHB_CTRL_HOLD_MASK 0xFFu
 #define CHB_CTRL_REPORT_GAP_SHIFT 8
+#define CHB_CTRL_REPORT_GAP_MASK (0xFFu << 8)
 #define CHB_CTRL_GRANT_CAP_SHIFT 16
+#define CHB_CTRL_GRANT_CAP_MASK (0xFFu << 16)
 #define CHB_CTRL_REFRESH 0x011Cu
+#define CHB_CTRL_REFRESH_MASK 0xFFFFu
 #define CHB_ECS 0x0120u
+#define CHB_ECS_STRICT_MASK 0xFFu
 #define CHB_ECS_SOURCE_CAP_SHIFT 8
+#define CHB_ECS_SOURCE_CAP_MASK (0xFFu << 8)
 #define CHB_ECS_SYNC 0x0124u
+#define CHB_ECS_SYNC_MASK 0xFFFFu
 #define CHB_RSQ 0x0128u
+#define CHB_RSQ_GAP_TIMEOUT_MASK 0xFFFFu
 #define CHB_EGR 0x012Cu
+#define CHB_EGR_STRICT_MASK 0xFFu
 #define CHB_PH 0x0130u
+#define CHB_PH_PLANE_ENABLE_MASK 0xFFu
 #define CHB_PH_ERR_THRESHOLD_SHIFT 8
+#define CHB_PH_ERR_THRESHOLD_MASK (0xFFu << 8)
 #define CHB_PH_WINDOW 0x0134u
+#define CHB_PH_WINDOW_MASK 0xFFFFu
 #define CHB_PH_KEEPALIVE 0x0138u
+#define CHB_PH_KEEPALIVE_MASK 0xFFFFu
 #define CHB_PH_CLEAN 0x013Cu
+#define CHB_PH_CLEAN_MASK 0xFFFFFu
 #define CHB_PH_FLAP 0x0140u
+#define CHB_PH_FLAP_MASK 0xFFFFFu
 #define CHB_PH_AGE 0x0144u
+#define CHB_PH_AGE_MASK 0xFFFFFu
 #define CHB_PH_UNREACH 0x0148u
+#define CHB_PH_UNREACH_MASK 0xFFFFu
 #define CHB_VOQ_RESERVE(cls) (0x0180u + 4u * (cls))
+#define CHB_VOQ_RESERVE_MASK 0x7FFFu
 #define CHB_ECS_WEIGHT(cls) (0x01A0u + 4u * (cls))
 #define CHB_EGR_WEIGHT(cls) (0x01C0u + 4u * (cls))
+#define CHB_WEIGHT_MASK 0xFFu
 #define CHB_ECS_RATE(port) (0x0200u + 4u * (port))
 #define CHB_EGR_RATE(port) (0x0240u + 4u * (port))
+#define CHB_RATE_MASK 0x3FFFu
 
 /* COUNTERS */
 #define CHB_COUNTER(n) (0x1000u + 4u * (n))

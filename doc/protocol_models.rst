@@ -1,0 +1,322 @@
+Protocol models
+===============
+
+Two Murphi models check the protocols whose ordering rules carry the design before their
+full RTL is written. ``model/credit.m`` is a message model of the credit loop and pair
+resync between two adapters over two lossy planes. ``model/reseq.m`` is a cycle model of
+the resequencer pipeline with its table, stash and gap skipping. ``make model`` builds
+and runs both with rumur in ``build/model``. It fails on any error and on a run longer
+than five minutes, and it is not part of CI.
+
+Each model is written at the smallest size where requests collide. Every message kind
+is handled in every state, since the fabric can repeat or delay any message. A message
+is taken, or ignored where the protocol allows it to be stale or repeated, and a
+message whose contents the protocol rules out stops the run as an error. Every field that has no meaning
+in a state (an empty message slot, a free table way, a pipeline stage without a cell) is
+left undefined, which keeps the state count down.
+
+Credit and resync model
+-----------------------
+
+Two adapters each have one VOQ toward the other and one resequencer context and egress
+credit context for it, in one class. Each adapter sends on two planes, and each plane
+holds one message in flight per sender. A plane may lose the message at its head,
+deliver it, or copy it to the tail of either plane, so messages are lost, duplicated and
+reordered across planes. Data cells, reports, grants and the four resync messages all
+travel this way.
+
+The loop follows the credit note (section Request and credit unit and section Egress
+credit scheduler) with cell charges as the unit of bytes and ``GrantUnits`` (2) charges
+per grant:
+
+* A data cell carries its sequence number and ``credit_cum`` after the cell.
+* A report carries the uncredited backlog, the applied grant count, ``credit_cum`` after
+  returning credit beyond the backlog, and the next send sequence.
+* A grant carries the cumulative count. A grant not ahead of the applied count is
+  ignored, a step above the cap is rejected, and every other grant is applied.
+* The destination grants while the kept report's backlog exceeds the grants in flight and
+  its outstanding grants are below the cap. Credit sync re-sends the count while a kept
+  report has not acknowledged it.
+* The destination releases reservations by ``credit_cum`` differences in sequence order.
+  A cell released in order releases up to its own count, a skipped sequence number
+  releases nothing, and a report's count is released once every sequence number below
+  its ``next_seq`` is released or skipped.
+* A report's ``next_seq`` raises the context's highest seen, so a lost last cell forms a
+  gap that the timeout skips.
+* A VOQ flush empties the backlog and uses up one sequence number. Its credit is
+  returned by the next report.
+
+The model checks these properties:
+
+* Credit never goes negative, and ``credit + credit_cum = applied * GrantUnits`` at every
+  source.
+* ``reserved + released = issued * GrantUnits`` at every destination, so a release never
+  takes a reservation twice.
+* A destination whose context is synchronized holds a reservation for the usable credit
+  of its source plus every cell in flight or stored that it will still write.
+* No report acknowledges a grant never issued or returns bytes never granted, and no
+  cell carries a count beyond the bytes granted. Between synchronized adapters no grant
+  is ahead of the grants issued and no cell is at or beyond the sender's next sequence.
+* A context never passes the sender's next send sequence, and cells are delivered once
+  and in order (a ghost position per cell).
+* Liveness: from every state, with no further resync started, a state is reachable where
+  every reservation is zero, every backlog has left and every adapter is synchronized.
+  A reset clears everything, so the goals are checked only once the resync budget is
+  spent, and a rule lets an adapter give the budget up.
+
+Pair resync handshake
+~~~~~~~~~~~~~~~~~~~~~
+
+The requester may have lost all its state in a reset, so the epoch that tells one resync
+from another is chosen by the responder. The handshake has four messages.
+
+#. Hello, from the requester after its quiet time, with a flag that its context for the
+   peer is unsynchronized (fresh).
+#. Offer, with the responder's newest epoch for that peer. The responder opens a new
+   epoch only when its last one has been served, so repeated hellos get the same offer.
+#. Commit, with the offered epoch. The requester commits to the first offer it gets in
+   each attempt.
+#. Answer. The responder serves a commit only for its open epoch and only once. It
+   answers a repeated commit for the served epoch again, from its current state and
+   without flushing. The requester adopts only the answer for the epoch it committed,
+   and only while it waits for it.
+
+To serve a commit the responder:
+
+* moves its context for the requester to the highest sequence seen through the skip
+  cascade, or synchronizes an unsynchronized context at its current next expected;
+* clears the reservation for the requester (``released = issued * GrantUnits``) and
+  forgets the requester's last report, so it grants nothing until a new report;
+* returns its own credit toward the requester (``credit_cum`` grows by the credit, which
+  becomes zero);
+* answers with its next expected, its next send sequence, its grants issued to the
+  requester, its grants applied from the requester and its ``credit_cum``.
+
+The requester adopts the answer as follows. Applied grants become the grants issued,
+credit becomes zero and ``credit_cum`` becomes the grants issued times ``GrantUnits``.
+The next send sequence becomes the responder's next expected. On the egress side, grants
+issued become the responder's grants applied and ``released`` becomes the responder's
+``credit_cum``. Its context moves to the responder's next send sequence through the skip
+cascade, or is set there when unsynchronized. No counter is zeroed, and every grant,
+report or cell the responder sent before serving is at or behind the adopted counts.
+
+While an adapter resyncs it sends no data, report or grant, ignores reports and grants,
+and keeps releasing cells of synchronized contexts.
+
+When both adapters resync at once, an adapter that receives the peer's hello while its
+own resync is open answers it only if it kept its state and the peer did not, or if both
+are alike and its adapter number is higher. It then serves the peer's commit and
+counts as synchronized once it has. Otherwise it ignores the hello.
+
+Resequencer pipeline model
+--------------------------
+
+One context is modelled cycle by cycle. Arrivals come from two planes, each a FIFO that
+keeps its cells in sending order, and at most one arrival enters the pipeline per
+cycle. The table has two banks chosen by the low sequence bit, one set per bank and two
+ways per set, and a one-entry stash. Other contexts are represented by their occupancy.
+They hold both ways of bank 0 for the whole run and take and free the stash at any time,
+so even sequence numbers go to the stash and are dropped when it is full.
+
+The pipeline, with only the stalls and bypasses of the plan:
+
+* An arrival is taken in cycle ``t`` and reads its table set in ``t + 1``. In ``t + 2`` it
+  is classified against next expected as it is after this cycle's release: late or out
+  of window is dropped, a key found by its read or in the write register is dropped as
+  a duplicate, and a cell equal to next expected is released when no lookup for next is
+  issued in that cycle. Any other cell is written to a free way, to the stash, or
+  dropped when both are full.
+* A release or skip makes the following cycle issue a lookup of the new next expected,
+  and a hit or skip issues the next lookup in the cycle it is found, so the cascade moves
+  one sequence number per cycle. A lookup reads the table in its issue cycle and
+  compares in the next one.
+* The compare also looks at the write register (the insert written in the issue cycle,
+  which the read could not see) and at the insert in its write stage. A match there is a
+  hit, and the insert is taken out of the pipeline.
+* A miss stops the cascade, unless a skip is running, in which case the sequence number
+  is skipped and the cascade goes on. A skip runs up to an exclusive target and is
+  ignored unless the target is ahead of next expected.
+* Loss inference: an arrival above next expected sets the evidence bit of its plane,
+  and every bit clears when next expected moves. With every plane's bit set and no
+  lookup running, next expected is skipped.
+* Gap timer: it starts when something above next expected has been seen and no skip is
+  running, and records the highest sequence seen. It stops when next expected reaches
+  the recorded value or no gap remains. On expiry every sequence number still missing up
+  to the recorded value is skipped in one cascade.
+* A flush moves the context through the skip cascade to the source's next send
+  sequence. A report's next send sequence raises the highest seen at any time.
+
+The model checks these properties:
+
+* Every release is the cell at next expected, so releases are strictly increasing per
+  context and no stale entry is released after a wrap.
+* In every cycle the cells stored or in the pipeline equal those at the start of the
+  cycle plus the arrival, less releases and counted drops.
+* The stored count equals the table occupancy, and every entry lies in the window at its
+  own position, so no entry is stranded behind next expected.
+* An entry at next expected always has its lookup issued or starting.
+* A skip never discards the cell in the write stage.
+* Liveness: from every state the stored cells can drain and next expected can reach the
+  source's next send sequence.
+
+Sizes and what is left out
+--------------------------
+
+Both models were cut down until each ran well under five minutes on a loaded machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - model
+     - sizes
+   * - credit
+     - 2 adapters, 2 planes, 1 class. Grant of 2 cell charges, outstanding cap 2,
+       sequence numbers 0 to 4, epochs 1 to 4 in rotation. Four start states:
+       node 0 sends 2 cells with one flush and no resync; node 0 resyncs once while its
+       own cell is in flight; node 0 resyncs once while node 1's cell is in flight; both
+       nodes may resync once each (reset or software) with no traffic.
+   * - resequencer
+     - 1 context, 2 planes of one cell each, sequence space 6 with window 3, 7 cells
+       (one wrap), 2 banks of 1 set with 2 ways, stash of 1, one flush.
+
+The credit model leaves out:
+
+* a flow with two cells both ways at once, and traffic during a collision of two
+  resyncs (each alone exceeded the time limit);
+* ``report_seq``. Reports are accepted in any order, which includes every order the
+  real check allows;
+* more than one report of a flow in flight. A refresh, a credit sync, a repeated hello or
+  commit waits until no message of its kind from that adapter is in flight, as if every
+  timer were longer than the fabric delay;
+* forged and malformed messages, pacing, the source cap across classes, the low-buffer
+  watermark and packing;
+* a flush during resync, and more than one resync per adapter.
+
+The resequencer model leaves out more than one context, hashing over several sets,
+a plane leaving the receive-live mask, output backpressure, the pending-gap FIFO (one
+context has one timer) and port conflicts between an insert read and a lookup read in
+one bank, which the plan's one insert and one lookup per cycle rules out.
+
+Assumptions the design must keep
+--------------------------------
+
+* The quiet time of a resync covers a fabric round trip, so every message in flight when
+  it starts, and every answer to one, is gone before the hello (counterexample C1).
+* A resync attempt is retried only once none of its offers, commits or answers can be in
+  flight, which also takes a round trip (C2, C3).
+* A cell is delivered or dropped by the fabric before its flow has sent another
+  ``2^14 - SeqWindow`` (12,288) cells. A cell later than that is classified in the
+  window and stored as a future cell (C5).
+* The resequencer learns each report's ``next_seq`` (C4). ``chb_reseq`` has no port for
+  it yet.
+* The answer needs the responder's grants issued to 21 bits, because the requester sets
+  ``credit_cum`` to that count times 2,048 modulo ``2^32``. The hello needs the fresh
+  flag, and the offer must be a message type of its own, since a stale answer read as an
+  offer would be answered again without a flush. ``resync_body_t`` and ``msg_type_e``
+  have neither yet.
+
+Results
+-------
+
+Measured by ``make model`` with 2 verifier threads, on a machine shared with other jobs
+(load average 16 on 8 cores), so the times are long. Compiling each verifier takes
+about 30 s more.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - model
+     - states
+     - rules fired
+     - run time
+     - result
+   * - credit
+     - 1,079,720
+     - 9,838,988
+     - 185 s
+     - no error
+   * - resequencer
+     - 1,149,713
+     - 10,214,033
+     - 128 s
+     - no error
+
+To show that the checks can fail, we ran six one-line changes of the models. Each was
+caught.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 48 52
+
+   * - change
+     - caught by
+   * - requester keeps its own applied count when it adopts an answer
+     - source balance of credit and ``credit_cum`` (R10)
+   * - a report's ``credit_cum`` released before its cells are released
+     - reservation check
+   * - a commit served without its epoch matching the open offer
+     - reservation check
+   * - lookup compare without the write register
+     - entry in its window
+   * - no release of an insert equal to next expected at write time (R1)
+     - entry at next has its lookup
+   * - lookup compare without the insert in its write stage
+     - skip never discards the write stage
+
+Without the pending match of the last row, the release at write time still catches an
+arrival equal to next expected, but a running skip cascade passes that cell and it is
+dropped as late. The pending match is what keeps it.
+
+Counterexamples
+---------------
+
+Each counterexample below was found by a model run and led to the fix given. Each must
+become a directed test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 24 30
+
+   * - id
+     - case
+     - fix
+     - directed test
+   * - C1
+     - Adapter B answers A's resync and resets while its answer and a duplicated offer
+       are in flight. A commits to the old offer during B's quiet time. The commit
+       reaches B's new life, matches its restarted offer counter and B serves a resync
+       A never adopts, so B's next send sequence falls behind A's context.
+     - quiet time covers a round trip
+     - reset one adapter right after it answers, with a duplicated offer and a late
+       commit in flight; check the pair resyncs and no context moves backwards
+   * - C2
+     - A retries its resync while its commit is in flight. It commits to epoch 1, then
+       2, then 1 again from a duplicated offer, and finishes on the answer for 1. Its
+       commit for 2 arrives later, matches B's open offer, and B flushes the finished
+       pair and clears its reservation while A holds credit.
+     - retry only after a round trip with nothing of the attempt in flight
+     - lose one answer, duplicate the offer, retry early, then send traffic and deliver
+       the old commit; check no flush and reservations cover credit
+   * - C3
+     - With epochs kept increasing within one resync as the first fix of C2, B resets
+       after offering epoch 2 to A. B's new offers start at 1, A refuses them, and the
+       pair never resyncs.
+     - epochs not kept across attempts, C2 fixed by the retry rule
+     - both adapters reset, one right after it has offered; check both resync
+   * - C4
+     - A flow's last cells are all lost. Nothing above them arrives, so no gap forms,
+       the window stays closed and their reservation is held.
+     - a report's ``next_seq`` raises the highest seen and the gap timer skips the tail
+     - drop the last cells of a flow; check the skip after the gap timeout and every
+       reservation back to zero
+   * - C5
+     - A duplicate delivered more than ``SeqCount - Window`` sequence numbers late falls
+       in the window again and is stored as a future cell.
+     - assumption on the fabric delay above
+     - duplicate a cell so it arrives just inside the late range (``d = 2^14 - W``);
+       check it is dropped as late
+
+The plan's own case for R1, back-to-back ``m + 1`` and ``m`` with an arrival matching
+the cascade head, also needs a resequencer unit test once the hashed form is built.
