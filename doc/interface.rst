@@ -394,6 +394,30 @@ Where requests meet
    * - an APB write to a counter in the cycle it counts
      - specified in the register note (registers.rst)
 
+Loss recovery
+-------------
+
+The credit loop counts packet bytes cumulatively so that a lost cell never leaks or
+double-frees a reservation. A data header carries the flow's bytes charged so far, and
+a report carries the bytes used or returned so far and the next send sequence. The
+destination releases reservations by the difference between successive cumulative
+values, in sequence order, so a skipped cell is covered by the next value it sees.
+
+These rules belong to parts that are not built yet and hold for them:
+
+* A report's next send sequence starts the gap timeout of a context whose last cells
+  were lost, so the open packet is discarded and its reservation released even when no
+  later cell arrives. A source whose reports stop for a configured time has its open
+  packets discarded and its reservations released.
+* Below the low-buffer watermark only the context of the oldest open packet is granted,
+  up to that packet's remaining bytes plus one cell payload, rounded up to whole grants.
+  The watermark covers the worst-case buffer use of that amount.
+* When a gap timer starts it records the highest sequence seen. On expiry every sequence
+  still missing up to that value is skipped in one cascade, so a source's failed link
+  costs one timeout, not one per lost cell.
+* A cell must reach its destination within 12,288 sequence numbers of its flow (three
+  quarters of the sequence space). A cell delayed longer may be taken for a new one.
+
 Latency
 -------
 
