@@ -72,7 +72,27 @@ make model    # protocol models (outside CI)
 
 ## Measured results
 
-No figure has been measured yet.
+Unit-level figures, measured by the unit testbenches at the sizes their file lists set.
+The top-level targets (400 Gb/s at zero loss, the 48- and 64-cycle latencies, the 3 us
+delay target and recovery within 20 us) have not been measured yet.
+
+| figure | measured | target | measured by |
+|---|---|---|---|
+| single flow through the spray scheduler, 8 planes | 0.5 cells per cycle (543 Gb/s of payload) | 400 Gb/s | `make test TESTS=dv/unit/spray` (`single_flow`) |
+| the same with 7 planes | 0.4375 cells per cycle (475 Gb/s) | | same |
+| latest data cell start after xoff | 26 cycles | 64 | same (`xoff`) |
+| packing of 64-byte packets, up to 32 active VOQs | 466 to 484 Gb/s | | `make test TESTS=dv/unit/segmenter` (`rate`) |
+| packing of 64-byte packets, 64 active VOQs | 288 Gb/s | | same |
+| segmenter, start of packet in to first cell out | 13 cycles | 8 (plan share) | same (`latency`) |
+| reassembler, 64-byte packets, sustained | 1.46 packets per cycle | 1.36 | `make test TESTS=dv/unit/reasm` (`perf64`) |
+| reassembler, 64-byte packets, burst | 1.44 packets per cycle | 2 | same (`perf64_burst`) |
+| reassembler, 1,500-byte packets | 214 bytes per cycle | 128 | same (`perf1500`) |
+| host transmit, 1,500-byte packets | 127.7 bytes per cycle | 128 | `make test TESTS=dv/unit/egress_sched` (`tput1500`) |
+| host transmit, 64-byte packets | 2.00 packets per cycle | 2 | same (`tput64`) |
+| latest start after pause | 43 cycles | 64 | same (`pause`) |
+| control message latency of a hot pair, 255 destinations pending | 452 cycles worst | 600 (stated bound) | `make test TESTS=dv/unit/ctrl_engine` (`hot_pair`) |
+| credit message model | 1,079,720 states, no error | | `make model` |
+| resequencer pipeline model | 1,149,713 states, no error | | `make model` |
 
 ## Known issues
 
@@ -85,3 +105,20 @@ expected failures.
 | `segmenter:latency` | Start of a 1,500-byte packet in to its first cell out takes 13 cycles in the segmenter against the plan's 8-cycle share of the 48-cycle budget; most of it is the admission round trip. |
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
+
+Weaknesses found by tests, probes or reasoning, and features not built yet:
+
+| area | issue |
+|---|---|
+| credit and spray | The spray scheduler lets a flow win more decisions in flight than the request and credit unit's `deep` flag covers, and the unit may defer an eligibility update after a departure without bound. At full load a single flow can overdraw credit; the system testbench saw the credit assertion fire. |
+| resequencer | Only the in-order form is built. A cell that arrives ahead of the next expected one is dropped, so any reordering across planes stalls its context until the hashed table and gap recovery are built. Duplicates are counted as late. |
+| pair resync | Not built. Contexts leave reset expecting sequence 0, so a system is reset as a whole, and the reset of one adapter is not recovered. The protocol model's counterexamples need a separate offer message type, a fresh flag and a 21-bit grant count in the resync answer, and a quiet time covering a fabric round trip. |
+| loss of a flow's last cells | Not built: the resequencer has no input for a report's next send sequence (design review P2). |
+| low-buffer watermark | Not built (design review R2 and P4). |
+| gap timeout over many gaps | Not built (design review P5). |
+| segmenter timing | Synthesis at the slow corner gives a worst path of 21.5 ns in the segmenter against 1,739 ps; the request and placement stages need restructuring. |
+| segmenter flush | A flush clears the reservations of requests made up to 2 cycles before it is announced, so cells of a packet requested just before can arrive without a reservation. Found by reasoning, not simulated. |
+| empty cells | After a refused or flushed request the segmenter may send cells with a fill of 0 to meet an admitted count. No test joins the segmenter to the VOQ manager and reassembler on such cells. |
+| system testbench | Written from the specification and run against the RTL; the top-level targets above are not met or measured yet. |
+| coverage, formal, mutants | Line and branch coverage, the SymbiYosys proofs and the mutation runs are not part of CI yet. The 30 mutation rows are drawn in `dv/mutants/mutants.tsv`. |
+| layout | Not run. |
