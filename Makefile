@@ -9,7 +9,7 @@ include tools/tools.mk
 -include model/model.mk
 -include formal/formal.mk
 
-.PHONY: all lint test elab mutants clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: all lint test test-system elab mutants clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -23,6 +23,10 @@ $(BUILDS:%=lint-%): lint-%:
 # TESTS (TESTS=dv/unit/NAME runs one folder)
 test:
 	bash dv/run_tests.sh $(BUILD)/test $(SIM_SCRIPT) $(TESTS)
+
+# SYSTEM TESTS (four adapters through the plane models; not in CI yet)
+test-system:
+	JOBS=3 bash dv/run_tests.sh $(BUILD)/test-system $(SIM_SCRIPT) dv/sys
 
 # ELABORATION FOR SYNTHESIS
 elab: $(BUILDS:%=elab-%)

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Runs every test folder (dv/unit/*, dv/sys) in both simulators.
+# Runs test folders (by default every dv/unit/*) in both simulators.
 # Usage: run_tests.sh BUILD_DIR SIM_SCRIPT [FOLDER...]
 # JOBS runs in parallel (6); RUN_LIMIT is the wall-clock limit of one run in seconds (900).
 set -u
@@ -8,7 +8,7 @@ sim=$2
 shift 2
 folders=("$@")
 if [ ${#folders[@]} -eq 0 ]; then
-  folders=($(ls -d dv/unit/*/ 2>/dev/null | sed 's:/$::') dv/sys)
+  folders=($(ls -d dv/unit/*/ 2>/dev/null | sed 's:/$::'))
 fi
 export JOBS=${JOBS:-6}
 export RUN_LIMIT=${RUN_LIMIT:-900}

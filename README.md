@@ -67,7 +67,9 @@ make elab     # design read for synthesis: no latch, loop, undriven or multiply 
 make model    # protocol models (outside CI)
 ```
 
-`make test TESTS=dv/unit/NAME` runs one test folder. The test command used by CI is
+`make test TESTS=dv/unit/NAME` runs one test folder. `make test-system` runs the system
+testbench, four adapters joined through eight plane models; it is not part of `make
+test` yet, because its runs fail today (see known issues) and each takes minutes. The test command used by CI is
 `make test`. The tools that run each step are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
@@ -119,6 +121,6 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | segmenter timing | Synthesis at the slow corner gives a worst path of 21.5 ns in the segmenter against 1,739 ps; the request and placement stages need restructuring. |
 | segmenter flush | A flush clears the reservations of requests made up to 2 cycles before it is announced, so cells of a packet requested just before can arrive without a reservation. Found by reasoning, not simulated. |
 | empty cells | After a refused or flushed request the segmenter may send cells with a fill of 0 to meet an admitted count. No test joins the segmenter to the VOQ manager and reassembler on such cells. |
-| system testbench | Written from the specification and run against the RTL; the top-level targets above are not met or measured yet. |
+| system testbench | Written from the specification and run against the RTL by `make test-system`, which CI does not run yet. Its runs fail today, the first seen cause being the credit assertion above, so the top-level targets are neither met nor measured. |
 | coverage, formal, mutants | Line and branch coverage, the SymbiYosys proofs and the mutation runs are not part of CI yet. The 30 mutation rows are drawn in `dv/mutants/mutants.tsv`. |
 | layout | Not run. |
