@@ -1,0 +1,183 @@
+System testbench
+================
+
+The system testbench (``dv/sys``, top ``tb_sys``) joins four adapters, with
+``adapter_id_i`` 0 to 3, through eight plane models. It runs the pnr build (256
+adapters of address space, 8 classes, 8 planes, 1K-cell buffers). Every adapter has a
+host source, a host sink and an APB master. The testbench and its reference model were
+written from the interface specification and the package alone.
+
+Models
+------
+
+Host source
+  Drives the receive bus with lane starts and up to two starts per beat, following the
+  rules of the interface specification. Because a segment that holds a start and an
+  end must hold the end first, a packet never starts and ends in one segment, and a
+  short packet is moved up a few lanes until it crosses the segment boundary. Packets
+  arrive at a configured rate per source
+  (constant or Poisson), with fixed sizes, IMIX (64, 594 and 1,518 bytes in 7:4:1) or
+  uniform random sizes. Errors can be injected per packet: runt, short or long length,
+  missing end and host error flag. Idle lanes and the sideband of segments without a
+  start carry random bits.
+
+Host sink
+  Drives a random ready and random pause episodes per port. It checks the transmit bus
+  rules, that a stalled beat holds, the pause bound and every delivered byte.
+
+Plane model
+  An output-queued switch with one queue per adapter. A cell leaves its queue no earlier
+  than the plane delay after it arrived. Each plane sends keepalive cells every 512
+  cycles and fabric cells every 1,024 cycles, whose bitmap has a bit for every adapter
+  out of reset while the plane is in. A class is in xoff toward every adapter while any
+  output queue holds more class cells past their delay than a high mark, until it falls
+  to a low mark. The PCS side can drop transmit ready and insert receive bubbles.
+  Faults are drawn per cell: header bit flip, payload bit flip, drop, duplicate and
+  misroute for data cells, and drop and payload flip for control cells. A pulled plane
+  loses every cell inside it and drops ``link_up_i``.
+
+The plane model also checks every cell that enters it: both CRCs, the plane field,
+zero reserved bits, zero payloads of idle and keepalive cells, data and control header
+fields, message slots of control cells and the xoff bound.
+
+APB master
+  Runs from the cycle reset is released, so the ``ID`` read queued during reset is
+  presented in the first cycle after it. It checks that every access completes in its
+  access phase.
+
+Configuration
+-------------
+
+After reset each adapter is programmed over APB: ``GLB`` with the adapter count 4,
+``PH_CLEAN`` with 1,000 cycles so that planes join soon after reset, and ``ECS_RATE``
+and ``EGR_RATE`` of every port with the port rate of the run. Every other register
+keeps its reset value. Traffic starts once ``STATUS`` shows init done, every plane in
+the spray mask and every link receive live, plus 2,500 cycles so that a fabric cell of
+every plane has arrived. A write to ``ID`` and a read of an unmapped address must raise
+``pslverr``.
+
+Reference model
+---------------
+
+The reference model keeps every packet a source handed over, keyed by a 32-bit tag in
+the packet's first four bytes, and its flow (source, destination, egress port, class).
+It checks the adapter at two points.
+
+* At fabric entry, cells are sorted per source, destination and class by sequence and
+  parsed into packets. This checks the in-cell headers, the bytes, the bad flags,
+  sequence order per link and the balance of each flow over the planes (counts within
+  one while every plane is live), and it shows which packets each faulted cell touched
+  and which packets never entered the fabric. ``credit_cum`` must grow by at least the
+  cell's charge, since it also takes credit returned in reports.
+* At the host transmit bus, every packet must be byte-exact, in order within its flow
+  and delivered once. A packet may be missing only if a faulted cell touched it, or if
+  it was in flight during a reset or a plane pull.
+
+Expected values of the counters follow from the same records, and they are compared
+with the counters read over APB at the end of a test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - counters (per adapter, links summed)
+     - expected
+   * - packets accepted
+     - packets of the adapter seen at fabric entry
+   * - runt, length mismatch, missing end, host error
+     - packets sent with that error
+   * - admission drop plus cut by flush
+     - packets that never entered the fabric
+   * - header CRC, payload CRC, not for this adapter
+     - cells the planes corrupted or misrouted toward the adapter
+   * - duplicate plus late plus out of window
+     - cells the planes duplicated toward the adapter
+   * - gaps skipped
+     - data cells toward the adapter lost in a plane
+   * - bad packets discarded
+     - bad packets carried to the adapter and not touched by a lost cell
+   * - every other drop and error counter, except stale grants, stale reports and
+       packets discarded by a gap
+     - zero
+
+In the reset and plane pull tests each counter must read at least its expected value,
+and in every other test exactly.
+
+The delay target uses an ideal first-come first-served output-queued switch fed with
+the same arrivals. Each egress port of each adapter serves at its configured rate, a
+packet's service starts no earlier than its start arrived, and it ends no earlier than
+its last byte arrived. The excess of a packet is its measured delay, start in to end
+out, less the ideal delay. The 99th percentile of the excess is printed per class.
+
+Measured figures
+----------------
+
+Every figure is printed on one line starting with ``RESULT``.
+
+* Accepted throughput per source counts the bytes of every beat taken over the
+  measurement window. Delivered throughput is counted over the same window shifted by
+  the mean packet delay. Both are compared with 99 % of the offered load.
+* Latency on an empty system uses eight 1,500-byte packets, one at a time. The start
+  to first cell figure is taken from the host beat to the cell's first beat on a link.
+  The time a grant took to reach the source after the start, seen in the control cells
+  that the planes carry, is subtracted to give the figure with credit held.
+* Recovery after a plane pull is the end of the first 2,048-cycle window, wholly after
+  the pull, whose delivered rate reaches 99 % of the offered load.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - run
+     - stimulus and pass condition
+   * - ``a2a_64`` .. ``a2a_imix``
+     - all-to-all at 400 Gb/s per source, self included, 4 ports, one class, equal plane
+       delays; zero loss and 99 % throughput
+   * - ``converge``
+     - sources 0 to 2 at 120 Gb/s each to port 0 of adapter 3, IMIX; zero loss and 99 %
+   * - ``latency``
+     - eight single 1,500-byte packets on an empty system; 48 cycles start to first cell
+       with credit held, 64 cycles plus skew last cell in to end out
+   * - ``reset_one``
+     - adapter 1 reset alone under 300 Gb/s traffic, an APB access and a host transfer
+       in the first cycle after reset; loss allowed only for adapter 1 until 8 us plus
+       4,000 cycles after the reset
+   * - ``rand_init``
+     - random flop state, a 2-cycle reset, random loads, sizes, ports, classes, delays,
+       bubbles and stalls; zero loss
+   * - ``host_errors``
+     - 2 % of each host error kind; exact error counters
+   * - ``xoff``
+     - receive bubbles on planes 0 and 1 build queues; xoff bound and zero loss
+   * - ``pause``
+     - random pauses on every port; pause bound, tail drop allowed and counted
+   * - ``faults``
+     - 1e-5 corrupt cells per link, half header and half payload; exact loss set and
+       counters, 99 % throughput
+   * - ``fault_mix``
+     - 1e-4 each of header flip, payload flip, drop, duplicate and misroute
+   * - ``ctrl_loss``
+     - 1e-3 of control cells dropped and 1e-3 corrupted; zero data loss and 99 %
+   * - ``plane_pull``
+     - plane 5 pulled at full load; loss allowed for packets in flight, 400 Gb/s back
+       within 20 us
+   * - ``skew``
+     - plane delays spread from 0 to 1,150 cycles (2 us); zero loss and 99 %
+   * - ``load90``
+     - 90 % uniform load, 8 classes, Poisson IMIX, ports at 100 Gb/s; p99 excess at most
+       3 us per class
+
+A run can override its load, sizes, window, delays and fault rates with plusargs
+(``+rate``, ``+size``, ``+warm``, ``+measure``, ``+delay``, ``+corrupt_ppb`` and
+others in ``tb_sys``). A cycle watchdog ends a hung test as a failure.
+
+Loopback build
+--------------
+
+``dv/sys/loopback.f`` builds the same testbench around a behavioural adapter in
+``dv/sys/sys_loopback_adapter.sv``, without packing or credit, to test the models and
+the reference model against each other. Its runs are in ``dv/sys/loopback.runs``. It
+says nothing about the design.

@@ -1,0 +1,991 @@
+package sys_pkg;
+  import chb_pkg::*;
+
+  // SYSTEM
+  localparam int unsigned SysAdapters = 4;
+  localparam int unsigned CellBits = CellBeats * BeatBits;
+  localparam real CyclesPerUs = 575.0;
+  localparam int unsigned SeqMod = 1 << SeqW;
+  localparam int unsigned MaxPending = 64;  // packets a source holds before it stops offering
+  localparam longint StallLimit = 20000;  // cycles a flow may wait for a sequence at fabric entry
+  localparam longint SettleCycles = 200;  // cycles to learn a flow's first sequence after a reset
+  localparam int unsigned MaxReports = 40;
+  localparam int unsigned BinCycles = 16;
+  localparam int unsigned MaxSkewCycles = 1150;  // 2 us
+
+  typedef logic [CellBits-1:0] cell_t;
+
+  // Counters that no stimulus of these tests should move
+  localparam string ZeroCounts[18] = '{
+    "bad_dest", "mc_empty", "flush_cells", "msg_malformed", "grant_over_cap", "report_bad",
+    "release_bad", "ahead_drop", "unsynced", "stash_full", "no_buffer", "no_handle",
+    "framing", "bad_type", "bad_src", "bad_plane", "rx_overrun", "tx_down_drop"
+  };
+
+  typedef enum int {
+    KindGood,
+    KindRunt,
+    KindShort,
+    KindLong,
+    KindNoEop,
+    KindHostErr
+  } pkt_kind_e;
+  localparam int unsigned NumKinds = 6;
+
+  typedef enum int {
+    SizeFixed,
+    SizeImix,
+    SizeRandom
+  } size_mode_e;
+
+  // HELPERS
+  function automatic logic [7:0] data_byte(logic [31:0] id, int unsigned i);
+    logic [31:0] x;
+    if (i < 4) return id[8*i+:8];
+    x = id * 32'h9E37_79B1 + 32'(i >> 2) * 32'h85EB_CA6B;
+    x = x ^ (x >> 15);
+    x = x * 32'h2C1B_3C6D;
+    x = x ^ (x >> 12);
+    return x[8*(i%4)+:8];
+  endfunction
+
+  function automatic logic [127:0] lane_bytes(logic [31:0] id, int unsigned first, int unsigned count);
+    logic [127:0] lane;
+    lane = '0;
+    for (int unsigned b = 0; b < count; b++) lane[8*b+:8] = data_byte(id, first + b);
+    return lane;
+  endfunction
+
+  function automatic int unsigned flow_key(int src, int dst, int port, int cls);
+    return (src << 16) | (dst << 8) | (port << 4) | cls;
+  endfunction
+
+  function automatic int unsigned stream_key(int src, int dst, int cls);
+    return (src << 16) | (dst << 8) | cls;
+  endfunction
+
+  function automatic longint cell_key(int src, int dst, int cls, int seq);
+    return (longint'(src) << 40) | (longint'(dst) << 32) | (longint'(cls) << 16) | longint'(seq);
+  endfunction
+
+  function automatic real gbps(longint bytes, longint cycles);
+    if (cycles <= 0) return 0.0;
+    return real'(bytes) * 8.0 * (CyclesPerUs / 1000.0) / real'(cycles);
+  endfunction
+
+  function automatic real bytes_per_cycle(real rate_gbps);
+    return rate_gbps * 1000.0 / 8.0 / CyclesPerUs;
+  endfunction
+
+  // CRC, table driven and written apart from the package functions
+  logic [31:0] crc32c_table[256];
+  logic [15:0] crc16_table[256];
+  bit crc_tables_ready = 1'b0;
+
+  function automatic void crc_init();
+    logic [31:0] c;
+    logic [15:0] h;
+    for (int i = 0; i < 256; i++) begin
+      c = 32'(i);
+      for (int k = 0; k < 8; k++) c = c[0] ? ((c >> 1) ^ 32'h82F6_3B78) : (c >> 1);
+      crc32c_table[i] = c;
+      h = 16'(i) << 8;
+      for (int k = 0; k < 8; k++) h = h[15] ? ((h << 1) ^ 16'h1021) : (h << 1);
+      crc16_table[i] = h;
+    end
+    crc_tables_ready = 1'b1;
+  endfunction
+
+  function automatic logic [15:0] hdr_crc(logic [127:0] hdr);
+    logic [15:0] h;
+    if (!crc_tables_ready) crc_init();
+    h = 16'hFFFF;
+    for (int b = 15; b >= 2; b--) h = (h << 8) ^ crc16_table[h[15:8]^hdr[8*b+:8]];
+    return h;
+  endfunction
+
+  function automatic logic [31:0] pay_crc(cell_t frame);
+    logic [31:0] c;
+    if (!crc_tables_ready) crc_init();
+    c = 32'hFFFF_FFFF;
+    for (int b = HeaderBytes; b < HeaderBytes + PayloadBytes; b++)
+      c = (c >> 8) ^ crc32c_table[c[7:0]^frame[8*b+:8]];
+    return ~c;
+  endfunction
+
+  function automatic cell_t make_cell(cell_hdr_t hdr, logic [PayloadBits-1:0] payload);
+    cell_t frame;
+    frame = '0;
+    frame[128+:PayloadBits] = payload;
+    hdr.hcrc = hdr_crc(hdr);
+    frame[127:0] = hdr;
+    frame[8*(HeaderBytes+PayloadBytes)+:32] = pay_crc(frame);
+    return frame;
+  endfunction
+
+  // PACKET RECORD
+  class sys_pkt;
+    logic [31:0] id;
+    int src, dst, port, cls;
+    int decl_len, wire_len;
+    pkt_kind_e kind;
+    longint sop_in = -1, eop_in = -1;
+    longint first_cell = -1, eop_out = -1;
+    real ref_done;
+    bit seen, lost, tolerant, delivered, aborted;
+    string why;
+    longint cells[$];
+    function int unsigned flow();
+      return flow_key(src, dst, port, cls);
+    endfunction
+    function string name();
+      return $sformatf("%08h (%0d->%0d port %0d class %0d, %0d B)", id, src, dst, port, cls, decl_len);
+    endfunction
+  endclass
+
+  class sys_flow;
+    sys_pkt q[$];
+  endclass
+
+  // HOST BEAT
+  class sys_beat;
+    logic [HostBits-1:0] data;
+    host_rx_seg_t [HostSegs-1:0] seg;
+    sys_pkt sops[$];
+    sys_pkt eops[$];
+    int bytes;
+  endclass
+
+  // APB REQUEST
+  class sys_apb_req;
+    bit write;
+    logic [15:0] addr;
+    logic [31:0] wdata, rdata;
+    bit slverr, done, aborted;
+  endclass
+
+  // CELL STREAM OF ONE FLOW AT FABRIC ENTRY
+  class sys_stream;
+    int src, dst, cls;
+    bit started;
+    int next_seq;
+    longint settle_until;
+    cell_t cells[int];
+    longint times[int];
+    bit faults[int];
+    int planes[int];
+    longint stall_since;
+    bit cum_known;
+    logic [31:0] cum;
+    longint on_plane[NumPlanes];
+    int last_on_link[NumPlanes];
+    bit open, blind, mismatch, fault;
+    int left, done;
+    logic [31:0] tag;
+    ich_t ich;
+    sys_pkt pkt;
+    longint first;
+    longint keys[$];
+    function new(int s, int d, int c);
+      src = s;
+      dst = d;
+      cls = c;
+      foreach (last_on_link[p]) last_on_link[p] = -1;
+    endfunction
+  endclass
+
+  class sys_env;
+    // CONFIGURATION
+    string test = "a2a";
+    int unsigned seed = 1;
+    longint now;
+    longint max_cycles = 400000;
+    longint warm = 3000, measure = 15000, drain = 40000, settle = 2500;
+    longint win_start = -1, win_end = -1;
+    real src_gbps[SysAdapters];
+    int src_dests[SysAdapters][$];
+    int src_ports[SysAdapters][$];
+    int src_classes[SysAdapters][$];
+    bit src_on[SysAdapters];
+    size_mode_e size_mode = SizeFixed;
+    int fixed_size = 1500;
+    int size_min = 64, size_max = MaxPktBytes;
+    bit poisson;
+    int err_ppm[NumKinds];
+    int ready_permille = 950;
+    int pause_ppm, pause_min = 100, pause_max = 1000;
+    int plane_delay[NumPlanes];
+    int hdr_ppb, pay_ppb, drop_ppb, dup_ppb, mis_ppb, ctrl_drop_ppb, ctrl_bad_ppb;
+    int bubble_permille[NumPlanes];
+    int tx_stall_permille;
+    int xoff_on = 48, xoff_off = 24;
+    int ka_interval = 512, fabric_interval = 1024;
+    bit idle_cells = 1'b1;
+    bit pulled[NumPlanes];
+    real port_gbps[NumPorts];
+    bit spray_check = 1'b1;
+    bit allow_adm_drop, allow_src_gap;
+    bit track_cells;
+
+    // STATE
+    int errors;
+    longint release_at[SysAdapters];
+    longint tol_until[SysAdapters];
+    longint tol_all_until = -1;
+    sys_apb_req apb_q[SysAdapters][$];
+    sys_pkt inject[SysAdapters][$];
+    sys_pkt first_after_reset[SysAdapters];
+    sys_pkt pkts[logic [31:0]];
+    sys_flow ingress_q[int unsigned];
+    sys_flow deliver_q[int unsigned];
+    sys_stream streams[int unsigned];
+    real port_free[int unsigned];
+    longint cell_arrival[longint];
+    longint grant_seen[int unsigned][$];
+
+    // STATISTICS
+    longint sent_pkts[SysAdapters][NumKinds];
+    longint acc_bytes[SysAdapters];
+    longint offer_lost[SysAdapters];
+    longint del_flow_bytes[int unsigned];
+    longint del_dst_bytes[SysAdapters];
+    longint del_pkts, del_bytes_all;
+    longint lat_sum, lat_count;
+    longint bin_bytes[$];
+    int excess[NumClasses][$];
+    longint lost_fault[SysAdapters];
+    longint lost_ingress[SysAdapters][NumClasses];
+    longint lost_tolerant, lost_source_gap;
+    longint bad_entered[SysAdapters];
+    longint bad_discard_exp[SysAdapters];
+    longint seen_from[SysAdapters];
+    longint cell_hdr_bad[SysAdapters], cell_pay_bad[SysAdapters], cell_misrouted[SysAdapters];
+    longint cell_dup[SysAdapters], cell_lost_data[SysAdapters];
+    longint xoff_worst = -1, pause_worst = -1;
+    longint xoff_rises, pause_rises;
+    longint faults_injected[string];
+    longint got_cnt[SysAdapters][string];
+    bit counters_read[SysAdapters];
+    longint lb_cnt[SysAdapters][string];
+
+    function new();
+      foreach (src_gbps[a]) begin
+        src_gbps[a] = 400.0;
+        src_on[a] = 1'b0;
+        release_at[a] = -1;
+        tol_until[a] = -1;
+      end
+      foreach (plane_delay[p]) plane_delay[p] = 50;
+      foreach (port_gbps[p]) port_gbps[p] = 120.0;
+    endfunction
+
+    function void fail(string msg);
+      errors++;
+      if (errors <= MaxReports) $display("ERROR at cycle %0d: %s", now, msg);
+      if (errors == MaxReports) $display("ERROR further errors are counted, not printed");
+    endfunction
+
+    function void injected(string kind);
+      if (!faults_injected.exists(kind)) faults_injected[kind] = 0;
+      faults_injected[kind]++;
+    endfunction
+
+    function bit in_window(longint t);
+      return win_start >= 0 && t >= win_start && t < win_end;
+    endfunction
+
+    // HOST INGRESS
+    function void sop_in(sys_pkt p);
+      int unsigned f;
+      p.sop_in = now;
+      pkts[p.id] = p;
+      sent_pkts[p.src][p.kind]++;
+      if (now < tol_until[p.src] || now < tol_until[p.dst] || now < tol_all_until) p.tolerant = 1'b1;
+      if (p.kind == KindRunt) return;
+      f = p.flow();
+      if (!ingress_q.exists(f)) begin
+        ingress_q[f] = new();
+        deliver_q[f] = new();
+      end
+      ingress_q[f].q.push_back(p);
+      if (p.kind == KindGood) deliver_q[f].q.push_back(p);
+    endfunction
+
+    // The ideal switch serves each egress port first come first served at the port rate.
+    function void eop_in(sys_pkt p);
+      int unsigned o;
+      real start, rate;
+      p.eop_in = now;
+      if (p.kind != KindGood) return;
+      o = p.dst * NumPorts + p.port;
+      if (!port_free.exists(o)) port_free[o] = 0.0;
+      rate = bytes_per_cycle(port_gbps[p.port]);
+      start = (real'(p.sop_in) > port_free[o]) ? real'(p.sop_in) : port_free[o];
+      port_free[o] = start + real'(p.decl_len) / rate;
+      p.ref_done = (port_free[o] > real'(p.eop_in)) ? port_free[o] : real'(p.eop_in);
+    endfunction
+
+    function void abort(sys_pkt p);
+      p.aborted = 1'b1;
+      p.tolerant = 1'b1;
+    endfunction
+
+    // Packets to or from an adapter that resets, or anywhere when a plane is pulled,
+    // may be lost, but every loss must still be counted.
+    function void tolerate(int adapter, longint end_cycle);
+      foreach (deliver_q[f]) begin
+        foreach (deliver_q[f].q[i]) begin
+          sys_pkt p = deliver_q[f].q[i];
+          if (adapter < 0 || p.src == adapter || p.dst == adapter) p.tolerant = 1'b1;
+        end
+      end
+      foreach (ingress_q[f]) begin
+        foreach (ingress_q[f].q[i]) begin
+          sys_pkt p = ingress_q[f].q[i];
+          if (adapter < 0 || p.src == adapter || p.dst == adapter) p.tolerant = 1'b1;
+        end
+      end
+      foreach (streams[k]) begin
+        if (streams[k].pkt != null && (adapter < 0 || streams[k].src == adapter ||
+                                       streams[k].dst == adapter))
+          streams[k].pkt.tolerant = 1'b1;
+      end
+      if (adapter < 0) tol_all_until = end_cycle;
+      else tol_until[adapter] = end_cycle;
+    endfunction
+
+    function void lose(sys_pkt p, string why);
+      if (p.lost) return;
+      if (p.delivered) fail({"packet ", p.name(), " was delivered although ", why});
+      p.lost = 1'b1;
+      p.why = why;
+    endfunction
+
+    // FABRIC ENTRY CHECKS
+    function bit check_tx_cell(int a, int plane, cell_t frame);
+      cell_hdr_t h;
+      bit ok;
+      h = frame[127:0];
+      ok = 1'b1;
+      if (h.hcrc != hdr_crc(h)) begin
+        fail($sformatf("adapter %0d link %0d sent a cell with a bad header CRC", a, plane));
+        return 1'b0;
+      end
+      if (frame[8*(HeaderBytes+PayloadBytes)+:32] != pay_crc(frame)) begin
+        fail($sformatf("adapter %0d link %0d sent a %s cell with a bad payload CRC", a, plane,
+                       h.ctype.name()));
+        ok = 1'b0;
+      end
+      if (h.plane != plane) begin
+        fail($sformatf("adapter %0d link %0d sent plane field %0d", a, plane, h.plane));
+        ok = 1'b0;
+      end
+      if (h.reserved != 0) begin
+        fail($sformatf("adapter %0d link %0d sent reserved header bits %h", a, plane, h.reserved));
+        ok = 1'b0;
+      end
+      case (h.ctype)
+        CellIdle, CellKeepalive: begin
+          if (frame[128+:PayloadBits] != '0) begin
+            fail($sformatf("adapter %0d link %0d sent a %s cell with a nonzero payload", a, plane,
+                           h.ctype.name()));
+            ok = 1'b0;
+          end
+        end
+        CellData: begin
+          if (h.src != a || h.dest >= SysAdapters || h.cls >= NumClasses || h.fill == 0 ||
+              h.fill > PayloadBytes || h.msg_count != 0 ||
+              (h.first_offset != OffsetNone && h.first_offset >= h.fill)) begin
+            fail($sformatf("adapter %0d link %0d sent a malformed data header %h", a, plane, h));
+            ok = 1'b0;
+          end
+        end
+        CellControl: begin
+          if (h.src != a || h.dest >= SysAdapters || h.msg_count == 0 || h.msg_count > MaxMsgs) begin
+            fail($sformatf("adapter %0d link %0d sent a malformed control header %h", a, plane, h));
+            ok = 1'b0;
+          end else begin
+            for (int m = 0; m < MaxMsgs; m++) begin
+              ctrl_msg_t msg;
+              msg = frame[128+128*m+:128];
+              if (m >= h.msg_count) begin
+                if (msg != '0) begin
+                  fail($sformatf("adapter %0d link %0d sent a nonzero unused message slot %0d", a,
+                                 plane, m));
+                  ok = 1'b0;
+                end
+              end else if (!(msg.mtype inside {MsgReport, MsgGrant, MsgResyncReq, MsgResyncAck}) ||
+                           msg.sender != a || msg.cls >= NumClasses) begin
+                fail($sformatf("adapter %0d link %0d sent a malformed message %h", a, plane, msg));
+                ok = 1'b0;
+              end
+            end
+            if (frame[128+8*(16*MaxMsgs)+:8*(PayloadBytes-16*MaxMsgs)] != '0) begin
+              fail($sformatf("adapter %0d link %0d sent nonzero control tail bytes", a, plane));
+              ok = 1'b0;
+            end
+          end
+        end
+        default: begin
+          fail($sformatf("adapter %0d link %0d sent cell type %0d", a, plane, h.ctype));
+          ok = 1'b0;
+        end
+      endcase
+      return ok;
+    endfunction
+
+    // CELL STREAM PARSER
+    function sys_stream get_stream(int src, int dst, int cls);
+      int unsigned k;
+      k = stream_key(src, dst, cls);
+      if (!streams.exists(k)) begin
+        streams[k] = new(src, dst, cls);
+        streams[k].started = 1'b1;
+        streams[k].next_seq = 0;
+        streams[k].cum_known = 1'b1;
+        streams[k].cum = '0;
+      end
+      return streams[k];
+    endfunction
+
+    function void tx_data_cell(int a, int plane, cell_t frame, longint t_start, bit fault);
+      cell_hdr_t h;
+      sys_stream s;
+      int d;
+      h = frame[127:0];
+      s = get_stream(a, h.dest, h.cls);
+      if (s.last_on_link[plane] >= 0) begin
+        d = (int'(h.seq) - s.last_on_link[plane] + SeqMod) % SeqMod;
+        if (d == 0 || d >= SeqMod / 2)
+          fail($sformatf("flow %0d->%0d class %0d sent sequence %0d after %0d on link %0d", a,
+                         h.dest, h.cls, h.seq, s.last_on_link[plane], plane));
+      end
+      s.last_on_link[plane] = h.seq;
+      if (s.started) begin
+        d = (int'(h.seq) - s.next_seq + SeqMod) % SeqMod;
+        if (d >= SeqMod / 2) begin
+          fail($sformatf("flow %0d->%0d class %0d sent sequence %0d, already past (next %0d)", a,
+                         h.dest, h.cls, h.seq, s.next_seq));
+          return;
+        end
+      end
+      if (s.cells.exists(h.seq)) begin
+        fail($sformatf("flow %0d->%0d class %0d sent sequence %0d twice", a, h.dest, h.cls, h.seq));
+        return;
+      end
+      if (s.cells.size() == 0) s.stall_since = now;
+      if (!s.started && s.settle_until < 0) s.settle_until = now + SettleCycles;
+      s.cells[h.seq] = frame;
+      s.times[h.seq] = t_start;
+      s.faults[h.seq] = fault;
+      s.planes[h.seq] = plane;
+      advance(s, 1'b0);
+    endfunction
+
+    function void advance(sys_stream s, bit flush);
+      int best, bestd, base, idx;
+      if (!s.started) begin
+        if (!flush && now < s.settle_until) return;
+        if (s.cells.size() == 0) return;
+        void'(s.cells.first(idx));
+        base = (idx + SeqMod - SeqMod / 4) % SeqMod;
+        bestd = SeqMod;
+        foreach (s.cells[q]) begin
+          if ((q - base + SeqMod) % SeqMod < bestd) begin
+            bestd = (q - base + SeqMod) % SeqMod;
+            best = q;
+          end
+        end
+        s.next_seq = best;
+        s.started = 1'b1;
+        s.open = 1'b0;
+        s.blind = 1'b1;
+        s.cum_known = 1'b0;
+        foreach (s.on_plane[q]) s.on_plane[q] = 0;
+      end
+      while (1) begin
+        while (s.cells.exists(s.next_seq)) begin
+          process(s, s.cells[s.next_seq], s.times[s.next_seq], s.faults[s.next_seq],
+                  s.planes[s.next_seq]);
+          s.cells.delete(s.next_seq);
+          s.times.delete(s.next_seq);
+          s.faults.delete(s.next_seq);
+          s.planes.delete(s.next_seq);
+          s.next_seq = (s.next_seq + 1) % SeqMod;
+          s.stall_since = now;
+        end
+        if (s.cells.size() == 0) return;
+        if (!flush && now - s.stall_since <= StallLimit) return;
+        skip_gap(s);
+      end
+    endfunction
+
+    // A sequence number that never reached a plane: a flush, or a cell dropped in a link
+    // that went down. Either is a counted loss at the source.
+    function void skip_gap(sys_stream s);
+      int bestd;
+      bestd = SeqMod;
+      foreach (s.cells[q]) if ((q - s.next_seq + SeqMod) % SeqMod < bestd) bestd = (q - s.next_seq + SeqMod) % SeqMod;
+      if (!allow_src_gap)
+        fail($sformatf("flow %0d->%0d class %0d never sent sequences %0d to %0d", s.src, s.dst,
+                       s.cls, s.next_seq, (s.next_seq + bestd - 1) % SeqMod));
+      if (s.open && s.pkt != null) lose(s.pkt, "a cell of it never reached a plane");
+      if (s.open && s.pkt == null) lost_source_gap++;
+      s.open = 1'b0;
+      s.pkt = null;
+      s.blind = 1'b1;
+      s.cum_known = 1'b0;
+      foreach (s.on_plane[q]) s.on_plane[q] = 0;
+      s.next_seq = (s.next_seq + bestd) % SeqMod;
+    endfunction
+
+    function void flush_streams();
+      foreach (streams[k]) advance(streams[k], 1'b1);
+    endfunction
+
+    function void source_reset(int a);
+      foreach (streams[k]) begin
+        sys_stream s = streams[k];
+        if (s.src != a) continue;
+        if (s.open && s.pkt != null) lose(s.pkt, "its source was reset");
+        s.cells.delete();
+        s.times.delete();
+        s.faults.delete();
+        s.planes.delete();
+        s.started = 1'b0;
+        s.settle_until = -1;
+        s.open = 1'b0;
+        s.pkt = null;
+        foreach (s.last_on_link[p]) s.last_on_link[p] = -1;
+      end
+    endfunction
+
+    function void process(sys_stream s, cell_t frame, longint t, bit fault, int plane);
+      cell_hdr_t h;
+      logic [PayloadBits-1:0] pay;
+      int fill, fo, cont, pos, n, nich;
+      longint fewest;
+      logic [31:0] step;
+      ich_t ich;
+      h = frame[127:0];
+      pay = frame[128+:PayloadBits];
+      fill = h.fill;
+      fo = h.first_offset;
+      nich = 0;
+      if (fault) cell_lost_data[s.dst]++;
+      s.on_plane[plane]++;
+      fewest = s.on_plane[0];
+      foreach (s.on_plane[q]) if (s.on_plane[q] < fewest) fewest = s.on_plane[q];
+      if (spray_check && s.on_plane[plane] > fewest + 1)
+        fail($sformatf("flow %0d->%0d class %0d sequence %0d makes %0d cells on plane %0d, %0d on another",
+                       s.src, s.dst, s.cls, h.seq, s.on_plane[plane], plane, fewest));
+
+      // continuing piece
+      cont = (fo == OffsetNone) ? fill : fo;
+      if (cont > 0) begin
+        if (s.open) begin
+          s.fault |= fault;
+          if (track_cells) s.keys.push_back(cell_key(s.src, s.dst, s.cls, h.seq));
+          n = cont;
+          if (n > s.left) begin
+            fail($sformatf("flow %0d->%0d class %0d sequence %0d continues %0d bytes, %0d left",
+                           s.src, s.dst, s.cls, h.seq, n, s.left));
+            n = s.left;
+          end
+          consume(s, pay, 0, n);
+          if (s.left == 0) finish(s, h.cont_bad);
+          else if (fo != OffsetNone) begin
+            fail($sformatf("flow %0d->%0d class %0d sequence %0d starts a packet %0d bytes early",
+                           s.src, s.dst, s.cls, h.seq, s.left));
+            s.open = 1'b0;
+          end
+        end else if (!s.blind) begin
+          fail($sformatf("flow %0d->%0d class %0d sequence %0d continues no open packet", s.src,
+                         s.dst, s.cls, h.seq));
+        end
+      end else if (s.open) begin
+        fail($sformatf("flow %0d->%0d class %0d sequence %0d drops the open packet (%0d left)",
+                       s.src, s.dst, s.cls, h.seq, s.left));
+        s.open = 1'b0;
+      end
+      if (fo != OffsetNone) s.blind = 1'b0;
+
+      // packets starting in the cell
+      pos = fo;
+      while (fo != OffsetNone && pos < fill) begin
+        if (pos + IchBytes > fill) begin
+          fail($sformatf("flow %0d->%0d class %0d sequence %0d has a header past fill", s.src,
+                         s.dst, s.cls, h.seq));
+          break;
+        end
+        ich = pay[8*pos+:64];
+        pos += IchBytes;
+        nich++;
+        if (ich.reserved != 0 || ich.len == 0 || ich.cls != s.cls) begin
+          fail($sformatf("flow %0d->%0d class %0d sequence %0d has in-cell header %h", s.src,
+                         s.dst, s.cls, h.seq, ich));
+          s.open = 1'b0;
+          break;
+        end
+        s.open = 1'b1;
+        s.ich = ich;
+        s.left = ich.len;
+        s.done = 0;
+        s.tag = '0;
+        s.pkt = null;
+        s.mismatch = 1'b0;
+        s.fault = fault;
+        s.first = t;
+        s.keys.delete();
+        if (track_cells) s.keys.push_back(cell_key(s.src, s.dst, s.cls, h.seq));
+        n = (s.left < fill - pos) ? s.left : fill - pos;
+        consume(s, pay, pos, n);
+        pos += n;
+        if (s.left == 0) finish(s, 1'b0);
+      end
+
+      // The count also takes credit returned in reports, so a step may exceed the charge.
+      step = h.credit_cum - s.cum;
+      if (s.cum_known && (step < 32'(fill - IchBytes * nich) || step[31]))
+        fail($sformatf("flow %0d->%0d class %0d sequence %0d credit_cum %0d, at least %0d expected",
+                       s.src, s.dst, s.cls, h.seq, h.credit_cum, s.cum + 32'(fill - IchBytes * nich)));
+      s.cum = h.credit_cum;
+      s.cum_known = 1'b1;
+    endfunction
+
+    function void consume(sys_stream s, logic [PayloadBits-1:0] pay, int pos, int n);
+      logic [7:0] b;
+      for (int i = 0; i < n; i++) begin
+        b = pay[8*(pos+i)+:8];
+        if (s.done < 4) begin
+          s.tag[8*s.done+:8] = b;
+          if (s.done == 3) bind_packet(s);
+        end else if (s.pkt != null && s.pkt.kind == KindGood && !s.mismatch &&
+                     b != data_byte(s.pkt.id, s.done)) begin
+          fail($sformatf("packet %s byte %0d is %02h in its cell, expected %02h", s.pkt.name(),
+                         s.done, b, data_byte(s.pkt.id, s.done)));
+          s.mismatch = 1'b1;
+        end
+        s.done++;
+        s.left--;
+      end
+    endfunction
+
+    function void bind_packet(sys_stream s);
+      sys_pkt p;
+      if (!pkts.exists(s.tag)) begin
+        fail($sformatf("flow %0d->%0d class %0d carries unknown packet %08h", s.src, s.dst, s.cls,
+                       s.tag));
+        return;
+      end
+      p = pkts[s.tag];
+      if (p.src != s.src || p.dst != s.dst || p.cls != s.cls || p.port != s.ich.port ||
+          p.decl_len != s.ich.len || p.kind == KindRunt)
+        fail($sformatf("packet %s entered the fabric as flow %0d->%0d class %0d port %0d len %0d",
+                       p.name(), s.src, s.dst, s.cls, s.ich.port, s.ich.len));
+      if (p.seen) begin
+        fail({"packet ", p.name(), " entered the fabric twice"});
+        return;
+      end
+      p.seen = 1'b1;
+      p.first_cell = s.first;
+      s.pkt = p;
+      fabric_order(p);
+    endfunction
+
+    function void fabric_order(sys_pkt p);
+      sys_flow f;
+      sys_pkt x;
+      f = ingress_q[p.flow()];
+      while (f.q.size() > 0 && f.q[0] != p) begin
+        x = f.q.pop_front();
+        ingress_drop(x);
+      end
+      if (f.q.size() == 0) fail({"packet ", p.name(), " entered the fabric out of host order"});
+      else void'(f.q.pop_front());
+    endfunction
+
+    function void ingress_drop(sys_pkt x);
+      if (x.seen || x.lost) return;
+      lose(x, "it was dropped at ingress");
+      if (x.tolerant) return;
+      lost_ingress[x.src][x.cls]++;
+      if (!allow_adm_drop) fail({"packet ", x.name(), " was dropped at ingress"});
+    endfunction
+
+    function void finish(sys_stream s, bit cont_bad);
+      sys_pkt p;
+      bit bad;
+      p = s.pkt;
+      bad = s.ich.bad | cont_bad;
+      if (p != null) begin
+        if (bad != (p.kind != KindGood))
+          fail($sformatf("packet %s kind %s carried with bad flag %0d", p.name(), p.kind.name(), bad));
+        if (p.kind != KindGood) bad_entered[p.dst]++;
+        if (s.fault) lose(p, "a cell it touched was faulted in a plane");
+        if (track_cells) p.cells = s.keys;
+      end else if (s.done < 4) begin
+        fail($sformatf("flow %0d->%0d class %0d carried a packet of %0d bytes", s.src, s.dst,
+                       s.cls, s.done));
+      end
+      s.open = 1'b0;
+      s.pkt = null;
+    endfunction
+
+    // FABRIC EXIT
+    function void rx_cell(int d, int plane, cell_t frame);
+      cell_hdr_t h;
+      h = frame[127:0];
+      if (h.ctype == CellData && track_cells) cell_arrival[cell_key(h.src, h.dest, h.cls, h.seq)] = now + 1;
+      if (h.ctype == CellControl && track_cells && h.msg_count <= MaxMsgs) begin
+        for (int m = 0; m < h.msg_count; m++) begin
+          ctrl_msg_t msg;
+          msg = frame[128+128*m+:128];
+          if (msg.mtype == MsgGrant) grant_seen[stream_key(d, msg.sender, msg.cls)].push_back(now + 1);
+        end
+      end
+    endfunction
+
+    // HOST EGRESS
+    function void out_bytes(int d, int n);
+      while (bin_bytes.size() <= now / BinCycles) bin_bytes.push_back(0);
+      bin_bytes[now/BinCycles] += n;
+      if (in_window(now)) del_dst_bytes[d] += n;
+    endfunction
+
+    function longint bytes_between(longint first, longint last);
+      longint sum;
+      sum = 0;
+      for (longint b = first / BinCycles; b < last / BinCycles && b < bin_bytes.size(); b++) sum += bin_bytes[b];
+      return sum;
+    endfunction
+    function sys_pkt deliver_start(int d, logic [31:0] tag);
+      if (!pkts.exists(tag)) begin
+        fail($sformatf("adapter %0d delivered unknown packet %08h", d, tag));
+        return null;
+      end
+      return pkts[tag];
+    endfunction
+
+    function void deliver_end(int d, sys_pkt p, host_tx_meta_t meta, int bytes, bit data_ok);
+      sys_flow f;
+      sys_pkt x;
+      if (p.delivered) begin
+        fail({"packet ", p.name(), " delivered twice"});
+        return;
+      end
+      if (meta.src != p.src || meta.port != p.port || meta.cls != p.cls || meta.len != p.decl_len ||
+          d != p.dst || bytes != p.decl_len)
+        fail($sformatf("packet %s delivered at adapter %0d as source %0d port %0d class %0d len %0d with %0d bytes",
+                       p.name(), d, meta.src, meta.port, meta.cls, meta.len, bytes));
+      if (!data_ok) fail({"packet ", p.name(), " delivered with wrong bytes"});
+      if (p.kind != KindGood) fail({"bad packet ", p.name(), " was delivered"});
+      if (p.lost) fail({"packet ", p.name(), " was delivered although ", p.why});
+      p.delivered = 1'b1;
+      p.eop_out = now;
+      if (p.kind != KindGood || !deliver_q.exists(p.flow())) return;
+      f = deliver_q[p.flow()];
+      while (f.q.size() > 0 && f.q[0] != p) begin
+        x = f.q.pop_front();
+        missing(x, {"overtaken by ", p.name()});
+      end
+      if (f.q.size() == 0) begin
+        fail({"packet ", p.name(), " delivered out of order"});
+        return;
+      end
+      void'(f.q.pop_front());
+
+      // statistics
+      del_pkts++;
+      del_bytes_all += p.decl_len;
+      if (win_start >= 0 && p.sop_in >= win_start && p.sop_in < win_end) begin
+        lat_sum += now - p.sop_in;
+        lat_count++;
+      end
+      if (in_window(now)) begin
+        if (!del_flow_bytes.exists(p.flow())) del_flow_bytes[p.flow()] = 0;
+        del_flow_bytes[p.flow()] += p.decl_len;
+      end
+      if (win_start >= 0 && p.sop_in >= win_start && p.sop_in < win_end)
+        excess[p.cls].push_back(int'(real'(now) - p.ref_done));
+    endfunction
+
+    function void missing(sys_pkt x, string how);
+      if (x.lost) return;
+      if (x.tolerant) begin
+        x.lost = 1'b1;
+        x.why = "lost while tolerated";
+        lost_tolerant++;
+        return;
+      end
+      fail({"packet ", x.name(), " was not delivered, ", how});
+      x.lost = 1'b1;
+      x.why = "missing";
+    endfunction
+
+    // END OF TEST
+    function longint outstanding(bit with_tolerated);
+      longint n;
+      n = 0;
+      foreach (deliver_q[f])
+        foreach (deliver_q[f].q[i])
+          if (!deliver_q[f].q[i].lost && (with_tolerated || !deliver_q[f].q[i].tolerant)) n++;
+      return n;
+    endfunction
+
+    function void final_check();
+      flush_streams();
+      foreach (ingress_q[f]) begin
+        while (ingress_q[f].q.size() > 0) ingress_drop(ingress_q[f].q.pop_front());
+      end
+      foreach (deliver_q[f]) begin
+        while (deliver_q[f].q.size() > 0) missing(deliver_q[f].q.pop_front(), "missing at the end");
+      end
+      foreach (pkts[id]) begin
+        sys_pkt p = pkts[id];
+        if (p.seen && p.kind != KindGood && !p.lost) bad_discard_exp[p.dst]++;
+        if (p.seen) seen_from[p.src]++;
+        if (p.lost && p.why == "a cell it touched was faulted in a plane") lost_fault[p.dst]++;
+      end
+    endfunction
+
+    // Expected values of the loss counters, by adapter and name.
+    function void expected_counts(ref longint exp[SysAdapters][string]);
+      foreach (exp[a]) begin
+        longint tail;
+        tail = 0;
+        for (int c = 0; c < NumClasses; c++) tail += lost_ingress[a][c];
+        exp[a]["runt"] = sent_pkts[a][KindRunt];
+        exp[a]["len_mismatch"] = sent_pkts[a][KindShort] + sent_pkts[a][KindLong];
+        exp[a]["missing_eop"] = sent_pkts[a][KindNoEop];
+        exp[a]["host_err"] = sent_pkts[a][KindHostErr];
+        exp[a]["ingress_drop"] = tail;
+        exp[a]["pkts"] = seen_from[a];
+        exp[a]["hdr_crc"] = cell_hdr_bad[a];
+        exp[a]["pay_crc"] = cell_pay_bad[a];
+        exp[a]["not_self"] = cell_misrouted[a];
+        exp[a]["dup_late"] = cell_dup[a];
+        exp[a]["gap_skip"] = cell_lost_data[a];
+        exp[a]["bad_discard"] = bad_discard_exp[a];
+        foreach (ZeroCounts[k]) exp[a][ZeroCounts[k]] = 0;
+      end
+    endfunction
+
+    function void compare_counts(bit exact);
+      longint exp[SysAdapters][string];
+      longint want[string];
+      expected_counts(exp);
+      for (int a = 0; a < SysAdapters; a++) begin
+        if (!counters_read[a]) begin
+          fail($sformatf("adapter %0d loss counters were not read, so no loss is shown counted", a));
+          continue;
+        end
+        want = exp[a];
+        foreach (want[name]) begin
+          if (!got_cnt[a].exists(name)) begin
+            fail($sformatf("adapter %0d counter %s was not read", a, name));
+          end else begin
+            $display("RESULT counter adapter=%0d name=%s expected=%0d read=%0d", a, name,
+                     want[name], got_cnt[a][name]);
+            if (exact ? got_cnt[a][name] != want[name] : got_cnt[a][name] < want[name])
+              fail($sformatf("adapter %0d counter %s reads %0d, expected %0d%s", a, name,
+                             got_cnt[a][name], want[name], exact ? "" : " or more"));
+          end
+        end
+      end
+    endfunction
+
+    // RESULTS
+    function void report_throughput();
+      longint cycles;
+      cycles = win_end - win_start;
+      foreach (del_flow_bytes[f]) begin
+        $display("RESULT throughput flow=%0d>%0d.p%0d.c%0d gbps=%.2f", f >> 16, (f >> 8) & 8'hFF,
+                 (f >> 4) & 4'hF, f & 3'h7, gbps(del_flow_bytes[f], cycles));
+      end
+      for (int a = 0; a < SysAdapters; a++) begin
+        $display("RESULT throughput source=%0d offered_gbps=%.2f accepted_gbps=%.2f offers_refused=%0d", a,
+                 src_on_rate(a), gbps(acc_bytes[a], cycles), offer_lost[a]);
+        $display("RESULT throughput dest=%0d delivered_gbps=%.2f", a, gbps(del_dst_bytes[a], cycles));
+      end
+    endfunction
+
+    function real src_on_rate(int a);
+      return src_dests[a].size() > 0 ? src_gbps[a] : 0.0;
+    endfunction
+
+    // Egress is measured over the window shifted by the mean packet delay, so packets
+    // in flight at either edge do not bias it.
+    function void check_throughput(real fraction);
+      longint cycles, shift;
+      real offered_total, delivered_total;
+      cycles = win_end - win_start;
+      shift = (lat_count > 0) ? lat_sum / lat_count : 0;
+      offered_total = 0.0;
+      delivered_total = gbps(bytes_between(win_start + shift, win_end + shift), cycles);
+      for (int a = 0; a < SysAdapters; a++) begin
+        real want;
+        want = src_on_rate(a);
+        offered_total += want;
+        if (want > 0.0 && gbps(acc_bytes[a], cycles) < fraction * want)
+          fail($sformatf("source %0d accepted %.2f Gb/s of %.2f offered", a,
+                         gbps(acc_bytes[a], cycles), want));
+      end
+      $display("RESULT throughput total_offered_gbps=%.2f total_delivered_gbps=%.2f mean_delay_cycles=%0d",
+               offered_total, delivered_total, shift);
+      if (delivered_total < fraction * offered_total)
+        fail($sformatf("delivered %.2f Gb/s of %.2f offered", delivered_total, offered_total));
+    endfunction
+
+    function void report_p99(real target_us);
+      for (int c = 0; c < NumClasses; c++) begin
+        int n, idx, v;
+        n = excess[c].size();
+        if (n == 0) continue;
+        excess[c].sort();
+        idx = (n * 99 + 99) / 100 - 1;
+        v = excess[c][idx];
+        $display("RESULT p99 class=%0d packets=%0d excess_cycles=%0d excess_us=%.3f target_us=%.1f",
+                 c, n, v, real'(v) / CyclesPerUs, target_us);
+        if (target_us > 0.0 && real'(v) / CyclesPerUs > target_us)
+          fail($sformatf("class %0d p99 delay above the ideal switch is %.3f us, over %.1f us", c,
+                         real'(v) / CyclesPerUs, target_us));
+      end
+    endfunction
+
+    // Recovery is the end of the first window, wholly after the event, whose delivered
+    // rate reaches the target.
+    function longint recovery(longint event_cycle, real target_gbps, longint window);
+      longint first_bin, sum, count;
+      count = window / BinCycles;
+      first_bin = (event_cycle + BinCycles - 1) / BinCycles;
+      for (longint b = first_bin; b + count <= bin_bytes.size(); b++) begin
+        sum = 0;
+        for (longint i = 0; i < count; i++) sum += bin_bytes[b+i];
+        if (gbps(sum, count * BinCycles) >= target_gbps) return (b + count) * BinCycles - event_cycle;
+      end
+      return -1;
+    endfunction
+
+    function void report_losses();
+      longint lf, li, nb;
+      lf = 0;
+      li = 0;
+      nb = 0;
+      for (int a = 0; a < SysAdapters; a++) begin
+        lf += lost_fault[a];
+        nb += bad_entered[a];
+        for (int c = 0; c < NumClasses; c++) li += lost_ingress[a][c];
+      end
+      $display("RESULT packets delivered=%0d bytes=%0d", del_pkts, del_bytes_all);
+      $display("RESULT losses fault=%0d ingress=%0d tolerated=%0d source_gap=%0d bad_carried=%0d",
+               lf, li, lost_tolerant, lost_source_gap, nb);
+      $display("RESULT xoff rises=%0d worst_start_cycles=%0d bound=%0d", xoff_rises, xoff_worst, XoffBound);
+      $display("RESULT pause rises=%0d worst_start_cycles=%0d bound=%0d", pause_rises, pause_worst, PauseBound);
+      foreach (faults_injected[kind]) $display("RESULT fault kind=%s cells=%0d", kind, faults_injected[kind]);
+    endfunction
+  endclass
+
+  sys_env env;
+
+endpackage

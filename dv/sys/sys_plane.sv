@@ -1,0 +1,284 @@
+module sys_plane
+  import chb_pkg::*;
+  import sys_pkg::*;
+#(
+  parameter int unsigned Plane = 0
+) (
+  input logic clk_i,
+  input logic [SysAdapters-1:0] rst_ni,
+  input logic [SysAdapters-1:0] tx_valid_i,
+  input logic [SysAdapters-1:0] tx_start_i,
+  input logic [SysAdapters-1:0][BeatBits-1:0] tx_data_i,
+  output logic [SysAdapters-1:0] tx_ready_o,
+  output logic [SysAdapters-1:0] rx_valid_o,
+  output logic [SysAdapters-1:0] rx_start_o,
+  output logic [SysAdapters-1:0][BeatBits-1:0] rx_data_o,
+  output logic [SysAdapters-1:0] link_up_o,
+  output logic [SysAdapters-1:0][NumClasses-1:0] xoff_o
+);
+
+  typedef struct packed {
+    cell_t frame;
+    longint ready;
+    logic data;
+    logic [ClassIdW-1:0] cls;
+  } entry_t;
+
+  entry_t queue[SysAdapters][$];  // output queue per adapter
+  cell_t local_q[SysAdapters][$];  // keepalive and fabric cells
+  cell_t in_cell[SysAdapters];
+  int in_beat[SysAdapters];
+  longint in_start[SysAdapters];
+  bit start_seen[SysAdapters];
+  cell_t out_cell[SysAdapters];
+  int out_beat[SysAdapters];
+  int depth[SysAdapters][NumClasses];
+  int matured[SysAdapters];
+  bit congested[SysAdapters][NumClasses];
+  longint xoff_since[NumClasses];
+  longint ka_next[SysAdapters];
+  longint fabric_next[SysAdapters];
+  bit was_pulled;
+
+  // CELL BUILDING
+  function automatic cell_t local_cell(cell_type_e ctype, int dest);
+    cell_hdr_t h;
+    logic [PayloadBits-1:0] payload;
+    h = '0;
+    h.ctype = ctype;
+    h.dest = 8'(dest);
+    h.plane = 3'(Plane);
+    h.first_offset = OffsetNone;
+    payload = '0;
+    if (ctype == CellFabric) begin
+      for (int a = 0; a < SysAdapters; a++) payload[a] = rst_ni[a] && !env.pulled[Plane];
+    end
+    return make_cell(h, payload);
+  endfunction
+
+  function automatic void enqueue(int dest, cell_t frame, bit data, int cls);
+    entry_t e;
+    e.frame = frame;
+    e.ready = env.now + env.plane_delay[Plane];
+    e.data = data;
+    e.cls = 3'(cls);
+    queue[dest].push_back(e);
+  endfunction
+
+  // Cells still in the plane delay are in flight, not queued, so they do not count
+  // toward xoff.
+  function automatic void mature(int d);
+    while (matured[d] < queue[d].size() && queue[d][matured[d]].ready <= env.now) begin
+      if (queue[d][matured[d]].data) depth[d][queue[d][matured[d]].cls]++;
+      matured[d]++;
+    end
+  endfunction
+
+  // FAULTS AND SWITCHING
+  // Each flipped bit index is drawn into a variable first. A compound assignment with
+  // $urandom in its index can draw twice and leave the cell unchanged.
+  function automatic void switch_cell(int a, cell_t frame, longint t_start);
+    cell_hdr_t h;
+    int r, d, other, flip;
+    bit lost;
+    h = frame[127:0];
+    if (!env.check_tx_cell(a, Plane, frame)) return;
+    d = h.dest;
+    r = int'($urandom % 1000000000);
+    if (h.ctype == CellControl) begin
+      if (r < env.ctrl_drop_ppb) begin
+        env.injected("control_drop");
+        return;
+      end
+      if (r < env.ctrl_drop_ppb + env.ctrl_bad_ppb) begin
+        env.injected("control_payload");
+        flip = 128 + int'($urandom % (CellBits - 128));
+        frame[flip] = !frame[flip];
+        env.cell_pay_bad[d]++;
+      end
+      enqueue(d, frame, 1'b0, 0);
+      return;
+    end
+    if (h.ctype != CellData) return;
+    lost = r < env.hdr_ppb + env.pay_ppb + env.drop_ppb;
+    if (r >= env.hdr_ppb + env.pay_ppb + env.drop_ppb + env.dup_ppb &&
+        r < env.hdr_ppb + env.pay_ppb + env.drop_ppb + env.dup_ppb + env.mis_ppb)
+      lost = 1'b1;
+    env.tx_data_cell(a, Plane, frame, t_start, lost);
+    if (r < env.hdr_ppb) begin
+      flip = int'($urandom % 128);
+      frame[flip] = !frame[flip];
+      env.cell_hdr_bad[d]++;
+      env.injected("header");
+    end else if (r < env.hdr_ppb + env.pay_ppb) begin
+      flip = 128 + int'($urandom % (CellBits - 128));
+      frame[flip] = !frame[flip];
+      env.cell_pay_bad[d]++;
+      env.injected("payload");
+    end else if (r < env.hdr_ppb + env.pay_ppb + env.drop_ppb) begin
+      env.injected("drop");
+      return;
+    end else if (r < env.hdr_ppb + env.pay_ppb + env.drop_ppb + env.dup_ppb) begin
+      enqueue(d, frame, 1'b1, h.cls);
+      env.cell_dup[d]++;
+      env.injected("duplicate");
+    end else if (r < env.hdr_ppb + env.pay_ppb + env.drop_ppb + env.dup_ppb + env.mis_ppb) begin
+      other = (d + 1 + int'($urandom % (SysAdapters - 1))) % SysAdapters;
+      env.cell_misrouted[other]++;
+      env.injected("misroute");
+      d = other;
+    end
+    enqueue(d, frame, 1'b1, h.cls);
+  endfunction
+
+  // INGRESS
+  function automatic void ingress(int a);
+    cell_hdr_t h;
+    longint delta;
+    if (!rst_ni[a] || env.pulled[Plane]) begin
+      in_beat[a] = 0;
+      start_seen[a] = 1'b0;
+      return;
+    end
+    if ($isunknown(tx_valid_i[a]) || (tx_valid_i[a] && $isunknown(tx_start_i[a]))) begin
+      env.fail($sformatf("adapter %0d link %0d valid or start unknown", a, Plane));
+      return;
+    end
+    if (!tx_valid_i[a]) return;
+
+    // xoff bound, checked when a start beat is first shown
+    if (tx_start_i[a] && !start_seen[a]) begin
+      h = tx_data_i[a];
+      if (h.ctype == CellData && xoff_o[a][h.cls] && xoff_since[h.cls] >= 0) begin
+        delta = env.now - 1 - xoff_since[h.cls];
+        if (delta > env.xoff_worst) env.xoff_worst = delta;
+        if (delta > XoffBound)
+          env.fail($sformatf("adapter %0d link %0d started class %0d data %0d cycles into xoff", a,
+                             Plane, h.cls, delta));
+      end
+    end
+    start_seen[a] = tx_start_i[a] && !tx_ready_o[a];
+    if (!tx_ready_o[a]) return;
+
+    if (tx_start_i[a]) begin
+      if (in_beat[a] != 0)
+        env.fail($sformatf("adapter %0d link %0d started a cell after %0d beats", a, Plane, in_beat[a]));
+      in_beat[a] = 0;
+      in_start[a] = env.now;
+    end else if (in_beat[a] == 0) begin
+      env.fail($sformatf("adapter %0d link %0d sent a beat outside a cell", a, Plane));
+      return;
+    end
+    in_cell[a][BeatBits*in_beat[a]+:BeatBits] = tx_data_i[a];
+    in_beat[a]++;
+    if (in_beat[a] == CellBeats) begin
+      in_beat[a] = 0;
+      switch_cell(a, in_cell[a], in_start[a]);
+    end
+  endfunction
+
+  // EGRESS
+  function automatic void egress(int d);
+    entry_t e;
+    if (env.pulled[Plane]) begin
+      rx_valid_o[d] <= 1'b0;
+      rx_start_o[d] <= 1'b0;
+      return;
+    end
+    if (env.now >= ka_next[d]) begin
+      if (local_q[d].size() < 4) local_q[d].push_back(local_cell(CellKeepalive, d));
+      ka_next[d] = env.now + env.ka_interval;
+    end
+    if (env.now >= fabric_next[d]) begin
+      if (local_q[d].size() < 4) local_q[d].push_back(local_cell(CellFabric, d));
+      fabric_next[d] = env.now + env.fabric_interval;
+    end
+    mature(d);
+    if (out_beat[d] >= CellBeats) begin
+      if (local_q[d].size() > 0) begin
+        out_cell[d] = local_q[d].pop_front();
+        out_beat[d] = 0;
+      end else if (matured[d] > 0) begin
+        e = queue[d].pop_front();
+        matured[d]--;
+        out_cell[d] = e.frame;
+        out_beat[d] = 0;
+        if (e.data) depth[d][e.cls]--;
+      end else if (env.idle_cells) begin
+        out_cell[d] = local_cell(CellIdle, d);
+        out_beat[d] = 0;
+      end
+    end
+    if (out_beat[d] < CellBeats && ($urandom % 1000) >= env.bubble_permille[Plane]) begin
+      rx_valid_o[d] <= 1'b1;
+      rx_start_o[d] <= (out_beat[d] == 0);
+      rx_data_o[d] <= out_cell[d][BeatBits*out_beat[d]+:BeatBits];
+      out_beat[d]++;
+      if (out_beat[d] == CellBeats) env.rx_cell(d, Plane, out_cell[d]);
+    end else begin
+      rx_valid_o[d] <= 1'b0;
+      rx_start_o[d] <= 1'b0;
+      rx_data_o[d] <= {$urandom, $urandom, $urandom, $urandom};
+    end
+  endfunction
+
+  // XOFF FROM OUTPUT QUEUE DEPTH
+  function automatic void update_xoff();
+    bit any;
+    for (int c = 0; c < NumClasses; c++) begin
+      any = 1'b0;
+      for (int d = 0; d < SysAdapters; d++) begin
+        if (!congested[d][c] && depth[d][c] >= env.xoff_on) congested[d][c] = 1'b1;
+        else if (congested[d][c] && depth[d][c] <= env.xoff_off) congested[d][c] = 1'b0;
+        any |= congested[d][c];
+      end
+      if (!any) begin
+        xoff_since[c] = -1;
+      end else if (xoff_since[c] < 0) begin
+        xoff_since[c] = env.now;
+        env.xoff_rises++;
+      end
+      for (int a = 0; a < SysAdapters; a++) xoff_o[a][c] <= any;
+    end
+  endfunction
+
+  // A pulled plane loses every cell inside it and drops its links.
+  function automatic void pull();
+    for (int d = 0; d < SysAdapters; d++) begin
+      queue[d].delete();
+      local_q[d].delete();
+      out_beat[d] = CellBeats;
+      in_beat[d] = 0;
+      matured[d] = 0;
+      for (int c = 0; c < NumClasses; c++) depth[d][c] = 0;
+    end
+  endfunction
+
+  initial begin
+    tx_ready_o = '0;
+    rx_valid_o = '0;
+    rx_start_o = '0;
+    rx_data_o = '0;
+    link_up_o = '0;
+    xoff_o = '0;
+    for (int d = 0; d < SysAdapters; d++) begin
+      out_beat[d] = CellBeats;
+      ka_next[d] = 0;
+      fabric_next[d] = 0;
+    end
+    foreach (xoff_since[c]) xoff_since[c] = -1;
+  end
+
+  always @(posedge clk_i) begin
+    if (env.pulled[Plane] && !was_pulled) pull();
+    was_pulled = env.pulled[Plane];
+    for (int a = 0; a < SysAdapters; a++) ingress(a);
+    for (int d = 0; d < SysAdapters; d++) egress(d);
+    update_xoff();
+    for (int a = 0; a < SysAdapters; a++) begin
+      link_up_o[a] <= !env.pulled[Plane];
+      tx_ready_o[a] <= !env.pulled[Plane] && ($urandom % 1000) >= env.tx_stall_permille;
+    end
+  end
+
+endmodule

@@ -1,0 +1,721 @@
+`ifdef SYS_LOOPBACK
+`define SYS_ADAPTER sys_loopback_adapter
+`else
+`define SYS_ADAPTER chb_fabric_adapter
+`endif
+
+module tb_sys;
+  import chb_pkg::*;
+  import sys_pkg::*;
+
+  localparam int unsigned RecoverCycles = 11500;  // 20 us
+  localparam real P99TargetUs = 3.0;
+
+  logic clk = 1'b0;
+  logic [SysAdapters-1:0] rst_n = '1;
+
+  // HOST BUSES
+  logic [SysAdapters-1:0] rx_valid, rx_ready, tx_valid, tx_ready;
+  logic [HostBits-1:0] rx_data[SysAdapters];
+  logic [HostBits-1:0] tx_data[SysAdapters];
+  host_rx_seg_t [HostSegs-1:0] rx_seg[SysAdapters];
+  host_tx_seg_t [HostSegs-1:0] tx_seg[SysAdapters];
+  logic [NumPorts-1:0] pause[SysAdapters];
+
+  // LINKS, BY ADAPTER AND BY PLANE
+  logic [NumPlanes-1:0] ltx_valid[SysAdapters], ltx_start[SysAdapters], ltx_ready[SysAdapters];
+  logic [NumPlanes-1:0] lrx_valid[SysAdapters], lrx_start[SysAdapters], link_up[SysAdapters];
+  logic [NumPlanes-1:0][BeatBits-1:0] ltx_data[SysAdapters], lrx_data[SysAdapters];
+  logic [NumPlanes-1:0][NumClasses-1:0] xoff[SysAdapters];
+  logic [SysAdapters-1:0] ptx_valid[NumPlanes], ptx_start[NumPlanes], ptx_ready[NumPlanes];
+  logic [SysAdapters-1:0] prx_valid[NumPlanes], prx_start[NumPlanes], plink_up[NumPlanes];
+  logic [SysAdapters-1:0][BeatBits-1:0] ptx_data[NumPlanes], prx_data[NumPlanes];
+  logic [SysAdapters-1:0][NumClasses-1:0] pxoff[NumPlanes];
+
+  // APB
+  logic [SysAdapters-1:0] psel, penable, pwrite, pready, pslverr, irq;
+  logic [15:0] paddr[SysAdapters];
+  logic [31:0] pwdata[SysAdapters], prdata[SysAdapters];
+  logic [3:0] pstrb[SysAdapters];
+  logic [2:0] pprot[SysAdapters];
+
+  // CLOCK
+  initial begin
+    forever begin
+      #870 clk = 1'b1;
+      #869 clk = 1'b0;
+    end
+  end
+
+  always @(negedge clk) if (env != null) env.now++;
+
+  // ADAPTERS AND HOST MODELS
+  for (genvar a = 0; a < SysAdapters; a++) begin : g_adapter
+    `SYS_ADAPTER u_adapter (
+      .clk_i(clk),
+      .rst_ni(rst_n[a]),
+      .adapter_id_i(8'(a)),
+      .host_rx_valid_i(rx_valid[a]),
+      .host_rx_ready_o(rx_ready[a]),
+      .host_rx_data_i(rx_data[a]),
+      .host_rx_seg_i(rx_seg[a]),
+      .host_tx_valid_o(tx_valid[a]),
+      .host_tx_ready_i(tx_ready[a]),
+      .host_tx_data_o(tx_data[a]),
+      .host_tx_seg_o(tx_seg[a]),
+      .host_tx_pause_i(pause[a]),
+      .link_tx_valid_o(ltx_valid[a]),
+      .link_tx_start_o(ltx_start[a]),
+      .link_tx_data_o(ltx_data[a]),
+      .link_tx_ready_i(ltx_ready[a]),
+      .link_rx_valid_i(lrx_valid[a]),
+      .link_rx_start_i(lrx_start[a]),
+      .link_rx_data_i(lrx_data[a]),
+      .link_up_i(link_up[a]),
+      .link_xoff_i(xoff[a]),
+      .psel_i(psel[a]),
+      .penable_i(penable[a]),
+      .pwrite_i(pwrite[a]),
+      .paddr_i(paddr[a]),
+      .pwdata_i(pwdata[a]),
+      .pstrb_i(pstrb[a]),
+      .pprot_i(pprot[a]),
+      .pready_o(pready[a]),
+      .prdata_o(prdata[a]),
+      .pslverr_o(pslverr[a]),
+      .irq_o(irq[a])
+    );
+
+    sys_host_src #(.Adapter(a)) u_src (
+      .clk_i(clk),
+      .rst_ni(rst_n[a]),
+      .valid_o(rx_valid[a]),
+      .ready_i(rx_ready[a]),
+      .data_o(rx_data[a]),
+      .seg_o(rx_seg[a])
+    );
+
+    sys_host_sink #(.Adapter(a)) u_sink (
+      .clk_i(clk),
+      .rst_ni(rst_n[a]),
+      .valid_i(tx_valid[a]),
+      .ready_o(tx_ready[a]),
+      .data_i(tx_data[a]),
+      .seg_i(tx_seg[a]),
+      .pause_o(pause[a])
+    );
+
+    sys_apb_master #(.Adapter(a)) u_apb (
+      .clk_i(clk),
+      .rst_ni(rst_n[a]),
+      .psel_o(psel[a]),
+      .penable_o(penable[a]),
+      .pwrite_o(pwrite[a]),
+      .paddr_o(paddr[a]),
+      .pwdata_o(pwdata[a]),
+      .pstrb_o(pstrb[a]),
+      .pprot_o(pprot[a]),
+      .pready_i(pready[a]),
+      .prdata_i(prdata[a]),
+      .pslverr_i(pslverr[a])
+    );
+
+    for (genvar p = 0; p < NumPlanes; p++) begin : g_link
+      assign ptx_valid[p][a] = ltx_valid[a][p];
+      assign ptx_start[p][a] = ltx_start[a][p];
+      assign ptx_data[p][a] = ltx_data[a][p];
+      assign ltx_ready[a][p] = ptx_ready[p][a];
+      assign lrx_valid[a][p] = prx_valid[p][a];
+      assign lrx_start[a][p] = prx_start[p][a];
+      assign lrx_data[a][p] = prx_data[p][a];
+      assign link_up[a][p] = plink_up[p][a];
+      assign xoff[a][p] = pxoff[p][a];
+    end
+  end
+
+  // PLANES
+  for (genvar p = 0; p < NumPlanes; p++) begin : g_plane
+    sys_plane #(.Plane(p)) u_plane (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .tx_valid_i(ptx_valid[p]),
+      .tx_start_i(ptx_start[p]),
+      .tx_data_i(ptx_data[p]),
+      .tx_ready_o(ptx_ready[p]),
+      .rx_valid_o(prx_valid[p]),
+      .rx_start_o(prx_start[p]),
+      .rx_data_o(prx_data[p]),
+      .link_up_o(plink_up[p]),
+      .xoff_o(pxoff[p])
+    );
+  end
+
+  // WATCHDOG AND OUTPUT CHECKS
+  always @(posedge clk) begin
+    if (env.now >= env.max_cycles) begin
+      $display("ERROR at cycle %0d: watchdog, the test did not finish", env.now);
+      $fatal(1, "TEST FAILED: watchdog");
+    end
+    if (env.errors >= 1000) $fatal(1, "TEST FAILED: %0d errors", env.errors);
+    if (env.now % 4096 == 0) $fflush();
+    for (int a = 0; a < SysAdapters; a++) begin
+      if (rst_n[a] && ($isunknown(ltx_valid[a]) || $isunknown(pready[a]) || $isunknown(irq[a])))
+        env.fail($sformatf("adapter %0d has an unknown control output", a));
+    end
+  end
+
+  // REGISTER ACCESS
+  task automatic apb(int a, bit write, logic [15:0] addr, logic [31:0] wdata,
+                     output logic [31:0] rdata, output bit slverr);
+    sys_apb_req req;
+    req = new();
+    req.write = write;
+    req.addr = addr;
+    req.wdata = wdata;
+    env.apb_q[a].push_back(req);
+    while (!req.done) @(posedge clk);
+    if (req.aborted) env.fail($sformatf("adapter %0d APB access to %04h cut by reset", a, addr));
+    rdata = req.rdata;
+    slverr = req.slverr;
+  endtask
+
+  // REGISTER MAP
+  localparam logic [15:0] RegId = 16'h0000;
+  localparam logic [15:0] RegStatus = 16'h0004;
+  localparam logic [15:0] RegGlb = 16'h0100;
+  localparam logic [15:0] RegPhClean = 16'h013C;
+  localparam logic [15:0] RegEcsRate = 16'h0200;
+  localparam logic [15:0] RegEgrRate = 16'h0240;
+  localparam logic [15:0] RegCounter = 16'h1000;
+  localparam logic [15:0] RegUnmapped = 16'h0FF0;
+  localparam logic [31:0] IdValue = 32'h4348_4201;
+  localparam int unsigned CleanCycles = 1000;  // planes join soon after reset
+  localparam int unsigned LinkCounters = 128;
+
+  task automatic reg_write(int a, logic [15:0] addr, logic [31:0] data);
+    logic [31:0] rdata;
+    bit slverr;
+    apb(a, 1'b1, addr, data, rdata, slverr);
+    if (slverr) env.fail($sformatf("adapter %0d write of %08h to %04h raised pslverr", a, data, addr));
+  endtask
+
+  task automatic reg_read(int a, logic [15:0] addr, output logic [31:0] data);
+    bit slverr;
+    apb(a, 1'b0, addr, '0, data, slverr);
+    if (slverr) env.fail($sformatf("adapter %0d read of %04h raised pslverr", a, addr));
+  endtask
+
+  function automatic logic [31:0] rate_units(real rate_gbps);
+    return 32'($rtoi(bytes_per_cycle(rate_gbps) * 64.0 + 0.5));
+  endfunction
+
+  task automatic configure(int a);
+`ifndef SYS_LOOPBACK
+    logic [31:0] glb, back;
+    glb = (32'(SysAdapters) << 16) | 32'h1;
+    reg_write(a, RegGlb, glb);
+    reg_write(a, RegPhClean, CleanCycles);
+    for (int p = 0; p < NumPorts; p++) begin
+      reg_write(a, RegEcsRate + 16'(4 * p), rate_units(env.port_gbps[p]));
+      reg_write(a, RegEgrRate + 16'(4 * p), rate_units(env.port_gbps[p]));
+    end
+    reg_read(a, RegGlb, back);
+    if (back != glb) env.fail($sformatf("adapter %0d GLB reads %08h after writing %08h", a, back, glb));
+`endif
+  endtask
+
+  // Queued before reset ends, so it is presented in the first cycle after reset.
+  task automatic first_access(int a);
+    logic [31:0] rdata;
+    bit slverr;
+    apb(a, 1'b0, RegId, '0, rdata, slverr);
+    $display("RESULT apb_first_cycle adapter=%0d rdata=%08h slverr=%0d", a, rdata, slverr);
+`ifndef SYS_LOOPBACK
+    if (slverr || rdata != IdValue)
+      env.fail($sformatf("adapter %0d ID read in the first cycle after reset gave %08h, pslverr %0d", a,
+                         rdata, slverr));
+`endif
+  endtask
+
+  task automatic apb_errors(int a);
+`ifndef SYS_LOOPBACK
+    logic [31:0] rdata;
+    bit slverr;
+    apb(a, 1'b1, RegId, 32'hFFFF_FFFF, rdata, slverr);
+    if (!slverr) env.fail($sformatf("adapter %0d write to the read-only ID gave no pslverr", a));
+    apb(a, 1'b0, RegUnmapped, '0, rdata, slverr);
+    if (!slverr) env.fail($sformatf("adapter %0d read of unmapped %04h gave no pslverr", a, RegUnmapped));
+    apb(a, 1'b0, RegId, '0, rdata, slverr);
+    if (slverr || rdata != IdValue) env.fail($sformatf("adapter %0d ID reads %08h after a refused write", a, rdata));
+`endif
+  endtask
+
+  // Waits for init done, every plane in the spray mask and receive live on every link.
+  task automatic wait_planes();
+`ifndef SYS_LOOPBACK
+    logic [31:0] status;
+    longint limit;
+    limit = env.now + 200000;
+    for (int a = 0; a < SysAdapters; a++) begin
+      do begin
+        repeat (64) @(posedge clk);
+        reg_read(a, RegStatus, status);
+      end while ((status[0] !== 1'b1 || status[8+:NumPlanes] !== '1 || status[16+:NumPlanes] !== '1) &&
+                 env.now < limit);
+      $display("RESULT status adapter=%0d value=%08h cycle=%0d", a, status, env.now);
+      if (status[0] !== 1'b1 || status[8+:NumPlanes] !== '1 || status[16+:NumPlanes] !== '1)
+        env.fail($sformatf("adapter %0d STATUS %08h: not every plane joined", a, status));
+    end
+`endif
+  endtask
+
+  // Counter names follow the expected counts of the reference model.
+  task automatic read_counters(int a);
+`ifdef SYS_LOOPBACK
+    longint want[SysAdapters][string];
+    longint names[string];
+    env.expected_counts(want);
+    names = want[a];
+    foreach (names[name]) env.got_cnt[a][name] = env.lb_cnt[a].exists(name) ? env.lb_cnt[a][name] : 0;
+`else
+    logic [31:0] c[LinkCounters+NumPlanes*16];
+    string link_names[9];
+    link_names = '{"framing", "hdr_crc", "pay_crc", "bad_type", "not_self", "bad_src", "bad_plane",
+                   "rx_overrun", "tx_down_drop"};
+    for (int n = 0; n < $size(c); n++) begin
+      if (n < LinkCounters && !(n inside {[0:8], [16:24], [32:37], [48:54], [64:67], [80:95]})) continue;
+      if (n >= LinkCounters && (n - LinkCounters) % 16 > 8) continue;
+      reg_read(a, RegCounter + 16'(4 * n), c[n]);
+      if (c[n] != 0) $display("RESULT register adapter=%0d counter=%0d value=%0d", a, n, c[n]);
+    end
+    env.got_cnt[a]["pkts"] = c[0];
+    env.got_cnt[a]["runt"] = c[1];
+    env.got_cnt[a]["bad_dest"] = c[2];
+    env.got_cnt[a]["len_mismatch"] = c[3];
+    env.got_cnt[a]["missing_eop"] = c[4];
+    env.got_cnt[a]["host_err"] = c[5];
+    env.got_cnt[a]["ingress_drop"] = c[6] + c[7];
+    env.got_cnt[a]["mc_empty"] = c[8];
+    env.got_cnt[a]["flush_cells"] = c[24];
+    env.got_cnt[a]["msg_malformed"] = c[32];
+    env.got_cnt[a]["grant_over_cap"] = c[34];
+    env.got_cnt[a]["report_bad"] = c[36];
+    env.got_cnt[a]["release_bad"] = c[37];
+    env.got_cnt[a]["dup_late"] = c[48] + c[49] + c[50];
+    env.got_cnt[a]["ahead_drop"] = c[51];
+    env.got_cnt[a]["unsynced"] = c[52];
+    env.got_cnt[a]["stash_full"] = c[53];
+    env.got_cnt[a]["gap_skip"] = c[54];
+    env.got_cnt[a]["no_buffer"] = c[64];
+    env.got_cnt[a]["no_handle"] = c[65];
+    env.got_cnt[a]["bad_discard"] = c[66];
+    foreach (link_names[k]) begin
+      longint sum;
+      sum = 0;
+      for (int l = 0; l < NumPlanes; l++) sum += c[LinkCounters+16*l+k];
+      env.got_cnt[a][link_names[k]] = sum;
+    end
+`endif
+    env.counters_read[a] = 1'b1;
+  endtask
+
+  // RESET
+  // Reset falls before the first clock edge, so every flop sees its edge even when the
+  // run starts from random values.
+  task automatic reset_all(int cycles);
+    #100 rst_n = '0;
+    repeat (cycles) @(posedge clk);
+    foreach (env.release_at[a]) env.release_at[a] = env.now + 1;
+    @(posedge clk);
+    rst_n <= '1;
+  endtask
+
+  task automatic reset_one(int a, int cycles, longint tolerate_after);
+    @(posedge clk);
+    rst_n[a] <= 1'b0;
+    env.tolerate(a, env.now + cycles + tolerate_after);
+    env.source_reset(a);
+    repeat (cycles) @(posedge clk);
+    env.release_at[a] = env.now + 1;
+    fork
+      first_access(a);
+    join_none
+    @(posedge clk);
+    rst_n[a] <= 1'b1;
+    $display("RESULT reset adapter=%0d released_cycle=%0d", a, env.now);
+  endtask
+
+  task automatic wait_host_ready();
+    longint limit;
+    bit seen[SysAdapters];
+    bit all;
+    limit = env.now + 50000;
+    foreach (seen[a]) seen[a] = 1'b0;
+    while (env.now < limit) begin
+      @(posedge clk);
+      all = 1'b1;
+      foreach (seen[a]) begin
+        seen[a] |= (rx_ready[a] === 1'b1);
+        all &= seen[a];
+      end
+      if (all) break;
+    end
+    foreach (seen[a]) if (!seen[a]) env.fail($sformatf("adapter %0d host receive ready never rose", a));
+    $display("RESULT init ready_cycle=%0d", env.now);
+  endtask
+
+  // TRAFFIC
+  task automatic set_all_to_all(real rate, int ports, int classes);
+    for (int a = 0; a < SysAdapters; a++) begin
+      env.src_gbps[a] = rate;
+      env.src_dests[a].delete();
+      env.src_ports[a].delete();
+      env.src_classes[a].delete();
+      for (int d = 0; d < SysAdapters; d++) env.src_dests[a].push_back(d);
+      for (int p = 0; p < ports; p++) env.src_ports[a].push_back(p);
+      for (int c = 0; c < classes; c++) env.src_classes[a].push_back(c);
+    end
+  endtask
+
+  task automatic set_size(string size);
+    if (size == "imix") env.size_mode = SizeImix;
+    else if (size == "random") env.size_mode = SizeRandom;
+    else begin
+      env.size_mode = SizeFixed;
+      env.fixed_size = size.atoi();
+    end
+  endtask
+
+  task automatic sources(bit on);
+    foreach (env.src_on[a]) env.src_on[a] = on;
+  endtask
+
+  task automatic run_window();
+    env.win_start = env.now + env.warm;
+    env.win_end = env.win_start + env.measure;
+    sources(1'b1);
+    while (env.now < env.win_end) @(posedge clk);
+    sources(1'b0);
+  endtask
+
+  // Waits for every expected packet, then for tolerated ones to stop arriving. The
+  // count walks every packet, so it is taken only every 256 cycles.
+  task automatic drain();
+    longint limit, last_pkts, quiet_since;
+    limit = env.now + env.drain;
+    while (env.now < limit && env.outstanding(1'b0) > 0) repeat (256) @(posedge clk);
+    last_pkts = env.del_pkts;
+    quiet_since = env.now;
+    while (env.now < limit && env.outstanding(1'b1) > 0 && env.now - quiet_since < 5000) begin
+      repeat (256) @(posedge clk);
+      if (env.del_pkts != last_pkts) begin
+        last_pkts = env.del_pkts;
+        quiet_since = env.now;
+      end
+    end
+    repeat (200) @(posedge clk);
+    $display("RESULT drain end_cycle=%0d outstanding=%0d", env.now, env.outstanding(1'b1));
+  endtask
+
+  // TESTS
+  task automatic test_latency();
+    int n;
+    longint skew;
+    longint grants[$];
+    n = 8;
+    skew = 0;
+    for (int p = 0; p < NumPlanes; p++) begin
+      for (int q = 0; q < NumPlanes; q++) begin
+        if (env.plane_delay[p] - env.plane_delay[q] > skew) skew = env.plane_delay[p] - env.plane_delay[q];
+      end
+    end
+    env.track_cells = 1'b1;
+    for (int k = 0; k < n; k++) begin
+      sys_pkt p;
+      int src, dst;
+      longint limit, grant, last_in, first, credit_wait, to_eop;
+      src = k % SysAdapters;
+      dst = (k + 1) % SysAdapters;
+      p = new();
+      p.id = {8'(src), 8'hF0, 16'(k)};
+      p.src = src;
+      p.dst = dst;
+      p.port = k % 4;
+      p.cls = 0;
+      p.kind = KindGood;
+      p.decl_len = 1500;
+      p.wire_len = 1500;
+      env.inject[src].push_back(p);
+      limit = env.now + 20000;
+      while (!p.delivered && env.now < limit) @(posedge clk);
+      if (!p.delivered) begin
+        env.fail({"latency packet ", p.name(), " not delivered"});
+        continue;
+      end
+      grant = -1;
+      grants.delete();
+      if (env.grant_seen.exists(stream_key(src, dst, 0))) grants = env.grant_seen[stream_key(src, dst, 0)];
+      foreach (grants[i]) if (grants[i] <= p.first_cell) grant = grants[i];
+      last_in = -1;
+      foreach (p.cells[i]) begin
+        if (!env.cell_arrival.exists(p.cells[i])) env.fail({"latency packet ", p.name(), " has a cell that never arrived"});
+        else if (env.cell_arrival[p.cells[i]] > last_in) last_in = env.cell_arrival[p.cells[i]];
+      end
+      first = p.first_cell - p.sop_in;
+      credit_wait = (grant > p.sop_in) ? grant - p.sop_in : 0;
+      to_eop = p.eop_out - last_in;
+      $display("RESULT latency packet=%0d src=%0d dst=%0d sop_to_first_cell=%0d credit_wait=%0d sop_to_first_cell_credited=%0d last_cell_in_to_eop=%0d skew=%0d",
+               k, src, dst, first, credit_wait, first - credit_wait, to_eop, skew);
+      if (first - credit_wait > 48)
+        env.fail($sformatf("packet %0d took %0d cycles from start to first cell with credit held", k,
+                           first - credit_wait));
+      if (to_eop > 64 + skew)
+        env.fail($sformatf("packet %0d took %0d cycles from last cell in to end of packet out", k, to_eop));
+      repeat (3000) @(posedge clk);
+    end
+  endtask
+
+  task automatic test_reset_one();
+    longint quiet, released;
+    sys_pkt first;
+    bit reported;
+    quiet = 8 * 575 + 4000;
+    env.win_start = env.now + env.warm;
+    env.win_end = env.win_start + env.measure;
+    sources(1'b1);
+    repeat (env.warm + 4000) @(posedge clk);
+    reset_one(1, 40, quiet);
+    released = env.now;
+    @(posedge clk);
+    first = env.first_after_reset[1];
+    if (first == null) env.fail("adapter 1 host transfer not presented in the first cycle after reset");
+    fork
+      configure(1);
+    join_none
+    while (env.now < env.win_end) begin
+      @(posedge clk);
+      if (first != null && first.sop_in >= 0 && !reported) begin
+        $display("RESULT reset adapter=1 first_transfer_accepted_after=%0d", first.sop_in - released);
+        reported = 1'b1;
+      end
+    end
+    if (first != null && first.sop_in < 0)
+      env.fail("adapter 1 never accepted the host transfer presented in the first cycle after reset");
+    sources(1'b0);
+  endtask
+
+  task automatic test_plane_pull();
+    longint pull_at, back;
+    real offered;
+    env.win_start = env.now + env.warm;
+    env.win_end = env.win_start + env.measure;
+    sources(1'b1);
+    repeat (env.warm + env.measure / 3) @(posedge clk);
+    pull_at = env.now;
+    env.pulled[5] = 1'b1;
+    env.tolerate(-1, env.now + 500);
+    $display("RESULT plane_pull plane=5 cycle=%0d", pull_at);
+    while (env.now < env.win_end) @(posedge clk);
+    sources(1'b0);
+    offered = 0.0;
+    for (int a = 0; a < SysAdapters; a++) offered += env.src_on_rate(a);
+    back = env.recovery(pull_at, 0.99 * offered, 2048);
+    $display("RESULT recovery cycles=%0d us=%.2f target_us=20.0", back, real'(back) / CyclesPerUs);
+    if (back < 0 || back > RecoverCycles)
+      env.fail($sformatf("throughput not back at the offered load within 20 us (%0d cycles)", back));
+  endtask
+
+  task automatic setup_test(ref string size);
+    set_all_to_all(400.0, 4, 1);
+    case (env.test)
+      "a2a": ;
+      "converge": begin
+        for (int a = 0; a < SysAdapters; a++) begin
+          env.src_dests[a].delete();
+          env.src_ports[a] = {0};
+          env.src_gbps[a] = 120.0;
+          if (a < 3) env.src_dests[a].push_back(3);
+        end
+        env.port_gbps[0] = 400.0;
+        size = "imix";
+      end
+      "latency": begin
+        env.ready_permille = 1000;
+        size = "1500";
+      end
+      "reset_one": begin
+        set_all_to_all(300.0, 4, 2);
+        env.measure = 30000;
+        env.allow_src_gap = 1'b1;
+        env.spray_check = 1'b0;
+        size = "imix";
+      end
+      "rand_init": begin
+        for (int a = 0; a < SysAdapters; a++) begin
+          env.src_gbps[a] = 50.0 + real'($urandom % 50);
+          env.src_dests[a].delete();
+          env.src_ports[a].delete();
+          env.src_classes[a].delete();
+          for (int d = 0; d < SysAdapters; d++) if ($urandom % 3 != 0 || d == a) env.src_dests[a].push_back(d);
+          for (int p = 0; p < 1 + $urandom % 8; p++) env.src_ports[a].push_back($urandom % NumPorts);
+          for (int c = 0; c < 1 + $urandom % 3; c++) env.src_classes[a].push_back($urandom % NumClasses);
+        end
+        for (int p = 0; p < NumPlanes; p++) begin
+          env.plane_delay[p] = $urandom % 200;
+          env.bubble_permille[p] = $urandom % 50;
+        end
+        env.tx_stall_permille = $urandom % 50;
+        env.ready_permille = 700 + $urandom % 300;
+        env.spray_check = 1'b1;
+        env.size_min = 64;
+        env.size_max = 2000;
+        size = "random";
+      end
+      "faults": begin
+        env.hdr_ppb = 5000;
+        env.pay_ppb = 5000;
+        env.measure = 40000;
+        size = "imix";
+      end
+      "fault_mix": begin
+        set_all_to_all(300.0, 4, 2);
+        env.hdr_ppb = 100000;
+        env.pay_ppb = 100000;
+        env.drop_ppb = 100000;
+        env.dup_ppb = 100000;
+        env.mis_ppb = 100000;
+        env.spray_check = 1'b0;
+        size = "imix";
+      end
+      "ctrl_loss": begin
+        env.ctrl_drop_ppb = 1000000;
+        env.ctrl_bad_ppb = 1000000;
+        size = "1500";
+      end
+      "plane_pull": begin
+        env.allow_src_gap = 1'b1;
+        env.spray_check = 1'b0;
+        env.measure = 30000;
+        size = "imix";
+      end
+      "load90": begin
+        set_all_to_all(360.0, 4, NumClasses);
+        foreach (env.port_gbps[p]) env.port_gbps[p] = 100.0;
+        env.poisson = 1'b1;
+        env.measure = 40000;
+        size = "imix";
+      end
+      "skew": begin
+        for (int p = 0; p < NumPlanes; p++) env.plane_delay[p] = p * MaxSkewCycles / (NumPlanes - 1);
+        size = "imix";
+      end
+      "host_errors": begin
+        set_all_to_all(300.0, 4, 2);
+        for (int k = 1; k < NumKinds; k++) env.err_ppm[k] = 20000;
+        size = "imix";
+      end
+      "xoff": begin
+        set_all_to_all(300.0, 4, 2);
+        env.bubble_permille[0] = 400;
+        env.bubble_permille[1] = 400;
+        env.xoff_on = 16;
+        env.xoff_off = 8;
+        size = "1500";
+      end
+      "pause": begin
+        set_all_to_all(300.0, 4, 2);
+        env.pause_ppm = 200;
+        env.pause_min = 200;
+        env.pause_max = 2000;
+        env.allow_adm_drop = 1'b1;
+        size = "imix";
+      end
+      default: env.fail({"unknown test ", env.test});
+    endcase
+  endtask
+
+  task automatic plusargs(ref string size);
+    int v;
+    void'($value$plusargs("size=%s", size));
+    if ($value$plusargs("warm=%d", v)) env.warm = v;
+    if ($value$plusargs("measure=%d", v)) env.measure = v;
+    if ($value$plusargs("drain=%d", v)) env.drain = v;
+    if ($value$plusargs("settle=%d", v)) env.settle = v;
+    if ($value$plusargs("rate=%d", v)) foreach (env.src_gbps[a]) env.src_gbps[a] = real'(v);
+    if ($value$plusargs("ready=%d", v)) env.ready_permille = v;
+    if ($value$plusargs("delay=%d", v)) foreach (env.plane_delay[p]) env.plane_delay[p] = v;
+    if ($value$plusargs("corrupt_ppb=%d", v)) begin
+      env.hdr_ppb = v / 2;
+      env.pay_ppb = v - v / 2;
+    end
+    if ($value$plusargs("drop_ppb=%d", v)) env.drop_ppb = v;
+    if ($value$plusargs("dup_ppb=%d", v)) env.dup_ppb = v;
+    if ($value$plusargs("misroute_ppb=%d", v)) env.mis_ppb = v;
+    if ($value$plusargs("ctrl_drop_ppb=%d", v)) env.ctrl_drop_ppb = v;
+    if ($value$plusargs("bubble=%d", v)) foreach (env.bubble_permille[p]) env.bubble_permille[p] = v;
+    if ($value$plusargs("tx_stall=%d", v)) env.tx_stall_permille = v;
+  endtask
+
+  // MAIN
+  initial begin
+    string size;
+    bit exact;
+    env = new();
+    size = "1500";
+    void'($value$plusargs("test=%s", env.test));
+    void'($value$plusargs("seed=%d", env.seed));
+    void'($urandom(env.seed));
+    setup_test(size);
+    plusargs(size);
+    set_size(size);
+    env.max_cycles = env.warm + env.measure + env.drain + 150000;
+    $display("RESULT config test=%s seed=%0d size=%s warm=%0d measure=%0d", env.test, env.seed, size,
+             env.warm, env.measure);
+
+    for (int a = 0; a < SysAdapters; a++) begin
+      automatic int ad = a;
+      fork
+        begin
+          first_access(ad);
+          configure(ad);
+        end
+      join_none
+    end
+    reset_all(env.test == "rand_init" ? 2 : 20);
+    wait_host_ready();
+    apb_errors(0);
+    wait_planes();
+
+    // Destinations become reachable with the next fabric cell of each plane.
+    repeat (env.settle) @(posedge clk);
+
+    case (env.test)
+      "latency": test_latency();
+      "reset_one": test_reset_one();
+      "plane_pull": test_plane_pull();
+      default: run_window();
+    endcase
+    drain();
+    for (int a = 0; a < SysAdapters; a++) read_counters(a);
+
+    env.final_check();
+    if (env.test != "latency") begin
+      env.report_throughput();
+      env.report_p99(env.test == "load90" ? P99TargetUs : 0.0);
+    end
+    if (env.test == "a2a" || env.test == "converge" || env.test == "faults" ||
+        env.test == "ctrl_loss" || env.test == "skew")
+      env.check_throughput(0.99);
+    env.report_losses();
+    if (env.test == "xoff" && env.xoff_rises == 0) env.fail("the planes never raised xoff");
+    exact = env.test != "reset_one" && env.test != "plane_pull";
+    env.compare_counts(exact);
+    if (env.errors > 0) begin
+      $display("TEST FAILED: %0d errors", env.errors);
+      $fatal(1, "TEST FAILED");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
