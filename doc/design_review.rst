@@ -24,7 +24,8 @@ yet.
      - high
      - Lookups compare with inserts not yet written and a pending match is a hit. An
        insert whose sequence equals next expected at write time is released.
-     - resequencer pipeline model (``make model``); resequencer unit test not run yet
+     - resequencer pipeline model (``make model``); the RTL is in its in-order form, so
+       the unit test waits for the hashed table
    * - R2
      - Many contexts each hold part of a jumbo packet. The egress buffer fills with
        incomplete packets, granting stops and nothing completes.
@@ -38,7 +39,8 @@ yet.
        each grant, so pacing delivers 91 % of the rate.
      - high
      - Credit, backlog and pacing count host packet bytes.
-     - system tests at 64 and 65 bytes
+     - backlog checks in every ``voq_mgr`` run; system tests at 64 and 65 bytes not
+       passing yet
    * - R4
      - In a 256-adapter system one control cell serves one destination in turn, so a
        grant waits about 14 us and the credit loop collapses.
@@ -46,14 +48,14 @@ yet.
      - Two urgency levels, urgent destinations served oldest first, cumulative counts
        so one message carries every grant since the last, and control may use any
        slot data leaves idle.
-     - control-cell engine unit test with 255 pending destinations and one hot pair
+     - ``ctrl_engine:hot_pair`` (452 cycles worst against the stated 600)
    * - R5
      - A second multicast packet starts in the beat that ends a jumbo multicast packet
        and its head is lost.
      - high
      - Replication buffer of one jumbo plus one beat with two packet descriptors, and
        host ready low while a waiting multicast packet has no room.
-     - segmenter unit test, multicast build
+     - ``segmenter:multicast``
    * - R6
      - A VOQ is flushed while a packet is half sent. The next cell takes the next
        sequence number and the destination completes the packet with another
@@ -61,14 +63,14 @@ yet.
      - high
      - A flush uses up one sequence number, and the segmenter drops the rest of a
        packet in progress to that VOQ.
-     - VOQ manager unit test; system flush test not run yet
+     - ``voq_mgr:flush_progress``; system flush test not run yet
    * - R7
      - A grant is rejected because it exceeds the reported backlog, so the applied
        count never advances and reservations leak until granting stops.
      - high
      - Every grant within the cap is applied and excess credit is returned in the
        next report. Only jumps past the cap are rejected.
-     - credit message model (``make model``); credit unit test
+     - credit message model (``make model``); ``ctrl:lossy``
    * - R8
      - A duplicate, or a cell arriving after its gap was skipped, releases its
        reservation a second time and the buffer later overflows.
@@ -97,20 +99,20 @@ yet.
      - Only arbitration closes in the loop. Updates trail by up to two decisions and a
        flow wins again early only while its cells and credit cover every decision in
        flight.
-     - spray unit test single-flow rate; timing run not run yet
+     - ``spray:single_flow`` (0.5 cells per cycle); timing not closed
    * - R12
      - With one plane down and control at its full share, 64-byte traffic stays just
        under 400 Gb/s.
      - medium
      - Data takes idle control slots and control coalesces per destination with a
        hold time, so control stays under 1 in 32 at full load.
-     - link unit test control share; plane-pull test not run yet
+     - ``link:share``; plane-pull test not passing yet
    * - R13
      - The 32-entry open-cell pool thrashes when more VOQs receive small packets.
      - medium
      - No change in size. The specification states the active-VOQ figure for full
        packing rate and the rate beyond it.
-     - segmenter unit test packing rate at 32 and 64 active VOQs
+     - ``segmenter:rate`` (466 to 484 Gb/s up to 32 VOQs, 288 Gb/s at 64)
    * - P1
      - A corrupt cell is dropped, so the destination never learns how many packet
        bytes it carried and cannot release the right reservation. Reservations leak
@@ -119,7 +121,7 @@ yet.
      - Data headers carry the flow's cumulative charged bytes and reports carry the
        cumulative bytes used or returned and the next send sequence. Reservations are
        released by differences in sequence order.
-     - format in place; release test not run yet
+     - ``ctrl:lossy`` and ``ctrl:loop`` (reservations return to zero when idle)
    * - P2
      - The last cell of a flow is lost and no later cell shows the gap, so the packet
        stays open with its granules and reservation, and under low buffer the oldest
@@ -135,7 +137,7 @@ yet.
      - high
      - Any packet starting in the beat that ends a multicast packet waits in the spare
        beat of the replication buffer until the last copy is written.
-     - segmenter unit test, multicast build
+     - ``segmenter:multicast``
    * - P4
      - Below the watermark a grant covering only the oldest packet's remaining bytes
        cannot move its packed last cell, which also carries the next packet's head,
