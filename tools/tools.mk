@@ -12,3 +12,20 @@ tool-versions:
 	@poppy --version | head -1
 	@laypnr -version | head -1
 	@eqcheck --version | head -1
+
+# SYNTHESIS
+# Each unit of the top alone in the pnr build (synth-units), or the whole top in the
+# full build (synth). Either target fails unless every run meets the clock.
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYN_BUILD ?= $(BUILD)/syn
+SYN_THREADS ?= 4
+SYN_UNIT_LIST ?= rtl/chb_pnr.f
+SYN_TOP_LIST ?= rtl/chb_full.f
+
+.PHONY: synth synth-units
+
+synth-units:
+	bash tools/synth.sh units $(SYN_BUILD) $(TOP) $(SYN_UNIT_LIST) $(PLATFORM_DIR) $(SYN_THREADS) CHB_MACROS
+
+synth:
+	bash tools/synth.sh top $(SYN_BUILD) $(TOP) $(SYN_TOP_LIST) $(PLATFORM_DIR) $(SYN_THREADS) CHB_MACROS
