@@ -1,0 +1,280 @@
+Timing
+======
+
+The block runs on one clock, ``clk_i``, at 575 MHz (1,739 ps). Synthesis and layout
+read the same constraints, ``syn/chb.sdc``, and the block is judged at the slow
+corner of ASAP7 (RVT cells, SS, 0.63 V, 100 C). The RAM macros have a Liberty model
+at one corner only.
+
+Constraints
+-----------
+
+Every port other than ``clk_i`` has a minimum and a maximum delay against the clock.
+The neighbours of the block (packet processor, SerDes PCS, fabric xoff logic and APB
+bridge) launch from and capture into flops on ``clk_i``, so each budget stands for
+one flop, a buffered route between two blocks and the skew between them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - constraint
+     - value
+     - reason
+   * - clock period
+     - 1,739 ps
+     - 575 MHz
+   * - setup uncertainty
+     - 50 ps
+     - jitter of the clock source
+   * - hold uncertainty
+     - 20 ps
+     - skew that the clock tree leaves between neighbouring flops
+   * - maximum input delay
+     - 520 ps
+     - 30% of the period for the neighbour's clock-to-Q (about 90 ps at the slow
+       corner), the route and the skew, which leaves 1,219 ps inside the block
+   * - minimum input delay
+     - 30 ps
+     - the fastest clock-to-Q of the platform's flops at the fast corner (about
+       34 ps), with no wire
+   * - maximum output delay
+     - 520 ps
+     - 30% of the period for the route, the skew and the neighbour's setup (about
+       20 ps at the slow corner)
+   * - minimum output delay
+     - -30 ps
+     - outputs must hold 30 ps past the edge for the neighbour's hold time and the
+       skew
+   * - input drive
+     - ``BUFx2``
+     - a small buffer in the neighbour
+   * - output load
+     - 4 fF
+     - a few cell inputs and a short wire
+
+The reset and the strap ``adapter_id_i`` take the same delays as data. The release
+of ``rst_ni`` is synchronous to ``clk_i``, so its recovery and removal checks are
+real paths. No timing exception is set.
+
+Measurement
+-----------
+
+``make synth-units`` synthesizes every unit that the top instantiates on its own, in
+the pnr build (1K-cell buffers) with ``CHB_MACROS``, so that every RAM over 4,096
+bits is built of macro tiles. The ports of a unit take the port budgets of the block.
+That is stricter than needed for a flop that drives a port directly, and looser than
+the top for a path that goes on through logic in the next unit, so paths between
+units are timed in full only by ``make synth``.
+
+The slack is the synthesis estimate of the layout: wires of a rough placement, a
+clock tree and buffers at the ports, with the buffer trees of wide nets left to
+layout. It is not sign-off, which comes from the routed layout. Synthesis spends
+spare time on area, so a unit that meets the clock shows a small positive slack.
+Where one path misses by far, synthesis stops aiming at the clock for the whole unit,
+and the other paths of that unit are not timed at their best until it is fixed.
+
+Results by unit
+---------------
+
+The figures below are from ``make synth-units``. Area is in square microns and
+includes the macros. Slack is the worst setup slack in ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 7 10 8 23 24
+
+   * - unit
+     - cells
+     - macros
+     - area
+     - slack
+     - worst path from
+     - to
+   * - ``chb_ctrl_engine``
+     - 100,861
+     - 0
+     - 15,307
+     - 2
+     - ``spray_mask_i[6]``
+     - ``u_tx.norm_q[23]/D``
+   * - ``chb_egress_credit``
+     - 101,579
+     - 80
+     - 37,828
+     - -34
+     - ``src_ok_q[25]/QN``
+     - ``u_sched.req_src_q[0]/D``
+   * - ``chb_egress_sched``
+     - 141,007
+     - 0
+     - 18,389
+     - -66
+     - ``u_arb.quantum[12]/QN``
+     - ``u_arb.deficit_q[694]/D``
+   * - ``chb_link_rx``
+     - 20,357
+     - 0
+     - 2,909
+     - -1,418
+     - ``rx_data_i[5]``
+     - ``crc_q[1]/D``
+   * - ``chb_link_tx``
+     - 23,995
+     - 0
+     - 3,679
+     - -1,244
+     - ``rest_q[0]/QN``
+     - ``crc_q[2]/D``
+   * - ``chb_plane_health``
+     - 20,874
+     - 0
+     - 3,221
+     - 31
+     - ``clean_q[92]/QN``
+     - ``hold_q[96]/D``
+   * - ``chb_reasm``
+     - 337,288
+     - 202
+     - 181,610
+     - 48
+     - ``u_writer.p_q[4533]/QN``
+     - ``u_writer.p_q[6814]/D``
+   * - ``chb_regs``
+     - 25,234
+     - 0
+     - 3,832
+     - 6
+     - ``paddr_i[11]``
+     - ``counter_q[762]/D``
+   * - ``chb_req_credit``
+     - 153,974
+     - 80
+     - 43,204
+     - -155
+     - ``eval_cand_q[0]/QN``
+     - ``o1_mirror_valid/D``
+   * - ``chb_reseq``
+     - 1,409
+     - 16
+     - 4,595
+     - 8
+     - ``s1_arr_q[63]/QN``
+     - ``u_ctx_ram.g_macro.g_row[10].g_col[0].u_tile/wdata_in[27]``
+   * - ``chb_segmenter``
+     - 1,576,305
+     - 145
+     - 579,420
+     - -11,490
+     - ``u_parse.out_group_q[1081]/QN``
+     - ``u_pool.close_q[36]/D``
+   * - ``chb_spray``
+     - 150,000
+     - 32
+     - 29,551
+     - -1,221
+     - ``win_dest_q[5]/QN``
+     - ``u_arb.cand_q[154]/D``
+   * - ``chb_voq_mgr``
+     - 48,220
+     - 104
+     - 114,251
+     - -297
+     - ``cfg_i[33]``
+     - ``u_admit.pend_cnt_q[450]/D``
+
+Paths that miss the clock
+-------------------------
+
+Each of these must be fixed in the RTL of its unit. The logic named is what lies on
+the worst path.
+
+* ``chb_link_rx``: the CRC-32C update of a 128-bit beat taken straight from the link
+  input. The bit-serial form of ``crc32c_update`` becomes a chain of over 40 XOR
+  gates, followed by the select of the next CRC value.
+* ``chb_link_tx``: the same CRC-32C update on the outgoing beat in ``rest_q``.
+* ``chb_segmenter``: the pool takes a parsed group and closes cells in the same
+  cycle, over 300 levels of logic from ``u_parse.out_group_q`` to ``u_pool.close_q``.
+* ``chb_spray``: the check of the last winner (``again``) feeds the next arbitration
+  over all VOQs in the same cycle, through selects with fan-outs of several hundred.
+  The threshold unit also misses by over 1 ns on the update of ``total_q``.
+* ``chb_voq_mgr``: the two admission lanes are decided in series in one cycle. Lane 1
+  waits for the class reserve, room and limit checks of lane 0 before its own, and
+  the result is written into ``pend_cnt_q``.
+* ``chb_req_credit``: stage 0 of the credit lane reads ``dirty_q`` at the candidate
+  VOQ (a 2,048-to-1 select) and chooses the operation of the lane in the same cycle.
+* ``chb_egress_sched``: the DWRR deficit add, compare, pick and update in one cycle.
+  The add of the port rate from ``cfg_i`` into ``bucket_q`` misses by as much.
+* ``chb_egress_credit``: the pick among all eligible sources in the grant scheduler.
+
+Registers held in flops
+-----------------------
+
+The memory limit of synthesis (4,096 bits) sees only unpacked arrays. These packed
+arrays of over 4,096 bits are kept in flops:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 28 10 42
+
+   * - unit
+     - register
+     - bits
+     - use
+   * - ``chb_segmenter``
+     - ``u_cellbuf.buf_q``
+     - 90,624
+     - cell buffers, read by buffer number, written under a mask
+   * - ``chb_segmenter``
+     - ``u_groups.mem_q``
+     - 9,936
+     - FIFO entries
+   * - ``chb_segmenter``
+     - ``u_cells.mem_q``
+     - 7,824
+     - FIFO entries
+   * - ``chb_segmenter``
+     - ``u_cellbuf.rot_q``
+     - 5,664
+     - pipeline registers
+   * - ``chb_ctrl_engine``
+     - ``u_tx.link_cell_q``
+     - 14,432
+     - one control cell per link, all read at once
+   * - ``chb_egress_sched``
+     - ``u_out.row_data_q``
+     - 8,192
+     - output rows, read by row, written with byte masks
+   * - ``chb_reasm``
+     - ``u_writer.p_q``
+     - 8,145
+     - pipeline registers
+   * - ``chb_reasm``
+     - ``u_writer.c_buf_q``
+     - 4,252
+     - two cell registers
+   * - ``chb_spray``
+     - ``ptr_q``
+     - 6,144
+     - plane pointer per VOQ, all read at once
+
+The first three and ``u_out.row_data_q`` are read by index, as a memory is, and hold
+more than the 4,096 bits that the flow allows a memory in flops. The limit does not
+stop them only because they are packed. The others are read in parallel or are
+pipeline stages, and belong in flops.
+
+Whole block
+-----------
+
+``make synth`` synthesizes the whole block at full size (16K ingress cells, 16K egress
+granules, 8K resequencer entries) with the macros, at the same corner and with the
+same constraints. It has not completed yet. On a shared machine of 23 GB it was
+stopped after 22 minutes with 4 threads, at 15.5 GB resident, when free memory fell
+under 1.5 GB, so a full run needs more memory free than that.
+
+An earlier full-size run, made before the register block existed and with two FIFOs
+over the memory limit cut to one word, took 28 minutes and 11.7 GB. It had 2.96
+million cells (2,525 macros) and missed the clock by 9.9 ns, with the worst paths in
+``chb_req_credit`` and ``chb_segmenter``. Once one path misses by that much,
+synthesis aims at what it can reach for the whole block, so that run says little
+about the paths of the other units.
