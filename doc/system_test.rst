@@ -84,8 +84,10 @@ with the counters read over APB at the end of a test.
      - expected
    * - packets accepted
      - packets of the adapter seen at fabric entry
-   * - runt, length mismatch, missing end, host error
-     - packets sent with that error
+   * - runt
+     - runts sent
+   * - length mismatch, missing end, host error
+     - packets sent with that error and not dropped at ingress
    * - admission drop plus cut by flush
      - packets that never entered the fabric
    * - header CRC, payload CRC, not for this adapter

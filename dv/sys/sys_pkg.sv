@@ -259,6 +259,7 @@ package sys_pkg;
     longint bad_entered[SysAdapters];
     longint bad_discard_exp[SysAdapters];
     longint seen_from[SysAdapters];
+    longint placed[SysAdapters][NumKinds];
     longint cell_hdr_bad[SysAdapters], cell_pay_bad[SysAdapters], cell_misrouted[SysAdapters];
     longint cell_dup[SysAdapters], cell_lost_data[SysAdapters];
     longint xoff_worst = -1, pause_worst = -1;
@@ -845,6 +846,7 @@ package sys_pkg;
         sys_pkt p = pkts[id];
         if (p.seen && p.kind != KindGood && !p.lost) bad_discard_exp[p.dst]++;
         if (p.seen) seen_from[p.src]++;
+        if (!(p.lost && p.why == "it was dropped at ingress")) placed[p.src][p.kind]++;
         if (p.lost && p.why == "a cell it touched was faulted in a plane") lost_fault[p.dst]++;
       end
     endfunction
@@ -856,9 +858,9 @@ package sys_pkg;
         tail = 0;
         for (int c = 0; c < NumClasses; c++) tail += lost_ingress[a][c];
         exp[a]["runt"] = sent_pkts[a][KindRunt];
-        exp[a]["len_mismatch"] = sent_pkts[a][KindShort] + sent_pkts[a][KindLong];
-        exp[a]["missing_eop"] = sent_pkts[a][KindNoEop];
-        exp[a]["host_err"] = sent_pkts[a][KindHostErr];
+        exp[a]["len_mismatch"] = placed[a][KindShort] + placed[a][KindLong];
+        exp[a]["missing_eop"] = placed[a][KindNoEop];
+        exp[a]["host_err"] = placed[a][KindHostErr];
         exp[a]["ingress_drop"] = tail;
         exp[a]["pkts"] = seen_from[a];
         exp[a]["hdr_crc"] = cell_hdr_bad[a];

@@ -9,6 +9,7 @@ module tb_sys;
   import sys_pkg::*;
 
   localparam int unsigned RecoverCycles = 11500;  // 20 us
+  localparam longint HangCycles = 20000;
   localparam real P99TargetUs = 3.0;
 
   logic clk = 1'b0;
@@ -402,11 +403,25 @@ module tb_sys;
   // count walks every packet, so it is taken only every 256 cycles.
   task automatic drain();
     longint limit, last_pkts, quiet_since;
+    bit hung;
     limit = env.now + env.drain;
-    while (env.now < limit && env.outstanding(1'b0) > 0) repeat (256) @(posedge clk);
     last_pkts = env.del_pkts;
     quiet_since = env.now;
-    while (env.now < limit && env.outstanding(1'b1) > 0 && env.now - quiet_since < 5000) begin
+    while (env.now < limit && env.outstanding(1'b0) > 0) begin
+      repeat (256) @(posedge clk);
+      if (env.del_pkts != last_pkts) begin
+        last_pkts = env.del_pkts;
+        quiet_since = env.now;
+      end else if (env.now - quiet_since > HangCycles) begin
+        env.fail($sformatf("no packet delivered for %0d cycles while %0d are expected", HangCycles,
+                           env.outstanding(1'b0)));
+        hung = 1'b1;
+        break;
+      end
+    end
+    last_pkts = env.del_pkts;
+    quiet_since = env.now;
+    while (!hung && env.now < limit && env.outstanding(1'b1) > 0 && env.now - quiet_since < 5000) begin
       repeat (256) @(posedge clk);
       if (env.del_pkts != last_pkts) begin
         last_pkts = env.del_pkts;
