@@ -70,6 +70,8 @@ module chb_fabric_adapter
   adm_req_t [1:0] adm_req;
   logic [1:0] adm_rsp_valid;
   logic [1:0] adm_rsp_ok;
+  logic adm_ret_valid;
+  adm_ret_t adm_ret;
   logic icell_valid;
   logic icell_ready;
   icell_t icell;
@@ -170,6 +172,8 @@ module chb_fabric_adapter
     .adm_req_o      (adm_req),
     .adm_rsp_valid_i(adm_rsp_valid),
     .adm_rsp_ok_i   (adm_rsp_ok),
+    .adm_ret_valid_o(adm_ret_valid),
+    .adm_ret_o      (adm_ret),
     .cell_valid_o   (icell_valid),
     .cell_ready_i   (icell_ready),
     .cell_o         (icell),
@@ -192,6 +196,8 @@ module chb_fabric_adapter
     .adm_req_i       (adm_req),
     .adm_rsp_valid_o (adm_rsp_valid),
     .adm_rsp_ok_o    (adm_rsp_ok),
+    .adm_ret_valid_i (adm_ret_valid),
+    .adm_ret_i       (adm_ret),
     .cell_valid_i    (icell_valid),
     .cell_ready_o    (icell_ready),
     .cell_i          (icell),

@@ -215,6 +215,12 @@ package chb_pkg;
     logic [6:0] cells;  // new cells the packet opens
   } adm_req_t;
 
+  // Admitted cells a packet will not fill, given back to the VOQ's reservation
+  typedef struct packed {
+    logic [VoqW-1:0] voq;
+    logic [6:0] cells;
+  } adm_ret_t;
+
   typedef struct packed {
     logic [7:0] fill;
     logic [7:0] first_offset;

@@ -20,6 +20,8 @@ module chb_segmenter
   output adm_req_t [1:0] adm_req_o,
   input logic [1:0] adm_rsp_valid_i,
   input logic [1:0] adm_rsp_ok_i,
+  output logic adm_ret_valid_o,
+  output adm_ret_t adm_ret_o,
   output logic cell_valid_o,
   input logic cell_ready_i,
   output icell_t cell_o,
@@ -36,6 +38,10 @@ module chb_segmenter
   output seg_ev_t ev_o
 );
   `include "chb_assert.svh"
+
+  // Unused admitted cells are not returned yet
+  assign adm_ret_valid_o = 1'b0;
+  assign adm_ret_o = '0;
 
   typedef struct packed {
     logic [HostBits-1:0] data;

@@ -9,6 +9,8 @@ module chb_voq_mgr
   input adm_req_t [1:0] adm_req_i,
   output logic [1:0] adm_rsp_valid_o,
   output logic [1:0] adm_rsp_ok_o,
+  input logic adm_ret_valid_i,
+  input adm_ret_t adm_ret_i,
   input logic cell_valid_i,
   output logic cell_ready_o,
   input icell_t cell_i,
