@@ -2,26 +2,26 @@
 module chb_egress_out
   import chb_pkg::*;
 #(
-  localparam int unsigned LaneCountW = $clog2(HostLanes) + 1
+    localparam int unsigned LaneCountW = $clog2(HostLanes) + 1
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // CHUNKS
-  input logic [1:0] chunk_valid_i,
-  input chunk_t [1:0] chunk_i,
-  output logic chunk_ready_o,
+    // CHUNKS
+    input logic [1:0] chunk_valid_i,
+    input chunk_t [1:0] chunk_i,
+    output logic chunk_ready_o,
 
-  // HOST TRANSMIT
-  output logic host_valid_o,
-  input logic host_ready_i,
-  output logic [HostBits-1:0] host_data_o,
-  output host_tx_seg_t [HostSegs-1:0] host_seg_o,
+    // HOST TRANSMIT
+    output logic host_valid_o,
+    input logic host_ready_i,
+    output logic [HostBits-1:0] host_data_o,
+    output host_tx_seg_t [HostSegs-1:0] host_seg_o,
 
-  // TO THE SCHEDULER
-  output logic [1:0] sop_valid_o,
-  output host_tx_meta_t [1:0] sop_meta_o,
-  output logic [LaneCountW-1:0] sent_lanes_o
+    // TO THE SCHEDULER
+    output logic [1:0] sop_valid_o,
+    output host_tx_meta_t [1:0] sop_meta_o,
+    output logic [LaneCountW-1:0] sent_lanes_o
 );
   `include "chb_assert.svh"
 
@@ -32,7 +32,8 @@ module chb_egress_out
   localparam int unsigned LaneShift = $clog2(LaneBytes);
   localparam int unsigned SegShift = $clog2(SegLanes * LaneBytes);
   localparam int unsigned LaneIdxW = $clog2(SegLanes);
-  localparam int unsigned ShortBytes = (SegLanes - 1) * LaneBytes;
+  localparam int unsigned SegBytes = SegLanes * LaneBytes;
+  localparam int unsigned SegLanesW = $clog2(SegLanes + 1);
 
   typedef logic [PosW-1:0] pos_t;  // byte position in the row ring, with a wrap bit
   typedef logic [RowW:0] row_t;  // row number with a wrap bit
@@ -44,16 +45,16 @@ module chb_egress_out
   endfunction
 
   // PLACEMENT
-  // Every byte gets a ring position as its chunk is taken. A packet starts on a lane,
-  // and one of three lanes or fewer sits alone in its segment so that no segment can
-  // hold two starts or two ends.
+  // Every byte gets a ring position as its chunk is taken, and a packet starts on the
+  // lane after the end of the one before. A packet must leave the segment it starts in,
+  // so one that would fit in the rest of its segment is moved up to end on the first
+  // lane of the next. No segment then holds two starts or two ends, and an end always
+  // comes ahead of a start.
   logic run_q;
   pos_t place_pos_q;
   pos_t place_pos_d;
   logic in_pkt_q;
   logic in_pkt_d;
-  logic short_q;
-  logic short_d;
   row_t read_row_q;
   row_t used_rows;
   logic [1:0] take;
@@ -68,21 +69,26 @@ module chb_egress_out
 
   always_comb begin
     pos_t pos;
-    logic short_pkt;
     pos = place_pos_q;
-    short_pkt = short_q;
     in_pkt_d = in_pkt_q;
     for (int k = 0; k < 2; k++) begin
-      logic is_short;
+      logic [LaneIdxW-1:0] lane;
+      logic [SegLanesW-1:0] pkt_lanes;
+      logic fits;
       pos_t after;
-      is_short = chunk_i[k].sop ? (chunk_i[k].meta.len <= LenW'(ShortBytes)) : short_pkt;
-      start_pos[k] = (chunk_i[k].sop && is_short) ? round_up(pos, SegShift) : pos;
+      lane = pos[LaneShift+:LaneIdxW];
+      pkt_lanes = SegLanesW'((chunk_i[k].meta.len + LenW'(LaneBytes - 1)) >> LaneShift);
+      fits = (chunk_i[k].meta.len <= LenW'(SegBytes))
+          && ((SegLanesW + 1)'(lane) + (SegLanesW + 1)'(pkt_lanes) <= (SegLanesW + 1)'(SegLanes));
+      start_pos[k] = pos;
+      if (chunk_i[k].sop && fits) begin
+        start_pos[k][LaneShift+:LaneIdxW] = LaneIdxW'(SegLanes + 1 - int'(pkt_lanes));
+      end
       last_pos[k] = start_pos[k] + pos_t'(chunk_i[k].bytes) - 1'b1;
       after = last_pos[k] + 1'b1;
-      if (chunk_i[k].eop) after = is_short ? round_up(after, SegShift) : round_up(after, LaneShift);
+      if (chunk_i[k].eop) after = round_up(after, LaneShift);
       if (take[k]) begin
         pos = after;
-        short_pkt = is_short;
         in_pkt_d = !chunk_i[k].eop;
       end
     end
@@ -93,7 +99,6 @@ module chb_egress_out
         && (place_pos_q[PosW-1:ByteW] == read_row_q);
     if (flush_row) pos = {place_pos_q[PosW-1:ByteW] + 1'b1, ByteW'(0)};
     place_pos_d = pos;
-    short_d = short_pkt;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -101,12 +106,10 @@ module chb_egress_out
       run_q <= 1'b0;
       place_pos_q <= '0;
       in_pkt_q <= 1'b0;
-      short_q <= 1'b0;
     end else begin
       run_q <= 1'b1;
       place_pos_q <= place_pos_d;
       in_pkt_q <= in_pkt_d;
-      short_q <= short_d;
     end
   end
 
@@ -126,13 +129,13 @@ module chb_egress_out
   end
 
   assign sop_valid_o = sop_valid_q;
-  assign sop_meta_o = sop_meta_q;
+  assign sop_meta_o  = sop_meta_q;
 
   // WRITE STAGE REGISTERS
-  logic [1:0] write_valid_q;
+  logic   [1:0] write_valid_q;
   chunk_t [1:0] write_chunk_q;
-  pos_t [1:0] write_start_q;
-  pos_t [1:0] write_last_q;
+  pos_t   [1:0] write_start_q;
+  pos_t   [1:0] write_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) write_valid_q <= '0;
@@ -144,7 +147,7 @@ module chb_egress_out
       if (take[k]) begin
         write_chunk_q[k] <= chunk_i[k];
         write_start_q[k] <= start_pos[k];
-        write_last_q[k] <= last_pos[k];
+        write_last_q[k]  <= last_pos[k];
       end
     end
   end
@@ -176,7 +179,7 @@ module chb_egress_out
 
   // ROW WRITES
   logic [Rows-1:0][HostBytes-1:0] row_we;
-  logic [Rows-1:0][HostBits-1:0] row_wd;
+  logic [Rows-1:0][ HostBits-1:0] row_wd;
   logic [Rows-1:0][HostLanes-1:0] row_lane_set;
 
   always_comb begin
@@ -217,12 +220,12 @@ module chb_egress_out
   // clear and a set of the same row cannot meet in one cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_seg_q <= '0;
+      row_seg_q   <= '0;
       row_lanes_q <= '0;
     end else begin
       for (int r = 0; r < Rows; r++) begin
         if (load && read_idx == RowW'(r)) begin
-          row_seg_q[r] <= '0;
+          row_seg_q[r]   <= '0;
           row_lanes_q[r] <= '0;
         end else begin
           row_lanes_q[r] <= row_lanes_q[r] | row_lane_set[r];
@@ -261,17 +264,17 @@ module chb_egress_out
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_row_q <= '0;
-      read_row_q <= '0;
+      done_row_q  <= '0;
+      read_row_q  <= '0;
       out_valid_q <= 1'b0;
-      out_seg_q <= '0;
+      out_seg_q   <= '0;
       out_lanes_q <= '0;
     end else begin
       done_row_q <= place_pos_q[PosW-1:ByteW];
       if (load) begin
-        read_row_q <= read_row_q + 1'b1;
+        read_row_q  <= read_row_q + 1'b1;
         out_valid_q <= 1'b1;
-        out_seg_q <= row_seg_q[read_idx];
+        out_seg_q   <= row_seg_q[read_idx];
         out_lanes_q <= row_lanes_q[read_idx];
       end else if (host_ready_i) begin
         out_valid_q <= 1'b0;
@@ -284,8 +287,8 @@ module chb_egress_out
   end
 
   assign host_valid_o = out_valid_q;
-  assign host_data_o = out_data_q;
-  assign host_seg_o = out_seg_q;
+  assign host_data_o  = out_data_q;
+  assign host_seg_o   = out_seg_q;
   assign sent_lanes_o = (out_valid_q && host_ready_i) ? LaneCountW'($countones(out_lanes_q)) : '0;
 
   // ASSERTIONS
@@ -338,7 +341,7 @@ module chb_egress_out
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pkt_bytes_q <= '0;
-      pkt_len_q <= '0;
+      pkt_len_q   <= '0;
     end else begin
       if (take[1]) pkt_bytes_q <= pkt_bytes_run[1];
       else if (take[0]) pkt_bytes_q <= pkt_bytes_run[0];
@@ -352,32 +355,41 @@ module chb_egress_out
                     : (chunk_i[0].sop ? chunk_i[0].meta.len : pkt_len_q);
 
   `CHB_ASSERT(a_chunk_lane_order, chunk_valid_i[1] |-> chunk_valid_i[0])
-  `CHB_ASSERT(a_chunk0_hold,
-              chunk_valid_i[0] && !chunk_ready_o |=> chunk_valid_i[0] && $stable(chunk_i[0]))
-  `CHB_ASSERT(a_chunk1_hold,
-              chunk_valid_i[1] && !chunk_ready_o |=> chunk_valid_i[1] && $stable(chunk_i[1]))
+  `CHB_ASSERT(a_chunk0_hold, chunk_valid_i[0] && !chunk_ready_o |=> chunk_valid_i[0] && $stable
+                             (chunk_i[0]))
+  `CHB_ASSERT(a_chunk1_hold, chunk_valid_i[1] && !chunk_ready_o |=> chunk_valid_i[1] && $stable
+                             (chunk_i[1]))
   `CHB_ASSERT(a_chunk0_bytes,
               take[0] |-> chunk_i[0].bytes != '0 && chunk_i[0].bytes <= 8'(HostBytes))
   `CHB_ASSERT(a_chunk1_bytes,
               take[1] |-> chunk_i[1].bytes != '0 && chunk_i[1].bytes <= 8'(HostBytes))
   `CHB_ASSERT(a_chunk0_framing, take[0] |-> chunk_i[0].sop == !in_pkt_q)
   `CHB_ASSERT(a_chunk1_framing, take[1] |-> chunk_i[1].sop == chunk_i[0].eop)
-  `CHB_ASSERT(a_chunk0_length,
-              take[0] && chunk_i[0].eop
-              |-> pkt_bytes_run[0] == (LenW + 1)'(chunk_i[0].sop ? chunk_i[0].meta.len : pkt_len_q))
+  `CHB_ASSERT(
+      a_chunk0_length,
+      take[0] && chunk_i[0].eop |-> pkt_bytes_run[0] == (LenW + 1)'(chunk_i[0].sop ? chunk_i[0].meta.len : pkt_len_q))
   `CHB_ASSERT(a_chunk1_length,
               take[1] && chunk_i[1].eop |-> pkt_bytes_run[1] == (LenW + 1)'(chunk1_len))
-  `CHB_ASSERT(a_write_free_rows0,
-              write_valid_q[0]
-              |-> row_t'(write_last_q[0][PosW-1:ByteW] - read_row_q) < row_t'(Rows))
-  `CHB_ASSERT(a_write_free_rows1,
-              write_valid_q[1]
-              |-> row_t'(write_last_q[1][PosW-1:ByteW] - read_row_q) < row_t'(Rows))
-  `CHB_ASSERT(a_host_hold,
-              host_valid_o && !host_ready_i |=> host_valid_o && $stable(host_data_o)
-              && $stable(host_seg_o))
+  `CHB_ASSERT(
+      a_write_free_rows0,
+      write_valid_q[0] |-> row_t'(write_last_q[0][PosW-1:ByteW] - read_row_q) < row_t'(Rows))
+  `CHB_ASSERT(
+      a_write_free_rows1,
+      write_valid_q[1] |-> row_t'(write_last_q[1][PosW-1:ByteW] - read_row_q) < row_t'(Rows))
+  `CHB_ASSERT(a_host_hold, host_valid_o && !host_ready_i |=> host_valid_o && $stable(host_data_o)
+                           && $stable(host_seg_o))
   `CHB_ASSERT(a_beat_not_empty, host_valid_o |-> out_lanes_q != '0)
   `CHB_ASSERT(a_beat_rules, host_valid_o |-> beat_ok && beat_lanes == out_lanes_q)
+  `CHB_ASSERT(
+      a_seg0_end_first,
+      host_valid_o && host_seg_o[0].sop && host_seg_o[0].eop |-> host_seg_o[0].eop_lane < host_seg_o[0].sop_lane)
+  `CHB_ASSERT(
+      a_seg1_end_first,
+      host_valid_o && host_seg_o[1].sop && host_seg_o[1].eop |-> host_seg_o[1].eop_lane < host_seg_o[1].sop_lane)
+  `CHB_ASSERT(a_chunk0_min_len,
+              take[0] && chunk_i[0].sop |-> chunk_i[0].meta.len > LenW'(LaneBytes))
+  `CHB_ASSERT(a_chunk1_min_len,
+              take[1] && chunk_i[1].sop |-> chunk_i[1].meta.len > LenW'(LaneBytes))
   `CHB_ASSERT_KNOWN(a_host_valid_known, host_valid_o)
   `CHB_ASSERT_KNOWN(a_host_seg_known, host_seg_o)
   `CHB_ASSERT_KNOWN(a_chunk_ready_known, chunk_ready_o)

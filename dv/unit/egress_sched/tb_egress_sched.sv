@@ -134,7 +134,7 @@ module tb_egress_sched;
       end
       default: begin
         r = rnd(9);
-        if (r == 0) return pick_range(1, 48);
+        if (r == 0) return pick_range(LaneBytes + 1, 48);
         if (r == 1) return MaxPktBytes;
         if (r == 2) return pick_range(8000, MaxPktBytes);
         return pick_range(49, 2000);
@@ -217,6 +217,7 @@ module tb_egress_sched;
   int reset_left;
   int short_pkts;
   int two_start_beats;
+  int end_start_segs;  // segments with an end and then a start
 
   task automatic fail(string msg);
     $display("[%0d] ERROR: %s", cycle, msg);
@@ -232,6 +233,13 @@ module tb_egress_sched;
     int starts;
     starts = 0;
     for (int s = 0; s < HostSegs; s++) begin
+      if (host_seg[s].sop && host_seg[s].eop) begin
+        if (host_seg[s].eop_lane >= host_seg[s].sop_lane) begin
+          fail($sformatf("segment %0d holds a start at lane %0d and an end at lane %0d", s,
+                         host_seg[s].sop_lane, host_seg[s].eop_lane));
+        end
+        end_start_segs++;
+      end
       for (int l = 0; l < SegLanes; l++) begin
         int lane;
         bit starts_here;
@@ -597,6 +605,7 @@ module tb_egress_sched;
     directed_done = 1'b0;
     directed_hold = 0;
     max_age = 0;
+    end_start_segs = 0;
     for (int q = 0; q < NumQueues; q++) begin
       q_mode[q] = 0;
       stat_bytes_q[q] = 0;
@@ -629,6 +638,13 @@ module tb_egress_sched;
       "tput64_one": begin
         chunk_mode = 0;
         set_queue(7, 2, 1, 40, 0, 64, 0);
+      end
+      "seg_rule": begin
+        // One port, lengths around a segment, full chunks and a host that stalls
+        chunk_mode = 0;
+        pct_host_ready = 90;
+        set_queue(6, 3, 1, 24, 1, LaneBytes + 1, 80);
+        run_cycles = 20000;
       end
       "tput1500": begin
         for (int p = 0; p < 4; p++) set_queue(p, 1, 1, 6, 0, 1500, 0);
@@ -745,7 +761,8 @@ module tb_egress_sched;
     end
     if (host_in_pkt || exp_ids.size() != 0) fail("packets not delivered");
     $display("enqueued %0d, delivered %0d, strict checks %0d", enqueued, delivered, strict_checks);
-    $display("short packets %0d, two-start beats %0d", short_pkts, two_start_beats);
+    $display("short packets %0d, two-start beats %0d, segments with an end and a start %0d",
+             short_pkts, two_start_beats, end_start_segs);
     report();
     $display("TEST PASSED");
     $finish;
@@ -805,6 +822,10 @@ module tb_egress_sched;
         $display("pause bound: %0d cycles", PauseBound);
         if (paused_starts == 0) fail("no start on a paused port was measured");
         if (max_age > PauseBound) fail("pause bound exceeded");
+      end
+      "seg_rule": begin
+        if (end_start_segs < 1000) fail("too few segments with an end and a start");
+        if (short_pkts == 0) fail("no packet of three lanes or fewer");
       end
       "reset": begin
         if (resets_done != resets_planned) fail("resets not all done");
