@@ -2,26 +2,26 @@
 module chb_egress_out
   import chb_pkg::*;
 #(
-    localparam int unsigned LaneCountW = $clog2(HostLanes) + 1
+  localparam int unsigned LaneCountW = $clog2(HostLanes) + 1
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // CHUNKS
-    input logic [1:0] chunk_valid_i,
-    input chunk_t [1:0] chunk_i,
-    output logic chunk_ready_o,
+  // CHUNKS
+  input logic [1:0] chunk_valid_i,
+  input chunk_t [1:0] chunk_i,
+  output logic chunk_ready_o,
 
-    // HOST TRANSMIT
-    output logic host_valid_o,
-    input logic host_ready_i,
-    output logic [HostBits-1:0] host_data_o,
-    output host_tx_seg_t [HostSegs-1:0] host_seg_o,
+  // HOST TRANSMIT
+  output logic host_valid_o,
+  input logic host_ready_i,
+  output logic [HostBits-1:0] host_data_o,
+  output host_tx_seg_t [HostSegs-1:0] host_seg_o,
 
-    // TO THE SCHEDULER
-    output logic [1:0] sop_valid_o,
-    output host_tx_meta_t [1:0] sop_meta_o,
-    output logic [LaneCountW-1:0] sent_lanes_o
+  // TO THE SCHEDULER
+  output logic [1:0] sop_valid_o,
+  output host_tx_meta_t [1:0] sop_meta_o,
+  output logic [LaneCountW-1:0] sent_lanes_o
 );
   `include "chb_assert.svh"
 
