@@ -121,13 +121,21 @@ module chb_link_rx
   logic pay_bad_q;
   logic done_q;  // last beat arrived in the previous cycle
 
-  assign tail_crc = ~crc32c_update(
-    crc_q, {{(BeatBits - TailBits) {1'b0}}, rx_data_i[TailBits-1:0]}, TailBytes
+  logic [31:0] beat_crc;
+  logic [31:0] tail_step;
+
+  chb_link_crc u_crc (
+    .crc_i (crc_q),
+    .data_i(rx_data_i),
+    .full_o(beat_crc),
+    .tail_o(tail_step)
   );
+
+  assign tail_crc = ~tail_step;
 
   always_ff @(posedge clk_i) begin
     if (start_beat) crc_q <= '1;
-    else if (cont_beat) crc_q <= crc32c_update(crc_q, rx_data_i, BeatBytes);
+    else if (cont_beat) crc_q <= beat_crc;
     if (last_beat) pay_bad_q <= tail_crc != rx_data_i[BeatBits-1:TailBits];
   end
 

@@ -133,9 +133,17 @@ module chb_link_tx
   logic [BeatBits-1:0] data_q;
   logic [31:0] tail_crc;
 
-  assign tail_crc = ~crc32c_update(
-    crc_q, {{(BeatBits - TailBits) {1'b0}}, rest_q[TailBits-1:0]}, TailBytes
+  logic [31:0] beat_crc;
+  logic [31:0] tail_step;
+
+  chb_link_crc u_crc (
+    .crc_i (crc_q),
+    .data_i(rest_q[BeatBits-1:0]),
+    .full_o(beat_crc),
+    .tail_o(tail_step)
   );
+
+  assign tail_crc = ~tail_step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -188,7 +196,7 @@ module chb_link_tx
       end else begin
         data_q <= rest_q[BeatBits-1:0];
       end
-      crc_q  <= crc32c_update(crc_q, rest_q[BeatBits-1:0], BeatBytes);
+      crc_q  <= beat_crc;
       rest_q <= rest_q >> BeatBits;
     end
   end

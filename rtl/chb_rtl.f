@@ -11,6 +11,7 @@ rtl/chb_seg_pool.sv
 rtl/chb_seg_cellbuf.sv
 rtl/chb_seg_mcast.sv
 rtl/chb_segmenter.sv
+rtl/chb_link_crc.sv
 rtl/chb_link_tx.sv
 rtl/chb_link_rx.sv
 rtl/chb_plane_health.sv

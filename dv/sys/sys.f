@@ -14,6 +14,7 @@ rtl/chb_egress_out.sv
 rtl/chb_egress_sched.sv
 rtl/chb_fabric_adapter.sv
 rtl/chb_fifo.sv
+rtl/chb_link_crc.sv
 rtl/chb_link_rx.sv
 rtl/chb_link_tx.sv
 rtl/chb_plane_health.sv
