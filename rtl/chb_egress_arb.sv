@@ -54,17 +54,20 @@ module chb_egress_arb
   // Registered so that no path from the configuration registers enters the decision.
   logic [NumClasses-1:0][DeficitW-1:0] quantum;
   logic [NumClasses-1:0] strict;
+  logic [NumPorts-1:0][13:0] port_rate;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       quantum <= '0;
       strict <= '0;
+      port_rate <= '0;
     end else begin
       for (int c = 0; c < NumClasses; c++) begin
         quantum[c] <= DeficitW'((cfg_i.class_weight[c] == '0) ? 8'd1 : cfg_i.class_weight[c])
             << QuantumShift;
       end
       strict <= cfg_i.class_strict;
+      port_rate <= cfg_i.port_rate;
     end
   end
 
@@ -243,7 +246,8 @@ module chb_egress_arb
 
   // DEFICITS
   // Lengths are known only when a packet starts, so each is charged then and a deficit
-  // can fall below zero by the packets still in flight.
+  // can fall below zero by the packets still in flight. Both outcomes of the quantum add
+  // are formed ahead of the pick, which then only selects one.
   logic [1:0][QueueW-1:0] sop_queue;
   deficit_t [NumQueues-1:0] deficit_d;
   logic [NumQueues-1:0] deficit_fits;
@@ -253,19 +257,23 @@ module chb_egress_arb
       sop_queue[k] = {sop_meta_i[k].port, sop_meta_i[k].cls[ClassW-1:0]};
     end
     for (int q = 0; q < NumQueues; q++) begin
+      logic signed [DeficitW+1:0] kept;
+      logic signed [DeficitW+1:0] added;
       logic signed [DeficitW+1:0] next;
       logic [ClassW-1:0] c;
       logic add;
       c = ClassW'(q % NumClasses);
-      add = served[q/NumClasses] ? serve_add[q/NumClasses][c] : idle_add[q/NumClasses][c];
-      next = (DeficitW + 2)'(deficit_q[q]);
-      if (add) next = next + (DeficitW + 2)'(quantum[c]);
+      kept = (DeficitW + 2)'(deficit_q[q]);
       for (int k = 0; k < 2; k++) begin
         if (sop_valid_i[k] && sop_queue[k] == QueueW'(q)) begin
-          next = next - (DeficitW + 2)'(sop_meta_i[k].len);
+          kept = kept - (DeficitW + 2)'(sop_meta_i[k].len);
         end
       end
-      if (strict[c] || (!nonempty[q] && next > 0)) next = '0;
+      added = kept + (DeficitW + 2)'(quantum[c]);
+      if (strict[c] || (!nonempty[q] && kept > 0)) kept = '0;
+      if (strict[c] || (!nonempty[q] && added > 0)) added = '0;
+      add = served[q/NumClasses] ? serve_add[q/NumClasses][c] : idle_add[q/NumClasses][c];
+      next = add ? added : kept;
       deficit_fits[q] = (next == (DeficitW + 2)'(deficit_t'(next)));
       deficit_d[q] = deficit_t'(next);
     end
@@ -279,7 +287,7 @@ module chb_egress_arb
     for (int p = 0; p < NumPorts; p++) begin
       logic signed [BucketW+1:0] next;
       next = (BucketW + 2)'(bucket_q[p]);
-      if (bucket_q[p] < bucket_t'(BucketCap)) next = next + (BucketW + 2)'(cfg_i.port_rate[p]);
+      if (bucket_q[p] < bucket_t'(BucketCap)) next = next + (BucketW + 2)'(port_rate[p]);
       for (int k = 0; k < 2; k++) begin
         if (sop_valid_i[k] && sop_meta_i[k].port == PortW'(p)) begin
           next = next - ((BucketW + 2)'(sop_meta_i[k].len) << RateShift);
