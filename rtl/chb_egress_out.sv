@@ -161,14 +161,10 @@ module chb_egress_out
   always_comb begin
     for (int k = 0; k < 2; k++) begin
       logic [HostBytes-1:0] byte_mask;
-      logic [HostBits-1:0] clean;
       logic [ByteW-1:0] offset;
       byte_mask = ~({HostBytes{1'b1}} << write_chunk_q[k].bytes);
-      for (int b = 0; b < HostBytes; b++) begin
-        clean[8*b+:8] = byte_mask[b] ? write_chunk_q[k].data[8*b+:8] : 8'h00;
-      end
       offset = write_start_q[k][ByteW-1:0];
-      window_data[k] = {{HostBits{1'b0}}, clean} << {offset, 3'b000};
+      window_data[k] = {{HostBits{1'b0}}, write_chunk_q[k].data} << {offset, 3'b000};
       window_bytes[k] = {{HostBytes{1'b0}}, byte_mask} << offset;
       for (int l = 0; l < 2 * HostLanes; l++) begin
         window_lanes[k][l] = |window_bytes[k][LaneBytes*l+:LaneBytes];
@@ -177,21 +173,15 @@ module chb_egress_out
     end
   end
 
-  // ROW WRITES
-  logic [Rows-1:0][HostBytes-1:0] row_we;
-  logic [Rows-1:0][ HostBits-1:0] row_wd;
+  // ROW FLAGS
   logic [Rows-1:0][HostLanes-1:0] row_lane_set;
 
   always_comb begin
-    row_we = '0;
-    row_wd = '0;
     row_lane_set = '0;
     for (int r = 0; r < Rows; r++) begin
       for (int k = 0; k < 2; k++) begin
         for (int h = 0; h < 2; h++) begin
           if (write_valid_q[k] && (RowW'(window_row[k] + RowW'(h)) == RowW'(r))) begin
-            row_we[r] = row_we[r] | window_bytes[k][HostBytes*h+:HostBytes];
-            row_wd[r] = row_wd[r] | window_data[k][HostBits*h+:HostBits];
             row_lane_set[r] = row_lane_set[r] | window_lanes[k][HostLanes*h+:HostLanes];
           end
         end
@@ -199,21 +189,89 @@ module chb_egress_out
     end
   end
 
+  // ROW ASSEMBLY
+  // The RAM has no byte mask, so the open row is built up in flops and a row is written
+  // whole once placement has left it. The chunks of one cycle touch the open row and the
+  // two after it, and at most the first two of these are completed.
+  localparam int unsigned Frame = 3;
+
+  row_t done_row_q;
+  logic [HostBits-1:0] open_data_q;
+  logic [Frame-1:0][HostBits-1:0] frame_data;
+  logic [1:0] finished;
+  logic [1:0][RowW-1:0] frame_row;
+
+  assign finished = 2'(place_pos_q[PosW-1:ByteW] - done_row_q);
+
+  always_comb begin
+    logic [1:0] frame_start;
+    for (int j = 0; j < Frame; j++) frame_data[j] = (j == 0) ? open_data_q : '0;
+    for (int k = 0; k < 2; k++) begin
+      frame_start = 2'(window_row[k] - done_row_q[RowW-1:0]);
+      for (int j = 0; j < Frame; j++) begin
+        for (int h = 0; h < 2; h++) begin
+          if (write_valid_q[k] && (32'(frame_start) + 32'(h) == 32'(j))) begin
+            for (int b = 0; b < HostBytes; b++) begin
+              if (window_bytes[k][HostBytes*h+b]) begin
+                frame_data[j][8*b+:8] = window_data[k][HostBits*h+8*b+:8];
+              end
+            end
+          end
+        end
+      end
+    end
+    for (int j = 0; j < 2; j++) frame_row[j] = RowW'(done_row_q[RowW-1:0] + RowW'(j));
+  end
+
+  always_ff @(posedge clk_i) begin
+    open_data_q <= frame_data[finished];
+  end
+
   // ROW STORE
-  logic [Rows-1:0][HostBits-1:0] row_data_q;
+  // Even and odd rows sit in two RAMs, so the two rows finished in one cycle never share
+  // a write port.
+  localparam int unsigned Banks = 2;
+  localparam int unsigned BankRows = Rows / Banks;
+
   host_tx_seg_t [Rows-1:0][HostSegs-1:0] row_seg_q;
   logic [Rows-1:0][HostLanes-1:0] row_lanes_q;
   logic load;
   logic [RowW-1:0] read_idx;
+  logic [Banks-1:0] bank_we;
+  logic [Banks-1:0][RowW-2:0] bank_waddr;
+  logic [Banks-1:0][HostBits-1:0] bank_wdata;
+  logic [Banks-1:0][HostBits-1:0] bank_rdata;
+  logic out_bank_q;
 
   assign read_idx = read_row_q[RowW-1:0];
 
-  always_ff @(posedge clk_i) begin
-    for (int r = 0; r < Rows; r++) begin
-      for (int b = 0; b < HostBytes; b++) begin
-        if (row_we[r][b]) row_data_q[r][8*b+:8] <= row_wd[r][8*b+:8];
+  always_comb begin
+    bank_we = '0;
+    bank_waddr = '0;
+    bank_wdata = '0;
+    for (int j = 0; j < 2; j++) begin
+      if (finished > 2'(j)) begin
+        bank_we[frame_row[j][0]] = 1'b1;
+        bank_waddr[frame_row[j][0]] = frame_row[j][RowW-1:1];
+        bank_wdata[frame_row[j][0]] = frame_data[j];
       end
     end
+  end
+
+  for (genvar g = 0; g < Banks; g++) begin : g_bank
+    chb_ram_1r1w #(
+        .Words(BankRows),
+        .Width(HostBits)
+    ) u_rows (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .rd_en_i  (load && (read_idx[0] == 1'(g))),
+        .rd_addr_i(read_idx[RowW-1:1]),
+        .rd_data_o(bank_rdata[g]),
+        .wr_en_i  (bank_we[g]),
+        .wr_addr_i(bank_waddr[g]),
+        .wr_data_i(bank_wdata[g])
+    );
   end
 
   // Flags are cleared as a row is read. The writer never reaches an unread row, so a
@@ -252,10 +310,8 @@ module chb_egress_out
   // READ
   // A row is complete once the committed position, which trails placement by the write
   // stage, has left it.
-  row_t done_row_q;
   logic row_done;
   logic out_valid_q;
-  logic [HostBits-1:0] out_data_q;
   host_tx_seg_t [HostSegs-1:0] out_seg_q;
   logic [HostLanes-1:0] out_lanes_q;
 
@@ -282,12 +338,15 @@ module chb_egress_out
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (load) out_data_q <= row_data_q[read_idx];
+  // The RAM read data holds until the next read, so a stalled beat keeps its bytes even
+  // when placement has moved on to rewrite that row.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) out_bank_q <= 1'b0;
+    else if (load) out_bank_q <= read_idx[0];
   end
 
   assign host_valid_o = out_valid_q;
-  assign host_data_o  = out_data_q;
+  assign host_data_o  = bank_rdata[out_bank_q];
   assign host_seg_o   = out_seg_q;
   assign sent_lanes_o = (out_valid_q && host_ready_i) ? LaneCountW'($countones(out_lanes_q)) : '0;
 
@@ -376,6 +435,7 @@ module chb_egress_out
   `CHB_ASSERT(
       a_write_free_rows1,
       write_valid_q[1] |-> row_t'(write_last_q[1][PosW-1:ByteW] - read_row_q) < row_t'(Rows))
+  `CHB_ASSERT(a_finished_rows, row_t'(place_pos_q[PosW-1:ByteW] - done_row_q) <= row_t'(2))
   `CHB_ASSERT(a_host_hold, host_valid_o && !host_ready_i |=> host_valid_o && $stable(host_data_o)
                            && $stable(host_seg_o))
   `CHB_ASSERT(a_beat_not_empty, host_valid_o |-> out_lanes_q != '0)
