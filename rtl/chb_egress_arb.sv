@@ -15,6 +15,7 @@ module chb_egress_arb
   output logic [1:0] pkt_req_valid_o,
   output logic [1:0][QueueW-1:0] pkt_req_queue_o,
   input logic pkt_req_ready_i,
+  input logic [NumQueues-1:0][PktLanesW-1:0] pkt_lanes_max_i,
 
   // FROM THE OUTPUT ENGINE
   input logic [1:0] sop_valid_i,
@@ -32,10 +33,10 @@ module chb_egress_arb
   localparam int unsigned ReqLatency = 8;  // request to first chunk, at most
   localparam int unsigned UnknownMax = 2 * (ReqLatency + 2);
   localparam int unsigned UnknownW = $clog2(UnknownMax + 1);
-  localparam int unsigned PktLanesW = LenW - $clog2(LaneBytes) + 1;
   localparam int unsigned AheadW = 17;
   localparam int unsigned BudgetLanes = (PauseBound - ReqLatency - 16) * HostLanes;
-  localparam int unsigned MaxPktLanes = MaxPktBytes / LaneBytes;
+  localparam int unsigned PendDepth = 32;
+  localparam int unsigned PendW = $clog2(PendDepth);
 
   typedef logic signed [DeficitW-1:0] deficit_t;
   typedef logic signed [BucketW-1:0] bucket_t;
@@ -141,7 +142,7 @@ module chb_egress_arb
         moved[p] = found;
         if (!found) begin
           serve_add[p] = '0;
-          idle_add[p] = dwrr_waiting;
+          idle_add[p]  = dwrr_waiting;
         end
       end
     end
@@ -181,19 +182,27 @@ module chb_egress_arb
 
   // PAUSE BUDGET
   // Lanes still to leave ahead of a new request: exact for packets whose start has been
-  // seen, and an estimate for the rest. Keeping this under the budget lets every request
-  // start on the host within the pause bound.
+  // seen, and the reassembler's bound on its queue for the rest. Keeping this under the
+  // budget lets every request start on the host within the pause bound. A second request
+  // waits behind the first, so it needs room for the first one's bound as well.
   logic [AheadW-1:0] known_q;
   logic [UnknownW-1:0] unknown_q;
-  logic [PktLanesW-1:0] estimate_q;
+  logic [AheadW-1:0] unknown_lanes_q;
   logic [AheadW-1:0] ahead;
+  logic [AheadW-1:0] room;
+  logic [NumQueues-1:0] second_fits;
   logic allow_one;
   logic allow_two;
 
-  assign ahead = known_q + AheadW'(unknown_q) * AheadW'(estimate_q);
+  assign ahead = known_q + unknown_lanes_q;
   assign allow_one = (ahead <= AheadW'(BudgetLanes)) && (unknown_q < UnknownW'(UnknownMax));
-  assign allow_two = ((ahead + AheadW'(estimate_q)) <= AheadW'(BudgetLanes))
-      && ((unknown_q + 1'b1) < UnknownW'(UnknownMax));
+  assign room = AheadW'(BudgetLanes) - ahead;
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      second_fits[q] = (AheadW'(pkt_lanes_max_i[q]) <= room);
+    end
+  end
 
   // REQUESTS
   logic issue_en;
@@ -206,6 +215,7 @@ module chb_egress_arb
   assign queue0 = {port_a, pick_cls[port_a]};
   assign queue1 = second_found ? {port_b, pick_cls[port_b]} : queue0;
   assign issue0 = issue_en && allow_one && first_found;
+  assign allow_two = second_fits[queue0] && ((unknown_q + 1'b1) < UnknownW'(UnknownMax));
   assign issue1 = issue0 && allow_two && (second_found || multi[queue0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -299,33 +309,52 @@ module chb_egress_arb
   end
 
   // BUDGET UPDATE
-  // The estimate jumps to any longer packet and falls a sixteenth of the way toward a shorter one.
+  // The bound charged for each request waits in request order until its start is seen.
+  logic [PendDepth-1:0][PktLanesW-1:0] pend_lanes_q;
+  logic [PendW-1:0] pend_wr_q;
+  logic [PendW-1:0] pend_rd_q;
+  logic [1:0][PktLanesW-1:0] issue_lanes;
   logic [1:0][PktLanesW-1:0] sop_lanes;
-  logic [PktLanesW-1:0] sop_lanes_max;
+  logic [1:0][PktLanesW-1:0] sop_bound;
   logic [AheadW-1:0] known_d;
   logic [UnknownW-1:0] unknown_d;
-  logic [PktLanesW-1:0] estimate_d;
+  logic [AheadW-1:0] unknown_lanes_d;
 
   always_comb begin
+    issue_lanes[0] = pkt_lanes_max_i[queue0];
+    issue_lanes[1] = pkt_lanes_max_i[queue1];
     for (int k = 0; k < 2; k++) begin
       sop_lanes[k] = PktLanesW'(((LenW + 1)'(sop_meta_i[k].len) + (LenW + 1)'(LaneBytes - 1))
           >> $clog2(LaneBytes));
-    end
-    sop_lanes_max = '0;
-    for (int k = 0; k < 2; k++) begin
-      if (sop_valid_i[k] && sop_lanes[k] > sop_lanes_max) sop_lanes_max = sop_lanes[k];
+      sop_bound[k] = pend_lanes_q[PendW'(pend_rd_q+PendW'(k==1&&sop_valid_i[0]))];
     end
     known_d = known_q - AheadW'(sent_lanes_i);
+    unknown_lanes_d = unknown_lanes_q;
     for (int k = 0; k < 2; k++) begin
-      if (sop_valid_i[k]) known_d = known_d + AheadW'(sop_lanes[k]);
+      if (sop_valid_i[k]) begin
+        known_d = known_d + AheadW'(sop_lanes[k]);
+        unknown_lanes_d = unknown_lanes_d - AheadW'(sop_bound[k]);
+      end
     end
+    if (issue0) unknown_lanes_d = unknown_lanes_d + AheadW'(issue_lanes[0]);
+    if (issue1) unknown_lanes_d = unknown_lanes_d + AheadW'(issue_lanes[1]);
     unknown_d = unknown_q + UnknownW'(issue0) + UnknownW'(issue1)
         - UnknownW'(sop_valid_i[0]) - UnknownW'(sop_valid_i[1]);
-    estimate_d = estimate_q;
-    if (sop_valid_i != '0) begin
-      if (sop_lanes_max >= estimate_q) estimate_d = sop_lanes_max;
-      else estimate_d = estimate_q - ((estimate_q - sop_lanes_max) >> 4);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_wr_q <= '0;
+      pend_rd_q <= '0;
+    end else begin
+      pend_wr_q <= pend_wr_q + PendW'(issue0) + PendW'(issue1);
+      pend_rd_q <= pend_rd_q + PendW'(sop_valid_i[0]) + PendW'(sop_valid_i[1]);
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue0) pend_lanes_q[pend_wr_q] <= issue_lanes[0];
+    if (issue1) pend_lanes_q[PendW'(pend_wr_q+1'b1)] <= issue_lanes[1];
   end
 
   // STATE REGISTERS
@@ -339,7 +368,7 @@ module chb_egress_arb
       pause_q <= '0;
       known_q <= '0;
       unknown_q <= '0;
-      estimate_q <= PktLanesW'(MaxPktLanes);
+      unknown_lanes_q <= '0;
     end else begin
       count_q <= count_d;
       deficit_q <= deficit_d;
@@ -347,7 +376,7 @@ module chb_egress_arb
       pause_q <= pause_i;
       known_q <= known_d;
       unknown_q <= unknown_d;
-      estimate_q <= estimate_d;
+      unknown_lanes_q <= unknown_lanes_d;
       for (int p = 0; p < NumPorts; p++) begin
         if (served[p] && moved[p]) dwrr_ptr_q[p] <= pick_cls[p];
       end
@@ -361,9 +390,8 @@ module chb_egress_arb
   assign sop_count = 2'(sop_valid_i[0]) + 2'(sop_valid_i[1]);
 
   `CHB_ASSERT(a_req_order, pkt_req_valid_o[1] |-> pkt_req_valid_o[0])
-  `CHB_ASSERT(a_req_hold,
-              pkt_req_valid_o[0] && !pkt_req_ready_i |=> $stable(pkt_req_valid_o)
-              && $stable(pkt_req_queue_o))
+  `CHB_ASSERT(a_req_hold, pkt_req_valid_o[0] && !pkt_req_ready_i |=> $stable(pkt_req_valid_o)
+                          && $stable(pkt_req_queue_o))
   `CHB_ASSERT(a_req_announced,
               issue0 |-> count_q[queue0] >= (CountW'(1) + CountW'(issue1 && queue1 == queue0)))
   `CHB_ASSERT(a_req_announced1, issue1 |-> count_q[queue1] != '0)
@@ -371,6 +399,11 @@ module chb_egress_arb
   `CHB_ASSERT(a_count_no_wrap1, pkt_enq_valid_i[1] |-> count_q[pkt_enq_queue_i[1]] < '1 - 1'b1)
   `CHB_ASSERT(a_sop_was_requested, UnknownW'(sop_count) <= unknown_q)
   `CHB_ASSERT(a_sent_was_known, AheadW'(sent_lanes_i) <= known_q)
+  `CHB_ASSERT(a_pend_depth, 32'(unknown_q) <= PendDepth - 2)
+  `CHB_ASSERT(a_sop_within_bound0, sop_valid_i[0] |-> sop_lanes[0] <= sop_bound[0])
+  `CHB_ASSERT(a_sop_within_bound1, sop_valid_i[1] |-> sop_lanes[1] <= sop_bound[1])
+  `CHB_ASSERT(a_issue_bound0, issue0 |-> issue_lanes[0] != '0)
+  `CHB_ASSERT(a_issue_bound1, issue1 |-> issue_lanes[1] != '0)
   `CHB_ASSERT(a_deficit_range, &deficit_fits)
   `CHB_ASSERT(a_bucket_range, &bucket_fits)
   `CHB_ASSERT_KNOWN(a_req_valid_known, pkt_req_valid_o)

@@ -192,20 +192,25 @@ module chb_egress_out
   // ROW ASSEMBLY
   // The RAM has no byte mask, so the open row is built up in flops and a row is written
   // whole once placement has left it. The chunks of one cycle touch the open row and the
-  // two after it, and at most the first two of these are completed.
+  // two after it, and with padding all three can be finished in one cycle.
   localparam int unsigned Frame = 3;
 
   row_t done_row_q;
   logic [HostBits-1:0] open_data_q;
   logic [Frame-1:0][HostBits-1:0] frame_data;
+  row_t finished_rows;
   logic [1:0] finished;
-  logic [1:0][RowW-1:0] frame_row;
+  logic [Frame-1:0][RowW-1:0] frame_row;
 
-  assign finished = 2'(place_pos_q[PosW-1:ByteW] - done_row_q);
+  assign finished_rows = place_pos_q[PosW-1:ByteW] - done_row_q;
+  assign finished = finished_rows[1:0];
 
   always_comb begin
     logic [1:0] frame_start;
-    for (int j = 0; j < Frame; j++) frame_data[j] = (j == 0) ? open_data_q : '0;
+    for (int j = 0; j < Frame; j++) begin
+      frame_data[j] = (j == 0) ? open_data_q : '0;
+      frame_row[j]  = RowW'(done_row_q[RowW-1:0] + RowW'(j));
+    end
     for (int k = 0; k < 2; k++) begin
       frame_start = 2'(window_row[k] - done_row_q[RowW-1:0]);
       for (int j = 0; j < Frame; j++) begin
@@ -220,17 +225,17 @@ module chb_egress_out
         end
       end
     end
-    for (int j = 0; j < 2; j++) frame_row[j] = RowW'(done_row_q[RowW-1:0] + RowW'(j));
   end
 
   always_ff @(posedge clk_i) begin
-    open_data_q <= frame_data[finished];
+    open_data_q <= (finished == 2'(Frame)) ? '0 : frame_data[finished];
   end
 
   // ROW STORE
-  // Even and odd rows sit in two RAMs, so the two rows finished in one cycle never share
-  // a write port.
-  localparam int unsigned Banks = 2;
+  // Rows sit in four RAMs by the low bits of their number, so the three rows finished in
+  // one cycle never share a write port.
+  localparam int unsigned Banks = 4;
+  localparam int unsigned BankW = $clog2(Banks);
   localparam int unsigned BankRows = Rows / Banks;
 
   host_tx_seg_t [Rows-1:0][HostSegs-1:0] row_seg_q;
@@ -238,10 +243,10 @@ module chb_egress_out
   logic load;
   logic [RowW-1:0] read_idx;
   logic [Banks-1:0] bank_we;
-  logic [Banks-1:0][RowW-2:0] bank_waddr;
+  logic [Banks-1:0][RowW-BankW-1:0] bank_waddr;
   logic [Banks-1:0][HostBits-1:0] bank_wdata;
   logic [Banks-1:0][HostBits-1:0] bank_rdata;
-  logic out_bank_q;
+  logic [BankW-1:0] out_bank_q;
 
   assign read_idx = read_row_q[RowW-1:0];
 
@@ -249,28 +254,28 @@ module chb_egress_out
     bank_we = '0;
     bank_waddr = '0;
     bank_wdata = '0;
-    for (int j = 0; j < 2; j++) begin
+    for (int j = 0; j < Frame; j++) begin
       if (finished > 2'(j)) begin
-        bank_we[frame_row[j][0]] = 1'b1;
-        bank_waddr[frame_row[j][0]] = frame_row[j][RowW-1:1];
-        bank_wdata[frame_row[j][0]] = frame_data[j];
+        bank_we[frame_row[j][BankW-1:0]] = 1'b1;
+        bank_waddr[frame_row[j][BankW-1:0]] = frame_row[j][RowW-1:BankW];
+        bank_wdata[frame_row[j][BankW-1:0]] = frame_data[j];
       end
     end
   end
 
   for (genvar g = 0; g < Banks; g++) begin : g_bank
     chb_ram_1r1w #(
-        .Words(BankRows),
-        .Width(HostBits)
+      .Words(BankRows),
+      .Width(HostBits)
     ) u_rows (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .rd_en_i  (load && (read_idx[0] == 1'(g))),
-        .rd_addr_i(read_idx[RowW-1:1]),
-        .rd_data_o(bank_rdata[g]),
-        .wr_en_i  (bank_we[g]),
-        .wr_addr_i(bank_waddr[g]),
-        .wr_data_i(bank_wdata[g])
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_en_i  (load && (read_idx[BankW-1:0] == BankW'(g))),
+      .rd_addr_i(read_idx[RowW-1:BankW]),
+      .rd_data_o(bank_rdata[g]),
+      .wr_en_i  (bank_we[g]),
+      .wr_addr_i(bank_waddr[g]),
+      .wr_data_i(bank_wdata[g])
     );
   end
 
@@ -341,8 +346,8 @@ module chb_egress_out
   // The RAM read data holds until the next read, so a stalled beat keeps its bytes even
   // when placement has moved on to rewrite that row.
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) out_bank_q <= 1'b0;
-    else if (load) out_bank_q <= read_idx[0];
+    if (!rst_ni) out_bank_q <= '0;
+    else if (load) out_bank_q <= read_idx[BankW-1:0];
   end
 
   assign host_valid_o = out_valid_q;
@@ -435,7 +440,7 @@ module chb_egress_out
   `CHB_ASSERT(
       a_write_free_rows1,
       write_valid_q[1] |-> row_t'(write_last_q[1][PosW-1:ByteW] - read_row_q) < row_t'(Rows))
-  `CHB_ASSERT(a_finished_rows, row_t'(place_pos_q[PosW-1:ByteW] - done_row_q) <= row_t'(2))
+  `CHB_ASSERT(a_finished_rows, finished_rows <= row_t'(Frame))
   `CHB_ASSERT(a_host_hold, host_valid_o && !host_ready_i |=> host_valid_o && $stable(host_data_o)
                            && $stable(host_seg_o))
   `CHB_ASSERT(a_beat_not_empty, host_valid_o |-> out_lanes_q != '0)

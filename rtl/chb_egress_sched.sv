@@ -13,6 +13,7 @@ module chb_egress_sched
   output logic [1:0] pkt_req_valid_o,
   output logic [1:0][QueueW-1:0] pkt_req_queue_o,
   input logic pkt_req_ready_i,
+  input logic [NumQueues-1:0][PktLanesW-1:0] pkt_lanes_max_i,
   input logic [1:0] chunk_valid_i,
   input chunk_t [1:0] chunk_i,
   output logic chunk_ready_o,
@@ -40,6 +41,7 @@ module chb_egress_sched
     .pkt_req_valid_o(pkt_req_valid_o),
     .pkt_req_queue_o(pkt_req_queue_o),
     .pkt_req_ready_i(pkt_req_ready_i),
+    .pkt_lanes_max_i(pkt_lanes_max_i),
     .sop_valid_i    (sop_valid),
     .sop_meta_i     (sop_meta),
     .sent_lanes_i   (sent_lanes)

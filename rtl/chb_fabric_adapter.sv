@@ -137,6 +137,7 @@ module chb_fabric_adapter
   logic [GranuleW:0] free_granules;
   logic [1:0] pkt_enq_valid;
   logic [1:0][QueueW-1:0] pkt_enq_queue;
+  logic [NumQueues-1:0][PktLanesW-1:0] pkt_lanes_max;
   logic [1:0] pkt_req_valid;
   logic [1:0][QueueW-1:0] pkt_req_queue;
   logic pkt_req_ready;
@@ -431,6 +432,7 @@ module chb_fabric_adapter
     .rsq_i            (rsq_out),
     .pkt_enq_valid_o  (pkt_enq_valid),
     .pkt_enq_queue_o  (pkt_enq_queue),
+    .pkt_lanes_max_o  (pkt_lanes_max),
     .pkt_req_valid_i  (pkt_req_valid),
     .pkt_req_queue_i  (pkt_req_queue),
     .pkt_req_ready_o  (pkt_req_ready),
@@ -453,6 +455,7 @@ module chb_fabric_adapter
     .pkt_req_valid_o(pkt_req_valid),
     .pkt_req_queue_o(pkt_req_queue),
     .pkt_req_ready_i(pkt_req_ready),
+    .pkt_lanes_max_i(pkt_lanes_max),
     .chunk_valid_i  (chunk_valid),
     .chunk_i        (chunk),
     .chunk_ready_o  (chunk_ready),

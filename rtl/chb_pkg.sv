@@ -78,6 +78,7 @@ package chb_pkg;
   localparam int unsigned HostBits = HostBytes * 8;
   localparam int unsigned MinPktBytes = 64;
   localparam int unsigned MaxPktBytes = 9216;
+  localparam int unsigned PktLanesW = $clog2(MaxPktBytes / LaneBytes) + 1;  // lanes of a packet
 
   // CELL
   localparam int unsigned BeatBits = 128;

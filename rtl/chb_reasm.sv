@@ -22,6 +22,7 @@ module chb_reasm
   // EGRESS SCHEDULER
   output logic [1:0] pkt_enq_valid_o,
   output logic [1:0][QueueW-1:0] pkt_enq_queue_o,
+  output logic [NumQueues-1:0][PktLanesW-1:0] pkt_lanes_max_o,
   input logic [1:0] pkt_req_valid_i,
   input logic [1:0][QueueW-1:0] pkt_req_queue_i,
   output logic pkt_req_ready_o,
@@ -208,6 +209,7 @@ module chb_reasm
     .enq_i          (enq),
     .pkt_enq_valid_o(pkt_enq_valid_o),
     .pkt_enq_queue_o(pkt_enq_queue_o),
+    .pkt_lanes_max_o(pkt_lanes_max_o),
     .deq_offer_i    (deq_offer),
     .deq_queue_i    (deq_queue),
     .deq_take_o     (deq_take),

@@ -12,6 +12,7 @@ module chb_reasm_queues
   input pkt_desc_t [1:0] enq_i,
   output logic [1:0] pkt_enq_valid_o,
   output logic [1:0][QueueW-1:0] pkt_enq_queue_o,
+  output logic [NumQueues-1:0][PktLanesW-1:0] pkt_lanes_max_o,
 
   // DEQUEUE
   input logic [1:0] deq_offer_i,
@@ -286,6 +287,41 @@ module chb_reasm_queues
       if (|retire_pop) retire_rr_q <= !retire_rr_q;
     end
   end
+
+  // LENGTH BOUNDS
+  // The longest packet queued since the queue was last empty, in lanes. It covers every
+  // packet the scheduler may still request, so the scheduler can bound the work ahead of
+  // a request before the packet's length reaches it.
+  logic [NumQueues-1:0][PktLanesW-1:0] lanes_max_q;
+  logic [1:0][PktLanesW-1:0] enq_lanes;
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      enq_lanes[l] = PktLanesW'(((LenW + 1)'(enq[l].meta.len) + (LenW + 1)'(LaneBytes - 1))
+          >> $clog2(LaneBytes));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lanes_max_q <= '0;
+    end else begin
+      for (int q = 0; q < NumQueues; q++) begin
+        logic [PktLanesW-1:0] bound;
+        logic empty;
+        empty = (head_block_q[q] == tail_block_q[q]) && (head_slot_q[q] == tail_slot_q[q]);
+        bound = empty ? '0 : lanes_max_q[q];
+        for (int l = 0; l < 2; l++) begin
+          if (enq_take[l] && enq_queue[l] == QueueW'(q) && enq_lanes[l] > bound) begin
+            bound = enq_lanes[l];
+          end
+        end
+        lanes_max_q[q] <= bound;
+      end
+    end
+  end
+
+  assign pkt_lanes_max_o = lanes_max_q;
 
   // SLOT RAMS
   always_comb begin

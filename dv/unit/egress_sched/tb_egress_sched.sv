@@ -28,6 +28,7 @@ module tb_egress_sched;
   logic [1:0] req_valid;
   logic [1:0][QueueW-1:0] req_queue;
   logic req_ready = 1'b0;
+  logic [NumQueues-1:0][PktLanesW-1:0] lanes_max = '0;
   logic [1:0] chunk_valid = '0;
   chunk_t [1:0] chunk;
   logic chunk_ready;
@@ -48,6 +49,7 @@ module tb_egress_sched;
     .pkt_req_valid_o(req_valid),
     .pkt_req_queue_o(req_queue),
     .pkt_req_ready_i(req_ready),
+    .pkt_lanes_max_i(lanes_max),
     .chunk_valid_i  (chunk_valid),
     .chunk_i        (chunk),
     .chunk_ready_o  (chunk_ready),
@@ -111,6 +113,7 @@ module tb_egress_sched;
 
   // REASSEMBLER MODEL
   int q_fifo[NumQueues][$];
+  int q_lanes_max[NumQueues];  // largest packet since the queue was last empty, in lanes
   int pkt_len[int];
   int pkt_queue[int];
   logic [7:0] pkt_src[int];
@@ -382,6 +385,10 @@ module tb_egress_sched;
           pkt_len[id] = gen_len(QueueW'(q));
           pkt_queue[id] = q;
           pkt_src[id] = 8'(rand32());
+          if (q_fifo[q].size() == 0) q_lanes_max[q] = 0;
+          if ((pkt_len[id] + LaneBytes - 1) / LaneBytes > q_lanes_max[q]) begin
+            q_lanes_max[q] = (pkt_len[id] + LaneBytes - 1) / LaneBytes;
+          end
           q_fifo[q].push_back(id);
           v[k] = 1'b1;
           qs[k] = QueueW'(q);
@@ -393,6 +400,9 @@ module tb_egress_sched;
     end
     enq_valid <= v;
     enq_queue <= qs;
+    for (int q = 0; q < NumQueues; q++) begin
+      lanes_max[q] <= PktLanesW'((q_fifo[q].size() == 0) ? 0 : q_lanes_max[q]);
+    end
     for (int k = 0; k < 2; k++) begin
       enq_seen_v[k] = enq_drv_v[k];
       enq_seen_q[k] = enq_drv_q[k];
@@ -410,7 +420,9 @@ module tb_egress_sched;
   bit directed_done;
   int directed_hold;
 
+  // A jumbo packet requested earlier and not yet ended on the host
   function automatic bit jumbo_ahead();
+    if (host_in_pkt && pkt_len[host_id] == MaxPktBytes) return 1'b1;
     for (int i = 0; i < exp_ids.size(); i++) begin
       if (pkt_len[exp_ids[i]] == MaxPktBytes) return 1'b1;
     end

@@ -44,6 +44,7 @@ module tb_reasm;
   rsq_out_t rsq;
   logic [1:0] enq_valid;
   logic [1:0][QueueW-1:0] enq_queue;
+  logic [NumQueues-1:0][PktLanesW-1:0] lanes_max;
   logic [1:0] req_valid;
   logic [1:0][QueueW-1:0] req_queue;
   logic req_ready;
@@ -68,6 +69,7 @@ module tb_reasm;
     .rsq_i          (rsq),
     .pkt_enq_valid_o(enq_valid),
     .pkt_enq_queue_o(enq_queue),
+    .pkt_lanes_max_o(lanes_max),
     .pkt_req_valid_i(req_valid),
     .pkt_req_queue_i(req_queue),
     .pkt_req_ready_o(req_ready),
@@ -164,6 +166,8 @@ module tb_reasm;
   int announced[NumQueues];
   int requested[NumQueues];
   int req_order[$];
+  int req_bound[$];  // the queue's length bound in lanes when the request was made
+  int req_bound_q[2];
   bit in_pkt;
   host_tx_meta_t cur_meta;
   byte unsigned cur_bytes[$];
@@ -779,6 +783,10 @@ module tb_reasm;
       return;
     end
     q = req_order.pop_front();
+    if ((int'(meta.len) + LaneBytes - 1) / LaneBytes > req_bound.pop_front()) begin
+      fail($sformatf("packet of %0d bytes in queue %0d is over the bound given at its request",
+                     meta.len, q));
+    end
     if (q != int'(meta.port) * NumClasses + int'(meta.cls)) begin
       fail($sformatf(
            "packet of queue %0d delivered for a request of queue %0d",
@@ -869,7 +877,11 @@ module tb_reasm;
 
       if (req_valid != '0 && req_ready) begin
         req_order.push_back(int'(req_queue[0]));
-        if (req_valid[1]) req_order.push_back(int'(req_queue[1]));
+        req_bound.push_back(req_bound_q[0]);
+        if (req_valid[1]) begin
+          req_order.push_back(int'(req_queue[1]));
+          req_bound.push_back(req_bound_q[1]);
+        end
         last_request_cycle = cycle;
         req_valid <= '0;
         last_progress = cycle;
@@ -880,6 +892,7 @@ module tb_reasm;
         q0 = pick_queue();
         if (q0 >= 0) begin
           requested[q0]++;
+          req_bound_q[0] = int'(lanes_max[q0]);
           req_queue[0] <= QueueW'(q0);
           req_valid <= 2'b01;
           if (chance(cfg_req_two_pct)) begin
@@ -887,6 +900,7 @@ module tb_reasm;
             if (q1 >= 0) begin
               if (q1 == q0) cov_two_requests_same++;
               requested[q1]++;
+              req_bound_q[1] = int'(lanes_max[q1]);
               req_queue[1] <= QueueW'(q1);
               req_valid <= 2'b11;
             end
@@ -956,6 +970,7 @@ module tb_reasm;
       requested[q] = 0;
     end
     req_order.delete();
+    req_bound.delete();
     in_pkt = 1'b0;
     clear_counts();
   endtask
