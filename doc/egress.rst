@@ -22,6 +22,8 @@ Ports
        queue)
    * - ``pkt_req_valid_o[1:0]``, ``pkt_req_queue_o``, ``pkt_req_ready_i``
      - packet requests, lane 0 first, both lanes taken together when ready is high
+   * - ``pkt_lanes_max_i``
+     - per queue, a bound in lanes on the length of every packet not yet requested
    * - ``chunk_valid_i[1:0]``, ``chunk_i``, ``chunk_ready_o``
      - chunks of the requested packets, lane 0 first, both lanes taken together
    * - ``host_valid_o``, ``host_ready_i``, ``host_data_o``, ``host_seg_o``
@@ -34,7 +36,8 @@ Ports
 The reassembler must send the chunks of each requested packet whole and in request
 order. A chunk carries 1 to 128 bytes with byte 0 in the low bits, and its ``meta`` is
 read only with ``sop``. Lane 1 of either interface is valid only with lane 0. A queue
-is never asked for more packets than were announced for it.
+is never asked for more packets than were announced for it. Packets are longer than one
+lane (17 bytes or more), which the segmenter's runt check guarantees with a margin.
 
 Packet scheduling
 -----------------
@@ -74,19 +77,19 @@ The scheduler therefore issues a request only while the work ahead of it is at m
 320 lanes (40 host beats):
 
 * Packets whose first chunk has arrived count exactly, by their lanes still to leave.
-* Requested packets whose length is not yet known count at a running estimate. The
-  estimate starts at 576 lanes (9,216 bytes), jumps to any longer packet and falls a
-  sixteenth of the way toward each shorter one.
+* A requested packet whose first chunk has not arrived counts at its queue's
+  ``pkt_lanes_max_i`` from the reassembler, read in the cycle after the request. The
+  bound can only grow while the packet waits in its queue, so the later read is safe.
+  The bound is exchanged for the exact length when the first chunk arrives.
+* A second request in the same cycle waits behind the first, so it also needs room
+  for the first one's bound.
 * At most 20 packets of unknown length are outstanding.
 
 The bound holds when the reassembler sends the first chunk of a packet within 8 cycles
-of its request, keeps ``pkt_req_ready_i`` high and streams at the host rate, and when
-no packet of unknown length ahead of a request is longer than the estimate. Cycles in
-which the host holds ``host_ready_i`` low are not counted. A long packet requested just
-after a run of short ones breaks the last condition. In the ``pause_jumbo`` run a
-64-byte packet requested behind 9,216-byte packets starts 152 cycles after its pause
-rose, so the bound fails in that case. Closing it needs the length of a queue's
-head packet at request time, which the reassembler interface does not carry.
+of its request, keeps ``pkt_req_ready_i`` high and streams at the host rate. Cycles in
+which the host holds ``host_ready_i`` low are not counted. A queue that has held a long
+packet keeps a high bound until it empties, which limits the requests in flight and
+costs bus cycles when short and long packets share a queue (see the ``imix`` run).
 
 Output engine
 -------------
@@ -94,17 +97,27 @@ Output engine
 Chunks are placed in a ring of eight host rows of 128 bytes. Every byte gets a ring
 position when its chunk is taken, and a packet after the end of the previous one:
 
-* A packet starts on the next lane boundary.
-* A packet of 48 bytes or less (three lanes or fewer) starts on a segment boundary and
-  the next packet starts on the following segment boundary. Longer packets cannot put
-  two starts or two ends in one segment, so this case alone needs padding.
+* A packet starts on the lane after the end of the previous one.
+* A packet must not start and end in one segment. One that would fit in the rest of
+  its segment is moved up so that it ends on lane 0 of the next segment. Only packets of
+  64 bytes or less can be moved, by at most three lanes, and at full rate this happens
+  once, after which 64-byte packets start on lane 1 of each segment.
 * When no chunk is taken, no packet is open and the reader has caught up, the open row
   is closed and the rest of its lanes stay empty.
 
-A row is read into the output register once placement has left it. ``chunk_ready_o``
-comes from registers. It is high while the rows not yet read leave room for two chunks
-of 128 bytes. A chunk taken in cycle ``t`` is written in cycle ``t + 1`` and its beat
-is offered from cycle ``t + 3`` when its row is complete by then.
+The rows are held in four RAMs of two rows each, by the low bits of the row number.
+The RAMs have no write mask, so the row being filled is kept in flops and a row is
+written whole once placement has left it. The chunks of one cycle reach at most the
+open row and the two after it, and all three can be finished in one cycle, which the
+four RAMs take on separate write ports. The segment flags and the lanes in use of every
+row stay in flops.
+
+A row is read into the output once placement has left it, and the RAM's read data is
+the beat on the bus. It holds while ``host_ready_i`` is low, also when placement goes
+on to rewrite that row. ``chunk_ready_o`` comes from registers. It is high while the
+rows not yet read leave room for two chunks of 128 bytes. A chunk taken in cycle ``t``
+is written in cycle ``t + 1`` and its beat is offered from cycle ``t + 3`` when its row
+is complete by then.
 
 Host transmit bus
 -----------------
@@ -118,8 +131,9 @@ A beat carries 1,024 bits in two segments of four 16-byte lanes. Lane ``k`` is
   ``meta`` gives the source adapter, port, class and length with ``sop``.
 * ``eop`` and ``eop_lane`` mark the last lane of a packet and ``eop_bytes`` is the
   number of valid bytes in it less one.
-* A segment holds at most one start and at most one end. When a segment holds the end
-  of one packet and the start of the next, the end comes first.
+* A segment holds at most one start and at most one end. When a segment holds both,
+  the end comes first (``eop_lane < sop_lane``). The output engine asserts this rule on
+  every beat.
 * A beat holds at most two starts.
 * Every lane from a packet's start to its end carries data. A packet that continues
   into the next beat fills its beat to the last lane and continues at lane 0.

@@ -55,6 +55,12 @@ from the control-cell engine. Every other field is zero, and so is the payload o
 keepalive and idle cells. Their CRC-32C is computed here, one beat at a time as the
 beats go out.
 
+Both directions step the CRC-32C with ``chb_link_crc``. A step is linear in the CRC
+state and the beat, so each bit of the next state is a fixed XOR over the 32 state bits
+and the data bits. We keep two such matrices, one for a full beat of 16 bytes and one
+for the 12 payload bytes of the last beat, and work them out at elaboration from the
+package's byte-wise CRC function. The deepest XOR tree has fewer than 100 inputs.
+
 A data cell keeps the header built by the spray scheduler and the CRC-32C that the
 segmenter stored with it. A payload corrupted in the ingress buffer is therefore caught
 at the destination.

@@ -107,6 +107,13 @@ four-entry buffer, so rebuild's handshake never waits on the queue state. Two pa
 queues that need the same slot RAM in one cycle are taken one cycle apart. Each queued packet is
 announced on ``pkt_enq_valid_o`` one cycle after it is written, lane 0 first.
 
+``pkt_lanes_max_o`` gives, per queue, the lanes of the longest packet queued since the queue was last
+empty (a lane is 16 bytes). It is registered, it is updated in the cycle a packet is written, so it
+covers a packet before the packet is announced, and it falls to zero only when the queue is empty.
+It is therefore never below the length of any packet that the egress scheduler may still request. The
+egress scheduler uses it to bound the work ahead of a request for the pause bound. A queue that never
+empties keeps the bound of the longest packet it has held.
+
 Packet reader
 -------------
 

@@ -197,10 +197,18 @@ module chb_egress_arb
   logic [NumQueues-1:0] second_fits;
   logic allow_one;
   logic allow_two;
+  logic [NumQueues-1:0][PktLanesW-1:0] lanes_max_q;
+
+  // A copy a cycle old is still in time, because an announced packet is counted a cycle
+  // after its bound was raised.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) lanes_max_q <= '0;
+    else lanes_max_q <= pkt_lanes_max_i;
+  end
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      fresh_lanes[k] = fresh_q[k] ? pkt_lanes_max_i[pkt_req_queue_o[k]] : '0;
+      fresh_lanes[k] = fresh_q[k] ? lanes_max_q[pkt_req_queue_o[k]] : '0;
     end
   end
 
@@ -210,7 +218,7 @@ module chb_egress_arb
 
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
-      second_fits[q] = (AheadW'(pkt_lanes_max_i[q]) <= room);
+      second_fits[q] = (AheadW'(lanes_max_q[q]) <= room);
     end
   end
 
