@@ -78,9 +78,10 @@ The scheduler therefore issues a request only while the work ahead of it is at m
 
 * Packets whose first chunk has arrived count exactly, by their lanes still to leave.
 * A requested packet whose first chunk has not arrived counts at its queue's
-  ``pkt_lanes_max_i`` from the reassembler, read in the cycle after the request. The
-  bound can only grow while the packet waits in its queue, so the later read is safe.
-  The bound is exchanged for the exact length when the first chunk arrives.
+  ``pkt_lanes_max_i`` from the reassembler when the request was made. The scheduler
+  registers these bounds, and the copy a cycle old is in time because a packet is
+  announced a cycle after its bound covers it. The bound is exchanged for the exact
+  length when the first chunk arrives.
 * A second request in the same cycle waits behind the first, so it also needs room
   for the first one's bound.
 * At most 20 packets of unknown length are outstanding.
@@ -152,14 +153,15 @@ Verification
 
 The unit testbench (``dv/unit/egress_sched``) runs the pnr build (8 classes, 128
 queues). A behavioural reassembler announces packets, serves requests with a latency of
-5 cycles to the first chunk and splits packets into chunks. The host monitor checks
-every byte, the meta of each start and the bus rules against the packets in request
-order. Requests are checked against the queue counts that the scheduler could see, for
+5 cycles to the first chunk and splits packets into chunks, and it drives
+``pkt_lanes_max_i`` as the longest packet of each queue since the queue was empty. The
+host monitor checks every byte, the meta of each start and the bus rules, the order of
+an end and a start in one segment included, against the packets in request order. Requests are checked against the queue counts that the scheduler could see, for
 strict order and the announced count. This check needs ``pkt_req_ready_i`` held high,
 so it is off in ``random`` and ``reset``. The pause bound is a concurrent assertion per
 port and is also measured. It is off in ``random`` and ``reset`` too, whose reassembler
 latency (up to 17 cycles) and stalls lie outside the conditions of the bound. Both
-simulators give the figures below.
+simulators give the figures below (``make test TESTS=dv/unit/egress_sched``).
 
 .. list-table::
    :header-rows: 1
@@ -174,15 +176,18 @@ simulators give the figures below.
    * - ``tput64``, ``tput64_one``
      - 64-byte packets on four ports, and on one queue
      - 2.00 packets per cycle
+   * - ``seg_rule``
+     - 17 to 80 bytes on one queue, whole chunks, host ready 90 %
+     - 34,379 segments with an end and then a start, none out of order
    * - ``imix``
      - IMIX on six ports
-     - 120 bytes per cycle
+     - 110 bytes per cycle
    * - ``strict``
      - two strict classes at 41 % of the bus, two DWRR classes, random sizes
-     - strict order held on 7,817 requests
+     - strict order held on 7,926 requests
    * - ``dwrr``
      - weights 1, 2, 4 and 8 on one port, 1,500, 64, 64 to 1,500 and IMIX bytes
-     - shares within 1 % of 1/15, 2/15, 4/15 and 8/15 over 146,000 cycles, 106
+     - shares within 1 % of 1/15, 2/15, 4/15 and 8/15 over 146,000 cycles, 118
        bytes per cycle
    * - ``rates``
      - ports at 8, 16, 24 and 40 bytes per cycle and one at 0
@@ -190,21 +195,22 @@ simulators give the figures below.
    * - ``pause``, ``pause_seed4``, ``pause_mix``
      - all ports toggling pause, 64 to 1,500 bytes, IMIX, 64-byte and jumbo ports,
        host ready 70 % in the first two
-     - latest start 43, 40 and 42 cycles after the pause
+     - latest start 35, 35 and 40 cycles after the pause
    * - ``pause_jumbo``
-     - jumbo packets join a 64-byte stream and a port is paused behind them
-     - fails, start 152 cycles after the pause
+     - jumbo packets join a 64-byte stream and a port whose request follows one of
+       them is paused at once
+     - latest start 37 cycles after the pause
    * - ``trickle``
      - queues mostly empty or holding one packet
      - passes
    * - ``random``, ``random_seed9``, ``reset``
-     - random classes, weights and rates, 1 to 9,216 bytes, random chunk sizes,
+     - random classes, weights and rates, 17 to 9,216 bytes, random chunk sizes,
        reassembler latency and all handshakes, three resets in mid-traffic in ``reset``
      - passes
 
 The throughput targets of the unit are 128 bytes of lanes per cycle at 1,500 bytes and
 two packets per cycle at 64 bytes. A 1,500-byte packet fills 94 lanes, so a full bus
-carries 127.7 bytes of it per cycle. With short and long packets mixed on one port the
-estimate stays high and limits the packets in flight, which costs bus cycles (120 bytes
-per cycle at IMIX, 106 in the ``dwrr`` run). Both stay above 87 bytes per cycle, which
-is 400 Gb/s at 575 MHz.
+carries 127.7 bytes of it per cycle. With short and long packets mixed in one queue the
+bound stays at the longest and limits the packets in flight, which costs bus cycles (110
+bytes per cycle at IMIX, 118 in the ``dwrr`` run). Both stay above 87 bytes per cycle,
+which is 400 Gb/s at 575 MHz.

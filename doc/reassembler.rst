@@ -227,6 +227,11 @@ The two burst targets at 64 bytes are not met:
 - Unpacked, two consecutive packets read from the same bank, or two different queues that need the
   same slot RAM, lose half a cycle each.
 
+Two packets a cycle with a third of them in two granules needs about 2.7 granule reads a cycle, and
+more than the two chunks a cycle that the egress scheduler takes today. The fetch would also have to
+find the second piece of such a packet without the one-cycle chase through the piece links, for
+example from the packet descriptor. No such change has been made yet.
+
 Timing
 ------
 

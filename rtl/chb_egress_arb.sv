@@ -184,14 +184,15 @@ module chb_egress_arb
   // Lanes still to leave ahead of a new request: exact for packets whose start has been
   // seen, and the reassembler's bound on its queue for the rest. Keeping this under the
   // budget lets every request start on the host within the pause bound. A second request
-  // waits behind the first, so it needs room for the first one's bound as well. The bound
-  // of a request is read in the cycle after it is issued, from the registered queue, to
-  // keep the bound select out of the pick, and a bound can only have grown by then.
+  // waits behind the first, so it needs room for the first one's bound as well. The
+  // bounds of the last cycle's requests are kept apart from the running sum, which keeps
+  // the adder behind the bound select out of the next decision.
   logic [AheadW-1:0] known_q;
   logic [UnknownW-1:0] unknown_q;
   logic [AheadW-1:0] unknown_lanes_q;
+  logic [AheadW-1:0] base_q;  // known_q + unknown_lanes_q
   logic [1:0] fresh_q;
-  logic [1:0][PktLanesW-1:0] fresh_lanes;
+  logic [1:0][PktLanesW-1:0] fresh_lanes_q;
   logic [AheadW-1:0] ahead;
   logic [AheadW-1:0] room;
   logic [NumQueues-1:0] second_fits;
@@ -206,13 +207,7 @@ module chb_egress_arb
     else lanes_max_q <= pkt_lanes_max_i;
   end
 
-  always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      fresh_lanes[k] = fresh_q[k] ? lanes_max_q[pkt_req_queue_o[k]] : '0;
-    end
-  end
-
-  assign ahead = known_q + unknown_lanes_q + AheadW'(fresh_lanes[0]) + AheadW'(fresh_lanes[1]);
+  assign ahead = base_q + AheadW'(fresh_lanes_q[0]) + AheadW'(fresh_lanes_q[1]);
   assign allow_one = (ahead <= AheadW'(BudgetLanes)) && (unknown_q < UnknownW'(UnknownMax));
   assign room = AheadW'(BudgetLanes) - ahead;
 
@@ -344,7 +339,7 @@ module chb_egress_arb
       sop_bound[k] = pend_lanes_q[PendW'(pend_rd_q+PendW'(k==1&&sop_valid_i[0]))];
     end
     known_d = known_q - AheadW'(sent_lanes_i);
-    unknown_lanes_d = unknown_lanes_q + AheadW'(fresh_lanes[0]) + AheadW'(fresh_lanes[1]);
+    unknown_lanes_d = unknown_lanes_q + AheadW'(fresh_lanes_q[0]) + AheadW'(fresh_lanes_q[1]);
     for (int k = 0; k < 2; k++) begin
       if (sop_valid_i[k]) begin
         known_d = known_d + AheadW'(sop_lanes[k]);
@@ -357,19 +352,24 @@ module chb_egress_arb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fresh_q   <= '0;
+      fresh_q <= '0;
+      fresh_lanes_q <= '0;
+      base_q <= '0;
       pend_wr_q <= '0;
       pend_rd_q <= '0;
     end else begin
-      fresh_q   <= {issue1, issue0};
+      fresh_q <= {issue1, issue0};
+      fresh_lanes_q[0] <= issue0 ? lanes_max_q[queue0] : '0;
+      fresh_lanes_q[1] <= issue1 ? lanes_max_q[queue1] : '0;
+      base_q <= known_d + unknown_lanes_d;
       pend_wr_q <= pend_wr_q + PendW'(fresh_q[0]) + PendW'(fresh_q[1]);
       pend_rd_q <= pend_rd_q + PendW'(sop_valid_i[0]) + PendW'(sop_valid_i[1]);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (fresh_q[0]) pend_lanes_q[pend_wr_q] <= fresh_lanes[0];
-    if (fresh_q[1]) pend_lanes_q[PendW'(pend_wr_q+1'b1)] <= fresh_lanes[1];
+    if (fresh_q[0]) pend_lanes_q[pend_wr_q] <= fresh_lanes_q[0];
+    if (fresh_q[1]) pend_lanes_q[PendW'(pend_wr_q+1'b1)] <= fresh_lanes_q[1];
   end
 
   // STATE REGISTERS
@@ -417,8 +417,8 @@ module chb_egress_arb
   `CHB_ASSERT(a_pend_depth, 32'(unknown_q) <= PendDepth - 2)
   `CHB_ASSERT(a_sop_within_bound0, sop_valid_i[0] |-> sop_lanes[0] <= sop_bound[0])
   `CHB_ASSERT(a_sop_within_bound1, sop_valid_i[1] |-> sop_lanes[1] <= sop_bound[1])
-  `CHB_ASSERT(a_fresh_bound0, fresh_q[0] |-> fresh_lanes[0] != '0)
-  `CHB_ASSERT(a_fresh_bound1, fresh_q[1] |-> fresh_lanes[1] != '0)
+  `CHB_ASSERT(a_fresh_bound0, fresh_q[0] |-> fresh_lanes_q[0] != '0)
+  `CHB_ASSERT(a_fresh_bound1, fresh_q[1] |-> fresh_lanes_q[1] != '0)
   `CHB_ASSERT(a_sop_bound_known, PendW'(sop_count) <= PendW'(pend_wr_q - pend_rd_q))
   `CHB_ASSERT(a_deficit_range, &deficit_fits)
   `CHB_ASSERT(a_bucket_range, &bucket_fits)

@@ -91,7 +91,8 @@ delay target and recovery within 20 us) have not been measured yet.
 | reassembler, 1,500-byte packets | 214 bytes per cycle | 128 | same (`perf1500`) |
 | host transmit, 1,500-byte packets | 127.7 bytes per cycle | 128 | `make test TESTS=dv/unit/egress_sched` (`tput1500`) |
 | host transmit, 64-byte packets | 2.00 packets per cycle | 2 | same (`tput64`) |
-| latest start after pause | 43 cycles | 64 | same (`pause`) |
+| latest start after pause | 40 cycles | 64 | same (`pause`, `pause_mix`) |
+| latest start after pause, behind jumbo packets | 37 cycles | 64 | same (`pause_jumbo`) |
 | control message latency of a hot pair, 255 destinations pending | 452 cycles worst | 600 (stated bound) | `make test TESTS=dv/unit/ctrl_engine` (`hot_pair`) |
 | credit message model | 1,079,720 states, no error | | `make model` |
 | resequencer pipeline model | 1,149,713 states, no error | | `make model` |
@@ -103,9 +104,8 @@ expected failures.
 
 | test | reason |
 |---|---|
-| `egress_sched:pause_jumbo` | A jumbo packet requested right after a run of short ones makes a paused port start 152 cycles after its pause, over the 64-cycle bound. The scheduler learns a packet's length only from its first chunk; the reassembler must give each queue's head-packet length at request time. |
 | `segmenter:latency` | Start of a 1,500-byte packet in to its first cell out takes 13 cycles in the segmenter against the plan's 8-cycle share of the 48-cycle budget; most of it is the admission round trip. |
-| `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. |
+| `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. Reaching 2 needs about 2.7 granule reads a cycle and chunks that carry more than two granules a cycle to the egress scheduler; no design change has been tried yet. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
 
 Weaknesses found by tests, probes or reasoning, and features not built yet:
@@ -118,7 +118,8 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | loss of a flow's last cells | Not built: the resequencer has no input for a report's next send sequence (design review P2). |
 | low-buffer watermark | Not built (design review R2 and P4). |
 | gap timeout over many gaps | Not built (design review P5). |
-| timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in 8 of 13 units: segmenter by 11.5 ns (pool group close), link receive and transmit by 1.4 and 1.2 ns (the bit-serial CRC-32C function), spray by 1.2 ns, VOQ manager by 297 ps, request and credit by 155 ps, egress scheduler by 66 ps and egress credit by 34 ps. `doc/timing.rst` has the paths. `make synth` of the whole block needs more than 15 GB and has not completed. |
+| timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in 5 of 13 units: segmenter by 11.5 ns (pool group close), spray by 1.2 ns, VOQ manager by 297 ps, request and credit by 155 ps and egress credit by 34 ps. `doc/timing.rst` has the paths. `make synth` of the whole block needs more than 15 GB and has not completed. |
+| egress length bound | The egress scheduler charges a requested packet at the longest packet its queue has held since it was last empty, until the packet's length arrives. A queue that mixes short and long packets and never empties gets fewer packets in flight (110 bytes per cycle in the unit's `imix` run, against 120 with the earlier running estimate, which did not hold the pause bound). |
 | segmenter flush | A flush clears the reservations of requests made up to 2 cycles before it is announced, so cells of a packet requested just before can arrive without a reservation. Found by reasoning, not simulated. |
 | empty cells | After a refused or flushed request the segmenter may send cells with a fill of 0 to meet an admitted count. No test joins the segmenter to the VOQ manager and reassembler on such cells. |
 | system testbench | Written from the specification and run against the RTL by `make test-system`, which CI does not run yet. Its runs fail today, the first seen cause being the credit assertion above, so the top-level targets are neither met nor measured. |
