@@ -78,7 +78,9 @@ Results by unit
 ---------------
 
 The figures below are from ``make synth-units``. Area is in square microns and
-includes the macros. Slack is the worst setup slack in ps.
+includes the macros. Slack is the worst setup slack in ps. The rows of the link units,
+the reassembler and the egress scheduler come from runs of those units alone with the
+same script, file list and settings, made after their last changes.
 
 .. list-table::
    :header-rows: 1
@@ -113,19 +115,19 @@ includes the macros. Slack is the worst setup slack in ps.
      - ``u_arb.quantum[12]/QN``
      - ``u_arb.deficit_q[694]/D``
    * - ``chb_link_rx``
-     - 20,357
+     - 18,964
      - 0
-     - 2,909
-     - -1,418
-     - ``rx_data_i[5]``
-     - ``crc_q[1]/D``
+     - 2,712
+     - 41
+     - ``rx_data_i[127]``
+     - ``hcrc_bad_q/D``
    * - ``chb_link_tx``
-     - 23,995
+     - 22,699
      - 0
-     - 3,679
-     - -1,244
-     - ``rest_q[0]/QN``
-     - ``crc_q[2]/D``
+     - 3,494
+     - 1
+     - ``init_done_i``
+     - ``data_q[7]/D``
    * - ``chb_plane_health``
      - 20,874
      - 0
@@ -189,10 +191,6 @@ Paths that miss the clock
 Each of these must be fixed in the RTL of its unit. The logic named is what lies on
 the worst path.
 
-* ``chb_link_rx``: the CRC-32C update of a 128-bit beat taken straight from the link
-  input. The bit-serial form of ``crc32c_update`` becomes a chain of over 40 XOR
-  gates, followed by the select of the next CRC value.
-* ``chb_link_tx``: the same CRC-32C update on the outgoing beat in ``rest_q``.
 * ``chb_segmenter``: the pool takes a parsed group and closes cells in the same
   cycle, over 300 levels of logic from ``u_parse.out_group_q`` to ``u_pool.close_q``.
 * ``chb_spray``: the check of the last winner (``again``) feeds the next arbitration
@@ -203,8 +201,6 @@ the worst path.
   the result is written into ``pend_cnt_q``.
 * ``chb_req_credit``: stage 0 of the credit lane reads ``dirty_q`` at the candidate
   VOQ (a 2,048-to-1 select) and chooses the operation of the lane in the same cycle.
-* ``chb_egress_sched``: the DWRR deficit add, compare, pick and update in one cycle.
-  The add of the port rate from ``cfg_i`` into ``bucket_q`` misses by as much.
 * ``chb_egress_credit``: the pick among all eligible sources in the grant scheduler.
 
 Registers held in flops
@@ -241,10 +237,6 @@ arrays of over 4,096 bits are kept in flops:
      - ``u_tx.link_cell_q``
      - 14,432
      - one control cell per link, all read at once
-   * - ``chb_egress_sched``
-     - ``u_out.row_data_q``
-     - 8,192
-     - output rows, read by row, written with byte masks
    * - ``chb_reasm``
      - ``u_writer.p_q``
      - 8,145
@@ -258,7 +250,7 @@ arrays of over 4,096 bits are kept in flops:
      - 6,144
      - plane pointer per VOQ, all read at once
 
-The first three and ``u_out.row_data_q`` are read by index, as a memory is, and hold
+The first three are read by index, as a memory is, and hold
 more than the 4,096 bits that the flow allows a memory in flops. The limit does not
 stop them only because they are packed. The others are read in parallel or are
 pipeline stages, and belong in flops.

@@ -95,6 +95,7 @@ module chb_egress_arb
   logic [NumPorts-1:0] has_pick;
   logic [NumPorts-1:0] moved;
   logic [NumPorts-1:0][ClassW-1:0] pick_cls;
+  logic [NumPorts-1:0][NumClasses-1:0] pick_hot;
   logic [NumPorts-1:0][NumClasses-1:0] serve_add;
   logic [NumPorts-1:0][NumClasses-1:0] idle_add;
 
@@ -145,17 +146,21 @@ module chb_egress_arb
           idle_add[p]  = dwrr_waiting;
         end
       end
+      pick_hot[p] = NumClasses'(1) << pick_cls[p];
     end
   end
 
   // PORT ROUND ROBIN
   // Two different ports are served in a cycle. A port alone takes both requests when its
-  // queue holds two packets.
+  // queue holds two packets. The winners are also kept one-hot, so the state updates
+  // behind the pick need no decode.
   logic [NumPorts-1:0] port_ok;
   logic first_found;
   logic second_found;
   logic [PortW-1:0] port_a;
   logic [PortW-1:0] port_b;
+  logic [NumPorts-1:0] hot_a;
+  logic [NumPorts-1:0] hot_b;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
@@ -165,6 +170,8 @@ module chb_egress_arb
     second_found = 1'b0;
     port_a = '0;
     port_b = '0;
+    hot_a = '0;
+    hot_b = '0;
     for (int i = 0; i < NumPorts; i++) begin
       logic [PortW-1:0] p;
       p = PortW'(rr_ptr_q + PortW'(i));
@@ -172,9 +179,11 @@ module chb_egress_arb
         if (!first_found) begin
           first_found = 1'b1;
           port_a = p;
+          hot_a[p] = 1'b1;
         end else if (!second_found) begin
           second_found = 1'b1;
           port_b = p;
+          hot_b[p] = 1'b1;
         end
       end
     end
@@ -224,12 +233,24 @@ module chb_egress_arb
   logic [QueueW-1:0] queue0;
   logic [QueueW-1:0] queue1;
 
+  logic [NumPorts-1:0] port_multi;
+  logic [NumPorts-1:0] port_fits;
+  logic [NumPorts-1:0] hot1;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      port_multi[p] = |(pick_hot[p] & multi[p*NumClasses+:NumClasses]);
+      port_fits[p]  = |(pick_hot[p] & second_fits[p*NumClasses+:NumClasses]);
+    end
+  end
+
   assign issue_en = !req_valid_q[0] || pkt_req_ready_i;
   assign queue0 = {port_a, pick_cls[port_a]};
   assign queue1 = second_found ? {port_b, pick_cls[port_b]} : queue0;
+  assign hot1 = second_found ? hot_b : hot_a;
   assign issue0 = issue_en && allow_one && first_found;
-  assign allow_two = second_fits[queue0] && ((unknown_q + 1'b1) < UnknownW'(UnknownMax));
-  assign issue1 = issue0 && allow_two && (second_found || multi[queue0]);
+  assign allow_two = |(hot_a & port_fits) && ((unknown_q + 1'b1) < UnknownW'(UnknownMax));
+  assign issue1 = issue0 && allow_two && (second_found || |(hot_a & port_multi));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -247,23 +268,28 @@ module chb_egress_arb
   // SERVED PORTS
   logic [NumPorts-1:0] served;
 
-  always_comb begin
-    served = '0;
-    if (issue0) served[port_a] = 1'b1;
-    if (issue1 && second_found) served[port_b] = 1'b1;
-  end
+  assign served = ({NumPorts{issue0}} & hot_a) | ({NumPorts{issue1 && second_found}} & hot_b);
 
   // QUEUE COUNTS
+  // The sums for no, one and two requests are formed ahead of the pick, which selects one.
   logic [NumQueues-1:0][CountW-1:0] count_d;
 
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
-      logic [CountW-1:0] plus;
-      logic [CountW-1:0] minus;
-      plus = CountW'(pkt_enq_valid_i[0] && pkt_enq_queue_i[0] == QueueW'(q))
+      logic [CountW-1:0] added;
+      logic take0;
+      logic take1;
+      added = count_q[q] + CountW'(pkt_enq_valid_i[0] && pkt_enq_queue_i[0] == QueueW'(q))
           + CountW'(pkt_enq_valid_i[1] && pkt_enq_queue_i[1] == QueueW'(q));
-      minus = CountW'(issue0 && queue0 == QueueW'(q)) + CountW'(issue1 && queue1 == QueueW'(q));
-      count_d[q] = count_q[q] + plus - minus;
+      take0 = issue0 && hot_a[q/NumClasses] && pick_hot[q/NumClasses][q%NumClasses];
+      take1 = issue1 && hot1[q/NumClasses] && pick_hot[q/NumClasses][q%NumClasses];
+      unique case ({
+        take1, take0
+      })
+        2'b11: count_d[q] = added - CountW'(2);
+        2'b01, 2'b10: count_d[q] = added - CountW'(1);
+        default: count_d[q] = added;
+      endcase
     end
   end
 
