@@ -54,18 +54,22 @@ module chb_egress_arb
   // CLASS SETTINGS
   // Registered so that no path from the configuration registers enters the decision.
   logic [NumClasses-1:0][DeficitW-1:0] quantum;
+  deficit_t [NumClasses-1:0] neg_quantum;
   logic [NumClasses-1:0] strict;
   logic [NumPorts-1:0][13:0] port_rate;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       quantum <= '0;
+      neg_quantum <= '0;
       strict <= '0;
       port_rate <= '0;
     end else begin
       for (int c = 0; c < NumClasses; c++) begin
         quantum[c] <= DeficitW'((cfg_i.class_weight[c] == '0) ? 8'd1 : cfg_i.class_weight[c])
             << QuantumShift;
+        neg_quantum[c] <= -(deficit_t'((cfg_i.class_weight[c] == '0) ? 8'd1 : cfg_i.class_weight[c])
+            << QuantumShift);
       end
       strict <= cfg_i.class_strict;
       port_rate <= cfg_i.port_rate;
@@ -83,7 +87,7 @@ module chb_egress_arb
       nonempty[q] = (count_q[q] != '0);
       multi[q] = (count_q[q] > CountW'(1));
       positive[q] = (deficit_q[q] > 0);
-      ready_after_add[q] = ((deficit_q[q] + deficit_t'(quantum[q%NumClasses])) > 0);
+      ready_after_add[q] = (deficit_q[q] > neg_quantum[q%NumClasses]);
     end
   end
 
@@ -235,12 +239,27 @@ module chb_egress_arb
 
   logic [NumPorts-1:0] port_multi;
   logic [NumPorts-1:0] port_fits;
+  logic [NumPorts-1:0][PktLanesW-1:0] port_lanes;
   logic [NumPorts-1:0] hot1;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       port_multi[p] = |(pick_hot[p] & multi[p*NumClasses+:NumClasses]);
       port_fits[p]  = |(pick_hot[p] & second_fits[p*NumClasses+:NumClasses]);
+      port_lanes[p] = '0;
+      for (int c = 0; c < NumClasses; c++) begin
+        if (pick_hot[p][c]) port_lanes[p] = port_lanes[p] | lanes_max_q[p*NumClasses+c];
+      end
+    end
+  end
+
+  logic [1:0][PktLanesW-1:0] issue_lanes;
+
+  always_comb begin
+    issue_lanes = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (hot_a[p]) issue_lanes[0] = issue_lanes[0] | port_lanes[p];
+      if (hot1[p]) issue_lanes[1] = issue_lanes[1] | port_lanes[p];
     end
   end
 
@@ -385,8 +404,8 @@ module chb_egress_arb
       pend_rd_q <= '0;
     end else begin
       fresh_q <= {issue1, issue0};
-      fresh_lanes_q[0] <= issue0 ? lanes_max_q[queue0] : '0;
-      fresh_lanes_q[1] <= issue1 ? lanes_max_q[queue1] : '0;
+      fresh_lanes_q[0] <= issue0 ? issue_lanes[0] : '0;
+      fresh_lanes_q[1] <= issue1 ? issue_lanes[1] : '0;
       base_q <= known_d + unknown_lanes_d;
       pend_wr_q <= pend_wr_q + PendW'(fresh_q[0]) + PendW'(fresh_q[1]);
       pend_rd_q <= pend_rd_q + PendW'(sop_valid_i[0]) + PendW'(sop_valid_i[1]);
