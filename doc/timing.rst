@@ -108,12 +108,12 @@ same script, file list and settings, made after their last changes.
      - ``src_ok_q[25]/QN``
      - ``u_sched.req_src_q[0]/D``
    * - ``chb_egress_sched``
-     - 141,007
+     - 146,028
      - 0
-     - 18,389
-     - -66
-     - ``u_arb.quantum[12]/QN``
-     - ``u_arb.deficit_q[694]/D``
+     - 20,213
+     - 9
+     - ``u_out.sop_valid_q[1]/QN``
+     - ``u_arb.deficit_q[1639]/D``
    * - ``chb_link_rx``
      - 18,964
      - 0
@@ -136,12 +136,12 @@ same script, file list and settings, made after their last changes.
      - ``clean_q[92]/QN``
      - ``hold_q[96]/D``
    * - ``chb_reasm``
-     - 337,288
+     - 353,161
      - 202
-     - 181,610
-     - 48
-     - ``u_writer.p_q[4533]/QN``
-     - ``u_writer.p_q[6814]/D``
+     - 183,584
+     - 39
+     - ``u_writer.p_q[2183]/QN``
+     - ``u_writer.p_q[2270]/D``
    * - ``chb_regs``
      - 25,234
      - 0
