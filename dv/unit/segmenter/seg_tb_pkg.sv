@@ -111,8 +111,8 @@ package seg_tb_pkg;
     int voq;
     copy_c exp[$];
     int cells;
-    int empty_cells;
     int admitted_cells;
+    int returned_cells;
     int delivered;
     int lost_adm;
     int lost_flush;
@@ -200,6 +200,7 @@ package seg_tb_pkg;
       int nich;
       bit ends_at_packet_end;
       cells++;
+      if (cells + returned_cells > admitted_cells) fail("cell beyond the cells admitted");
       for (int i = 0; i < PayloadBytes; i++) pay[i] = c.payload[8*i+:8];
       fill = c.meta.fill;
       fo   = c.meta.first_offset;
@@ -210,8 +211,7 @@ package seg_tb_pkg;
         break;
       end
       if (fill == 0) begin
-        empty_cells++;
-        if (fo != 255 || c.meta.charge != 0 || c.meta.cont_bad) fail("empty cell fields");
+        fail("cell without payload");
         return;
       end
       if (fill > PayloadBytes) begin
@@ -299,6 +299,13 @@ package seg_tb_pkg;
         if (nich > 1) fail("two packets in one cell without packing");
         if (nich == 1 && fo != 0) fail("packet not at offset 0 without packing");
       end
+    endfunction
+
+    // Admitted cells given back by the segmenter.
+    function automatic void take_return(int n);
+      if (n == 0) fail("return of no cells");
+      returned_cells += n;
+      if (cells + returned_cells > admitted_cells) fail("return beyond the cells admitted");
     endfunction
 
     // Everything left must have been refused or lost in a stated window.

@@ -20,6 +20,8 @@ module tb_segmenter;
   adm_req_t [1:0] adm_req;
   logic [1:0] adm_rsp_valid;
   logic [1:0] adm_rsp_ok;
+  logic adm_ret_valid;
+  adm_ret_t adm_ret;
   logic cell_valid;
   logic cell_ready;
   icell_t out_cell;
@@ -48,6 +50,8 @@ module tb_segmenter;
     .adm_req_o      (adm_req),
     .adm_rsp_valid_i(adm_rsp_valid),
     .adm_rsp_ok_i   (adm_rsp_ok),
+    .adm_ret_valid_o(adm_ret_valid),
+    .adm_ret_o      (adm_ret),
     .cell_valid_o   (cell_valid),
     .cell_ready_i   (cell_ready),
     .cell_o         (out_cell),
@@ -101,6 +105,9 @@ module tb_segmenter;
   int cycles_limit;
   int mcg_expect[$];
   int mcg_due[$];
+  int last_req_cyc[int];  // per VOQ
+  bit race_seen[4];  // a flush 0 to 3 cycles after a request of its VOQ
+  bit straddle_seen;  // a flush while a packet of its VOQ was partly delivered
 
   // knobs
   int valid_pct;  // host valid in a cycle, percent
@@ -354,6 +361,7 @@ module tb_segmenter;
             end
             c.requested = 1;
             c.req_cycle = cyc;
+            last_req_cyc[c.voq] = cyc;
             c.cells = adm_req[port].cells;
             if (Packing && last_refusal.exists(
                     c.voq
@@ -383,8 +391,23 @@ module tb_segmenter;
       end
       while (rsps.size() > 0 && rsps[0].due <= cyc + 1) void'(rsps.pop_front());
 
+      // admitted cells given back
+      if (adm_ret_valid) begin
+        if (trace) $display("%0d: return voq %0d cells %0d", cyc, adm_ret.voq, adm_ret.cells);
+        if (!voqs.exists(int'(adm_ret.voq))) begin
+          $display("ERROR: return for VOQ %0d that expects nothing", adm_ret.voq);
+          errors++;
+          voqs[int'(adm_ret.voq)] = new(int'(adm_ret.voq));
+        end
+        voqs[int'(adm_ret.voq)].take_return(int'(adm_ret.cells));
+      end
+
       // flush bookkeeping: every copy requested and not yet delivered may be cut
       if (flush_valid) begin
+        if (last_req_cyc.exists(int'(flush_voq)) && cyc - last_req_cyc[int'(flush_voq)] <= 3) begin
+          race_seen[cyc-last_req_cyc[int'(flush_voq)]] = 1;
+        end
+        if (voqs.exists(int'(flush_voq)) && voqs[int'(flush_voq)].open) straddle_seen = 1;
         if (voqs.exists(int'(flush_voq))) begin
           voqs[int'(flush_voq)].flushed = 1;
           foreach (voqs[int'(flush_voq)].exp[i]) begin
@@ -464,6 +487,7 @@ module tb_segmenter;
     voqs.delete();
     rsps.delete();
     last_refusal.delete();
+    last_req_cyc.delete();
     seg_sop.delete();
     foreach (ev_sum[i]) ev_sum[i] = 0;
     exp_runt = 0;
@@ -557,9 +581,9 @@ module tb_segmenter;
       lost_adm += voqs[v].lost_adm;
       lost_flush += voqs[v].lost_flush;
       for (int k = 0; k < 4; k++) causes[k] += voqs[v].cause_count[k];
-      if (conserve && voqs[v].admitted_cells != voqs[v].cells) begin
-        $display("ERROR: VOQ %0d admitted %0d cells and received %0d", v, voqs[v].admitted_cells,
-                 voqs[v].cells);
+      if (conserve && voqs[v].admitted_cells != voqs[v].cells + voqs[v].returned_cells) begin
+        $display("ERROR: VOQ %0d admitted %0d cells, received %0d and got %0d back", v,
+                 voqs[v].admitted_cells, voqs[v].cells, voqs[v].returned_cells);
         errors++;
       end
     end
@@ -739,7 +763,7 @@ module tb_segmenter;
           end
         join
         drain(500);
-        final_checks(0);
+        final_checks(1);
         if (ev_sum[7] == 0) begin
           $display("ERROR: no packet cut by a flush");
           errors++;
@@ -756,6 +780,7 @@ module tb_segmenter;
         drain(300);
         final_checks(1);
       end
+      "flush_race": run_flush_race();
       "packing": run_packing();
       "rate": run_rate();
       "latency": run_latency();
@@ -774,6 +799,67 @@ module tb_segmenter;
       $fatal(1, "TEST FAILED");
     end
   end
+
+  // FLUSH RACING THE REQUESTS OF ITS VOQ
+  // Each round sends a few packets to one VOQ and flushes it a set number of cycles after
+  // the first start is taken, so over the rounds the flush lands on every distance from
+  // the requests and in the middle of long packets.
+  task automatic run_flush_race();
+    valid_pct = 100;
+    ready_mode = 1;
+    ready_pct = 70;
+    race_seen = '{0, 0, 0, 0};
+    straddle_seen = 0;
+    for (int k = 0; k < 64; k++) begin
+      int voq;
+      int dest;
+      int cls;
+      int accepted;
+      voq  = 3 * (k % 8);
+      dest = voq / NumClasses;
+      cls  = voq % NumClasses;
+      case (k % 4)
+        0: begin
+          send(make_pkt(9216, dest, cls), 0);
+          send(make_pkt(64, dest, cls), 0);
+        end
+        1: repeat (3) send(make_pkt(64, dest, cls), 0);
+        2: begin
+          send(make_pkt(1500, dest, cls), 0);
+          send(make_pkt(237, dest, cls), 0);
+        end
+        default: begin
+          send(make_pkt(65, dest, cls), 0);
+          send(make_pkt(9216, dest, cls), 0);
+        end
+      endcase
+      batch_end();
+      accepted = pkts_accepted;
+      while (pkts_accepted == accepted) tick(1);
+      tick((k / 4) % 16);
+      flush_voq = VoqW'(voq);
+      flush_valid = 1'b1;
+      tick(1);
+      flush_valid = 1'b0;
+      drain(100);
+    end
+    drain(300);
+    final_checks(1);
+    for (int d = 0; d < 4; d++) begin
+      if (!race_seen[d]) begin
+        $display("ERROR: no flush %0d cycles after a request of its VOQ", d);
+        errors++;
+      end
+    end
+    if (!straddle_seen) begin
+      $display("ERROR: no flush while a packet of its VOQ was partly delivered");
+      errors++;
+    end
+    if (ev_sum[7] == 0) begin
+      $display("ERROR: no packet cut by a flush");
+      errors++;
+    end
+  endtask
 
   // PACKING: CLOSE ON IDLE, ON CREDIT HOLD AND ON EVICTION
   task automatic run_packing();
