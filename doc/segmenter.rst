@@ -56,9 +56,12 @@ Ports
    * - ``adm_rsp_valid_i[i]``, ``adm_rsp_ok_i[i]``
      - in
      - answer to the request on port ``i``, exactly ``AdmLatency`` cycles after it
+   * - ``adm_ret_valid_o``, ``adm_ret_o``
+     - out
+     - admitted cells given back, ``voq`` and ``cells`` (at least 1)
    * - ``cell_valid_o``, ``cell_ready_i``, ``cell_o``
      - out, in
-     - cells to the VOQ manager (``icell_t``)
+     - cells to the VOQ manager (``icell_t``), each with a ``fill`` of at least 1
    * - ``flush_valid_i``, ``flush_voq_i``
      - in
      - VOQ flushed by the VOQ manager, taken in any cycle
@@ -116,12 +119,22 @@ The request stage works out ``f`` before the packets ahead of it are admitted, s
 assumes they all are. When a request for a VOQ is refused, or the VOQ is flushed, the
 VOQ takes no new request until its earlier packets have completed at placement. A
 packet already requested whose count no longer matches the cells it would open is
-dropped at placement.
-It is counted as an admission drop, or as a flush cut when its VOQ was flushed. If it
-was admitted, its admitted cells are sent as empty cells (``fill`` 0, ``first_offset``
-255, zero payload with its CRC), so the VOQ manager receives exactly the cells it
-admitted. Only requests for the refused VOQ issued up to ``AdmLatency + 1`` cycles after
-the refused request, or before the flush of the VOQ, can be dropped this way.
+dropped at placement. It is counted as an admission drop, or as a flush cut when its
+VOQ was flushed. Only requests for the refused VOQ issued up to ``AdmLatency + 1``
+cycles after the refused request, or before the flush of the VOQ, can be dropped this
+way.
+
+Every admitted cell is either sent carrying payload or given back to the VOQ manager
+exactly once on ``adm_ret_valid_o`` / ``adm_ret_o`` (``voq`` and ``cells``), which
+releases its reservation. A cell is given back in these cases:
+
+* all the admitted cells of a packet dropped at placement after admission;
+* on a flush, the VOQ's open cell, which is dropped;
+* on a flush, the cells that the VOQ's packet in progress has not opened yet.
+
+A return leaves a queue of four at most one per cycle. Placement gives back at most one
+dropped packet per cycle and waits while the queue has no room for it, so that a flush
+always finds room. No cell without payload is sent.
 
 A refused packet is dropped whole and counted as an admission drop.
 
@@ -216,11 +229,15 @@ group, and group table reads answer zero.
 Flush
 -----
 
-A flush of a VOQ takes effect at placement. The VOQ's packet in progress there has the
-rest of its bytes dropped and is counted as a flush cut, and the VOQ's open cell is
-dropped. Packets that had completed in that cell are counted as flush cuts too. Cells
-already closed are sent. Packets of the VOQ requested before the flush and placed after
-it go into a new cell, unless their cell count no longer matches (see Admission).
+A flush of a VOQ takes effect at placement in the cycle it is announced. The VOQ's
+packet in progress there has the rest of its bytes dropped and is counted as a flush
+cut, and the VOQ's open cell is dropped. Packets that had completed in that cell are
+counted as flush cuts too. The dropped cell and the cells the packet in progress had
+not opened are given back in one return. Cells already closed are sent. Packets of the
+VOQ requested before the flush and placed after it go into a new cell, unless their
+cell count no longer matches (see Admission). The VOQ manager keeps every reservation
+across a flush, so a packet requested in the cycles just before the flush is either
+sent whole, in part with the rest given back, or given back whole.
 
 Counters
 --------
@@ -303,9 +320,9 @@ per beat and random gaps, and its VOQ manager model answers admission after
 ``AdmLatency`` with refusals and takes cells with random ready. From the packets it
 sends, the test rebuilds the byte stream of each VOQ and checks every cell's payload,
 ``fill``, ``first_offset``, ``charge``, bad marks and CRC, the CRC with a table-driven
-CRC-32C of its own. It checks every counter, that the cells received per VOQ equal the
-cells admitted, and that a packet lost after a refusal or a flush falls in the window
-stated above.
+CRC-32C of its own. It checks every counter, that no cell is empty, that the cells received and given
+back per VOQ never exceed the cells admitted and equal them at the end of every run, and
+that a packet lost after a refusal or a flush falls in the window stated above.
 
 .. list-table::
    :header-rows: 1
@@ -324,6 +341,9 @@ stated above.
      - long stalls of the cell output
    * - ``flush``
      - flushes at random and in the middle of long packets
+   * - ``flush_race``
+     - flushes 0 to 3 cycles after a request of their VOQ and while a packet of the VOQ
+       is partly sent, each case seen at least once
    * - ``reset``
      - resets in mid-traffic and a group table read in the first cycle out of reset
    * - ``packing``

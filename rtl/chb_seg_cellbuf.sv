@@ -13,7 +13,6 @@ module chb_seg_cellbuf
   input logic [1:0] close_valid_i,
   input seg_close_t [1:0] close_i,
   output logic done_valid_o,
-  output logic done_free_o,
   output logic [BufW-1:0] done_buf_o,
 
   // CELLS OUT
@@ -41,7 +40,6 @@ module chb_seg_cellbuf
   seg_close_t [CloseDepth-1:0] queue_q;
   logic [CqW-1:0] q_wr_q, q_rd_q;
   logic [CqW:0] q_cnt_q;
-  logic [  6:0] empty_sent_q;
 
   // Bytes from..to-1 of a cell set, as a bit mask.
   function automatic logic [PayloadBits-1:0] byte_mask(input logic [8:0] from,
@@ -137,18 +135,15 @@ module chb_seg_cellbuf
 
   // CLOSE QUEUE
   logic pop;
-  logic head_send;
   seg_close_t head;
 
   assign head = queue_q[q_rd_q];
-  assign head_send = (head.kind == CloseSend);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       q_wr_q <= '0;
       q_rd_q <= '0;
       q_cnt_q <= '0;
-      empty_sent_q <= '0;
     end else begin
       logic [CqW-1:0] wr;
       logic [  CqW:0] cnt;
@@ -164,32 +159,24 @@ module chb_seg_cellbuf
       q_wr_q  <= wr;
       q_cnt_q <= cnt;
       if (pop) q_rd_q <= q_rd_q + 1'b1;
-      if (rd_valid_o && !head_send) empty_sent_q <= pop ? '0 : empty_sent_q + 7'd1;
     end
   end
 
   // READ OUT
   always_comb begin
     rd_valid_o = (q_cnt_q != '0) && rd_room_i;
-    pop = rd_valid_o && (head_send || empty_sent_q + 7'd1 >= head.count);
+    pop = rd_valid_o;
     rd_cell_o = '0;
     rd_cell_o.voq = head.voq;
     rd_cell_o.meta = head.meta;
-    if (head_send) begin
-      rd_cell_o.payload = buf_q[(32'(head.buffer)<NumBufs)?head.buffer : '0] &
-          byte_mask('0, 9'(head.meta.fill));
-    end else begin
-      rd_cell_o.meta = '0;
-      rd_cell_o.meta.first_offset = OffsetNone;
-    end
+    rd_cell_o.payload = buf_q[(32'(head.buffer)<NumBufs)?head.buffer : '0] &
+        byte_mask('0, 9'(head.meta.fill));
     done_valid_o = pop;
-    done_free_o = head_send;
     done_buf_o = head.buffer;
-    ev_pkts_o = (rd_valid_o && head_send) ? head.ends : 3'd0;
+    ev_pkts_o = rd_valid_o ? head.ends : 3'd0;
   end
 
   `CHB_ASSERT(a_queue_room, q_cnt_q <= (CqW + 1)'(CloseDepth))
-  `CHB_ASSERT(a_empty_count, q_cnt_q != '0 && !head_send |-> head.count != '0)
-  `CHB_ASSERT(a_send_fill, q_cnt_q != '0 && head_send |-> head.meta.fill != '0)
+  `CHB_ASSERT(a_send_fill, q_cnt_q != '0 |-> head.meta.fill != '0)
 
 endmodule

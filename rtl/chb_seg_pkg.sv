@@ -75,16 +75,9 @@ package chb_seg_pkg;
     logic [7:0] pos;
   } seg_patch_t;
 
-  typedef enum logic [1:0] {
-    CloseSend  = 2'd0,
-    CloseEmpty = 2'd1
-  } close_e;
-
   typedef struct packed {
-    close_e kind;
     logic [BufW-1:0] buffer;
     logic [VoqW-1:0] voq;
-    logic [6:0] count;  // empty cells to send
     icell_meta_t meta;
     logic [2:0] ends;  // packets completed in the cell
   } seg_close_t;

@@ -33,13 +33,17 @@ module chb_seg_pool
 
   // CELL BUFFER
   input logic done_valid_i,
-  input logic done_free_i,
   input logic [BufW-1:0] done_buf_i,
   output logic [HostBits-1:0] data_o,
   output seg_wr_t [2:0] wr_o,
   output seg_patch_t [2:0] patch_o,
   output logic [1:0] close_valid_o,
   output seg_close_t [1:0] close_o,
+
+  // UNUSED ADMITTED CELLS
+  input logic ret_room_i,
+  output logic [1:0] ret_valid_o,
+  output adm_ret_t [1:0] ret_o,
 
   // EVENTS
   output logic [1:0] ev_adm_drop_o,
@@ -73,6 +77,7 @@ module chb_seg_pool
     logic last;
     logic endev;
     logic mark_cb;
+    logic [6:0] left;  // admitted cells not opened yet
   } open_t;
 
   // POOL STATE
@@ -103,6 +108,9 @@ module chb_seg_pool
   seg_patch_t [2:0] patch_q, patch_d;
   logic [1:0] close_valid_q, close_valid_d;
   seg_close_t [1:0] close_q, close_d;
+  logic [1:0] ret_valid_q, ret_valid_d;
+  adm_ret_t [1:0] ret_q, ret_d;
+  logic used_left;
   logic [2:0] rel_valid_q, rel_valid_d;
   logic [2:0][TableW-1:0] rel_tbl_q, rel_tbl_d;
   logic [1:0] adm_n, len_n, missing_n, host_n;
@@ -119,7 +127,6 @@ module chb_seg_pool
                                             logic [7:0] fill, cell_acc_t acc);
     seg_close_t c;
     c = '0;
-    c.kind = CloseSend;
     c.buffer = buffer;
     c.voq = voq;
     c.meta.fill = fill;
@@ -192,6 +199,9 @@ module chb_seg_pool
     cut_n = '0;
     rel_valid_d = '0;
     rel_tbl_d = '0;
+    ret_valid_d = '0;
+    ret_d = '0;
+    used_left = 1'b0;
     touched = '0;
     stop = 1'b0;
     idx = idx_q;
@@ -256,10 +266,14 @@ module chb_seg_pool
 
     // FLUSH
     // The open cell of a flushed VOQ is dropped on the spot. Its writes still in flight
-    // land in a buffer that a later cell fully rewrites before it is read.
+    // land in a buffer that a later cell fully rewrites before it is read. The dropped
+    // cell and the cells the packet in progress has not opened yet go back to the VOQ
+    // manager, which keeps their reservation across the flush.
     if (flush_valid_i) begin
+      ret_d[1].voq = flush_voq_i;
       if (open_d.active && !open_d.dropped && open_d.voq == flush_voq_i) begin
         open_d.dropped = 1'b1;
+        ret_d[1].cells = open_d.left;
         cut_n = cut_n + 3'd1;
       end
       for (int i = 0; i < NumEntries; i++) begin
@@ -267,6 +281,7 @@ module chb_seg_pool
           if (ent_fill_d[i] != '0) begin
             cut_n = cut_n + ent_acc_d[i].ends;
             free_d[ent_buf_d[i]] = 1'b1;
+            ret_d[1].cells = ret_d[1].cells + 7'd1;
           end
           ent_fill_d[i]  = '0;
           ent_acc_d[i]   = acc_empty();
@@ -352,7 +367,10 @@ module chb_seg_pool
         end
 
         // buffers and close credit the op needs
-        if (feasible && op.sop && ok && mismatch) need = (op.cells != '0) ? 2'd1 : 2'd0;
+        if (feasible && op.sop && ok && mismatch && op.cells != '0 &&
+            (ret_valid_d[0] || !ret_room_i)) begin
+          feasible = 1'b0;
+        end
         if (feasible && place) begin
           if (victim_close) need = need + 2'd1;
           spill = (9'(f) + 9'(n) > 9'(CellEnd));
@@ -391,15 +409,9 @@ module chb_seg_pool
               cut_n = cut_n + 3'd1;
             end
             if (ok && op.cells != '0) begin
-              // Cells admitted for a packet that cannot be placed are sent empty, so the
-              // VOQ manager receives exactly the cells it admitted.
-              close_valid_d[nclose[0]] = 1'b1;
-              close_d[nclose[0]] = '0;
-              close_d[nclose[0]].kind = CloseEmpty;
-              close_d[nclose[0]].voq = op.voq;
-              close_d[nclose[0]].count = op.cells;
-              close_d[nclose[0]].meta.first_offset = OffsetNone;
-              nclose = nclose + 2'd1;
+              ret_valid_d[0] = 1'b1;
+              ret_d[0].voq   = op.voq;
+              ret_d[0].cells = op.cells;
             end
             open_d = '0;
             open_d.active = 1'b1;
@@ -463,6 +475,7 @@ module chb_seg_pool
             if (op.sop) begin
               open_d = '0;
               open_d.active = 1'b1;
+              open_d.left = op.cells;
               open_d.entry = e;
               open_d.voq = op.voq;
               open_d.tbl = op.tbl;
@@ -481,6 +494,7 @@ module chb_seg_pool
               ent_idle_d[e] = '0;
               ent_hold_d[e] = '0;
             end
+            if (need_buf) open_d.left = open_d.left - 7'd1;
             ent_fill_d[e] = fill_after;
             touched[e] = 1'b1;
             ent_idle_d[e] = '0;
@@ -515,6 +529,7 @@ module chb_seg_pool
             if (op.endev) open_d.endev = 1'b1;
             if (open_d.last && open_d.endev) begin
               if (!open_d.dropped) begin
+                if (open_d.left != '0) used_left = 1'b1;
                 ent_acc_d[open_d.entry].ends = ent_acc_d[open_d.entry].ends + 3'd1;
                 if (open_d.mark_cb) ent_acc_d[open_d.entry].cont_bad = 1'b1;
                 if (end_close) begin
@@ -562,8 +577,10 @@ module chb_seg_pool
       end
     end
 
+    ret_valid_d[1] = flush_valid_i && ret_d[1].cells != '0;
+
     // BUFFERS READ OUT
-    if (done_valid_i && done_free_i) free_d[done_buf_i] = 1'b1;
+    if (done_valid_i) free_d[done_buf_i] = 1'b1;
 
     if (grp_valid_i && !valid4[idx]) begin
       grp_pop_o = 1'b1;
@@ -601,6 +618,8 @@ module chb_seg_pool
       close_q <= '0;
       rel_valid_q <= '0;
       rel_tbl_q <= '0;
+      ret_valid_q <= '0;
+      ret_q <= '0;
     end else begin
       logic [RspW-1:0] wr;
       logic [  RspW:0] cnt;
@@ -639,6 +658,8 @@ module chb_seg_pool
       close_q <= close_d;
       rel_valid_q <= rel_valid_d;
       rel_tbl_q <= rel_tbl_d;
+      ret_valid_q <= ret_valid_d;
+      ret_q <= ret_d;
     end
   end
 
@@ -648,6 +669,8 @@ module chb_seg_pool
   assign close_valid_o = close_valid_q;
   assign close_o = close_q;
   assign rel_valid_o = rel_valid_q;
+  assign ret_valid_o = ret_valid_q;
+  assign ret_o = ret_q;
   assign rel_tbl_o = rel_tbl_q;
   assign pool_valid_o = ent_valid_q;
   assign pool_voq_o = ent_voq_q;
@@ -663,7 +686,9 @@ module chb_seg_pool
   `CHB_ASSERT(
       a_cont_has_open,
       grp_valid_i && idx_q != 2'd3 && grp_i.valid[idx_q] && !grp_i.op[idx_q].sop |-> open_q.active)
-  `CHB_ASSERT(a_done_busy, done_valid_i && done_free_i |-> !free_q[done_buf_i])
+  // A packet that completes has opened exactly the cells it was admitted for.
+  `CHB_ASSERT(a_cells_used, !used_left)
+  `CHB_ASSERT(a_done_busy, done_valid_i |-> !free_q[done_buf_i])
   // Buffers in use are the open cells plus the closes not yet read out, so a buffer is
   // always free when close credit is.
   logic [NumBufs-1:0] used_bufs;

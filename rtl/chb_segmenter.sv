@@ -39,10 +39,6 @@ module chb_segmenter
 );
   `include "chb_assert.svh"
 
-  // Unused admitted cells are not returned yet
-  assign adm_ret_valid_o = 1'b0;
-  assign adm_ret_o = '0;
-
   typedef struct packed {
     logic [HostBits-1:0] data;
     host_rx_seg_t [HostSegs-1:0] seg;
@@ -196,7 +192,6 @@ module chb_segmenter
 
   // PLACEMENT
   logic done_valid;
-  logic done_free;
   logic [BufW-1:0] done_buf;
   logic [HostBits-1:0] wr_data;
   seg_wr_t [2:0] wr;
@@ -205,6 +200,9 @@ module chb_segmenter
   seg_close_t [1:0] close;
   logic [1:0] ev_adm_drop, ev_len, ev_missing, ev_host_err;
   logic [2:0] ev_cut;
+  logic ret_room;
+  logic [1:0] ret_valid;
+  adm_ret_t [1:0] ret;
 
   chb_seg_pool u_pool (
     .clk_i          (clk_i),
@@ -229,18 +227,30 @@ module chb_segmenter
     .flush_voq_i    (flush_voq_i),
     .credit_idle_i  (credit_idle_i),
     .done_valid_i   (done_valid),
-    .done_free_i    (done_free),
     .done_buf_i     (done_buf),
     .data_o         (wr_data),
     .wr_o           (wr),
     .patch_o        (patch),
     .close_valid_o  (close_valid),
     .close_o        (close),
+    .ret_room_i     (ret_room),
+    .ret_valid_o    (ret_valid),
+    .ret_o          (ret),
     .ev_adm_drop_o  (ev_adm_drop),
     .ev_len_o       (ev_len),
     .ev_missing_o   (ev_missing),
     .ev_host_err_o  (ev_host_err),
     .ev_flush_cut_o (ev_cut)
+  );
+
+  chb_seg_ret u_ret (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (ret_valid),
+    .in_i       (ret),
+    .room_o     (ret_room),
+    .out_valid_o(adm_ret_valid_o),
+    .out_o      (adm_ret_o)
   );
 
   // CELLS
@@ -263,7 +273,6 @@ module chb_segmenter
     .close_valid_i(close_valid),
     .close_i      (close),
     .done_valid_o (done_valid),
-    .done_free_o  (done_free),
     .done_buf_o   (done_buf),
     .rd_valid_o   (rd_valid),
     .rd_room_i    (rd_room),
@@ -341,6 +350,8 @@ module chb_segmenter
   `CHB_ASSERT(a_ready_in_init, !init_done_i |-> !host_ready_o)
   `CHB_ASSERT(a_cell_hold, cell_valid_o && !cell_ready_i |=> cell_valid_o && $stable(cell_o))
   `CHB_ASSERT(a_cell_room, crc_valid |-> out_ready)
+  `CHB_ASSERT(a_cell_payload, cell_valid_o |-> cell_o.meta.fill != '0)
+  `CHB_ASSERT(a_ret_cells, adm_ret_valid_o |-> adm_ret_o.cells != '0)
   `CHB_ASSERT(a_beat_count, beat_count <= 2'd2)
   `CHB_ASSERT(a_group_count, 32'(grp_count) <= GroupDepth)
   `CHB_ASSERT(a_acc_room, pkts_acc_q < 8'd200 && cut_acc_q < 8'd200)
