@@ -8,8 +8,8 @@ package chb_seg_pkg;
   localparam int unsigned IchLastPos = PayloadBytes - IchBytes;  // last offset a header fits at
   localparam int unsigned TableSize = 32;  // packets requested and not yet complete
   localparam int unsigned TableW = $clog2(TableSize);
-  localparam int unsigned GroupDepth = 8;  // groups between request and placement
-  localparam int unsigned RspDepth = 32;  // at least 2 * (GroupDepth + 2), a power of 2
+  localparam int unsigned GroupDepth = 8;  // groups in RAM between request and placement
+  localparam int unsigned RspDepth = 32;  // at least 2 * (GroupDepth + 4), a power of 2
   // Closes wait here for read-out. With packing, many cells can fill in the same few
   // cycles, and the queue has to ride that out while the VOQ manager takes a cell every
   // other cycle.
@@ -18,7 +18,9 @@ package chb_seg_pkg;
   // close credit bounds.
   localparam int unsigned NumBufs = NumEntries + CloseDepth;
   localparam int unsigned BufW = $clog2(NumBufs);
-  localparam int unsigned OutDepth = 4;
+  // Two cells keep the output queue under the size that must be a RAM, and they cover
+  // the read-out loop at the VOQ manager's rate of a cell every other cycle.
+  localparam int unsigned OutDepth = 2;
   localparam int unsigned ReplBeats = MaxPktBytes / HostBytes + 1;
   localparam int unsigned ReplW = $clog2(ReplBeats + 1);
   localparam int unsigned McBanks = (NumAdapters + 31) / 32;

@@ -172,15 +172,14 @@ module chb_segmenter
   logic grp_valid;
   logic grp_pop;
   seg_group_t grp;
-  logic [$clog2(GroupDepth):0] grp_count;
+  logic [$clog2(GroupDepth+3)-1:0] grp_count;
 
-  chb_fifo #(
+  chb_seg_queue #(
     .T    (seg_group_t),
     .Depth(GroupDepth)
   ) u_groups (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
     .in_valid_i (req_valid),
     .in_ready_o (req_ready),
     .in_data_i  (req_group),
@@ -353,7 +352,7 @@ module chb_segmenter
   `CHB_ASSERT(a_cell_payload, cell_valid_o |-> cell_o.meta.fill != '0)
   `CHB_ASSERT(a_ret_cells, adm_ret_valid_o |-> adm_ret_o.cells != '0)
   `CHB_ASSERT(a_beat_count, beat_count <= 2'd2)
-  `CHB_ASSERT(a_group_count, 32'(grp_count) <= GroupDepth)
+  `CHB_ASSERT(a_group_count, 32'(grp_count) <= GroupDepth + 2)
   `CHB_ASSERT(a_acc_room, pkts_acc_q < 8'd200 && cut_acc_q < 8'd200)
   `CHB_ASSERT_KNOWN(a_ready_known, host_ready_o)
   `CHB_ASSERT_KNOWN(a_cell_valid_known, cell_valid_o)
