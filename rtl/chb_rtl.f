@@ -7,6 +7,7 @@ rtl/chb_rst_sync.sv
 rtl/chb_seg_crc.sv
 rtl/chb_seg_parse.sv
 rtl/chb_seg_request.sv
+rtl/chb_seg_timers.sv
 rtl/chb_seg_pool.sv
 rtl/chb_seg_ret.sv
 rtl/chb_seg_queue.sv

@@ -1,4 +1,4 @@
-// Segmenter cell storage: cell buffers written at any byte offset, and the close queue.
+// Segmenter cell storage: cells in lane RAMs written whole, header marks, and the close queue.
 module chb_seg_cellbuf
   import chb_pkg::*;
   import chb_seg_pkg::*;
@@ -18,6 +18,7 @@ module chb_seg_cellbuf
   // CELLS OUT
   output logic rd_valid_o,
   input logic rd_room_i,
+  output logic rd_busy_o,
   output icell_t rd_cell_o,
   output logic [2:0] ev_pkts_o
 );
@@ -26,17 +27,30 @@ module chb_seg_cellbuf
   localparam int unsigned CellEnd = PayloadBytes;
   localparam int unsigned CqW = $clog2(CloseDepth);
   localparam int unsigned BadBit = LenW + PortW + ClassIdW;
+  localparam int unsigned LaneBits = 8 * LaneBytes;
+  localparam int unsigned FrameBits = CellLanes * LaneBits;
+  localparam int unsigned Slots = 3;
+  localparam int unsigned MarkW = $clog2(CellHeaders + 1);
+
+  typedef logic [LaneBits-1:0] lane_t;
 
   // ROTATED WRITES
-  logic [2:0][PayloadBits-1:0] rot_q;
-  seg_wr_t [2:0] w_q;
-  seg_patch_t [2:0] p_q;
+  logic [Slots-1:0][FrameBits-1:0] rot_q;
+  seg_wr_t [Slots-1:0] w_q;
+  seg_patch_t [Slots-1:0] p_q;
   logic [1:0] c_valid_q;
   seg_close_t [1:0] c_q;
 
-  // STORAGE AND CLOSE QUEUE
-  // Packed, so synthesis keeps the buffers in flops rather than looking for a RAM.
-  logic [NumBufs-1:0][PayloadBits-1:0] buf_q;
+  // LANE STATE
+  // The partly written lane of each entry's open cell, and for every lane of every
+  // buffer the write slot whose RAM holds it.
+  lane_t [NumEntries-1:0] carry_q, carry_d;
+  logic [NumBufs-1:0][CellLanes-1:0][1:0] slot_q, slot_d;
+  logic [NumBufs-1:0][CellHeaders-1:0][7:0] mark_pos_q, mark_pos_d;
+  logic [NumBufs-1:0][MarkW-1:0] mark_cnt_q, mark_cnt_d;
+  logic mark_over;
+
+  // CLOSE QUEUE
   seg_close_t [CloseDepth-1:0] queue_q;
   logic [CqW-1:0] q_wr_q, q_rd_q;
   logic [CqW:0] q_cnt_q;
@@ -60,7 +74,7 @@ module chb_seg_cellbuf
       c_valid_q <= '0;
       c_q <= '0;
     end else begin
-      for (int j = 0; j < 3; j++) begin
+      for (int j = 0; j < Slots; j++) begin
         logic [PayloadBits-1:0] value;
         logic [9:0] amount;
         value = wr_i[j].zero ? '0 : PayloadBits'(data_i);
@@ -73,7 +87,7 @@ module chb_seg_cellbuf
           value = (value & ~byte_mask(9'(wr_i[j].pos), 9'(wr_i[j].pos) + 9'(IchBytes))) |
               (PayloadBits'(wr_i[j].ich) << (8 * int'(wr_i[j].pos)));
         end
-        rot_q[j] <= value;
+        rot_q[j] <= FrameBits'(value);
       end
       w_q <= wr_i;
       p_q <= patch_i;
@@ -82,54 +96,107 @@ module chb_seg_cellbuf
     end
   end
 
-  // WRITE
-  // A cycle has up to nine targets: each op's head, its spill into the entry's next
-  // cell, and a header mark. Targets in one buffer hold disjoint bytes, so each writes
-  // the merge of all of them and the order of the writes does not matter.
-  localparam int unsigned Targets = 9;
-  logic [Targets-1:0] t_valid;
-  logic [Targets-1:0][BufW-1:0] t_buf;
-  logic [Targets-1:0][PayloadBits-1:0] t_mask;
-  logic [Targets-1:0][PayloadBits-1:0] t_value;
-  logic [Targets-1:0][PayloadBits-1:0] merged_mask;
-  logic [Targets-1:0][PayloadBits-1:0] merged_value;
+  // LANE WRITES
+  // An op writes every lane it touches whole. Its first lane, when the op starts inside
+  // it, takes the bytes below the start from the entry's carry, or from an earlier op of
+  // the same entry in this cycle. Head and spill never share a lane index, because an op
+  // holds at most 136 bytes.
+  logic [Slots-1:0][CellLanes-1:0] lane_we;
+  logic [Slots-1:0][CellLanes-1:0][BufW-1:0] lane_addr;
+  logic [Slots-1:0][CellLanes-1:0][LaneBits-1:0] lane_wdata;
 
   always_comb begin
+    lane_t [Slots-1:0] last;
+    lane_t prev;
     logic [8:0] end_pos;
-    end_pos = '0;
-    for (int j = 0; j < 3; j++) begin
+    logic [8:0] head_end;
+    logic [8:0] spill_end;
+    logic [3:0] first_lane;
+    logic [3:0] last_lane;
+    logic [LaneBits-1:0] low;
+
+    carry_d = carry_q;
+    slot_d = slot_q;
+    mark_pos_d = mark_pos_q;
+    mark_cnt_d = mark_cnt_q;
+    mark_over = 1'b0;
+    lane_we = '0;
+    lane_addr = '0;
+    lane_wdata = '0;
+    last = '0;
+
+    for (int j = 0; j < Slots; j++) begin
       end_pos = 9'(w_q[j].pos) + 9'(w_q[j].total);
-      t_valid[2*j] = w_q[j].valid;
-      t_buf[2*j] = w_q[j].buffer;
-      t_mask[2*j] = byte_mask(9'(w_q[j].pos), (end_pos > 9'(CellEnd)) ? 9'(CellEnd) : end_pos);
-      t_valid[2*j+1] = w_q[j].valid && end_pos > 9'(CellEnd);
-      t_buf[2*j+1] = w_q[j].spill;
-      t_mask[2*j+1] = byte_mask('0, (end_pos > 9'(CellEnd)) ? end_pos - 9'(CellEnd) : 9'd0);
-      t_value[2*j] = rot_q[j] & t_mask[2*j];
-      t_value[2*j+1] = rot_q[j] & t_mask[2*j+1];
-      t_valid[6+j] = p_q[j].valid;
-      t_buf[6+j] = p_q[j].buffer;
-      t_mask[6+j] = PayloadBits'(1) << (8 * int'(p_q[j].pos) + BadBit);
-      t_value[6+j] = t_mask[6+j];
+      head_end = (end_pos > 9'(CellEnd)) ? 9'(CellEnd) : end_pos;
+      spill_end = (end_pos > 9'(CellEnd)) ? end_pos - 9'(CellEnd) : 9'd0;
+      first_lane = 4'(w_q[j].pos >> 4);
+      last_lane = (spill_end != '0) ? 4'((spill_end - 9'd1) >> 4) :
+                  4'((end_pos - 9'd1) >> 4);
+
+      // bytes already in the first lane
+      prev = carry_q[w_q[j].entry];
+      for (int i = 0; i < j; i++) begin
+        if (w_q[i].valid && w_q[i].entry == w_q[j].entry) prev = last[i];
+      end
+      low = (LaneBits'(1) << (8 * int'(w_q[j].pos[3:0]))) - LaneBits'(1);
+
+      for (int k = 0; k < CellLanes; k++) begin
+        lane_t value;
+        value = rot_q[j][LaneBits*k+:LaneBits];
+        if (k == int'(first_lane)) value = (prev & low) | (value & ~low);
+        lane_wdata[j][k] = value;
+        if (w_q[j].valid && w_q[j].total != '0) begin
+          if (9'(w_q[j].pos) < head_end && 9'(LaneBytes * k) < head_end &&
+              9'(LaneBytes * (k + 1)) > 9'(w_q[j].pos)) begin
+            lane_we[j][k]   = 1'b1;
+            lane_addr[j][k] = w_q[j].buffer;
+          end else if (9'(LaneBytes * k) < spill_end) begin
+            lane_we[j][k]   = 1'b1;
+            lane_addr[j][k] = w_q[j].spill;
+          end
+        end
+      end
+
+      last[j] = (w_q[j].total == '0) ? prev : lane_wdata[j][last_lane];
+      if (w_q[j].valid) carry_d[w_q[j].entry] = last[j];
+
+      // a new cell starts its marks afresh
+      if (w_q[j].valid && w_q[j].total != '0 && w_q[j].pos == '0) begin
+        mark_cnt_d[w_q[j].buffer] = '0;
+      end
+      if (w_q[j].valid && spill_end != '0) mark_cnt_d[w_q[j].spill] = '0;
+
+      for (int k = 0; k < CellLanes; k++) begin
+        if (lane_we[j][k]) slot_d[lane_addr[j][k]][k] = 2'(j);
+      end
     end
-    for (int t = 0; t < Targets; t++) begin
-      merged_mask[t]  = '0;
-      merged_value[t] = '0;
-      for (int u = 0; u < Targets; u++) begin
-        if (t_valid[u] && t_buf[u] == t_buf[t]) begin
-          merged_mask[t]  = merged_mask[t] | t_mask[u];
-          merged_value[t] = merged_value[t] | t_value[u];
+
+    // BAD MARKS
+    // A header marked bad after it was written is kept as a byte position and set on
+    // read-out, because the lane RAMs take no byte mask.
+    for (int j = 0; j < Slots; j++) begin
+      if (p_q[j].valid) begin
+        if (32'(mark_cnt_d[p_q[j].buffer]) >= CellHeaders) begin
+          mark_over = 1'b1;
+        end else begin
+          mark_pos_d[p_q[j].buffer][mark_cnt_d[p_q[j].buffer]] = p_q[j].pos;
+          mark_cnt_d[p_q[j].buffer] = mark_cnt_d[p_q[j].buffer] + 1'b1;
         end
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int t = 0; t < Targets; t++) begin
-      logic [BufW-1:0] b;
-      b = (32'(t_buf[t]) < NumBufs) ? t_buf[t] : '0;
-      if (t_valid[t] && 32'(t_buf[t]) < NumBufs)
-        buf_q[b] <= (buf_q[b] & ~merged_mask[t]) | merged_value[t];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_q <= '0;
+      slot_q <= '0;
+      mark_pos_q <= '0;
+      mark_cnt_q <= '0;
+    end else begin
+      carry_q <= carry_d;
+      slot_q <= slot_d;
+      mark_pos_q <= mark_pos_d;
+      mark_cnt_q <= mark_cnt_d;
     end
   end
 
@@ -138,11 +205,13 @@ module chb_seg_cellbuf
   seg_close_t head;
 
   assign head = queue_q[q_rd_q];
+  assign pop  = (q_cnt_q != '0) && rd_room_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      q_wr_q <= '0;
-      q_rd_q <= '0;
+      queue_q <= '0;
+      q_wr_q  <= '0;
+      q_rd_q  <= '0;
       q_cnt_q <= '0;
     end else begin
       logic [CqW-1:0] wr;
@@ -162,21 +231,99 @@ module chb_seg_cellbuf
     end
   end
 
-  // READ OUT
-  always_comb begin
-    rd_valid_o = (q_cnt_q != '0) && rd_room_i;
-    pop = rd_valid_o;
-    rd_cell_o = '0;
-    rd_cell_o.voq = head.voq;
-    rd_cell_o.meta = head.meta;
-    rd_cell_o.payload = buf_q[(32'(head.buffer)<NumBufs)?head.buffer : '0] &
-        byte_mask('0, 9'(head.meta.fill));
-    done_valid_o = pop;
-    done_buf_o = head.buffer;
-    ev_pkts_o = rd_valid_o ? head.ends : 3'd0;
+  // LANE RAMS
+  // One RAM per write slot and lane index, addressed by buffer. A read-out reads every
+  // one of them at the head buffer, and each lane is taken from the slot that wrote it
+  // last.
+  logic [Slots-1:0][CellLanes-1:0][LaneBits-1:0] lane_rdata;
+
+  for (genvar j = 0; j < Slots; j++) begin : g_slot
+    for (genvar k = 0; k < CellLanes; k++) begin : g_lane
+      chb_ram_1r1w #(
+        .Words(NumBufs),
+        .Width(LaneBits)
+      ) u_lane (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .rd_en_i  (pop),
+        .rd_addr_i(head.buffer),
+        .rd_data_o(lane_rdata[j][k]),
+        .wr_en_i  (lane_we[j][k]),
+        .wr_addr_i(lane_addr[j][k]),
+        .wr_data_i(lane_wdata[j][k])
+      );
+    end
   end
+
+  // READ OUT
+  logic rd_q;
+  logic [VoqW-1:0] rd_voq_q;
+  icell_meta_t rd_meta_q;
+  logic [2:0] rd_ends_q;
+  logic [CellLanes-1:0][1:0] rd_slot_q;
+  logic [PayloadBytes-1:0] rd_keep_q;  // bytes below the fill
+  logic [IchLastPos:0] rd_mark_q;  // headers marked bad
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_q <= 1'b0;
+      rd_voq_q <= '0;
+      rd_meta_q <= '0;
+      rd_ends_q <= '0;
+      rd_slot_q <= '0;
+      rd_keep_q <= '0;
+      rd_mark_q <= '0;
+    end else begin
+      rd_q <= pop;
+      if (pop) begin
+        for (int b = 0; b < PayloadBytes; b++) rd_keep_q[b] <= 8'(b) < head.meta.fill;
+        for (int b = 0; b <= IchLastPos; b++) begin
+          rd_mark_q[b] <= 1'b0;
+          for (int h = 0; h < CellHeaders; h++) begin
+            if (MarkW'(h) < mark_cnt_q[head.buffer] && mark_pos_q[head.buffer][h] == 8'(b)) begin
+              rd_mark_q[b] <= 1'b1;
+            end
+          end
+        end
+        rd_voq_q   <= head.voq;
+        rd_meta_q  <= head.meta;
+        rd_ends_q  <= head.ends;
+        rd_slot_q  <= slot_q[head.buffer];
+      end
+    end
+  end
+
+  // The last lane is wider than the bytes left in the payload.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [FrameBits-1:0] frame;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    logic [PayloadBits-1:0] payload;
+    for (int k = 0; k < CellLanes; k++) frame[LaneBits*k+:LaneBits] = lane_rdata[rd_slot_q[k]][k];
+    payload = PayloadBits'(frame);
+    for (int b = 0; b < PayloadBytes; b++) payload[8*b+:8] = rd_keep_q[b] ? payload[8*b+:8] : 8'd0;
+    for (int b = 0; b <= IchLastPos; b++) begin
+      if (rd_mark_q[b]) payload[8*b+BadBit] = 1'b1;
+    end
+    rd_valid_o = rd_q;
+    rd_cell_o = '0;
+    rd_cell_o.voq = rd_voq_q;
+    rd_cell_o.meta = rd_meta_q;
+    rd_cell_o.payload = payload;
+    ev_pkts_o = rd_q ? rd_ends_q : 3'd0;
+  end
+
+  assign rd_busy_o = rd_q;
+  assign done_valid_o = pop;
+  assign done_buf_o = head.buffer;
 
   `CHB_ASSERT(a_queue_room, q_cnt_q <= (CqW + 1)'(CloseDepth))
   `CHB_ASSERT(a_send_fill, q_cnt_q != '0 |-> head.meta.fill != '0)
+  `CHB_ASSERT(a_mark_room, !mark_over)
+  for (genvar j = 0; j < Slots; j++) begin : g_write_check
+    `CHB_ASSERT(a_buffer_range, w_q[j].valid |-> 32'(w_q[j].buffer) < NumBufs)
+    `CHB_ASSERT(a_op_size, w_q[j].valid |-> 32'(w_q[j].total) <= HostBytes + IchBytes)
+  end
 
 endmodule

@@ -18,6 +18,10 @@ package chb_seg_pkg;
   // close credit bounds.
   localparam int unsigned NumBufs = NumEntries + CloseDepth;
   localparam int unsigned BufW = $clog2(NumBufs);
+  localparam int unsigned CellLanes = (PayloadBytes + LaneBytes - 1) / LaneBytes;
+  // In-cell headers one cell can hold, so the bad marks one cell can take
+  localparam int unsigned CellHeaders = (PayloadBytes + MinPktBytes + IchBytes - 1) /
+                                        (MinPktBytes + IchBytes);
   // Two cells keep the output queue under the size that must be a RAM, and they cover
   // the read-out loop at the VOQ manager's rate of a cell every other cycle.
   localparam int unsigned OutDepth = 2;
@@ -61,6 +65,7 @@ package chb_seg_pkg;
 
   typedef struct packed {
     logic valid;
+    logic [EntryW-1:0] entry;
     logic [BufW-1:0] buffer;
     logic [BufW-1:0] spill;  // buffer of the next cell, for bytes past the cell end
     logic [7:0] pos;
@@ -83,6 +88,35 @@ package chb_seg_pkg;
     icell_meta_t meta;
     logic [2:0] ends;  // packets completed in the cell
   } seg_close_t;
+
+  // Running totals of an open cell
+  typedef struct packed {
+    logic [7:0] first_offset;
+    logic [7:0] charge;
+    logic cont_bad;
+    logic [2:0] ends;
+  } cell_acc_t;
+
+  function automatic cell_acc_t acc_empty();
+    cell_acc_t acc;
+    acc = '0;
+    acc.first_offset = OffsetNone;
+    return acc;
+  endfunction
+
+  function automatic seg_close_t send_close(logic [BufW-1:0] buffer, logic [VoqW-1:0] voq,
+                                            logic [7:0] fill, cell_acc_t acc);
+    seg_close_t c;
+    c = '0;
+    c.buffer = buffer;
+    c.voq = voq;
+    c.meta.fill = fill;
+    c.meta.first_offset = acc.first_offset;
+    c.meta.cont_bad = acc.cont_bad;
+    c.meta.charge = acc.charge;
+    c.ends = acc.ends;
+    return c;
+  endfunction
 
   // ARITHMETIC
   // Quotient and remainder of a stream length by the payload size, by reciprocal.

@@ -59,13 +59,6 @@ module chb_seg_pool
   localparam int unsigned CloseW = $clog2(CloseDepth + 1);
 
   typedef struct packed {
-    logic [7:0] first_offset;
-    logic [7:0] charge;
-    logic cont_bad;
-    logic [2:0] ends;
-  } cell_acc_t;
-
-  typedef struct packed {
     logic active;
     logic dropped;
     logic [EntryW-1:0] entry;
@@ -86,9 +79,10 @@ module chb_seg_pool
   logic [NumEntries-1:0][BufW-1:0] ent_buf_q, ent_buf_d;
   logic [NumEntries-1:0][7:0] ent_fill_q, ent_fill_d;  // 0 when no cell is open
   cell_acc_t [NumEntries-1:0] ent_acc_q, ent_acc_d;
-  logic [NumEntries-1:0][11:0] ent_idle_q, ent_idle_d;
-  logic [NumEntries-1:0][11:0] ent_hold_q, ent_hold_d;
-  logic [NumEntries-1:0] hold_cond_q;
+  logic [NumEntries-1:0] touched;
+  logic [NumEntries-1:0] fresh;  // took a new cell
+  logic [NumEntries-1:0] expired;
+  logic [NumEntries-1:0] open_cells;
   logic [NumEntries-1:0][NumEntries-1:0] lru_q, lru_d;  // [i][j]: i used after j
   logic [NumBufs-1:0] free_q, free_d;
   open_t open_q, open_d;
@@ -116,30 +110,8 @@ module chb_seg_pool
   logic [1:0] adm_n, len_n, missing_n, host_n;
   logic [2:0] cut_n;
 
-  function automatic cell_acc_t acc_empty();
-    cell_acc_t acc;
-    acc = '0;
-    acc.first_offset = OffsetNone;
-    return acc;
-  endfunction
-
-  function automatic seg_close_t send_close(logic [BufW-1:0] buffer, logic [VoqW-1:0] voq,
-                                            logic [7:0] fill, cell_acc_t acc);
-    seg_close_t c;
-    c = '0;
-    c.buffer = buffer;
-    c.voq = voq;
-    c.meta.fill = fill;
-    c.meta.first_offset = acc.first_offset;
-    c.meta.cont_bad = acc.cont_bad;
-    c.meta.charge = acc.charge;
-    c.ends = acc.ends;
-    return c;
-  endfunction
-
   // PLACEMENT
   always_comb begin
-    logic [NumEntries-1:0] touched;
     logic [NumEntries-1:0] busy;
     logic [NumEntries-1:0] cand;
     logic [1:0] budget;
@@ -171,7 +143,6 @@ module chb_seg_pool
     logic [7:0] unused_left;
     logic [63:0] ich;
     logic [7:0] head_bytes;
-    logic expired;
     logic timed;
     logic [3:0] valid4;
     seg_op_t [3:0] ops4;
@@ -181,8 +152,6 @@ module chb_seg_pool
     ent_buf_d = ent_buf_q;
     ent_fill_d = ent_fill_q;
     ent_acc_d = ent_acc_q;
-    ent_idle_d = ent_idle_q;
-    ent_hold_d = ent_hold_q;
     lru_d = lru_q;
     free_d = free_q;
     open_d = open_q;
@@ -203,6 +172,7 @@ module chb_seg_pool
     ret_d = '0;
     used_left = 1'b0;
     touched = '0;
+    fresh = '0;
     stop = 1'b0;
     idx = idx_q;
     slot = '0;
@@ -232,24 +202,12 @@ module chb_seg_pool
     unused_left = '0;
     ich = '0;
     head_bytes = '0;
-    expired = 1'b0;
     timed = 1'b0;
     valid4 = {1'b0, grp_i.valid};
     ops4 = {seg_op_t'('0), grp_i.op};
     budget = (32'(cq_used_q) + 2 <= CloseDepth) ? 2'd2 :
              (32'(cq_used_q) + 1 <= CloseDepth) ? 2'd1 : 2'd0;
 
-    // TIMERS
-    for (int i = 0; i < NumEntries; i++) begin
-      if (ent_fill_q[i] != '0) begin
-        ent_idle_d[i] = (ent_idle_q[i] == '1) ? ent_idle_q[i] : ent_idle_q[i] + 12'd1;
-        ent_hold_d[i] = !hold_cond_q[i] ? '0 :
-                        (ent_hold_q[i] == '1) ? ent_hold_q[i] : ent_hold_q[i] + 12'd1;
-      end else begin
-        ent_idle_d[i] = '0;
-        ent_hold_d[i] = '0;
-      end
-    end
 
     // BUSY ENTRIES
     // An entry whose VOQ has packets requested or open keeps its cell, because the
@@ -441,8 +399,7 @@ module chb_seg_pool
               free_d[nxt] = 1'b0;
               ent_buf_d[e] = nxt;
               ent_acc_d[e] = acc_empty();
-              ent_idle_d[e] = '0;
-              ent_hold_d[e] = '0;
+              fresh[e] = 1'b1;
             end else if (spill) begin
               free_d[nxt] = 1'b0;
             end
@@ -457,6 +414,7 @@ module chb_seg_pool
             end
 
             wr_d[slot].valid = 1'b1;
+            wr_d[slot].entry = e;
             wr_d[slot].buffer = cur;
             wr_d[slot].spill = nxt;
             wr_d[slot].pos = f;
@@ -491,13 +449,11 @@ module chb_seg_pool
               ent_acc_d[e] = acc_empty();
               ent_acc_d[e].charge = fill_after;
               ent_buf_d[e] = nxt;
-              ent_idle_d[e] = '0;
-              ent_hold_d[e] = '0;
+              fresh[e] = 1'b1;
             end
             if (need_buf) open_d.left = open_d.left - 7'd1;
             ent_fill_d[e] = fill_after;
             touched[e] = 1'b1;
-            ent_idle_d[e] = '0;
             for (int j = 0; j < NumEntries; j++) begin
               lru_d[e][j] = (j != int'(e));
               lru_d[j][e] = 1'b0;
@@ -563,9 +519,7 @@ module chb_seg_pool
     if (Packing) begin
       timed = 1'b0;
       for (int i = 0; i < NumEntries; i++) begin
-        expired = (cfg_i.pack_idle != '0 && ent_idle_q[i] >= cfg_i.pack_idle) ||
-                  (cfg_i.pack_hold != '0 && ent_hold_q[i] >= cfg_i.pack_hold);
-        if (!timed && expired && ent_valid_d[i] && ent_fill_d[i] != '0 && !busy[i] &&
+        if (!timed && expired[i] && ent_valid_d[i] && ent_fill_d[i] != '0 && !busy[i] &&
             !touched[i] && 32'(nclose) < 32'(budget)) begin
           timed = 1'b1;
           close_valid_d[nclose[0]] = 1'b1;
@@ -591,6 +545,23 @@ module chb_seg_pool
     end
   end
 
+  // TIMERS
+  always_comb begin
+    for (int i = 0; i < NumEntries; i++) open_cells[i] = (ent_fill_q[i] != '0);
+  end
+
+  chb_seg_timers u_timers (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cfg_i        (cfg_i),
+    .open_i       (open_cells),
+    .touch_i      (touched),
+    .fresh_i      (fresh),
+    .voq_i        (ent_voq_d),
+    .credit_idle_i(credit_idle_i),
+    .expired_o    (expired)
+  );
+
   // STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -599,9 +570,6 @@ module chb_seg_pool
       ent_buf_q   <= '0;
       ent_fill_q  <= '0;
       for (int i = 0; i < NumEntries; i++) ent_acc_q[i] <= acc_empty();
-      ent_idle_q <= '0;
-      ent_hold_q <= '0;
-      hold_cond_q <= '0;
       lru_q <= '0;
       free_q <= '1;
       open_q <= '0;
@@ -628,9 +596,6 @@ module chb_seg_pool
       ent_buf_q   <= ent_buf_d;
       ent_fill_q  <= ent_fill_d;
       ent_acc_q   <= ent_acc_d;
-      ent_idle_q  <= ent_idle_d;
-      ent_hold_q  <= ent_hold_d;
-      for (int i = 0; i < NumEntries; i++) hold_cond_q[i] <= credit_idle_i[ent_voq_d[i]];
       lru_q  <= lru_d;
       free_q <= free_d;
       open_q <= open_d;
@@ -692,11 +657,7 @@ module chb_seg_pool
   // Buffers in use are the open cells plus the closes not yet read out, so a buffer is
   // always free when close credit is.
   logic [NumBufs-1:0] used_bufs;
-  logic [NumEntries-1:0] open_cells;
   assign used_bufs = ~free_q;
-  always_comb begin
-    for (int i = 0; i < NumEntries; i++) open_cells[i] = (ent_fill_q[i] != '0);
-  end
   `CHB_ASSERT(a_buffers_counted, $countones(used_bufs) <= $countones(open_cells) + 32'(cq_used_q))
   for (genvar i = 0; i < NumEntries; i++) begin : g_entry_check
     `CHB_ASSERT(a_fill_range, ent_fill_q[i] <= CellEnd)

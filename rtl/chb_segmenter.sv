@@ -255,6 +255,7 @@ module chb_segmenter
   // CELLS
   logic rd_valid;
   logic rd_room;
+  logic rd_busy;
   icell_t rd_cell;
   logic [2:0] ev_pkts;
   logic crc_valid;
@@ -275,11 +276,12 @@ module chb_segmenter
     .done_buf_o   (done_buf),
     .rd_valid_o   (rd_valid),
     .rd_room_i    (rd_room),
+    .rd_busy_o    (rd_busy),
     .rd_cell_o    (rd_cell),
     .ev_pkts_o    (ev_pkts)
   );
 
-  assign rd_room = 32'(out_count) + 32'(crc_busy) < OutDepth;
+  assign rd_room = 32'(out_count) + 32'(crc_busy) + 32'(rd_busy) < OutDepth;
 
   chb_seg_crc u_crc (
     .clk_i      (clk_i),
