@@ -18,12 +18,15 @@ A host beat goes through these stages in order:
   beyond the declared length, adds pad, and replays multicast copies;
 * request (``chb_seg_request``), which sends each new packet's admission request with
   the number of cells it will open;
-* a queue of eight groups, where work waits for its admission answers;
+* a queue of eight groups in a RAM (``chb_seg_queue``), where work waits for its
+  admission answers;
 * placement (``chb_seg_pool``), which places header and data bytes in open cells,
-  opens and closes cells, and keeps the pool of open cells;
-* cell buffers (``chb_seg_cellbuf``), where the bytes are turned to their offset and
-  written, and closed cells wait to be read out;
-* the CRC stage (``chb_seg_crc``) and an output queue of four cells.
+  opens and closes cells, keeps the pool of open cells and its timers
+  (``chb_seg_timers``), and gives back admitted cells it will not use
+  (``chb_seg_ret``);
+* cell storage (``chb_seg_cellbuf``), where the bytes are turned to their offset and
+  written into lane RAMs, and closed cells wait to be read out;
+* the CRC stage (``chb_seg_crc``) and an output queue of two cells.
 
 Each cycle one group of up to three pieces moves between stages, so the unit takes two
 packet starts and 128 bytes per cycle.
@@ -189,13 +192,13 @@ back to back, and the unit test checks them.
      - rate
      - checked against
    * - 1 to 32 active VOQs, random order
-     - 466 to 484 Gb/s
+     - 470 to 483 Gb/s
      - 400 Gb/s
    * - 32 active VOQs in strict turn
-     - 457 Gb/s
+     - 438 Gb/s
      - 400 Gb/s
    * - 64 active VOQs, random order
-     - 288 Gb/s
+     - 298 Gb/s
      - 250 Gb/s
    * - 64 active VOQs in strict turn
      - 147 Gb/s (one cell per packet)
@@ -277,38 +280,59 @@ Performance
    * - measured in the unit test
      - result
    * - start of a 1,500-byte packet in to its first cell out, empty unit
-     - 13 cycles
+     - 14 cycles
    * - 64-byte packets without packing
      - 147 Gb/s, one cell every 2 cycles
    * - 65-byte packets with packing, 8 VOQs
      - 478 Gb/s
    * - 1,500-byte packets, without and with packing
-     - 493 and 539 Gb/s
+     - 493 and 537 Gb/s
    * - 9,216-byte packets, without and with packing
-     - 530 and 546 Gb/s
+     - 530 and 545 Gb/s
    * - IMIX (7:4:1 of 64, 576 and 1,500 bytes) with packing
-     - 507 Gb/s
+     - 518 Gb/s
 
 The rates are taken with the host sending back to back and the VOQ manager taking a cell
 every other cycle, so every large-packet figure is the cell rate of the VOQ manager.
 
 The segmenter's share of the 48-cycle bound from a packet's start to its first cell on
-a link is 8 cycles, and the 13 measured miss it. They are the input buffer, parse,
+a link is 8 cycles, and the 14 measured miss it. They are the input buffer, parse,
 request, 2 cycles to the admission answer and 1 to take it in, placement, rotation,
-write, read-out, the CRC stage and the output queue, and the first cell also waits a
-cycle for the packet's second beat. The admission round trip is most of the excess,
-because no cell can leave before its packet is admitted.
+write, the RAM read and lane select, the CRC stage and the output queue, and the first
+cell also waits a cycle for the packet's second beat. The admission round trip is most
+of the excess, because no cell can leave before its packet is admitted. The lane RAMs
+added the read cycle.
 
 Storage
 -------
 
-Cells are built in ``NumEntries + CloseDepth`` buffers of 236 bytes held in flops, 48
-with packing (90,624 bits) and 12 without. An entry owns the buffer of its open cell. A
-cell that closes keeps its buffer until it is read out. Up to ``CloseDepth`` closes (16
-with packing, 8 without) wait for read-out, and that credit bounds the closed cells, so
-a placement never waits for a buffer. We made the queue 16 deep with packing because
-many cells can fill within a few cycles when VOQs are served in turn, and with 8 the
-32-VOQ rate in strict turn fell to 376 Gb/s.
+Cells are built in ``NumEntries + CloseDepth`` buffers of 236 bytes, 48 with packing and
+12 without. An entry owns the buffer of its open cell. A cell that closes keeps its
+buffer until it is read out. Up to ``CloseDepth`` closes (16 with packing, 8 without)
+wait for read-out, and that credit bounds the closed cells, so a placement never waits
+for a buffer. We made the queue 16 deep with packing because many cells can fill within
+a few cycles when VOQs are served in turn, and with 8 the 32-VOQ rate in strict turn
+fell to 376 Gb/s.
+
+The buffers are held in RAMs that take no byte mask, so a cell is split into 15 lanes
+of 16 bytes and every write covers whole lanes. Each of the three write slots of a
+cycle has its own RAM per lane (45 RAMs of ``NumBufs`` words by 128 bits), because ops
+of one cycle can write the same lane index of different buffers. A lane table in flops
+records, for each buffer and lane, the slot that wrote the lane last, and read-out
+takes every lane from that slot's RAM.
+
+An op rarely starts on a lane boundary. Its first lane keeps the bytes below its start
+from a carry register per entry, which holds the last lane the entry wrote, or from an
+earlier op of the same entry in the same cycle. Head and spill of one op never share a
+lane index, because an op holds at most 136 bytes.
+
+A bad mark that arrives after its header was written is not written into the RAM. The
+header's byte position is kept in a list of up to four per buffer (a cell holds at most
+four in-cell headers), and the mark is set when the cell is read out. A buffer's list
+is cleared by the first write of a new cell.
+
+A read-out reads all lane RAMs at the buffer in one cycle, and the next cycle selects,
+masks to ``fill``, sets the marks and hands the cell to the CRC stage.
 
 Verification
 ------------
@@ -357,9 +381,13 @@ that a packet lost after a refusal or a flush falls in the window stated above.
    * - ``latency``
      - the latency above, against the 8-cycle share; this run fails
 
-Timing at 575 MHz has not been closed. We ran synthesis at the slow corner on each
-stage alone, without the multicast RAMs, and it gave these longest paths against the
-1,739 ps clock:
+Timing
+------
+
+Timing at 575 MHz has not been closed. Synthesis of the whole unit at the slow corner
+(the segmenter's run of ``make synth-units``) misses the 1,739 ps clock by 10.9 ns, on a
+path from the parse register through the request stage into the pool's close register.
+Earlier runs of each stage alone gave these longest paths:
 
 .. list-table::
    :header-rows: 1
@@ -378,12 +406,10 @@ stage alone, without the multicast RAMs, and it gave these longest paths against
      - 3.5 ns
      - 1.8 ns
 
-In the whole unit the longest path, from the parse register through the request stage
-into placement, came to 21.5 ns.
-
 The placement stage handles its three ops one after another within the cycle, and each
 one adds about 3 ns with packing: the pool lookup, the choice of a victim, the cell count
 and the choice of a buffer all wait for the op before. Closing the clock needs the entry
 lookup and eviction in a stage of their own ahead of placement, a compare of the fill
-the request stage assumed in place of the cell count, buffers picked a cycle ahead, and
-the request stage split in two with forwarding between its halves.
+the request stage assumed in place of the cell count, buffers taken from a free list
+instead of searched, and the request stage split in two with forwarding between its
+halves.

@@ -162,12 +162,12 @@ includes the macros. Slack is the worst setup slack in ps.
      - ``s1_arr_q[63]/QN``
      - ``u_ctx_ram.g_macro.g_row[10].g_col[0].u_tile/wdata_in[27]``
    * - ``chb_segmenter``
-     - 1,576,305
-     - 145
-     - 579,420
-     - -11,490
-     - ``u_parse.out_group_q[1081]/QN``
-     - ``u_pool.close_q[36]/D``
+     - 372,715
+     - 255
+     - 438,214
+     - -10,863
+     - ``u_parse.out_group_q[1051]/QN``
+     - ``u_pool.close_q[0]/D``
    * - ``chb_spray``
      - 150,000
      - 32
@@ -195,6 +195,8 @@ the worst path.
 * ``chb_link_tx``: the same CRC-32C update on the outgoing beat in ``rest_q``.
 * ``chb_segmenter``: the pool takes a parsed group and closes cells in the same
   cycle, over 300 levels of logic from ``u_parse.out_group_q`` to ``u_pool.close_q``.
+  The path enters the pool through the request stage's view of the starts it is
+  requesting, which marks pool entries busy.
 * ``chb_spray``: the check of the last winner (``again``) feeds the next arbitration
   over all VOQs in the same cycle, through selects with fan-outs of several hundred.
   The threshold unit also misses by over 1 ns on the update of ``total_q``.
@@ -222,18 +224,6 @@ arrays of over 4,096 bits are kept in flops:
      - bits
      - use
    * - ``chb_segmenter``
-     - ``u_cellbuf.buf_q``
-     - 90,624
-     - cell buffers, read by buffer number, written under a mask
-   * - ``chb_segmenter``
-     - ``u_groups.mem_q``
-     - 9,936
-     - FIFO entries
-   * - ``chb_segmenter``
-     - ``u_cells.mem_q``
-     - 7,824
-     - FIFO entries
-   * - ``chb_segmenter``
      - ``u_cellbuf.rot_q``
      - 5,664
      - pipeline registers
@@ -258,10 +248,43 @@ arrays of over 4,096 bits are kept in flops:
      - 6,144
      - plane pointer per VOQ, all read at once
 
-The first three and ``u_out.row_data_q`` are read by index, as a memory is, and hold
-more than the 4,096 bits that the flow allows a memory in flops. The limit does not
+``u_out.row_data_q`` is read by index, as a memory is, and holds more than the 4,096
+bits that the flow allows a memory in flops. The limit does not
 stop them only because they are packed. The others are read in parallel or are
 pipeline stages, and belong in flops.
+
+Segmenter storage
+-----------------
+
+The segmenter's cell buffers (90,624 bits) and its group queue (9,936 bits) were held in
+flops, and its output queue of four cells (7,824 bits) too. The cell buffers now sit in
+45 lane RAMs and the group queue in one RAM, both behind ``chb_ram_1r1w``, and the
+output queue holds two cells (3,912 bits). The segmenter's run of ``make
+synth-units``, made alone through ``tools/synth.sh``, gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - ``chb_segmenter``
+     - cells
+     - macros
+     - area
+     - slack
+   * - before
+     - 1,576,305
+     - 145
+     - 579,420
+     - -11,490
+   * - after
+     - 372,715
+     - 255
+     - 438,214
+     - -10,863
+
+The run took 13 minutes on a loaded machine and 1.4 GB, against 10 minutes and
+11.6 GB before. The placement stage still misses the clock by about as much as
+before, because it has not been pipelined.
 
 Whole block
 -----------

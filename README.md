@@ -83,9 +83,9 @@ delay target and recovery within 20 us) have not been measured yet.
 | single flow through the spray scheduler, 8 planes | 0.5 cells per cycle (543 Gb/s of payload) | 400 Gb/s | `make test TESTS=dv/unit/spray` (`single_flow`) |
 | the same with 7 planes | 0.4375 cells per cycle (475 Gb/s) | | same |
 | latest data cell start after xoff | 26 cycles | 64 | same (`xoff`) |
-| packing of 64-byte packets, up to 32 active VOQs | 466 to 484 Gb/s | | `make test TESTS=dv/unit/segmenter` (`rate`) |
-| packing of 64-byte packets, 64 active VOQs | 288 Gb/s | | same |
-| segmenter, start of packet in to first cell out | 13 cycles | 8 (plan share) | same (`latency`) |
+| packing of 64-byte packets, up to 32 active VOQs | 470 to 483 Gb/s | | `make test TESTS=dv/unit/segmenter` (`rate`) |
+| packing of 64-byte packets, 64 active VOQs | 298 Gb/s | | same |
+| segmenter, start of packet in to first cell out | 14 cycles | 8 (plan share) | same (`latency`) |
 | reassembler, 64-byte packets, sustained | 1.46 packets per cycle | 1.36 | `make test TESTS=dv/unit/reasm` (`perf64`) |
 | reassembler, 64-byte packets, burst | 1.44 packets per cycle | 2 | same (`perf64_burst`) |
 | reassembler, 1,500-byte packets | 214 bytes per cycle | 128 | same (`perf1500`) |
@@ -104,7 +104,7 @@ expected failures.
 | test | reason |
 |---|---|
 | `egress_sched:pause_jumbo` | A jumbo packet requested right after a run of short ones makes a paused port start 152 cycles after its pause, over the 64-cycle bound. The scheduler learns a packet's length only from its first chunk; the reassembler must give each queue's head-packet length at request time. |
-| `segmenter:latency` | Start of a 1,500-byte packet in to its first cell out takes 13 cycles in the segmenter against the plan's 8-cycle share of the 48-cycle budget; most of it is the admission round trip. |
+| `segmenter:latency` | Start of a 1,500-byte packet in to its first cell out takes 14 cycles in the segmenter against the plan's 8-cycle share of the 48-cycle budget; most of it is the admission round trip, and the cell buffer's RAM read adds one. |
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
 
@@ -118,9 +118,7 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | loss of a flow's last cells | Not built: the resequencer has no input for a report's next send sequence (design review P2). |
 | low-buffer watermark | Not built (design review R2 and P4). |
 | gap timeout over many gaps | Not built (design review P5). |
-| timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in 8 of 13 units: segmenter by 11.5 ns (pool group close), link receive and transmit by 1.4 and 1.2 ns (the bit-serial CRC-32C function), spray by 1.2 ns, VOQ manager by 297 ps, request and credit by 155 ps, egress scheduler by 66 ps and egress credit by 34 ps. `doc/timing.rst` has the paths. `make synth` of the whole block needs more than 15 GB and has not completed. |
-| segmenter flush | A flush clears the reservations of requests made up to 2 cycles before it is announced, so cells of a packet requested just before can arrive without a reservation. Found by reasoning, not simulated. |
-| empty cells | After a refused or flushed request the segmenter may send cells with a fill of 0 to meet an admitted count. No test joins the segmenter to the VOQ manager and reassembler on such cells. |
+| timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in 8 of 13 units: segmenter by 10.9 ns (the pool places three ops in series in one cycle and is not pipelined yet), link receive and transmit by 1.4 and 1.2 ns (the bit-serial CRC-32C function), spray by 1.2 ns, VOQ manager by 297 ps, request and credit by 155 ps, egress scheduler by 66 ps and egress credit by 34 ps. `doc/timing.rst` has the paths. `make synth` of the whole block needs more than 15 GB and has not completed. |
 | system testbench | Written from the specification and run against the RTL by `make test-system`, which CI does not run yet. Its runs fail today, the first seen cause being the credit assertion above, so the top-level targets are neither met nor measured. |
 | coverage, formal, mutants | Line and branch coverage, the SymbiYosys proofs and the mutation runs are not part of CI yet. The 30 mutation rows are drawn in `dv/mutants/mutants.tsv`. |
 | layout | Not run. |
