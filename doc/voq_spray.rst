@@ -57,6 +57,10 @@ Ports
    * - ``adm_rsp_valid_o[i]``, ``adm_rsp_ok_o[i]``
      - out
      - answer, exactly ``AdmLatency`` (2) cycles after the request
+   * - ``adm_ret_valid_i``, ``adm_ret_i``
+     - in
+     - return of admitted cells that will not be sent (``voq``, ``cells``), at most one
+       per cycle
    * - ``cell_valid_i``, ``cell_ready_o``, ``cell_i``
      - in, out, in
      - cells to enqueue. Ready is low during init and while the staging register holds a
@@ -117,15 +121,32 @@ hold:
 * the VOQ already holds a reservation, or ``n`` is 0, or one of the ``min(64, NumVoqs)``
   reservation entries is free.
 
-A request sees every ``upd_o`` up to its own cycle and every earlier request. Lane 0 is
-decided before lane 1 of the same cycle. A class takes its private cells first, and a
-release returns shared cells first. Limits may be changed at any time and apply to later
-requests. We expect ``sum(class_reserve) + shared_limit <= IngressCells``, but the total
+A request sees every ``upd_o`` up to its own cycle, every return made before its own
+cycle and every earlier request. Lane 0 is decided before lane 1 of the same cycle. A class takes its private cells first, and a
+release returns shared cells first. Limits may be changed at any time and apply to requests made from the cycle after the
+change. We expect ``sum(class_reserve) + shared_limit <= IngressCells``, but the total
 check keeps the buffer safe either way.
 
 Each enqueued cell takes one reserved cell of its VOQ. A cell that arrives without a
 reservation is still stored and counted against its class, with no limit checked. A
 cell's accounting is released at the ``upd_o`` of its dequeue.
+
+Returns
+~~~~~~~
+
+The segmenter must account for every admitted cell exactly once, either by enqueuing it
+as a cell that carries payload or by returning it on ``adm_ret_i``. A return of ``n``
+cells of VOQ ``v`` takes ``n`` cells off the reservation of ``v`` and releases them from
+the class and the shared pool in the same way as a dequeue, shared cells first. It
+reaches the accounting one cycle after it is made, so a request in the next cycle sees
+it and a request in the same cycle does not. A return must not exceed the cells that
+``v`` still has reserved and not enqueued, counting an enqueue reported in the same
+cycle, and the unit asserts this.
+
+The unit also asserts conservation in every cycle: the cells counted against the
+classes equal the cells queued (by the updates) plus the cells reserved, so the counts
+are zero once the queues are empty and every admitted cell has been enqueued or
+returned.
 
 Flush
 ~~~~~
@@ -152,11 +173,9 @@ other operations on the same VOQ, the outcome is fixed as follows.
    * - cell not yet enqueued by then
      - stays in the VOQ. A cell accepted in cycle ``c`` is enqueued in the first slot
        that starts after ``c`` and is not taken by a flush.
-   * - admission request made up to ``f - 2``
-     - in progress. Its reservation is released at ``f``, and the segmenter must drop
-       the rest of the packet.
-   * - admission request made from ``f - 1``
-     - keeps its reservation
+   * - admission request made before ``f``
+     - keeps its reservation. The segmenter returns the cells of the packet that it
+       does not send.
 
 At ``f`` the unit also sends ``upd_o`` with zero cells, backlog and head charge. Every
 dequeue answered before the flush has its departure, and so its sequence number, ahead of

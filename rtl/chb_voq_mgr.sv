@@ -467,126 +467,22 @@ module chb_voq_mgr
   end
 
   // CELL BANKS
-  // Bank 0 holds the low half of a cell and bank 1 the high half. A dequeue reads its
-  // halves in the two cycles that start three cycles after it arrives, in either order.
-  logic rd_valid_q;
-  logic rd_late_q;
-  logic [IcellW-1:0] rd_cell_q;
-  logic rd2_valid_q;
-  logic rd2_late_q;
-  logic [IcellW-1:0] rd2_cell_q;
-  logic bank0_req;
-  logic bank1_req;
-  logic [IcellW-1:0] bank0_addr;
-  logic [IcellW-1:0] bank1_addr;
-  logic [HalfBits-1:0] bank0_rdata;
-  logic [HalfBits-1:0] bank1_rdata;
-  logic bank1_rd_now;
-  logic bank1_rd_prev;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_valid_q <= 1'b0;
-      rd_late_q <= 1'b0;
-      rd_cell_q <= '0;
-      rd2_valid_q <= 1'b0;
-      rd2_late_q <= 1'b0;
-      rd2_cell_q <= '0;
-    end else if (phase_q) begin
-      rd_valid_q <= deq_ok;
-      rd_late_q <= s1_deq_late_q;
-      rd_cell_q <= deq_state.head;
-      rd2_valid_q <= rd_valid_q;
-      rd2_late_q <= rd_late_q;
-      rd2_cell_q <= rd_cell_q;
-    end
-  end
-
-  assign bank1_rd_now = rd_valid_q && rd_late_q;
-  assign bank1_rd_prev = rd2_valid_q && !rd2_late_q;
-
-  always_comb begin
-    if (slot_start) begin
-      bank0_req = enq_go;
-      bank0_addr = alloc_cell;
-      bank1_req = bank1_rd_now || bank1_rd_prev;
-      bank1_addr = bank1_rd_now ? rd_cell_q : rd2_cell_q;
-    end else begin
-      bank0_req = rd_valid_q;
-      bank0_addr = rd_cell_q;
-      bank1_req = s1_enq_valid_q;
-      bank1_addr = s1_cell_q;
-    end
-  end
-
-  chb_ram_1p #(
-    .Words(IngressCells),
-    .Width(HalfBits)
-  ) u_bank0 (
+  chb_voq_cells u_cells (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .req_i  (bank0_req),
-    .we_i   (slot_start),
-    .addr_i (bank0_addr),
-    .wdata_i(stage_word[HalfBits-1:0]),
-    .rdata_o(bank0_rdata)
+    .slot_start_i     (slot_start),
+    .enq_first_i      (enq_go),
+    .enq_first_cell_i (alloc_cell),
+    .enq_second_i     (s1_enq_valid_q),
+    .enq_second_cell_i(s1_cell_q),
+    .enq_word_i       (stage_word),
+    .deq_valid_i      (phase_q && deq_ok),
+    .deq_late_i       (s1_deq_late_q),
+    .deq_cell_i       (deq_state.head),
+    .deq_voq_i        (s1_deq_voq_q),
+    .rsp_valid_o      (deq_rsp_valid_o),
+    .rsp_o            (deq_rsp_o)
   );
-
-  chb_ram_1p #(
-    .Words(IngressCells),
-    .Width(HalfBits)
-  ) u_bank1 (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .req_i  (bank1_req),
-    .we_i   (!slot_start),
-    .addr_i (bank1_addr),
-    .wdata_i(stage_word[WordBits-1:HalfBits]),
-    .rdata_o(bank1_rdata)
-  );
-
-  // DEQUEUE RESPONSE
-  // Entries enter at position 1, or 2 for a late arrival, and leave exactly DeqLatency
-  // cycles after the dequeue arrived.
-  localparam int unsigned RspStages = 4;
-  logic [RspStages:1] rsp_valid_q;
-  logic [RspStages:1] rsp_late_q;
-  logic [RspStages:1][VoqW-1:0] rsp_voq_q;
-  logic [HalfBits-1:0] first_half_q;
-  // The spare bits of a stored cell are written as zero and never read back.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [WordBits-1:0] rsp_word;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_valid_q <= '0;
-      rsp_late_q <= '0;
-      rsp_voq_q <= '0;
-    end else begin
-      rsp_valid_q[1] <= phase_q && deq_ok && !s1_deq_late_q;
-      rsp_valid_q[2] <= rsp_valid_q[1] || (phase_q && deq_ok && s1_deq_late_q);
-      rsp_valid_q[RspStages:3] <= rsp_valid_q[RspStages-1:2];
-      rsp_late_q[1] <= 1'b0;
-      rsp_late_q[2] <= !rsp_valid_q[1];
-      rsp_late_q[RspStages:3] <= rsp_late_q[RspStages-1:2];
-      rsp_voq_q[1] <= s1_deq_voq_q;
-      rsp_voq_q[2] <= rsp_valid_q[1] ? rsp_voq_q[1] : s1_deq_voq_q;
-      rsp_voq_q[RspStages:3] <= rsp_voq_q[RspStages-1:2];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rsp_valid_q[3]) first_half_q <= rsp_late_q[3] ? bank1_rdata : bank0_rdata;
-  end
-
-  assign rsp_word = rsp_late_q[RspStages] ? {first_half_q, bank0_rdata} :
-      {bank1_rdata, first_half_q};
-  assign deq_rsp_valid_o = rsp_valid_q[RspStages];
-  assign deq_rsp_o.voq = rsp_voq_q[RspStages];
-  assign deq_rsp_o.meta = rsp_word[PayloadBits+32+:MetaBits];
-  assign deq_rsp_o.pcrc = rsp_word[PayloadBits+:32];
-  assign deq_rsp_o.payload = rsp_word[PayloadBits-1:0];
 
   // UPDATES, FLUSH NOTICE AND EVENTS
   // Enqueues and flushes report in the first cycle of the next slot, dequeues in the second.
@@ -666,6 +562,8 @@ module chb_voq_mgr
     .rsp_valid_o      (adm_rsp_valid_o),
     .rsp_ok_o         (adm_rsp_ok_o),
     .drop_o           (tail_drop),
+    .ret_valid_i      (adm_ret_valid_i),
+    .ret_i            (adm_ret_i),
     .upd_valid_i      (upd_valid_q),
     .upd_voq_i        (upd_q.voq),
     .upd_cells_i      (upd_q.cells),
@@ -683,12 +581,11 @@ module chb_voq_mgr
   `CHB_ASSERT(a_deq_after_init, deq_valid_i |-> init_done_q)
   `CHB_ASSERT(a_deq_not_empty, s1_deq_valid_q |-> deq_state.cells != '0)
   `CHB_ASSERT(a_no_deq_of_spliced, s1_flush_valid_q && s1_deq_valid_q |-> s1_deq_voq_q != ev_voq)
-  `CHB_ASSERT(a_cells_conserved, used_q + free_count_q + (CountW'(IngressCells) - fresh_q) +
-              CountW'(recycle_valid_q[0]) + CountW'(recycle_valid_q[1]) == CountW'(IngressCells))
+  `CHB_ASSERT(
+    a_cells_conserved,
+    used_q + free_count_q + (CountW'(IngressCells) - fresh_q) + CountW'(recycle_valid_q[0]) + CountW'(recycle_valid_q[1]) == CountW'(IngressCells))
   `CHB_ASSERT(a_fresh_range, fresh_q <= CountW'(IngressCells))
   `CHB_ASSERT(a_pop_or_splice, !(s1_pop_q && s1_flush_valid_q))
-  `CHB_ASSERT(a_bank1_one_read, slot_start |-> !(bank1_rd_now && bank1_rd_prev))
-  `CHB_ASSERT(a_rsp_entry_free, phase_q |-> !rsp_valid_q[1])
   `CHB_ASSERT(a_rsp_latency, deq_rsp_valid_o |-> $past(deq_valid_i, DeqLatency))
   `CHB_ASSERT(a_cell_hold, cell_valid_i && !cell_ready_o |=> cell_valid_i && $stable(cell_i))
   `CHB_ASSERT(a_cell_after_init, cell_valid_i && cell_ready_o |-> init_done_q)

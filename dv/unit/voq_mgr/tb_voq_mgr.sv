@@ -13,6 +13,8 @@ module tb_voq_mgr;
   adm_req_t [1:0] adm_req;
   logic [1:0] adm_rsp_valid;
   logic [1:0] adm_rsp_ok;
+  logic adm_ret_valid;
+  adm_ret_t adm_ret;
   logic cell_valid;
   logic cell_ready;
   icell_t cell_in;
@@ -39,6 +41,8 @@ module tb_voq_mgr;
     .adm_req_i       (adm_req),
     .adm_rsp_valid_o (adm_rsp_valid),
     .adm_rsp_ok_o    (adm_rsp_ok),
+    .adm_ret_valid_i (adm_ret_valid),
+    .adm_ret_i       (adm_ret),
     .cell_valid_i    (cell_valid),
     .cell_ready_o    (cell_ready),
     .cell_i          (cell_in),
@@ -103,7 +107,16 @@ module tb_voq_mgr;
     bit valid;
     int voq;
     int cells;
+    int tag;  // nonzero: the answer is kept in answers[tag]
+    bit unsent;  // the test returns the cells instead of sending them
   } req_t;
+
+  // Returns of admitted cells the segmenter will not fill
+  typedef struct {
+    int voq;
+    int cells;
+    longint due;
+  } ret_t;
 
   req_t req_now[2];  // requests driven for the current cycle
   req_t req_prev[2];  // requests of the previous cycle, decided in this one
@@ -112,6 +125,14 @@ module tb_voq_mgr;
   bit full_answer_seen;
   bit full_answer_ok;
   icell_t send_q[$];  // cells the segmenter still has to send
+  longint send_ans[$];  // cycle of each cell's admission answer
+  ret_t ret_q[$];  // returns not yet driven
+  ret_t force_ret;  // next return, driven ahead of the queue
+  ret_t ret_seen;  // return driven in the last cycle, applied one cycle later
+  ret_t ret_apply;
+  int answers[int];  // ok of tagged requests
+  int p_partial;  // percent of admitted packets that return part of their cells
+  longint n_returned;
   int last_upd_cells[NumVoqs];
   int deq_in_flight[NumVoqs];
   typedef struct {
@@ -135,6 +156,7 @@ module tb_voq_mgr;
   longint n_same_single;
   longint n_same_deep;
   longint n_missing_ok;
+  longint last_flush;  // cycle of the last flush notice
 
   // KNOBS
   int p_req;  // percent per lane and cycle
@@ -165,6 +187,11 @@ module tb_voq_mgr;
     rsp_exp.delete();
     splice_slots.delete();
     send_q.delete();
+    send_ans.delete();
+    ret_q.delete();
+    ret_seen = '{voq: -1, default: 0};
+    ret_apply = '{voq: -1, default: 0};
+    force_ret = '{voq: -1, default: 0};
     deq_issued.delete();
     deq_missing.delete();
     for (int i = 0; i < 2; i++) begin
@@ -306,12 +333,20 @@ module tb_voq_mgr;
         fail($sformatf("lane %0d answer ok %b, expected %b (voq %0d cells %0d)", i,
                        adm_rsp_ok[i], ev_ok, req_answer[i].voq, req_answer[i].cells));
       end
+      if (ev_valid && req_answer[i].tag != 0) answers[req_answer[i].tag] = adm_rsp_ok[i];
       if (ev_valid && req_answer[i].cells == FullRequest) begin
         full_answer_seen = 1'b1;
         full_answer_ok = adm_rsp_ok[i];
       end
       if (ev_valid && ev_ok && req_answer[i].cells > 0) begin
-        for (int k = 0; k < req_answer[i].cells; k++) begin
+        int used;
+        used = req_answer[i].unsent ? 0 : req_answer[i].cells;
+        if (!req_answer[i].unsent && $urandom_range(99) < p_partial) begin
+          used = $urandom_range(req_answer[i].cells - 1);
+          ret_q.push_back('{voq: req_answer[i].voq, cells: req_answer[i].cells - used,
+                            due: out_of_reset + $urandom_range(30)});
+        end
+        for (int k = 0; k < used; k++) begin
           icell_t nc;
           for (int w = 0; w < PayloadBits / 32; w++) nc.payload[32*w+:32] = $urandom;
           nc.payload[31:0] = next_cell_id;
@@ -323,6 +358,7 @@ module tb_voq_mgr;
           nc.meta.charge = 8'($urandom_range(1, PayloadBytes));
           next_cell_id++;
           send_q.push_back(nc);
+          send_ans.push_back(out_of_reset);
         end
       end
     end
@@ -367,11 +403,11 @@ module tb_voq_mgr;
         enq_n[v] = 0;
         n_flushed_cells += n_before;
         n_flushes++;
+        last_flush = out_of_reset;
         splice_slots.push_back(out_of_reset - 2);
         if (flush_req_count[v] == 0) fail($sformatf("flush of voq %0d never requested", v));
         flush_req_count[v]--;
-        release_cells(cls_of(v), n_before + start_pend[v]);
-        pend[v] = 0;
+        release_cells(cls_of(v), n_before);
         // dequeues fenced by this flush
         for (int i = deq_missing.size() - 1; i >= 0; i--) begin
           if (deq_missing[i].voq == v && deq_missing[i].t >= out_of_reset - 7) begin
@@ -437,6 +473,20 @@ module tb_voq_mgr;
     shr_total += d_shr_total;
     total += d_total;
 
+    // a return reaches the state one cycle after it is driven
+    ret_apply = ret_seen;
+    if (ret_apply.voq >= 0) begin
+      if (pend[ret_apply.voq] < ret_apply.cells) begin
+        fail($sformatf("model: voq %0d returns %0d cells with %0d reserved", ret_apply.voq,
+                       ret_apply.cells, pend[ret_apply.voq]));
+      end
+      pend[ret_apply.voq] -= ret_apply.cells;
+      release_cells(cls_of(ret_apply.voq), ret_apply.cells);
+      n_returned += ret_apply.cells;
+    end
+    ret_seen = '{voq: -1, default: 0};
+    if (adm_ret_valid) ret_seen = '{voq: int'(adm_ret.voq), cells: int'(adm_ret.cells), due: 0};
+
     // dequeue answers
     while (deq_issued.size() > 0 && deq_issued[0].t < out_of_reset - DeqLatency) begin
       void'(deq_issued.pop_front());
@@ -488,9 +538,30 @@ module tb_voq_mgr;
     end
   endtask
 
+  task automatic drive_returns();
+    adm_ret_valid <= 1'b0;
+    if (force_ret.voq >= 0) begin
+      adm_ret_valid <= 1'b1;
+      adm_ret <= '{voq: VoqW'(force_ret.voq), cells: 7'(force_ret.cells)};
+      force_ret.voq = -1;
+      return;
+    end
+    foreach (ret_q[i]) begin
+      if (ret_q[i].due <= out_of_reset) begin
+        adm_ret_valid <= 1'b1;
+        adm_ret <= '{voq: VoqW'(ret_q[i].voq), cells: 7'(ret_q[i].cells)};
+        ret_q.delete(i);
+        return;
+      end
+    end
+  endtask
+
   task automatic drive_cells();
     if (cell_valid && !cell_ready) return;  // held until accepted
-    if (cell_valid && cell_ready) void'(send_q.pop_front());
+    if (cell_valid && cell_ready) begin
+      void'(send_q.pop_front());
+      void'(send_ans.pop_front());
+    end
     if (send_enable && send_q.size() > 0 && $urandom_range(9) < 8) begin
       cell_valid <= 1'b1;
       cell_in <= send_q[0];
@@ -550,11 +621,28 @@ module tb_voq_mgr;
     end
   endtask
 
-  // The segmenter drops the rest of every packet in progress to a flushed VOQ.
+  // The segmenter drops the rest of packets in progress to a flushed VOQ and returns the
+  // cells it will not send. Cells admitted in the last 3 cycles may still be sent, as a
+  // segmenter that has not yet seen the flush would.
   task automatic segmenter_flush();
+    int cut;
+    bit keep_recent;
     if (!flush_valid) return;
+    cut = 0;
+    keep_recent = $urandom_range(1);
     for (int i = send_q.size() - 1; i >= 0; i--) begin
-      if (send_q[i].voq == flush_voq && !(i == 0 && cell_valid)) send_q.delete(i);
+      if (send_q[i].voq == flush_voq && !(i == 0 && cell_valid) &&
+          !(keep_recent && send_ans[i] >= out_of_reset - 3)) begin
+        send_q.delete(i);
+        send_ans.delete(i);
+        cut++;
+      end
+    end
+    while (cut > 0) begin
+      int n;
+      n = (cut > 127) ? 127 : cut;
+      ret_q.push_back('{voq: int'(flush_voq), cells: n, due: out_of_reset});
+      cut -= n;
     end
   endtask
 
@@ -568,6 +656,7 @@ module tb_voq_mgr;
       segmenter_flush();
       out_of_reset++;
       drive_requests();
+      drive_returns();
       drive_cells();
       drive_dequeue();
       drive_flush(force_sw, sw_voq, force_ph, ph_dest);
@@ -577,6 +666,8 @@ module tb_voq_mgr;
   task automatic idle_inputs();
     adm_req_valid <= '0;
     adm_req <= '0;
+    adm_ret_valid <= 1'b0;
+    adm_ret <= '0;
     cell_valid <= 1'b0;
     cell_in <= '0;
     deq_valid <= 1'b0;
@@ -602,9 +693,10 @@ module tb_voq_mgr;
     first_cell.meta.charge = 8'd100;
     first_cell.payload[31:0] = 32'hFFFF_FFFF;
     send_q.push_back(first_cell);
+    send_ans.push_back(0);
     cell_valid <= 1'b1;
     cell_in <= first_cell;
-    req_now[0] = '{valid: 1'b1, voq: 0, cells: 1};
+    req_now[0] = '{valid: 1'b1, voq: 0, cells: 1, tag: 0, unsent: 0};
     @(posedge clk);
     cyc++;
     if (cell_ready) fail("cell accepted in the first cycle out of reset");
@@ -632,7 +724,8 @@ module tb_voq_mgr;
     p_deq = 100;
     for (int t = 0; t < limit; t++) begin
       step();
-      busy = (send_q.size() > 0) || cell_valid || (deq_issued.size() > 0);
+      busy = (send_q.size() > 0) || cell_valid || (deq_issued.size() > 0) ||
+          (ret_q.size() > 0) || adm_ret_valid || (ret_seen.voq >= 0) || (ret_apply.voq >= 0);
       for (int v = 0; v < NumVoqs; v++) if (vq[v].size() > 0 || flush_req_count[v] > 0) busy = 1;
       if (!busy) begin
         repeat (8) step();
@@ -660,7 +753,7 @@ module tb_voq_mgr;
     set_cfg(0, 0, IngressCells, IngressCells);
     p_req = 0;
     full_answer_seen = 1'b0;
-    force_req = '{valid: 1'b1, voq: voq_lo, cells: FullRequest};
+    force_req = '{valid: 1'b1, voq: voq_lo, cells: FullRequest, tag: 0, unsent: 0};
     repeat (4) step();
     if (!full_answer_seen || !full_answer_ok) fail("full-buffer admission refused: leak");
     drain(4 * IngressCells + 200);
@@ -697,6 +790,7 @@ module tb_voq_mgr;
 
   task automatic test_exhaust();
     int stored;
+    p_partial = 0;
     set_cfg(0, 0, IngressCells, IngressCells);
     for (int round = 0; round < 3; round++) begin
       p_req = 40;
@@ -739,6 +833,7 @@ module tb_voq_mgr;
 
   task automatic test_reserve();
     int stored_cls[NumClasses];
+    p_partial = 0;
     // class 0 keeps 16 cells of its own, class 1 has only the shared 24
     set_cfg(16, 0, 24, IngressCells);
     p_req = 40;
@@ -779,7 +874,7 @@ module tb_voq_mgr;
       p_deq = 50;
       send_enable = 1'b1;
       deq_enable = 1'b1;
-      force_req = '{valid: 1'b1, voq: v, cells: 6};
+      force_req = '{valid: 1'b1, voq: v, cells: 6, tag: 0, unsent: 0};
       step();
       repeat ($urandom_range(2, 12)) step();
       step(1'b1, v);
@@ -824,6 +919,129 @@ module tb_voq_mgr;
     check_no_leak();
   endtask
 
+  task automatic request(input int voq, input int cells, input int tag, input bit unsent = 1'b0);
+    force_req = '{valid: 1'b1, voq: voq, cells: cells, tag: tag, unsent: unsent};
+  endtask
+
+  task automatic expect_answer(input int tag, input bit ok, input string what);
+    if (!answers.exists(tag)) fail($sformatf("%s: no answer", what));
+    if (answers[tag] != ok) fail($sformatf("%s: answer %0d, expected %0d", what, answers[tag], ok));
+  endtask
+
+  // Requests made a few cycles either side of a flush of their VOQ keep their reservation;
+  // the segmenter returns the cells it cuts, and nothing leaks.
+  task automatic test_flush_race();
+    int v;
+    int tag;
+    longint req_cycle[int];
+    bit offset_seen[4];
+    v = 6;
+    voq_lo = v;
+    voq_hi = v;
+    set_cfg(0, 0, IngressCells, 10);
+    p_partial = 0;
+    p_req = 0;
+    p_flush = 0;
+    tag = 1;
+    offset_seen = '{default: 0};
+    for (int round = 0; round < 24; round++) begin
+      longint flush_at;
+      p_deq = 40;
+      send_enable = 1'b1;
+      deq_enable = 1'b1;
+      request(v, 2, 0);
+      step();
+      repeat ($urandom_range(2, 6)) step();
+      step(1'b1, v);
+      last_flush = -1;
+      for (int k = 0; k < 12; k++) begin
+        request(v, 1, tag);
+        step();
+        req_cycle[tag] = out_of_reset;
+        tag++;
+      end
+      repeat (6) step();
+      flush_at = last_flush;
+      if (flush_at < 0) fail("flush not announced");
+      foreach (req_cycle[t]) begin
+        longint d;
+        d = flush_at - req_cycle[t];
+        if (d >= 0 && d <= 3 && answers.exists(t) && answers[t] == 1) offset_seen[d] = 1'b1;
+      end
+      req_cycle.delete();
+      drain(2000);
+    end
+    foreach (offset_seen[d]) begin
+      if (!offset_seen[d]) fail($sformatf("no admitted request %0d cycles before a flush", d));
+    end
+    if (n_returned == 0) fail("no cell returned");
+    voq_lo = 0;
+    voq_hi = NumVoqs - 1;
+    check_no_leak();
+  endtask
+
+  // Returns into a class at its limit, checked against fixed answers. Class 0 keeps 4
+  // cells of its own and shares a pool of 8 with class 1.
+  task automatic test_return_limit();
+    int v;
+    int w;
+    int x;
+    v = 2;  // class 0
+    w = 4;  // class 0
+    x = 3;  // class 1
+    drain(500);
+    set_cfg(4, 4, 8, IngressCells);
+    p_partial = 0;
+    p_req = 0;
+    p_flush = 0;
+    p_deq = 0;
+    send_enable = 1'b0;
+    deq_enable = 1'b0;
+    request(v, 12, 1, 1'b1);
+    repeat (4) step();
+    expect_answer(1, 1'b1, "class 0 takes its reserve and the pool");
+    request(w, 1, 2, 1'b1);
+    repeat (4) step();
+    expect_answer(2, 1'b0, "class 0 over its limit");
+
+    // a request in the cycle of a return is decided before it lands, one a cycle later after
+    force_ret = '{voq: v, cells: 5, due: 0};
+    request(w, 5, 3, 1'b1);
+    step();
+    request(w, 5, 4, 1'b1);
+    step();
+    request(w, 1, 5, 1'b1);
+    repeat (4) step();
+    expect_answer(3, 1'b0, "request in the cycle of the return");
+    expect_answer(4, 1'b1, "request after the return");
+    expect_answer(5, 1'b0, "class 0 back at its limit");
+
+    // returned cells leave the shared pool first, which class 1 can then use
+    force_ret = '{voq: v, cells: 7, due: 0};
+    repeat (3) step();
+    request(x, 12, 6, 1'b1);
+    repeat (4) step();
+    expect_answer(6, 1'b0, "class 1 beyond its reserve and the pool left");
+    request(x, 11, 7, 1'b1);
+    repeat (4) step();
+    expect_answer(7, 1'b1, "class 1 with its reserve and the pool left");
+    request(w, 1, 8, 1'b1);
+    repeat (4) step();
+    expect_answer(8, 1'b0, "pool taken by class 1");
+
+    // a return of part of a reservation, then the rest
+    force_ret = '{voq: x, cells: 10, due: 0};
+    step();
+    force_ret = '{voq: w, cells: 5, due: 0};
+    step();
+    force_ret = '{voq: x, cells: 1, due: 0};
+    repeat (4) step();
+    send_enable = 1'b1;
+    deq_enable = 1'b1;
+    drain(2000);
+    check_no_leak();
+  endtask
+
   // MAIN
   initial begin
     int seed;
@@ -840,6 +1058,10 @@ module tb_voq_mgr;
     n_same_single = 0;
     n_same_deep = 0;
     n_missing_ok = 0;
+    n_returned = 0;
+    last_flush = -1;
+    p_partial = 20;
+    force_ret = '{voq: -1, default: 0};
     foreach (n_drops[c]) n_drops[c] = 0;
     force_req = '{default: 0};
     voq_lo = 0;
@@ -864,11 +1086,14 @@ module tb_voq_mgr;
       "flush_progress": test_flush_progress();
       "ph_flush": test_ph_flush();
       "reset_mid": test_reset_mid();
+      "flush_race": test_flush_race();
+      "return_limit": test_return_limit();
       default: fail({"unknown test ", test_name});
     endcase
 
     $display("accepted %0d dequeued %0d admitted %0d flushes %0d flushed cells %0d",
              n_accepted, n_dequeued, n_admitted, n_flushes, n_flushed_cells);
+    $display("returned cells %0d", n_returned);
     $display("same-slot single %0d deep %0d, fenced dequeues %0d, tail drops %0d/%0d",
              n_same_single, n_same_deep, n_missing_ok, n_drops[0], n_drops[1]);
     if (n_dequeued == 0 && test_name != "exhaust") fail("nothing was dequeued");
