@@ -69,7 +69,10 @@ module chb_ctrl_grant_sched
   end
 
   // CANDIDATES PER CLASS
+  // The class choice reads the candidates of the previous cycle, which keeps the reduction
+  // over all sources out of the source pick. A class found empty by then only costs a cycle.
   logic [NumClasses-1:0][NumAdapters-1:0] grantable;
+  logic [NumClasses-1:0] class_any_q;
   logic [NumClasses-1:0] class_any;
 
   always_comb begin
@@ -77,9 +80,15 @@ module chb_ctrl_grant_sched
       for (int s = 0; s < NumAdapters; s++) begin
         grantable[c][s] = wants_i[s*NumClasses+c] && src_ok_i[s];
       end
-      class_any[c] = (grantable[c] != '0);
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) class_any_q <= '0;
+    else for (int c = 0; c < NumClasses; c++) class_any_q[c] <= grantable[c] != '0;
+  end
+
+  assign class_any = class_any_q;
 
   // CLASS CHOICE
   logic [NumClasses-1:0][7:0] deficit_q;

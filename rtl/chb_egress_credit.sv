@@ -42,6 +42,7 @@ module chb_egress_credit
   localparam int unsigned SrcOutW = 9;
   localparam int unsigned TotalW = AdapterW + SrcOutW;
   localparam int unsigned TimeW = 16;
+  localparam int unsigned RelW = 32 + SeqW;  // release position and next done sequence
 
   typedef enum logic [1:0] {
     OpNone   = 2'd0,
@@ -49,12 +50,6 @@ module chb_egress_credit
     OpRead   = 2'd2,
     OpIssue  = 2'd3
   } mop_e;
-
-  typedef enum logic [1:0] {
-    DopNone   = 2'd0,
-    DopDone   = 2'd1,
-    DopSettle = 2'd2
-  } dop_e;
 
   // Last report and grants issued, owned by the message lane
   typedef struct packed {
@@ -65,25 +60,6 @@ module chb_egress_credit
     logic [31:0] cum;
     logic [IssuedW-1:0] issued;
   } rpt_state_t;
-
-  // Copy of the release inputs for the done lane
-  typedef struct packed {
-    logic [SeqW-1:0] next;
-    logic [31:0] cum;
-    logic [IssuedW-1:0] issued;
-  } rpt_copy_t;
-
-  // Release position, owned by the done lane
-  typedef struct packed {
-    logic [31:0] released;
-    logic [SeqW-1:0] done_next;
-  } rel_state_t;
-
-  function automatic logic ahead32(input logic [31:0] a, input logic [31:0] b);
-    logic [31:0] diff;
-    diff = a - b;
-    return (diff != '0) && !diff[31];
-  endfunction
 
   function automatic logic within_granted(input logic [31:0] cum, input logic [IssuedW-1:0] issued);
     return $signed({issued, GrantShift'(0)} - cum) >= 0;
@@ -103,11 +79,11 @@ module chb_egress_credit
   logic [NumVoqs-1:0] rpt_valid_q, rpt_valid_d;  // message lane RAMs written
   logic [NumVoqs-1:0] rel_valid_q, rel_valid_d;
   logic [NumVoqs-1:0] wants_q, wants_d;
-  logic [NumVoqs-1:0] unacked_q, unacked_d;
-  logic [NumVoqs-1:0] held_q, held_d;  // reserved while the last report showed no demand
+  logic [NumAdapters-1:0][NumClasses-1:0] unacked_q, unacked_d;
+  logic [NumAdapters-1:0][NumClasses-1:0] held_q, held_d;  // reserved with no demand reported
   logic [NumVoqs-1:0] settle_q, settle_d;
-  logic [NumVoqs-1:0] gnt_new_q, gnt_new_d;
-  logic [NumVoqs-1:0] gnt_sync_q, gnt_sync_d;
+  logic [NumAdapters-1:0][NumClasses-1:0] gnt_new_q, gnt_new_d;
+  logic [NumAdapters-1:0][NumClasses-1:0] gnt_sync_q, gnt_sync_d;
 
   // RESERVATIONS IN GRANTS
   logic [NumAdapters-1:0][SrcOutW-1:0] src_out_q;
@@ -147,15 +123,13 @@ module chb_egress_credit
   logic [AdapterW-1:0] rd_src_q;
   logic [NumClasses-1:0] rd_mask_q;
   logic [NumClasses-1:0] rd_sync_q;
-  logic [CtxW-1:0] rd_base;
   logic [NumClasses-1:0] rd_mask_new;
   logic [NumClasses-1:0] rd_sync_new;
   logic [ClassW-1:0] rd_cls;
   logic rd_last;
 
-  assign rd_base = {gnt_rd_src_i, ClassW'(0)};
-  assign rd_mask_new = gnt_new_q[rd_base+:NumClasses] | gnt_sync_q[rd_base+:NumClasses];
-  assign rd_sync_new = gnt_sync_q[rd_base+:NumClasses] & ~gnt_new_q[rd_base+:NumClasses];
+  assign rd_mask_new = gnt_new_q[gnt_rd_src_i] | gnt_sync_q[gnt_rd_src_i];
+  assign rd_sync_new = gnt_sync_q[gnt_rd_src_i] & ~gnt_new_q[gnt_rd_src_i];
 
   always_comb begin
     rd_cls = '0;
@@ -197,16 +171,11 @@ module chb_egress_credit
 
   // MESSAGE LANE RAMS
   rpt_state_t rpt_rdata;
-  rpt_copy_t copy_rdata;
   logic m2_valid;
   mop_e m2_op;
   logic [CtxW-1:0] m2_ctx;
   rpt_state_t m2_rpt;
-  rpt_copy_t m2_copy;
 
-  assign m2_copy.next = m2_rpt.next;
-  assign m2_copy.cum = m2_rpt.cum;
-  assign m2_copy.issued = m2_rpt.issued;
 
   chb_ram_1r1w #(
     .Words(NumVoqs),
@@ -337,191 +306,77 @@ module chb_egress_credit
   assign sched_done = m2_valid && m2_op == OpIssue;
   assign sched_granted = m2_granted;
 
-  // DONE LANE, STAGE 0
-  dop_e d0_op;
-  logic [CtxW-1:0] d0_ctx;
-  logic settle_any;
-  logic [CtxW-1:0] settle_pick;
-  logic settle_cand_valid_q;
-  logic [CtxW-1:0] settle_cand_q;
+  // DONE LANE
+  logic d2_valid;
+  logic d2_settle;
+  logic [CtxW-1:0] d2_ctx;
+  logic d2_bad;
+  logic settle_clear;
+  logic [CtxW-1:0] settle_clear_ctx;
+  logic [IssuedW-1:0] release_grants;
+  logic [IssuedW-1:0] outstanding_after;
+  logic rel_rd;
+  logic [CtxW-1:0] rel_rd_ctx;
+  logic [RelW-1:0] rel_rdata;
+  logic rel_wr;
+  logic [CtxW-1:0] rel_wr_ctx;
+  logic [RelW-1:0] rel_wr_data;
 
-  chb_ctrl_pick #(
-    .Width(NumVoqs)
-  ) u_settle_pick (
-    .req_i  (settle_q),
-    .start_i('0),
-    .valid_o(settle_any),
-    .index_o(settle_pick)
+  chb_egress_release u_release (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .done_valid_i       (done_valid_i),
+    .done_i             (done_i),
+    .settle_i           (settle_q),
+    .rel_valid_i        (rel_valid_q),
+    .rpt_valid_i        (rpt_valid_q),
+    .copy_wr_i          (m2_valid),
+    .copy_ctx_i         (m2_ctx),
+    .copy_next_i        (m2_rpt.next),
+    .copy_cum_i         (m2_rpt.cum),
+    .copy_issued_i      (m2_rpt.issued),
+    .settle_clear_o     (settle_clear),
+    .settle_clear_ctx_o (settle_clear_ctx),
+    .valid_o            (d2_valid),
+    .settle_o           (d2_settle),
+    .ctx_o              (d2_ctx),
+    .release_grants_o   (release_grants),
+    .outstanding_after_o(outstanding_after),
+    .bad_o              (d2_bad),
+    .rel_rd_o           (rel_rd),
+    .rel_rd_ctx_o       (rel_rd_ctx),
+    .rel_rdata_i        (rel_rdata),
+    .rel_wr_o           (rel_wr),
+    .rel_wr_ctx_o       (rel_wr_ctx),
+    .rel_wr_data_o      (rel_wr_data)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      settle_cand_valid_q <= 1'b0;
-      settle_cand_q <= '0;
-    end else begin
-      settle_cand_valid_q <= settle_any;
-      settle_cand_q <= settle_pick;
-    end
-  end
-
-  always_comb begin
-    d0_op  = DopNone;
-    d0_ctx = '0;
-    if (done_valid_i) begin
-      d0_op  = DopDone;
-      d0_ctx = done_i.ctx;
-    end else if (settle_cand_valid_q && settle_q[settle_cand_q]) begin
-      d0_op  = DopSettle;
-      d0_ctx = settle_cand_q;
-    end
-  end
-
-  // DONE LANE RAMS
-  rel_state_t rel_rdata;
-  logic d2_valid;
-  dop_e d2_op;
-  logic [CtxW-1:0] d2_ctx;
-  rel_state_t d2_rel;
-
+  // The release positions stay here, where the testbench reads them.
   chb_ram_1r1w #(
     .Words(NumVoqs),
-    .Width($bits(rel_state_t))
+    .Width(RelW)
   ) u_rel_ram (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .rd_en_i  (d0_op != DopNone),
-    .rd_addr_i(d0_ctx),
+    .rd_en_i  (rel_rd),
+    .rd_addr_i(rel_rd_ctx),
     .rd_data_o(rel_rdata),
-    .wr_en_i  (d2_valid),
-    .wr_addr_i(d2_ctx),
-    .wr_data_i(d2_rel)
+    .wr_en_i  (rel_wr),
+    .wr_addr_i(rel_wr_ctx),
+    .wr_data_i(rel_wr_data)
   );
-
-  // The copy may trail the message lane by a few cycles, which only delays a release.
-  chb_ram_1r1w #(
-    .Words(NumVoqs),
-    .Width($bits(rpt_copy_t))
-  ) u_copy_ram (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .rd_en_i  (d0_op != DopNone),
-    .rd_addr_i(d0_ctx),
-    .rd_data_o(copy_rdata),
-    .wr_en_i  (m2_valid),
-    .wr_addr_i(m2_ctx),
-    .wr_data_i(m2_copy)
-  );
-
-  // DONE LANE, STAGE 1
-  logic d1_valid;
-  dop_e d1_op;
-  logic [CtxW-1:0] d1_ctx;
-  logic d1_skipped;
-  logic [31:0] d1_cum;
-  logic d1_rel_valid;
-  logic d1_copy_valid;
-  logic d3_valid;
-  logic [CtxW-1:0] d3_ctx;
-  rel_state_t d3_rel;
-
-  rel_state_t rel_fwd;
-  rpt_copy_t copy_in;
-  rel_state_t rel_new;
-  logic [SeqW-1:0] next_after;
-  logic [SeqW-1:0] quiet_diff;
-  logic quiet;
-  logic cell_ahead;
-  logic cell_ok;
-  logic report_ahead;
-  logic report_in_range;
-  logic report_over_cell;
-  logic use_cell;
-  logic use_report;
-  logic d1_bad;
-
-  always_comb begin
-    if (d2_valid && d2_ctx == d1_ctx) rel_fwd = d2_rel;
-    else if (d3_valid && d3_ctx == d1_ctx) rel_fwd = d3_rel;
-    else rel_fwd = d1_rel_valid ? rel_rdata : '0;
-    copy_in = d1_copy_valid ? copy_rdata : '0;
-  end
-
-  // Candidates are compared in parallel: the cell's count, the last report's count once every
-  // sequence number below its next_seq is done, and the current release position.
-  always_comb begin
-    rel_new = rel_fwd;
-    next_after = (d1_op == DopDone) ? rel_fwd.done_next + 1'b1 : rel_fwd.done_next;
-    quiet_diff = next_after - copy_in.next;
-    quiet = !quiet_diff[SeqW-1];
-    cell_ahead = (d1_op == DopDone) && !d1_skipped && ahead32(d1_cum, rel_fwd.released);
-    cell_ok = within_granted(d1_cum, copy_in.issued);
-    report_ahead = quiet && ahead32(copy_in.cum, rel_fwd.released);
-    report_in_range = within_granted(copy_in.cum, copy_in.issued);
-    report_over_cell = ahead32(copy_in.cum, d1_cum);
-    use_cell = cell_ahead && cell_ok;
-    use_report = report_ahead && report_in_range && (!use_cell || report_over_cell);
-    d1_bad = cell_ahead && !cell_ok;
-    rel_new.done_next = next_after;
-    if (use_report) rel_new.released = copy_in.cum;
-    else if (use_cell) rel_new.released = d1_cum;
-  end
-
-  // DONE LANE, STAGE 2 REGISTERS
-  logic [IssuedW-1:0] d2_old_released;
-  logic [IssuedW-1:0] d2_issued;
-  logic d2_bad;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      d1_valid <= 1'b0;
-      d1_op <= DopNone;
-      d1_ctx <= '0;
-      d1_skipped <= 1'b0;
-      d1_cum <= '0;
-      d1_rel_valid <= 1'b0;
-      d1_copy_valid <= 1'b0;
-      d2_valid <= 1'b0;
-      d2_op <= DopNone;
-      d2_ctx <= '0;
-      d2_rel <= '0;
-      d2_old_released <= '0;
-      d2_issued <= '0;
-      d2_bad <= 1'b0;
-      d3_valid <= 1'b0;
-      d3_ctx <= '0;
-      d3_rel <= '0;
-    end else begin
-      d1_valid <= (d0_op != DopNone);
-      d1_op <= d0_op;
-      d1_ctx <= d0_ctx;
-      d1_skipped <= done_i.skipped;
-      d1_cum <= done_i.credit_cum;
-      d1_rel_valid <= rel_valid_q[d0_ctx];
-      d1_copy_valid <= rpt_valid_q[d0_ctx];
-      d2_valid <= d1_valid;
-      d2_op <= d1_op;
-      d2_ctx <= d1_ctx;
-      d2_rel <= rel_new;
-      d2_old_released <= rel_fwd.released[31:GrantShift];
-      d2_issued <= copy_in.issued;
-      d2_bad <= d1_bad;
-      d3_valid <= d2_valid;
-      d3_ctx <= d2_ctx;
-      d3_rel <= d2_rel;
-    end
-  end
 
   // RELEASE IN WHOLE GRANTS
-  logic [IssuedW-1:0] release_grants;
-  logic [IssuedW-1:0] outstanding_after;
   logic [AdapterW-1:0] d2_src;
   logic [AdapterW-1:0] m2_src;
+  logic [ClassW-1:0] d2_cls;
+  logic [ClassW-1:0] m2_cls;
   logic issue_commit;
 
-  assign release_grants = d2_valid ? d2_rel.released[31:GrantShift] - d2_old_released : '0;
-  assign outstanding_after = d2_issued - d2_rel.released[31:GrantShift];
   assign d2_src = AdapterW'(d2_ctx >> ClassW);
   assign m2_src = AdapterW'(m2_ctx >> ClassW);
+  assign d2_cls = d2_ctx[ClassW-1:0];
+  assign m2_cls = m2_ctx[ClassW-1:0];
   assign issue_commit = m2_valid && m2_op == OpIssue && m2_granted;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -547,13 +402,11 @@ module chb_egress_credit
   logic [TimeW-1:0] sync_cnt_q;
   logic sync_active_q;
   logic [AdapterW-1:0] sync_ptr_q;
-  logic [CtxW-1:0] sync_base;
   logic [NumClasses-1:0] sync_mask;
   logic sync_step;
   logic sync_start;
 
-  assign sync_base = {sync_ptr_q, ClassW'(0)};
-  assign sync_mask = unacked_q[sync_base+:NumClasses] | held_q[sync_base+:NumClasses];
+  assign sync_mask = unacked_q[sync_ptr_q] | held_q[sync_ptr_q];
   assign sync_start = glb_i.enable && (cfg_i.sync_interval != '0)
                     && (sync_cnt_q >= cfg_i.sync_interval - 16'd1);
   // The sweep yields the pending output to an urgent grant.
@@ -593,8 +446,8 @@ module chb_egress_credit
     rd_mask_d = rd_mask_q;
 
     if (gnt_rd_valid_i) begin
-      gnt_new_d[rd_base+:NumClasses] = '0;
-      gnt_sync_d[rd_base+:NumClasses] = '0;
+      gnt_new_d[gnt_rd_src_i] = '0;
+      gnt_sync_d[gnt_rd_src_i] = '0;
       rd_active_d = (rd_mask_new != '0);
       rd_mask_d = rd_mask_new;
     end else if (m0_op == OpRead) begin
@@ -602,15 +455,14 @@ module chb_egress_credit
       rd_active_d = !rd_last;
     end
 
-    if (d0_op == DopSettle) settle_d[settle_cand_q] = 1'b0;
+    if (settle_clear) settle_d[settle_clear_ctx] = 1'b0;
 
-    if (sync_step)
-      gnt_sync_d[sync_base+:NumClasses] = gnt_sync_d[sync_base+:NumClasses] | sync_mask;
+    if (sync_step) gnt_sync_d[sync_ptr_q] = gnt_sync_d[sync_ptr_q] | sync_mask;
 
     // Done lane results
     if (d2_valid) begin
       rel_valid_d[d2_ctx] = 1'b1;
-      if (outstanding_after == '0) held_d[d2_ctx] = 1'b0;
+      if (outstanding_after == '0) held_d[d2_src][d2_cls] = 1'b0;
     end
 
     // Message lane results, after the done lane so a new report wins
@@ -618,13 +470,13 @@ module chb_egress_credit
       rpt_valid_d[m2_ctx] = 1'b1;
       if (m2_accept || issue_commit) begin
         wants_d[m2_ctx]   = wants_more(m2_rpt.backlog, m2_rpt.issued[15:0], m2_rpt.acked);
-        unacked_d[m2_ctx] = (m2_rpt.issued[15:0] != m2_rpt.acked);
+        unacked_d[m2_src][m2_cls] = (m2_rpt.issued[15:0] != m2_rpt.acked);
       end
       if (m2_accept) begin
         settle_d[m2_ctx] = 1'b1;
-        if (m2_rpt.backlog == '0) held_d[m2_ctx] = 1'b1;
+        if (m2_rpt.backlog == '0) held_d[m2_src][m2_cls] = 1'b1;
       end
-      if (issue_commit) gnt_new_d[m2_ctx] = 1'b1;
+      if (issue_commit) gnt_new_d[m2_src][m2_cls] = 1'b1;
     end
   end
 
@@ -746,13 +598,11 @@ module chb_egress_credit
   `CHB_ASSERT(a_total_never_negative, d2_valid |-> total_avail >= (TotalW + 1)'(release_grants))
   `CHB_ASSERT(a_source_never_negative, d2_valid |-> src_avail >= (SrcOutW + 1)'(release_grants))
   `CHB_ASSERT(a_read_one_at_a_time, gnt_rd_valid_i |-> !rd_active_q && !m1_read && !m2_read)
-  `CHB_ASSERT(a_done_ctx_range, done_valid_i |-> 32'(done_i.ctx) < NumVoqs)
-  `CHB_ASSERT_KNOWN(a_done_valid_known, done_valid_i)
   `CHB_ASSERT_KNOWN(a_report_valid_known, report_valid_i)
   `CHB_ASSERT_KNOWN(a_rd_valid_known, gnt_rd_valid_i)
   `CHB_ASSERT_KNOWN(a_msg_valid_known, gnt_msg_valid_o)
   `CHB_ASSERT_KNOWN(a_pend_valid_known, gnt_pend_valid_o)
-  `CHB_COVER(c_report_release, d2_valid && d2_op == DopSettle && release_grants != '0)
+  `CHB_COVER(c_report_release, d2_valid && d2_settle && release_grants != '0)
   `CHB_COVER(c_grant, issue_commit)
   `CHB_COVER(c_grant_cancel, m2_valid && m2_op == OpIssue && !m2_granted)
   `CHB_COVER(c_stale_report, report_stale_o)

@@ -35,10 +35,12 @@ rtl/chb_ctrl_grant_sched.sv
 rtl/chb_ctrl_tx.sv
 rtl/chb_ctrl_rx.sv
 rtl/chb_req_credit.sv
+rtl/chb_egress_release.sv
 rtl/chb_egress_credit.sv
 rtl/chb_ctrl_engine.sv
 rtl/chb_regs.sv
 rtl/chb_voq_flush.sv
+rtl/chb_voq_cells.sv
 rtl/chb_voq_admit.sv
 rtl/chb_voq_mgr.sv
 rtl/chb_spray_arb.sv

@@ -9,6 +9,7 @@ rtl/chb_ctrl_pick.sv
 rtl/chb_ctrl_rx.sv
 rtl/chb_ctrl_tx.sv
 rtl/chb_egress_arb.sv
+rtl/chb_egress_release.sv
 rtl/chb_egress_credit.sv
 rtl/chb_egress_out.sv
 rtl/chb_egress_sched.sv
@@ -44,6 +45,7 @@ rtl/chb_segmenter.sv
 rtl/chb_spray.sv
 rtl/chb_spray_arb.sv
 rtl/chb_spray_thresh.sv
+rtl/chb_voq_cells.sv
 rtl/chb_voq_admit.sv
 rtl/chb_voq_flush.sv
 rtl/chb_voq_mgr.sv

@@ -6,6 +6,7 @@ rtl/chb_ram_1r1w.sv
 rtl/chb_ctrl_pick.sv
 rtl/chb_req_credit.sv
 rtl/chb_ctrl_grant_sched.sv
+rtl/chb_egress_release.sv
 rtl/chb_egress_credit.sv
 rtl/chb_ctrl_tx.sv
 rtl/chb_ctrl_rx.sv
