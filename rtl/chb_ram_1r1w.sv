@@ -61,16 +61,40 @@ module chb_ram_1r1w #(
       end
     end
 
-    assign rd_data_o = Width'(tile_rdata[rd_row_q]);
+    // The row count need not be a power of two, so the rows are read through a select.
+    logic [Cols*64-1:0] row_rdata;
+
+    always_comb begin
+      row_rdata = '0;
+      for (int r = 0; r < Rows; r++) begin
+        if (rd_row_q == RowW'(r)) row_rdata = tile_rdata[r];
+      end
+    end
+
+    assign rd_data_o = Width'(row_rdata);
   end else begin : g_flops
     // FLOP ARRAY
     logic [Width-1:0] mem_q[Words];
     logic [Width-1:0] rd_data_q;
+    logic [Width-1:0] rd_word;
+
+    // A depth that is not a power of two is read through a select over its words, so an
+    // address past the last word reads zero instead of leaving the array.
+    if ((1 << AddrW) == Words) begin : g_pow2
+      assign rd_word = mem_q[rd_addr_i];
+    end else begin : g_select
+      always_comb begin
+        rd_word = '0;
+        for (int w = 0; w < Words; w++) begin
+          if (rd_addr_i == AddrW'(w)) rd_word = mem_q[w];
+        end
+      end
+    end
 
     // A read of the address written in the same cycle returns the old data.
     always_ff @(posedge clk_i) begin
       if (wr_en_i) mem_q[wr_addr_i] <= wr_data_i;
-      if (rd_en_i) rd_data_q <= mem_q[rd_addr_i];
+      if (rd_en_i) rd_data_q <= rd_word;
     end
 
     assign rd_data_o = rd_data_q;
