@@ -193,7 +193,16 @@ Failure and rejoin
   for at most ``flap_hold`` cycles (its first join after reset included) doubles it,
   up to 8 times ``clean_interval``. A later failure restores ``clean_interval``.
 
-``ev_o.plane_down`` and ``ev_o.plane_up`` pulse for each failure and each rejoin.
+``ev_o.plane_down`` and ``ev_o.plane_up`` pulse for each failure and each rejoin, in
+the cycle after it. With ``plane_down`` the cause bits show which conditions held in the
+failing cycle, and more than one can be set:
+
+* ``down_errors``, the window count over the threshold;
+* ``down_keepalive``, keepalives absent;
+* ``down_link``, link down.
+
+``ev_o.unreach_flush`` pulses with each ``flush_valid_o``. The register block counts
+each of these (see the register map).
 
 .. list-table::
    :header-rows: 1
@@ -230,6 +239,40 @@ became unreachable, and again every R x ``NumAdapters`` cycles while it stays so
 Reachability that comes and goes between two samples is not seen. Requests can come in
 consecutive cycles for different destinations, so the VOQ manager must take one every
 cycle.
+
+Plane health tests
+~~~~~~~~~~~~~~~~~~
+
+The testbench in ``dv/unit/plane_health`` runs plane health alone in the proof build (4
+adapters, 4 planes) against a cycle model written from the rules above, and compares
+every output in every cycle. The stimulus is applied at the falling edge, and keepalives
+arrive every 16 cycles on each plane unless a test stops them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - run
+     - what it drives and checks beyond the model
+   * - ``err_burst``
+     - bursts of exactly the threshold (plane stays up) and one more (plane fails),
+       three failures counted as error rate
+   * - ``keepalive``
+     - keepalives stopped and resumed three times, receive-live and mask low
+   * - ``link_down``
+     - link down for 1 to 30 cycles, three times
+   * - ``flap``
+     - failures soon after each rejoin give clean intervals of 1, 2, 4, 8 and 8 times
+       the setting and 1 after a long run, and a failure exactly ``flap_hold`` cycles
+       after a rejoin doubles while one a cycle later does not
+   * - ``reach``
+     - bitmaps leaving one destination unreachable (flushed), aging out, one plane
+       covering every destination (no flush), and destinations above
+       ``adapter_count`` never flushed
+   * - ``random``, ``random_s2``
+     - random errors, keepalive loss, link changes, bitmaps and plane enables
+   * - ``reset_mid``
+     - five resets in mid-operation, each followed by a fresh join
 
 Configuration
 -------------

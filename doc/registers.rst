@@ -216,6 +216,14 @@ cycle afterwards. Counter ``n`` is at ``0x1000 + 4 * n``.
      - link cause 0 framing, 1 header CRC, 2 payload CRC, 3 illegal type, 4 not for
        this adapter, 5 bad source, 6 wrong plane, 7 receive overrun, 8 transmit drop
        while the plane is down
+   * - 256 + plane
+     - plane went down with its error count over the threshold
+   * - 264 + plane
+     - plane went down with its keepalives absent
+   * - 272 + plane
+     - plane went down with its link down
+   * - 280
+     - flush requests for destinations reachable on no plane
 
 Interrupts
 ----------

@@ -466,6 +466,10 @@ package chb_pkg;
   typedef struct packed {
     logic [NumPlanes-1:0] plane_down;
     logic [NumPlanes-1:0] plane_up;
+    logic [NumPlanes-1:0] down_errors;  // causes of each failure, more than one may be set
+    logic [NumPlanes-1:0] down_keepalive;
+    logic [NumPlanes-1:0] down_link;
+    logic unreach_flush;
   } ph_ev_t;
 
   // CRC FUNCTIONS

@@ -54,6 +54,7 @@ module chb_plane_health
   logic [NumPlanes-1:0] failed_q;
   logic [NumPlanes-1:0] failed_d;
   logic [NumPlanes-1:0] present;
+  logic [NumPlanes-1:0] over_errors;
   logic [NumPlanes-1:0] fail_cond;
   logic [NumPlanes-1:0] dirty;
   logic [NumPlanes-1:0][CleanW-1:0] clean_target;
@@ -67,7 +68,8 @@ module chb_plane_health
       err_count_d[p] = (rx_error_i[p] && (err_base != '1)) ? err_base + 1'b1 : err_base;
 
       present[p] = ka_age_q[p] < cfg_i.keepalive_timeout;
-      fail_cond[p] = !link_up_i[p] || !present[p] || (err_count_d[p] > {1'b0, cfg_i.err_threshold});
+      over_errors[p] = err_count_d[p] > {1'b0, cfg_i.err_threshold};
+      fail_cond[p] = !link_up_i[p] || !present[p] || over_errors[p];
       dirty[p] = fail_cond[p] || rx_error_i[p];
       clean_target[p] = CleanW'(cfg_i.clean_interval) << shift_q[p];
 
@@ -98,6 +100,8 @@ module chb_plane_health
     end
   end
 
+  ph_ev_t ev_q;
+
   // A plane starts failed and joins only after keepalives have been clean for the interval.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -109,7 +113,7 @@ module chb_plane_health
       failed_q <= '1;
       spray_mask_o <= '0;
       rx_live_o <= '0;
-      ev_o <= '0;
+      ev_q <= '0;
     end else begin
       ka_age_q <= ka_age_d;
       err_count_q <= err_count_d;
@@ -120,8 +124,11 @@ module chb_plane_health
       for (int p = 0; p < NumPlanes; p++) begin
         spray_mask_o[p] <= cfg_i.plane_enable[p] && link_up_i[p] && !failed_d[p];
         rx_live_o[p] <= link_up_i[p] && (ka_age_d[p] < cfg_i.keepalive_timeout);
-        ev_o.plane_down[p] <= !failed_q[p] && failed_d[p];
-        ev_o.plane_up[p] <= failed_q[p] && !failed_d[p];
+        ev_q.plane_down[p] <= !failed_q[p] && failed_d[p];
+        ev_q.plane_up[p] <= failed_q[p] && !failed_d[p];
+        ev_q.down_errors[p] <= !failed_q[p] && over_errors[p];
+        ev_q.down_keepalive[p] <= !failed_q[p] && !present[p];
+        ev_q.down_link[p] <= !failed_q[p] && !link_up_i[p];
       end
     end
   end
@@ -214,6 +221,11 @@ module chb_plane_health
     .wr_addr_i(scan_dest_q),
     .wr_data_i(visits_wr)
   );
+
+  always_comb begin
+    ev_o = ev_q;
+    ev_o.unreach_flush = flush_valid_o;
+  end
 
   // Only the adapter count of the global settings is used here.
   /* verilator lint_off UNUSEDSIGNAL */

@@ -91,7 +91,9 @@ module chb_regs
   localparam int unsigned SlotPlaneDown = 80;  // one per plane
   localparam int unsigned SlotPlaneUp = 88;  // one per plane
   localparam int unsigned SlotLink = 128;  // 16 words per link, 9 used
-  localparam int unsigned NumSlots = 1 << $clog2(SlotLink + 16 * NumPlanes);  // power of two
+  localparam int unsigned SlotPhCause = 256;  // 8 words per cause, one per plane
+  localparam int unsigned SlotUnreachFlush = SlotPhCause + 24;
+  localparam int unsigned NumSlots = 1 << $clog2(SlotUnreachFlush + 1);  // power of two
   localparam int unsigned SlotW = $clog2(NumSlots);
   localparam int unsigned LinkCauses = 9;
 
@@ -356,7 +358,15 @@ module chb_regs
       increment[SlotLink+16*p+7] = 16'(link_ev_i[p].rx_overrun);
       increment[SlotLink+16*p+8] = 16'(link_ev_i[p].tx_down_drop);
       for (int i = 0; i < LinkCauses; i++) slot_used[SlotLink+16*p+i] = 1'b1;
+      increment[SlotPhCause+p] = 16'(ph_ev_i.down_errors[p]);
+      increment[SlotPhCause+8+p] = 16'(ph_ev_i.down_keepalive[p]);
+      increment[SlotPhCause+16+p] = 16'(ph_ev_i.down_link[p]);
+      slot_used[SlotPhCause+p] = 1'b1;
+      slot_used[SlotPhCause+8+p] = 1'b1;
+      slot_used[SlotPhCause+16+p] = 1'b1;
     end
+    increment[SlotUnreachFlush] = 16'(ph_ev_i.unreach_flush);
+    slot_used[SlotUnreachFlush] = 1'b1;
   end
 
   // COUNTERS
