@@ -277,6 +277,10 @@ in 1/64 byte. Each cycle it gains the sum of ``port_rate`` over ports whose
 400 Gb/s that is one grant every 23 cycles. The scheduler has one grant in flight at a
 time and issues at most one every 6 cycles.
 
+The class is chosen from the candidates of the previous cycle and the source from those
+of the current one. A class that gains its first candidate is therefore seen a cycle
+later, and a class whose last candidate has just gone costs a cycle with no grant.
+
 A new grant flags its source urgent to the engine. When the engine reads a source,
 every context of it with a new grant or a sync flag gets one grant message.
 
