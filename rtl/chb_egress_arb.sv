@@ -57,6 +57,15 @@ module chb_egress_arb
   deficit_t [NumClasses-1:0] neg_quantum;
   logic [NumClasses-1:0] strict;
   logic [NumPorts-1:0][13:0] port_rate;
+  logic [NumClasses-1:0][DeficitW-1:0] quantum_d;
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      logic [7:0] weight;
+      weight = (cfg_i.class_weight[c] == '0) ? 8'd1 : cfg_i.class_weight[c];
+      quantum_d[c] = DeficitW'(weight) << QuantumShift;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -66,10 +75,8 @@ module chb_egress_arb
       port_rate <= '0;
     end else begin
       for (int c = 0; c < NumClasses; c++) begin
-        quantum[c] <= DeficitW'((cfg_i.class_weight[c] == '0) ? 8'd1 : cfg_i.class_weight[c])
-            << QuantumShift;
-        neg_quantum[c] <= -(deficit_t'((cfg_i.class_weight[c] == '0) ? 8'd1 : cfg_i.class_weight[c])
-            << QuantumShift);
+        quantum[c] <= quantum_d[c];
+        neg_quantum[c] <= -deficit_t'(quantum_d[c]);
       end
       strict <= cfg_i.class_strict;
       port_rate <= cfg_i.port_rate;
