@@ -181,10 +181,10 @@ simulators give the figures below (``make test TESTS=dv/unit/egress_sched``).
      - 34,379 segments with an end and then a start, none out of order
    * - ``imix``
      - IMIX on six ports
-     - 110 bytes per cycle
+     - 111 bytes per cycle
    * - ``strict``
      - two strict classes at 41 % of the bus, two DWRR classes, random sizes
-     - strict order held on 7,926 requests
+     - strict order held on 8,164 requests
    * - ``dwrr``
      - weights 1, 2, 4 and 8 on one port, 1,500, 64, 64 to 1,500 and IMIX bytes
      - shares within 1 % of 1/15, 2/15, 4/15 and 8/15 over 146,000 cycles, 118
@@ -195,7 +195,7 @@ simulators give the figures below (``make test TESTS=dv/unit/egress_sched``).
    * - ``pause``, ``pause_seed4``, ``pause_mix``
      - all ports toggling pause, 64 to 1,500 bytes, IMIX, 64-byte and jumbo ports,
        host ready 70 % in the first two
-     - latest start 35, 35 and 40 cycles after the pause
+     - latest start 34, 35 and 40 cycles after the pause
    * - ``pause_jumbo``
      - jumbo packets join a 64-byte stream and a port whose request follows one of
        them is paused at once
@@ -211,6 +211,6 @@ simulators give the figures below (``make test TESTS=dv/unit/egress_sched``).
 The throughput targets of the unit are 128 bytes of lanes per cycle at 1,500 bytes and
 two packets per cycle at 64 bytes. A 1,500-byte packet fills 94 lanes, so a full bus
 carries 127.7 bytes of it per cycle. With short and long packets mixed in one queue the
-bound stays at the longest and limits the packets in flight, which costs bus cycles (110
+bound stays at the longest and limits the packets in flight, which costs bus cycles (111
 bytes per cycle at IMIX, 118 in the ``dwrr`` run). Both stay above 87 bytes per cycle,
 which is 400 Gb/s at 575 MHz.
