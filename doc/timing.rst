@@ -136,12 +136,12 @@ same script, file list and settings, made after their last changes.
      - ``clean_q[92]/QN``
      - ``hold_q[96]/D``
    * - ``chb_reasm``
-     - 353,161
+     - 345,808
      - 202
-     - 183,584
-     - 39
-     - ``u_writer.p_q[2183]/QN``
-     - ``u_writer.p_q[2270]/D``
+     - 182,936
+     - 27
+     - ``rsq_i[10]``
+     - ``u_rebuild.s1_state_q[1]/D``
    * - ``chb_regs``
      - 25,234
      - 0
