@@ -22,8 +22,8 @@ A host beat goes through these stages in order:
   admission answers;
 * placement (``chb_seg_pool``), which places header and data bytes in open cells,
   opens and closes cells, keeps the pool of open cells and its timers
-  (``chb_seg_timers``), and gives back admitted cells it will not use
-  (``chb_seg_ret``);
+  (``chb_seg_timers``), takes buffers from a free list, and gives back admitted cells
+  it will not use (``chb_seg_ret``);
 * cell storage (``chb_seg_cellbuf``), where the bytes are turned to their offset and
   written into lane RAMs, and closed cells wait to be read out;
 * the CRC stage (``chb_seg_crc``) and an output queue of two cells.
@@ -135,9 +135,9 @@ releases its reservation. A cell is given back in these cases:
 * on a flush, the VOQ's open cell, which is dropped;
 * on a flush, the cells that the VOQ's packet in progress has not opened yet.
 
-A return leaves a queue of four at most one per cycle. Placement gives back at most one
-dropped packet per cycle and waits while the queue has no room for it, so that a flush
-always finds room. No cell without payload is sent.
+Returns wait in a queue of four and leave at most one per cycle. Placement gives back
+at most one dropped packet per cycle and waits while the queue has no room for it, so
+that a flush always finds room. No cell without payload is sent.
 
 A refused packet is dropped whole and counted as an admission drop.
 
