@@ -14,6 +14,7 @@ rtl/chb_seg_queue.sv
 rtl/chb_seg_cellbuf.sv
 rtl/chb_seg_mcast.sv
 rtl/chb_segmenter.sv
+rtl/chb_link_crc.sv
 rtl/chb_link_tx.sv
 rtl/chb_link_rx.sv
 rtl/chb_plane_health.sv
@@ -38,10 +39,12 @@ rtl/chb_ctrl_grant_sched.sv
 rtl/chb_ctrl_tx.sv
 rtl/chb_ctrl_rx.sv
 rtl/chb_req_credit.sv
+rtl/chb_egress_release.sv
 rtl/chb_egress_credit.sv
 rtl/chb_ctrl_engine.sv
 rtl/chb_regs.sv
 rtl/chb_voq_flush.sv
+rtl/chb_voq_cells.sv
 rtl/chb_voq_admit.sv
 rtl/chb_voq_mgr.sv
 rtl/chb_spray_arb.sv
