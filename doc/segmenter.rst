@@ -385,7 +385,7 @@ Timing
 ------
 
 Timing at 575 MHz has not been closed. Synthesis of the whole unit at the slow corner
-(the segmenter's run of ``make synth-units``) misses the 1,739 ps clock by 10.9 ns, on a
+(the segmenter's run of ``make synth-units``) misses the 1,739 ps clock by 11.1 ns, on a
 path from the parse register through the request stage into the pool's close register.
 Earlier runs of each stage alone gave these longest paths:
 

@@ -164,12 +164,12 @@ same script, file list and settings, made after their last changes.
      - ``s1_arr_q[63]/QN``
      - ``u_ctx_ram.g_macro.g_row[10].g_col[0].u_tile/wdata_in[27]``
    * - ``chb_segmenter``
-     - 372,715
+     - 370,134
      - 255
-     - 438,214
-     - -10,863
-     - ``u_parse.out_group_q[1051]/QN``
-     - ``u_pool.close_q[0]/D``
+     - 438,085
+     - -11,131
+     - ``u_parse.out_group_q[1080]/QN``
+     - ``u_pool.close_q[4]/D``
    * - ``chb_spray``
      - 150,000
      - 32
@@ -267,14 +267,15 @@ synth-units``, made alone through ``tools/synth.sh``, gave:
      - 579,420
      - -11,490
    * - after
-     - 372,715
+     - 370,134
      - 255
-     - 438,214
-     - -10,863
+     - 438,085
+     - -11,131
 
-The run took 13 minutes on a loaded machine and 1.4 GB, against 10 minutes and
-11.6 GB before. The placement stage still misses the clock by about as much as
-before, because it has not been pipelined.
+The run took 16 minutes on a heavily loaded machine and 1.4 GB, against 10 minutes and
+11.6 GB before. The placement stage still misses the clock by about as much as before,
+because it has not been pipelined. Taking buffers from a free list instead of a search
+did not move the worst path, which enters the pool from the request stage.
 
 Whole block
 -----------

@@ -118,7 +118,7 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | loss of a flow's last cells | Not built: the resequencer has no input for a report's next send sequence (design review P2). |
 | low-buffer watermark | Not built (design review R2 and P4). |
 | gap timeout over many gaps | Not built (design review P5). |
-| timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in 5 of 13 units: segmenter by 10.9 ns (the pool places three operations in series in one cycle), spray by 1.2 ns, VOQ manager by 297 ps, request and credit by 155 ps and egress credit by 34 ps. `doc/timing.rst` has the paths. `make synth` of the whole block needs more than 15 GB and has not completed. |
+| timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in 5 of 13 units: segmenter by 11.1 ns (the pool places three operations in series in one cycle and is not pipelined yet), spray by 1.2 ns, VOQ manager by 297 ps, request and credit by 155 ps and egress credit by 34 ps. `doc/timing.rst` has the paths. `make synth` of the whole block needs more than 15 GB and has not completed. |
 | egress length bound | The egress scheduler charges a requested packet at the longest packet its queue has held since it was last empty, until the packet's length arrives. A queue that mixes short and long packets and never empties gets fewer packets in flight (110 bytes per cycle in the unit's `imix` run, against 120 with the earlier running estimate, which did not hold the pause bound). |
 | system testbench | Written from the specification and run against the RTL by `make test-system`, which CI does not run yet. Its runs fail today, the first seen cause being the credit assertion above, so the top-level targets are neither met nor measured. |
 | coverage, formal, mutants | Line and branch coverage, the SymbiYosys proofs and the mutation runs are not part of CI yet. The 30 mutation rows are drawn in `dv/mutants/mutants.tsv`. |
