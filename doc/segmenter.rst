@@ -22,8 +22,8 @@ A host beat goes through these stages in order:
   admission answers;
 * placement (``chb_seg_pool``), which places header and data bytes in open cells,
   opens and closes cells, keeps the pool of open cells and its timers
-  (``chb_seg_timers``), takes buffers from a free list, and gives back admitted cells
-  it will not use (``chb_seg_ret``);
+  (``chb_seg_timers``), takes buffers from a free list (``chb_seg_free``), and gives
+  back admitted cells it will not use (``chb_seg_ret``);
 * cell storage (``chb_seg_cellbuf``), where the bytes are turned to their offset and
   written into lane RAMs, and closed cells wait to be read out;
 * the CRC stage (``chb_seg_crc``) and an output queue of two cells.

@@ -130,8 +130,7 @@ module chb_seg_cellbuf
       head_end = (end_pos > 9'(CellEnd)) ? 9'(CellEnd) : end_pos;
       spill_end = (end_pos > 9'(CellEnd)) ? end_pos - 9'(CellEnd) : 9'd0;
       first_lane = 4'(w_q[j].pos >> 4);
-      last_lane = (spill_end != '0) ? 4'((spill_end - 9'd1) >> 4) :
-                  4'((end_pos - 9'd1) >> 4);
+      last_lane = (spill_end != '0) ? 4'((spill_end - 9'd1) >> 4) : 4'((end_pos - 9'd1) >> 4);
 
       // bytes already in the first lane
       prev = carry_q[w_q[j].entry];
@@ -285,10 +284,10 @@ module chb_seg_cellbuf
             end
           end
         end
-        rd_voq_q   <= head.voq;
-        rd_meta_q  <= head.meta;
-        rd_ends_q  <= head.ends;
-        rd_slot_q  <= slot_q[head.buffer];
+        rd_voq_q  <= head.voq;
+        rd_meta_q <= head.meta;
+        rd_ends_q <= head.ends;
+        rd_slot_q <= slot_q[head.buffer];
       end
     end
   end

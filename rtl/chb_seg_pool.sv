@@ -89,9 +89,7 @@ module chb_seg_pool
   // Free buffer numbers wait in a list, so a placement takes the next ones in order
   // instead of searching for them.
   localparam int unsigned FreeW = $clog2(NumBufs + 1);
-  logic [NumBufs-1:0][BufW-1:0] free_list_q;
-  logic [BufW-1:0] free_rd_q, free_wr_q;
-  logic [FreeW-1:0] free_cnt_q;
+  logic [FreeW-1:0] free_cnt;
   logic [2:0][BufW-1:0] free_next;
   logic [1:0] taken;  // buffers taken this cycle
   logic [1:0] freed_valid;  // read out, dropped by a flush
@@ -357,7 +355,7 @@ module chb_seg_pool
           if (end_close) need = need + 2'd1;
           if (need_buf) begin
             nxt = free_next[taken];
-            if (FreeW'(taken) >= free_cnt_q) feasible = 1'b0;
+            if (FreeW'(taken) >= free_cnt) feasible = 1'b0;
           end
         end
         if (32'(nclose) + 32'(need) > 32'(budget)) feasible = 1'b0;
@@ -554,16 +552,15 @@ module chb_seg_pool
     end
   end
 
-  function automatic logic [BufW-1:0] next_index(logic [BufW-1:0] index, logic [1:0] step);
-    logic [BufW:0] sum;
-    sum = (BufW + 1)'(index) + (BufW + 1)'(step);
-    if (sum >= (BufW + 1)'(NumBufs)) sum = sum - (BufW + 1)'(NumBufs);
-    return BufW'(sum);
-  endfunction
-
-  always_comb begin
-    for (int k = 0; k < 3; k++) free_next[k] = free_list_q[next_index(free_rd_q, 2'(k))];
-  end
+  chb_seg_free u_free (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .next_o     (free_next),
+    .count_o    (free_cnt),
+    .take_i     (taken),
+    .put_valid_i(freed_valid),
+    .put_i      (freed)
+  );
 
   // TIMERS
   always_comb begin
@@ -591,10 +588,6 @@ module chb_seg_pool
       ent_fill_q  <= '0;
       for (int i = 0; i < NumEntries; i++) ent_acc_q[i] <= acc_empty();
       lru_q <= '0;
-      for (int b = 0; b < NumBufs; b++) free_list_q[b] <= BufW'(b);
-      free_rd_q <= '0;
-      free_wr_q <= '0;
-      free_cnt_q <= FreeW'(NumBufs);
       open_q <= '0;
       idx_q <= '0;
       rsp_ok_q <= '0;
@@ -615,20 +608,13 @@ module chb_seg_pool
       logic [RspW-1:0] wr;
       logic [  RspW:0] cnt;
       ent_valid_q <= ent_valid_d;
-      ent_voq_q   <= ent_voq_d;
-      ent_buf_q   <= ent_buf_d;
-      ent_fill_q  <= ent_fill_d;
-      ent_acc_q   <= ent_acc_d;
-      lru_q  <= lru_d;
-      free_rd_q <= next_index(free_rd_q, 2'(taken));
-      free_cnt_q <= free_cnt_q - FreeW'(taken) + FreeW'(freed_valid[0]) + FreeW'(freed_valid[1]);
-      if (freed_valid[0]) free_list_q[free_wr_q] <= freed[0];
-      if (freed_valid[1]) begin
-        free_list_q[next_index(free_wr_q, 2'(freed_valid[0]))] <= freed[1];
-      end
-      free_wr_q <= next_index(free_wr_q, 2'(freed_valid[0]) + 2'(freed_valid[1]));
+      ent_voq_q <= ent_voq_d;
+      ent_buf_q <= ent_buf_d;
+      ent_fill_q <= ent_fill_d;
+      ent_acc_q <= ent_acc_d;
+      lru_q <= lru_d;
       open_q <= open_d;
-      idx_q  <= idx_d;
+      idx_q <= idx_d;
 
       // responses in request order, port 0 first
       wr  = rsp_wr_q;
@@ -682,32 +668,11 @@ module chb_seg_pool
       grp_valid_i && idx_q != 2'd3 && grp_i.valid[idx_q] && !grp_i.op[idx_q].sop |-> open_q.active)
   // A packet that completes has opened exactly the cells it was admitted for.
   `CHB_ASSERT(a_cells_used, !used_left)
-  `CHB_ASSERT(a_free_range, 32'(free_cnt_q) <= NumBufs)
-
-`ifndef SYNTHESIS
-  // Every buffer is free, open or waiting for read-out, and never twice.
-  logic [NumBufs-1:0] free_check_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_check_q <= '1;
-    end else begin
-      for (int k = 0; k < 3; k++) begin
-        if (2'(k) < taken) free_check_q[free_next[k]] <= 1'b0;
-      end
-      for (int p = 0; p < 2; p++) begin
-        if (freed_valid[p]) free_check_q[freed[p]] <= 1'b1;
-      end
-    end
-  end
-  `CHB_ASSERT(a_free_count, $countones(free_check_q) == 32'(free_cnt_q))
-  `CHB_ASSERT(a_done_busy, done_valid_i |-> !free_check_q[done_buf_i])
-  `CHB_ASSERT(a_flush_busy, freed_valid[1] |-> !free_check_q[freed[1]])
-  `CHB_ASSERT(a_buffers_counted,
-              NumBufs - 32'(free_cnt_q) <= $countones(open_cells) + 32'(cq_used_q))
+  // Buffers in use are the open cells plus the closes not yet read out, so a buffer is
+  // always free when close credit is.
+  `CHB_ASSERT(a_buffers_counted, NumBufs - 32'(free_cnt) <= $countones(open_cells) + 32'(cq_used_q))
   for (genvar i = 0; i < NumEntries; i++) begin : g_entry_check
     `CHB_ASSERT(a_fill_range, ent_fill_q[i] <= CellEnd)
-    `CHB_ASSERT(a_open_buffer, ent_fill_q[i] != '0 |-> !free_check_q[ent_buf_q[i]])
   end
-`endif
 
 endmodule

@@ -48,7 +48,7 @@ module chb_seg_queue #(
     out_d = out_q;
     out_cnt_d = out_cnt_q;
     if (pop) begin
-      out_d[0] = out_q[1];
+      out_d[0]  = out_q[1];
       out_cnt_d = out_cnt_q - 2'd1;
     end
     if (rd_pend_q) begin

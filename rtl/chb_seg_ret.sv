@@ -29,12 +29,12 @@ module chb_seg_ret
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mem_q <= '0;
-      wr_q <= '0;
-      rd_q <= '0;
+      wr_q  <= '0;
+      rd_q  <= '0;
       cnt_q <= '0;
     end else begin
       logic [PtrW-1:0] wr;
-      logic [PtrW:0] cnt;
+      logic [  PtrW:0] cnt;
       wr  = wr_q;
       cnt = cnt_q - (PtrW + 1)'(pop);
       for (int p = 0; p < 2; p++) begin

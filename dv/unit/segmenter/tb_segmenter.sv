@@ -837,7 +837,7 @@ module tb_segmenter;
       accepted = pkts_accepted;
       while (pkts_accepted == accepted) tick(1);
       tick((k / 4) % 16);
-      flush_voq = VoqW'(voq);
+      flush_voq   = VoqW'(voq);
       flush_valid = 1'b1;
       tick(1);
       flush_valid = 1'b0;
