@@ -192,13 +192,13 @@ back to back, and the unit test checks them.
      - rate
      - checked against
    * - 1 to 32 active VOQs, random order
-     - 470 to 483 Gb/s
+     - 467 to 483 Gb/s
      - 400 Gb/s
    * - 32 active VOQs in strict turn
      - 438 Gb/s
      - 400 Gb/s
    * - 64 active VOQs, random order
-     - 298 Gb/s
+     - 293 to 298 Gb/s
      - 250 Gb/s
    * - 64 active VOQs in strict turn
      - 147 Gb/s (one cell per packet)
@@ -290,10 +290,11 @@ Performance
    * - 9,216-byte packets, without and with packing
      - 530 and 545 Gb/s
    * - IMIX (7:4:1 of 64, 576 and 1,500 bytes) with packing
-     - 518 Gb/s
+     - 508 to 518 Gb/s
 
 The rates are taken with the host sending back to back and the VOQ manager taking a cell
-every other cycle, so every large-packet figure is the cell rate of the VOQ manager.
+every other cycle, so every large-packet figure is the cell rate of the VOQ manager. A
+range gives the figures of the two simulators, whose random choices differ.
 
 The segmenter's share of the 48-cycle bound from a packet's start to its first cell on
 a link is 8 cycles, and the 14 measured miss it. They are the input buffer, parse,

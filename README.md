@@ -83,8 +83,8 @@ delay target and recovery within 20 us) have not been measured yet.
 | single flow through the spray scheduler, 8 planes | 0.5 cells per cycle (543 Gb/s of payload) | 400 Gb/s | `make test TESTS=dv/unit/spray` (`single_flow`) |
 | the same with 7 planes | 0.4375 cells per cycle (475 Gb/s) | | same |
 | latest data cell start after xoff | 26 cycles | 64 | same (`xoff`) |
-| packing of 64-byte packets, up to 32 active VOQs | 470 to 483 Gb/s | | `make test TESTS=dv/unit/segmenter` (`rate`) |
-| packing of 64-byte packets, 64 active VOQs | 298 Gb/s | | same |
+| packing of 64-byte packets, up to 32 active VOQs | 467 to 483 Gb/s | | `make test TESTS=dv/unit/segmenter` (`rate`) |
+| packing of 64-byte packets, 64 active VOQs | 293 to 298 Gb/s | | same |
 | segmenter, start of packet in to first cell out | 14 cycles | 8 (plan share) | same (`latency`) |
 | reassembler, 64-byte packets, sustained | 1.46 packets per cycle | 1.36 | `make test TESTS=dv/unit/reasm` (`perf64`) |
 | reassembler, 64-byte packets, burst | 1.44 packets per cycle | 2 | same (`perf64_burst`) |
