@@ -123,8 +123,8 @@ hold:
 
 A request sees every ``upd_o`` up to its own cycle, every return made before its own
 cycle and every earlier request. Lane 0 is decided before lane 1 of the same cycle. A class takes its private cells first, and a
-release returns shared cells first. Limits may be changed at any time and apply to requests made from the cycle after the
-change. We expect ``sum(class_reserve) + shared_limit <= IngressCells``, but the total
+release returns shared cells first. Limits may be changed at any time and apply to requests made in the cycle of the change
+and later. We expect ``sum(class_reserve) + shared_limit <= IngressCells``, but the total
 check keeps the buffer safe either way.
 
 Each enqueued cell takes one reserved cell of its VOQ. A cell that arrives without a
