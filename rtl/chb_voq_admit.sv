@@ -68,7 +68,9 @@ module chb_voq_admit
   end
 
   // INPUT REGISTERS
-  // Limits and returns are taken one cycle late, which keeps the ports off the decision.
+  // Limits and returns are taken one cycle late, which keeps the ports off the decision. A
+  // return also finds its reservation entry in its own cycle, which cannot go stale: the
+  // entry holds at least the returned cells, so it is neither freed nor reused meanwhile.
   voq_cfg_t cfg_q;
   logic [1:0] req_valid_q;
   adm_req_t [1:0] req_q;
@@ -79,6 +81,8 @@ module chb_voq_admit
   logic [CountW-1:0] bypass_cells_q;
   logic ret_valid_q;
   adm_ret_t ret_q;
+  logic [NumPending-1:0] ret_match_q;  // entry of the returning VOQ
+  logic [NumPending-1:0] ret_match_in;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -92,6 +96,7 @@ module chb_voq_admit
       bypass_cells_q <= '0;
       ret_valid_q <= 1'b0;
       ret_q <= '0;
+      ret_match_q <= '0;
     end else begin
       cfg_q <= cfg_i;
       req_valid_q <= req_valid_i;
@@ -107,6 +112,7 @@ module chb_voq_admit
       end
       ret_valid_q <= ret_valid_i;
       if (ret_valid_i) ret_q <= ret_i;
+      ret_match_q <= ret_valid_i ? ret_match_in : '0;
     end
   end
 
@@ -135,9 +141,10 @@ module chb_voq_admit
       for (int i = 0; i < 2; i++) match[i][j] = pend_busy[j] && pend_voq_q[j] == req_q[i].voq;
       upd_match[j] = pend_busy[j] && pend_voq_q[j] == upd_voq_i;
       ret_match[j] = pend_busy[j] && pend_voq_q[j] == ret_q.voq;
+      ret_match_in[j] = pend_busy[j] && pend_voq_q[j] == ret_i.voq;
     end
     upd_hit = upd_match != '0;
-    ret_hit = ret_match != '0;
+    ret_hit = ret_match_q != '0;
     for (int i = 0; i < 2; i++) begin
       hit[i]  = match[i] != '0;
       pend[i] = '0;
@@ -360,7 +367,7 @@ module chb_voq_admit
       for (int j = 0; j < NumPending; j++) begin
         logic [CountW-1:0] cnt;
         cnt = pend_cnt_q[j] - CountW'(dec_enq[j]);
-        if (ret_valid_q && ret_match[j]) cnt = cnt - CountW'(ret_q.cells);
+        if (ret_valid_q && ret_match_q[j]) cnt = cnt - CountW'(ret_q.cells);
         if (add[0][j]) cnt = cnt + CountW'(need[0]);
         if (add[1][j]) cnt = cnt + CountW'(need[1]);
         pend_cnt_q[j] <= cnt;
@@ -418,7 +425,7 @@ module chb_voq_admit
     ret_room   = '0;
     for (int j = 0; j < NumPending; j++) begin
       pend_total = pend_total + sum_t'(pend_cnt_q[j]);
-      if (ret_match[j]) ret_room = pend_cnt_q[j] - CountW'(dec_enq[j]);
+      if (ret_match_q[j]) ret_room = pend_cnt_q[j] - CountW'(dec_enq[j]);
     end
     priv_total = '0;
     shr_sum = '0;
@@ -440,6 +447,8 @@ module chb_voq_admit
   `CHB_ASSERT(a_req_answered1, req_valid_i[1] |-> ##AdmLatency rsp_valid_o[1])
   `CHB_ASSERT(a_return_reserved,
               ret_valid_q |-> ret_hit && ret_q.cells != '0 && CountW'(ret_q.cells) <= ret_room)
+  // The entry found for a return one cycle early still belongs to the returning VOQ.
+  `CHB_ASSERT(a_return_entry_kept, ret_valid_q |-> ret_match_q == ret_match)
   `CHB_ASSERT(a_release_covered, upd_release <= priv_q[upd_cls] + shr_q[upd_cls])
   `CHB_ASSERT(a_total_covers_release, upd_release + ret_release <= total_q)
   `CHB_ASSERT(a_shared_sum, shr_total_q == shr_sum)
