@@ -77,8 +77,11 @@ and the other paths of that unit are not timed at their best until it is fixed.
 Results by unit
 ---------------
 
-The figures below are from ``make synth-units``. Area is in square microns and
-includes the macros. Slack is the worst setup slack in ps.
+The figures below are from ``make synth-units``. The rows of ``chb_voq_mgr``,
+``chb_egress_credit`` and ``chb_plane_health`` were measured later by the same script
+and settings on those units alone, with 2 threads, after the admission lanes were put
+in parallel and the grant scheduler's class choice was registered. Area is in square
+microns and includes the macros. Slack is the worst setup slack in ps.
 
 .. list-table::
    :header-rows: 1
@@ -99,12 +102,12 @@ includes the macros. Slack is the worst setup slack in ps.
      - ``spray_mask_i[6]``
      - ``u_tx.norm_q[23]/D``
    * - ``chb_egress_credit``
-     - 101,579
+     - 101,727
      - 80
-     - 37,828
-     - -34
-     - ``src_ok_q[25]/QN``
-     - ``u_sched.req_src_q[0]/D``
+     - 37,815
+     - 48
+     - ``u_release.settle_cand_q[0]/QN``
+     - ``u_release.d1_rel_valid/D``
    * - ``chb_egress_sched``
      - 141,007
      - 0
@@ -127,12 +130,12 @@ includes the macros. Slack is the worst setup slack in ps.
      - ``rest_q[0]/QN``
      - ``crc_q[2]/D``
    * - ``chb_plane_health``
-     - 20,874
+     - 20,943
      - 0
-     - 3,221
-     - 31
-     - ``clean_q[92]/QN``
-     - ``hold_q[96]/D``
+     - 3,231
+     - 13
+     - ``window_q[5]/QN``
+     - ``hold_q[142]/D``
    * - ``chb_reasm``
      - 337,288
      - 202
@@ -176,12 +179,12 @@ includes the macros. Slack is the worst setup slack in ps.
      - ``win_dest_q[5]/QN``
      - ``u_arb.cand_q[154]/D``
    * - ``chb_voq_mgr``
-     - 48,220
+     - 43,186
      - 104
-     - 114,251
-     - -297
-     - ``cfg_i[33]``
-     - ``u_admit.pend_cnt_q[450]/D``
+     - 113,782
+     - 11
+     - ``u_admit.g_lane[1].u_queued.g_macro.rd_row_q[2]/QN``
+     - ``u_admit.total_q[12]/D``
 
 Paths that miss the clock
 -------------------------
@@ -198,14 +201,10 @@ the worst path.
 * ``chb_spray``: the check of the last winner (``again``) feeds the next arbitration
   over all VOQs in the same cycle, through selects with fan-outs of several hundred.
   The threshold unit also misses by over 1 ns on the update of ``total_q``.
-* ``chb_voq_mgr``: the two admission lanes are decided in series in one cycle. Lane 1
-  waits for the class reserve, room and limit checks of lane 0 before its own, and
-  the result is written into ``pend_cnt_q``.
 * ``chb_req_credit``: stage 0 of the credit lane reads ``dirty_q`` at the candidate
   VOQ (a 2,048-to-1 select) and chooses the operation of the lane in the same cycle.
 * ``chb_egress_sched``: the DWRR deficit add, compare, pick and update in one cycle.
   The add of the port rate from ``cfg_i`` into ``bucket_q`` misses by as much.
-* ``chb_egress_credit``: the pick among all eligible sources in the grant scheduler.
 
 Registers held in flops
 -----------------------
