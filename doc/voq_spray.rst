@@ -122,9 +122,10 @@ hold:
   reservation entries is free.
 
 A request sees every ``upd_o`` up to its own cycle, every return made before its own
-cycle and every earlier request. Lane 0 is decided before lane 1 of the same cycle. A class takes its private cells first, and a
-release returns shared cells first. Limits may be changed at any time and apply to requests made in the cycle of the change
-and later. We expect ``sum(class_reserve) + shared_limit <= IngressCells``, but the total
+cycle and every earlier request. Lane 0 is decided before lane 1 of the same cycle. A
+class takes its private cells first, and a release returns shared cells first. Limits
+may be changed at any time and apply to requests made in the cycle of the change and
+later. We expect ``sum(class_reserve) + shared_limit <= IngressCells``, but the total
 check keeps the buffer safe either way.
 
 Each enqueued cell takes one reserved cell of its VOQ. A cell that arrives without a
@@ -173,7 +174,7 @@ other operations on the same VOQ, the outcome is fixed as follows.
    * - cell not yet enqueued by then
      - stays in the VOQ. A cell accepted in cycle ``c`` is enqueued in the first slot
        that starts after ``c`` and is not taken by a flush.
-   * - admission request made before ``f``
+   * - admission request made at any time
      - keeps its reservation. The segmenter returns the cells of the packet that it
        does not send.
 
