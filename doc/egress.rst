@@ -22,6 +22,8 @@ Ports
        queue)
    * - ``pkt_req_valid_o[1:0]``, ``pkt_req_queue_o``, ``pkt_req_ready_i``
      - packet requests, lane 0 first, both lanes taken together when ready is high
+   * - ``pkt_lanes_max_i``
+     - per queue, a bound in lanes on the length of every packet not yet requested
    * - ``chunk_valid_i[1:0]``, ``chunk_i``, ``chunk_ready_o``
      - chunks of the requested packets, lane 0 first, both lanes taken together
    * - ``host_valid_o``, ``host_ready_i``, ``host_data_o``, ``host_seg_o``
@@ -34,7 +36,8 @@ Ports
 The reassembler must send the chunks of each requested packet whole and in request
 order. A chunk carries 1 to 128 bytes with byte 0 in the low bits, and its ``meta`` is
 read only with ``sop``. Lane 1 of either interface is valid only with lane 0. A queue
-is never asked for more packets than were announced for it.
+is never asked for more packets than were announced for it. Packets are longer than one
+lane (17 bytes or more), which the segmenter's runt check guarantees with a margin.
 
 Packet scheduling
 -----------------
@@ -74,19 +77,20 @@ The scheduler therefore issues a request only while the work ahead of it is at m
 320 lanes (40 host beats):
 
 * Packets whose first chunk has arrived count exactly, by their lanes still to leave.
-* Requested packets whose length is not yet known count at a running estimate. The
-  estimate starts at 576 lanes (9,216 bytes), jumps to any longer packet and falls a
-  sixteenth of the way toward each shorter one.
+* A requested packet whose first chunk has not arrived counts at its queue's
+  ``pkt_lanes_max_i`` from the reassembler when the request was made. The scheduler
+  registers these bounds, and the copy a cycle old is in time because a packet is
+  announced a cycle after its bound covers it. The bound is exchanged for the exact
+  length when the first chunk arrives.
+* A second request in the same cycle waits behind the first, so it also needs room
+  for the first one's bound.
 * At most 20 packets of unknown length are outstanding.
 
 The bound holds when the reassembler sends the first chunk of a packet within 8 cycles
-of its request, keeps ``pkt_req_ready_i`` high and streams at the host rate, and when
-no packet of unknown length ahead of a request is longer than the estimate. Cycles in
-which the host holds ``host_ready_i`` low are not counted. A long packet requested just
-after a run of short ones breaks the last condition. In the ``pause_jumbo`` run a
-64-byte packet requested behind 9,216-byte packets starts 152 cycles after its pause
-rose, so the bound fails in that case. Closing it needs the length of a queue's
-head packet at request time, which the reassembler interface does not carry.
+of its request, keeps ``pkt_req_ready_i`` high and streams at the host rate. Cycles in
+which the host holds ``host_ready_i`` low are not counted. A queue that has held a long
+packet keeps a high bound until it empties, which limits the requests in flight and
+costs bus cycles when short and long packets share a queue (see the ``imix`` run).
 
 Output engine
 -------------
@@ -94,17 +98,27 @@ Output engine
 Chunks are placed in a ring of eight host rows of 128 bytes. Every byte gets a ring
 position when its chunk is taken, and a packet after the end of the previous one:
 
-* A packet starts on the next lane boundary.
-* A packet of 48 bytes or less (three lanes or fewer) starts on a segment boundary and
-  the next packet starts on the following segment boundary. Longer packets cannot put
-  two starts or two ends in one segment, so this case alone needs padding.
+* A packet starts on the lane after the end of the previous one.
+* A packet must not start and end in one segment. One that would fit in the rest of
+  its segment is moved up so that it ends on lane 0 of the next segment. Only packets of
+  64 bytes or less can be moved, by at most three lanes, and at full rate this happens
+  once, after which 64-byte packets start on lane 1 of each segment.
 * When no chunk is taken, no packet is open and the reader has caught up, the open row
   is closed and the rest of its lanes stay empty.
 
-A row is read into the output register once placement has left it. ``chunk_ready_o``
-comes from registers. It is high while the rows not yet read leave room for two chunks
-of 128 bytes. A chunk taken in cycle ``t`` is written in cycle ``t + 1`` and its beat
-is offered from cycle ``t + 3`` when its row is complete by then.
+The rows are held in four RAMs of two rows each, by the low bits of the row number.
+The RAMs have no write mask, so the row being filled is kept in flops and a row is
+written whole once placement has left it. The chunks of one cycle reach at most the
+open row and the two after it, and all three can be finished in one cycle, which the
+four RAMs take on separate write ports. The segment flags and the lanes in use of every
+row stay in flops.
+
+A row is read into the output once placement has left it, and the RAM's read data is
+the beat on the bus. It holds while ``host_ready_i`` is low, also when placement goes
+on to rewrite that row. ``chunk_ready_o`` comes from registers. It is high while the
+rows not yet read leave room for two chunks of 128 bytes. A chunk taken in cycle ``t``
+is written in cycle ``t + 1`` and its beat is offered from cycle ``t + 3`` when its row
+is complete by then.
 
 Host transmit bus
 -----------------
@@ -118,8 +132,9 @@ A beat carries 1,024 bits in two segments of four 16-byte lanes. Lane ``k`` is
   ``meta`` gives the source adapter, port, class and length with ``sop``.
 * ``eop`` and ``eop_lane`` mark the last lane of a packet and ``eop_bytes`` is the
   number of valid bytes in it less one.
-* A segment holds at most one start and at most one end. When a segment holds the end
-  of one packet and the start of the next, the end comes first.
+* A segment holds at most one start and at most one end. When a segment holds both,
+  the end comes first (``eop_lane < sop_lane``). The output engine asserts this rule on
+  every beat.
 * A beat holds at most two starts.
 * Every lane from a packet's start to its end carries data. A packet that continues
   into the next beat fills its beat to the last lane and continues at lane 0.
@@ -138,14 +153,15 @@ Verification
 
 The unit testbench (``dv/unit/egress_sched``) runs the pnr build (8 classes, 128
 queues). A behavioural reassembler announces packets, serves requests with a latency of
-5 cycles to the first chunk and splits packets into chunks. The host monitor checks
-every byte, the meta of each start and the bus rules against the packets in request
-order. Requests are checked against the queue counts that the scheduler could see, for
+5 cycles to the first chunk and splits packets into chunks, and it drives
+``pkt_lanes_max_i`` as the longest packet of each queue since the queue was empty. The
+host monitor checks every byte, the meta of each start and the bus rules, the order of
+an end and a start in one segment included, against the packets in request order. Requests are checked against the queue counts that the scheduler could see, for
 strict order and the announced count. This check needs ``pkt_req_ready_i`` held high,
 so it is off in ``random`` and ``reset``. The pause bound is a concurrent assertion per
 port and is also measured. It is off in ``random`` and ``reset`` too, whose reassembler
 latency (up to 17 cycles) and stalls lie outside the conditions of the bound. Both
-simulators give the figures below.
+simulators give the figures below (``make test TESTS=dv/unit/egress_sched``).
 
 .. list-table::
    :header-rows: 1
@@ -160,15 +176,18 @@ simulators give the figures below.
    * - ``tput64``, ``tput64_one``
      - 64-byte packets on four ports, and on one queue
      - 2.00 packets per cycle
+   * - ``seg_rule``
+     - 17 to 80 bytes on one queue, whole chunks, host ready 90 %
+     - 34,379 segments with an end and then a start, none out of order
    * - ``imix``
      - IMIX on six ports
-     - 120 bytes per cycle
+     - 110 bytes per cycle
    * - ``strict``
      - two strict classes at 41 % of the bus, two DWRR classes, random sizes
-     - strict order held on 7,817 requests
+     - strict order held on 7,926 requests
    * - ``dwrr``
      - weights 1, 2, 4 and 8 on one port, 1,500, 64, 64 to 1,500 and IMIX bytes
-     - shares within 1 % of 1/15, 2/15, 4/15 and 8/15 over 146,000 cycles, 106
+     - shares within 1 % of 1/15, 2/15, 4/15 and 8/15 over 146,000 cycles, 118
        bytes per cycle
    * - ``rates``
      - ports at 8, 16, 24 and 40 bytes per cycle and one at 0
@@ -176,21 +195,22 @@ simulators give the figures below.
    * - ``pause``, ``pause_seed4``, ``pause_mix``
      - all ports toggling pause, 64 to 1,500 bytes, IMIX, 64-byte and jumbo ports,
        host ready 70 % in the first two
-     - latest start 43, 40 and 42 cycles after the pause
+     - latest start 35, 35 and 40 cycles after the pause
    * - ``pause_jumbo``
-     - jumbo packets join a 64-byte stream and a port is paused behind them
-     - fails, start 152 cycles after the pause
+     - jumbo packets join a 64-byte stream and a port whose request follows one of
+       them is paused at once
+     - latest start 37 cycles after the pause
    * - ``trickle``
      - queues mostly empty or holding one packet
      - passes
    * - ``random``, ``random_seed9``, ``reset``
-     - random classes, weights and rates, 1 to 9,216 bytes, random chunk sizes,
+     - random classes, weights and rates, 17 to 9,216 bytes, random chunk sizes,
        reassembler latency and all handshakes, three resets in mid-traffic in ``reset``
      - passes
 
 The throughput targets of the unit are 128 bytes of lanes per cycle at 1,500 bytes and
 two packets per cycle at 64 bytes. A 1,500-byte packet fills 94 lanes, so a full bus
-carries 127.7 bytes of it per cycle. With short and long packets mixed on one port the
-estimate stays high and limits the packets in flight, which costs bus cycles (120 bytes
-per cycle at IMIX, 106 in the ``dwrr`` run). Both stay above 87 bytes per cycle, which
-is 400 Gb/s at 575 MHz.
+carries 127.7 bytes of it per cycle. With short and long packets mixed in one queue the
+bound stays at the longest and limits the packets in flight, which costs bus cycles (110
+bytes per cycle at IMIX, 118 in the ``dwrr`` run). Both stay above 87 bytes per cycle,
+which is 400 Gb/s at 575 MHz.

@@ -107,6 +107,13 @@ four-entry buffer, so rebuild's handshake never waits on the queue state. Two pa
 queues that need the same slot RAM in one cycle are taken one cycle apart. Each queued packet is
 announced on ``pkt_enq_valid_o`` one cycle after it is written, lane 0 first.
 
+``pkt_lanes_max_o`` gives, per queue, the lanes of the longest packet queued since the queue was last
+empty (a lane is 16 bytes). It is registered, it is updated in the cycle a packet is written, so it
+covers a packet before the packet is announced, and it falls to zero only when the queue is empty.
+It is therefore never below the length of any packet that the egress scheduler may still request. The
+egress scheduler uses it to bound the work ahead of a request for the pause bound. A queue that never
+empties keeps the bound of the longest packet it has held.
+
 Packet reader
 -------------
 
@@ -219,6 +226,11 @@ The two burst targets at 64 bytes are not met:
   granule reads a cycle this caps the output near 1.5 packets a cycle.
 - Unpacked, two consecutive packets read from the same bank, or two different queues that need the
   same slot RAM, lose half a cycle each.
+
+Two packets a cycle with a third of them in two granules needs about 2.7 granule reads a cycle, and
+more than the two chunks a cycle that the egress scheduler takes today. The fetch would also have to
+find the second piece of such a packet without the one-cycle chase through the piece links, for
+example from the packet descriptor. No such change has been made yet.
 
 Timing
 ------

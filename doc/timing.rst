@@ -77,11 +77,11 @@ and the other paths of that unit are not timed at their best until it is fixed.
 Results by unit
 ---------------
 
-The figures below are from ``make synth-units``. The rows of ``chb_voq_mgr``,
-``chb_egress_credit`` and ``chb_plane_health`` were measured later by the same script
-and settings on those units alone, with 2 threads, after the admission lanes were put
-in parallel and the grant scheduler's class choice was registered. Area is in square
-microns and includes the macros. Slack is the worst setup slack in ps.
+The figures below are from ``make synth-units``. Area is in square microns and
+includes the macros. Slack is the worst setup slack in ps. The rows of the link units,
+the reassembler, the egress scheduler, ``chb_voq_mgr``, ``chb_egress_credit`` and
+``chb_plane_health`` come from runs of those units alone with the same script, file
+list and settings, made after their last changes (the last three with 2 threads).
 
 .. list-table::
    :header-rows: 1
@@ -116,19 +116,19 @@ microns and includes the macros. Slack is the worst setup slack in ps.
      - ``u_arb.quantum[12]/QN``
      - ``u_arb.deficit_q[694]/D``
    * - ``chb_link_rx``
-     - 20,357
+     - 18,964
      - 0
-     - 2,909
-     - -1,418
-     - ``rx_data_i[5]``
-     - ``crc_q[1]/D``
+     - 2,712
+     - 41
+     - ``rx_data_i[127]``
+     - ``hcrc_bad_q/D``
    * - ``chb_link_tx``
-     - 23,995
+     - 22,699
      - 0
-     - 3,679
-     - -1,244
-     - ``rest_q[0]/QN``
-     - ``crc_q[2]/D``
+     - 3,494
+     - 1
+     - ``init_done_i``
+     - ``data_q[7]/D``
    * - ``chb_plane_health``
      - 20,943
      - 0
@@ -165,12 +165,12 @@ microns and includes the macros. Slack is the worst setup slack in ps.
      - ``s1_arr_q[63]/QN``
      - ``u_ctx_ram.g_macro.g_row[10].g_col[0].u_tile/wdata_in[27]``
    * - ``chb_segmenter``
-     - 1,576,305
-     - 145
-     - 579,420
-     - -11,490
-     - ``u_parse.out_group_q[1081]/QN``
-     - ``u_pool.close_q[36]/D``
+     - 372,715
+     - 255
+     - 438,214
+     - -10,863
+     - ``u_parse.out_group_q[1051]/QN``
+     - ``u_pool.close_q[0]/D``
    * - ``chb_spray``
      - 150,000
      - 32
@@ -192,19 +192,15 @@ Paths that miss the clock
 Each of these must be fixed in the RTL of its unit. The logic named is what lies on
 the worst path.
 
-* ``chb_link_rx``: the CRC-32C update of a 128-bit beat taken straight from the link
-  input. The bit-serial form of ``crc32c_update`` becomes a chain of over 40 XOR
-  gates, followed by the select of the next CRC value.
-* ``chb_link_tx``: the same CRC-32C update on the outgoing beat in ``rest_q``.
 * ``chb_segmenter``: the pool takes a parsed group and closes cells in the same
   cycle, over 300 levels of logic from ``u_parse.out_group_q`` to ``u_pool.close_q``.
+  The path enters the pool through the request stage's view of the starts it is
+  requesting, which marks pool entries busy.
 * ``chb_spray``: the check of the last winner (``again``) feeds the next arbitration
   over all VOQs in the same cycle, through selects with fan-outs of several hundred.
   The threshold unit also misses by over 1 ns on the update of ``total_q``.
 * ``chb_req_credit``: stage 0 of the credit lane reads ``dirty_q`` at the candidate
   VOQ (a 2,048-to-1 select) and chooses the operation of the lane in the same cycle.
-* ``chb_egress_sched``: the DWRR deficit add, compare, pick and update in one cycle.
-  The add of the port rate from ``cfg_i`` into ``bucket_q`` misses by as much.
 
 Registers held in flops
 -----------------------
@@ -221,18 +217,6 @@ arrays of over 4,096 bits are kept in flops:
      - bits
      - use
    * - ``chb_segmenter``
-     - ``u_cellbuf.buf_q``
-     - 90,624
-     - cell buffers, read by buffer number, written under a mask
-   * - ``chb_segmenter``
-     - ``u_groups.mem_q``
-     - 9,936
-     - FIFO entries
-   * - ``chb_segmenter``
-     - ``u_cells.mem_q``
-     - 7,824
-     - FIFO entries
-   * - ``chb_segmenter``
      - ``u_cellbuf.rot_q``
      - 5,664
      - pipeline registers
@@ -240,10 +224,6 @@ arrays of over 4,096 bits are kept in flops:
      - ``u_tx.link_cell_q``
      - 14,432
      - one control cell per link, all read at once
-   * - ``chb_egress_sched``
-     - ``u_out.row_data_q``
-     - 8,192
-     - output rows, read by row, written with byte masks
    * - ``chb_reasm``
      - ``u_writer.p_q``
      - 8,145
@@ -257,10 +237,41 @@ arrays of over 4,096 bits are kept in flops:
      - 6,144
      - plane pointer per VOQ, all read at once
 
-The first three and ``u_out.row_data_q`` are read by index, as a memory is, and hold
-more than the 4,096 bits that the flow allows a memory in flops. The limit does not
-stop them only because they are packed. The others are read in parallel or are
+None of them is read by index as a memory is. They are read in parallel or are
 pipeline stages, and belong in flops.
+
+Segmenter storage
+-----------------
+
+The segmenter's cell buffers (90,624 bits) and its group queue (9,936 bits) were held in
+flops, and its output queue of four cells (7,824 bits) too. The cell buffers now sit in
+45 lane RAMs and the group queue in one RAM, both behind ``chb_ram_1r1w``, and the
+output queue holds two cells (3,912 bits). The segmenter's run of ``make
+synth-units``, made alone through ``tools/synth.sh``, gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - ``chb_segmenter``
+     - cells
+     - macros
+     - area
+     - slack
+   * - before
+     - 1,576,305
+     - 145
+     - 579,420
+     - -11,490
+   * - after
+     - 372,715
+     - 255
+     - 438,214
+     - -10,863
+
+The run took 13 minutes on a loaded machine and 1.4 GB, against 10 minutes and
+11.6 GB before. The placement stage still misses the clock by about as much as
+before, because it has not been pipelined.
 
 Whole block
 -----------

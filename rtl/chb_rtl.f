@@ -7,10 +7,14 @@ rtl/chb_rst_sync.sv
 rtl/chb_seg_crc.sv
 rtl/chb_seg_parse.sv
 rtl/chb_seg_request.sv
+rtl/chb_seg_timers.sv
 rtl/chb_seg_pool.sv
+rtl/chb_seg_ret.sv
+rtl/chb_seg_queue.sv
 rtl/chb_seg_cellbuf.sv
 rtl/chb_seg_mcast.sv
 rtl/chb_segmenter.sv
+rtl/chb_link_crc.sv
 rtl/chb_link_tx.sv
 rtl/chb_link_rx.sv
 rtl/chb_plane_health.sv

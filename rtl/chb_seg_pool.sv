@@ -33,13 +33,17 @@ module chb_seg_pool
 
   // CELL BUFFER
   input logic done_valid_i,
-  input logic done_free_i,
   input logic [BufW-1:0] done_buf_i,
   output logic [HostBits-1:0] data_o,
   output seg_wr_t [2:0] wr_o,
   output seg_patch_t [2:0] patch_o,
   output logic [1:0] close_valid_o,
   output seg_close_t [1:0] close_o,
+
+  // UNUSED ADMITTED CELLS
+  input logic ret_room_i,
+  output logic [1:0] ret_valid_o,
+  output adm_ret_t [1:0] ret_o,
 
   // EVENTS
   output logic [1:0] ev_adm_drop_o,
@@ -55,13 +59,6 @@ module chb_seg_pool
   localparam int unsigned CloseW = $clog2(CloseDepth + 1);
 
   typedef struct packed {
-    logic [7:0] first_offset;
-    logic [7:0] charge;
-    logic cont_bad;
-    logic [2:0] ends;
-  } cell_acc_t;
-
-  typedef struct packed {
     logic active;
     logic dropped;
     logic [EntryW-1:0] entry;
@@ -73,6 +70,7 @@ module chb_seg_pool
     logic last;
     logic endev;
     logic mark_cb;
+    logic [6:0] left;  // admitted cells not opened yet
   } open_t;
 
   // POOL STATE
@@ -81,9 +79,10 @@ module chb_seg_pool
   logic [NumEntries-1:0][BufW-1:0] ent_buf_q, ent_buf_d;
   logic [NumEntries-1:0][7:0] ent_fill_q, ent_fill_d;  // 0 when no cell is open
   cell_acc_t [NumEntries-1:0] ent_acc_q, ent_acc_d;
-  logic [NumEntries-1:0][11:0] ent_idle_q, ent_idle_d;
-  logic [NumEntries-1:0][11:0] ent_hold_q, ent_hold_d;
-  logic [NumEntries-1:0] hold_cond_q;
+  logic [NumEntries-1:0] touched;
+  logic [NumEntries-1:0] fresh;  // took a new cell
+  logic [NumEntries-1:0] expired;
+  logic [NumEntries-1:0] open_cells;
   logic [NumEntries-1:0][NumEntries-1:0] lru_q, lru_d;  // [i][j]: i used after j
   logic [NumBufs-1:0] free_q, free_d;
   open_t open_q, open_d;
@@ -103,36 +102,16 @@ module chb_seg_pool
   seg_patch_t [2:0] patch_q, patch_d;
   logic [1:0] close_valid_q, close_valid_d;
   seg_close_t [1:0] close_q, close_d;
+  logic [1:0] ret_valid_q, ret_valid_d;
+  adm_ret_t [1:0] ret_q, ret_d;
+  logic used_left;
   logic [2:0] rel_valid_q, rel_valid_d;
   logic [2:0][TableW-1:0] rel_tbl_q, rel_tbl_d;
   logic [1:0] adm_n, len_n, missing_n, host_n;
   logic [2:0] cut_n;
 
-  function automatic cell_acc_t acc_empty();
-    cell_acc_t acc;
-    acc = '0;
-    acc.first_offset = OffsetNone;
-    return acc;
-  endfunction
-
-  function automatic seg_close_t send_close(logic [BufW-1:0] buffer, logic [VoqW-1:0] voq,
-                                            logic [7:0] fill, cell_acc_t acc);
-    seg_close_t c;
-    c = '0;
-    c.kind = CloseSend;
-    c.buffer = buffer;
-    c.voq = voq;
-    c.meta.fill = fill;
-    c.meta.first_offset = acc.first_offset;
-    c.meta.cont_bad = acc.cont_bad;
-    c.meta.charge = acc.charge;
-    c.ends = acc.ends;
-    return c;
-  endfunction
-
   // PLACEMENT
   always_comb begin
-    logic [NumEntries-1:0] touched;
     logic [NumEntries-1:0] busy;
     logic [NumEntries-1:0] cand;
     logic [1:0] budget;
@@ -164,7 +143,6 @@ module chb_seg_pool
     logic [7:0] unused_left;
     logic [63:0] ich;
     logic [7:0] head_bytes;
-    logic expired;
     logic timed;
     logic [3:0] valid4;
     seg_op_t [3:0] ops4;
@@ -174,8 +152,6 @@ module chb_seg_pool
     ent_buf_d = ent_buf_q;
     ent_fill_d = ent_fill_q;
     ent_acc_d = ent_acc_q;
-    ent_idle_d = ent_idle_q;
-    ent_hold_d = ent_hold_q;
     lru_d = lru_q;
     free_d = free_q;
     open_d = open_q;
@@ -192,7 +168,11 @@ module chb_seg_pool
     cut_n = '0;
     rel_valid_d = '0;
     rel_tbl_d = '0;
+    ret_valid_d = '0;
+    ret_d = '0;
+    used_left = 1'b0;
     touched = '0;
+    fresh = '0;
     stop = 1'b0;
     idx = idx_q;
     slot = '0;
@@ -222,24 +202,12 @@ module chb_seg_pool
     unused_left = '0;
     ich = '0;
     head_bytes = '0;
-    expired = 1'b0;
     timed = 1'b0;
     valid4 = {1'b0, grp_i.valid};
     ops4 = {seg_op_t'('0), grp_i.op};
     budget = (32'(cq_used_q) + 2 <= CloseDepth) ? 2'd2 :
              (32'(cq_used_q) + 1 <= CloseDepth) ? 2'd1 : 2'd0;
 
-    // TIMERS
-    for (int i = 0; i < NumEntries; i++) begin
-      if (ent_fill_q[i] != '0) begin
-        ent_idle_d[i] = (ent_idle_q[i] == '1) ? ent_idle_q[i] : ent_idle_q[i] + 12'd1;
-        ent_hold_d[i] = !hold_cond_q[i] ? '0 :
-                        (ent_hold_q[i] == '1) ? ent_hold_q[i] : ent_hold_q[i] + 12'd1;
-      end else begin
-        ent_idle_d[i] = '0;
-        ent_hold_d[i] = '0;
-      end
-    end
 
     // BUSY ENTRIES
     // An entry whose VOQ has packets requested or open keeps its cell, because the
@@ -256,10 +224,14 @@ module chb_seg_pool
 
     // FLUSH
     // The open cell of a flushed VOQ is dropped on the spot. Its writes still in flight
-    // land in a buffer that a later cell fully rewrites before it is read.
+    // land in a buffer that a later cell fully rewrites before it is read. The dropped
+    // cell and the cells the packet in progress has not opened yet go back to the VOQ
+    // manager, which keeps their reservation across the flush.
     if (flush_valid_i) begin
+      ret_d[1].voq = flush_voq_i;
       if (open_d.active && !open_d.dropped && open_d.voq == flush_voq_i) begin
         open_d.dropped = 1'b1;
+        ret_d[1].cells = open_d.left;
         cut_n = cut_n + 3'd1;
       end
       for (int i = 0; i < NumEntries; i++) begin
@@ -267,6 +239,7 @@ module chb_seg_pool
           if (ent_fill_d[i] != '0) begin
             cut_n = cut_n + ent_acc_d[i].ends;
             free_d[ent_buf_d[i]] = 1'b1;
+            ret_d[1].cells = ret_d[1].cells + 7'd1;
           end
           ent_fill_d[i]  = '0;
           ent_acc_d[i]   = acc_empty();
@@ -352,7 +325,10 @@ module chb_seg_pool
         end
 
         // buffers and close credit the op needs
-        if (feasible && op.sop && ok && mismatch) need = (op.cells != '0) ? 2'd1 : 2'd0;
+        if (feasible && op.sop && ok && mismatch && op.cells != '0 &&
+            (ret_valid_d[0] || !ret_room_i)) begin
+          feasible = 1'b0;
+        end
         if (feasible && place) begin
           if (victim_close) need = need + 2'd1;
           spill = (9'(f) + 9'(n) > 9'(CellEnd));
@@ -391,15 +367,9 @@ module chb_seg_pool
               cut_n = cut_n + 3'd1;
             end
             if (ok && op.cells != '0) begin
-              // Cells admitted for a packet that cannot be placed are sent empty, so the
-              // VOQ manager receives exactly the cells it admitted.
-              close_valid_d[nclose[0]] = 1'b1;
-              close_d[nclose[0]] = '0;
-              close_d[nclose[0]].kind = CloseEmpty;
-              close_d[nclose[0]].voq = op.voq;
-              close_d[nclose[0]].count = op.cells;
-              close_d[nclose[0]].meta.first_offset = OffsetNone;
-              nclose = nclose + 2'd1;
+              ret_valid_d[0] = 1'b1;
+              ret_d[0].voq   = op.voq;
+              ret_d[0].cells = op.cells;
             end
             open_d = '0;
             open_d.active = 1'b1;
@@ -429,8 +399,7 @@ module chb_seg_pool
               free_d[nxt] = 1'b0;
               ent_buf_d[e] = nxt;
               ent_acc_d[e] = acc_empty();
-              ent_idle_d[e] = '0;
-              ent_hold_d[e] = '0;
+              fresh[e] = 1'b1;
             end else if (spill) begin
               free_d[nxt] = 1'b0;
             end
@@ -445,6 +414,7 @@ module chb_seg_pool
             end
 
             wr_d[slot].valid = 1'b1;
+            wr_d[slot].entry = e;
             wr_d[slot].buffer = cur;
             wr_d[slot].spill = nxt;
             wr_d[slot].pos = f;
@@ -463,6 +433,7 @@ module chb_seg_pool
             if (op.sop) begin
               open_d = '0;
               open_d.active = 1'b1;
+              open_d.left = op.cells;
               open_d.entry = e;
               open_d.voq = op.voq;
               open_d.tbl = op.tbl;
@@ -478,12 +449,11 @@ module chb_seg_pool
               ent_acc_d[e] = acc_empty();
               ent_acc_d[e].charge = fill_after;
               ent_buf_d[e] = nxt;
-              ent_idle_d[e] = '0;
-              ent_hold_d[e] = '0;
+              fresh[e] = 1'b1;
             end
+            if (need_buf) open_d.left = open_d.left - 7'd1;
             ent_fill_d[e] = fill_after;
             touched[e] = 1'b1;
-            ent_idle_d[e] = '0;
             for (int j = 0; j < NumEntries; j++) begin
               lru_d[e][j] = (j != int'(e));
               lru_d[j][e] = 1'b0;
@@ -515,6 +485,7 @@ module chb_seg_pool
             if (op.endev) open_d.endev = 1'b1;
             if (open_d.last && open_d.endev) begin
               if (!open_d.dropped) begin
+                if (open_d.left != '0) used_left = 1'b1;
                 ent_acc_d[open_d.entry].ends = ent_acc_d[open_d.entry].ends + 3'd1;
                 if (open_d.mark_cb) ent_acc_d[open_d.entry].cont_bad = 1'b1;
                 if (end_close) begin
@@ -548,9 +519,7 @@ module chb_seg_pool
     if (Packing) begin
       timed = 1'b0;
       for (int i = 0; i < NumEntries; i++) begin
-        expired = (cfg_i.pack_idle != '0 && ent_idle_q[i] >= cfg_i.pack_idle) ||
-                  (cfg_i.pack_hold != '0 && ent_hold_q[i] >= cfg_i.pack_hold);
-        if (!timed && expired && ent_valid_d[i] && ent_fill_d[i] != '0 && !busy[i] &&
+        if (!timed && expired[i] && ent_valid_d[i] && ent_fill_d[i] != '0 && !busy[i] &&
             !touched[i] && 32'(nclose) < 32'(budget)) begin
           timed = 1'b1;
           close_valid_d[nclose[0]] = 1'b1;
@@ -562,8 +531,10 @@ module chb_seg_pool
       end
     end
 
+    ret_valid_d[1] = flush_valid_i && ret_d[1].cells != '0;
+
     // BUFFERS READ OUT
-    if (done_valid_i && done_free_i) free_d[done_buf_i] = 1'b1;
+    if (done_valid_i) free_d[done_buf_i] = 1'b1;
 
     if (grp_valid_i && !valid4[idx]) begin
       grp_pop_o = 1'b1;
@@ -574,6 +545,23 @@ module chb_seg_pool
     end
   end
 
+  // TIMERS
+  always_comb begin
+    for (int i = 0; i < NumEntries; i++) open_cells[i] = (ent_fill_q[i] != '0);
+  end
+
+  chb_seg_timers u_timers (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cfg_i        (cfg_i),
+    .open_i       (open_cells),
+    .touch_i      (touched),
+    .fresh_i      (fresh),
+    .voq_i        (ent_voq_d),
+    .credit_idle_i(credit_idle_i),
+    .expired_o    (expired)
+  );
+
   // STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -582,9 +570,6 @@ module chb_seg_pool
       ent_buf_q   <= '0;
       ent_fill_q  <= '0;
       for (int i = 0; i < NumEntries; i++) ent_acc_q[i] <= acc_empty();
-      ent_idle_q <= '0;
-      ent_hold_q <= '0;
-      hold_cond_q <= '0;
       lru_q <= '0;
       free_q <= '1;
       open_q <= '0;
@@ -601,6 +586,8 @@ module chb_seg_pool
       close_q <= '0;
       rel_valid_q <= '0;
       rel_tbl_q <= '0;
+      ret_valid_q <= '0;
+      ret_q <= '0;
     end else begin
       logic [RspW-1:0] wr;
       logic [  RspW:0] cnt;
@@ -609,9 +596,6 @@ module chb_seg_pool
       ent_buf_q   <= ent_buf_d;
       ent_fill_q  <= ent_fill_d;
       ent_acc_q   <= ent_acc_d;
-      ent_idle_q  <= ent_idle_d;
-      ent_hold_q  <= ent_hold_d;
-      for (int i = 0; i < NumEntries; i++) hold_cond_q[i] <= credit_idle_i[ent_voq_d[i]];
       lru_q  <= lru_d;
       free_q <= free_d;
       open_q <= open_d;
@@ -639,6 +623,8 @@ module chb_seg_pool
       close_q <= close_d;
       rel_valid_q <= rel_valid_d;
       rel_tbl_q <= rel_tbl_d;
+      ret_valid_q <= ret_valid_d;
+      ret_q <= ret_d;
     end
   end
 
@@ -648,6 +634,8 @@ module chb_seg_pool
   assign close_valid_o = close_valid_q;
   assign close_o = close_q;
   assign rel_valid_o = rel_valid_q;
+  assign ret_valid_o = ret_valid_q;
+  assign ret_o = ret_q;
   assign rel_tbl_o = rel_tbl_q;
   assign pool_valid_o = ent_valid_q;
   assign pool_voq_o = ent_voq_q;
@@ -663,15 +651,13 @@ module chb_seg_pool
   `CHB_ASSERT(
       a_cont_has_open,
       grp_valid_i && idx_q != 2'd3 && grp_i.valid[idx_q] && !grp_i.op[idx_q].sop |-> open_q.active)
-  `CHB_ASSERT(a_done_busy, done_valid_i && done_free_i |-> !free_q[done_buf_i])
+  // A packet that completes has opened exactly the cells it was admitted for.
+  `CHB_ASSERT(a_cells_used, !used_left)
+  `CHB_ASSERT(a_done_busy, done_valid_i |-> !free_q[done_buf_i])
   // Buffers in use are the open cells plus the closes not yet read out, so a buffer is
   // always free when close credit is.
   logic [NumBufs-1:0] used_bufs;
-  logic [NumEntries-1:0] open_cells;
   assign used_bufs = ~free_q;
-  always_comb begin
-    for (int i = 0; i < NumEntries; i++) open_cells[i] = (ent_fill_q[i] != '0);
-  end
   `CHB_ASSERT(a_buffers_counted, $countones(used_bufs) <= $countones(open_cells) + 32'(cq_used_q))
   for (genvar i = 0; i < NumEntries; i++) begin : g_entry_check
     `CHB_ASSERT(a_fill_range, ent_fill_q[i] <= CellEnd)
