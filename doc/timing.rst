@@ -79,8 +79,9 @@ Results by unit
 
 The figures below are from ``make synth-units``. Area is in square microns and
 includes the macros. Slack is the worst setup slack in ps. The rows of the link units,
-the reassembler and the egress scheduler come from runs of those units alone with the
-same script, file list and settings, made after their last changes.
+the reassembler, the egress scheduler, ``chb_voq_mgr``, ``chb_egress_credit`` and
+``chb_plane_health`` come from runs of those units alone with the same script, file
+list and settings, made after their last changes (the last three with 2 threads).
 
 .. list-table::
    :header-rows: 1
@@ -101,12 +102,12 @@ same script, file list and settings, made after their last changes.
      - ``spray_mask_i[6]``
      - ``u_tx.norm_q[23]/D``
    * - ``chb_egress_credit``
-     - 101,579
+     - 101,727
      - 80
-     - 37,828
-     - -34
-     - ``src_ok_q[25]/QN``
-     - ``u_sched.req_src_q[0]/D``
+     - 37,815
+     - 48
+     - ``u_release.settle_cand_q[0]/QN``
+     - ``u_release.d1_rel_valid/D``
    * - ``chb_egress_sched``
      - 146,028
      - 0
@@ -129,12 +130,12 @@ same script, file list and settings, made after their last changes.
      - ``init_done_i``
      - ``data_q[7]/D``
    * - ``chb_plane_health``
-     - 20,874
+     - 20,943
      - 0
-     - 3,221
-     - 31
-     - ``clean_q[92]/QN``
-     - ``hold_q[96]/D``
+     - 3,231
+     - 13
+     - ``window_q[5]/QN``
+     - ``hold_q[142]/D``
    * - ``chb_reasm``
      - 345,808
      - 202
@@ -178,12 +179,12 @@ same script, file list and settings, made after their last changes.
      - ``win_dest_q[5]/QN``
      - ``u_arb.cand_q[154]/D``
    * - ``chb_voq_mgr``
-     - 48,220
+     - 43,186
      - 104
-     - 114,251
-     - -297
-     - ``cfg_i[33]``
-     - ``u_admit.pend_cnt_q[450]/D``
+     - 113,782
+     - 11
+     - ``u_admit.g_lane[1].u_queued.g_macro.rd_row_q[2]/QN``
+     - ``u_admit.total_q[12]/D``
 
 Paths that miss the clock
 -------------------------
@@ -198,12 +199,8 @@ the worst path.
 * ``chb_spray``: the check of the last winner (``again``) feeds the next arbitration
   over all VOQs in the same cycle, through selects with fan-outs of several hundred.
   The threshold unit also misses by over 1 ns on the update of ``total_q``.
-* ``chb_voq_mgr``: the two admission lanes are decided in series in one cycle. Lane 1
-  waits for the class reserve, room and limit checks of lane 0 before its own, and
-  the result is written into ``pend_cnt_q``.
 * ``chb_req_credit``: stage 0 of the credit lane reads ``dirty_q`` at the candidate
   VOQ (a 2,048-to-1 select) and chooses the operation of the lane in the same cycle.
-* ``chb_egress_credit``: the pick among all eligible sources in the grant scheduler.
 
 Registers held in flops
 -----------------------
