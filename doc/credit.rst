@@ -203,25 +203,47 @@ For the spray scheduler the unit sends ``elig_o`` for a VOQ whenever one of thes
 changes.
 
 * ``eligible`` is set with cells above zero and credit of at least the head charge.
-* ``deep`` is set with at least 3 cells and credit of at least the head charge plus 472
-  bytes (two cells at the largest charge of 236 bytes).
+* ``deep`` is set with at least 6 cells and credit of at least the head charge plus
+  1,180 bytes (five more cells at the largest charge of 236 bytes).
 
-``credit_idle_o[v]`` is high while credit is above zero and the VOQ holds no cell.
+``deep`` covers the 6 decisions the spray scheduler can make on one set of flags: up to
+5 still in flight and the new one. ``credit_idle_o[v]`` is high while credit is above
+zero and the VOQ holds no cell.
 
-A VOQ update in cycle ``t`` is reflected in cycle ``t + 3``, together with every
-departure, grant and report taken before it. If the flags changed, ``elig_valid_o`` is
-high in ``t + 3``. A change caused by a departure, grant, flush or report goes out three
-cycles after the unit takes it up, unless a change caused by a VOQ update takes the port
-in that cycle. It is then sent in a later free cycle with the state current then.
+The unit takes VOQ updates and flushes ``DepLag`` cycles after they arrive. The VOQ
+manager sends the update of a dequeue 2 cycles ahead of the answer that becomes the
+departure, so the top level sets ``DepLag`` to 2 and the unit takes the update and the
+departure of a cell in the same cycle. Taken earlier, the update would leave the cell
+out of the backlog while its charge was still in credit, and a report in between would
+return that credit.
 
-Credit never goes negative only if the spray scheduler and the VOQ manager keep two
-rules, which the unit cannot check itself.
+A VOQ update taken in cycle ``t`` is reflected in cycle ``t + 3``, together with every
+departure, grant and report taken by ``t``. If the flags changed, ``elig_valid_o`` is
+high in ``t + 3``, and this is never deferred. Every departure is therefore on
+``elig_o`` 3 cycles after it is taken, through the update of its dequeue. A change
+caused by a grant, flush or report alone goes out three cycles after the unit takes it
+up, unless a change caused by a VOQ update takes the port in that cycle. It is then sent
+in a later free cycle with the state current then, which can only delay a rise of the
+flags or repeat what the update already sent.
 
-* The departure of a cell reaches the unit no later than the VOQ update that leaves the
-  cell out.
-* A VOQ the scheduler has chosen is chosen again before the eligibility for the VOQ
-  update of that dequeue has arrived (``t + 3``) only while its last ``deep`` flag was
-  set, and at most twice.
+The spray scheduler clears a VOQ's flags when it sees ``flush_valid_i``. From that cycle
+until the flush update has been through both lanes, ``DepLag + 1`` cycles later, the unit
+sends no flags for that VOQ, so none evaluated before the flush reaches the scheduler
+afterwards. The flags recorded as sent are kept, and the first evaluation after the
+flush sends cleared flags if they were set.
+
+Credit never goes negative only if the spray scheduler and the VOQ manager keep three
+rules, which the unit checks only in part.
+
+* The departure of a cell is taken no later than the VOQ update that leaves the cell out.
+* A VOQ is chosen while earlier decisions for it are not yet shown in its flags only
+  while its last ``deep`` flag was set, and with at most 5 such decisions.
+* A VOQ has no departure taken from 2 cycles before its ``flush_valid_i`` to
+  ``DepLag - 1`` cycles after it (``a_dep_not_hushed``).
+
+``a_upd_reflected`` checks that every update leaves its flags on ``elig_o`` exactly 3
+cycles after it is taken, and ``a_credit_never_negative`` checks every departure against
+the credit it finds.
 
 Departures come at most one every 2 cycles. Together with grants from the engine spaced
 by at least one cycle this bounds the unit's grant queue to 4 entries.
@@ -449,7 +471,11 @@ the grant and report counters, that no grant goes beyond the demand of a kept re
 that the reservation of each context covers its cells in flight, that no source passes
 its cap, and that after the traffic every cell is delivered and every credit and
 reservation returns to zero. ``dv/unit/ctrl_engine`` runs the engine alone in the full
-build for the hot pair bound and for malformed messages of every kind.
+build for the hot pair bound and for malformed messages of every kind. The ``ctrl`` runs
+use ``DepLag`` 0, with each departure in the same cycle as the update of its dequeue or
+before it. The ``loop`` runs of ``dv/unit/spray`` join the unit,
+with ``DepLag`` 2, to the real spray scheduler and a model of the VOQ manager's timing,
+and are described with that unit.
 
 .. list-table::
    :header-rows: 1

@@ -223,17 +223,49 @@ differ by at most one. A simulation checker in the RTL asserts this at every win
 Decisions in flight
 ~~~~~~~~~~~~~~~~~~~
 
-A decision's effects reach the scheduler only through the VOQ update, about 5 cycles
-later, and through the eligibility update that follows its departure. A flow that won one
-of the last 6 decisions is in flight. It may win again only while its last ``elig_i`` had
-``deep`` set. The winner of the previous slot may take the next link in the rotation
-directly, which is what lets a single flow win every slot.
+A decision reaches the flow's credit and cell count only through ``elig_i``. We count it
+in flight until the flags can show it. The steps below are counted from the cycle of the
+decision and form the contract with the request and credit unit.
 
-This places two requirements on the request and credit unit:
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
 
-* ``elig_i`` reflects a departure within 5 cycles of its ``dep_valid_o``;
-* ``deep`` means the flow's credit and its cells (by the last ``voq_upd_i``) each cover
-  at least 7 more departures of up to 236 bytes.
+   * - step
+     - cycle
+   * - ``deq_valid_o``
+     - 1
+   * - VOQ update of the dequeue, sent by the VOQ manager
+     - 4
+   * - answer and ``dep_valid_o``, and the same update as the credit unit takes it
+     - 6
+   * - ``elig_i`` with the flags after both, if they changed
+     - 9
+   * - first precompute that reads those flags
+     - 10
+
+The precompute runs 2 cycles ahead of its decision, so a win is in flight for the next
+5 decisions. The rule for a flow is then:
+
+* with no decision in flight it may win while its last ``elig_i`` had ``eligible`` set;
+* with 1 to 5 in flight it may win only while its last ``elig_i`` had ``deep`` set.
+
+The flags used are the ones the request was formed from, two cycles before the decision,
+or one cycle before it for a repeat of the previous winner. The winner of the previous
+slot may take the next link in the rotation directly, which is what lets a single flow
+win every slot. In flight it then has 5 decisions, so ``deep`` must cover 6: the 5 and
+the new one. The scheduler keeps the winners of the last 4 decisions beside the previous
+one, and the simulation checker ``a_in_flight_covered`` counts the winner's wins among
+the last 5 decisions and checks them against the flags its request was formed from.
+
+This places three requirements on the request and credit unit:
+
+* the flags after a VOQ update, if they changed, are on ``elig_i`` exactly 5 cycles after
+  ``voq_upd_i`` (step 9 above) and include the departure of that dequeue;
+* ``deep`` is set only while the flow's cells (by the VOQ updates) are at least 6 and its
+  credit is at least the head charge plus 5 times 236 bytes;
+* after ``flush_valid_i`` no flags of that flow evaluated before the flush reach
+  ``elig_i``.
 
 Output
 ~~~~~~
@@ -255,11 +287,14 @@ A flow whose pointer names a link in xoff for its class waits for that link, bec
 skipping it would break the plane balance. Under a long xoff on one link, a class
 therefore stops on every plane once its flows have reached that link.
 
-On ``flush_valid_i`` the flow is no longer nonempty until an update shows new cells, and
-a winner flushed in the last 3 cycles is dropped before its dequeue. A dequeue in the VOQ
-manager's fence gets no answer, and then no departure or push follows. ``voq_upd_i`` must
-stay low for ``NumVoqs`` cycles after reset, while the backlog RAMs are written, which
-the VOQ manager's own init ensures.
+On ``flush_valid_i`` the flow is no longer nonempty until an update shows new cells, its
+``eligible`` and ``deep`` flags are cleared until the next ``elig_i`` for it, and a winner
+flushed in the last 3 cycles is dropped before its dequeue. The flags are cleared because
+they may have been sent for cells that the flush removed, while a new cell's update can
+arrive 2 cycles after the flush. A dequeue in the VOQ manager's fence gets no answer, and
+then no departure or push follows. ``voq_upd_i`` must stay low for ``NumVoqs`` cycles
+after reset, while the backlog RAMs are written, which the VOQ manager's own init
+ensures.
 
 Latencies
 ---------
@@ -286,7 +321,13 @@ Verification
 
 The unit testbenches are ``dv/unit/voq_mgr`` (proof build) and ``dv/unit/spray`` (pnr
 build). Each has its own reference models and runs in both simulators with the runs
-listed in its ``runs`` file.
+listed in its ``runs`` file. The spray testbench models the VOQ manager's timing, with
+one operation per update as the VOQ manager sends them. Its ``loop`` runs replace the
+credit model with the real request and credit unit, built with ``DepLag`` 2 as in the
+top level, and the testbench then only sends grants of 2 KB and, in the ``loop_reports``
+runs, reads reports like the control-cell engine. They check credit against a model that
+applies grants in the cycles without a departure and takes back what each report
+returns, and every stamp against it.
 
 .. list-table::
    :header-rows: 1
@@ -322,6 +363,14 @@ listed in its ``runs`` file.
    * - ``flush``, ``credit``, ``reset_mid``
      - fenced dequeues, no dequeue beyond announced cells, no credit overdrawn with 2 KB
        grants, and reset in mid-traffic
+   * - ``loop``
+     - one flow through the real credit unit for 20,000 cycles each at full rate (credit
+       kept up to 4 grants ahead), short of credit (a grant every 40 cycles) and short of
+       cells (arrivals in 45 % of cycles, at most 9 queued), then 60 flushes while short
+       of credit: rate, no credit overdrawn, no empty VOQ dequeued, every stamp
+   * - ``loop_reports``, ``loop_reports_s2``
+     - the same with reports read, so that credit beyond the backlog and credit below the
+       head charge are returned while cells are in flight and just after a flush
 
 .. list-table::
    :header-rows: 1
@@ -339,6 +388,8 @@ listed in its ``runs`` file.
      - 2,497 to 2,503 cells each of 10,000
    * - latest data cell start after xoff
      - 26 cycles (bound 64)
+   * - one flow through the real credit unit, 8 planes, 2 KB grants
+     - 0.5 cells per cycle (target 0.42), 488 Gb/s of packet bytes at 212 bytes a cell
 
 Synthesis has not been run on these units, so the 2-cycle loop and the lane 1 admission
 path are not yet timed.

@@ -212,7 +212,9 @@ module chb_fabric_adapter
   );
 
   // REQUEST AND CREDIT
-  chb_req_credit u_req_credit (
+  chb_req_credit #(
+    .DepLag(2)
+  ) u_req_credit (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .glb_i           (cfg.glb),

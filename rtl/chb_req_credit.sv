@@ -1,7 +1,10 @@
 // Request and credit unit: per-VOQ byte credit, sequence stamps and backlog reports.
 module chb_req_credit
   import chb_pkg::*;
-(
+#(
+  // Cycles by which the VOQ update of a dequeue may lead its departure
+  parameter int unsigned DepLag = 0
+) (
   input logic clk_i,
   input logic rst_ni,
   input glb_cfg_t glb_i,
@@ -43,7 +46,9 @@ module chb_req_credit
 
   localparam int unsigned CreditW = 24;
   localparam int unsigned GrantShift = $clog2(GrantBytes);
-  localparam int unsigned DeepMargin = 2 * PayloadBytes;
+  // Deep lets the spray scheduler win this many decisions before the flags show the first.
+  localparam int unsigned DeepCells = 6;
+  localparam int unsigned DeepMargin = (DeepCells - 1) * PayloadBytes;
   localparam int unsigned CellsW = IcellW + 1;
   localparam int unsigned TimeW = 16;
   localparam int unsigned HoldoffDepth = 16;
@@ -117,7 +122,8 @@ module chb_req_credit
     demand = demand_of(c.credit, m.backlog);
     elapsed = now - c.rep_time;
     e.eligible = (m.cells != '0) && (c.credit >= CreditW'(m.head));
-    e.deep = (m.cells >= CellsW'(3)) && (c.credit >= CreditW'(m.head) + CreditW'(DeepMargin));
+    e.deep = (m.cells >= CellsW'(DeepCells))
+           && (c.credit >= CreditW'(m.head) + CreditW'(DeepMargin));
     e.idle = (c.credit != '0) && (m.cells == '0);
     e.dem_nz = (demand != '0);
     e.need = (demand != c.rep_demand) || (c.credit > m.backlog)
@@ -127,6 +133,52 @@ module chb_req_credit
     return e;
   endfunction
 
+
+  // VOQ MANAGER INPUTS
+  // Updates and flushes are held DepLag cycles so that a departure is never taken after the
+  // update that already left its cell out. A report in between would otherwise return the
+  // credit that the departure still needs.
+  logic upd_valid;
+  voq_upd_t upd;
+  logic flush_valid;
+  logic [VoqW-1:0] flush_voq;
+
+  if (DepLag == 0) begin : g_no_lag
+    assign upd_valid = voq_upd_valid_i;
+    assign upd = voq_upd_i;
+    assign flush_valid = flush_valid_i;
+    assign flush_voq = flush_voq_i;
+  end else begin : g_lag
+    logic [DepLag-1:0] upd_valid_q;
+    voq_upd_t [DepLag-1:0] upd_q;
+    logic [DepLag-1:0] flush_valid_q;
+    logic [DepLag-1:0][VoqW-1:0] flush_voq_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        upd_valid_q <= '0;
+        upd_q <= '0;
+        flush_valid_q <= '0;
+        flush_voq_q <= '0;
+      end else begin
+        upd_valid_q[0] <= voq_upd_valid_i;
+        upd_q[0] <= voq_upd_i;
+        flush_valid_q[0] <= flush_valid_i;
+        flush_voq_q[0] <= flush_voq_i;
+        for (int k = 1; k < DepLag; k++) begin
+          upd_valid_q[k] <= upd_valid_q[k-1];
+          upd_q[k] <= upd_q[k-1];
+          flush_valid_q[k] <= flush_valid_q[k-1];
+          flush_voq_q[k] <= flush_voq_q[k-1];
+        end
+      end
+    end
+
+    assign upd_valid = upd_valid_q[DepLag-1];
+    assign upd = upd_q[DepLag-1];
+    assign flush_valid = flush_valid_q[DepLag-1];
+    assign flush_voq = flush_voq_q[DepLag-1];
+  end
 
   // TIME BASE
   logic [TimeW-1:0] now_q;
@@ -304,9 +356,9 @@ module chb_req_credit
   logic o2_force;
   logic o2_last;
 
-  assign upd_mirror.cells = voq_upd_i.cells;
-  assign upd_mirror.backlog = voq_upd_i.backlog;
-  assign upd_mirror.head = voq_upd_i.head_charge;
+  assign upd_mirror.cells = upd.cells;
+  assign upd_mirror.backlog = upd.backlog;
+  assign upd_mirror.head = upd.head_charge;
 
   chb_ram_1r1w #(
     .Words(NumVoqs),
@@ -343,8 +395,8 @@ module chb_req_credit
   ) u_credit_b_ram (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .rd_en_i  (voq_upd_valid_i),
-    .rd_addr_i(voq_upd_i.voq),
+    .rd_en_i  (upd_valid),
+    .rd_addr_i(upd.voq),
     .rd_data_o(cred_b_rdata),
     .wr_en_i  (o2_valid),
     .wr_addr_i(o2_voq),
@@ -360,8 +412,8 @@ module chb_req_credit
     .rd_en_i  (o0_op != OpNone),
     .rd_addr_i(o0_voq),
     .rd_data_o(mirror_rdata),
-    .wr_en_i  (voq_upd_valid_i),
-    .wr_addr_i(voq_upd_i.voq),
+    .wr_en_i  (upd_valid),
+    .wr_addr_i(upd.voq),
     .wr_data_i(upd_mirror)
   );
 
@@ -541,14 +593,36 @@ module chb_req_credit
       o3_voq <= o2_voq;
       o3_seq <= o2_seq;
       o3_cred <= o2_cred;
-      u1_valid <= voq_upd_valid_i;
-      u1_voq <= voq_upd_i.voq;
+      u1_valid <= upd_valid;
+      u1_voq <= upd.voq;
       u1_mir <= upd_mirror;
-      u1_credit_valid <= credit_valid_q[voq_upd_i.voq];
+      u1_credit_valid <= credit_valid_q[upd.voq];
       u2_valid <= u1_valid;
       u2_voq <= u1_voq;
       u2_mir <= u1_mir;
       u2_cred <= u1_cred_fwd;
+    end
+  end
+
+  // FLUSH HUSH
+  // The spray scheduler drops a flow's flags at its flush. Until both lanes have the flush
+  // update, an evaluation of that VOQ may still predate the flush, so none is sent.
+  logic [DepLag:0] hush_valid_q;
+  logic [DepLag:0][VoqW-1:0] hush_voq_q;
+  logic hush_u;
+  logic hush_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hush_valid_q <= '0;
+      hush_voq_q <= '0;
+    end else begin
+      hush_valid_q[0] <= flush_valid_i;
+      hush_voq_q[0] <= flush_voq_i;
+      for (int k = 1; k <= DepLag; k++) begin
+        hush_valid_q[k] <= hush_valid_q[k-1];
+        hush_voq_q[k] <= hush_voq_q[k-1];
+      end
     end
   end
 
@@ -563,15 +637,24 @@ module chb_req_credit
   logic u_need;
   logic o_need;
 
+  always_comb begin
+    hush_u = flush_valid_i && flush_voq_i == u2_voq;
+    hush_o = flush_valid_i && flush_voq_i == o2_voq;
+    for (int k = 0; k <= DepLag; k++) begin
+      if (hush_valid_q[k] && hush_voq_q[k] == u2_voq) hush_u = 1'b1;
+      if (hush_valid_q[k] && hush_voq_q[k] == o2_voq) hush_o = 1'b1;
+    end
+  end
+
   // The credit lane op beside this update in stage 1 has its result in stage 2 now.
   assign u2_cred_final = (o2_valid && o2_voq == u2_voq) ? o2_cred : u2_cred;
   assign o_eval = evaluate(o2_cred, o2_mir, now_q, cfg_i.report_gap);
   assign u_eval = evaluate(u2_cred_final, u2_mir, now_q, cfg_i.report_gap);
 
-  assign u_changed = u2_valid && ({u_eval.eligible, u_eval.deep}
-                                  != {sent_elig_q[u2_voq], sent_deep_q[u2_voq]});
-  assign o_changed = o2_valid && ({o_eval.eligible, o_eval.deep}
-                                  != {sent_elig_q[o2_voq], sent_deep_q[o2_voq]});
+  assign u_changed = u2_valid && !hush_u && ({u_eval.eligible, u_eval.deep}
+                                             != {sent_elig_q[u2_voq], sent_deep_q[u2_voq]});
+  assign o_changed = o2_valid && !hush_o && ({o_eval.eligible, o_eval.deep}
+                                             != {sent_elig_q[o2_voq], sent_deep_q[o2_voq]});
   assign send_u = u_changed;
   assign send_o = o_changed && !send_u;
   assign u_need = u2_valid && u_eval.need;
@@ -713,7 +796,7 @@ module chb_req_credit
     if (o0_op == OpDep) flush_d[dep_i.voq] = 1'b0;
     if (o0_op == OpFlush) flush_d[flush_cand_q] = 1'b0;
     if (o0_op == OpEval) dirty_d[eval_cand_q] = 1'b0;
-    if (flush_valid_i) flush_d[flush_voq_i] = 1'b1;
+    if (flush_valid) flush_d[flush_voq] = 1'b1;
 
     if (refresh_step) begin
       refresh_d[refresh_base+:NumClasses] = '0;
@@ -722,10 +805,11 @@ module chb_req_credit
     end
 
     // Valid flags of written RAM entries
-    if (voq_upd_valid_i) mirror_valid_d[voq_upd_i.voq] = 1'b1;
+    if (upd_valid) mirror_valid_d[upd.voq] = 1'b1;
     if (o2_valid) credit_valid_d[o2_voq] = 1'b1;
 
-    // Eligibility: update lane changes always go out, credit lane changes wait when they meet one.
+    // Eligibility: update lane changes always go out, credit lane changes wait when they meet
+    // one. A departure is covered by the update of its dequeue, taken with it or later.
     if (send_u) begin
       sent_elig_d[u2_voq] = u_eval.eligible;
       sent_deep_d[u2_voq] = u_eval.deep;
@@ -893,6 +977,13 @@ module chb_req_credit
   assign o1_report = o1_valid && o1_op == OpReport;
   assign o2_report = o2_valid && o2_op == OpReport;
 
+  // The spray scheduler counts on every VOQ update being on elig_o exactly 3 + DepLag
+  // cycles after it arrives, and on no departure meeting a flush hush.
+  `CHB_ASSERT(a_upd_reflected, u2_valid && !hush_u |=>
+              {sent_elig_q[$past(u2_voq)], sent_deep_q[$past(u2_voq)]} ==
+              $past({u_eval.eligible, u_eval.deep}) &&
+              (!$past(u_changed) || (elig_valid_o && elig_o.voq == $past(u2_voq))))
+  `CHB_ASSERT(a_dep_not_hushed, o2_valid && o2_op == OpDep |-> !hush_o)
   `CHB_ASSERT(a_credit_never_negative,
               o1_valid && o1_op == OpDep |-> cred_fwd.credit >= CreditW'(o1_charge))
   `CHB_ASSERT(a_stamp_latency, dep_valid_i |-> ##StampLatency stamp_valid_o)
@@ -915,6 +1006,7 @@ module chb_req_credit
   `CHB_COVER(c_residual_returned,
              o1_valid && o1_op == OpReport && residual && cred_fwd.credit != '0)
   `CHB_COVER(c_elig_deferred, o_changed && send_u && o2_voq != u2_voq)
+  `CHB_COVER(c_elig_hushed, o2_valid && hush_o)
   `CHB_COVER(c_dep_takes_flush, o1_valid && o1_op == OpDep && o1_take)
 
 endmodule

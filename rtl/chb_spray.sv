@@ -32,9 +32,16 @@ module chb_spray
 );
   `include "chb_assert.svh"
 
-  // A winner stays in flight for this many later decisions, which covers the VOQ update
-  // and an eligibility update sent up to 5 cycles after its departure.
-  localparam int unsigned LandSlots = 6;
+  // DECISIONS IN FLIGHT
+  // A win shows in the flags 10 cycles later: dequeue 1, VOQ update 3, held by the credit
+  // unit 2 to meet the departure, evaluated 3, registered 1. The precompute runs 2 cycles
+  // ahead of its decision, so a win stays in flight for the next 5 decisions, and deep
+  // must cover those and the new one.
+  localparam int unsigned FlagCycles = 10;
+  localparam int unsigned InFlight = FlagCycles / 2;
+  localparam int unsigned DeepDecisions = InFlight + 1;
+  // The previous winner sits in win_*_q, so the shift register keeps one fewer.
+  localparam int unsigned LandSlots = InFlight - 1;
   // Cycles from a decision until its push shows in the registered link ready.
   localparam int unsigned FlightCycles = 10;
   localparam int unsigned FlightW = $clog2(FlightCycles + 1);
@@ -125,10 +132,16 @@ module chb_spray
         nonempty_q[voq_upd_i.voq[ClassW-1:0]][voq_upd_i.voq[VoqW-1:ClassW]] <=
             voq_upd_i.cells != '0;
       end
-      if (flush_valid_i) nonempty_q[flush_voq_i[ClassW-1:0]][flush_voq_i[VoqW-1:ClassW]] <= 1'b0;
       if (elig_valid_i) begin
         credited_q[elig_i.voq[ClassW-1:0]][elig_i.voq[VoqW-1:ClassW]] <= elig_i.eligible;
         deep_q[elig_i.voq[ClassW-1:0]][elig_i.voq[VoqW-1:ClassW]] <= elig_i.deep;
+      end
+      // A flush also drops the flags, because they may have been sent for cells that are
+      // gone. The credit unit holds back this flow's flags until they reflect the flush.
+      if (flush_valid_i) begin
+        nonempty_q[flush_voq_i[ClassW-1:0]][flush_voq_i[VoqW-1:ClassW]] <= 1'b0;
+        credited_q[flush_voq_i[ClassW-1:0]][flush_voq_i[VoqW-1:ClassW]] <= 1'b0;
+        deep_q[flush_voq_i[ClassW-1:0]][flush_voq_i[VoqW-1:ClassW]] <= 1'b0;
       end
       if (win_now) ptr_q[arb_dest][arb_cls] <= link_q + 1'b1;
     end
@@ -356,6 +369,58 @@ module chb_spray
   `CHB_COVER(c_again, win_valid_q && !phase_q && again)
   `CHB_COVER(c_kill, arb_valid && kill)
   `CHB_COVER(c_flight_block, !phase_q && tx_ready_q[link_q] && flight_q[link_q] != '0)
+
+  // IN-FLIGHT COVER
+  // Counts the winner's wins among the last InFlight decisions and checks them against the
+  // flags its request was formed from: one cycle back for a repeat of the previous winner,
+  // two cycles back otherwise.
+`ifndef SYNTHESIS
+  logic [InFlight-1:0] past_valid_q;
+  logic [InFlight-1:0][VoqW-1:0] past_voq_q;
+  flow_map_t credited_d1_q;
+  flow_map_t credited_d2_q;
+  flow_map_t deep_d1_q;
+  flow_map_t deep_d2_q;
+  int unsigned past_count;
+  logic repeat_win;
+  logic held_credited;
+  logic held_deep;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q <= '0;
+      past_voq_q <= '0;
+      credited_d1_q <= '0;
+      credited_d2_q <= '0;
+      deep_d1_q <= '0;
+      deep_d2_q <= '0;
+    end else begin
+      credited_d1_q <= credited_q;
+      credited_d2_q <= credited_d1_q;
+      deep_d1_q <= deep_q;
+      deep_d2_q <= deep_d1_q;
+      if (phase_q) begin
+        past_valid_q <= {past_valid_q[InFlight-2:0], win_now};
+        past_voq_q <= {past_voq_q[InFlight-2:0], arb_dest, arb_cls};
+      end
+    end
+  end
+
+  always_comb begin
+    past_count = 0;
+    for (int k = 0; k < InFlight; k++) begin
+      if (past_valid_q[k] && past_voq_q[k] == {arb_dest, arb_cls}) past_count++;
+    end
+  end
+
+  assign repeat_win = win_valid_q && {win_dest_q, win_cls_q} == {arb_dest, arb_cls};
+  assign held_credited = repeat_win ? credited_d1_q[arb_cls][arb_dest]
+                                    : credited_d2_q[arb_cls][arb_dest];
+  assign held_deep = repeat_win ? deep_d1_q[arb_cls][arb_dest] : deep_d2_q[arb_cls][arb_dest];
+
+  `CHB_ASSERT(a_in_flight_covered, win_now |-> (past_count == 0 && held_credited) ||
+              (past_count < DeepDecisions && held_deep))
+`endif
 
   // SPRAY BALANCE
   // Per flow, the live planes that are one cell ahead since its live set last changed.

@@ -3,7 +3,7 @@ module tb_spray;
   import chb_pkg::*;
 
   localparam int MaxCycles = 400000;
-  localparam int DeepCells = 7;  // departures that deep must cover
+  localparam int DeepCells = 6;  // departures that deep must cover
   localparam int CellCycles = 16;
   localparam int LinkFifo = 2;
   localparam real ClockGhz = 0.575;
@@ -34,6 +34,75 @@ module tb_spray;
   txcell_t tx_cell;
   logic [NumPlanes-1:0] tx_ready;
 
+  // CREDIT UNIT OF THE LOOP TEST
+  // With loop_mode set the scheduler takes its eligibility and stamps from the real
+  // request and credit unit, and the testbench models only send grants and read reports.
+  // Other tests hold the unit in reset.
+  bit loop_mode;
+  logic unit_rst_n;
+  glb_cfg_t glb_cfg;
+  ctrl_cfg_t ctrl_cfg;
+  logic grant_valid;
+  ctrl_msg_t grant_msg;
+  logic rpt_rd_valid;
+  logic [AdapterW-1:0] rpt_rd_dest;
+  logic unit_stamp_valid;
+  stamp_t unit_stamp;
+  logic unit_elig_valid;
+  elig_upd_t unit_elig;
+  logic [NumVoqs-1:0] unit_credit_idle;
+  logic rpt_pend_valid;
+  logic [AdapterW-1:0] rpt_pend_dest;
+  logic rpt_pend_urgent;
+  logic rpt_msg_valid;
+  logic rpt_msg_last;
+  ctrl_msg_t rpt_msg;
+  logic grant_stale;
+  logic grant_over_cap;
+  logic spray_elig_valid;
+  elig_upd_t spray_elig;
+  logic spray_stamp_valid;
+  stamp_t spray_stamp;
+
+  assign unit_rst_n = rst_ni && loop_mode;
+  assign spray_elig_valid = loop_mode ? unit_elig_valid : elig_valid;
+  assign spray_elig = loop_mode ? unit_elig : elig;
+  assign spray_stamp_valid = loop_mode ? unit_stamp_valid : stamp_valid;
+  assign spray_stamp = loop_mode ? unit_stamp : stamp;
+
+  chb_req_credit #(
+    .DepLag(2)
+  ) credit_unit (
+    .clk_i            (clk),
+    .rst_ni           (unit_rst_n),
+    .glb_i            (glb_cfg),
+    .cfg_i            (ctrl_cfg),
+    .self_id_i        (self_id),
+    .voq_upd_valid_i  (voq_upd_valid),
+    .voq_upd_i        (voq_upd),
+    .flush_valid_i    (flush_valid),
+    .flush_voq_i      (flush_voq),
+    .dep_valid_i      (dep_valid),
+    .dep_i            (dep),
+    .stamp_valid_o    (unit_stamp_valid),
+    .stamp_o          (unit_stamp),
+    .elig_valid_o     (unit_elig_valid),
+    .elig_o           (unit_elig),
+    .credit_idle_o    (unit_credit_idle),
+    .grant_valid_i    (grant_valid),
+    .grant_msg_i      (grant_msg),
+    .rpt_pend_valid_o (rpt_pend_valid),
+    .rpt_pend_dest_o  (rpt_pend_dest),
+    .rpt_pend_urgent_o(rpt_pend_urgent),
+    .rpt_rd_valid_i   (rpt_rd_valid),
+    .rpt_rd_dest_i    (rpt_rd_dest),
+    .rpt_msg_valid_o  (rpt_msg_valid),
+    .rpt_msg_last_o   (rpt_msg_last),
+    .rpt_msg_o        (rpt_msg),
+    .grant_stale_o    (grant_stale),
+    .grant_over_cap_o (grant_over_cap)
+  );
+
   chb_spray dut (
     .clk_i          (clk),
     .rst_ni         (rst_ni),
@@ -41,8 +110,8 @@ module tb_spray;
     .self_id_i      (self_id),
     .voq_upd_valid_i(voq_upd_valid),
     .voq_upd_i      (voq_upd),
-    .elig_valid_i   (elig_valid),
-    .elig_i         (elig),
+    .elig_valid_i   (spray_elig_valid),
+    .elig_i         (spray_elig),
     .flush_valid_i  (flush_valid),
     .flush_voq_i    (flush_voq),
     .spray_mask_i   (spray_mask),
@@ -54,8 +123,8 @@ module tb_spray;
     .deq_rsp_i      (deq_rsp),
     .dep_valid_o    (dep_valid),
     .dep_o          (dep),
-    .stamp_valid_i  (stamp_valid),
-    .stamp_i        (stamp),
+    .stamp_valid_i  (spray_stamp_valid),
+    .stamp_i        (spray_stamp),
     .tx_valid_o     (tx_valid),
     .tx_cell_o      (tx_cell),
     .tx_ready_i     (tx_ready)
@@ -84,7 +153,9 @@ module tb_spray;
 
   // VOQ MODEL
   icell_t vq[NumVoqs][$];
-  int backlog[NumVoqs];
+  // Charges as the updates have reported them. Every update carries exactly one operation,
+  // as the VOQ manager's do, so a dequeue leaves this list at its update.
+  int listed[NumVoqs][$];
   // Updates sent and dequeues taken, per flow, to check that a dequeue relies only on
   // cells announced before its decision.
   typedef struct {
@@ -98,7 +169,17 @@ module tb_spray;
   int fill_depth;
   int depth_of[NumVoqs];  // fill depth of one flow, 0 for the common one
   int fixed_charge;  // 0 for random charges
-  longint upd_at[longint];  // cycle to VOQ of a scheduled update
+  typedef enum {
+    UpdEnq,
+    UpdDeq,
+    UpdFlush
+  } upd_op_e;
+  typedef struct {
+    int voq;
+    upd_op_e op;
+    int charge;
+  } upd_t;
+  upd_t upd_at[longint];  // scheduled updates by cycle
   longint fence_from[NumVoqs];  // dequeues from this cycle up to the flush get no answer
   longint fence_to[NumVoqs];
   longint flush_at[NumVoqs];
@@ -132,6 +213,25 @@ module tb_spray;
   } push_t;
   push_t push_q[$];
 
+  // LOOP TEST MODELS
+  bit loop_reports;  // an engine model reads reports
+  int loop_flow;
+  int refill_pct;  // chance of a refill in a cycle, 100 for every cycle
+  longint grant_wait[$];  // cycles in which grants were offered and not yet applied
+  int grants_sent;
+  longint grant_last;
+  longint returned;  // credit the unit gave back in reports
+  longint n_returns;
+  longint n_reports;
+  typedef struct {
+    longint t;
+    longint cum;
+  } dep_mark_t;
+  dep_mark_t dep_marks[$];  // departures of the loop flow with cumulative charge
+  bit read_busy;
+  int read_dest;
+  int pend_q[$];
+
   // LINK MODEL
   txcell_t link_fifo[NumPlanes][$];
   longint link_busy_until[NumPlanes];
@@ -159,7 +259,7 @@ module tb_spray;
   function automatic void model_reset();
     for (int v = 0; v < NumVoqs; v++) begin
       vq[v].delete();
-      backlog[v] = 0;
+      listed[v].delete();
       ann_hist[v].delete();
       deq_hist[v].delete();
       last_flush[v] = -1;
@@ -186,6 +286,13 @@ module tb_spray;
     upd_at.delete();
     rsp_q.delete();
     push_q.delete();
+    grant_wait.delete();
+    grants_sent = 0;
+    grant_last = 0;
+    returned = 0;
+    dep_marks.delete();
+    read_busy = 1'b0;
+    pend_q.delete();
     for (int l = 0; l < NumPlanes; l++) begin
       link_fifo[l].delete();
       link_busy_until[l] = 0;
@@ -215,13 +322,12 @@ module tb_spray;
     if (upd_at.exists(now + 1)) return 1'b0;
     c = new_cell(v);
     vq[v].push_back(c);
-    backlog[v] += c.meta.charge;
-    upd_at[now+1] = v;
+    upd_at[now+1] = '{voq: v, op: UpdEnq, charge: int'(c.meta.charge)};
     return 1'b1;
   endfunction
 
   // Cells of the last update sent 3 or more cycles ago and not before the VOQ's last
-  // flush, less the dequeues taken since.
+  // flush, less the dequeues it does not show yet.
   function automatic int known_cells(input int v);
     int k;
     int n;
@@ -231,13 +337,55 @@ module tb_spray;
     end
     if (k < 0) return 0;
     n = ann_hist[v][k].cells;
-    foreach (deq_hist[v][i]) if (deq_hist[v][i] >= ann_hist[v][k].t) n--;
+    foreach (deq_hist[v][i]) if (deq_hist[v][i] + 3 > ann_hist[v][k].t) n--;
     while (deq_hist[v].size() > 32) void'(deq_hist[v].pop_front());
     return n;
   endfunction
 
+  // Charges of the loop flow departed before cycle t
+  function automatic longint charged_before(input longint t);
+    for (int i = dep_marks.size() - 1; i >= 0; i--) begin
+      if (dep_marks[i].t < t) return dep_marks[i].cum;
+    end
+    return 0;
+  endfunction
+
+  // Grants are applied in cycles without a departure, reports give credit back.
+  task automatic observe_loop();
+    if (!dep_valid && grant_wait.size() > 0 && grant_wait[0] < now) begin
+      void'(grant_wait.pop_front());
+      credit[loop_flow] += GrantBytes;
+    end
+    if (grant_valid) grant_wait.push_back(now);
+    if (rpt_pend_valid) pend_q.push_back(int'(rpt_pend_dest));
+    if (rpt_msg_valid) begin
+      if (rpt_msg_last) read_busy = 1'b0;
+      if (rpt_msg.mtype == MsgReport && rpt_msg.sender == self_id &&
+          read_dest * NumClasses + int'(rpt_msg.cls) == loop_flow) begin
+        report_body_t rb;
+        longint expect_cum;
+        longint back;
+        rb = report_body_t'(rpt_msg.body);
+        // the report was built three cycles before it leaves
+        expect_cum = charged_before(now - 3) + returned;
+        back = (longint'(rb.credit_cum) - expect_cum) & 64'hFFFF_FFFF;
+        if (back >= 64'h8000_0000) fail($sformatf("report credit_cum %0d behind %0d", rb.credit_cum,
+                                                  expect_cum));
+        returned += back;
+        credit[loop_flow] -= back;
+        n_reports++;
+        if (back != 0) n_returns++;
+        if (credit[loop_flow] < 0) fail($sformatf("report returned %0d, credit now %0d", back,
+                                                  credit[loop_flow]));
+      end
+    end
+    while (dep_marks.size() > 16) void'(dep_marks.pop_front());
+  endtask
+
   // OBSERVE ONE CYCLE
   task automatic observe();
+    if (loop_mode) observe_loop();
+
     // link starts
     for (int l = 0; l < NumPlanes; l++) begin
       if (ctrl_slots && now >= link_busy_until[l] && link_fifo[l].size() > 0 &&
@@ -280,9 +428,8 @@ module tb_spray;
         deq_hist[v].push_back(now);
         r.valid = 1'b1;
         r.data = vq[v].pop_front();
-        backlog[v] -= r.data.meta.charge;
         if (upd_at.exists(now + 3)) fail("model: update slot of a dequeue taken");
-        upd_at[now+3] = v;
+        upd_at[now+3] = '{voq: v, op: UpdDeq, charge: 0};
       end
       rsp_q.push_back(r);
     end
@@ -299,6 +446,7 @@ module tb_spray;
         if (credit[v] < 0) fail($sformatf("voq %0d credit overdrawn to %0d", v, credit[v]));
       end
       cum[v] += dep.charge;
+      if (loop_mode && v == loop_flow) dep_marks.push_back('{t: now, cum: cum[v]});
       p.due = now + StampLatency;
       p.voq = v;
       p.data = deq_rsp;
@@ -326,7 +474,8 @@ module tb_spray;
           int'(tx_cell.hdr.seq) != p.seq || int'(tx_cell.hdr.plane) != l ||
           tx_cell.hdr.first_offset !== p.data.meta.first_offset ||
           tx_cell.hdr.fill !== p.data.meta.fill || tx_cell.hdr.cont_bad !== p.data.meta.cont_bad ||
-          tx_cell.hdr.msg_count !== '0 || tx_cell.hdr.credit_cum !== 32'(p.cum) ||
+          tx_cell.hdr.msg_count !== '0 ||
+          tx_cell.hdr.credit_cum !== 32'(p.cum + (loop_mode ? returned : 0)) ||
           tx_cell.hdr.reserved !== '0) begin
         fail($sformatf("header of voq %0d seq %0d on link %0d: %p", v, p.seq, l, tx_cell.hdr));
       end
@@ -405,10 +554,13 @@ module tb_spray;
         flush_valid <= 1'b1;
         flush_voq <= VoqW'(v);
         vq[v].delete();
-        backlog[v] = 0;
         flush_at[v] = -1;
         last_flush[v] = now;
         seq[v]++;
+        // the scheduler drops the flags at a flush
+        cells_seen[v] = 0;
+        sent_elig[v] = 1'b0;
+        sent_deep[v] = 1'b0;
         for (int l = 0; l < NumPlanes; l++) plane_count[v][l] = 0;
       end
     end
@@ -416,17 +568,27 @@ module tb_spray;
     // VOQ updates
     voq_upd_valid <= 1'b0;
     if (upd_at.exists(now)) begin
+      upd_t u;
       int v;
-      v = upd_at[now];
+      int bytes;
+      u = upd_at[now];
+      v = u.voq;
       upd_at.delete(now);
+      case (u.op)
+        UpdEnq: listed[v].push_back(u.charge);
+        UpdDeq: void'(listed[v].pop_front());
+        default: listed[v].delete();
+      endcase
+      bytes = 0;
+      foreach (listed[v][i]) bytes += listed[v][i];
       voq_upd_valid <= 1'b1;
-      ann_hist[v].push_back('{t: now, cells: vq[v].size()});
+      ann_hist[v].push_back('{t: now, cells: listed[v].size()});
       if (ann_hist[v].size() > 16) void'(ann_hist[v].pop_front());
       voq_upd <= '{
           voq: VoqW'(v),
-          cells: (IcellW + 1)'(vq[v].size()),
-          backlog: 24'(backlog[v]),
-          head_charge: vq[v].size() > 0 ? vq[v][0].meta.charge : 8'd0
+          cells: (IcellW + 1)'(listed[v].size()),
+          backlog: 24'(bytes),
+          head_charge: listed[v].size() > 0 ? 8'(listed[v][0]) : 8'd0
       };
     end
 
@@ -477,6 +639,7 @@ module tb_spray;
   // Endless flows keep fill_depth cells queued, one arrival per cycle at most.
   task automatic refill();
     int start;
+    if (refill_pct < 100 && $urandom_range(99) >= refill_pct) return;
     start = $urandom_range(NumVoqs - 1);
     for (int k = 0; k < NumVoqs; k++) begin
       int v;
@@ -531,6 +694,8 @@ module tb_spray;
     flush_valid <= 1'b0;
     deq_rsp_valid <= 1'b0;
     stamp_valid <= 1'b0;
+    grant_valid <= 1'b0;
+    rpt_rd_valid <= 1'b0;
     repeat (3) @(posedge clk);
     model_reset();
     now = 0;
@@ -577,7 +742,7 @@ module tb_spray;
     flush_at[v] = f;
     fence_from[v] = f - 7;
     fence_to[v] = f;
-    upd_at[f] = v;
+    upd_at[f] = '{voq: v, op: UpdFlush, charge: 0};
   endtask
 
   task automatic window_reset();
@@ -851,12 +1016,108 @@ module tb_spray;
     if (n_push < 1000) fail("no traffic after reset");
   endtask
 
+  // One cycle of the loop test. With pace set a grant goes out every pace cycles, otherwise
+  // whenever credit and grants on the way are below ahead grants.
+  task automatic loop_step(input int ahead, input int pace);
+    step();
+    grant_valid <= 1'b0;
+    if (pace > 0 ? now - grant_last >= pace
+                 : now - grant_last >= 4 &&
+                   credit[loop_flow] + grant_wait.size() * GrantBytes < ahead * GrantBytes) begin
+      grant_body_t gb;
+      grants_sent++;
+      gb = '0;
+      gb.grant_cum = 16'(grants_sent);
+      grant_valid <= 1'b1;
+      grant_msg <= '{mtype: MsgGrant, sender: AdapterIdW'(dest_of(loop_flow)),
+                     cls: ClassIdW'(cls_of(loop_flow)), body: 113'(gb)};
+      grant_last = now;
+    end
+    rpt_rd_valid <= 1'b0;
+    if (loop_reports && !read_busy && pend_q.size() > 0 && $urandom_range(3) == 0) begin
+      read_dest = pend_q.pop_front();
+      read_busy = 1'b1;
+      rpt_rd_valid <= 1'b1;
+      rpt_rd_dest <= AdapterW'(read_dest);
+    end
+  endtask
+
+  // One flow through the real credit unit: full rate, then short of credit, short of cells
+  // and flushed now and then. Credit comes in 2 KB grants.
+  task automatic test_loop();
+    real rate;
+    longint fenced_before;
+    loop_flow = 5 * NumClasses + 2;
+    endless[loop_flow] = 1'b1;
+
+    // a cell of 64-byte packets with three in-cell headers
+    fixed_charge = PayloadBytes - 24;
+    repeat (300) loop_step(4, 0);
+    window_reset();
+    repeat (20000) loop_step(4, 0);
+    rate = real'(n_push) / 20000.0;
+    $display("RESULT loop, one flow on 8 planes with 2 KB grants: %0.4f cells/cycle, %0.1f Gb/s of packet bytes",
+             rate, rate * real'(fixed_charge) * 8.0 * ClockGhz);
+    if (rate < 0.42) fail($sformatf("one flow reaches %0.4f cells/cycle, below 0.42", rate));
+
+    // credit short: a grant every 40 cycles against up to 59 bytes a cycle of demand
+    fixed_charge = 0;
+    window_reset();
+    repeat (20000) loop_step(0, 40);
+    $display("RESULT loop, short of credit: %0d cells", n_push);
+    if (n_push < 2000) fail("too few cells while short of credit");
+
+    // cells short: fewer arrivals than slots, so the queue keeps crossing the deep depth
+    refill_pct = 45;
+    fill_depth = 9;
+    window_reset();
+    repeat (20000) loop_step(4, 0);
+    $display("RESULT loop, short of cells: %0d cells", n_push);
+    if (n_push < 2000) fail("too few cells while short of cells");
+    refill_pct = 100;
+
+    // flushes while short of credit: the scheduler drops the flags, and the unit holds
+    // back flags evaluated before the flush, which may cover the old head but not the new
+    fill_depth = 16;
+    fenced_before = n_fenced;
+    window_reset();
+    for (int round = 0; round < 60; round++) begin
+      repeat ($urandom_range(100, 200)) loop_step(0, 40);
+      schedule_flush(loop_flow);
+      repeat ($urandom_range(30, 60)) loop_step(0, 40);
+    end
+    repeat (300) loop_step(0, 40);
+    $display("RESULT loop, 60 flushes: %0d dequeues dropped by a fence, %0d cells", n_fenced -
+             fenced_before, n_push);
+    if (n_fenced == fenced_before) fail("no dequeue met a fence");
+    if (n_push < 1000) fail("too few cells between flushes");
+    if (loop_reports) begin
+      $display("RESULT loop, reports: %0d read for the flow, %0d returned credit", n_reports,
+               n_returns);
+      if (n_returns == 0) fail("no report returned credit");
+    end
+  endtask
+
   // MAIN
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "full_load";
     void'($urandom(seed));
+    loop_mode = test_name == "loop";
+    loop_reports = $test$plusargs("reports");
+    loop_flow = 0;
+    refill_pct = 100;
+    n_returns = 0;
+    n_reports = 0;
+    read_dest = 0;
+    glb_cfg = '{enable: 1'b1, adapter_count: 9'd0};
+    ctrl_cfg = '0;
+    ctrl_cfg.grant_cap = 8'd8;
+    grant_valid = 1'b0;
+    grant_msg = '0;
+    rpt_rd_valid = 1'b0;
+    rpt_rd_dest = '0;
     cyc = 0;
     next_id = 0;
     n_deq = 0;
@@ -898,6 +1159,7 @@ module tb_spray;
       "flush": test_flush();
       "credit": test_credit();
       "reset_mid": test_reset_mid();
+      "loop": test_loop();
       default: fail({"unknown test ", test_name});
     endcase
 
