@@ -243,10 +243,13 @@ package chb_pkg;
     logic [7:0] head_charge;
   } voq_upd_t;
 
+  // Dequeue tokens, each covered by a queued cell and its worst-case charge
+  localparam int unsigned DeqTokenW = 3;
+  localparam int unsigned DeqTokenMax = (1 << DeqTokenW) - 1;
+
   typedef struct packed {
     logic [VoqW-1:0] voq;
-    logic eligible;  // head cell covered by credit
-    logic deep;  // credit and cells cover every decision in flight
+    logic [1:0] tokens;  // added to the flow's count, 1 or 2
   } elig_upd_t;
 
   typedef struct packed {

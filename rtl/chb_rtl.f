@@ -34,6 +34,9 @@ rtl/chb_ctrl_pick.sv
 rtl/chb_ctrl_grant_sched.sv
 rtl/chb_ctrl_tx.sv
 rtl/chb_ctrl_rx.sv
+rtl/chb_credit_pkg.sv
+rtl/chb_credit_lane.sv
+rtl/chb_credit_report.sv
 rtl/chb_req_credit.sv
 rtl/chb_egress_credit.sv
 rtl/chb_ctrl_engine.sv

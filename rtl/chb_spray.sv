@@ -2,46 +2,36 @@
 module chb_spray
   import chb_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
-  input spray_cfg_t cfg_i,
-  input logic [AdapterIdW-1:0] self_id_i,
-  input logic voq_upd_valid_i,
-  // Eligibility by head charge is decided by the request and credit unit.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input voq_upd_t voq_upd_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input logic elig_valid_i,
-  input elig_upd_t elig_i,
-  input logic flush_valid_i,
-  input logic [VoqW-1:0] flush_voq_i,
-  input logic [NumPlanes-1:0] spray_mask_i,
-  input logic [NumAdapters-1:0][NumPlanes-1:0] reach_i,
-  input logic [NumPlanes-1:0][NumClasses-1:0] xoff_i,
-  output logic deq_valid_o,
-  output logic [VoqW-1:0] deq_voq_o,
-  input logic deq_rsp_valid_i,
-  input icell_t deq_rsp_i,
-  output logic dep_valid_o,
-  output departure_t dep_o,
-  input logic stamp_valid_i,
-  input stamp_t stamp_i,
-  output logic [NumPlanes-1:0] tx_valid_o,
-  output txcell_t tx_cell_o,
-  input logic [NumPlanes-1:0] tx_ready_i
+    input logic clk_i,
+    input logic rst_ni,
+    input spray_cfg_t cfg_i,
+    input logic [AdapterIdW-1:0] self_id_i,
+    input logic voq_upd_valid_i,
+    // Only the backlog is read here, for the threshold.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input voq_upd_t voq_upd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic elig_valid_i,
+    input elig_upd_t elig_i,
+    input logic flush_valid_i,
+    input logic [VoqW-1:0] flush_voq_i,
+    input logic [NumPlanes-1:0] spray_mask_i,
+    input logic [NumAdapters-1:0][NumPlanes-1:0] reach_i,
+    input logic [NumPlanes-1:0][NumClasses-1:0] xoff_i,
+    output logic deq_valid_o,
+    output logic [VoqW-1:0] deq_voq_o,
+    input logic deq_rsp_valid_i,
+    input icell_t deq_rsp_i,
+    output logic dep_valid_o,
+    output departure_t dep_o,
+    input logic stamp_valid_i,
+    input stamp_t stamp_i,
+    output logic [NumPlanes-1:0] tx_valid_o,
+    output txcell_t tx_cell_o,
+    input logic [NumPlanes-1:0] tx_ready_i
 );
   `include "chb_assert.svh"
 
-  // DECISIONS IN FLIGHT
-  // A win shows in the flags 10 cycles later: dequeue 1, VOQ update 3, held by the credit
-  // unit 2 to meet the departure, evaluated 3, registered 1. The precompute runs 2 cycles
-  // ahead of its decision, so a win stays in flight for the next 5 decisions, and deep
-  // must cover those and the new one.
-  localparam int unsigned FlagCycles = 10;
-  localparam int unsigned InFlight = FlagCycles / 2;
-  localparam int unsigned DeepDecisions = InFlight + 1;
-  // The previous winner sits in win_*_q, so the shift register keeps one fewer.
-  localparam int unsigned LandSlots = InFlight - 1;
   // Cycles from a decision until its push shows in the registered link ready.
   localparam int unsigned FlightCycles = 10;
   localparam int unsigned FlightW = $clog2(FlightCycles + 1);
@@ -76,7 +66,7 @@ module chb_spray
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= 1'b0;
-      link_q <= '0;
+      link_q  <= '0;
     end else begin
       phase_q <= !phase_q;
       if (phase_q) link_q <= link_q + 1'b1;
@@ -106,142 +96,126 @@ module chb_spray
   end
 
   // FLOW STATE
-  flow_map_t nonempty_q;
-  flow_map_t credited_q;
-  flow_map_t deep_q;
+  // A flow wins only against a dequeue token of the request and credit unit. Each token
+  // stands for a queued cell and credit for its worst-case charge, so nothing that a win
+  // starts can overdraw credit or find the VOQ empty, however late its updates land.
+  typedef logic [NumClasses-1:0][NumAdapters-1:0][DeqTokenW-1:0] token_map_t;
+
+  token_map_t token_q;
   flow_map_t pref;
   logic [NumAdapters-1:0][NumClasses-1:0][PlaneW-1:0] ptr_q;
 
   logic win_now;
   logic [AdapterW-1:0] arb_dest;
   logic [ClassW-1:0] arb_cls;
+  logic [NumAdapters-1:0] arb_onehot;
   logic arb_valid;
   logic kill;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      nonempty_q <= '0;
-      credited_q <= '0;
-      deep_q <= '0;
+      token_q <= '0;
       // Pointers start spread over the planes so that the first decisions find requests.
       for (int d = 0; d < NumAdapters; d++) begin
         for (int c = 0; c < NumClasses; c++) ptr_q[d][c] <= PlaneW'(d + c);
       end
     end else begin
-      if (voq_upd_valid_i) begin
-        nonempty_q[voq_upd_i.voq[ClassW-1:0]][voq_upd_i.voq[VoqW-1:ClassW]] <=
-            voq_upd_i.cells != '0;
-      end
-      if (elig_valid_i) begin
-        credited_q[elig_i.voq[ClassW-1:0]][elig_i.voq[VoqW-1:ClassW]] <= elig_i.eligible;
-        deep_q[elig_i.voq[ClassW-1:0]][elig_i.voq[VoqW-1:ClassW]] <= elig_i.deep;
-      end
-      // A flush also drops the flags, because they may have been sent for cells that are
-      // gone. The credit unit holds back this flow's flags until they reflect the flush.
-      if (flush_valid_i) begin
-        nonempty_q[flush_voq_i[ClassW-1:0]][flush_voq_i[VoqW-1:ClassW]] <= 1'b0;
-        credited_q[flush_voq_i[ClassW-1:0]][flush_voq_i[VoqW-1:ClassW]] <= 1'b0;
-        deep_q[flush_voq_i[ClassW-1:0]][flush_voq_i[VoqW-1:ClassW]] <= 1'b0;
+      // A flush drops the tokens, because their cells are gone. The credit unit issues no
+      // token from the state before the flush after it.
+      for (int c = 0; c < NumClasses; c++) begin
+        for (int d = 0; d < NumAdapters; d++) begin
+          logic [DeqTokenW-1:0] count;
+          count = token_q[c][d];
+          if (elig_valid_i && elig_i.voq == {AdapterW'(d), ClassW'(c)}) begin
+            count = count + DeqTokenW'(elig_i.tokens);
+          end
+          if (win_now && arb_cls == ClassW'(c) && arb_onehot[d]) count = count - 1'b1;
+          if (flush_valid_i && flush_voq_i == {AdapterW'(d), ClassW'(c)}) count = '0;
+          token_q[c][d] <= count;
+        end
       end
       if (win_now) ptr_q[arb_dest][arb_cls] <= link_q + 1'b1;
     end
   end
 
   chb_spray_thresh u_thresh (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .shift_i      (cfg_i.threshold_shift),
-    .upd_valid_i  (voq_upd_valid_i),
-    .upd_voq_i    (voq_upd_i.voq),
-    .upd_backlog_i(voq_upd_i.backlog),
-    .pref_o     (pref)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .shift_i      (cfg_i.threshold_shift),
+      .upd_valid_i  (voq_upd_valid_i),
+      .upd_voq_i    (voq_upd_i.voq),
+      .upd_backlog_i(voq_upd_i.backlog),
+      .pref_o       (pref)
   );
 
-  // RECENT WINNERS
-  logic [LandSlots-1:0] recent_valid_q;
-  logic [LandSlots-1:0][VoqW-1:0] recent_voq_q;
-  flow_map_t in_flight;
-
-  always_comb begin
-    in_flight = '0;
-    for (int k = 0; k < LandSlots; k++) begin
-      if (recent_valid_q[k]) begin
-        in_flight[recent_voq_q[k][ClassW-1:0]][recent_voq_q[k][VoqW-1:ClassW]] = 1'b1;
-      end
-    end
-  end
-
   // REQUEST PRECOMPUTE FOR THE NEXT SLOT
+  // The winner of this slot is known only at the end of the cycle. Its entry takes the
+  // check with its pointer already moved and one token spent, picked by the one-hot vector.
   logic [NumAdapters-1:0][NumPlanes-1:0] match_q;
   flow_map_t pre_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       match_q <= '0;
-      pre_q <= '0;
+      pre_q   <= '0;
     end else if (!phase_q) begin
       for (int d = 0; d < NumAdapters; d++) match_q[d] <= plane_match(live_q[d], next_link);
     end else begin
       for (int c = 0; c < NumClasses; c++) begin
         for (int d = 0; d < NumAdapters; d++) begin
-          pre_q[c][d] <= nonempty_q[c][d] && credited_q[c][d] &&
-              !(in_flight[c][d] && !deep_q[c][d]) && match_q[d][ptr_q[d][c]];
+          logic won;
+          won = arb_valid && arb_cls == ClassW'(c) && arb_onehot[d];
+          if (won) begin
+            pre_q[c][d] <= (token_q[c][d] > DeqTokenW'(1)) && match_q[d][next_link];
+          end else begin
+            pre_q[c][d] <= (token_q[c][d] != '0) && match_q[d][ptr_q[d][c]];
+          end
         end
       end
     end
   end
 
-  // CORRECTION AND MASKS
-  // The previous winner's pointer moved after the precompute read it. It may take this
-  // link too only while its credit and cells cover every decision in flight.
-  logic win_valid_q;
-  logic [AdapterW-1:0] win_dest_q;
-  logic [ClassW-1:0] win_cls_q;
-  logic [PlaneW-1:0] win_link_q;
+  // MASKS
   logic [NumPlanes-1:0][FlightW-1:0] flight_q;
   logic link_open;
-  logic again;
   flow_map_t req;
 
   assign link_open = tx_ready_q[link_q] && (flight_q[link_q] == '0);
-  assign again = deep_q[win_cls_q][win_dest_q] && nonempty_q[win_cls_q][win_dest_q] &&
-      credited_q[win_cls_q][win_dest_q];
 
   always_comb begin
-    req = pre_q;
-    if (win_valid_q) req[win_cls_q][win_dest_q] = again;
     for (int c = 0; c < NumClasses; c++) begin
       for (int d = 0; d < NumAdapters; d++) begin
-        req[c][d] = req[c][d] && live_q[d][link_q] && !xoff_q[link_q][c] && link_open;
+        req[c][d] = pre_q[c][d] && live_q[d][link_q] && !xoff_q[link_q][c] && link_open;
       end
     end
   end
 
   // ARBITRATION
   chb_spray_arb u_arb (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .first_i    (!phase_q),
-    .req_i      (req),
-    .pref_i     (pref),
-    .win_valid_o(arb_valid),
-    .win_dest_o (arb_dest),
-    .win_cls_o  (arb_cls),
-    .win_take_i (win_now)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .first_i     (!phase_q),
+      .req_i       (req),
+      .pref_i      (pref),
+      .win_valid_o (arb_valid),
+      .win_dest_o  (arb_dest),
+      .win_cls_o   (arb_cls),
+      .win_onehot_o(arb_onehot),
+      .win_take_i  (win_now)
   );
 
-  // A flush announced in the last three cycles reached neither the precompute nor the
-  // correction, so its flow is dropped here.
+  // A flush announced in the last three cycles came after the precompute of this decision,
+  // so its flow is dropped here.
   logic [1:0] flush_hist_valid_q;
   logic [1:0][VoqW-1:0] flush_hist_voq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_hist_valid_q <= '0;
-      flush_hist_voq_q <= '0;
+      flush_hist_voq_q   <= '0;
     end else begin
       flush_hist_valid_q <= {flush_hist_valid_q[0], flush_valid_i};
-      flush_hist_voq_q <= {flush_hist_voq_q[0], flush_voq_i};
+      flush_hist_voq_q   <= {flush_hist_voq_q[0], flush_voq_i};
     end
   end
 
@@ -255,23 +229,24 @@ module chb_spray
   assign win_now = arb_valid && !kill;
 
   // WINNER
+  logic win_valid_q;
+  logic [AdapterW-1:0] win_dest_q;
+  logic [ClassW-1:0] win_cls_q;
+  logic [PlaneW-1:0] win_link_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       win_valid_q <= 1'b0;
       win_dest_q <= '0;
       win_cls_q <= '0;
       win_link_q <= '0;
-      recent_valid_q <= '0;
-      recent_voq_q <= '0;
       flight_q <= '0;
     end else begin
       if (phase_q) begin
         win_valid_q <= win_now;
-        win_dest_q <= arb_dest;
-        win_cls_q <= arb_cls;
-        win_link_q <= link_q;
-        recent_valid_q <= {recent_valid_q[LandSlots-2:0], win_now};
-        recent_voq_q <= {recent_voq_q[LandSlots-2:0], arb_dest, arb_cls};
+        win_dest_q  <= arb_dest;
+        win_cls_q   <= arb_cls;
+        win_link_q  <= link_q;
       end
       for (int l = 0; l < NumPlanes; l++) begin
         if (win_now && link_q == PlaneW'(l)) flight_q[l] <= FlightW'(FlightCycles);
@@ -281,7 +256,7 @@ module chb_spray
   end
 
   assign deq_valid_o = win_valid_q && !phase_q;
-  assign deq_voq_o = {win_dest_q, win_cls_q};
+  assign deq_voq_o   = {win_dest_q, win_cls_q};
 
   // DEQUEUE RESPONSE AND DEPARTURE
   logic [DeqLatency:1] rsp_exp_valid_q;
@@ -291,12 +266,12 @@ module chb_spray
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_exp_valid_q <= '0;
-      rsp_exp_link_q <= '0;
-      rsp_exp_voq_q <= '0;
+      rsp_exp_link_q  <= '0;
+      rsp_exp_voq_q   <= '0;
     end else begin
       rsp_exp_valid_q <= {rsp_exp_valid_q[DeqLatency-1:1], deq_valid_o};
-      rsp_exp_link_q <= {rsp_exp_link_q[DeqLatency-1:1], win_link_q};
-      rsp_exp_voq_q <= {rsp_exp_voq_q[DeqLatency-1:1], deq_voq_o};
+      rsp_exp_link_q  <= {rsp_exp_link_q[DeqLatency-1:1], win_link_q};
+      rsp_exp_voq_q   <= {rsp_exp_voq_q[DeqLatency-1:1], deq_voq_o};
     end
   end
 
@@ -316,7 +291,7 @@ module chb_spray
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stamp_exp_q <= '0;
-      buf_link_q <= '0;
+      buf_link_q  <= '0;
     end else begin
       stamp_exp_q <= {stamp_exp_q[StampLatency-1:1], deq_rsp_valid_i};
       if (deq_rsp_valid_i) buf_link_q <= rsp_exp_link_q[DeqLatency];
@@ -328,7 +303,7 @@ module chb_spray
   end
 
   assign buf_dest = buf_q.voq[VoqW-1:ClassW];
-  assign buf_cls = buf_q.voq[ClassW-1:0];
+  assign buf_cls  = buf_q.voq[ClassW-1:0];
 
   always_comb begin
     hdr = '0;
@@ -355,8 +330,9 @@ module chb_spray
 
   // ASSERTIONS
   `CHB_ASSERT(a_deq_spacing, deq_valid_o |=> !deq_valid_o)
-  `CHB_ASSERT(a_rsp_expected, deq_rsp_valid_i |-> rsp_exp_valid_q[DeqLatency] &&
-              deq_rsp_i.voq == rsp_exp_voq_q[DeqLatency])
+  `CHB_ASSERT(
+      a_rsp_expected,
+      deq_rsp_valid_i |-> rsp_exp_valid_q[DeqLatency] && deq_rsp_i.voq == rsp_exp_voq_q[DeqLatency])
   `CHB_ASSERT(a_stamp_exact, stamp_valid_i == stamp_exp_q[StampLatency])
   `CHB_ASSERT(a_tx_accepted, (tx_valid_o & ~tx_ready_i) == '0)
   `CHB_ASSERT(a_tx_onehot, $onehot0(tx_valid_o))
@@ -366,61 +342,13 @@ module chb_spray
   `CHB_ASSERT_KNOWN(a_elig_known, elig_valid_i)
   `CHB_ASSERT_KNOWN(a_rsp_known, deq_rsp_valid_i)
   `CHB_ASSERT_KNOWN(a_stamp_known, stamp_valid_i)
-  `CHB_COVER(c_again, win_valid_q && !phase_q && again)
+  `CHB_ASSERT(a_win_has_token, win_now |-> token_q[arb_cls][arb_dest] != '0)
+  `CHB_ASSERT(
+      a_token_room,
+      elig_valid_i |-> 32'(token_q[elig_i.voq[ClassW-1:0]][elig_i.voq[VoqW-1:ClassW]]) + 32'(elig_i.tokens) <= DeqTokenMax)
+  `CHB_COVER(c_again, win_valid_q && !phase_q && pre_q[win_cls_q][win_dest_q])
   `CHB_COVER(c_kill, arb_valid && kill)
   `CHB_COVER(c_flight_block, !phase_q && tx_ready_q[link_q] && flight_q[link_q] != '0)
-
-  // IN-FLIGHT COVER
-  // Counts the winner's wins among the last InFlight decisions and checks them against the
-  // flags its request was formed from: one cycle back for a repeat of the previous winner,
-  // two cycles back otherwise.
-`ifndef SYNTHESIS
-  logic [InFlight-1:0] past_valid_q;
-  logic [InFlight-1:0][VoqW-1:0] past_voq_q;
-  flow_map_t credited_d1_q;
-  flow_map_t credited_d2_q;
-  flow_map_t deep_d1_q;
-  flow_map_t deep_d2_q;
-  int unsigned past_count;
-  logic repeat_win;
-  logic held_credited;
-  logic held_deep;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      past_valid_q <= '0;
-      past_voq_q <= '0;
-      credited_d1_q <= '0;
-      credited_d2_q <= '0;
-      deep_d1_q <= '0;
-      deep_d2_q <= '0;
-    end else begin
-      credited_d1_q <= credited_q;
-      credited_d2_q <= credited_d1_q;
-      deep_d1_q <= deep_q;
-      deep_d2_q <= deep_d1_q;
-      if (phase_q) begin
-        past_valid_q <= {past_valid_q[InFlight-2:0], win_now};
-        past_voq_q <= {past_voq_q[InFlight-2:0], arb_dest, arb_cls};
-      end
-    end
-  end
-
-  always_comb begin
-    past_count = 0;
-    for (int k = 0; k < InFlight; k++) begin
-      if (past_valid_q[k] && past_voq_q[k] == {arb_dest, arb_cls}) past_count++;
-    end
-  end
-
-  assign repeat_win = win_valid_q && {win_dest_q, win_cls_q} == {arb_dest, arb_cls};
-  assign held_credited = repeat_win ? credited_d1_q[arb_cls][arb_dest]
-                                    : credited_d2_q[arb_cls][arb_dest];
-  assign held_deep = repeat_win ? deep_d1_q[arb_cls][arb_dest] : deep_d2_q[arb_cls][arb_dest];
-
-  `CHB_ASSERT(a_in_flight_covered, win_now |-> (past_count == 0 && held_credited) ||
-              (past_count < DeepDecisions && held_deep))
-`endif
 
   // SPRAY BALANCE
   // Per flow, the live planes that are one cell ahead since its live set last changed.

@@ -2,15 +2,16 @@
 module chb_spray_arb
   import chb_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic first_i,
-  input logic [NumClasses-1:0][NumAdapters-1:0] req_i,
-  input logic [NumClasses-1:0][NumAdapters-1:0] pref_i,
-  output logic win_valid_o,
-  output logic [AdapterW-1:0] win_dest_o,
-  output logic [ClassW-1:0] win_cls_o,
-  input logic win_take_i
+    input logic clk_i,
+    input logic rst_ni,
+    input logic first_i,
+    input logic [NumClasses-1:0][NumAdapters-1:0] req_i,
+    input logic [NumClasses-1:0][NumAdapters-1:0] pref_i,
+    output logic win_valid_o,
+    output logic [AdapterW-1:0] win_dest_o,
+    output logic [ClassW-1:0] win_cls_o,
+    output logic [NumAdapters-1:0] win_onehot_o,
+    input logic win_take_i
 );
   `include "chb_assert.svh"
 
@@ -26,14 +27,14 @@ module chb_spray_arb
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      any_req[c] = |req_i[c];
+      any_req[c]  = |req_i[c];
       any_pref[c] = |(req_i[c] & pref_i[c]);
     end
-    found = 1'b0;
+    found   = 1'b0;
     top_cls = '0;
     for (int c = NumClasses - 1; c >= 0; c--) begin
       if (any_req[c]) begin
-        found = 1'b1;
+        found   = 1'b1;
         top_cls = ClassW'(c);
       end
     end
@@ -55,28 +56,33 @@ module chb_spray_arb
   end
 
   // CYCLE 2: ROUND ROBIN OVER DESTINATIONS
+  // The one-hot winner comes straight from the lowest-bit select, so the scheduler can
+  // apply it to every flow without decoding the index.
   logic [NumClasses-1:0][AdapterW-1:0] rr_q;  // first destination to consider
   logic [NumAdapters-1:0] upper;
-  logic upper_any;
-  logic [AdapterW-1:0] upper_first;
-  logic [AdapterW-1:0] lower_first;
+  logic [NumAdapters-1:0] chosen;
+  logic [NumAdapters-1:0] onehot;
 
   always_comb begin
     for (int d = 0; d < NumAdapters; d++) begin
       upper[d] = cand_q[d] && (AdapterW'(d) >= rr_q[cand_cls_q]);
     end
-    upper_any = |upper;
-    upper_first = '0;
-    lower_first = '0;
-    for (int d = NumAdapters - 1; d >= 0; d--) begin
-      if (upper[d]) upper_first = AdapterW'(d);
-      if (cand_q[d]) lower_first = AdapterW'(d);
+  end
+
+  assign chosen = (upper != '0) ? upper : cand_q;
+  assign onehot = chosen & (~chosen + NumAdapters'(1));
+
+  for (genvar b = 0; b < AdapterW; b++) begin : g_bit
+    logic [NumAdapters-1:0] has_bit;
+    for (genvar d = 0; d < NumAdapters; d++) begin : g_mask
+      assign has_bit[d] = ((d >> b) & 1) != 0;
     end
+    assign win_dest_o[b] = |(onehot & has_bit);
   end
 
   assign win_valid_o = cand_valid_q;
-  assign win_dest_o = upper_any ? upper_first : lower_first;
   assign win_cls_o = cand_cls_q;
+  assign win_onehot_o = onehot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -89,5 +95,6 @@ module chb_spray_arb
   `CHB_ASSERT(a_win_requested, win_valid_o |-> cand_q[win_dest_o])
   `CHB_ASSERT(a_take_valid, win_take_i |-> win_valid_o)
   `CHB_ASSERT(a_one_cycle, cand_valid_q |=> !cand_valid_q)
+  `CHB_ASSERT(a_onehot, win_valid_o |-> $onehot(win_onehot_o))
 
 endmodule

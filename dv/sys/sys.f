@@ -31,6 +31,9 @@ rtl/chb_reasm_rebuild.sv
 rtl/chb_reasm_reclaim.sv
 rtl/chb_reasm_writer.sv
 rtl/chb_regs.sv
+rtl/chb_credit_pkg.sv
+rtl/chb_credit_lane.sv
+rtl/chb_credit_report.sv
 rtl/chb_req_credit.sv
 rtl/chb_reseq.sv
 rtl/chb_rst_sync.sv

@@ -8,7 +8,7 @@ module tb_ctrl;
   localparam int unsigned BufferGranules = (1 << (GranuleW + 1)) - 1;
   localparam int unsigned GapWait = 50;
   localparam int unsigned MaxQueued = 12;
-  localparam int unsigned UpdLatency = 3;  // VOQ update to eligibility update
+  localparam int unsigned UpdLatency = 3;  // VOQ update to the token it allows
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -66,96 +66,96 @@ module tb_ctrl;
 
   for (genvar n = 0; n < Nodes; n++) begin : g_node
     chb_req_credit u_rc (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .glb_i            (glb),
-      .cfg_i            (ctrl_cfg),
-      .self_id_i        (AdapterIdW'(n)),
-      .voq_upd_valid_i  (voq_upd_valid[n]),
-      .voq_upd_i        (voq_upd[n]),
-      .flush_valid_i    (flush_valid[n]),
-      .flush_voq_i      (flush_voq[n]),
-      .dep_valid_i      (dep_valid[n]),
-      .dep_i            (dep[n]),
-      .stamp_valid_o    (stamp_valid[n]),
-      .stamp_o          (stamp[n]),
-      .elig_valid_o     (elig_valid[n]),
-      .elig_o           (elig[n]),
-      .credit_idle_o    (credit_idle[n]),
-      .grant_valid_i    (grant_valid[n]),
-      .grant_msg_i      (grant_msg[n]),
-      .rpt_pend_valid_o (rpt_pend_valid[n]),
-      .rpt_pend_dest_o  (rpt_pend_dest[n]),
-      .rpt_pend_urgent_o(rpt_pend_urgent[n]),
-      .rpt_rd_valid_i   (rpt_rd_valid[n]),
-      .rpt_rd_dest_i    (rpt_rd_dest[n]),
-      .rpt_msg_valid_o  (rpt_msg_valid[n]),
-      .rpt_msg_last_o   (rpt_msg_last[n]),
-      .rpt_msg_o        (rpt_msg[n]),
-      .grant_stale_o    (ev[n].grant_stale),
-      .grant_over_cap_o (ev[n].grant_over_cap)
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .glb_i            (glb),
+        .cfg_i            (ctrl_cfg),
+        .self_id_i        (AdapterIdW'(n)),
+        .voq_upd_valid_i  (voq_upd_valid[n]),
+        .voq_upd_i        (voq_upd[n]),
+        .flush_valid_i    (flush_valid[n]),
+        .flush_voq_i      (flush_voq[n]),
+        .dep_valid_i      (dep_valid[n]),
+        .dep_i            (dep[n]),
+        .stamp_valid_o    (stamp_valid[n]),
+        .stamp_o          (stamp[n]),
+        .elig_valid_o     (elig_valid[n]),
+        .elig_o           (elig[n]),
+        .credit_idle_o    (credit_idle[n]),
+        .grant_valid_i    (grant_valid[n]),
+        .grant_msg_i      (grant_msg[n]),
+        .rpt_pend_valid_o (rpt_pend_valid[n]),
+        .rpt_pend_dest_o  (rpt_pend_dest[n]),
+        .rpt_pend_urgent_o(rpt_pend_urgent[n]),
+        .rpt_rd_valid_i   (rpt_rd_valid[n]),
+        .rpt_rd_dest_i    (rpt_rd_dest[n]),
+        .rpt_msg_valid_o  (rpt_msg_valid[n]),
+        .rpt_msg_last_o   (rpt_msg_last[n]),
+        .rpt_msg_o        (rpt_msg[n]),
+        .grant_stale_o    (ev[n].grant_stale),
+        .grant_over_cap_o (ev[n].grant_over_cap)
     );
 
     chb_ctrl_engine u_ce (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .glb_i            (glb),
-      .cfg_i            (ctrl_cfg),
-      .self_id_i        (AdapterIdW'(n)),
-      .spray_mask_i     (spray_mask),
-      .reach_i          (reach),
-      .rx_valid_i       (rx_valid[n]),
-      .rx_ready_o       (rx_ready[n]),
-      .rx_cell_i        (rx_cell[n]),
-      .tx_valid_o       (tx_valid[n]),
-      .tx_ready_i       (tx_ready[n]),
-      .tx_cell_o        (tx_cell[n]),
-      .grant_valid_o    (grant_valid[n]),
-      .grant_msg_o      (grant_msg[n]),
-      .rpt_pend_valid_i (rpt_pend_valid[n]),
-      .rpt_pend_dest_i  (rpt_pend_dest[n]),
-      .rpt_pend_urgent_i(rpt_pend_urgent[n]),
-      .rpt_rd_valid_o   (rpt_rd_valid[n]),
-      .rpt_rd_dest_o    (rpt_rd_dest[n]),
-      .rpt_msg_valid_i  (rpt_msg_valid[n]),
-      .rpt_msg_last_i   (rpt_msg_last[n]),
-      .rpt_msg_i        (rpt_msg[n]),
-      .report_valid_o   (report_valid[n]),
-      .report_msg_o     (report_msg[n]),
-      .gnt_pend_valid_i (gnt_pend_valid[n]),
-      .gnt_pend_src_i   (gnt_pend_src[n]),
-      .gnt_pend_urgent_i(gnt_pend_urgent[n]),
-      .gnt_rd_valid_o   (gnt_rd_valid[n]),
-      .gnt_rd_src_o     (gnt_rd_src[n]),
-      .gnt_msg_valid_i  (gnt_msg_valid[n]),
-      .gnt_msg_last_i   (gnt_msg_last[n]),
-      .gnt_msg_i        (gnt_msg[n]),
-      .msg_malformed_o  (ev[n].msg_malformed)
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .glb_i            (glb),
+        .cfg_i            (ctrl_cfg),
+        .self_id_i        (AdapterIdW'(n)),
+        .spray_mask_i     (spray_mask),
+        .reach_i          (reach),
+        .rx_valid_i       (rx_valid[n]),
+        .rx_ready_o       (rx_ready[n]),
+        .rx_cell_i        (rx_cell[n]),
+        .tx_valid_o       (tx_valid[n]),
+        .tx_ready_i       (tx_ready[n]),
+        .tx_cell_o        (tx_cell[n]),
+        .grant_valid_o    (grant_valid[n]),
+        .grant_msg_o      (grant_msg[n]),
+        .rpt_pend_valid_i (rpt_pend_valid[n]),
+        .rpt_pend_dest_i  (rpt_pend_dest[n]),
+        .rpt_pend_urgent_i(rpt_pend_urgent[n]),
+        .rpt_rd_valid_o   (rpt_rd_valid[n]),
+        .rpt_rd_dest_o    (rpt_rd_dest[n]),
+        .rpt_msg_valid_i  (rpt_msg_valid[n]),
+        .rpt_msg_last_i   (rpt_msg_last[n]),
+        .rpt_msg_i        (rpt_msg[n]),
+        .report_valid_o   (report_valid[n]),
+        .report_msg_o     (report_msg[n]),
+        .gnt_pend_valid_i (gnt_pend_valid[n]),
+        .gnt_pend_src_i   (gnt_pend_src[n]),
+        .gnt_pend_urgent_i(gnt_pend_urgent[n]),
+        .gnt_rd_valid_o   (gnt_rd_valid[n]),
+        .gnt_rd_src_o     (gnt_rd_src[n]),
+        .gnt_msg_valid_i  (gnt_msg_valid[n]),
+        .gnt_msg_last_i   (gnt_msg_last[n]),
+        .gnt_msg_i        (gnt_msg[n]),
+        .msg_malformed_o  (ev[n].msg_malformed)
     );
 
     chb_egress_credit u_ec (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .glb_i            (glb),
-      .cfg_i            (ecs_cfg),
-      .self_id_i        (AdapterIdW'(n)),
-      .pause_i          ('0),
-      .free_granules_i  (free_granules[n]),
-      .done_valid_i     (done_valid[n]),
-      .done_i           (done[n]),
-      .report_valid_i   (report_valid[n]),
-      .report_msg_i     (report_msg[n]),
-      .gnt_pend_valid_o (gnt_pend_valid[n]),
-      .gnt_pend_src_o   (gnt_pend_src[n]),
-      .gnt_pend_urgent_o(gnt_pend_urgent[n]),
-      .gnt_rd_valid_i   (gnt_rd_valid[n]),
-      .gnt_rd_src_i     (gnt_rd_src[n]),
-      .gnt_msg_valid_o  (gnt_msg_valid[n]),
-      .gnt_msg_last_o   (gnt_msg_last[n]),
-      .gnt_msg_o        (gnt_msg[n]),
-      .report_stale_o   (ev[n].report_stale),
-      .report_bad_o     (ev[n].report_bad),
-      .release_bad_o    (ev[n].release_bad)
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .glb_i            (glb),
+        .cfg_i            (ecs_cfg),
+        .self_id_i        (AdapterIdW'(n)),
+        .pause_i          ('0),
+        .free_granules_i  (free_granules[n]),
+        .done_valid_i     (done_valid[n]),
+        .done_i           (done[n]),
+        .report_valid_i   (report_valid[n]),
+        .report_msg_i     (report_msg[n]),
+        .gnt_pend_valid_o (gnt_pend_valid[n]),
+        .gnt_pend_src_o   (gnt_pend_src[n]),
+        .gnt_pend_urgent_o(gnt_pend_urgent[n]),
+        .gnt_rd_valid_i   (gnt_rd_valid[n]),
+        .gnt_rd_src_i     (gnt_rd_src[n]),
+        .gnt_msg_valid_o  (gnt_msg_valid[n]),
+        .gnt_msg_last_o   (gnt_msg_last[n]),
+        .gnt_msg_o        (gnt_msg[n]),
+        .report_stale_o   (ev[n].report_stale),
+        .report_bad_o     (ev[n].report_bad),
+        .release_bad_o    (ev[n].release_bad)
     );
   end
 
@@ -180,9 +180,8 @@ module tb_ctrl;
   bit upd_queued[Nodes][NumVoqs];
   int unsigned upd_fifo[Nodes][$];
   longint unsigned land[Nodes][NumVoqs][$];  // 0 until the VOQ update of a departure is sent
-  bit elig_view[Nodes][NumVoqs];
+  int unsigned tokens[Nodes][NumVoqs];  // dequeue tokens held, as the spray scheduler does
   longint unsigned flush_land[Nodes][NumVoqs];  // VOQ held back until its flush is seen
-  bit deep_view[Nodes][NumVoqs];
   longint unsigned demand_bytes[Nodes];
   longint unsigned sent_bytes[Nodes];
   longint unsigned flushed_bytes[Nodes];
@@ -294,16 +293,15 @@ module tb_ctrl;
       drain_at[n].delete();
       drain_amount[n].delete();
       occupied[n] = 0;
-      rd_dest[n] = 0;
-      rsq_rr[n] = 0;
+      rd_dest[n]  = 0;
+      rsq_rr[n]   = 0;
       for (int v = 0; v < NumVoqs; v++) begin
         vq[n][v].delete();
-        vq_bytes[n][v] = 0;
+        vq_bytes[n][v]   = 0;
         upd_queued[n][v] = 0;
         land[n][v].delete();
         flush_land[n][v] = 0;
-        elig_view[n][v] = 0;
-        deep_view[n][v] = 0;
+        tokens[n][v] = 0;
         bl_hist[n][v].delete();
         deps[n][v] = 0;
         flushes[n][v] = 0;
@@ -334,11 +332,15 @@ module tb_ctrl;
   // Values sampled here belong to cycle "now". Inputs driven here take effect in now + 1.
   task automatic edge_work();
     for (int n = 0; n < Nodes; n++) begin
-      // Eligibility updates
+      // Dequeue tokens. A flush in the same cycle drops them all.
       if (elig_valid[n]) begin
-        elig_view[n][elig[n].voq] = elig[n].eligible;
-        deep_view[n][elig[n].voq] = elig[n].deep;
+        tokens[n][elig[n].voq] += elig[n].tokens;
+        if (tokens[n][elig[n].voq] > DeqTokenMax) begin
+          $error("node %0d voq %0d: %0d tokens", n, elig[n].voq, tokens[n][elig[n].voq]);
+          errors++;
+        end
       end
+      if (flush_valid[n]) tokens[n][flush_voq[n]] = 0;
 
       // Reports leaving the request and credit unit. A report seen now passed stage 2 one
       // cycle before a stamp seen now, so it is taken first.
@@ -355,7 +357,7 @@ module tb_ctrl;
         end else begin
           int unsigned dest;
           int unsigned ctx;
-          seq_info_t info;
+          seq_info_t   info;
           cum_full[n][e.voq] += e.charge;
           if (stamp[n].seq != SeqW'(e.seq) || stamp[n].credit_cum != 32'(cum_full[n][e.voq])) begin
             $error("node %0d voq %0d: stamp seq %0d cum %0d, expected %0d %0d", n, e.voq,
@@ -372,10 +374,10 @@ module tb_ctrl;
           info.cum = stamp[n].credit_cum;
           info.charge = e.charge;
           if ($urandom_range(0, 999) < data_loss) begin
-            info.fate = FateLost;
+            info.fate   = FateLost;
             info.arrive = now;
           end else begin
-            info.fate = FateCell;
+            info.fate   = FateCell;
             info.arrive = now + $urandom_range(5, 120);
           end
           flow[dest][ctx][SeqW'(e.seq)] = info;
@@ -412,9 +414,9 @@ module tb_ctrl;
         int unsigned cum;
         int unsigned step;
         grant_body_t gb;
-        gb = grant_body_t'(gnt_msg[n].body);
-        ctx = voq_of(gnt_rd_src_q[n], gnt_msg[n].cls);
-        cum = gb.grant_cum;
+        gb   = grant_body_t'(gnt_msg[n].body);
+        ctx  = voq_of(gnt_rd_src_q[n], gnt_msg[n].cls);
+        cum  = gb.grant_cum;
         step = (cum - issued_seen[n][ctx]) & 16'hFFFF;
         if (step >= 32768) begin
           $error("node %0d ctx %0d: grant count went back", n, ctx);
@@ -434,11 +436,11 @@ module tb_ctrl;
 
       // Reports delivered to the egress credit scheduler
       if (report_valid[n]) begin
-        int unsigned ctx;
+        int unsigned  ctx;
         report_body_t rb;
-        int unsigned diff;
-        rb = report_body_t'(report_msg[n].body);
-        ctx = voq_of(report_msg[n].sender, report_msg[n].cls);
+        int unsigned  diff;
+        rb   = report_body_t'(report_msg[n].body);
+        ctx  = voq_of(report_msg[n].sender, report_msg[n].cls);
         diff = (rb.report_seq - ecs_seq[n][ctx]) & 16'hFFFF;
         if (diff == 0 || diff >= 32768) exp_rstale[n]++;
         else if (forged_report.exists(report_msg[n])) exp_rbad[n]++;
@@ -486,7 +488,7 @@ module tb_ctrl;
     longint unsigned flush_at;
     int unsigned seq_gap;
     rb = report_body_t'(rpt_msg[n].body);
-    v = voq_of(rd_dest[n], rpt_msg[n].cls);
+    v  = voq_of(rd_dest[n], rpt_msg[n].cls);
     at = now - 3;  // the report read its state in stage 0
     reports_seen[n]++;
     if (rpt_msg[n].sender != AdapterIdW'(n)) begin
@@ -589,7 +591,8 @@ module tb_ctrl;
     m.sender = AdapterIdW'(peer);
     m.cls = ClassIdW'($urandom_range(0, NumClasses - 1));
     gb = '0;
-    gb.grant_cum = 16'(applied_full[n][voq_of(peer, m.cls)] + GrantCap + 1 + $urandom_range(0, 100));
+    gb.grant_cum =
+        16'(applied_full[n][voq_of(peer, m.cls)] + GrantCap + 1 + $urandom_range(0, 100));
     m.body = gb;
     e.rx.payload[127:0] = m;
     m = '0;
@@ -623,10 +626,12 @@ module tb_ctrl;
         for (int c = 0; c < NumClasses; c++) begin
           int unsigned v;
           v = voq_of(d, c);
-          if (demand_on && vq[n][v].size() < MaxQueued && $urandom_range(0, 999) < arrival_rate) begin
+          if (demand_on && vq[n][v].size() < MaxQueued && $urandom_range(
+                  0, 999
+              ) < arrival_rate) begin
             int unsigned charge;
-            charge = ($urandom_range(0, 3) == 0) ? PayloadBytes - 8 * $urandom_range(0, 2)
-                                                 : $urandom_range(1, PayloadBytes);
+            charge = ($urandom_range(0, 3) == 0) ? PayloadBytes - 8 * $urandom_range(0, 2) :
+                $urandom_range(1, PayloadBytes);
             vq[n][v].push_back(charge);
             vq_bytes[n][v] += charge;
             demand_bytes[n] += charge;
@@ -638,7 +643,7 @@ module tb_ctrl;
         end
       end
 
-      // Departure every other cycle, from a VOQ the eligibility allows
+      // Departure every other cycle, from a VOQ that holds a token
       dep_send = 0;
       dep_d = '0;
       if ((now % 2) == 0) begin
@@ -651,11 +656,10 @@ module tb_ctrl;
           end
           inflight = land[n][v].size();
           if (flush_land[n][v] != 0 && flush_land[n][v] <= now) flush_land[n][v] = 0;
-          if (flush_land[n][v] != 0) continue;
-          if ((inflight == 0 && elig_view[n][v]) || (inflight < 3 && deep_view[n][v])) begin
+          if (tokens[n][v] != 0) begin
             if (vq[n][v].size() == 0) begin
-              $error("node %0d voq %0d: eligible with %0d cells, %0d in flight", n, v,
-                     vq[n][v].size(), inflight);
+              $error("node %0d voq %0d: %0d tokens without a cell, %0d in flight", n, v,
+                     tokens[n][v], inflight);
               errors++;
             end else begin
               cand.push_back(v);
@@ -665,8 +669,9 @@ module tb_ctrl;
         if (cand.size() != 0) begin
           int unsigned v;
           int unsigned charge;
-          v = cand[$urandom_range(0, cand.size() - 1)];
+          v = cand[$urandom_range(0, cand.size()-1)];
           charge = vq[n][v].pop_front();
+          tokens[n][v]--;
           vq_bytes[n][v] -= charge;
           sent_bytes[n] += charge;
           land[n][v].push_back(0);
@@ -674,8 +679,8 @@ module tb_ctrl;
           dep_d.voq = VoqW'(v);
           dep_d.charge = 8'(charge);
           stamp_exp[n].push_back('{due: now + 1 + StampLatency, voq: v,
-                                   seq: (deps[n][v] + flushes[n][v]) & ((1 << SeqW) - 1),
-                                   charge: charge});
+                                 seq: (deps[n][v] + flushes[n][v]) & ((1 << SeqW) - 1),
+                                 charge: charge});
           deps[n][v]++;
           dep_hist[n][v].push_back(now + 1);
           if (!upd_queued[n][v]) begin
@@ -690,11 +695,10 @@ module tb_ctrl;
       flush_v = 0;
       if (flush_rate != 0 && $urandom_range(0, 999_999) < flush_rate) begin
         flush_v = voq_of($urandom_range(0, Nodes - 1), $urandom_range(0, NumClasses - 1));
-        if (land[n][flush_v].size() == 0 && flush_land[n][flush_v] == 0
-            && !(dep_send && dep_d.voq == VoqW'(flush_v))) begin
+        if (land[n][flush_v].size() == 0 && flush_land[n][flush_v] == 0 && !dep_send) begin
           int unsigned dest;
           int unsigned ctx;
-          seq_info_t info;
+          seq_info_t   info;
           flush_send = 1;
           while (vq[n][flush_v].size() != 0) begin
             int unsigned charge;
@@ -709,7 +713,7 @@ module tb_ctrl;
           info.arrive = now;
           info.cum = 0;
           info.charge = 0;
-          flow[dest][ctx][SeqW'(deps[n][flush_v] + flushes[n][flush_v])] = info;
+          flow[dest][ctx][SeqW'(deps[n][flush_v]+flushes[n][flush_v])] = info;
           flushes[n][flush_v]++;
           flush_land[n][flush_v] = '1;
           flush_hist[n][flush_v].push_back(now + 1);
@@ -720,11 +724,22 @@ module tb_ctrl;
         end
       end
 
-      // One VOQ update per cycle, with the state at that time
+      // One VOQ update per cycle, with the state at that time. The update of a departure or
+      // a flush goes out with it, as the VOQ manager's does once the credit unit has held it.
       upd_send = 0;
-      upd_voq = 0;
-      if (upd_fifo[n].size() != 0) begin
-        upd_voq = upd_fifo[n].pop_front();
+      upd_voq  = 0;
+      if (dep_send || flush_send || upd_fifo[n].size() != 0) begin
+        if (dep_send || flush_send) begin
+          upd_voq = dep_send ? int'(dep_d.voq) : flush_v;
+          foreach (upd_fifo[n][i]) begin
+            if (upd_fifo[n][i] == upd_voq) begin
+              upd_fifo[n].delete(i);
+              break;
+            end
+          end
+        end else begin
+          upd_voq = upd_fifo[n].pop_front();
+        end
         upd_queued[n][upd_voq] = 0;
         upd_send = 1;
         bl_hist[n][upd_voq].push_back('{cycle: now + 1, backlog: vq_bytes[n][upd_voq]});
@@ -752,7 +767,9 @@ module tb_ctrl;
             if (flow[n][ctx][q].fate == FateCell && flow[n][ctx][q].arrive == now) begin
               occupied[n] += (flow[n][ctx][q].charge + GranuleBytes - 1) / GranuleBytes;
             end
-          end while (flow[n][ctx].next(q));
+          end while (flow[n][ctx].next(
+              q
+          ));
         end
       end
       // Resequencer model: one done per cycle, in sequence order per context
@@ -773,7 +790,7 @@ module tb_ctrl;
           int unsigned ctx;
           int unsigned s;
           ctx = (rsq_rr[n] + k) % NumVoqs;
-          s = rsq_next[n][ctx];
+          s   = rsq_next[n][ctx];
           if (flow[n][ctx].exists(s)) begin
             seq_info_t info;
             info = flow[n][ctx][s];
@@ -824,7 +841,7 @@ module tb_ctrl;
       for (int l = 0; l < NumPlanes; l++) begin
         tx_ready[n][l] <= ($urandom_range(0, 3) == 0);
         rx_valid[n][l] <= (chan[n][l].size() != 0 && chan[n][l][0].arrive <= now + 1);
-        rx_cell[n][l] <= (chan[n][l].size() != 0) ? chan[n][l][0].rx : '0;
+        rx_cell[n][l]  <= (chan[n][l].size() != 0) ? chan[n][l][0].rx : '0;
       end
     end
   endtask
@@ -858,11 +875,13 @@ module tb_ctrl;
     released = '0;
     issued_bytes = '0;
     if (n == 0) begin
-      if (g_node[0].u_ec.rel_valid_q[ctx]) released = g_node[0].u_ec.u_rel_ram.g_flops.mem_q[ctx][45:14];
+      if (g_node[0].u_ec.rel_valid_q[ctx])
+        released = g_node[0].u_ec.u_rel_ram.g_flops.mem_q[ctx][45:14];
       if (g_node[0].u_ec.rpt_valid_q[ctx])
         issued_bytes = {g_node[0].u_ec.u_rpt_ram.g_flops.mem_q[ctx][20:0], 11'd0};
     end else begin
-      if (g_node[1].u_ec.rel_valid_q[ctx]) released = g_node[1].u_ec.u_rel_ram.g_flops.mem_q[ctx][45:14];
+      if (g_node[1].u_ec.rel_valid_q[ctx])
+        released = g_node[1].u_ec.u_rel_ram.g_flops.mem_q[ctx][45:14];
       if (g_node[1].u_ec.rpt_valid_q[ctx])
         issued_bytes = {g_node[1].u_ec.u_rpt_ram.g_flops.mem_q[ctx][20:0], 11'd0};
     end
@@ -891,8 +910,8 @@ module tb_ctrl;
             end
           end
           if (reserved_bytes(n, c) < longint'(inflight_bytes[n][c])) begin
-            $error("node %0d ctx %0d: %0d bytes reserved for %0d in flight", n, c,
-                   reserved_bytes(n, c), inflight_bytes[n][c]);
+            $error("node %0d ctx %0d: %0d bytes reserved for %0d in flight", n, c, reserved_bytes(
+                   n, c), inflight_bytes[n][c]);
             errors++;
           end
         end
@@ -1008,9 +1027,9 @@ module tb_ctrl;
     if (test == "loop") begin
       flush_rate = 200;
     end else if (test == "lossy") begin
-      ctrl_loss = 50;
-      ctrl_dup = 50;
-      data_loss = 10;
+      ctrl_loss  = 50;
+      ctrl_dup   = 50;
+      data_loss  = 10;
       flush_rate = 300;
       source_cap = 2;
     end else if (test == "sparse") begin
@@ -1024,12 +1043,12 @@ module tb_ctrl;
       // credit sync can bring the final counts across.
       data_loss = 20;
     end else if (test == "reset") begin
-      ctrl_loss = 20;
-      ctrl_dup = 20;
-      data_loss = 5;
+      ctrl_loss  = 20;
+      ctrl_dup   = 20;
+      data_loss  = 5;
       source_cap = 1;
     end else if (test == "forged") begin
-      ctrl_dup = 30;
+      ctrl_dup   = 30;
       source_cap = 2;
     end else begin
       $fatal(1, "unknown test %s", test);
@@ -1073,7 +1092,7 @@ module tb_ctrl;
       int unsigned held_before[Nodes];
       for (int n = 0; n < Nodes; n++) begin
         held_before[n] = reserved_grants(n);
-        forge_done[n] = 1;
+        forge_done[n]  = 1;
       end
       wait_cycles(20);
       for (int n = 0; n < Nodes; n++) begin
@@ -1093,9 +1112,10 @@ module tb_ctrl;
       for (int v = 0; v < NumVoqs; v++) ret += returned[n][v];
       $display("node %0d: demand %0d B, sent %0d B, flushed %0d B, returned %0d B; granted %0d B",
                n, demand_bytes[n], sent_bytes[n], flushed_bytes[n], ret, granted_bytes[n]);
-      $display("node %0d: grants stale %0d/%0d over cap %0d/%0d, reports %0d stale %0d/%0d bad %0d/%0d",
-               n, seen_stale[n], exp_stale[n], seen_overcap[n], exp_overcap[n], reports_seen[n],
-               seen_rstale[n], exp_rstale[n], seen_rbad[n], exp_rbad[n]);
+      $display(
+          "node %0d: grants stale %0d/%0d over cap %0d/%0d, reports %0d stale %0d/%0d bad %0d/%0d",
+          n, seen_stale[n], exp_stale[n], seen_overcap[n], exp_overcap[n], reports_seen[n],
+          seen_rstale[n], exp_rstale[n], seen_rbad[n], exp_rbad[n]);
       if (seen_stale[n] != exp_stale[n] || seen_overcap[n] != exp_overcap[n]) begin
         $error("node %0d: grant event counts differ from the model", n);
         errors++;
@@ -1121,8 +1141,8 @@ module tb_ctrl;
                  stamp_exp[n].size(), occupied[n]);
         for (int v = 0; v < NumVoqs; v++) begin
           if (vq[n][v].size() != 0) begin
-            $display("node %0d voq %0d: %0d cells queued, eligible %0d, last report demand %0d",
-                     n, v, vq[n][v].size(), elig_view[n][v], last_demand[n][v]);
+            $display("node %0d voq %0d: %0d cells queued, %0d tokens, last report demand %0d", n,
+                     v, vq[n][v].size(), tokens[n][v], last_demand[n][v]);
           end
           if (flow[n][v].size() != 0) begin
             $display("node %0d ctx %0d: %0d sequence numbers open, next %0d top %0d", n, v,

@@ -3,7 +3,6 @@ module tb_spray;
   import chb_pkg::*;
 
   localparam int MaxCycles = 400000;
-  localparam int DeepCells = 6;  // departures that deep must cover
   localparam int CellCycles = 16;
   localparam int LinkFifo = 2;
   localparam real ClockGhz = 0.575;
@@ -71,63 +70,63 @@ module tb_spray;
   assign spray_stamp = loop_mode ? unit_stamp : stamp;
 
   chb_req_credit #(
-    .DepLag(2)
+      .DepLag(2)
   ) credit_unit (
-    .clk_i            (clk),
-    .rst_ni           (unit_rst_n),
-    .glb_i            (glb_cfg),
-    .cfg_i            (ctrl_cfg),
-    .self_id_i        (self_id),
-    .voq_upd_valid_i  (voq_upd_valid),
-    .voq_upd_i        (voq_upd),
-    .flush_valid_i    (flush_valid),
-    .flush_voq_i      (flush_voq),
-    .dep_valid_i      (dep_valid),
-    .dep_i            (dep),
-    .stamp_valid_o    (unit_stamp_valid),
-    .stamp_o          (unit_stamp),
-    .elig_valid_o     (unit_elig_valid),
-    .elig_o           (unit_elig),
-    .credit_idle_o    (unit_credit_idle),
-    .grant_valid_i    (grant_valid),
-    .grant_msg_i      (grant_msg),
-    .rpt_pend_valid_o (rpt_pend_valid),
-    .rpt_pend_dest_o  (rpt_pend_dest),
-    .rpt_pend_urgent_o(rpt_pend_urgent),
-    .rpt_rd_valid_i   (rpt_rd_valid),
-    .rpt_rd_dest_i    (rpt_rd_dest),
-    .rpt_msg_valid_o  (rpt_msg_valid),
-    .rpt_msg_last_o   (rpt_msg_last),
-    .rpt_msg_o        (rpt_msg),
-    .grant_stale_o    (grant_stale),
-    .grant_over_cap_o (grant_over_cap)
+      .clk_i            (clk),
+      .rst_ni           (unit_rst_n),
+      .glb_i            (glb_cfg),
+      .cfg_i            (ctrl_cfg),
+      .self_id_i        (self_id),
+      .voq_upd_valid_i  (voq_upd_valid),
+      .voq_upd_i        (voq_upd),
+      .flush_valid_i    (flush_valid),
+      .flush_voq_i      (flush_voq),
+      .dep_valid_i      (dep_valid),
+      .dep_i            (dep),
+      .stamp_valid_o    (unit_stamp_valid),
+      .stamp_o          (unit_stamp),
+      .elig_valid_o     (unit_elig_valid),
+      .elig_o           (unit_elig),
+      .credit_idle_o    (unit_credit_idle),
+      .grant_valid_i    (grant_valid),
+      .grant_msg_i      (grant_msg),
+      .rpt_pend_valid_o (rpt_pend_valid),
+      .rpt_pend_dest_o  (rpt_pend_dest),
+      .rpt_pend_urgent_o(rpt_pend_urgent),
+      .rpt_rd_valid_i   (rpt_rd_valid),
+      .rpt_rd_dest_i    (rpt_rd_dest),
+      .rpt_msg_valid_o  (rpt_msg_valid),
+      .rpt_msg_last_o   (rpt_msg_last),
+      .rpt_msg_o        (rpt_msg),
+      .grant_stale_o    (grant_stale),
+      .grant_over_cap_o (grant_over_cap)
   );
 
   chb_spray dut (
-    .clk_i          (clk),
-    .rst_ni         (rst_ni),
-    .cfg_i          (cfg),
-    .self_id_i      (self_id),
-    .voq_upd_valid_i(voq_upd_valid),
-    .voq_upd_i      (voq_upd),
-    .elig_valid_i   (spray_elig_valid),
-    .elig_i         (spray_elig),
-    .flush_valid_i  (flush_valid),
-    .flush_voq_i    (flush_voq),
-    .spray_mask_i   (spray_mask),
-    .reach_i        (reach),
-    .xoff_i         (xoff),
-    .deq_valid_o    (deq_valid),
-    .deq_voq_o      (deq_voq),
-    .deq_rsp_valid_i(deq_rsp_valid),
-    .deq_rsp_i      (deq_rsp),
-    .dep_valid_o    (dep_valid),
-    .dep_o          (dep),
-    .stamp_valid_i  (spray_stamp_valid),
-    .stamp_i        (spray_stamp),
-    .tx_valid_o     (tx_valid),
-    .tx_cell_o      (tx_cell),
-    .tx_ready_i     (tx_ready)
+      .clk_i          (clk),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg),
+      .self_id_i      (self_id),
+      .voq_upd_valid_i(voq_upd_valid),
+      .voq_upd_i      (voq_upd),
+      .elig_valid_i   (spray_elig_valid),
+      .elig_i         (spray_elig),
+      .flush_valid_i  (flush_valid),
+      .flush_voq_i    (flush_voq),
+      .spray_mask_i   (spray_mask),
+      .reach_i        (reach),
+      .xoff_i         (xoff),
+      .deq_valid_o    (deq_valid),
+      .deq_voq_o      (deq_voq),
+      .deq_rsp_valid_i(deq_rsp_valid),
+      .deq_rsp_i      (deq_rsp),
+      .dep_valid_o    (dep_valid),
+      .dep_o          (dep),
+      .stamp_valid_i  (spray_stamp_valid),
+      .stamp_i        (spray_stamp),
+      .tx_valid_o     (tx_valid),
+      .tx_cell_o      (tx_cell),
+      .tx_ready_i     (tx_ready)
   );
 
   initial begin
@@ -137,7 +136,7 @@ module tb_spray;
 
   longint cyc;
   longint now;  // cycles since reset release
-  string test_name;
+  string  test_name;
 
   task automatic fail(input string msg);
     $fatal(1, "cycle %0d: %s", now, msg);
@@ -196,13 +195,16 @@ module tb_spray;
   // CREDIT MODEL
   longint credit[NumVoqs];
   bit credit_endless[NumVoqs];
+  // A token covers the next listed cell and its exact charge. Tokens count against the
+  // listed cells until the dequeue update and against credit until the departure.
   int cells_seen[NumVoqs];  // cells in the last update sent
-  bit sent_elig[NumVoqs];
-  bit sent_deep[NumVoqs];
+  int tok_listed[NumVoqs];
+  int tok_out[NumVoqs];
+  longint pend_charge[NumVoqs];  // charges dequeued and not yet departed
   bit touched[NumVoqs];
+  int tok_rr;
   int seq[NumVoqs];
   longint cum[NumVoqs];
-  int deep_cells;
 
   typedef struct {
     longint due;
@@ -217,8 +219,13 @@ module tb_spray;
   bit loop_reports;  // an engine model reads reports
   int loop_flow;
   int refill_pct;  // chance of a refill in a cycle, 100 for every cycle
-  longint grant_wait[$];  // cycles in which grants were offered and not yet applied
-  int grants_sent;
+  typedef struct {
+    longint t;
+    int voq;
+  } grant_mark_t;
+  grant_mark_t grant_wait[$];  // grants offered and not yet applied
+  int grants_of[NumVoqs];
+  int charges_of[NumVoqs][$];  // charges of a flow's cells in arrival order
   longint grant_last;
   longint returned;  // credit the unit gave back in reports
   longint n_returns;
@@ -271,8 +278,9 @@ module tb_spray;
       credit[v] = 0;
       credit_endless[v] = 1'b0;
       cells_seen[v] = 0;
-      sent_elig[v] = 1'b0;
-      sent_deep[v] = 1'b0;
+      tok_listed[v] = 0;
+      tok_out[v] = 0;
+      pend_charge[v] = 0;
       touched[v] = 1'b0;
       seq[v] = 0;
       cum[v] = 0;
@@ -287,9 +295,12 @@ module tb_spray;
     rsp_q.delete();
     push_q.delete();
     grant_wait.delete();
-    grants_sent = 0;
+    for (int v = 0; v < NumVoqs; v++) begin
+      grants_of[v] = 0;
+      charges_of[v].delete();
+    end
     grant_last = 0;
-    returned = 0;
+    returned   = 0;
     dep_marks.delete();
     read_busy = 1'b0;
     pend_q.delete();
@@ -322,6 +333,7 @@ module tb_spray;
     if (upd_at.exists(now + 1)) return 1'b0;
     c = new_cell(v);
     vq[v].push_back(c);
+    charges_of[v].push_back(int'(c.meta.charge));
     upd_at[now+1] = '{voq: v, op: UpdEnq, charge: int'(c.meta.charge)};
     return 1'b1;
   endfunction
@@ -352,11 +364,15 @@ module tb_spray;
 
   // Grants are applied in cycles without a departure, reports give credit back.
   task automatic observe_loop();
-    if (!dep_valid && grant_wait.size() > 0 && grant_wait[0] < now) begin
-      void'(grant_wait.pop_front());
-      credit[loop_flow] += GrantBytes;
+    if (!dep_valid && grant_wait.size() > 0 && grant_wait[0].t < now) begin
+      grant_mark_t g;
+      g = grant_wait.pop_front();
+      credit[g.voq] += GrantBytes;
     end
-    if (grant_valid) grant_wait.push_back(now);
+    if (grant_valid) begin
+      grant_wait.push_back('{t: now,
+                           voq: int'(grant_msg.sender) * NumClasses + int'(grant_msg.cls)});
+    end
     if (rpt_pend_valid) pend_q.push_back(int'(rpt_pend_dest));
     if (rpt_msg_valid) begin
       if (rpt_msg_last) read_busy = 1'b0;
@@ -369,14 +385,14 @@ module tb_spray;
         // the report was built three cycles before it leaves
         expect_cum = charged_before(now - 3) + returned;
         back = (longint'(rb.credit_cum) - expect_cum) & 64'hFFFF_FFFF;
-        if (back >= 64'h8000_0000) fail($sformatf("report credit_cum %0d behind %0d", rb.credit_cum,
-                                                  expect_cum));
+        if (back >= 64'h8000_0000)
+          fail($sformatf("report credit_cum %0d behind %0d", rb.credit_cum, expect_cum));
         returned += back;
         credit[loop_flow] -= back;
         n_reports++;
         if (back != 0) n_returns++;
-        if (credit[loop_flow] < 0) fail($sformatf("report returned %0d, credit now %0d", back,
-                                                  credit[loop_flow]));
+        if (credit[loop_flow] < 0)
+          fail($sformatf("report returned %0d, credit now %0d", back, credit[loop_flow]));
       end
     end
     while (dep_marks.size() > 16) void'(dep_marks.pop_front());
@@ -389,7 +405,9 @@ module tb_spray;
     // link starts
     for (int l = 0; l < NumPlanes; l++) begin
       if (ctrl_slots && now >= link_busy_until[l] && link_fifo[l].size() > 0 &&
-          link_since_ctrl[l] >= 15 && $urandom_range(1) == 0) begin
+          link_since_ctrl[l] >= 15 && $urandom_range(
+              1
+          ) == 0) begin
         link_busy_until[l] = now + CellCycles;
         link_since_ctrl[l] = 0;
       end
@@ -402,21 +420,21 @@ module tb_spray;
           longint late;
           late = now - xoff_rise[l][tc.hdr.cls];
           if (late > xoff_worst) xoff_worst = late;
-          if (late > XoffBound) fail($sformatf("link %0d class %0d starts %0d cycles after xoff",
-                                               l, tc.hdr.cls, late));
+          if (late > XoffBound)
+            fail($sformatf("link %0d class %0d starts %0d cycles after xoff", l, tc.hdr.cls, late));
         end
       end
     end
 
     // dequeue
     if (deq_valid) begin
-      int v;
+      int   v;
       rsp_t r;
       v = deq_voq;
       deq_parity = now % 2;
       n_deq++;
       n_deq_window++;
-      r.due = now + DeqLatency;
+      r.due   = now + DeqLatency;
       r.valid = 1'b0;
       if (fence_from[v] >= 0 && now >= fence_from[v] && now <= fence_to[v]) begin
         n_fenced++;
@@ -427,7 +445,7 @@ module tb_spray;
         end
         deq_hist[v].push_back(now);
         r.valid = 1'b1;
-        r.data = vq[v].pop_front();
+        r.data  = vq[v].pop_front();
         if (upd_at.exists(now + 3)) fail("model: update slot of a dequeue taken");
         upd_at[now+3] = '{voq: v, op: UpdDeq, charge: 0};
       end
@@ -441,17 +459,19 @@ module tb_spray;
       push_t p;
       v = dep.voq;
       if (dep.voq !== deq_rsp.voq || dep.charge !== deq_rsp.meta.charge) fail("departure fields");
+      tok_out[v]--;
+      pend_charge[v] -= dep.charge;
       if (!credit_endless[v]) begin
         credit[v] -= dep.charge;
         if (credit[v] < 0) fail($sformatf("voq %0d credit overdrawn to %0d", v, credit[v]));
       end
       cum[v] += dep.charge;
       if (loop_mode && v == loop_flow) dep_marks.push_back('{t: now, cum: cum[v]});
-      p.due = now + StampLatency;
-      p.voq = v;
+      p.due  = now + StampLatency;
+      p.voq  = v;
       p.data = deq_rsp;
-      p.seq = seq[v] % (1 << SeqW);
-      p.cum = cum[v] % (64'd1 << 32);
+      p.seq  = seq[v] % (1 << SeqW);
+      p.cum  = cum[v] % (64'd1 << 32);
       seq[v]++;
       push_q.push_back(p);
       touched[v] = 1'b1;
@@ -469,24 +489,30 @@ module tb_spray;
       p = push_q.pop_front();
       v = p.voq;
       if (link_fifo[l].size() >= LinkFifo) fail($sformatf("push into full link %0d", l));
-      if (tx_cell.hdr.ctype !== CellData || int'(tx_cell.hdr.dest) != dest_of(v) ||
-          int'(tx_cell.hdr.cls) != cls_of(v) || tx_cell.hdr.src !== self_id ||
-          int'(tx_cell.hdr.seq) != p.seq || int'(tx_cell.hdr.plane) != l ||
-          tx_cell.hdr.first_offset !== p.data.meta.first_offset ||
-          tx_cell.hdr.fill !== p.data.meta.fill || tx_cell.hdr.cont_bad !== p.data.meta.cont_bad ||
-          tx_cell.hdr.msg_count !== '0 ||
-          tx_cell.hdr.credit_cum !== 32'(p.cum + (loop_mode ? returned : 0)) ||
-          tx_cell.hdr.reserved !== '0) begin
+      if (tx_cell.hdr.ctype !== CellData || int'(tx_cell.hdr.dest) != dest_of(
+              v
+          ) || int'(tx_cell.hdr.cls) != cls_of(
+              v
+          ) || tx_cell.hdr.src !== self_id || int'(tx_cell.hdr.seq) != p.seq || int
+              '(tx_cell.hdr.plane) != l || tx_cell.hdr.first_offset !== p.data.meta.first_offset ||
+              tx_cell.hdr.fill !== p.data.meta.fill || tx_cell.hdr.cont_bad !==
+              p.data.meta.cont_bad || tx_cell.hdr.msg_count !== '0 || tx_cell.hdr.credit_cum !==
+              32'(p.cum + (loop_mode ? returned : 0)) || tx_cell.hdr.reserved !== '0) begin
         fail($sformatf("header of voq %0d seq %0d on link %0d: %p", v, p.seq, l, tx_cell.hdr));
       end
       if (tx_cell.payload !== p.data.payload || tx_cell.pcrc !== p.data.pcrc) begin
-        fail($sformatf("payload of voq %0d seq %0d is cell %0d, expected %0d", v, p.seq,
-                       tx_cell.payload[31:0], p.data.payload[31:0]));
+        fail($sformatf(
+             "payload of voq %0d seq %0d is cell %0d, expected %0d",
+             v,
+             p.seq,
+             tx_cell.payload[31:0],
+             p.data.payload[31:0]
+             ));
       end
       if (last_seq_on_link[v][l] >= 0 &&
           ((p.seq - last_seq_on_link[v][l]) & ((1 << SeqW) - 1)) >= (1 << (SeqW - 1))) begin
-        fail($sformatf("voq %0d seq %0d enters link %0d after seq %0d", v, p.seq, l,
-                       last_seq_on_link[v][l]));
+        fail($sformatf(
+             "voq %0d seq %0d enters link %0d after seq %0d", v, p.seq, l, last_seq_on_link[v][l]));
       end
       last_seq_on_link[v][l] = p.seq;
       link_fifo[l].push_back(tx_cell);
@@ -497,11 +523,6 @@ module tb_spray;
       balance_push(v, l);
     end
 
-    // updates sent this cycle are what the credit model sees
-    if (voq_upd_valid) begin
-      cells_seen[voq_upd.voq] = voq_upd.cells;
-      touched[voq_upd.voq] = 1'b1;
-    end
   endtask
 
   // Counts per plane since the flow's live set changed, decided at least 4 cycles later.
@@ -524,6 +545,21 @@ module tb_spray;
     n_balance_checks++;
     if (hi - lo > 1) fail($sformatf("voq %0d plane counts differ by %0d", v, hi - lo));
   endtask
+
+  // Tokens the credit model may give a flow now, at most 2 in one message
+  function automatic int tokens_due(input int v);
+    int n;
+    longint held;
+    held = pend_charge[v];
+    for (int i = 0; i < tok_listed[v] && i < listed[v].size(); i++) held += listed[v][i];
+    n = 0;
+    while (n < 2 && tok_out[v] + n < DeqTokenMax && tok_listed[v] + n < listed[v].size() &&
+           (credit_endless[v] || credit[v] - held >= listed[v][tok_listed[v]+n])) begin
+      held += listed[v][tok_listed[v]+n];
+      n++;
+    end
+    return n;
+  endfunction
 
   // DRIVE ONE CYCLE
   task automatic drive_models();
@@ -552,15 +588,16 @@ module tb_spray;
     for (int v = 0; v < NumVoqs; v++) begin
       if (flush_at[v] == now) begin
         flush_valid <= 1'b1;
-        flush_voq <= VoqW'(v);
+        flush_voq   <= VoqW'(v);
         vq[v].delete();
-        flush_at[v] = -1;
+        flush_at[v]   = -1;
         last_flush[v] = now;
         seq[v]++;
         // the scheduler drops the flags at a flush
         cells_seen[v] = 0;
-        sent_elig[v] = 1'b0;
-        sent_deep[v] = 1'b0;
+        tok_listed[v] = 0;
+        tok_out[v] = 0;
+        pend_charge[v] = 0;
         for (int l = 0; l < NumPlanes; l++) plane_count[v][l] = 0;
       end
     end
@@ -569,16 +606,21 @@ module tb_spray;
     voq_upd_valid <= 1'b0;
     if (upd_at.exists(now)) begin
       upd_t u;
-      int v;
-      int bytes;
+      int   v;
+      int   bytes;
       u = upd_at[now];
       v = u.voq;
       upd_at.delete(now);
       case (u.op)
-        UpdEnq: listed[v].push_back(u.charge);
-        UpdDeq: void'(listed[v].pop_front());
+        UpdEnq:  listed[v].push_back(u.charge);
+        UpdDeq: begin
+          pend_charge[v] += listed[v].pop_front();
+          tok_listed[v]--;
+        end
         default: listed[v].delete();
       endcase
+      cells_seen[v] = listed[v].size();
+      touched[v] = 1'b1;
       bytes = 0;
       foreach (listed[v][i]) bytes += listed[v][i];
       voq_upd_valid <= 1'b1;
@@ -592,43 +634,28 @@ module tb_spray;
       };
     end
 
-    // eligibility, falls first
+    // dequeue tokens, one message a cycle
     elig_valid <= 1'b0;
     begin
       int pick;
-      bit pick_fall;
-      pick = -1;
-      pick_fall = 1'b0;
-      for (int v = 0; v < NumVoqs; v++) begin
+      int count;
+      pick  = -1;
+      count = 0;
+      for (int k = 0; k < NumVoqs && pick < 0; k++) begin
+        int v;
+        v = (tok_rr + k) % NumVoqs;
         if (touched[v]) begin
-          bit e;
-          bit dp;
-          bit fall;
-          e = (credit_endless[v] || credit[v] >= PayloadBytes) && cells_seen[v] > 0;
-          dp = (credit_endless[v] || credit[v] >= deep_cells * PayloadBytes) &&
-              cells_seen[v] >= deep_cells;
-          if (e == sent_elig[v] && dp == sent_deep[v]) begin
-            touched[v] = 1'b0;
-          end else begin
-            fall = (sent_elig[v] && !e) || (sent_deep[v] && !dp);
-            if (pick < 0 || (fall && !pick_fall)) begin
-              pick = v;
-              pick_fall = fall;
-            end
-          end
+          count = tokens_due(v);
+          if (count == 0) touched[v] = 1'b0;
+          else pick = v;
         end
       end
       if (pick >= 0) begin
-        bit e;
-        bit dp;
-        e = (credit_endless[pick] || credit[pick] >= PayloadBytes) && cells_seen[pick] > 0;
-        dp = (credit_endless[pick] || credit[pick] >= deep_cells * PayloadBytes) &&
-            cells_seen[pick] >= deep_cells;
         elig_valid <= 1'b1;
-        elig <= '{voq: VoqW'(pick), eligible: e, deep: dp};
-        sent_elig[pick] = e;
-        sent_deep[pick] = dp;
-        touched[pick] = 1'b0;
+        elig <= '{voq: VoqW'(pick), tokens: 2'(count)};
+        tok_listed[pick] += count;
+        tok_out[pick] += count;
+        tok_rr = (pick + 1) % NumVoqs;
       end
     end
 
@@ -712,15 +739,31 @@ module tb_spray;
     stamp_valid <= 1'b0;
     tx_ready <= '1;
     rst_ni <= 1'b1;
-    // an eligibility update in the first cycle out of reset is taken
-    elig_valid <= 1'b1;
-    elig <= '{voq: '0, eligible: 1'b1, deep: 1'b0};
-    sent_elig[0] = 1'b1;
+    // A token in the first cycle out of reset is taken. A flush alone then drops it again,
+    // as nothing was queued. The credit unit of the loop tests sees no such flush.
+    if (!loop_mode) begin
+      elig_valid <= 1'b1;
+      elig <= '{voq: '0, tokens: 2'd1};
+    end
     @(posedge clk);
     cyc++;
     if (deq_valid) fail("dequeue in the first cycle out of reset");
     now++;
     elig_valid <= 1'b0;
+    if (!loop_mode) begin
+      flush_valid <= 1'b1;
+      flush_voq <= '0;
+      @(posedge clk);
+      cyc++;
+      now++;
+      if (dut.token_q[0][0] != 1) fail("token in the first cycle out of reset not taken");
+      flush_valid <= 1'b0;
+      @(posedge clk);
+      cyc++;
+      now++;
+      if (dut.token_q[0][0] != 0) fail("flush did not drop the token");
+      seq[0]++;
+    end
     // updates wait for the VOQ manager's init, which is as long as this unit's
     repeat (NumVoqs + 2) step();
   endtask
@@ -756,7 +799,7 @@ module tb_spray;
   task automatic test_single_flow();
     real rate;
     real gbps;
-    int v;
+    int  v;
     v = 5 * NumClasses + 2;
     fixed_charge = 228;
     flows_endless(v, v, 1);
@@ -765,8 +808,9 @@ module tb_spray;
     repeat (20000) step();
     rate = real'(n_push) / 20000.0;
     gbps = rate * 236.0 * 8.0 * ClockGhz;
-    $display("RESULT single flow, 8 planes: %0.4f cells/cycle, one cell every %0.2f cycles, %0.1f Gb/s payload, %0.1f Gb/s packet bytes",
-             rate, 1.0 / rate, gbps, rate * 228.0 * 8.0 * ClockGhz);
+    $display(
+        "RESULT single flow, 8 planes: %0.4f cells/cycle, one cell every %0.2f cycles, %0.1f Gb/s payload, %0.1f Gb/s packet bytes",
+        rate, 1.0 / rate, gbps, rate * 228.0 * 8.0 * ClockGhz);
     if (gbps < 400.0) fail("single flow below 400 Gb/s");
     set_live(8'b1111_0111, reach);
     repeat (200) step();
@@ -788,8 +832,8 @@ module tb_spray;
     window_reset();
     repeat (10000) step();
     $display("RESULT full load: %0d decisions in 10000 cycles", n_deq_window);
-    if (n_deq_window != 5000) fail($sformatf("%0d decisions in 10000 cycles, expected 5000",
-                                             n_deq_window));
+    if (n_deq_window != 5000)
+      fail($sformatf("%0d decisions in 10000 cycles, expected 5000", n_deq_window));
   endtask
 
   task automatic test_balance();
@@ -805,7 +849,8 @@ module tb_spray;
       mask = NumPlanes'($urandom) | NumPlanes'(1 << $urandom_range(NumPlanes - 1));
       for (int d = 0; d < NumAdapters; d++) r[d] = '1;
       for (int d = 0; d < 6; d++) begin
-        if ($urandom_range(2) == 0) r[d] = NumPlanes'($urandom) | NumPlanes'(1 << $urandom_range(NumPlanes - 1));
+        if ($urandom_range(2) == 0)
+          r[d] = NumPlanes'($urandom) | NumPlanes'(1 << $urandom_range(NumPlanes - 1));
       end
       set_live(mask, r);
       repeat ($urandom_range(60, 400)) step();
@@ -817,7 +862,7 @@ module tb_spray;
   task automatic test_priority();
     // class 0 on destinations 0..7 with deep queues, class 1 on 8..15
     for (int d = 0; d < 8; d++) begin
-      endless[d*NumClasses] = 1'b1;
+      endless[d*NumClasses]  = 1'b1;
       depth_of[d*NumClasses] = 100;
     end
     for (int d = 8; d < 16; d++) endless[d*NumClasses+1] = 1'b1;
@@ -844,8 +889,7 @@ module tb_spray;
     repeat (2500) step();
     window_reset();
     repeat (4000) step();
-    $display("RESULT priority, class 0 idle: class0 %0d class1 %0d", n_push_cls[0],
-             n_push_cls[1]);
+    $display("RESULT priority, class 0 idle: class0 %0d class1 %0d", n_push_cls[0], n_push_cls[1]);
     if (n_push_cls[1] < 1900) fail("class 1 not served once class 0 is idle");
   endtask
 
@@ -940,7 +984,8 @@ module tb_spray;
     end
     repeat (500) step();
     not_served = 0;
-    for (int w = 0; w < NumVoqs; w++) if (flushed_at[w] >= 0 && last_push[w] <= flushed_at[w]) not_served++;
+    for (int w = 0; w < NumVoqs; w++)
+      if (flushed_at[w] >= 0 && last_push[w] <= flushed_at[w]) not_served++;
     $display("RESULT flush: %0d dequeues dropped by a fence, %0d cells sent", n_fenced, n_push);
     if (not_served != 0) fail($sformatf("%0d flows not served after their flush", not_served));
     if (n_fenced == 0) fail("no dequeue met a fence");
@@ -949,7 +994,7 @@ module tb_spray;
   task automatic test_credit();
     // credit arrives in 2 KB grants, only while a flow holds less than 4 KB
     fixed_charge = 0;
-    fill_depth = 10;
+    fill_depth   = 10;
     for (int d = 0; d < 24; d++) endless[d*NumClasses+(d%2)] = 1'b1;
     for (int t = 0; t < 30000; t++) begin
       step();
@@ -981,11 +1026,11 @@ module tb_spray;
         if (vq[v].size() < 2) void'(arrive(v));
       end
     end
-    // leaving endless credit, a flow keeps enough for the decisions in flight
+    // leaving endless credit, a flow keeps enough for the tokens it holds
     for (int d = 0; d < 24; d++) begin
       endless[d*NumClasses+(d%2)] = 1'b1;
       credit_endless[d*NumClasses+(d%2)] = 1'b0;
-      credit[d*NumClasses+(d%2)] = 2 * DeepCells * PayloadBytes;
+      credit[d*NumClasses+(d%2)] = 2 * DeqTokenMax * PayloadBytes;
       touched[d*NumClasses+(d%2)] = 1'b1;
     end
     for (int t = 0; t < 30000; t++) begin
@@ -1016,6 +1061,28 @@ module tb_spray;
     if (n_push < 1000) fail("no traffic after reset");
   endtask
 
+  function automatic int waiting_of(input int v);
+    int n;
+    n = 0;
+    foreach (grant_wait[i]) if (grant_wait[i].voq == v) n++;
+    return n;
+  endfunction
+
+  task automatic send_grant(input int v);
+    grant_body_t gb;
+    grants_of[v]++;
+    gb = '0;
+    gb.grant_cum = 16'(grants_of[v]);
+    grant_valid <= 1'b1;
+    grant_msg <= '{
+        mtype: MsgGrant,
+        sender: AdapterIdW'(dest_of(v)),
+        cls: ClassIdW'(cls_of(v)),
+        body: 113'(gb)
+    };
+    grant_last = now;
+  endtask
+
   // One cycle of the loop test. With pace set a grant goes out every pace cycles, otherwise
   // whenever credit and grants on the way are below ahead grants.
   task automatic loop_step(input int ahead, input int pace);
@@ -1023,22 +1090,17 @@ module tb_spray;
     grant_valid <= 1'b0;
     if (pace > 0 ? now - grant_last >= pace
                  : now - grant_last >= 4 &&
-                   credit[loop_flow] + grant_wait.size() * GrantBytes < ahead * GrantBytes) begin
-      grant_body_t gb;
-      grants_sent++;
-      gb = '0;
-      gb.grant_cum = 16'(grants_sent);
-      grant_valid <= 1'b1;
-      grant_msg <= '{mtype: MsgGrant, sender: AdapterIdW'(dest_of(loop_flow)),
-                     cls: ClassIdW'(cls_of(loop_flow)), body: 113'(gb)};
-      grant_last = now;
+                   credit[loop_flow] + waiting_of(
+            loop_flow
+        ) * GrantBytes < ahead * GrantBytes) begin
+      send_grant(loop_flow);
     end
     rpt_rd_valid <= 1'b0;
     if (loop_reports && !read_busy && pend_q.size() > 0 && $urandom_range(3) == 0) begin
       read_dest = pend_q.pop_front();
       read_busy = 1'b1;
       rpt_rd_valid <= 1'b1;
-      rpt_rd_dest <= AdapterW'(read_dest);
+      rpt_rd_dest  <= AdapterW'(read_dest);
     end
   endtask
 
@@ -1056,8 +1118,9 @@ module tb_spray;
     window_reset();
     repeat (20000) loop_step(4, 0);
     rate = real'(n_push) / 20000.0;
-    $display("RESULT loop, one flow on 8 planes with 2 KB grants: %0.4f cells/cycle, %0.1f Gb/s of packet bytes",
-             rate, rate * real'(fixed_charge) * 8.0 * ClockGhz);
+    $display(
+        "RESULT loop, one flow on 8 planes with 2 KB grants: %0.4f cells/cycle, %0.1f Gb/s of packet bytes",
+        rate, rate * real'(fixed_charge) * 8.0 * ClockGhz);
     if (rate < 0.42) fail($sformatf("one flow reaches %0.4f cells/cycle, below 0.42", rate));
 
     // credit short: a grant every 40 cycles against up to 59 bytes a cycle of demand
@@ -1087,8 +1150,8 @@ module tb_spray;
       repeat ($urandom_range(30, 60)) loop_step(0, 40);
     end
     repeat (300) loop_step(0, 40);
-    $display("RESULT loop, 60 flushes: %0d dequeues dropped by a fence, %0d cells", n_fenced -
-             fenced_before, n_push);
+    $display("RESULT loop, 60 flushes: %0d dequeues dropped by a fence, %0d cells",
+             n_fenced - fenced_before, n_push);
     if (n_fenced == fenced_before) fail("no dequeue met a fence");
     if (n_push < 1000) fail("too few cells between flushes");
     if (loop_reports) begin
@@ -1098,13 +1161,152 @@ module tb_spray;
     end
   endtask
 
+  // Departures of one flow since the start of the window
+  function automatic int covered_cells(input int v, input longint bytes);
+    longint sum;
+    int k;
+    sum = 0;
+    k   = 0;
+    while (k < charges_of[v].size() && sum + charges_of[v][k] <= bytes) begin
+      sum += charges_of[v][k];
+      k++;
+    end
+    return k;
+  endfunction
+
+  // A flow with credit for exactly N cells gets exactly N departures, through the real
+  // credit unit. Cells wait before any grant, so the unit has to stop at the right cell.
+  task automatic test_exact_credit();
+    loop_flow = 3 * NumClasses + 1;
+    for (int round = 0; round < 6; round++) begin
+      int expect_cells;
+      int queued;
+      queued = $urandom_range(20, 40);
+      for (int k = 0; k < queued; k++) begin
+        while (!arrive(loop_flow)) loop_step(0, 0);
+        loop_step(0, 0);
+      end
+      repeat (50) loop_step(0, 0);
+      if (n_push_flow[loop_flow] != covered_cells(
+              loop_flow, longint'(grants_of[loop_flow]) * GrantBytes
+          )) begin
+        fail("cells departed before their credit");
+      end
+      for (int g = 0; g < $urandom_range(1, 3); g++) begin
+        send_grant(loop_flow);
+        loop_step(0, 0);
+        repeat ($urandom_range(1, 30)) loop_step(0, 0);
+      end
+      repeat (400) loop_step(0, 0);
+      expect_cells = covered_cells(loop_flow, longint'(grants_of[loop_flow]) * GrantBytes);
+      $display("RESULT exact credit, round %0d: %0d grants cover %0d of %0d cells, %0d departed",
+               round, grants_of[loop_flow], expect_cells, charges_of[loop_flow].size(),
+               n_push_flow[loop_flow]);
+      if (n_push_flow[loop_flow] != expect_cells) begin
+        fail($sformatf(
+             "%0d cells departed against credit for exactly %0d",
+             n_push_flow[loop_flow],
+             expect_cells
+             ));
+      end
+    end
+  endtask
+
+  // Credit arrives one cell at a time, for the next cell in line, and every credited cell
+  // leaves while no other does.
+  task automatic test_credit_drip();
+    int v;
+    int credited;
+    v = 7 * NumClasses + 3;
+    endless[v] = 1'b1;
+    fill_depth = 12;
+    credited = 0;
+    repeat (100) step();
+    for (int round = 0; round < 300; round++) begin
+      int count;
+      count = ($urandom_range(4) == 0) ? 2 : 1;
+      for (int k = 0; k < count; k++) begin
+        credit[v] += charges_of[v][credited];
+        credited++;
+      end
+      touched[v] = 1'b1;
+      repeat ($urandom_range(
+          1, 40
+      )) begin
+        step();
+        if (n_push_flow[v] > credited) fail("a cell left without credit");
+      end
+    end
+    repeat (100) step();
+    $display("RESULT credit one cell at a time: %0d cells credited, %0d sent", credited,
+             n_push_flow[v]);
+    if (n_push_flow[v] != credited)
+      fail($sformatf("%0d of %0d credited cells sent", n_push_flow[v], credited));
+  endtask
+
+  // Flushes of one flow at full rate through the real credit unit, so that every flush
+  // meets decisions, dequeues and tokens in flight.
+  task automatic test_loop_flush();
+    longint fenced_before;
+    loop_flow = 6 * NumClasses + 4;
+    endless[loop_flow] = 1'b1;
+    fill_depth = 10;
+    repeat (300) loop_step(4, 0);
+    fenced_before = n_fenced;
+    window_reset();
+    for (int round = 0; round < 80; round++) begin
+      repeat ($urandom_range(20, 120)) loop_step(4, 0);
+      schedule_flush(loop_flow);
+      repeat ($urandom_range(0, 30)) loop_step(4, 0);
+    end
+    repeat (300) loop_step(4, 0);
+    $display("RESULT loop, 80 flushes at full rate: %0d dequeues dropped by a fence, %0d cells",
+             n_fenced - fenced_before, n_push);
+    if (n_fenced == fenced_before) fail("no dequeue met a fence");
+    if (n_push < 2000) fail("too few cells between flushes");
+  endtask
+
+  // Many flows through the real credit unit at full load, each kept up to 2 grants ahead.
+  task automatic test_many_flows();
+    int  flows[$];
+    int  rr;
+    real rate;
+    for (int k = 0; k < 24; k++) begin
+      int v;
+      v = ((k * 11) % NumAdapters) * NumClasses + (k % 3);
+      flows.push_back(v);
+      endless[v] = 1'b1;
+    end
+    fill_depth = 8;
+    rr = 0;
+    for (int t = 0; t < 22000; t++) begin
+      if (t == 2000) window_reset();
+      step();
+      grant_valid <= 1'b0;
+      if (now - grant_last >= 2) begin
+        for (int k = 0; k < flows.size(); k++) begin
+          int v;
+          v = flows[(rr+k)%flows.size()];
+          if (credit[v] + waiting_of(v) * GrantBytes < 2 * GrantBytes) begin
+            send_grant(v);
+            rr = (rr + k + 1) % flows.size();
+            break;
+          end
+        end
+      end
+    end
+    rate = real'(n_deq_window) / 20000.0;
+    $display("RESULT many flows through the credit unit: %0.4f decisions/cycle", rate);
+    if (rate < 0.42) fail($sformatf("%0.4f decisions per cycle at full load, below 0.42", rate));
+  endtask
+
   // MAIN
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "full_load";
     void'($urandom(seed));
-    loop_mode = test_name == "loop";
+    loop_mode = test_name inside {"loop", "loop_flush", "exact_credit", "many_flows"};
     loop_reports = $test$plusargs("reports");
     loop_flow = 0;
     refill_pct = 100;
@@ -1128,7 +1330,7 @@ module tb_spray;
     fill_depth = 16;
     fixed_charge = 0;
     deq_parity = 0;
-    if (!$value$plusargs("deep_cells=%d", deep_cells)) deep_cells = DeepCells;
+    tok_rr = 0;
     cfg = '0;
     cfg.threshold_shift = 4'd3;
     self_id = AdapterIdW'($urandom);
@@ -1160,6 +1362,10 @@ module tb_spray;
       "credit": test_credit();
       "reset_mid": test_reset_mid();
       "loop": test_loop();
+      "loop_flush": test_loop_flush();
+      "exact_credit": test_exact_credit();
+      "credit_drip": test_credit_drip();
+      "many_flows": test_many_flows();
       default: fail({"unknown test ", test_name});
     endcase
 
