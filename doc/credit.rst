@@ -196,54 +196,50 @@ more after its last change.
 When the engine reads a destination, every VOQ of it with a report owed is reported and
 its flag is cleared.
 
-Eligibility
-~~~~~~~~~~~
+Dequeue tokens
+~~~~~~~~~~~~~~
 
-For the spray scheduler the unit sends ``elig_o`` for a VOQ whenever one of these flags
-changes.
+The spray scheduler may take a cell only against a dequeue token of this unit. A token
+stands for one queued cell together with credit for that cell's charge, so we never rely
+on the timing of the decisions, dequeues and updates in flight between the two units.
+Per VOQ the unit counts ``T``, the tokens issued and not yet departed, and issues token
+``T + 1`` only while all of these hold:
 
-* ``eligible`` is set with cells above zero and credit of at least the head charge.
-* ``deep`` is set with at least 6 cells and credit of at least the head charge plus
-  1,180 bytes (five more cells at the largest charge of 236 bytes).
+* ``T + 1`` is at most ``DeqTokenMax`` (7) and at most the cells of the last VOQ update.
+* Credit covers the first ``T + 1`` cells at their worst, which is
+  ``min(B, h + T * 236)`` for a backlog ``B`` and a head charge ``h``.
 
-``deep`` covers the 6 decisions the spray scheduler can make on one set of flags: up to
-5 still in flight and the new one. ``credit_idle_o[v]`` is high while credit is above
-zero and the VOQ holds no cell.
+Credit never goes negative because the credit kept covers the exact charges of the ``T``
+head cells at all times. A departure subtracts the charge of the head cell and ends its
+token. A report keeps ``min(credit, B)``, and ``B`` holds those cells. A grant only adds.
+So the difference between the worst-case charge that a token held and the real charge is
+settled at the departure, and the next token can use it.
 
-The unit takes VOQ updates and flushes ``DepLag`` cycles after they arrive. The VOQ
-manager sends the update of a dequeue 2 cycles ahead of the answer that becomes the
-departure, so the top level sets ``DepLag`` to 2 and the unit takes the update and the
-departure of a cell in the same cycle. Taken earlier, the update would leave the cell
-out of the backlog while its charge was still in credit, and a report in between would
-return that credit.
+Every op of the credit lane (departure, grant, flush, report and evaluation) ends by
+issuing up to 2 tokens, which go out on ``elig_o`` 3 cycles after the op is taken. A VOQ
+update that may allow a token marks the VOQ for an evaluation in a free cycle of the
+lane. So does an op that issued 2 tokens and may owe more. ``elig_o.tokens`` is the
+number added to the scheduler's count, never 0. ``credit_idle_o[v]`` is high while credit
+is above zero and the VOQ holds no cell.
 
-A VOQ update taken in cycle ``t`` is reflected in cycle ``t + 3``, together with every
-departure, grant and report taken by ``t``. If the flags changed, ``elig_valid_o`` is
-high in ``t + 3``, and this is never deferred. Every departure is therefore on
-``elig_o`` 3 cycles after it is taken, through the update of its dequeue. A change
-caused by a grant, flush or report alone goes out three cycles after the unit takes it
-up, unless a change caused by a VOQ update takes the port in that cycle. It is then sent
-in a later free cycle with the state current then, which can only delay a rise of the
-flags or repeat what the update already sent.
+The unit takes VOQ updates and flushes ``DepLag`` cycles after they arrive, so that the
+update of a dequeue is taken in the cycle of its departure. The top sets ``DepLag`` to 2.
+A flush arrives with its own update of zero cells. The unit then voids ``T`` of the
+VOQ, since the scheduler drops the tokens it holds and the dequeues of the flush fence
+never depart. From ``flush_valid_i`` until the void has been taken up by the lane,
+``DepLag + 1`` cycles later, the unit issues no token for that VOQ, because such a token
+would be counted against cells that are gone.
 
-The spray scheduler clears a VOQ's flags when it sees ``flush_valid_i``. From that cycle
-until the flush update has been through both lanes, ``DepLag + 1`` cycles later, the unit
-sends no flags for that VOQ, so none evaluated before the flush reaches the scheduler
-afterwards. The flags recorded as sent are kept, and the first evaluation after the
-flush sends cleared flags if they were set.
+The scheduler and the VOQ manager must keep these port rules, which the unit asserts:
 
-Credit never goes negative only if the spray scheduler and the VOQ manager keep three
-rules, which the unit checks only in part.
+* A departure comes in the cycle of its dequeue's update, after ``DepLag``
+  (``a_dep_meets_update``), and finds a token (``a_dep_has_token``).
+* A flush comes with an update of its VOQ with zero cells (``a_flush_meets_update``).
+* No departure of a VOQ is taken while its tokens are hushed (``a_dep_not_hushed``).
 
-* The departure of a cell is taken no later than the VOQ update that leaves the cell out.
-* A VOQ is chosen while earlier decisions for it are not yet shown in its flags only
-  while its last ``deep`` flag was set, and with at most 5 such decisions.
-* A VOQ has no departure taken from 2 cycles before its ``flush_valid_i`` to
-  ``DepLag - 1`` cycles after it (``a_dep_not_hushed``).
-
-``a_upd_reflected`` checks that every update leaves its flags on ``elig_o`` exactly 3
-cycles after it is taken, and ``a_credit_never_negative`` checks every departure against
-the credit it finds.
+``a_credit_never_negative`` checks every departure against the credit it finds, and
+``a_tokens_within_cells`` checks ``T`` against the cells after every op. Both are
+concurrent assertions of the RTL and run in every simulation.
 
 Departures come at most one every 2 cycles. Together with grants from the engine spaced
 by at least one cycle this bounds the unit's grant queue to 4 entries.

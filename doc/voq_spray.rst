@@ -190,23 +190,28 @@ Decision
 ~~~~~~~~
 
 Links are served in a fixed rotation, one link per 2-cycle slot. A flow (VOQ) requests a
-link when it is nonempty by its last ``voq_upd_i``, credited by its last ``elig_i``,
-not blocked in flight, pointed at that link, and its class is not in xoff on it. The link
-must also have room, which means its registered ``tx_ready_i`` is high and it has no
-decision of ours still on the way to its FIFO.
+link when it holds a dequeue token, is pointed at that link, and its class is not in
+xoff on it. The link must also have room, which means its registered ``tx_ready_i`` is
+high and it has no decision of ours still on the way to its FIFO.
 
 The requests for a slot are worked out during the previous slot as per-class destination
 bitmaps. Only the arbitration closes in the 2-cycle loop:
 
-* cycle 1 applies the previous winner's term, the live set of each destination and the
-  class masks, takes the first class with a request (class 0 highest), and keeps the
-  preferred destinations of that class if any;
-* cycle 2 runs round robin over the destinations, from a per-class pointer that moves
-  past each winner.
+* cycle 1 applies the live set of each destination and the class masks, takes the first
+  class with a request (class 0 highest), keeps the preferred destinations of that class
+  if any, and masks them with the class's round robin pointer;
+* cycle 2 picks the lowest candidate at or after the pointer, or else the lowest one, as
+  a one-hot vector, and moves the pointer past it.
+
+The precompute for the next slot runs in cycle 2 of this one, before its winner is
+known. The one-hot winner then selects, for that flow alone, the request with its
+pointer already moved and one token spent, so no index of the winner is decoded in the
+loop.
 
 A destination is preferred when its VOQ's backlog is nonzero and at least the class total
-shifted right by ``threshold_shift``. The bit is evaluated at every update of the VOQ and
-is also refreshed by a sweep of one VOQ per cycle. Without the sweep, a full VOQ that
+shifted right by ``threshold_shift``. The bit is evaluated 3 cycles after every update of
+the VOQ, against the class total of the cycle before, and is also refreshed by a sweep
+of one VOQ per cycle. Without the sweep, a full VOQ that
 neither receives nor sends keeps a stale bit and can starve behind a preferred one.
 
 Pointers
@@ -220,52 +225,26 @@ decision on. The live set (``spray_mask_i & reach_i[dest]``) is sampled at each 
 boundary. Counted since a flow's live set last changed, its cells on its live planes then
 differ by at most one. A simulation checker in the RTL asserts this at every win.
 
-Decisions in flight
-~~~~~~~~~~~~~~~~~~~
+Dequeue tokens
+~~~~~~~~~~~~~~
 
-A decision reaches the flow's credit and cell count only through ``elig_i``. We count it
-in flight until the flags can show it. The steps below are counted from the cycle of the
-decision and form the contract with the request and credit unit.
+Each flow holds a count of dequeue tokens from the request and credit unit, up to
+``DeqTokenMax`` (7). ``elig_i`` adds 1 or 2 to it, and a win spends one. A token stands
+for a cell that the VOQ holds and for credit that covers its charge at its worst, so the
+scheduler may win as often as it holds tokens, whatever is still in flight between its
+decisions and the credit unit. Nothing here depends on how many decisions are in flight,
+and a decision can neither overdraw credit nor dequeue an empty VOQ.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 70 30
+A single flow keeps 0.5 cells per cycle because a token spent comes back 12 cycles
+(6 decisions) later: dequeue 1, answer and departure 5, credit lane 3, ``elig_i`` and
+count 2, and 1 more before the next precompute. With ``DeqTokenMax`` tokens out, the
+flow therefore still holds 2 when it must win again.
 
-   * - step
-     - cycle
-   * - ``deq_valid_o``
-     - 1
-   * - VOQ update of the dequeue, sent by the VOQ manager
-     - 4
-   * - answer and ``dep_valid_o``, and the same update as the credit unit takes it
-     - 6
-   * - ``elig_i`` with the flags after both, if they changed
-     - 9
-   * - first precompute that reads those flags
-     - 10
-
-The precompute runs 2 cycles ahead of its decision, so a win is in flight for the next
-5 decisions. The rule for a flow is then:
-
-* with no decision in flight it may win while its last ``elig_i`` had ``eligible`` set;
-* with 1 to 5 in flight it may win only while its last ``elig_i`` had ``deep`` set.
-
-The flags used are the ones the request was formed from, two cycles before the decision,
-or one cycle before it for a repeat of the previous winner. The winner of the previous
-slot may take the next link in the rotation directly, which is what lets a single flow
-win every slot. In flight it then has 5 decisions, so ``deep`` must cover 6: the 5 and
-the new one. The scheduler keeps the winners of the last 4 decisions beside the previous
-one, and the simulation checker ``a_in_flight_covered`` counts the winner's wins among
-the last 5 decisions and checks them against the flags its request was formed from.
-
-This places three requirements on the request and credit unit:
-
-* the flags after a VOQ update, if they changed, are on ``elig_i`` exactly 5 cycles after
-  ``voq_upd_i`` (step 9 above) and include the departure of that dequeue;
-* ``deep`` is set only while the flow's cells (by the VOQ updates) are at least 6 and its
-  credit is at least the head charge plus 5 times 236 bytes;
-* after ``flush_valid_i`` no flags of that flow evaluated before the flush reach
-  ``elig_i``.
+On ``flush_valid_i`` the count drops to zero, also when ``elig_i`` names the flow in the
+same cycle, because the cells the tokens stood for are gone. The credit unit sends no
+token evaluated before the flush after it. A winner flushed in the last 3 cycles is
+dropped before its dequeue, since its request was formed before the flush. Its token is
+still spent, from a count that the flush has already cleared.
 
 Output
 ~~~~~~
@@ -287,12 +266,8 @@ A flow whose pointer names a link in xoff for its class waits for that link, bec
 skipping it would break the plane balance. Under a long xoff on one link, a class
 therefore stops on every plane once its flows have reached that link.
 
-On ``flush_valid_i`` the flow is no longer nonempty until an update shows new cells, its
-``eligible`` and ``deep`` flags are cleared until the next ``elig_i`` for it, and a winner
-flushed in the last 3 cycles is dropped before its dequeue. The flags are cleared because
-they may have been sent for cells that the flush removed, while a new cell's update can
-arrive 2 cycles after the flush. A dequeue in the VOQ manager's fence gets no answer, and
-then no departure or push follows. ``voq_upd_i`` must stay low for ``NumVoqs`` cycles
+A dequeue in the VOQ manager's fence gets no answer, and then no departure or push
+follows. ``voq_upd_i`` must stay low for ``NumVoqs`` cycles
 after reset, while the backlog RAMs are written, which the VOQ manager's own init
 ensures.
 
@@ -362,7 +337,7 @@ returns, and every stamp against it.
      - latest start of a data cell after xoff, with links that take control cells
    * - ``flush``, ``credit``, ``reset_mid``
      - fenced dequeues, no dequeue beyond announced cells, no credit overdrawn with 2 KB
-       grants, and reset in mid-traffic
+       grants, and reset in mid-traffic with a token in the first cycle out of reset
    * - ``loop``
      - one flow through the real credit unit for 20,000 cycles each at full rate (credit
        kept up to 4 grants ahead), short of credit (a grant every 40 cycles) and short of
@@ -371,6 +346,17 @@ returns, and every stamp against it.
    * - ``loop_reports``, ``loop_reports_s2``
      - the same with reports read, so that credit beyond the backlog and credit below the
        head charge are returned while cells are in flight and just after a flush
+   * - ``exact_credit``
+     - one flow through the real credit unit with 20 to 40 cells queued before each
+       round's 1 to 3 grants: exactly the cells the grants cover depart, no more
+   * - ``credit_drip``
+     - credit given one cell at a time for the next cell in line: every credited cell
+       leaves and no other
+   * - ``loop_flush``
+     - 80 flushes of one flow at full rate through the real credit unit, so that each meets
+       decisions, dequeues and tokens in flight
+   * - ``many_flows``
+     - 24 flows through the real credit unit at full load, each kept up to 2 grants ahead
 
 .. list-table::
    :header-rows: 1

@@ -35,7 +35,6 @@ module chb_credit_lane
     output logic o2_valid_o,
     output credit_op_e o2_op_o,
     output logic [VoqW-1:0] o2_voq_o,
-    output logic o2_take_o,
     output seq_state_t o2_seq_o,
     output credit_state_t o2_cred_o,
     output logic [SeqW-1:0] o2_stamp_seq_o,
@@ -150,6 +149,8 @@ module chb_credit_lane
   logic [15:0] o1_count;
   logic o1_sync;
   logic o1_last;
+  logic o1_credit_valid;
+  logic o1_mirror_valid;
 
   logic o3_valid;
   logic [VoqW-1:0] o3_voq;
@@ -159,6 +160,7 @@ module chb_credit_lane
   logic u1_valid;
   logic [VoqW-1:0] u1_voq;
   mirror_t u1_mir;
+  logic u1_credit_valid;
 
   logic o2_void;
 
@@ -194,12 +196,12 @@ module chb_credit_lane
       seq_fwd  = o3_seq;
       cred_fwd = o3_cred;
     end else begin
-      seq_fwd  = credit_valid_q[o1_voq] ? seq_rdata : '0;
-      cred_fwd = credit_valid_q[o1_voq] ? cred_a_rdata : '0;
+      seq_fwd  = o1_credit_valid ? seq_rdata : '0;
+      cred_fwd = o1_credit_valid ? cred_a_rdata : '0;
     end
     if (o1_void) cred_fwd.tokens = '0;
     if (u1_valid && u1_voq == o1_voq) mir_fwd = u1_mir;
-    else mir_fwd = mirror_valid_q[o1_voq] ? mirror_rdata : '0;
+    else mir_fwd = o1_mirror_valid ? mirror_rdata : '0;
   end
 
   assign tok_base  = cred_fwd.tokens - DeqTokenW'(o1_op == OpDep);
@@ -292,7 +294,6 @@ module chb_credit_lane
   // the credit covers it. So the credit kept always covers every cell a token can take.
   logic [NeedW-1:0] o2_need1;
   logic [NeedW-1:0] o2_need2;
-  logic o2_take;
   logic [SeqW-1:0] o2_stamp_seq;
   logic o2_stale;
   logic o2_overcap;
@@ -332,7 +333,7 @@ module chb_credit_lane
   always_comb begin
     if (o2_valid && o2_voq == u1_voq) u1_cred_fwd = o2_cred_w;
     else if (o3_valid && o3_voq == u1_voq) u1_cred_fwd = o3_cred;
-    else u1_cred_fwd = credit_valid_q[u1_voq] ? cred_b_rdata : '0;
+    else u1_cred_fwd = u1_credit_valid ? cred_b_rdata : '0;
     if (u1_void) u1_cred_fwd.tokens = '0;
   end
 
@@ -348,6 +349,8 @@ module chb_credit_lane
       o1_count <= '0;
       o1_sync <= 1'b0;
       o1_last <= 1'b0;
+      o1_credit_valid <= 1'b0;
+      o1_mirror_valid <= 1'b0;
       o2_valid <= 1'b0;
       o2_op <= OpNone;
       o2_voq <= '0;
@@ -357,7 +360,6 @@ module chb_credit_lane
       o2_need1 <= '0;
       o2_need2 <= '0;
       o2_void <= 1'b0;
-      o2_take <= 1'b0;
       o2_stamp_seq <= '0;
       o2_stale <= 1'b0;
       o2_overcap <= 1'b0;
@@ -370,6 +372,7 @@ module chb_credit_lane
       u1_valid <= 1'b0;
       u1_voq <= '0;
       u1_mir <= '0;
+      u1_credit_valid <= 1'b0;
       u2_valid <= 1'b0;
       u2_voq <= '0;
       u2_mir <= '0;
@@ -383,6 +386,9 @@ module chb_credit_lane
       o1_count <= op_count_i;
       o1_sync <= op_sync_i;
       o1_last <= op_last_i;
+      // Read beside the RAMs. An entry written since is forwarded at stage 1.
+      o1_credit_valid <= credit_valid_q[op_voq_i];
+      o1_mirror_valid <= mirror_valid_q[op_voq_i];
       o2_valid <= o1_valid;
       o2_op <= o1_op;
       o2_voq <= o1_voq;
@@ -392,7 +398,6 @@ module chb_credit_lane
       o2_need1 <= need1_new;
       o2_need2 <= need2_new;
       o2_void <= o1_valid && o1_void;
-      o2_take <= o1_take;
       o2_stamp_seq <= stamp_seq_new;
       o2_stale <= stale_new;
       o2_overcap <= overcap_new;
@@ -405,6 +410,7 @@ module chb_credit_lane
       u1_valid <= upd_valid_i;
       u1_voq <= upd_i.voq;
       u1_mir <= upd_mirror;
+      u1_credit_valid <= credit_valid_q[upd_i.voq];
       u2_valid <= u1_valid;
       u2_voq <= u1_voq;
       u2_mir <= u1_mir;
@@ -451,7 +457,6 @@ module chb_credit_lane
   assign o2_valid_o = o2_valid;
   assign o2_op_o = o2_op;
   assign o2_voq_o = o2_voq;
-  assign o2_take_o = o2_take;
   assign o2_seq_o = o2_seq;
   assign o2_cred_o = o2_cred_w;
   assign o2_stamp_seq_o = o2_stamp_seq;

@@ -53,8 +53,11 @@ module chb_credit_report
     return AdapterW'(voq >> ClassW);
   endfunction
 
-  logic [NumVoqs-1:0] rpt_voq_q, rpt_voq_d;  // report owed to the destination
-  logic [NumVoqs-1:0] refresh_q, refresh_d;
+  // Per destination and class, so a destination's row is read by its own index
+  typedef logic [NumAdapters-1:0][NumClasses-1:0] voq_map_t;
+
+  voq_map_t rpt_voq_q, rpt_voq_d;  // report owed to the destination
+  voq_map_t refresh_q, refresh_d;
   logic [NumVoqs-1:0] held_q, held_d;  // waiting in the hold-off queue
   logic [NumAdapters-1:0] dest_urg_q, dest_urg_d;
   logic [NumAdapters-1:0] dest_norm_q, dest_norm_d;
@@ -65,13 +68,11 @@ module chb_credit_report
   logic [NumClasses-1:0] rd_mask_q;
   logic [NumClasses-1:0] rd_mask_d;
   logic rd_active_d;
-  logic [VoqW-1:0] rd_base;
   logic [NumClasses-1:0] rd_mask_new;
   logic [ClassW-1:0] rd_cls;
   logic rd_last;
 
-  assign rd_base = {rpt_rd_dest_i, ClassW'(0)};
-  assign rd_mask_new = rpt_voq_q[rd_base+:NumClasses];
+  assign rd_mask_new = rpt_voq_q[rpt_rd_dest_i];
 
   always_comb begin
     rd_cls = '0;
@@ -127,15 +128,13 @@ module chb_credit_report
   logic [AdapterW-1:0] refresh_ptr_q;
   logic refresh_step;
   logic [AdapterW:0] dest_count;
-  logic [VoqW-1:0] refresh_base;
   logic [NumClasses-1:0] refresh_mask;
 
   assign dest_count = (glb_i.adapter_count == '0 || glb_i.adapter_count > 9'(NumAdapters))
                     ? (AdapterW + 1)'(NumAdapters) : (AdapterW + 1)'(glb_i.adapter_count);
   assign refresh_step = glb_i.enable && (cfg_i.refresh != '0)
                       && (refresh_cnt_q >= cfg_i.refresh - 16'd1);
-  assign refresh_base = {refresh_ptr_q, ClassW'(0)};
-  assign refresh_mask = refresh_q[refresh_base+:NumClasses];
+  assign refresh_mask = refresh_q[refresh_ptr_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -175,9 +174,28 @@ module chb_credit_report
   );
 
   // FLAG UPDATES
+  logic [ClassW-1:0] o2_cls;
+  logic [ClassW-1:0] u2_cls;
+  logic [ClassW-1:0] hold_cls;
   logic pend_valid_d;
   logic [AdapterW-1:0] pend_dest_d;
   logic pend_urgent_d;
+
+  // Whether a VOQ leaving the hold-off queue still owes its report, as the flag updates
+  // below leave it. Built beside them, so the pop does not wait for their result.
+  logic hold_owed;
+
+  assign hold_owed = (rpt_voq_q[dest_of(
+      hold_out.voq
+  )][hold_cls] && !(rpt_rd_valid_i && rpt_rd_dest_i == dest_of(
+      hold_out.voq
+  ))) || (u_need && u2_voq_i == hold_out.voq) || (o_need && o2_voq_i == hold_out.voq) ||
+      (refresh_step && refresh_ptr_q == dest_of(
+      hold_out.voq
+  ) && refresh_mask[hold_cls]);
+  assign o2_cls = o2_voq_i[ClassW-1:0];
+  assign u2_cls = u2_voq_i[ClassW-1:0];
+  assign hold_cls = hold_out.voq[ClassW-1:0];
 
   always_comb begin
     rpt_voq_d = rpt_voq_q;
@@ -206,7 +224,7 @@ module chb_credit_report
     end
 
     if (rpt_rd_valid_i) begin
-      rpt_voq_d[rd_base+:NumClasses] = '0;
+      rpt_voq_d[rpt_rd_dest_i] = '0;
       dest_urg_d[rpt_rd_dest_i] = 1'b0;
       dest_norm_d[rpt_rd_dest_i] = 1'b0;
       rd_active_d = (rd_mask_new != '0);
@@ -217,25 +235,28 @@ module chb_credit_report
     end
 
     if (refresh_step) begin
-      refresh_d[refresh_base+:NumClasses] = '0;
-      rpt_voq_d[refresh_base+:NumClasses] = rpt_voq_d[refresh_base+:NumClasses] | refresh_mask;
+      refresh_d[refresh_ptr_q] = '0;
+      rpt_voq_d[refresh_ptr_q] = rpt_voq_d[refresh_ptr_q] | refresh_mask;
       if (refresh_mask != '0) dest_norm_d[refresh_ptr_q] = 1'b1;
     end
 
     // A later refresh carries the new next_seq, so the destination learns of a lost last cell.
-    if (o2_valid_i && (o2_op_i == OpDep || o2_op_i == OpFlush)) refresh_d[o2_voq_i] = 1'b1;
-    if (o2_valid_i && o2_op_i == OpReport && o2_eval_i.dem_nz) refresh_d[o2_voq_i] = 1'b1;
+    if (o2_valid_i && (o2_op_i == OpDep || o2_op_i == OpFlush))
+      refresh_d[dest_of(o2_voq_i)][o2_cls] = 1'b1;
+    if (o2_valid_i && o2_op_i == OpReport && o2_eval_i.dem_nz)
+      refresh_d[dest_of(o2_voq_i)][o2_cls] = 1'b1;
 
-    // Report triggers
+    // Report triggers. A VOQ that leaves the hold-off queue in this cycle is flagged by
+    // its pop, so it is not queued again.
     if (hold_pop) held_d[hold_out.voq] = 1'b0;
     if (u_need) begin
-      rpt_voq_d[u2_voq_i] = 1'b1;
-      refresh_d[u2_voq_i] = 1'b1;
+      rpt_voq_d[dest_of(u2_voq_i)][u2_cls] = 1'b1;
+      refresh_d[dest_of(u2_voq_i)][u2_cls] = 1'b1;
       if (u2_eval_i.urgent) begin
         dest_urg_d[dest_of(u2_voq_i)] = 1'b1;
       end else if (u2_eval_i.gap_ok) begin
         dest_norm_d[dest_of(u2_voq_i)] = 1'b1;
-      end else if (!held_d[u2_voq_i]) begin
+      end else if (!held_q[u2_voq_i]) begin
         if (hold_in_ready) begin
           hold_push = 1'b1;
           hold_in.voq = u2_voq_i;
@@ -247,13 +268,13 @@ module chb_credit_report
       end
     end
     if (o_need) begin
-      rpt_voq_d[o2_voq_i] = 1'b1;
-      refresh_d[o2_voq_i] = 1'b1;
+      rpt_voq_d[dest_of(o2_voq_i)][o2_cls] = 1'b1;
+      refresh_d[dest_of(o2_voq_i)][o2_cls] = 1'b1;
       if (o2_eval_i.urgent) begin
         dest_urg_d[dest_of(o2_voq_i)] = 1'b1;
       end else if (o2_eval_i.gap_ok) begin
         dest_norm_d[dest_of(o2_voq_i)] = 1'b1;
-      end else if (!held_d[o2_voq_i]) begin
+      end else if (!held_q[o2_voq_i] && !(hold_push && u2_voq_i == o2_voq_i)) begin
         // Only one push per cycle, so a second one is flagged at once.
         if (!hold_push && hold_in_ready) begin
           hold_push = 1'b1;
@@ -265,7 +286,7 @@ module chb_credit_report
         end
       end
     end
-    if (hold_pop && rpt_voq_d[hold_out.voq]) dest_norm_d[dest_of(hold_out.voq)] = 1'b1;
+    if (hold_pop && hold_owed) dest_norm_d[dest_of(hold_out.voq)] = 1'b1;
   end
 
   // REPORT BODY

@@ -238,7 +238,6 @@ module chb_req_credit
   end
 
   // LANES
-  logic o2_take;
   seq_state_t o2_seq;
   credit_state_t o2_cred;
   logic [SeqW-1:0] o2_stamp_seq;
@@ -283,7 +282,6 @@ module chb_req_credit
       .o2_valid_o    (o2_valid),
       .o2_op_o       (o2_op),
       .o2_voq_o      (o2_voq),
-      .o2_take_o     (o2_take),
       .o2_seq_o      (o2_seq),
       .o2_cred_o     (o2_cred),
       .o2_stamp_seq_o(o2_stamp_seq),
@@ -388,15 +386,16 @@ module chb_req_credit
   assign grant_over_cap_o = o2_valid && o2_op == OpGrant && o2_overcap;
 
   logic unused_bits;
-  assign unused_bits = ^{grant_msg_i.mtype, grant_body.reserved, o2_take};
+  assign unused_bits = ^{grant_msg_i.mtype, grant_body.reserved};
 
   // ASSERTIONS
   // A departure is taken with the update of its own dequeue, which the lane relies on to
   // keep tokens within the cells it knows of.
   `CHB_ASSERT(a_dep_meets_update, dep_valid_i |-> upd_valid && upd.voq == dep_i.voq)
   // A flush comes with its own update, so the tokens it voids never meet the cells it removed.
-  `CHB_ASSERT(a_flush_meets_update, flush_valid_i |-> voq_upd_valid_i &&
-              voq_upd_i.voq == flush_voq_i && voq_upd_i.cells == '0)
+  `CHB_ASSERT(
+      a_flush_meets_update,
+      flush_valid_i |-> voq_upd_valid_i && voq_upd_i.voq == flush_voq_i && voq_upd_i.cells == '0)
   `CHB_ASSERT(a_stamp_latency, dep_valid_i |-> ##StampLatency stamp_valid_o)
   `CHB_ASSERT(a_grant_room, grant_valid_i |-> grant_in_ready)
   `CHB_ASSERT(a_dep_voq_range, dep_valid_i |-> 32'(dep_i.voq) < NumVoqs)

@@ -121,17 +121,24 @@ module chb_spray
       end
     end else begin
       // A flush drops the tokens, because their cells are gone. The credit unit issues no
-      // token from the state before the flush after it.
+      // token from the state before the flush after it. A win is charged before the flush
+      // check, which only finds flows flushed in the last 3 cycles, whose count is zero.
       for (int c = 0; c < NumClasses; c++) begin
         for (int d = 0; d < NumAdapters; d++) begin
-          logic [DeqTokenW-1:0] count;
-          count = token_q[c][d];
+          logic [DeqTokenW-1:0] plus;
+          logic [DeqTokenW-1:0] minus;
+          plus = token_q[c][d];
           if (elig_valid_i && elig_i.voq == {AdapterW'(d), ClassW'(c)}) begin
-            count = count + DeqTokenW'(elig_i.tokens);
+            plus = plus + DeqTokenW'(elig_i.tokens);
           end
-          if (win_now && arb_cls == ClassW'(c) && arb_onehot[d]) count = count - 1'b1;
-          if (flush_valid_i && flush_voq_i == {AdapterW'(d), ClassW'(c)}) count = '0;
-          token_q[c][d] <= count;
+          minus = (plus == '0) ? '0 : plus - 1'b1;
+          if (flush_valid_i && flush_voq_i == {AdapterW'(d), ClassW'(c)}) begin
+            token_q[c][d] <= '0;
+          end else if (arb_valid && arb_cls == ClassW'(c) && arb_onehot[d]) begin
+            token_q[c][d] <= minus;
+          end else begin
+            token_q[c][d] <= plus;
+          end
         end
       end
       if (win_now) ptr_q[arb_dest][arb_cls] <= link_q + 1'b1;

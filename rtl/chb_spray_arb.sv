@@ -24,6 +24,9 @@ module chb_spray_arb
   logic cand_valid_q;
   logic [ClassW-1:0] cand_cls_q;
   logic [NumAdapters-1:0] cand_q;
+  logic [NumAdapters-1:0] upper;
+  logic [NumAdapters-1:0] upper_q;  // candidates at or after the round robin pointer
+  logic [NumClasses-1:0][AdapterW-1:0] rr_q;  // first destination to consider
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
@@ -39,6 +42,7 @@ module chb_spray_arb
       end
     end
     cand = any_pref[top_cls] ? (req_i[top_cls] & pref_i[top_cls]) : req_i[top_cls];
+    for (int d = 0; d < NumAdapters; d++) upper[d] = cand[d] && (AdapterW'(d) >= rr_q[top_cls]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -46,30 +50,25 @@ module chb_spray_arb
       cand_valid_q <= 1'b0;
       cand_cls_q <= '0;
       cand_q <= '0;
+      upper_q <= '0;
     end else if (first_i) begin
       cand_valid_q <= found;
       cand_cls_q <= top_cls;
       cand_q <= cand;
+      upper_q <= upper;
     end else begin
       cand_valid_q <= 1'b0;
     end
   end
 
   // CYCLE 2: ROUND ROBIN OVER DESTINATIONS
+  // The pointer mask is formed in cycle 1, which sees the pointer moved by the last win.
   // The one-hot winner comes straight from the lowest-bit select, so the scheduler can
   // apply it to every flow without decoding the index.
-  logic [NumClasses-1:0][AdapterW-1:0] rr_q;  // first destination to consider
-  logic [NumAdapters-1:0] upper;
   logic [NumAdapters-1:0] chosen;
   logic [NumAdapters-1:0] onehot;
 
-  always_comb begin
-    for (int d = 0; d < NumAdapters; d++) begin
-      upper[d] = cand_q[d] && (AdapterW'(d) >= rr_q[cand_cls_q]);
-    end
-  end
-
-  assign chosen = (upper != '0) ? upper : cand_q;
+  assign chosen = (upper_q != '0) ? upper_q : cand_q;
   assign onehot = chosen & (~chosen + NumAdapters'(1));
 
   for (genvar b = 0; b < AdapterW; b++) begin : g_bit

@@ -752,7 +752,7 @@ module tb_spray;
     elig_valid <= 1'b0;
     if (!loop_mode) begin
       flush_valid <= 1'b1;
-      flush_voq <= '0;
+      flush_voq   <= '0;
       @(posedge clk);
       cyc++;
       now++;
@@ -1192,22 +1192,21 @@ module tb_spray;
           )) begin
         fail("cells departed before their credit");
       end
-      for (int g = 0; g < $urandom_range(1, 3); g++) begin
+      for (int g = $urandom_range(1, 3); g > 0; g--) begin
         send_grant(loop_flow);
         loop_step(0, 0);
-        repeat ($urandom_range(1, 30)) loop_step(0, 0);
-      end
-      repeat (400) loop_step(0, 0);
-      expect_cells = covered_cells(loop_flow, longint'(grants_of[loop_flow]) * GrantBytes);
-      $display("RESULT exact credit, round %0d: %0d grants cover %0d of %0d cells, %0d departed",
-               round, grants_of[loop_flow], expect_cells, charges_of[loop_flow].size(),
-               n_push_flow[loop_flow]);
-      if (n_push_flow[loop_flow] != expect_cells) begin
-        fail($sformatf(
-             "%0d cells departed against credit for exactly %0d",
-             n_push_flow[loop_flow],
-             expect_cells
-             ));
+        repeat (400) loop_step(0, 0);
+        expect_cells = covered_cells(loop_flow, longint'(grants_of[loop_flow]) * GrantBytes);
+        $display("RESULT exact credit, round %0d: %0d grants cover %0d of %0d cells, %0d departed",
+                 round, grants_of[loop_flow], expect_cells, charges_of[loop_flow].size(),
+                 n_push_flow[loop_flow]);
+        if (n_push_flow[loop_flow] != expect_cells) begin
+          fail($sformatf(
+               "%0d cells departed against credit for exactly %0d",
+               n_push_flow[loop_flow],
+               expect_cells
+               ));
+        end
       end
     end
   endtask
