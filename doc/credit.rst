@@ -115,6 +115,8 @@ valid bits in flops beside the RAMs.
      - use
    * - credit
      - byte credit, 24 bits, never negative
+   * - tokens
+     - dequeue tokens issued to the spray scheduler and not yet departed, 0 to 7
    * - applied, ``credit_cum``, ``seq``, ``report_seq``
      - the counts above
    * - cells, backlog, head charge
@@ -122,7 +124,8 @@ valid bits in flops beside the RAMs.
    * - last reported demand and report time
      - for the report triggers and the rate limit
    * - flags
-     - report owed, refresh mark, in hold-off queue, flush owed, eligibility sent
+     - report owed, refresh mark, in hold-off queue, flush owed, evaluation owed, tokens
+       void
 
 Departure
 ~~~~~~~~~
@@ -165,12 +168,12 @@ Report
 ~~~~~~
 
 A report for VOQ ``v`` is built from the state at the time the engine reads it. The
-credit kept is ``C = 0`` when credit is below the head charge, and ``C = min(credit, B)``
-otherwise. The rest of the credit is returned: it is added to ``credit_cum`` and leaves
-the unit in this report. Credit beyond the backlog is returned because the destination
-holds a reservation for it. Credit too small for the head cell is returned because the
-destination reserves in whole grants, and a source waiting on such a residue while the
-destination waits on its reservation would hold the loop still.
+credit kept is ``C = 0`` when credit is below the head charge and no token is out, and
+``C = min(credit, B)`` otherwise. The rest of the credit is returned: it is added to
+``credit_cum`` and leaves the unit in this report. Credit beyond the backlog is returned
+because the destination holds a reservation for it. Credit too small for the head cell
+is returned because the destination reserves in whole grants, and a source waiting on
+such a residue while the destination waits on its reservation would hold the loop still.
 
 A report is owed when, after a VOQ update, a grant or a flush, any of these holds:
 

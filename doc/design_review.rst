@@ -96,10 +96,11 @@ yet.
      - The spray decision loop with credit and pointer updates does not close in the
        2-cycle slot, so a flow either misses timing or reaches only about 60 Gb/s.
      - high
-     - Only arbitration closes in the loop. Updates trail by up to two decisions and a
-       flow wins again early only while its cells and credit cover every decision in
-       flight.
-     - ``spray:single_flow`` (0.5 cells per cycle); timing not closed
+     - Only arbitration closes in the loop. Updates trail, and a flow wins only against
+       a dequeue token of the request and credit unit, which stands for a queued cell
+       and credit for its worst-case charge.
+     - ``spray:single_flow`` (0.5 cells per cycle), ``spray:exact_credit``; synthesis
+       of the unit meets 575 MHz
    * - R12
      - With one plane down and control at its full share, 64-byte traffic stays just
        under 400 Gb/s.

@@ -78,7 +78,10 @@ Results by unit
 ---------------
 
 The figures below are from ``make synth-units``. Area is in square microns and
-includes the macros. Slack is the worst setup slack in ps.
+includes the macros. Slack is the worst setup slack in ps. The rows of ``chb_req_credit``
+and ``chb_spray`` come from the same synthesis script run on those two units alone
+after their last change. The worst path of ``chb_spray`` is the departure strobe, which
+passes the dequeue answer straight through and so spends both port budgets.
 
 .. list-table::
    :header-rows: 1
@@ -148,12 +151,12 @@ includes the macros. Slack is the worst setup slack in ps.
      - ``paddr_i[11]``
      - ``counter_q[762]/D``
    * - ``chb_req_credit``
-     - 153,974
-     - 80
-     - 43,204
-     - -155
-     - ``eval_cand_q[0]/QN``
-     - ``o1_mirror_valid/D``
+     - 125,901
+     - 112
+     - 48,822
+     - 65
+     - ``u_lane.o2_voq[2]/QN``
+     - ``u_lane.o2_seq[27]/D``
    * - ``chb_reseq``
      - 1,409
      - 16
@@ -169,12 +172,12 @@ includes the macros. Slack is the worst setup slack in ps.
      - ``u_parse.out_group_q[1081]/QN``
      - ``u_pool.close_q[36]/D``
    * - ``chb_spray``
-     - 150,000
+     - 163,455
      - 32
-     - 29,551
-     - -1,221
-     - ``win_dest_q[5]/QN``
-     - ``u_arb.cand_q[154]/D``
+     - 31,087
+     - 22
+     - ``deq_rsp_valid_i``
+     - ``dep_valid_o``
    * - ``chb_voq_mgr``
      - 48,220
      - 104
@@ -195,14 +198,9 @@ the worst path.
 * ``chb_link_tx``: the same CRC-32C update on the outgoing beat in ``rest_q``.
 * ``chb_segmenter``: the pool takes a parsed group and closes cells in the same
   cycle, over 300 levels of logic from ``u_parse.out_group_q`` to ``u_pool.close_q``.
-* ``chb_spray``: the check of the last winner (``again``) feeds the next arbitration
-  over all VOQs in the same cycle, through selects with fan-outs of several hundred.
-  The threshold unit also misses by over 1 ns on the update of ``total_q``.
 * ``chb_voq_mgr``: the two admission lanes are decided in series in one cycle. Lane 1
   waits for the class reserve, room and limit checks of lane 0 before its own, and
   the result is written into ``pend_cnt_q``.
-* ``chb_req_credit``: stage 0 of the credit lane reads ``dirty_q`` at the candidate
-  VOQ (a 2,048-to-1 select) and chooses the operation of the lane in the same cycle.
 * ``chb_egress_sched``: the DWRR deficit add, compare, pick and update in one cycle.
   The add of the port rate from ``cfg_i`` into ``bucket_q`` misses by as much.
 * ``chb_egress_credit``: the pick among all eligible sources in the grant scheduler.
@@ -257,6 +255,10 @@ arrays of over 4,096 bits are kept in flops:
      - ``ptr_q``
      - 6,144
      - plane pointer per VOQ, all read at once
+   * - ``chb_spray``
+     - ``token_q``
+     - 6,144
+     - dequeue tokens per VOQ, all read at once
 
 The first three and ``u_out.row_data_q`` are read by index, as a memory is, and hold
 more than the 4,096 bits that the flow allows a memory in flops. The limit does not

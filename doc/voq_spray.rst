@@ -236,8 +236,8 @@ decisions and the credit unit. Nothing here depends on how many decisions are in
 and a decision can neither overdraw credit nor dequeue an empty VOQ.
 
 A single flow keeps 0.5 cells per cycle because a token spent comes back 12 cycles
-(6 decisions) later: dequeue 1, answer and departure 5, credit lane 3, ``elig_i`` and
-count 2, and 1 more before the next precompute. With ``DeqTokenMax`` tokens out, the
+(6 decisions) later: dequeue 1, answer and departure 5, credit lane 3, count 1, and
+the precompute 2. With ``DeqTokenMax`` tokens out, the
 flow therefore still holds 2 when it must win again.
 
 On ``flush_valid_i`` the count drops to zero, also when ``elig_i`` names the flow in the
@@ -377,5 +377,5 @@ returns, and every stamp against it.
    * - one flow through the real credit unit, 8 planes, 2 KB grants
      - 0.5 cells per cycle (target 0.42), 488 Gb/s of packet bytes at 212 bytes a cell
 
-Synthesis has not been run on these units, so the 2-cycle loop and the lane 1 admission
-path are not yet timed.
+Synthesis of each unit alone (``make synth-units``) gives the figures of the timing note.
+The spray scheduler meets 575 MHz there, its 2-cycle loop included.

@@ -112,15 +112,14 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 
 | area | issue |
 |---|---|
-| credit and spray | The spray scheduler lets a flow win more decisions in flight than the request and credit unit's `deep` flag covers, and the unit may defer an eligibility update after a departure without bound. At full load a single flow can overdraw credit; the system testbench saw the credit assertion fire. |
 | resequencer | Only the in-order form is built. A cell that arrives ahead of the next expected one is dropped, so any reordering across planes stalls its context until the hashed table and gap recovery are built. Duplicates are counted as late. |
 | pair resync | Not built. Contexts leave reset expecting sequence 0, so a system is reset as a whole, and the reset of one adapter is not recovered. The protocol model's counterexamples need a separate offer message type, a fresh flag and a 21-bit grant count in the resync answer, and a quiet time covering a fabric round trip. |
 | loss of a flow's last cells | Not built: the resequencer has no input for a report's next send sequence (design review P2). |
 | low-buffer watermark | Not built (design review R2 and P4). |
 | gap timeout over many gaps | Not built (design review P5). |
-| timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in 8 of 13 units: segmenter by 11.5 ns (pool group close), link receive and transmit by 1.4 and 1.2 ns (the bit-serial CRC-32C function), spray by 1.2 ns, VOQ manager by 297 ps, request and credit by 155 ps, egress scheduler by 66 ps and egress credit by 34 ps. `doc/timing.rst` has the paths. `make synth` of the whole block needs more than 15 GB and has not completed. |
+| timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in 6 of 13 units: segmenter by 11.5 ns (pool group close), link receive and transmit by 1.4 and 1.2 ns (the bit-serial CRC-32C function), VOQ manager by 297 ps, egress scheduler by 66 ps and egress credit by 34 ps. `doc/timing.rst` has the paths. `make synth` of the whole block needs more than 15 GB and has not completed. |
 | segmenter flush | A flush clears the reservations of requests made up to 2 cycles before it is announced, so cells of a packet requested just before can arrive without a reservation. Found by reasoning, not simulated. |
 | empty cells | After a refused or flushed request the segmenter may send cells with a fill of 0 to meet an admitted count. No test joins the segmenter to the VOQ manager and reassembler on such cells. |
-| system testbench | Written from the specification and run against the RTL by `make test-system`, which CI does not run yet. Its runs fail today, the first seen cause being the credit assertion above, so the top-level targets are neither met nor measured. |
+| system testbench | Written from the specification and run against the RTL by `make test-system`, which CI does not run yet. Its runs failed, the first seen cause being the credit assertion, which the dequeue tokens between the request and credit unit and the spray scheduler now rule out by construction. The system runs have not been repeated since, so the top-level targets are neither met nor measured. |
 | coverage, formal, mutants | Line and branch coverage, the SymbiYosys proofs and the mutation runs are not part of CI yet. The 30 mutation rows are drawn in `dv/mutants/mutants.tsv`. |
 | layout | Not run. |
