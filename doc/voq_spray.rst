@@ -376,6 +376,10 @@ returns, and every stamp against it.
      - 26 cycles (bound 64)
    * - one flow through the real credit unit, 8 planes, 2 KB grants
      - 0.5 cells per cycle (target 0.42), 488 Gb/s of packet bytes at 212 bytes a cell
+   * - 24 flows through the real credit unit at full load
+     - 0.499 decisions per cycle
+   * - credit given one cell at a time
+     - every credited cell sent and no other (359 and 367 cells)
 
 Synthesis of each unit alone (``make synth-units``) gives the figures of the timing note.
 The spray scheduler meets 575 MHz there, its 2-cycle loop included.

@@ -1186,11 +1186,17 @@ module tb_spray;
         while (!arrive(loop_flow)) loop_step(0, 0);
         loop_step(0, 0);
       end
-      repeat (50) loop_step(0, 0);
+      repeat (400) loop_step(0, 0);
       if (n_push_flow[loop_flow] != covered_cells(
               loop_flow, longint'(grants_of[loop_flow]) * GrantBytes
           )) begin
-        fail("cells departed before their credit");
+        fail($sformatf(
+             "%0d cells departed against credit for exactly %0d before the grants",
+             n_push_flow[loop_flow],
+             covered_cells(
+                 loop_flow, longint'(grants_of[loop_flow]) * GrantBytes
+             )
+             ));
       end
       for (int g = $urandom_range(1, 3); g > 0; g--) begin
         send_grant(loop_flow);

@@ -82,6 +82,7 @@ delay target and recovery within 20 us) have not been measured yet.
 |---|---|---|---|
 | single flow through the spray scheduler, 8 planes | 0.5 cells per cycle (543 Gb/s of payload) | 400 Gb/s | `make test TESTS=dv/unit/spray` (`single_flow`) |
 | the same with 7 planes | 0.4375 cells per cycle (475 Gb/s) | | same |
+| 24 flows through the spray scheduler and the real credit unit | 0.499 decisions per cycle | 0.5 | same (`many_flows`) |
 | latest data cell start after xoff | 26 cycles | 64 | same (`xoff`) |
 | packing of 64-byte packets, up to 32 active VOQs | 466 to 484 Gb/s | | `make test TESTS=dv/unit/segmenter` (`rate`) |
 | packing of 64-byte packets, 64 active VOQs | 288 Gb/s | | same |
