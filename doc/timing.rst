@@ -79,9 +79,11 @@ Results by unit
 
 The figures below are from ``make synth-units``. Area is in square microns and
 includes the macros. Slack is the worst setup slack in ps. The rows of the link units,
-the reassembler, the egress scheduler, ``chb_voq_mgr``, ``chb_egress_credit`` and
-``chb_plane_health`` come from runs of those units alone with the same script, file
-list and settings, made after their last changes (the last three with 2 threads).
+the reassembler, the egress scheduler, ``chb_voq_mgr``, ``chb_egress_credit``,
+``chb_plane_health``, ``chb_req_credit`` and ``chb_spray`` come from runs of those units
+alone with the same script, file list and settings, made after their last changes. The
+worst path of ``chb_spray`` is the departure strobe, which passes the dequeue answer
+straight through and so spends both port budgets.
 
 .. list-table::
    :header-rows: 1
@@ -151,12 +153,12 @@ list and settings, made after their last changes (the last three with 2 threads)
      - ``paddr_i[11]``
      - ``counter_q[762]/D``
    * - ``chb_req_credit``
-     - 153,974
-     - 80
-     - 43,204
-     - -155
-     - ``eval_cand_q[0]/QN``
-     - ``o1_mirror_valid/D``
+     - 125,901
+     - 112
+     - 48,822
+     - 65
+     - ``u_lane.o2_voq[2]/QN``
+     - ``u_lane.o2_seq[27]/D``
    * - ``chb_reseq``
      - 1,409
      - 16
@@ -172,12 +174,12 @@ list and settings, made after their last changes (the last three with 2 threads)
      - ``u_parse.out_group_q[1080]/QN``
      - ``u_pool.close_q[4]/D``
    * - ``chb_spray``
-     - 150,000
+     - 163,455
      - 32
-     - 29,551
-     - -1,221
-     - ``win_dest_q[5]/QN``
-     - ``u_arb.cand_q[154]/D``
+     - 31,087
+     - 22
+     - ``deq_rsp_valid_i``
+     - ``dep_valid_o``
    * - ``chb_voq_mgr``
      - 43,186
      - 104
@@ -196,11 +198,6 @@ the worst path.
   cycle, over 300 levels of logic from ``u_parse.out_group_q`` to ``u_pool.close_q``.
   The path enters the pool through the request stage's view of the starts it is
   requesting, which marks pool entries busy.
-* ``chb_spray``: the check of the last winner (``again``) feeds the next arbitration
-  over all VOQs in the same cycle, through selects with fan-outs of several hundred.
-  The threshold unit also misses by over 1 ns on the update of ``total_q``.
-* ``chb_req_credit``: stage 0 of the credit lane reads ``dirty_q`` at the candidate
-  VOQ (a 2,048-to-1 select) and chooses the operation of the lane in the same cycle.
 
 Registers held in flops
 -----------------------
@@ -236,6 +233,10 @@ arrays of over 4,096 bits are kept in flops:
      - ``ptr_q``
      - 6,144
      - plane pointer per VOQ, all read at once
+   * - ``chb_spray``
+     - ``token_q``
+     - 6,144
+     - dequeue tokens per VOQ, all read at once
 
 None of them is read by index as a memory is. They are read in parallel or are
 pipeline stages, and belong in flops.
