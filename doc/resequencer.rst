@@ -2,138 +2,285 @@ Resequencer
 ===========
 
 The resequencer (``chb_reseq``) puts the data cells of each context back in sequence
-order. A context is a source adapter and class, ``{src, cls}``, so there are
-``NumContexts`` of them. This note describes the in-order form that is built now. It
-releases a cell only when it is the next one its context expects and drops every other
-cell. The hashed table, loss inference and the gap timeout of the full design are not
-built yet. The ports are already those of the full design.
+order and recovers from lost cells. A context is a source adapter and class,
+``{src, cls}``, so there are ``NumContexts`` of them (2,048 in the full build). The
+reassembler hands over one cell handle per arrival, and the resequencer answers with
+release, drop and gap items in an order the reassembler can rebuild packets from. The
+egress credit scheduler gets one notice per sequence number, released or skipped.
 
-Context state
--------------
-
-Every context holds its next expected sequence and the highest in-window sequence
-seen. The state sits in a ``chb_ram_1r1w`` of ``NumContexts`` words, read when an
-arrival is taken and written one cycle later. The last write is held for one cycle and
-replaces the RAM data when the next arrival has the same context, so back-to-back
-arrivals of one context go at one per cycle. The state word is a packed struct, so the
-stored-cell count, the plane evidence bits and the gap timer of the full design widen
-it without changing the pipeline.
-
-After reset an init walk writes every context with next expected 0 and highest seen
-``2^14 - 1``, which takes ``NumContexts`` cycles. Until pair resync is built every
-context starts synchronized in this way.
+Cells that arrive ahead of their turn are stored in a hashed table with a small stash.
+Each release looks up the following sequence number, so stored cells leave in a cascade
+of one per cycle. A missing cell is skipped when every live plane has shown it lost, or
+when its gap has waited for the gap timeout.
 
 Ports
 -----
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 15 60
+   :widths: 28 18 54
 
    * - port
      - type
      - use
    * - ``arr_valid_i``, ``arr_ready_o``, ``arr_i``
      - ``rsq_arrival_t``
-     - one cell from the reassembler, valid/ready
+     - one cell from the reassembler (context, sequence, handle, plane, ``credit_cum``)
+   * - ``flush_valid_i``, ``flush_ready_o``, ``flush_i``
+     - ``rsq_flush_t``
+     - move a context to sequence ``seq`` through the skip cascade
+   * - ``rpt_valid_i``, ``rpt_ready_o``, ``rpt_i``
+     - ``rsq_report_t``
+     - a report's next send sequence ``next_seq`` for a context
    * - ``out_valid_o``, ``out_ready_i``, ``out_o``
      - ``rsq_out_t``
-     - release or drop of a cell handle, valid/ready
+     - release, drop or gap item
    * - ``done_valid_o``, ``done_o``
      - ``seq_done_t``
-     - one pulse per released sequence number, valid only
+     - one pulse per released or skipped sequence number, no backpressure
    * - ``init_done_o``
      - bit
      - high once the init walk has finished
    * - ``ev_o``
      - ``rsq_ev_t``
-     - counter increments
-   * - ``cfg_i``, ``rx_live_i``
-     -
-     - not used in this form
+     - counter increments, one bit per cause and cycle
+   * - ``cfg_i``
+     - ``rsq_cfg_t``
+     - ``gap_timeout`` in cycles
+   * - ``rx_live_i``
+     - ``NumPlanes`` bits
+     - receive-live mask from plane health
+
+The three inputs are valid/ready. Once ``valid`` is high it stays high with stable data
+until ``ready``. ``out_valid_o`` obeys the same rule. At the top level the flush input
+is tied off, because pair resync is not built, and so is the report input until the
+control path delivers report next send sequences.
 
 Classification
 --------------
 
-An arrival with sequence ``seq`` for a context whose next expected is ``next`` is
-classified by ``d = (seq - next) mod 2^14`` with ``W = SeqWindow`` (4,096).
+An arrival with sequence ``seq`` on a context whose next expected is ``next`` has the
+distance ``d = (seq - next) mod 2^14``. With ``W = SeqWindow`` (4,096):
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 35 40
+   :widths: 22 40 38
 
    * - distance
-     - output
-     - effect
+     - outcome
+     - counter
    * - ``d = 0``
-     - ``RsqRelease {ctx, handle}``, and ``done_o`` with ``skipped`` 0 and the arrival's
-       ``credit_cum``
-     - next expected advances by one
-   * - ``0 < d < W``
-     - ``RsqDrop {ctx, handle}``
-     - counted in ``ahead_drop``
+     - released at once, or stored when the cascade issues its lookup of ``next`` in
+       the same cycle (it is then released by that lookup)
+     -
+   * - ``0 < d < W``, key not stored
+     - stored in the table, else in the stash
+     -
+   * - ``0 < d < W``, key stored
+     - ``RsqDrop``
+     - ``duplicate``
+   * - ``0 < d < W``, set and stash full
+     - ``RsqDrop``
+     - ``stash_full``
    * - ``W <= d < 2^14 - W``
-     - ``RsqDrop {ctx, handle}``
-     - counted in ``out_of_window``
+     - ``RsqDrop``
+     - ``out_of_window``
    * - ``d >= 2^14 - W``
-     - ``RsqDrop {ctx, handle}``
-     - counted in ``late``
+     - ``RsqDrop``
+     - ``late``
 
-The highest seen moves to ``seq`` when ``d < W`` and ``seq`` is above it, so it always
-lies between ``next - 1`` and ``next + W - 1``. Nothing at the ports reads it yet.
+A cell behind next expected is late, whether its sequence number was released, skipped
+or a copy of either, so a duplicate arriving after its sequence number was released is
+counted in ``late``. ``ahead_drop`` and ``unsynced`` stay 0.
 
-Every arrival gives exactly one ``out_o`` item, in arrival order. Arrivals are handled
-in order per context as well, so an arrival is classified against the state left by the
-arrival before it, whatever the context.
+Storing a cell raises the context's highest seen to ``seq`` when ``seq`` is above it,
+adds one to the context's stored count and sets the evidence bit of the arrival's plane.
+Every evidence bit clears whenever next expected moves.
 
-Counters
---------
+Outputs
+-------
 
-``ev_o`` pulses once per dropped cell, in the field of its class.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
 
-* ``late`` counts every cell behind the window. In this form no sequence is ever
-  skipped, so such a cell is either a copy of a released cell or a cell from before the
-  context last started. The two cannot be told apart here, so ``duplicate`` stays 0 and
-  both are counted as late. In the full design ``duplicate`` counts a cell whose key is
-  already stored.
-* ``out_of_window`` counts cells too far ahead or behind.
-* ``ahead_drop`` counts cells inside the window but ahead of next expected. The full
-  design stores them instead, and the field then stays 0.
-* ``unsynced``, ``stash_full`` and ``gap_skip`` stay 0 in this form.
+   * - item
+     - cause
+     - ``done_o``
+   * - ``RsqRelease {ctx, handle}``
+     - the cell at next expected, at arrival or found by a lookup
+     - ``skipped`` 0, the cell's ``credit_cum``
+   * - ``RsqGap {ctx}``
+     - a skipped sequence number (``handle`` is 0)
+     - ``skipped`` 1
+   * - ``RsqDrop {ctx, handle}``
+     - a dropped arrival
+     - none
+
+Every arrival gives exactly one release or drop item, and every skipped sequence number
+gives one gap item. ``done_valid_o`` pulses in the cycle a release or gap item is taken
+(``out_valid_o && out_ready_i``), with the item's context. Release and gap items of one
+context leave in strictly increasing sequence order (modulo ``2^14``), one per sequence
+number, so ``done_o`` follows sequence order too. Drop items and items of different
+contexts have no order guarantee beyond this.
+
+A flush or report gives no item of its own.
+
+Table and stash
+---------------
+
+A stored cell is kept as its key ``{ctx, seq}``, handle and ``credit_cum``. The table
+has ``ReseqEntries`` entries (8,192 in the full build) in two banks, bank ``seq[0]``,
+and two ways per bank. Each way of each bank is a RAM of ``Sets = ReseqEntries / 4``
+words, kept twice (one copy read by arrivals, one by lookups, both written by every
+insert), and its valid bits are flops. The set of a key is
+
+``set = seq[SetW:1] ^ rev(ctx)``, where ``SetW = log2(Sets)`` and bit ``i`` of
+``rev(ctx)`` is ``ctx[CtxW-1-i]`` for ``i < CtxW`` and 0 above.
+
+An insert takes way 0 if it is free, else way 1, else the lowest free stash entry (64
+entries in flops). The ways count as occupied when they were occupied in the cycle
+after the arrival was taken, so an entry freed in the two cycles before the insert is
+not yet reused. Keys are compared in full in both ways and in every stash entry, and a
+stash match vector is registered before it is used.
+
+Release cascade
+---------------
+
+One lookup lane serves one context at a time, the cascade context. A lookup of
+``{ctx, next}`` is issued in cycle ``u`` and compared in ``u + 1`` with the two ways of
+its set, the stash, the insert written at the end of ``u`` and the arrival being
+classified in ``u + 1``. A match is a hit: the cell is released and its entry freed, or
+the arriving cell is taken out before it is stored. In the same cycle ``u + 1`` the
+lookup of ``next + 1`` is issued, so a cascade releases one cell per cycle until its
+first miss. A miss ends the cascade unless a skip is pending (below).
+
+A context needs a cascade when next expected moves while it has stored cells, or when a
+skip is pending. If another context holds the lookup lane, the context waits in a queue
+of start requests (one entry per context at most) and is started once the lane is idle.
+
+Within a cycle the lookup lane acts first and the arrival lane sees its result. An
+arrival on the cascade context is classified against next expected after the cycle's
+hit or skip. An arrival equal to that next expected is stored, not released, when the
+lookup lane issues its lookup of that sequence in the same cycle, and the lookup then
+finds it in the next cycle. State of a context is forwarded between the two lanes and
+between back-to-back operations, so operations on one context take effect in the order
+they reach the classify stage, one cycle apart.
+
+Gap recovery
+------------
+
+A context has a gap when its highest seen is at or above next expected. Two rules skip
+a gap, and a flush uses the same mechanism. A skip sets a target ``T`` (exclusive). The
+cascade then looks up every sequence number from next expected up to ``T - 1``,
+releasing the stored ones and skipping the missing ones with a gap item, a ``done_o``
+with ``skipped`` set and a ``gap_skip`` count. Past ``T`` it goes on as a normal
+cascade. A new target replaces a pending one only when it is further ahead.
+
+* Loss inference. When a stored arrival leaves the evidence bits covering every plane
+  of ``rx_live_i`` (and ``rx_live_i`` is not 0), the target is ``next + 1``. Planes
+  deliver a flow's cells in sending order, so next expected is lost.
+* Gap timeout. When an operation leaves a context with a gap and no timer, a timer
+  starts: its context and start time join the timer queue, and the context records
+  ``highest + 1`` as the timer's target. Timers leave the queue in the order they
+  started, each once ``gap_timeout`` cycles have passed. If next expected is then still
+  behind the recorded target, the target becomes the skip target. A context whose gap
+  is still open afterwards starts a new timer at once, at its current highest seen.
+* Report. ``rpt_i.next_seq - 1`` becomes the highest seen when it is ahead of it and
+  ``0 < (next_seq - next) mod 2^14 <= W``, so a flow whose last cells were lost forms a
+  gap and its timer starts.
+* Flush. ``flush_i.seq`` becomes the skip target when
+  ``0 < (seq - next) mod 2^14 <= W``, and raises the highest seen to ``seq - 1``.
+  Otherwise the flush has no effect. Stored cells below the target are released, so no
+  entry is stranded.
+
+The timer counts in cycles. ``gap_timeout`` resets to 2,300 (4 us at 575 MHz). A skip
+by timeout starts no earlier than ``gap_timeout`` cycles after the operation that
+started the timer reached the classify stage. A gap that forms while an earlier timer
+of its context runs is covered by the next timer, so it is skipped within twice the
+timeout plus the queueing delay.
 
 Timing
 ------
 
-An arrival taken in cycle ``t`` has its ``done_o`` pulse and its ``ev_o`` pulse in
-cycle ``t + 2``. Its ``out_o`` item is offered from cycle ``t + 2``, and exactly then
-when ``out_ready_i`` has been high. Items wait in a four-entry output FIFO.
-``arr_ready_o`` is taken from registers only. It is low during reset and init, and
-while the FIFO and the cell in the classify stage could fill the FIFO. With
-``out_ready_i`` held high the resequencer takes one arrival every cycle.
+An arrival taken in cycle ``t`` is classified in ``t + 2``. Its drop or release item
+enters the output queue at the end of ``t + 2`` and is offered from ``t + 3``. A lookup
+issued in ``u`` releases in ``u + 1``, offered from ``u + 2``. Flushes and reports take
+the arrival slot and are classified two cycles after they are taken.
 
-Verification
-------------
+The arrival lane takes one operation per cycle, chosen in the order: due timer, queued
+cascade start, flush, report, arrival. The lookup lane issues one lookup per cycle.
+Both lanes stop taking work when the eight-entry output queue could overflow with the
+items in flight, so with ``out_ready_i`` held high and no timer or start waiting, one
+arrival is taken every cycle.
 
-The unit testbench (``dv/unit/reseq``) runs the proof build (eight contexts). A
-reference model keeps its own next expected per context, classifies every arrival and
-predicts each output item, release notice and counter pulse with its cycle. The driver
-aims each arrival at one class, with the edges of each range (``d`` of 1, ``W - 1``,
-``W``, ``2^14 - W - 1`` and ``2^14 - W``) taken often.
+Reset and init
+--------------
+
+Reset clears the valid bits of the table and stash, both queues, the lookup lane and
+the output queue. An init walk then writes every context with next expected 0, highest
+seen ``2^14 - 1``, nothing stored and no timer, which takes ``NumContexts`` cycles.
+``arr_ready_o``, ``flush_ready_o`` and ``rpt_ready_o`` are low until it ends. Pair
+resync is not built, so every context leaves reset synchronized and expecting
+sequence 0.
+
+Where requests meet
+-------------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 40 60
 
-   * - run
-     - stimulus
-   * - ``basic``
-     - in-order cells every cycle, output never stalled, latency checked exactly
-   * - ``mixed``, ``mixed_seed7``
-     - every class, random contexts, random ``out_ready_i``
-   * - ``b2b``
-     - nine arrivals in ten on the context of the one before, stall bursts
-   * - ``wrap``
-     - two contexts taken through the 14-bit wrap with late and ahead cells around it
-   * - ``reset``
-     - four resets in mid-traffic, an arrival waiting through each init walk and taken
-       in its first cycle
+   * - case
+     - outcome
+   * - an arrival and a release on one context in one cycle
+     - the arrival is classified against the state after the release
+   * - an arrival equal to the sequence being compared by the cascade
+     - the cascade releases the arrival, which is not stored and not counted
+   * - an arrival equal to next expected while the cascade issues that lookup
+     - stored, and released by the lookup in the next cycle
+   * - an arrival of a sequence number being skipped in the same cycle
+     - the cascade compares with the arrival first, so it is released, not skipped
+   * - an arrival taken after the cascade skipped its sequence number
+     - dropped as late
+   * - a flush while the context is cascading
+     - the flush target extends the running cascade, stored cells are released on the
+       way and missing ones skipped
+   * - a timer expiring while the context is cascading
+     - same as a flush to the timer's target
+
+Counters
+--------
+
+``ev_o`` pulses once per event, in the cycle the arrival or lookup is classified.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - field
+     - counts
+   * - ``duplicate``
+     - arrivals in the window whose key is already stored
+   * - ``late``
+     - arrivals behind next expected
+   * - ``out_of_window``
+     - arrivals too far ahead or behind
+   * - ``stash_full``
+     - arrivals dropped because their set and the stash were full
+   * - ``gap_skip``
+     - skipped sequence numbers
+   * - ``ahead_drop``, ``unsynced``
+     - always 0
+
+Every accepted arrival is released once or counted once in ``duplicate``, ``late``,
+``out_of_window`` or ``stash_full``.
+
+Assertions
+----------
+
+The RTL carries concurrent assertions for: stable inputs and output while waiting,
+releases and skips strictly increasing per context, every arrival ending as exactly one
+item, the stored count of the cascade context never negative, table and stash occupancy
+equal to inserts less removals, and no overflow of the output queue, the timer queue or
+the start queue.

@@ -315,6 +315,16 @@ package chb_pkg;
 
   typedef struct packed {
     logic [CtxW-1:0] ctx;
+    logic [SeqW-1:0] seq;  // skip target, exclusive
+  } rsq_flush_t;
+
+  typedef struct packed {
+    logic [CtxW-1:0] ctx;
+    logic [SeqW-1:0] next_seq;  // the source's next send sequence
+  } rsq_report_t;
+
+  typedef struct packed {
+    logic [CtxW-1:0] ctx;
     logic skipped;
     logic [31:0] credit_cum;  // valid when not skipped
   } seq_done_t;
