@@ -55,6 +55,11 @@ module chb_fabric_adapter
   logic init_done;
   logic voq_init_done;
   logic rsq_init_done;
+  // Flush and report inputs of the resequencer wait for pair resync and the report path.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic rsq_flush_ready;
+  logic rsq_rpt_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic reasm_init_done;
 
   seg_ev_t seg_ev;
@@ -400,20 +405,26 @@ module chb_fabric_adapter
 
   // RESEQUENCER
   chb_reseq u_reseq (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .cfg_i       (cfg.rsq),
-    .rx_live_i   (rx_live),
-    .arr_valid_i (arr_valid),
-    .arr_ready_o (arr_ready),
-    .arr_i       (arr),
-    .out_valid_o (rsq_valid),
-    .out_ready_i (rsq_ready),
-    .out_o       (rsq_out),
-    .done_valid_o(done_valid),
-    .done_o      (done),
-    .init_done_o (rsq_init_done),
-    .ev_o        (rsq_ev)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cfg_i        (cfg.rsq),
+    .rx_live_i    (rx_live),
+    .arr_valid_i  (arr_valid),
+    .arr_ready_o  (arr_ready),
+    .arr_i        (arr),
+    .flush_valid_i(1'b0),
+    .flush_ready_o(rsq_flush_ready),
+    .flush_i      ('0),
+    .rpt_valid_i  (1'b0),
+    .rpt_ready_o  (rsq_rpt_ready),
+    .rpt_i        ('0),
+    .out_valid_o  (rsq_valid),
+    .out_ready_i  (rsq_ready),
+    .out_o        (rsq_out),
+    .done_valid_o (done_valid),
+    .done_o       (done),
+    .init_done_o  (rsq_init_done),
+    .ev_o         (rsq_ev)
   );
 
   // REASSEMBLER

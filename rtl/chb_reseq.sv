@@ -1,17 +1,20 @@
-// Resequencer in its in-order form: each context releases only its next expected cell.
+// Resequencer: per-context release order, hashed store of early cells and gap recovery.
 module chb_reseq
   import chb_pkg::*;
 (
   input logic clk_i,
   input logic rst_ni,
-  // Gap timeout and the receive-live mask drive loss recovery, which this form does not have.
-  /* verilator lint_off UNUSEDSIGNAL */
   input rsq_cfg_t cfg_i,
   input logic [NumPlanes-1:0] rx_live_i,
-  /* verilator lint_on UNUSEDSIGNAL */
   input logic arr_valid_i,
   output logic arr_ready_o,
   input rsq_arrival_t arr_i,
+  input logic flush_valid_i,
+  output logic flush_ready_o,
+  input rsq_flush_t flush_i,
+  input logic rpt_valid_i,
+  output logic rpt_ready_o,
+  input rsq_report_t rpt_i,
   output logic out_valid_o,
   input logic out_ready_i,
   output rsq_out_t out_o,
@@ -22,19 +25,83 @@ module chb_reseq
 );
   `include "chb_assert.svh"
 
-  localparam int unsigned OutDepth = 4;
-  localparam int unsigned OutCountW = $clog2(OutDepth) + 1;
+  localparam int unsigned OutDepth = 8;
+  localparam int unsigned OutPtrW = $clog2(OutDepth);
+  localparam int unsigned CountW = $clog2(SeqWindow) + 1;
+  localparam int unsigned TimeW = 17;
   localparam logic [SeqW-1:0] Window = SeqW'(SeqWindow);
   localparam logic [SeqW-1:0] LateFrom = SeqW'((1 << SeqW) - SeqWindow);
 
-  // Loss inference, the stored-cell count and gap timers add fields here.
   typedef struct packed {
-    logic [SeqW-1:0] highest;  // highest in-window sequence seen
     logic [SeqW-1:0] next;
+    logic [SeqW-1:0] highest;  // highest seen, from next - 1 to next + W - 1
+    logic [CountW-1:0] count;  // stored cells
+    logic [NumPlanes-1:0] evidence;
+    logic skip;
+    logic [SeqW-1:0] skip_to;  // exclusive
+    logic timer;  // a timer of this context is queued
+    logic [SeqW-1:0] timer_to;
+    logic start;  // a cascade start is queued
   } ctx_state_t;
 
   localparam int unsigned StateW = $bits(ctx_state_t);
-  localparam ctx_state_t StateAfterReset = '{highest: '1, next: '0};
+  localparam ctx_state_t StateAfterReset = '{highest: '1, default: '0};
+
+  typedef enum logic [2:0] {
+    OpArrival,
+    OpReport,
+    OpFlush,
+    OpTimer,
+    OpStart
+  } op_e;
+
+  typedef struct packed {
+    op_e kind;
+    logic [CtxW-1:0] ctx;
+    logic [SeqW-1:0] seq;
+    logic [HandleW-1:0] handle;
+    logic [PlaneW-1:0] plane;
+    logic [31:0] credit;
+  } op_t;
+
+  typedef struct packed {
+    rsq_out_t out;
+    logic [31:0] credit;
+  } item_t;
+
+  typedef struct packed {
+    logic [CtxW-1:0]  ctx;
+    logic [TimeW-1:0] start;
+  } timer_t;
+
+  // Sequence a is ahead of b by 1 to W.
+  function automatic logic ahead(logic [SeqW-1:0] a, logic [SeqW-1:0] b);
+    logic [SeqW-1:0] offset;
+    offset = a - b;
+    return (offset != '0) && (offset <= Window);
+  endfunction
+
+  // Next expected moves by one: highest seen follows when no gap is open.
+  function automatic ctx_state_t advance(ctx_state_t s);
+    ctx_state_t r;
+    r = s;
+    r.next = s.next + 1'b1;
+    if (s.highest == s.next - 1'b1) r.highest = s.next;
+    r.evidence = '0;
+    if (s.skip && s.skip_to == s.next + 1'b1) r.skip = 1'b0;
+    return r;
+  endfunction
+
+  // The later of a pending skip target and a new one.
+  function automatic ctx_state_t add_skip(ctx_state_t s, logic [SeqW-1:0] target);
+    ctx_state_t r;
+    r = s;
+    if (!s.skip || ahead(target, s.skip_to)) begin
+      r.skip = 1'b1;
+      r.skip_to = target;
+    end
+    return r;
+  endfunction
 
   // INIT WALK
   logic init_done_q;
@@ -52,32 +119,157 @@ module chb_reseq
 
   assign init_done_o = init_done_q;
 
-  // ARRIVAL AND CONTEXT READ
-  logic accept;
-  logic s1_valid_q;
-  // The arrival plane feeds loss inference, which this form does not have.
-  /* verilator lint_off UNUSEDSIGNAL */
-  rsq_arrival_t s1_arr_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [OutCountW-1:0] out_count;
-
-  assign arr_ready_o = init_done_q && ((32'(out_count) + 32'(s1_valid_q)) < OutDepth);
-  assign accept = arr_valid_i && arr_ready_o;
+  // CYCLE TIME
+  logic [TimeW-1:0] now_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) s1_valid_q <= 1'b0;
-    else s1_valid_q <= accept;
+    if (!rst_ni) now_q <= '0;
+    else now_q <= now_q + 1'b1;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (accept) s1_arr_q <= arr_i;
+  // PIPELINE REGISTERS
+  logic a1_valid_q;
+  op_t a1_q;
+  logic a2_valid_q;
+  op_t a2_q;
+  ctx_state_t a2_state_q;
+  logic lk_valid_q;
+  logic [SeqW-1:0] lk_seq_q;
+
+  // CASCADE CONTEXT
+  // The lookup lane works on one context, whose state lives in these registers while the
+  // lane holds it. Its RAM word is stale until another context takes the lane.
+  logic c_own_q;
+  logic [CtxW-1:0] c_ctx_q;
+  ctx_state_t c_state_q;
+  logic c_want_q;  // a lookup of next expected is to be issued
+  logic c_idle;
+
+  assign c_idle = !lk_valid_q && !c_want_q;
+
+  // OUTPUT SPACE
+  // Each operation in flight and each lookup may give one item, so new work is taken only
+  // while the queue has room for all of them.
+  logic [OutPtrW:0] out_count_q;
+  logic space_ok;
+
+  assign space_ok = (32'(out_count_q) + 32'(a1_valid_q) + 32'(a2_valid_q) + 32'(lk_valid_q) + 2)
+      <= OutDepth;
+
+  // QUEUES
+  logic timer_push;
+  timer_t timer_push_data;
+  logic timer_head_valid;
+  timer_t timer_head;
+  logic timer_pop;
+  logic timer_due;
+  logic start_push;
+  logic start_head_valid;
+  logic [CtxW-1:0] start_head;
+  logic start_pop;
+  logic start_go;
+  logic start_in_flight;
+
+  chb_reseq_queue #(
+    .Depth(NumContexts),
+    .Width($bits(timer_t))
+  ) u_timer_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (timer_push),
+    .push_data_i (timer_push_data),
+    .head_valid_o(timer_head_valid),
+    .head_o      (timer_head),
+    .pop_i       (timer_pop)
+  );
+
+  chb_reseq_queue #(
+    .Depth(NumContexts),
+    .Width(CtxW)
+  ) u_start_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (start_push),
+    .push_data_i (a2_q.ctx),
+    .head_valid_o(start_head_valid),
+    .head_o      (start_head),
+    .pop_i       (start_pop)
+  );
+
+  assign timer_due = timer_head_valid &&
+      (TimeW'(now_q - timer_head.start) >= TimeW'(cfg_i.gap_timeout));
+  assign start_in_flight = (a1_valid_q && a1_q.kind == OpStart) ||
+      (a2_valid_q && a2_q.kind == OpStart);
+  assign start_go = start_head_valid && c_idle && !start_in_flight;
+
+  // OPERATION SELECT
+  // A flush or report waits one cycle in these flags so that every ready is taken from
+  // registers.
+  logic flush_wait_q;
+  logic rpt_wait_q;
+  logic base_ok;
+  logic a0_valid;
+  op_t  a0;
+
+  assign base_ok = init_done_q && space_ok && !timer_due && !start_go;
+  assign flush_ready_o = base_ok && flush_wait_q;
+  assign rpt_ready_o = base_ok && rpt_wait_q && !flush_wait_q;
+  assign arr_ready_o = base_ok && !flush_wait_q && !rpt_wait_q;
+  assign timer_pop = init_done_q && space_ok && timer_due;
+  assign start_pop = init_done_q && space_ok && !timer_due && start_go;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_wait_q <= 1'b0;
+      rpt_wait_q <= 1'b0;
+    end else begin
+      flush_wait_q <= flush_valid_i && !flush_ready_o;
+      rpt_wait_q <= rpt_valid_i && !rpt_ready_o;
+    end
+  end
+
+  always_comb begin
+    a0 = '0;
+    a0.kind = OpArrival;
+    a0.ctx = arr_i.ctx;
+    a0.seq = arr_i.seq;
+    a0.handle = arr_i.handle;
+    a0.plane = arr_i.plane;
+    a0.credit = arr_i.credit_cum;
+    a0_valid = arr_valid_i && arr_ready_o;
+    if (timer_pop) begin
+      a0 = '0;
+      a0.kind = OpTimer;
+      a0.ctx = timer_head.ctx;
+      a0_valid = 1'b1;
+    end else if (start_pop) begin
+      a0 = '0;
+      a0.kind = OpStart;
+      a0.ctx = start_head;
+      a0_valid = 1'b1;
+    end else if (flush_valid_i && flush_ready_o) begin
+      a0 = '0;
+      a0.kind = OpFlush;
+      a0.ctx = flush_i.ctx;
+      a0.seq = flush_i.seq;
+      a0_valid = 1'b1;
+    end else if (rpt_valid_i && rpt_ready_o) begin
+      a0 = '0;
+      a0.kind = OpReport;
+      a0.ctx = rpt_i.ctx;
+      a0.seq = rpt_i.next_seq;
+      a0_valid = 1'b1;
+    end
   end
 
   // CONTEXT RAM
-  logic ram_wr_en;
-  logic [CtxW-1:0] ram_wr_addr;
-  ctx_state_t ram_wr_data;
-  ctx_state_t ram_rd_data;
+  logic ctx_wr_en;
+  logic [CtxW-1:0] ctx_wr_ctx;
+  ctx_state_t ctx_wr_state;
+  ctx_state_t ctx_rd_data;
+  logic last_wr_valid_q;
+  logic [CtxW-1:0] last_wr_ctx_q;
+  ctx_state_t last_wr_state_q;
 
   chb_ram_1r1w #(
     .Words(NumContexts),
@@ -85,140 +277,383 @@ module chb_reseq
   ) u_ctx_ram (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .rd_en_i  (accept),
-    .rd_addr_i(arr_i.ctx),
-    .rd_data_o(ram_rd_data),
-    .wr_en_i  (ram_wr_en),
-    .wr_addr_i(ram_wr_addr),
-    .wr_data_i(ram_wr_data)
+    .rd_en_i  (a0_valid),
+    .rd_addr_i(a0.ctx),
+    .rd_data_o(ctx_rd_data),
+    .wr_en_i  (ctx_wr_en || !init_done_q),
+    .wr_addr_i(init_done_q ? ctx_wr_ctx : init_ctx_q),
+    .wr_data_i(init_done_q ? ctx_wr_state : StateAfterReset)
   );
 
-  // FORWARDING
-  // The read for an arrival overlaps the write of the one before it, so the last write is
-  // held one cycle and replaces the RAM data when the contexts match.
-  logic held_valid_q;
-  logic [CtxW-1:0] held_ctx_q;
-  ctx_state_t held_state_q;
-  ctx_state_t current;
-
-  assign current = (held_valid_q && held_ctx_q == s1_arr_q.ctx) ? held_state_q : ram_rd_data;
-
-  // CLASSIFY
-  logic [SeqW-1:0] distance;
-  logic [SeqW-1:0] above_highest;
-  logic release_cell;
-  logic late_cell;
-  logic outside_cell;
-  logic ahead_cell;
-  logic in_window;
-  ctx_state_t updated;
-
-  assign distance = s1_arr_q.seq - current.next;
-  assign above_highest = s1_arr_q.seq - current.highest;
-  assign release_cell = (distance == '0);
-  assign late_cell = (distance >= LateFrom);
-  assign in_window = (distance < Window);
-  assign ahead_cell = in_window && !release_cell;
-  assign outside_cell = !in_window && !late_cell;
-
-  always_comb begin
-    updated = current;
-    if (release_cell) updated.next = current.next + 1'b1;
-    if (in_window && above_highest != '0 && !above_highest[SeqW-1]) updated.highest = s1_arr_q.seq;
-  end
-
-  assign ram_wr_en = !init_done_q || s1_valid_q;
-  assign ram_wr_addr = init_done_q ? s1_arr_q.ctx : init_ctx_q;
-  assign ram_wr_data = init_done_q ? updated : StateAfterReset;
-
+  // A read misses the writes at the end of its own cycle and of the next one. Each stage
+  // takes the write of the cycle before from the last-write register.
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) held_valid_q <= 1'b0;
-    else held_valid_q <= s1_valid_q;
+    if (!rst_ni) last_wr_valid_q <= 1'b0;
+    else last_wr_valid_q <= ctx_wr_en && init_done_q;
   end
 
   always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
-      held_ctx_q <= s1_arr_q.ctx;
-      held_state_q <= updated;
+    if (ctx_wr_en) begin
+      last_wr_ctx_q <= ctx_wr_ctx;
+      last_wr_state_q <= ctx_wr_state;
     end
   end
 
-  // OUTPUT QUEUE
-  rsq_out_t s1_out;
-  logic out_push_ready;
-
-  always_comb begin
-    s1_out.kind = release_cell ? RsqRelease : RsqDrop;
-    s1_out.ctx = s1_arr_q.ctx;
-    s1_out.handle = s1_arr_q.handle;
+  // A0 TO A2
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a1_valid_q <= 1'b0;
+      a2_valid_q <= 1'b0;
+    end else begin
+      a1_valid_q <= a0_valid;
+      a2_valid_q <= a1_valid_q;
+    end
   end
 
-  chb_fifo #(
-    .T    (rsq_out_t),
-    .Depth(OutDepth)
-  ) u_out_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (s1_valid_q),
-    .in_ready_o (out_push_ready),
-    .in_data_i  (s1_out),
-    .out_valid_o(out_valid_o),
-    .out_ready_i(out_ready_i),
-    .out_data_o (out_o),
-    .count_o    (out_count)
+  always_ff @(posedge clk_i) begin
+    if (a0_valid) a1_q <= a0;
+    if (a1_valid_q) begin
+      a2_q <= a1_q;
+      a2_state_q <= (last_wr_valid_q && last_wr_ctx_q == a1_q.ctx) ? last_wr_state_q : ctx_rd_data;
+    end
+  end
+
+  // TABLE
+  logic ins_found;
+  logic ins_room;
+  logic ins_wr_en;
+  logic lk_issue;
+  logic [SeqW-1:0] lk_issue_seq;
+  logic tbl_hit;
+  logic [HandleW-1:0] tbl_handle;
+  logic [31:0] tbl_credit;
+
+  chb_reseq_table u_table (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .ins_rd_en_i (a0_valid && a0.kind == OpArrival),
+    .ins_ctx_i   (a0.ctx),
+    .ins_seq_i   (a0.seq),
+    .ins_found_o (ins_found),
+    .ins_room_o  (ins_room),
+    .ins_wr_en_i (ins_wr_en),
+    .ins_handle_i(a2_q.handle),
+    .ins_credit_i(a2_q.credit),
+    .lk_rd_en_i  (lk_issue),
+    .lk_ctx_i    (c_ctx_q),
+    .lk_seq_i    (lk_issue_seq),
+    .lk_hit_o    (tbl_hit),
+    .lk_handle_o (tbl_handle),
+    .lk_credit_o (tbl_credit)
   );
 
-  // RELEASE NOTICE AND COUNTERS
-  logic done_valid_q;
-  seq_done_t done_q;
-  rsq_ev_t ev_d;
-  rsq_ev_t ev_q;
+  // LOOKUP LANE
+  // The lane acts first in a cycle. An arrival of the compared key in its classify stage
+  // is a hit, since the table cannot hold it yet.
+  logic a2_arrival;
+  logic a2_on_c;
+  logic l_hit_table;
+  logic l_hit_arrival;
+  logic l_skip;
+  logic l_advance;
+  logic issue_req;
+  ctx_state_t c_after_l;
+  item_t l_item;
 
-  // Every cell behind next was released once, as this form never skips, but a resent copy
-  // cannot be told from a cell of an earlier stream, so all of them count as late.
+  assign a2_arrival = a2_valid_q && (a2_q.kind == OpArrival);
+  assign a2_on_c = a2_valid_q && c_own_q && (c_ctx_q == a2_q.ctx);
+  assign l_hit_table = lk_valid_q && tbl_hit;
+  assign l_hit_arrival = lk_valid_q && !tbl_hit && a2_arrival && a2_on_c &&
+      (a2_q.seq == lk_seq_q) && !ins_found;
+  assign l_skip = lk_valid_q && !l_hit_table && !l_hit_arrival && c_state_q.skip;
+  assign l_advance = l_hit_table || l_hit_arrival || l_skip;
+
   always_comb begin
-    ev_d = '0;
-    ev_d.late = s1_valid_q && late_cell;
-    ev_d.out_of_window = s1_valid_q && outside_cell;
-    ev_d.ahead_drop = s1_valid_q && ahead_cell;
+    c_after_l = c_state_q;
+    if (l_advance) c_after_l = advance(c_state_q);
+    if (l_hit_table) c_after_l.count = c_state_q.count - 1'b1;
+  end
+
+  always_comb begin
+    l_item = '0;
+    l_item.out.ctx = c_ctx_q;
+    if (l_skip) begin
+      l_item.out.kind = RsqGap;
+    end else begin
+      l_item.out.kind = RsqRelease;
+      l_item.out.handle = l_hit_table ? tbl_handle : a2_q.handle;
+      l_item.credit = l_hit_table ? tbl_credit : a2_q.credit;
+    end
+  end
+
+  // Speculative issue of the following sequence number, dropped by the next cycle's
+  // validity when this one misses.
+  assign issue_req = l_advance || c_want_q;
+  assign lk_issue = issue_req && space_ok;
+  assign lk_issue_seq = l_advance ? lk_seq_q + 1'b1 : c_state_q.next;
+
+  // CLASSIFY
+  ctx_state_t cur;
+  ctx_state_t ns;
+  logic [SeqW-1:0] distance;
+  logic [SeqW-1:0] base;
+  logic [SeqW-1:0] high_offset;
+  logic is_late;
+  logic is_outside;
+  logic is_duplicate;
+  logic do_release;
+  logic do_store;
+  logic is_full;
+  logic moved;
+  logic new_skip;
+  logic need_lane;
+  logic take_lane;
+  logic a_item_valid;
+  item_t a_item;
+
+  always_comb begin
+    if (a2_on_c) cur = c_after_l;
+    else if (last_wr_valid_q && last_wr_ctx_q == a2_q.ctx) cur = last_wr_state_q;
+    else cur = a2_state_q;
+  end
+
+  assign distance = a2_q.seq - cur.next;
+  assign base = cur.next - 1'b1;
+  assign high_offset = cur.highest - base;
+  assign is_late = distance >= LateFrom;
+  assign is_outside = !is_late && (distance >= Window);
+  assign is_duplicate = !is_late && !is_outside && ins_found;
+  assign do_release = a2_arrival && !l_hit_arrival && !is_late && !is_outside && !is_duplicate &&
+      (distance == '0) && !(a2_on_c && lk_issue);
+  assign do_store = a2_arrival && !l_hit_arrival && !is_late && !is_outside && !is_duplicate &&
+      !do_release && ins_room;
+  assign is_full = a2_arrival && !l_hit_arrival && !is_late && !is_outside && !is_duplicate &&
+      !do_release && !ins_room;
+  assign ins_wr_en = do_store;
+
+  always_comb begin
+    ns = cur;
+    new_skip = 1'b0;
+    moved = 1'b0;
+    if (a2_valid_q) begin
+      case (a2_q.kind)
+        OpArrival: begin
+          if (do_release) begin
+            ns = advance(cur);
+            moved = 1'b1;
+          end else if (do_store) begin
+            ns.count = cur.count + 1'b1;
+            if (distance != '0) begin
+              if (SeqW'(a2_q.seq - base) > high_offset) ns.highest = a2_q.seq;
+              ns.evidence = cur.evidence | (NumPlanes'(1) << a2_q.plane);
+              if (rx_live_i != '0 && (ns.evidence & rx_live_i) == rx_live_i) begin
+                ns = add_skip(ns, cur.next + 1'b1);
+                new_skip = 1'b1;
+              end
+            end
+          end
+        end
+        OpReport: begin
+          if (ahead(a2_q.seq, cur.next) && SeqW'(a2_q.seq - cur.next) > high_offset) begin
+            ns.highest = a2_q.seq - 1'b1;
+          end
+        end
+        OpFlush: begin
+          if (ahead(a2_q.seq, cur.next)) begin
+            if (SeqW'(a2_q.seq - cur.next) > high_offset) ns.highest = a2_q.seq - 1'b1;
+            ns = add_skip(ns, a2_q.seq);
+            new_skip = 1'b1;
+          end
+        end
+        OpTimer: begin
+          ns.timer = 1'b0;
+          if (ahead(cur.timer_to, cur.next)) begin
+            ns = add_skip(ns, cur.timer_to);
+            new_skip = 1'b1;
+          end
+        end
+        OpStart: begin
+          ns.start = 1'b0;
+        end
+        default: ;
+      endcase
+
+      // a gap without a timer starts one
+      if (ns.highest != ns.next - 1'b1 && !ns.timer) begin
+        ns.timer = 1'b1;
+        ns.timer_to = ns.highest + 1'b1;
+      end
+    end
+  end
+
+  assign need_lane = a2_valid_q && (new_skip || (moved && (ns.count != '0 || ns.skip)) ||
+                                    a2_q.kind == OpStart);
+  assign take_lane = need_lane && !a2_on_c && c_idle;
+
+  assign timer_push = a2_valid_q && ns.timer && !(cur.timer && a2_q.kind != OpTimer);
+  assign timer_push_data = '{ctx: a2_q.ctx, start: now_q};
+  assign start_push = need_lane && !a2_on_c && !c_idle && (!ns.start || a2_q.kind == OpStart);
+
+  // Context write: the classified context, or the lane's old context when it is replaced.
+  always_comb begin
+    ctx_wr_en = 1'b0;
+    ctx_wr_ctx = a2_q.ctx;
+    ctx_wr_state = ns;
+    if (start_push) ctx_wr_state.start = 1'b1;
+    if (take_lane) begin
+      ctx_wr_en = c_own_q;
+      ctx_wr_ctx = c_ctx_q;
+      ctx_wr_state = c_state_q;
+    end else if (a2_valid_q && !a2_on_c) begin
+      ctx_wr_en = 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_valid_q <= 1'b0;
-      ev_q <= '0;
+      lk_valid_q <= 1'b0;
+      c_own_q <= 1'b0;
+      c_want_q <= 1'b0;
     end else begin
-      done_valid_q <= s1_valid_q && release_cell;
-      ev_q <= ev_d;
+      lk_valid_q <= lk_issue;
+      if (take_lane) c_own_q <= 1'b1;
+      c_want_q <= !lk_issue && (issue_req || (a2_on_c && need_lane) || take_lane);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s1_valid_q && release_cell) begin
-      done_q.ctx <= s1_arr_q.ctx;
-      done_q.skipped <= 1'b0;
-      done_q.credit_cum <= s1_arr_q.credit_cum;
+    if (lk_issue) lk_seq_q <= lk_issue_seq;
+    if (take_lane) begin
+      c_ctx_q <= a2_q.ctx;
+      c_state_q <= ns;
+    end else if (a2_on_c) begin
+      c_state_q <= ns;
+    end else begin
+      c_state_q <= c_after_l;
     end
   end
 
-  assign done_valid_o = done_valid_q;
-  assign done_o = done_q;
+  always_comb begin
+    a_item = '0;
+    a_item.out.kind = do_release ? RsqRelease : RsqDrop;
+    a_item.out.ctx = a2_q.ctx;
+    a_item.out.handle = a2_q.handle;
+    a_item.credit = a2_q.credit;
+  end
+
+  assign a_item_valid = a2_arrival && !l_hit_arrival && !do_store;
+
+  // OUTPUT QUEUE
+  // Two pushes a cycle, the lookup lane's item first.
+  item_t [OutDepth-1:0] out_mem_q;
+  logic [OutPtrW-1:0] out_wr_q;
+  logic [OutPtrW-1:0] out_rd_q;
+  logic l_item_valid;
+  logic out_pop;
+  item_t head;
+
+  assign l_item_valid = l_advance;
+  assign head = out_mem_q[out_rd_q];
+  assign out_valid_o = (out_count_q != '0);
+  assign out_o = head.out;
+  assign out_pop = out_valid_o && out_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_wr_q <= '0;
+      out_rd_q <= '0;
+      out_count_q <= '0;
+    end else begin
+      out_wr_q <= out_wr_q + OutPtrW'(l_item_valid) + OutPtrW'(a_item_valid);
+      out_rd_q <= out_rd_q + OutPtrW'(out_pop);
+      out_count_q <= out_count_q + (OutPtrW + 1)'(l_item_valid) + (OutPtrW + 1)'(a_item_valid) -
+          (OutPtrW + 1)'(out_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (l_item_valid) out_mem_q[out_wr_q] <= l_item;
+    if (a_item_valid) out_mem_q[out_wr_q+OutPtrW'(l_item_valid)] <= a_item;
+  end
+
+  // RELEASE NOTICE AND COUNTERS
+  rsq_ev_t ev_q;
+
+  assign done_valid_o = out_pop && (head.out.kind != RsqDrop);
+  assign done_o = '{
+          ctx: head.out.ctx,
+          skipped: (head.out.kind == RsqGap),
+          credit_cum: head.credit
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ev_q <= '0;
+    end else begin
+      ev_q <= '0;
+      ev_q.duplicate <= a2_arrival && !l_hit_arrival && is_duplicate;
+      ev_q.late <= a2_arrival && !l_hit_arrival && is_late;
+      ev_q.out_of_window <= a2_arrival && !l_hit_arrival && is_outside;
+      ev_q.stash_full <= is_full;
+      ev_q.gap_skip <= l_skip;
+    end
+  end
+
   assign ev_o = ev_q;
 
   // ASSERTIONS
-  `CHB_ASSERT(a_no_accept_in_init, !init_done_q |-> !arr_ready_o)
-  `CHB_ASSERT(a_push_has_room, s1_valid_q |-> out_push_ready)
+  `CHB_ASSERT(a_no_accept_in_init, !init_done_q |-> !arr_ready_o && !flush_ready_o && !rpt_ready_o)
   `CHB_ASSERT(a_arr_hold, arr_valid_i && !arr_ready_o |=> arr_valid_i && $stable(arr_i))
+  `CHB_ASSERT(a_flush_hold, flush_valid_i && !flush_ready_o |=> flush_valid_i && $stable(flush_i))
+  `CHB_ASSERT(a_rpt_hold, rpt_valid_i && !rpt_ready_o |=> rpt_valid_i && $stable(rpt_i))
   `CHB_ASSERT(a_out_hold, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o))
-  `CHB_ASSERT(a_one_class,
-              s1_valid_q |-> $onehot({release_cell, late_cell, outside_cell, ahead_cell}))
-  `CHB_ASSERT(a_highest_in_window,
-              s1_valid_q |-> SeqW'(updated.highest - updated.next + 1'b1) <= Window)
-  `CHB_ASSERT(a_no_gap_kind, out_valid_o |-> out_o.kind != RsqGap)
-  `CHB_ASSERT_KNOWN(a_arr_valid_known, arr_valid_i)
+  `CHB_ASSERT(a_out_room, 32'(out_count_q) + 32'(l_item_valid) + 32'(a_item_valid) <= OutDepth)
+  `CHB_ASSERT(a_lookup_at_next, lk_valid_q |-> c_own_q && lk_seq_q == c_state_q.next)
+  `CHB_ASSERT(a_count_positive, l_hit_table |-> c_state_q.count != '0)
+  `CHB_ASSERT(a_no_double_release, !(l_advance && do_release && a2_on_c))
+  `CHB_ASSERT(a_highest_in_window, a2_valid_q |-> SeqW'(ns.highest - ns.next + 1'b1) <= Window)
+  `CHB_ASSERT(a_skip_ahead, a2_valid_q && ns.skip |-> ahead(ns.skip_to, ns.next))
+  `CHB_ASSERT(a_timer_queued, a2_valid_q && a2_q.kind == OpTimer |-> cur.timer)
+  `CHB_ASSERT(a_one_arrival_outcome, a2_arrival |-> $onehot
+                                     ({l_hit_arrival, do_release, do_store, is_full,
+                                       is_duplicate && !l_hit_arrival, is_late && !l_hit_arrival,
+                                       is_outside && !l_hit_arrival}))
+  `CHB_ASSERT(a_a_item_room, a_item_valid |-> a2_arrival)
+  `CHB_ASSERT_KNOWN(a_arr_ready_known, arr_ready_o)
   `CHB_ASSERT_KNOWN(a_out_valid_known, out_valid_o)
   `CHB_ASSERT_KNOWN(a_done_valid_known, done_valid_o)
-  `CHB_ASSERT_KNOWN(a_s1_known, s1_valid_q ? {s1_arr_q.ctx, s1_arr_q.seq, current} : '0)
+  `CHB_ASSERT_KNOWN(a_a2_known, a2_valid_q ? {a2_q.ctx, a2_q.seq, cur.next, cur.count} : '0)
+
+`ifndef SYNTHESIS
+  // RELEASE ORDER AND STORED COUNT
+  // Shadow copies in simulation only: releases and skips of a context must step through
+  // its sequence numbers one by one, and the forwarded count must match every store and
+  // every release from the table.
+  logic [SeqW-1:0] shadow_next_q[NumContexts];
+  int unsigned shadow_count_q[NumContexts];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < NumContexts; i++) begin
+        shadow_next_q[i] <= '0;
+        shadow_count_q[i] <= 0;
+      end
+    end else begin
+      if (l_item_valid) shadow_next_q[c_ctx_q] <= lk_seq_q + 1'b1;
+      if (do_release) shadow_next_q[a2_q.ctx] <= a2_q.seq + 1'b1;
+      if (do_store) shadow_count_q[a2_q.ctx] <= shadow_count_q[a2_q.ctx] + 1;
+      if (l_hit_table) begin
+        shadow_count_q[c_ctx_q] <= shadow_count_q[c_ctx_q] - 1 +
+            ((do_store && a2_q.ctx == c_ctx_q) ? 1 : 0);
+      end
+    end
+  end
+
+  `CHB_ASSERT(a_lane_in_order, l_item_valid |-> lk_seq_q == shadow_next_q[c_ctx_q])
+  `CHB_ASSERT(a_release_in_order, do_release |-> a2_q.seq == shadow_next_q[a2_q.ctx])
+  `CHB_ASSERT(
+      a_count_conserved,
+      a2_valid_q |-> 32'(cur.count) == shadow_count_q[a2_q.ctx] - ((a2_on_c && l_hit_table) ? 1 : 0))
+`endif
 
 endmodule

@@ -33,6 +33,8 @@ rtl/chb_reasm_writer.sv
 rtl/chb_regs.sv
 rtl/chb_req_credit.sv
 rtl/chb_reseq.sv
+rtl/chb_reseq_queue.sv
+rtl/chb_reseq_table.sv
 rtl/chb_rst_sync.sv
 rtl/chb_seg_cellbuf.sv
 rtl/chb_seg_crc.sv
