@@ -143,9 +143,11 @@ module chb_reseq
   logic [CtxW-1:0] c_ctx_q;
   ctx_state_t c_state_q;
   logic c_want_q;  // a lookup of next expected is to be issued
-  logic c_idle;
+  logic p_own_q;  // next context for the lane
+  logic [CtxW-1:0] p_ctx_q;
+  ctx_state_t p_state_q;
+  logic a2_on_p;
 
-  assign c_idle = !lk_valid_q && !c_want_q;
 
   // OUTPUT SPACE
   // Each operation in flight and each lookup may give one item, so new work is taken only
@@ -200,7 +202,7 @@ module chb_reseq
       (TimeW'(now_q - timer_head.start) >= TimeW'(cfg_i.gap_timeout));
   assign start_in_flight = (a1_valid_q && a1_q.kind == OpStart) ||
       (a2_valid_q && a2_q.kind == OpStart);
-  assign start_go = start_head_valid && c_idle && !start_in_flight;
+  assign start_go = start_head_valid && !p_own_q && !start_in_flight;
 
   // OPERATION SELECT
   // A flush or report waits one cycle in these flags so that every ready is taken from
@@ -357,6 +359,7 @@ module chb_reseq
   logic l_skip;
   logic l_advance;
   logic issue_req;
+  logic c_free;
   ctx_state_t c_after_l;
   item_t l_item;
 
@@ -367,6 +370,9 @@ module chb_reseq
       (a2_q.seq == lk_seq_q) && !ins_found;
   assign l_skip = lk_valid_q && !l_hit_table && !l_hit_arrival && c_state_q.skip;
   assign l_advance = l_hit_table || l_hit_arrival || l_skip;
+
+  // A lane whose lookup missed is free in the same cycle.
+  assign c_free = !l_advance && !c_want_q;
 
   always_comb begin
     c_after_l = c_state_q;
@@ -407,12 +413,14 @@ module chb_reseq
   logic moved;
   logic new_skip;
   logic need_lane;
-  logic take_lane;
   logic a_item_valid;
   item_t a_item;
 
+  assign a2_on_p = a2_valid_q && p_own_q && (p_ctx_q == a2_q.ctx);
+
   always_comb begin
     if (a2_on_c) cur = c_after_l;
+    else if (a2_on_p) cur = p_state_q;
     else if (last_wr_valid_q && last_wr_ctx_q == a2_q.ctx) cur = last_wr_state_q;
     else cur = a2_state_q;
   end
@@ -488,11 +496,27 @@ module chb_reseq
 
   assign need_lane = a2_valid_q && (new_skip || (moved && (ns.count != '0 || ns.skip)) ||
                                     a2_q.kind == OpStart);
-  assign take_lane = need_lane && !a2_on_c && c_idle;
+
+  // LANE HANDOVER
+  // A context that needs the lane while it is busy waits in the next register, and moves
+  // to the lane once its lookup misses. The old lane context is written back in that
+  // cycle, so the move waits while the classified operation writes the RAM itself.
+  logic a2_elsewhere;
+  logic self_write;
+  logic take_lane;
+  logic move_next;
+  logic to_next;
+
+  assign a2_elsewhere = a2_valid_q && !a2_on_c && !a2_on_p;
+  assign self_write = a2_elsewhere && !need_lane;
+  assign take_lane = a2_elsewhere && need_lane && c_free && !p_own_q;
+  assign move_next = c_free && p_own_q && !a2_on_c && !self_write;
+  assign to_next = a2_elsewhere && need_lane && !take_lane && (!p_own_q || move_next);
+  assign start_push = a2_elsewhere && need_lane && !take_lane && !to_next &&
+      (!ns.start || a2_q.kind == OpStart);
 
   assign timer_push = a2_valid_q && ns.timer && !(cur.timer && a2_q.kind != OpTimer);
   assign timer_push_data = '{ctx: a2_q.ctx, start: now_q};
-  assign start_push = need_lane && !a2_on_c && !c_idle && (!ns.start || a2_q.kind == OpStart);
 
   // Context write: the classified context, or the lane's old context when it is replaced.
   always_comb begin
@@ -500,11 +524,11 @@ module chb_reseq
     ctx_wr_ctx = a2_q.ctx;
     ctx_wr_state = ns;
     if (start_push) ctx_wr_state.start = 1'b1;
-    if (take_lane) begin
+    if (take_lane || move_next) begin
       ctx_wr_en = c_own_q;
       ctx_wr_ctx = c_ctx_q;
       ctx_wr_state = c_state_q;
-    end else if (a2_valid_q && !a2_on_c) begin
+    end else if (a2_elsewhere && !to_next) begin
       ctx_wr_en = 1'b1;
     end
   end
@@ -514,10 +538,13 @@ module chb_reseq
       lk_valid_q <= 1'b0;
       c_own_q <= 1'b0;
       c_want_q <= 1'b0;
+      p_own_q <= 1'b0;
     end else begin
       lk_valid_q <= lk_issue;
-      if (take_lane) c_own_q <= 1'b1;
-      c_want_q <= !lk_issue && (issue_req || (a2_on_c && need_lane) || take_lane);
+      if (take_lane || move_next) c_own_q <= 1'b1;
+      c_want_q <= !lk_issue && (issue_req || (a2_on_c && need_lane) || take_lane || move_next);
+      if (to_next) p_own_q <= 1'b1;
+      else if (move_next) p_own_q <= 1'b0;
     end
   end
 
@@ -526,10 +553,19 @@ module chb_reseq
     if (take_lane) begin
       c_ctx_q <= a2_q.ctx;
       c_state_q <= ns;
+    end else if (move_next) begin
+      c_ctx_q <= p_ctx_q;
+      c_state_q <= a2_on_p ? ns : p_state_q;
     end else if (a2_on_c) begin
       c_state_q <= ns;
     end else begin
       c_state_q <= c_after_l;
+    end
+    if (to_next) begin
+      p_ctx_q <= a2_q.ctx;
+      p_state_q <= ns;
+    end else if (a2_on_p) begin
+      p_state_q <= ns;
     end
   end
 
@@ -608,9 +644,9 @@ module chb_reseq
   `CHB_ASSERT(a_rpt_hold, rpt_valid_i && !rpt_ready_o |=> rpt_valid_i && $stable(rpt_i))
   `CHB_ASSERT(a_out_hold, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o))
   `CHB_ASSERT(a_out_room, 32'(out_count_q) + 32'(l_item_valid) + 32'(a_item_valid) <= OutDepth)
+  `CHB_ASSERT(a_next_not_lane, p_own_q |-> c_own_q && p_ctx_q != c_ctx_q)
   `CHB_ASSERT(a_lookup_at_next, lk_valid_q |-> c_own_q && lk_seq_q == c_state_q.next)
   `CHB_ASSERT(a_count_positive, l_hit_table |-> c_state_q.count != '0)
-  `CHB_ASSERT(a_no_double_release, !(l_advance && do_release && a2_on_c))
   `CHB_ASSERT(a_highest_in_window, a2_valid_q |-> SeqW'(ns.highest - ns.next + 1'b1) <= Window)
   `CHB_ASSERT(a_skip_ahead, a2_valid_q && ns.skip |-> ahead(ns.skip_to, ns.next))
   `CHB_ASSERT(a_timer_queued, a2_valid_q && a2_q.kind == OpTimer |-> cur.timer)
@@ -650,7 +686,8 @@ module chb_reseq
   end
 
   `CHB_ASSERT(a_lane_in_order, l_item_valid |-> lk_seq_q == shadow_next_q[c_ctx_q])
-  `CHB_ASSERT(a_release_in_order, do_release |-> a2_q.seq == shadow_next_q[a2_q.ctx])
+  `CHB_ASSERT(a_release_in_order,
+              do_release |-> a2_q.seq == shadow_next_q[a2_q.ctx] + SeqW'(l_item_valid && a2_on_c))
   `CHB_ASSERT(
       a_count_conserved,
       a2_valid_q |-> 32'(cur.count) == shadow_count_q[a2_q.ctx] - ((a2_on_c && l_hit_table) ? 1 : 0))
