@@ -1,36 +1,21 @@
+// Resequencer unit test against the transaction-level model in tb_reseq_pkg.
 module tb_reseq;
   import chb_pkg::*;
-
-  localparam int unsigned SeqMod = 1 << SeqW;
-  localparam int unsigned Win = SeqWindow;
-  localparam longint Latency = 2;
-  localparam longint MaxCycles = 400000;
-  localparam longint IdleLimit = 5000;
-
-  typedef enum int {
-    KindRelease,
-    KindLate,
-    KindAhead,
-    KindOutside
-  } class_e;
+  import tb_reseq_pkg::*;
 
   typedef struct {
-    rsq_kind_e kind;
-    logic [CtxW-1:0] ctx;
-    logic [HandleW-1:0] handle;
-    longint accepted;
-  } exp_out_t;
-
-  typedef struct {
-    logic [CtxW-1:0] ctx;
-    logic [31:0] credit_cum;
-    longint accepted;
-  } exp_done_t;
-
-  typedef struct {
-    class_e kind;
+    int ctx;
+    int seq;
+    logic [31:0] cum;
+    int plane;
     longint due;
-  } exp_ev_t;
+  } fabric_cell_t;
+
+  typedef struct {
+    int ctx;
+    int seq;
+    longint t;
+  } op_t;
 
   // DUT
   // The reset also disables the assertions, which lint reports as a reset used both ways.
@@ -43,6 +28,12 @@ module tb_reseq;
   logic arr_valid;
   logic arr_ready;
   rsq_arrival_t arr;
+  logic flush_valid;
+  logic flush_ready;
+  rsq_flush_t flush;
+  logic rpt_valid;
+  logic rpt_ready;
+  rsq_report_t rpt;
   logic out_valid;
   logic out_ready;
   rsq_out_t out;
@@ -52,386 +43,824 @@ module tb_reseq;
   rsq_ev_t ev;
 
   chb_reseq dut (
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .cfg_i       (cfg),
-    .rx_live_i   (rx_live),
-    .arr_valid_i (arr_valid),
-    .arr_ready_o (arr_ready),
-    .arr_i       (arr),
-    .out_valid_o (out_valid),
-    .out_ready_i (out_ready),
-    .out_o       (out),
-    .done_valid_o(done_valid),
-    .done_o      (done),
-    .init_done_o (init_done),
-    .ev_o        (ev)
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .cfg_i        (cfg),
+    .rx_live_i    (rx_live),
+    .arr_valid_i  (arr_valid),
+    .arr_ready_o  (arr_ready),
+    .arr_i        (arr),
+    .flush_valid_i(flush_valid),
+    .flush_ready_o(flush_ready),
+    .flush_i      (flush),
+    .rpt_valid_i  (rpt_valid),
+    .rpt_ready_o  (rpt_ready),
+    .rpt_i        (rpt),
+    .out_valid_o  (out_valid),
+    .out_ready_i  (out_ready),
+    .out_o        (out),
+    .done_valid_o (done_valid),
+    .done_o       (done),
+    .init_done_o  (init_done),
+    .ev_o         (ev)
   );
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
+  reseq_model model;
+
   // TEST SETTINGS
   string test_name;
   int seed;
-  int arrivals_target;
-  int pct_valid;
-  int pct_same_ctx;
-  int pct_ready;
-  int pct_release;
-  int pct_late;
-  int pct_ahead;
   int num_ctx;
+  int ctx_base;
+  int pct_send;
+  int loss_pm;  // per mille
+  int dup_pct;
+  int stray_pm;
+  int oow_pm;
+  int skew_max;
+  int jitter;
+  int send_window;
+  int pct_ready;
+  bit ready_bursts;
+  int arrivals_target;
   int resets_planned;
-  bit check_latency;
-  bit stall_bursts;
+  longint max_cycles;
+  logic [NumPlanes-1:0] tx_mask;
 
-  // REFERENCE MODEL
-  int model_next[NumContexts];
-  exp_out_t exp_out[$];
-  exp_done_t exp_done[$];
-  exp_ev_t exp_ev[$];
+  // SOURCES AND PLANES
+  int send_seq[NumContexts];
+  logic [31:0] send_cum[NumContexts];
+  int spray[NumContexts];
+  fabric_cell_t plane_q[NumPlanes][$];
+  longint plane_due[NumPlanes];
+  int skew[NumPlanes];
+  fabric_cell_t direct_q[$];
+  op_t flush_q[$];
+  op_t rpt_q[$];
+  op_t flush_pipe[$];
+  op_t rpt_pipe[$];
+  int free_handles[$];
+  int plane_rr;
+  bit generating;
+  bit in_reset;
+  bit started;
   longint cycle;
   longint last_progress;
-  int accepted_total;
-  int count_class[4];
-  int seen_class[4];
-  int same_ctx_pairs;
-  int stall_cycles;
-  int straddles;
-  int wraps;
+  longint no_handle_losses;
+  longint lost_cells;
   int resets_done;
-  int late_dup_one;
-  logic [CtxW-1:0] last_ctx;
-  bit last_ctx_valid;
+  int waited_init;  // arrivals taken in the first cycle after init
+  logic [31:0] driven_cum;
+  int driven_plane;
 
-  function automatic class_e classify(int next, int seq);
-    int d;
-    d = (seq - next + SeqMod) % SeqMod;
-    if (d == 0) return KindRelease;
-    if (d >= SeqMod - Win) return KindLate;
-    if (d >= Win) return KindOutside;
-    return KindAhead;
-  endfunction
-
-  // One generator for every process, so a seed gives the same run in each simulator
-  logic [31:0] rng_state;
-
-  function automatic logic [31:0] rand32();
-    logic [31:0] x;
-    x = rng_state;
-    x = x ^ (x << 13);
-    x = x ^ (x >> 17);
-    x = x ^ (x << 5);
-    rng_state = x;
-    return x;
-  endfunction
+  // Arrival timestamps for the throughput figures
+  longint first_take;
+  longint last_take;
+  longint takes;
+  longint first_rel;
+  longint last_rel;
+  longint rels;
 
   function automatic int rnd(int hi);
-    return int'(rand32() % (hi + 1));
+    return int'($urandom_range(hi, 0));
   endfunction
 
-  function automatic int pick_range(int lo, int hi);
-    return lo + rnd(hi - lo);
-  endfunction
-
-  // New arrival, aimed at one class from the model's view of its context
-  task automatic make_arrival();
-    int r;
-    logic [CtxW-1:0] ctx;
-    int seq;
-    int next;
-    if (last_ctx_valid && rnd(99) < pct_same_ctx) ctx = last_ctx;
-    else ctx = CtxW'(rnd(num_ctx - 1));
-    next = model_next[ctx];
-    r = rnd(99);
-    // Each drop class takes its edge values often, the rest of its range at random.
-    if (r < pct_release) seq = next;
-    else if (r < pct_release + pct_late) begin
-      case (rnd(3))
-        0: seq = next - 1;
-        1: seq = next - Win;
-        default: seq = next - pick_range(1, Win);
-      endcase
-    end else if (r < pct_release + pct_late + pct_ahead) begin
-      case (rnd(3))
-        0: seq = next + 1;
-        1: seq = next + Win - 1;
-        default: seq = next + pick_range(1, Win - 1);
-      endcase
-    end else begin
-      case (rnd(3))
-        0: seq = next + Win;
-        1: seq = next + SeqMod - Win - 1;
-        default: seq = next + pick_range(Win, SeqMod - Win - 1);
-      endcase
-    end
-    arr.ctx <= ctx;
-    arr.seq <= SeqW'((seq + SeqMod) % SeqMod);
-    arr.handle <= HandleW'(rand32());
-    arr.plane <= PlaneW'(rand32());
-    arr.credit_cum <= rand32();
-    arr_valid <= 1'b1;
-  endtask
-
-  task automatic model_accept();
-    logic [CtxW-1:0] ctx;
-    int seq;
-    class_e kind;
-    exp_out_t item;
-    ctx = arr.ctx;
-    seq = int'(arr.seq);
-    kind = classify(model_next[ctx], seq);
-    if ((seq < Win && model_next[ctx] >= SeqMod - Win)
-        || (model_next[ctx] < Win && seq >= SeqMod - Win)) begin
-      straddles++;
-    end
-    if (kind == KindLate && seq == (model_next[ctx] + SeqMod - 1) % SeqMod) late_dup_one++;
-    if (last_ctx_valid && arr.ctx == last_ctx) same_ctx_pairs++;
-    last_ctx = arr.ctx;
-    last_ctx_valid = 1'b1;
-    item.kind = (kind == KindRelease) ? RsqRelease : RsqDrop;
-    item.ctx = arr.ctx;
-    item.handle = arr.handle;
-    item.accepted = cycle;
-    exp_out.push_back(item);
-    if (kind == KindRelease) begin
-      exp_done.push_back('{ctx: arr.ctx, credit_cum: arr.credit_cum, accepted: cycle});
-      model_next[ctx] = (model_next[ctx] + 1) % SeqMod;
-      if (model_next[ctx] == 0) wraps++;
-    end else begin
-      exp_ev.push_back('{kind: kind, due: cycle + Latency});
-    end
-    count_class[kind]++;
-    accepted_total++;
-  endtask
-
-  task automatic model_reset();
-    for (int c = 0; c < NumContexts; c++) model_next[c] = 0;
-    exp_out.delete();
-    exp_done.delete();
-    exp_ev.delete();
-    last_ctx_valid = 1'b0;
-  endtask
-
-  // CHECKS
   task automatic fail(string msg);
-    $display("[%0d] ERROR: %s", cycle, msg);
+    $error("[%0d] %s", cycle, msg);
     $fatal(1, "tb_reseq failed");
   endtask
 
-  task automatic check_outputs();
-    rsq_ev_t ev_expected;
-    if (out_valid && out_ready) begin
-      exp_out_t e;
-      if (exp_out.size() == 0) fail("output with nothing expected");
-      e = exp_out.pop_front();
-      if (out.kind != e.kind || out.ctx != e.ctx || out.handle != e.handle) begin
-        fail($sformatf("output kind %0d ctx %0d handle %0d, expected kind %0d ctx %0d handle %0d",
-                       out.kind, out.ctx, out.handle, e.kind, e.ctx, e.handle));
-      end
-      if (cycle < e.accepted + Latency) fail("output earlier than the pipeline allows");
-      if (check_latency && cycle != e.accepted + Latency) begin
-        fail($sformatf("output latency %0d, expected %0d", cycle - e.accepted, Latency));
-      end
-      last_progress = cycle;
+  // HANDLES
+  function automatic void handles_reset();
+    free_handles.delete();
+    for (int h = 0; h < CellHandles; h++) free_handles.push_back(h);
+  endfunction
+
+  function automatic int take_handle();
+    int i;
+    int h;
+    if (free_handles.size() == 0) return -1;
+    i = rnd(free_handles.size() - 1);
+    h = free_handles[i];
+    free_handles.delete(i);
+    return h;
+  endfunction
+
+  // SENDING
+  function automatic void enqueue(int p, fabric_cell_t fabric_cell, int extra);
+    longint due;
+    due = cycle + skew[p] + rnd(jitter) + extra;
+    if (due < plane_due[p]) due = plane_due[p];
+    plane_due[p] = due;
+    fabric_cell.plane = p;
+    fabric_cell.due = due;
+    plane_q[p].push_back(fabric_cell);
+  endfunction
+
+  function automatic int next_plane(int c);
+    for (int i = 0; i < NumPlanes; i++) begin
+      spray[c] = (spray[c] + 1) % NumPlanes;
+      if (tx_mask[spray[c]]) return spray[c];
     end
-    if (done_valid) begin
-      exp_done_t d;
-      if (exp_done.size() == 0) fail("release notice with no release expected");
-      d = exp_done.pop_front();
-      if (done.ctx != d.ctx || done.skipped || done.credit_cum != d.credit_cum) begin
-        fail($sformatf("release notice ctx %0d cum %0h, expected ctx %0d cum %0h",
-                       done.ctx, done.credit_cum, d.ctx, d.credit_cum));
-      end
-      if (cycle != d.accepted + Latency) fail("release notice latency");
+    return 0;
+  endfunction
+
+  function automatic void send_one(int c);
+    fabric_cell_t fabric_cell;
+    int p;
+    fabric_cell.ctx = c;
+    fabric_cell.seq = send_seq[c];
+    send_cum[c] += 32'(1 + rnd(2047));
+    fabric_cell.cum = send_cum[c];
+    send_seq[c] = seq_add(send_seq[c], 1);
+    p = next_plane(c);
+    if (rnd(999) < loss_pm) begin
+      lost_cells++;
+      return;
     end
-    ev_expected = '0;
-    while (exp_ev.size() > 0 && exp_ev[0].due == cycle) begin
-      exp_ev_t x;
-      x = exp_ev.pop_front();
-      case (x.kind)
-        KindLate: ev_expected.late = 1'b1;
-        KindAhead: ev_expected.ahead_drop = 1'b1;
-        KindOutside: ev_expected.out_of_window = 1'b1;
-        default: ;
+    enqueue(p, fabric_cell, 0);
+    if (rnd(99) < dup_pct) enqueue(p, fabric_cell, rnd(3));
+  endfunction
+
+  function automatic void generate_traffic();
+    int c;
+    if (rnd(99) >= pct_send) return;
+    c = ctx_base + rnd(num_ctx - 1);
+    if (seq_dist(send_seq[c], model.next[c]) >= send_window) return;
+    send_one(c);
+  endfunction
+
+  // Copies of released cells and cells far outside the window, straight to the input
+  function automatic void stray_traffic();
+    fabric_cell_t fabric_cell;
+    int c;
+    c = ctx_base + rnd(num_ctx - 1);
+    fabric_cell.ctx = c;
+    fabric_cell.cum = 32'hdead_0000 | 32'(rnd(65535));
+    fabric_cell.plane = rnd(NumPlanes - 1);
+    fabric_cell.due = cycle;
+    if (rnd(999) < stray_pm) begin
+      case (rnd(3))
+        0: fabric_cell.seq = seq_add(model.next[c], SeqMod - 1);
+        1: fabric_cell.seq = seq_add(model.next[c], SeqMod - Win);
+        default: fabric_cell.seq = seq_add(model.next[c], SeqMod - 1 - rnd(Win - 1));
       endcase
+      direct_q.push_back(fabric_cell);
     end
-    if (exp_ev.size() > 0 && exp_ev[0].due < cycle) fail("counter event missed");
-    if (ev !== ev_expected) fail($sformatf("counter events %b, expected %b", ev, ev_expected));
-    if (ev.late) seen_class[KindLate]++;
-    if (ev.ahead_drop) seen_class[KindAhead]++;
-    if (ev.out_of_window) seen_class[KindOutside]++;
-  endtask
+    if (rnd(999) < oow_pm) begin
+      case (rnd(3))
+        0: fabric_cell.seq = seq_add(model.next[c], Win + 2 * OutDepth);
+        1: fabric_cell.seq = seq_add(model.next[c], SeqMod - Win - 1);
+        default: fabric_cell.seq = seq_add(model.next[c], Win + 2 * OutDepth + rnd(SeqMod - 2 * Win - 4 * OutDepth));
+      endcase
+      direct_q.push_back(fabric_cell);
+    end
+  endfunction
+
+  function automatic bit pick_cell(output fabric_cell_t fabric_cell);
+    if (direct_q.size() > 0 && direct_q[0].due <= cycle) begin
+      fabric_cell = direct_q.pop_front();
+      return 1'b1;
+    end
+    for (int i = 0; i < NumPlanes; i++) begin
+      int p;
+      p = (plane_rr + i) % NumPlanes;
+      if (plane_q[p].size() > 0 && plane_q[p][0].due <= cycle) begin
+        fabric_cell = plane_q[p].pop_front();
+        plane_rr = (p + 1) % NumPlanes;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit traffic_left();
+    if (direct_q.size() > 0 || arr_valid) return 1'b1;
+    for (int p = 0; p < NumPlanes; p++) if (plane_q[p].size() > 0) return 1'b1;
+    return 1'b0;
+  endfunction
 
   // MAIN CLOCKED PROCESS
-  bit generating;
-  bit in_reset;
-  int next_reset_at;
-  bit init_seen;
-  bit started;
-
   // Model state is updated with blocking assignments inside the clocked process.
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (!started) begin
-      arr <= '0;
-      arr_valid <= 1'b0;
-    end else if (in_reset) begin
-      if (arr_ready || out_valid || done_valid || ev != '0) fail("activity while in reset");
-    end else begin
-      if (!init_done && (arr_ready || out_valid || done_valid)) begin
-        fail("activity before init is done");
+    cycle = cycle + 1;
+    if (!rst_n) begin
+      if (arr_ready || flush_ready || rpt_ready || out_valid || done_valid) begin
+        fail("a port is active during reset");
       end
-      if (init_done && !init_seen) begin
-        init_seen = 1'b1;
-        if (arr_valid && !arr_ready) fail("arrival not taken in the first cycle after init");
+    end else if (started) begin
+      model.now = cycle;
+      if (!init_done && (arr_ready || flush_ready || rpt_ready || out_valid || done_valid)) begin
+        fail("a port is active before init has ended");
       end
-      check_outputs();
-      if (!out_ready && out_valid) stall_cycles++;
 
-      // ARRIVAL HANDSHAKE
-      if (arr_valid && arr_ready) begin
-        model_accept();
+      // OUTPUT
+      if (out_valid && out_ready) begin
+        model.item(out, done_valid, done, cycle);
+        if (out.kind != RsqGap) free_handles.push_back(int'(out.handle));
+        if (out.kind == RsqRelease) begin
+          if (rels == 0) first_rel = cycle;
+          last_rel = cycle;
+          rels++;
+        end
         last_progress = cycle;
-        arr_valid <= 1'b0;
-        if (generating && rnd(99) < pct_valid) make_arrival();
-      end else if (!arr_valid && generating && rnd(99) < pct_valid) begin
-        make_arrival();
+      end else if (done_valid) begin
+        fail("done pulse with no item taken");
+      end
+
+      // INPUTS TAKEN
+      if (arr_valid && arr_ready) begin
+        if (waited_init < 0) waited_init = 0;
+        model.accept(int'(arr.ctx), int'(arr.seq), int'(arr.handle), int'(arr.plane), arr.credit_cum,
+                     cycle);
+        if (takes == 0) first_take = cycle;
+        last_take = cycle;
+        takes++;
+        last_progress = cycle;
+      end
+      if (flush_valid && flush_ready) flush_pipe.push_back('{ctx: int'(flush.ctx), seq: int'(flush.seq), t: cycle});
+      if (rpt_valid && rpt_ready) rpt_pipe.push_back('{ctx: int'(rpt.ctx), seq: int'(rpt.next_seq), t: cycle});
+      if (flush_pipe.size() > 0 && flush_pipe[0].t + 2 == cycle) begin
+        op_t f;
+        f = flush_pipe.pop_front();
+        model.flush(f.ctx, f.seq);
+      end
+      if (rpt_pipe.size() > 0 && rpt_pipe[0].t + 2 == cycle) begin
+        op_t r;
+        r = rpt_pipe.pop_front();
+        model.report(r.ctx, r.seq);
+      end
+      model.cycle(cycle, ev, rx_live, out_ready);
+
+      // DRIVE ARRIVALS
+      if (arr_valid && arr_ready) arr_valid <= 1'b0;
+      if (!arr_valid || arr_ready) begin
+        fabric_cell_t fabric_cell;
+        if (generating) begin
+          generate_traffic();
+          stray_traffic();
+        end
+        if (pick_cell(fabric_cell)) begin
+          int h;
+          h = take_handle();
+          if (h < 0) begin
+            no_handle_losses++;
+          end else begin
+            arr.ctx <= CtxW'(fabric_cell.ctx);
+            arr.seq <= SeqW'(fabric_cell.seq);
+            arr.handle <= HandleW'(h);
+            arr.plane <= PlaneW'(fabric_cell.plane);
+            arr.credit_cum <= fabric_cell.cum;
+            arr_valid <= 1'b1;
+          end
+        end
+      end else if (generating) begin
+        generate_traffic();
+      end
+
+      // DRIVE FLUSHES AND REPORTS
+      if (flush_valid && flush_ready) flush_valid <= 1'b0;
+      if ((!flush_valid || flush_ready) && flush_q.size() > 0 && flush_q[0].t <= cycle) begin
+        op_t f;
+        f = flush_q.pop_front();
+        flush.ctx <= CtxW'(f.ctx);
+        flush.seq <= SeqW'(f.seq);
+        flush_valid <= 1'b1;
+      end
+      if (rpt_valid && rpt_ready) rpt_valid <= 1'b0;
+      if ((!rpt_valid || rpt_ready) && rpt_q.size() > 0 && rpt_q[0].t <= cycle) begin
+        op_t r;
+        r = rpt_q.pop_front();
+        rpt.ctx <= CtxW'(r.ctx);
+        rpt.next_seq <= SeqW'(r.seq);
+        rpt_valid <= 1'b1;
       end
 
       // OUTPUT READY
-      if (stall_bursts && rnd(15) == 0) out_ready <= ~out_ready;
-      else if (!stall_bursts) out_ready <= (rnd(99) < pct_ready);
+      if (ready_bursts) begin
+        if (rnd(15) == 0) out_ready <= ~out_ready;
+      end else begin
+        out_ready <= rnd(99) < pct_ready;
+      end
+
+      // WATCHDOG
+      if (model.by_handle.size() > 0 && cycle - last_progress > 3 * model.timeout + 4 * Win) begin
+        fail("watchdog: cells held with no progress");
+      end
     end
-    if (cycle - last_progress > IdleLimit) fail("watchdog: no progress");
-    if (cycle > MaxCycles) fail("watchdog: cycle limit");
+    if (cycle > max_cycles) fail("watchdog: cycle limit");
   end
   /* verilator lint_on BLKSEQ */
 
-  // RESET IN MID-TRAFFIC
+  // The first arrival after init must be taken in the first cycle that init has ended.
+  always @(posedge clk) begin
+    if (rst_n && started && init_done && waited_init == -1 && arr_valid && !arr_ready) begin
+      fail("arrival not taken in the first cycle after init");
+    end
+  end
+
+  // HANDSHAKE ASSERTIONS
+  ap_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(out))
+  else $error("output item changed or withdrawn before it was taken");
+
+  ap_arr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) arr_valid && !arr_ready |=> arr_valid && $stable(arr))
+  else $error("arrival changed before it was taken");
+
+  ap_flush_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_valid && !flush_ready |=> flush_valid && $stable(flush))
+  else $error("flush changed before it was taken");
+
+  ap_rpt_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) rpt_valid && !rpt_ready |=> rpt_valid && $stable(rpt))
+  else $error("report changed before it was taken");
+
+  ap_done_item :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid == (out_valid && out_ready && out.kind != RsqDrop))
+  else $error("done pulse not in the cycle a release or gap item is taken");
+
+  ap_done_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid |-> done.ctx == out.ctx && done.skipped == (out.kind == RsqGap))
+  else $error("done pulse does not match its item");
+
+  ap_one_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0({arr_valid && arr_ready, flush_valid && flush_ready, rpt_valid && rpt_ready}))
+  else $error("more than one operation taken in a cycle");
+
+  ap_init_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !init_done |-> !arr_ready && !flush_ready && !rpt_ready && !out_valid && !done_valid)
+  else $error("a port is active before init has ended");
+
+  ap_init_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done)
+  else $error("init_done fell without a reset");
+
+  ap_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !$isunknown({arr_ready, flush_ready, rpt_ready, out_valid, done_valid, init_done, ev}))
+  else $error("control output unknown");
+
+  ap_out_known :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(out))
+  else $error("output item unknown");
+
+  ap_done_known :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> !$isunknown(done))
+  else $error("done unknown");
+
+  ap_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid |-> out.kind inside {RsqRelease, RsqDrop, RsqGap})
+  else $error("output item of an unknown kind");
+
+  ap_one_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0({ev.duplicate, ev.late, ev.out_of_window, ev.stash_full}) && !ev.ahead_drop && !ev.unsynced)
+  else $error("drop counters");
+
+  // RESET AND INIT
+  task automatic clear_traffic();
+    for (int p = 0; p < NumPlanes; p++) begin
+      plane_q[p].delete();
+      plane_due[p] = 0;
+    end
+    direct_q.delete();
+    flush_q.delete();
+    rpt_q.delete();
+    flush_pipe.delete();
+    rpt_pipe.delete();
+    for (int c = 0; c < NumContexts; c++) begin
+      send_seq[c] = 0;
+      spray[c] = rnd(NumPlanes - 1);
+    end
+  endtask
+
+  // An arrival, a flush and a report wait through the reset and the init walk.
   task automatic do_reset(int length);
     @(negedge clk);
     rst_n = 1'b0;
     in_reset = 1'b1;
-    model_reset();
-    init_seen = 1'b0;
     repeat (length) @(negedge clk);
+    clear_traffic();
+    handles_reset();
+    model.reset(cycle, rx_live);
+    arr_valid = 1'b1;
+    arr.ctx = CtxW'(ctx_base);
+    arr.seq = '0;
+    arr.handle = HandleW'(take_handle());
+    arr.plane = '0;
+    arr.credit_cum = 32'h1234_5678;
+    send_seq[ctx_base] = 1;
+    waited_init = -1;
     rst_n = 1'b1;
     in_reset = 1'b0;
     resets_done++;
+    wait (init_done);
+    @(negedge clk);
+    if (waited_init != 0) fail("arrival waiting through init not taken in the first cycle");
   endtask
 
+  task automatic wait_idle(longint limit);
+    longint t0;
+    t0 = cycle;
+    while (traffic_left() || flush_q.size() > 0 || rpt_q.size() > 0 || flush_valid || rpt_valid
+           || model.by_handle.size() > 0) begin
+      @(negedge clk);
+      if (cycle - t0 > limit) fail("cells still held after the drain limit");
+    end
+    repeat (12) @(negedge clk);
+  endtask
+
+  task automatic run_random();
+    int next_reset;
+    next_reset = arrivals_target / (resets_planned + 1);
+    generating = 1'b1;
+    while (model.accepted < arrivals_target) begin
+      @(negedge clk);
+      if (resets_done < resets_planned && model.accepted >= next_reset) begin
+        do_reset(1 + rnd(5));
+        next_reset = model.accepted + arrivals_target / (resets_planned + 1);
+      end
+    end
+    generating = 1'b0;
+  endtask
+
+  // DIRECTED SEQUENCES
+  function automatic void put(int c, int s, int p, longint at);
+    fabric_cell_t fabric_cell;
+    fabric_cell.ctx = c;
+    fabric_cell.seq = s & (SeqMod - 1);
+    fabric_cell.cum = 32'h5000_0000 | 32'(c << 16) | 32'(fabric_cell.seq);
+    fabric_cell.plane = p;
+    fabric_cell.due = at;
+    direct_q.push_back(fabric_cell);
+  endfunction
+
+  // The plan's R1 case: m + 1 and m back to back, then an arrival that meets the
+  // cascade at its head, swept over chain length, spacing and output stalls.
+  task automatic test_r1();
+    for (int k = 1; k <= 4; k++) begin
+      for (int gap = 0; gap <= 6; gap++) begin
+        for (int stall = 0; stall < 2; stall++) begin
+          int c;
+          int m;
+          c = ctx_base + rnd(num_ctx - 1);
+          m = model.next[c];
+          pct_ready = stall ? 50 : 100;
+          for (int i = k; i >= 1; i--) put(c, m + i, rnd(NumPlanes - 1), cycle);
+          put(c, m, rnd(NumPlanes - 1), cycle);
+          put(c, m + k + 1, rnd(NumPlanes - 1), cycle + 2 + k + gap);
+          put(c, m + k + 2, rnd(NumPlanes - 1), cycle + 2 + k + gap);
+          wait_idle(2000);
+          if (model.next[c] != seq_add(m, k + 3)) begin
+            fail($sformatf("R1 case k %0d gap %0d: next %0d, expected %0d", k, gap, model.next[c],
+                           seq_add(m, k + 3)));
+          end
+        end
+      end
+    end
+    pct_ready = 100;
+    if (model.skipped != 0 || model.dropped != 0) fail("R1 sweep skipped or dropped a fabric_cell");
+  endtask
+
+  // Window edges on an idle context, where next expected is known exactly
+  task automatic test_edges();
+    int c;
+    int m;
+    c = ctx_base;
+    m = model.next[c];
+    put(c, m + Win - 1, 0, cycle);  // stored
+    put(c, m + Win, 1, cycle);  // out of window
+    put(c, m + SeqMod - Win - 1, 2, cycle);  // out of window
+    put(c, m + SeqMod - Win, 3 % NumPlanes, cycle);  // late (C5)
+    put(c, m + SeqMod - 1, 0, cycle);  // late
+    put(c, m + Win - 1, 1, cycle);  // duplicate
+    wait_idle(3 * model.timeout + 4 * Win);
+    if (model.cause_count[CauseOutOfWindow] != 2 || model.cause_count[CauseLate] != 2
+        || model.cause_count[CauseDuplicate] != 1) begin
+      fail("window edges not classified as expected");
+    end
+  endtask
+
+  // Many gaps expiring together: every context loses its next fabric_cell and stores three
+  // above it on planes that leave loss inference short of one plane.
+  task automatic test_timeouts(int rounds);
+    for (int r = 0; r < rounds; r++) begin
+      for (int i = 0; i < num_ctx; i++) begin
+        int c;
+        int m;
+        c = ctx_base + i;
+        m = model.next[c];
+        for (int j = 1; j <= 3; j++) put(c, m + j, j % (NumPlanes - 1), cycle);
+      end
+      wait_idle(3 * model.timeout + 4 * Win);
+    end
+    if (model.skip_kind_count[SkipTimeout] < rounds * num_ctx) fail("not every gap was skipped by its timer");
+  endtask
+
+  // Loss inference only: the timeout is out of reach, and a plane leaves the
+  // receive-live mask half way.
+  task automatic test_inference();
+    generating = 1'b1;
+    while (model.accepted < arrivals_target / 2) @(negedge clk);
+    tx_mask[NumPlanes-1] = 1'b0;
+    repeat (skew_max + jitter + 4) @(negedge clk);
+    plane_q[NumPlanes-1].delete();
+    rx_live[NumPlanes-1] = 1'b0;
+    while (model.accepted < arrivals_target) @(negedge clk);
+    // Lossless tail, so every gap sees a later fabric_cell on each live plane
+    loss_pm = 0;
+    dup_pct = 0;
+    repeat (4 * send_window) @(negedge clk);
+    generating = 1'b0;
+  endtask
+
+  // Flushes: in the middle of a release cascade, during a timeout skip, to a target
+  // out of range, and to a target behind stored cells.
+  task automatic test_flush();
+    for (int r = 0; r < 40; r++) begin
+      int c;
+      int m;
+      int k;
+      c = ctx_base + rnd(num_ctx - 1);
+      m = model.next[c];
+      k = 2 + rnd(12);
+      for (int i = k; i >= 1; i--) if (rnd(3) != 0) put(c, m + i, rnd(NumPlanes - 1), cycle);
+      pct_ready = rnd(1) ? 100 : 40;
+      case (r % 4)
+        0: begin
+          put(c, m, 0, cycle + k + 2);
+          flush_q.push_back('{ctx: c, seq: seq_add(m, k + 1 + rnd(20)), t: cycle + k + 4 + rnd(4)});
+        end
+        1: flush_q.push_back('{ctx: c, seq: seq_add(m, 1 + rnd(k)), t: cycle + k + rnd(8)});
+        2: flush_q.push_back('{ctx: c, seq: seq_add(m, Win + 1 + rnd(100)), t: cycle + k});
+        default: begin
+          flush_q.push_back('{ctx: c, seq: m, t: cycle + k});
+          flush_q.push_back('{ctx: c, seq: seq_add(m, Win), t: cycle + k + 1});
+        end
+      endcase
+      wait_idle(3 * model.timeout + 4 * Win);
+    end
+    pct_ready = 100;
+    if (model.skip_kind_count[SkipTimeout] == 0 && model.skipped == 0) fail("no flush skipped");
+  endtask
+
+  // A flow's last cells lost: its report's next send sequence forms the gap.
+  task automatic test_report();
+    for (int r = 0; r < 16; r++) begin
+      int c;
+      int m;
+      int n;
+      c = ctx_base + rnd(num_ctx - 1);
+      m = model.next[c];
+      n = 1 + rnd(4);
+      put(c, m, rnd(NumPlanes - 1), cycle);
+      rpt_q.push_back('{ctx: c, seq: seq_add(m, 1 + n), t: cycle + 4 + rnd(6)});
+      if (r % 4 == 3) rpt_q.push_back('{ctx: c, seq: seq_add(m, 1 + Win + 1), t: cycle + 12});
+      wait_idle(3 * model.timeout + 4 * Win);
+      if (model.next[c] != seq_add(m, 1 + n)) begin
+        fail($sformatf("ctx %0d: lost tail not skipped, next %0d expected %0d", c, model.next[c],
+                       seq_add(m, 1 + n)));
+      end
+    end
+  endtask
+
+  // Throughput: in-order cells, swapped pairs, and a long cascade
+  task automatic measure(string what, longint n, longint t0, longint t1, real target);
+    real rate;
+    rate = real'(n) / real'(t1 - t0 + 1);
+    $display("throughput %s: %0d in %0d cycles, %0.3f per cycle", what, n, t1 - t0 + 1, rate);
+    if (rate < target) fail($sformatf("%s below %0.2f per cycle", what, target));
+  endtask
+
+  task automatic test_tput();
+    int c;
+    int m;
+    int n;
+    pct_ready = 100;
+    n = 2000;
+    c = ctx_base;
+    for (int i = 0; i < n; i++) begin
+      int cc;
+      cc = ctx_base + (i % num_ctx);
+      put(cc, model.next[cc] + i / num_ctx, i % NumPlanes, 0);
+    end
+    takes = 0;
+    rels = 0;
+    wait_idle(4 * n);
+    measure("in order, arrivals", takes, first_take, last_take, 0.99);
+    measure("in order, releases", rels, first_rel, last_rel, 0.99);
+
+    m = model.next[c];
+    for (int i = 0; i < n; i += 2) begin
+      put(c, m + i + 1, 0, 0);
+      put(c, m + i, 1, 0);
+    end
+    takes = 0;
+    rels = 0;
+    wait_idle(4 * n);
+    measure("swapped pairs, arrivals", takes, first_take, last_take, 0.99);
+    measure("swapped pairs, releases", rels, first_rel, last_rel, 0.99);
+
+    n = CellHandles - 4;
+    m = model.next[c];
+    for (int i = n - 1; i >= 1; i--) put(c, m + i, i % NumPlanes, 0);
+    wait_idle(4 * n);
+    put(c, m, 0, 0);
+    rels = 0;
+    wait_idle(4 * n);
+    measure("cascade, releases", rels, first_rel, last_rel, 0.95);
+  endtask
+
+  // Stash overflow: contexts whose next fabric_cell is missing each store one fabric_cell in the
+  // same set of bank 0 until both ways and the stash are full.
+  task automatic test_stash();
+    int placed;
+    model.exact_stash = 1'b1;
+    placed = 0;
+    // The context whose bit-reversed number is r stores sequence 2r in set 0 of bank 0.
+    for (int r = 1; r < NumContexts && placed < Ways + StashEntries + 8; r++) begin
+      int c;
+      c = 0;
+      for (int i = 0; i < CtxW; i++) if (r[i]) c |= 1 << (CtxW - 1 - i);
+      if (model.next[c] != 0 || 2 * r >= Win || set_of(c, 2 * r) != 0) continue;
+      put(c, 2 * r, 0, cycle);
+      placed++;
+    end
+    while (traffic_left()) @(negedge clk);
+    repeat (8) @(negedge clk);
+    model.exact_stash = 1'b0;
+    $display("stash test: %0d cells aimed at one set, %0d dropped as stash full", placed,
+             model.cause_count[CauseStashFull]);
+    if (placed < Ways + StashEntries + 1) fail("not enough contexts to fill the stash");
+    if (model.cause_count[CauseStashFull] != placed - Ways - StashEntries) fail("stash overflow count");
+    wait_idle(3 * model.timeout + 4 * Win);
+  endtask
+
+  // SETUP
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
-    rng_state = 32'(seed) * 32'h9E37_79B9 + 32'h1234_5679;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    model = new();
     cfg = '0;
-    cfg.gap_timeout = 16'd2300;
+    cfg.gap_timeout = 16'd400;
     rx_live = '1;
+    tx_mask = '1;
     started = 1'b0;
     out_ready = 1'b1;
+    arr_valid = 1'b0;
+    arr = '0;
+    flush_valid = 1'b0;
+    flush = '0;
+    rpt_valid = 1'b0;
+    rpt = '0;
     cycle = 0;
     last_progress = 0;
     generating = 1'b0;
     in_reset = 1'b1;
-    init_seen = 1'b0;
-    model_reset();
+    waited_init = 0;
+    resets_done = 0;
+    no_handle_losses = 0;
+    lost_cells = 0;
+    takes = 0;
+    rels = 0;
+    plane_rr = 0;
 
-    arrivals_target = 20000;
-    pct_valid = 90;
-    pct_same_ctx = 30;
-    pct_ready = 80;
-    pct_release = 70;
-    pct_late = 10;
-    pct_ahead = 10;
     num_ctx = NumContexts;
+    ctx_base = 0;
+    pct_send = 60;
+    loss_pm = 20;
+    dup_pct = 3;
+    stray_pm = 10;
+    oow_pm = 5;
+    skew_max = 40;
+    jitter = 3;
+    send_window = NumContexts <= 8 ? 12 : 48;
+    pct_ready = 70;
+    ready_bursts = 1'b0;
+    arrivals_target = 20000;
     resets_planned = 0;
-    check_latency = 1'b0;
-    stall_bursts = 1'b0;
+    max_cycles = 400000;
+
     case (test_name)
-      "basic": begin
-        pct_release = 100;
-        pct_ready = 100;
-        pct_valid = 100;
-        check_latency = 1'b1;
-        arrivals_target = 5000;
-      end
-      "mixed": ;
-      "b2b": begin
-        pct_same_ctx = 90;
-        pct_valid = 100;
-        stall_bursts = 1'b1;
+      "random": ;
+      "bursts": begin
+        ready_bursts = 1'b1;
+        pct_send = 90;
       end
       "wrap": begin
         num_ctx = 2;
-        pct_release = 90;
-        pct_late = 4;
-        pct_ahead = 3;
-        pct_valid = 100;
-        pct_ready = 100;
-        pct_same_ctx = 50;
-        arrivals_target = 42000;
+        pct_send = 95;
+        loss_pm = 5;
+        arrivals_target = 36000;
+        max_cycles = 200000;
+      end
+      "dup": begin
+        dup_pct = 25;
+        stray_pm = 60;
+        oow_pm = 20;
+        loss_pm = 5;
       end
       "reset": begin
         resets_planned = 4;
-        arrivals_target = 24000;
+        arrivals_target = 16000;
+      end
+      "inference": begin
+        cfg.gap_timeout = 16'd60000;
+        loss_pm = 30;
+        dup_pct = 0;
+        stray_pm = 0;
+        oow_pm = 0;
+        arrivals_target = 12000;
+      end
+      "planes": begin
+        num_ctx = NumContexts < 64 ? NumContexts : 64;
+        skew_max = 400;
+        jitter = 8;
+        cfg.gap_timeout = 16'd2300;
+        send_window = 256;
+        pct_send = 80;
+        arrivals_target = 30000;
+      end
+      "timeouts", "timeouts_default": begin
+        num_ctx = NumContexts < 512 ? NumContexts : 512;
+        if (test_name == "timeouts_default") cfg.gap_timeout = 16'd2300;
+      end
+      "r1", "edges", "flush", "report", "tput", "stash": begin
+        pct_send = 0;
+        pct_ready = 100;
       end
       default: fail({"unknown test ", test_name});
     endcase
-    $display("tb_reseq: test %s seed %0d", test_name, seed);
+    model.timeout = longint'(cfg.gap_timeout);
+    model.expiry_slack = 16 + num_ctx;
+    for (int p = 0; p < NumPlanes; p++) skew[p] = rnd(skew_max);
+    $display("tb_reseq: test %s seed %0d, %0d contexts, %0d planes, gap timeout %0d", test_name,
+             seed, num_ctx, NumPlanes, cfg.gap_timeout);
 
+    clear_traffic();
+    handles_reset();
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
+    model.reset(cycle, rx_live);
+
+    // The first arrival waits through the init walk.
     rst_n = 1'b1;
     in_reset = 1'b0;
-
-    // The first arrival waits through the init walk and must go in its first cycle.
-    @(negedge clk);
     started = 1'b1;
-    generating = 1'b1;
+    put(ctx_base, 0, 0, 0);
+    send_seq[ctx_base] = 1;
+    waited_init = -1;
+    wait (init_done);
+    @(negedge clk);
+    @(negedge clk);
+    if (waited_init != 0) fail("arrival waiting through init not taken in the first cycle");
 
-    next_reset_at = arrivals_target / (resets_planned + 1);
-    while (accepted_total < arrivals_target) begin
-      @(negedge clk);
-      if (resets_done < resets_planned && accepted_total >= next_reset_at) begin
-        do_reset(pick_range(1, 6));
-        next_reset_at = accepted_total + arrivals_target / (resets_planned + 1);
-      end
-    end
+    case (test_name)
+      "r1": test_r1();
+      "edges": test_edges();
+      "timeouts", "timeouts_default": test_timeouts(3);
+      "inference": test_inference();
+      "flush": test_flush();
+      "report": test_report();
+      "tput": test_tput();
+      "stash": test_stash();
+      default: run_random();
+    endcase
 
     // DRAIN
     generating = 1'b0;
-    stall_bursts = 1'b0;
+    ready_bursts = 1'b0;
     pct_ready = 100;
-    wait (!arr_valid);
-    repeat (20) @(negedge clk);
-    if (exp_out.size() != 0 || exp_done.size() != 0 || exp_ev.size() != 0) begin
-      fail($sformatf("left over: %0d outputs, %0d notices, %0d events", exp_out.size(),
-                     exp_done.size(), exp_ev.size()));
-    end
+    wait_idle(2 * model.timeout + model.expiry_slack + 4 * Win);
+    if (out_valid) fail("output item left after the drain");
+    model.final_check();
 
-    // EXERCISE
-    $display("accepted %0d: release %0d late %0d ahead %0d outside %0d", accepted_total,
-             count_class[KindRelease], count_class[KindLate], count_class[KindAhead],
-             count_class[KindOutside]);
-    $display("same-context pairs %0d, stall cycles %0d, wraps %0d, straddles %0d, resets %0d",
-             same_ctx_pairs, stall_cycles, wraps, straddles, resets_done);
-    if (count_class[KindRelease] == 0) fail("no releases");
-    if (test_name != "basic") begin
-      if (count_class[KindLate] == 0 || count_class[KindAhead] == 0
-          || count_class[KindOutside] == 0) begin
-        fail("a drop class was never exercised");
+    model.report_counts();
+    $display("cells lost on planes %0d, for want of a handle %0d, resets %0d", lost_cells,
+             no_handle_losses, resets_done);
+    if (model.errors != 0) fail("model reported errors");
+    if (test_name inside {"random", "bursts", "dup", "planes", "wrap"}) begin
+      if (model.cause_count[CauseLate] == 0 || model.cause_count[CauseOutOfWindow] == 0
+          || model.cause_count[CauseDuplicate] == 0 || model.skipped == 0) begin
+        fail("a drop cause or skips never exercised");
       end
-      if (late_dup_one == 0) fail("no copy of the cell just released");
     end
-    if (test_name == "b2b" && (same_ctx_pairs < arrivals_target / 2 || stall_cycles == 0)) begin
-      fail("back-to-back or stalls not exercised");
+    if (test_name == "wrap" && model.wraps < 2) fail("sequence wrap not exercised");
+    if (test_name == "inference" && (model.skip_kind_count[SkipInference] == 0
+                                      || model.skip_kind_count[SkipTimeout] != 0)) begin
+      fail("skips not made by loss inference alone");
     end
-    if (test_name == "wrap" && (wraps == 0 || straddles == 0)) fail("sequence wrap not exercised");
     if (resets_done != resets_planned) fail("resets not all done");
-    if (test_name == "mixed" && stall_cycles == 0) fail("no output stalls");
     $display("TEST PASSED");
     $finish;
   end

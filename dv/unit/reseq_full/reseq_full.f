@@ -1,0 +1,8 @@
++incdir+rtl
+rtl/chb_pkg.sv
+rtl/chb_fifo.sv
+rtl/chb_ram_1r1w.sv
+rtl/chb_reseq.sv
+dv/unit/reseq/tb_reseq_pkg.sv
+dv/unit/reseq/tb_reseq.sv
+dv/unit/reseq_full/tb_reseq_full.sv
