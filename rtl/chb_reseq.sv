@@ -613,7 +613,7 @@ module chb_reseq
   end
 
   // RELEASE NOTICE AND COUNTERS
-  rsq_ev_t ev_q;
+  rsq_ev_t ev;
 
   assign done_valid_o = out_pop && (head.out.kind != RsqDrop);
   assign done_o = '{
@@ -622,20 +622,16 @@ module chb_reseq
           credit_cum: head.credit
       };
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ev_q <= '0;
-    end else begin
-      ev_q <= '0;
-      ev_q.duplicate <= a2_arrival && !l_hit_arrival && is_duplicate;
-      ev_q.late <= a2_arrival && !l_hit_arrival && is_late;
-      ev_q.out_of_window <= a2_arrival && !l_hit_arrival && is_outside;
-      ev_q.stash_full <= is_full;
-      ev_q.gap_skip <= l_skip;
-    end
+  always_comb begin
+    ev = '0;
+    ev.duplicate = a2_arrival && !l_hit_arrival && is_duplicate;
+    ev.late = a2_arrival && !l_hit_arrival && is_late;
+    ev.out_of_window = a2_arrival && !l_hit_arrival && is_outside;
+    ev.stash_full = is_full;
+    ev.gap_skip = l_skip;
   end
 
-  assign ev_o = ev_q;
+  assign ev_o = ev;
 
   // ASSERTIONS
   `CHB_ASSERT(a_no_accept_in_init, !init_done_q |-> !arr_ready_o && !flush_ready_o && !rpt_ready_o)
