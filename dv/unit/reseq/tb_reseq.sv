@@ -88,6 +88,7 @@ module tb_reseq;
   int arrivals_target;
   int resets_planned;
   longint max_cycles;
+  int progress_every;
   logic [NumPlanes-1:0] tx_mask;
 
   // SOURCES AND PLANES
@@ -345,6 +346,11 @@ module tb_reseq;
         if (rnd(15) == 0) out_ready <= ~out_ready;
       end else begin
         out_ready <= rnd(99) < pct_ready;
+      end
+
+      if (progress_every > 0 && cycle % progress_every == 0) begin
+        $display("[%0d] taken %0d released %0d skipped %0d held %0d", cycle, model.accepted,
+                 model.released, model.skipped, model.by_handle.size());
       end
 
       // WATCHDOG
@@ -710,6 +716,7 @@ module tb_reseq;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("progress=%d", progress_every)) progress_every = 0;
     model = new();
     cfg = '0;
     cfg.gap_timeout = 16'd400;
@@ -761,7 +768,7 @@ module tb_reseq;
         num_ctx = 2;
         pct_send = 95;
         loss_pm = 5;
-        arrivals_target = 36000;
+        arrivals_target = 44000;
         max_cycles = 200000;
       end
       "dup": begin
@@ -824,6 +831,7 @@ module tb_reseq;
     @(negedge clk);
     @(negedge clk);
     if (waited_init != 0) fail("arrival waiting through init not taken in the first cycle");
+    wait_idle(1000);
 
     case (test_name)
       "r1": test_r1();

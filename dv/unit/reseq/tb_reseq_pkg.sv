@@ -108,6 +108,7 @@ package tb_reseq_pkg;
     longint timeout = 2300;
     longint expiry_slack = 16;  // due timers queued ahead of one another
     bit exact_stash = 1'b0;
+    int merge_window = 32;
 
     // CONTEXT STATE (as taken at the output)
     int next[NumContexts];
@@ -377,6 +378,15 @@ package tb_reseq_pkg;
       if (!gap_open(c)) return;
       any = timer_running(c, sure);
       if (sure) return;
+      // An uncertain start close after another is folded into it, which only widens
+      // what the model allows.
+      if (!(gap_sure && !any) && timers[c].size() > 0 && !timers[c][$].certain
+          && now - timers[c][$].t_start <= merge_window) begin
+        if (seq_dist(seq_add(hi[c], 1), next[c]) > seq_dist(timers[c][$].target, next[c])) begin
+          timers[c][$].target = seq_add(hi[c], 1);
+        end
+        return;
+      end
       timers[c].push_back('{t_start: now, target: seq_add(hi[c], 1), certain: gap_sure && !any,
                             checked: 1'b0});
     endfunction
@@ -483,6 +493,7 @@ package tb_reseq_pkg;
           return;
         end
         a = by_handle[int'(o.handle)];
+        if (now < a.t_acc + 3) fail($sformatf("drop of handle %0d offered before the third cycle", o.handle));
         if (a.ctx != c) fail($sformatf("drop of handle %0d names ctx %0d, taken on ctx %0d", o.handle, c, a.ctx));
         if (a.state != StateDropped) begin
           fail($sformatf("handle %0d (ctx %0d seq %0d) dropped with no drop counted for it", o.handle,
@@ -506,6 +517,7 @@ package tb_reseq_pkg;
           fail($sformatf("ctx %0d: release of handle %0d, which is not held", c, o.handle));
         end else begin
           a = by_handle[int'(o.handle)];
+          if (now < a.t_acc + 3) fail($sformatf("release of handle %0d offered before the third cycle", o.handle));
           if (a.ctx != c || a.seq != m) begin
             fail($sformatf("ctx %0d: released handle %0d (ctx %0d seq %0d), expected sequence %0d",
                            c, o.handle, a.ctx, a.seq, m));
@@ -695,7 +707,8 @@ package tb_reseq_pkg;
           end
         end
       end
-      while (timers[c].size() > 0 && timers[c][0].t_start + 2 * timeout + expiry_slack + due_bound + Win < t) begin
+      while (timers[c].size() > 0 && timers[c][0].t_start + timeout + expiry_slack + due_bound + Win < t
+             && (timers[c][0].checked || !timers[c][0].certain)) begin
         void'(timers[c].pop_front());
       end
 
