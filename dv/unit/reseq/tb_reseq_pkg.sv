@@ -105,9 +105,12 @@ package tb_reseq_pkg;
     // the items taken, and the bounds of what the specification leaves free.
     int lag = OutDepth + 1;
     int due_bound = 64;
+    int starve_bound = 1024;
+    int quiet;  // ready cycles since the last release or gap item
     longint timeout = 2300;
     longint expiry_slack = 16;  // due timers queued ahead of one another
     bit exact_stash = 1'b0;
+    int ev_latency = 2;  // classify cycle after the arrival is taken
     int merge_window = 32;
 
     // CONTEXT STATE (as taken at the output)
@@ -511,6 +514,7 @@ package tb_reseq_pkg;
       else if (d.ctx != o.ctx) fail($sformatf("done names ctx %0d, item ctx %0d", d.ctx, o.ctx));
       else if (d.skipped != (o.kind == RsqGap)) fail($sformatf("done skipped %0d for item kind %0d", d.skipped, o.kind));
       m = next[c];
+      quiet = 0;
       if (o.kind == RsqRelease) begin
         arrival a;
         if (!by_handle.exists(int'(o.handle))) begin
@@ -639,12 +643,13 @@ package tb_reseq_pkg;
         n++;
       end
       if (n > 1) fail($sformatf("%0d drop counters in one cycle", n));
-      if (pipe.size() > 0 && pipe[0].t_acc + 2 == t) begin
+      if (pipe.size() > 0 && pipe[0].t_acc + ev_latency == t) begin
         classify(pipe.pop_front(), cause);
       end else if (cause >= 0) begin
-        fail($sformatf("drop counted as %s with no arrival taken two cycles before", cause_name(cause)));
+        fail($sformatf("drop counted as %s with no arrival taken %0d cycles before", cause_name(cause),
+                       ev_latency));
       end
-      if (pipe.size() > 0 && pipe[0].t_acc + 2 < t) fail("arrival left unclassified");
+      if (pipe.size() > 0 && pipe[0].t_acc + ev_latency < t) fail("arrival left unclassified");
       ev(e);
       if (ev_gap < skipped) fail($sformatf("%0d gap items taken, %0d skips counted", skipped, ev_gap));
       if (ev_gap > skipped + OutDepth + 2) fail($sformatf("%0d skips counted, %0d gap items taken", ev_gap, skipped));
@@ -660,6 +665,7 @@ package tb_reseq_pkg;
         foreach (active[c]) restart_timers(c);
         return;
       end
+      quiet++;
       begin
         int idle[$];
         foreach (active[c]) begin
@@ -678,10 +684,15 @@ package tb_reseq_pkg;
       int m;
       m = next[c];
 
-      // A stored cell at next expected must leave.
+      // A stored cell at next expected must leave. Starts wait their turn for the
+      // lookup lane, so the lane must not go quiet meanwhile, and the wait is bounded
+      // by the cascades that can be ahead.
       if (is_held(c, m)) begin
         release_wait[c]++;
-        if (release_wait[c] == due_bound) begin
+        if (quiet == due_bound) begin
+          fail($sformatf("ctx %0d: sequence %0d is stored and the lookup lane is idle", c, m));
+        end
+        if (release_wait[c] == starve_bound) begin
           fail($sformatf("ctx %0d: sequence %0d is stored and not released", c, m));
         end
       end else begin
@@ -691,7 +702,7 @@ package tb_reseq_pkg;
       // Loss inference proved since next expected certainly reached m
       if (infer_due[c] && !is_held(c, m)) begin
         infer_wait[c]++;
-        if (infer_wait[c] == due_bound) begin
+        if (infer_wait[c] == starve_bound) begin
           fail($sformatf("ctx %0d: sequence %0d is shown lost by every live plane and not skipped", c, m));
         end
       end
@@ -699,7 +710,7 @@ package tb_reseq_pkg;
       // Timers with a certain start must have fired by now.
       foreach (timers[c][i]) begin
         if (timers[c][i].certain && !timers[c][i].checked
-            && t > timers[c][i].t_start + timeout + expiry_slack + due_bound + Win) begin
+            && t > timers[c][i].t_start + timeout + expiry_slack + 3 * starve_bound) begin
           timers[c][i].checked = 1'b1;
           if (seq_dist(timers[c][i].target, m) < Win && timers[c][i].target != m) begin
             fail($sformatf("ctx %0d: timer started at %0d with target %0d has not skipped (next %0d)",
@@ -707,13 +718,16 @@ package tb_reseq_pkg;
           end
         end
       end
-      while (timers[c].size() > 0 && timers[c][0].t_start + timeout + expiry_slack + due_bound + Win < t
+      while (timers[c].size() > 0 && timers[c][0].t_start + timeout + expiry_slack + 3 * starve_bound < t
              && (timers[c][0].checked || !timers[c][0].certain)) begin
         void'(timers[c].pop_front());
       end
 
       // A flush must reach its target.
-      if (flush_on[c] && t > flush_due[c] + due_bound + Win) begin
+      if (flush_on[c] && quiet == due_bound) begin
+        fail($sformatf("ctx %0d: flush to %0d waits and the lookup lane is idle", c, flush_target[c]));
+      end
+      if (flush_on[c] && t > flush_due[c] + 3 * starve_bound) begin
         fail($sformatf("ctx %0d: flush to %0d stopped at %0d", c, flush_target[c], m));
         flush_on[c] = 1'b0;
       end

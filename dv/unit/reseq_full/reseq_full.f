@@ -2,6 +2,8 @@
 rtl/chb_pkg.sv
 rtl/chb_fifo.sv
 rtl/chb_ram_1r1w.sv
+rtl/chb_reseq_queue.sv
+rtl/chb_reseq_table.sv
 rtl/chb_reseq.sv
 dv/unit/reseq/tb_reseq_pkg.sv
 dv/unit/reseq/tb_reseq.sv
