@@ -561,6 +561,30 @@ module tb_reseq;
     if (model.skipped != 0 || model.dropped != 0) fail("R1 sweep skipped or dropped a fabric_cell");
   endtask
 
+  // A copy of a stored cell that arrives when next expected has reached it while its
+  // context waits for the lookup lane: one of the two must be dropped as a duplicate.
+  task automatic test_dup_next();
+    for (int r = 0; r < 8; r++) begin
+      int a;
+      int b;
+      int ma;
+      int mb;
+      int n;
+      a = ctx_base + (2 * r) % num_ctx;
+      b = ctx_base + (2 * r + 1) % num_ctx;
+      ma = model.next[a];
+      mb = model.next[b];
+      n = CellHandles / 2;
+      for (int i = n; i >= 1; i--) put(a, ma + i, i % (NumPlanes - 1), cycle);
+      put(b, mb + 1, 0, cycle);
+      put(a, ma, 0, cycle + n + 4);
+      put(b, mb, 1, cycle + n + 5 + r);
+      put(b, mb + 1, 2, cycle + n + 6 + r);
+      wait_idle(3 * model.timeout + 4 * Win);
+    end
+    if (model.cause_count[CauseDuplicate] != 8) fail("copies at next expected not dropped as duplicates");
+  endtask
+
   // Window edges on an idle context, where next expected is known exactly
   task automatic test_edges();
     int c;
@@ -603,7 +627,7 @@ module tb_reseq;
     while (model.accepted < arrivals_target / 2) @(negedge clk);
     tx_mask[NumPlanes-1] = 1'b0;
     repeat (skew_max + jitter + 4) @(negedge clk);
-    foreach (plane_q[NumPlanes-1][i]) begin
+    for (int i = 0; i < plane_q[NumPlanes-1].size(); i++) begin
       last_lost[plane_q[NumPlanes-1][i].ctx] = plane_q[NumPlanes-1][i].seq;
       lost_any[plane_q[NumPlanes-1][i].ctx] = 1'b1;
       lost_cells++;
@@ -716,7 +740,7 @@ module tb_reseq;
     measure("swapped pairs, arrivals", takes, first_take, last_take, 0.99);
     measure("swapped pairs, releases", rels, first_rel, last_rel, 0.99);
 
-    n = CellHandles - 4;
+    n = CellHandles - 4 < 512 ? CellHandles - 4 : 512;
     m = model.next[c];
     // Three planes only, so loss inference cannot skip the head
     for (int i = n - 1; i >= 1; i--) put(c, m + i, i % (NumPlanes - 1), 0);
@@ -850,7 +874,7 @@ module tb_reseq;
         num_ctx = NumContexts < 512 ? NumContexts : 512;
         if (test_name == "timeouts_default") cfg.gap_timeout = 16'd2300;
       end
-      "r1", "edges", "flush", "report", "tput", "stash": begin
+      "r1", "dup_next", "edges", "flush", "report", "tput", "stash": begin
         pct_send = 0;
         pct_ready = 100;
       end
@@ -888,6 +912,7 @@ module tb_reseq;
 
     case (test_name)
       "r1": test_r1();
+      "dup_next": test_dup_next();
       "edges": test_edges();
       "timeouts", "timeouts_default": test_timeouts(3);
       "inference": test_inference();

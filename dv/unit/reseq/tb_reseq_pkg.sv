@@ -368,7 +368,7 @@ package tb_reseq_pkg;
       bit any;
       any = 1'b0;
       sure = 1'b0;
-      foreach (timers[c][i]) begin
+      for (int i = 0; i < timers[c].size(); i++) begin
         if (timers[c][i].t_start + timeout + expiry_slack >= now) any = 1'b1;
         if (timers[c][i].certain && timers[c][i].t_start + timeout > now) sure = 1'b1;
       end
@@ -396,7 +396,7 @@ package tb_reseq_pkg;
 
     // A timer restarted at an expiry records the highest seen when its turn came.
     function void raise_restarts(int c);
-      foreach (timers[c][i]) begin
+      for (int i = 0; i < timers[c].size(); i++) begin
         if (!timers[c][i].certain && timers[c][i].t_start <= now
             && now <= timers[c][i].t_start + expiry_slack
             && seq_dist(seq_add(hi[c], 1), next[c]) > seq_dist(timers[c][i].target, next[c])) begin
@@ -429,7 +429,7 @@ package tb_reseq_pkg;
       else since = 0;
       e = '0;
       covered = 1'b0;
-      foreach (stored_q[c][i]) begin
+      for (int i = 0; i < stored_q[c].size(); i++) begin
         int d;
         d = seq_dist(stored_q[c][i].seq, m);
         if (stored_q[c][i].t >= since && stored_q[c][i].t <= t_trigger && d >= 1 && d < Win) begin
@@ -567,7 +567,7 @@ package tb_reseq_pkg;
     function void unhold(arrival a);
       int k;
       k = key(a.ctx, a.seq);
-      foreach (held[k][i]) begin
+      for (int i = 0; i < held[k].size(); i++) begin
         if (held[k][i] == a) begin
           held[k].delete(i);
           break;
@@ -590,7 +590,7 @@ package tb_reseq_pkg;
         set_target(c, seq_add(m, 1), SkipInference);
         return;
       end
-      foreach (timers[c][i]) begin
+      for (int i = 0; i < timers[c].size(); i++) begin
         if (timers[c][i].t_start + timeout <= now && seq_dist(m, next[c]) < seq_dist(timers[c][i].target, next[c])
             && seq_dist(timers[c][i].target, next[c]) <= Win) begin
           longint late;
@@ -708,7 +708,7 @@ package tb_reseq_pkg;
       end
 
       // Timers with a certain start must have fired by now.
-      foreach (timers[c][i]) begin
+      for (int i = 0; i < timers[c].size(); i++) begin
         if (timers[c][i].certain && !timers[c][i].checked
             && t > timers[c][i].t_start + timeout + expiry_slack + 3 * starve_bound) begin
           timers[c][i].checked = 1'b1;
