@@ -440,8 +440,10 @@ module tb_reseq;
   assert property (@(posedge clk) disable iff (!rst_n || !armed) out_valid |-> !$isunknown(out))
   else $error("output item unknown");
 
+  // credit_cum is defined for released sequences only.
   ap_done_known :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) done_valid |-> !$isunknown(done))
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    done_valid |-> !$isunknown({done.ctx, done.skipped}) && (done.skipped || !$isunknown(done.credit_cum)))
   else $error("done unknown");
 
   ap_kind :
@@ -784,6 +786,7 @@ module tb_reseq;
     if (!$value$plusargs("progress=%d", progress_every)) progress_every = 0;
     trace = $test$plusargs("trace");
     model = new();
+    model.verbose = trace;
     // For debugging only: the specification places the counter pulse in the classify cycle.
     if (!$value$plusargs("ev_latency=%d", model.ev_latency)) model.ev_latency = 2;
     if (!$value$plusargs("due_bound=%d", model.due_bound)) model.due_bound = 64;
@@ -877,13 +880,16 @@ module tb_reseq;
       "r1", "dup_next", "edges", "flush", "report", "tput", "stash": begin
         pct_send = 0;
         pct_ready = 100;
+        // The long cascade of the throughput test is stored within one timeout.
+        if (test_name == "tput") cfg.gap_timeout = 16'd2300;
       end
       default: fail({"unknown test ", test_name});
     endcase
     model.timeout = longint'(cfg.gap_timeout);
     // One long skip cascade and every other context's window can be ahead in the lane.
     model.starve_bound = 64 + num_ctx * (send_window + 16) + 2 * Win;
-    model.expiry_slack = 16 + num_ctx;
+    // Due timers leave the queue one a cycle, so a turn waits for those ahead of it.
+    model.expiry_slack = 16 + (test_name inside {"timeouts", "timeouts_default"} || num_ctx < 64 ? num_ctx : 64);
     for (int p = 0; p < NumPlanes; p++) skew[p] = rnd(skew_max);
     $display("tb_reseq: test %s seed %0d, %0d contexts, %0d planes, gap timeout %0d", test_name,
              seed, num_ctx, NumPlanes, cfg.gap_timeout);

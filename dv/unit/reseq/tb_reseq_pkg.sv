@@ -86,6 +86,7 @@ package tb_reseq_pkg;
     int target;  // exclusive
     bit certain;
     bit checked;
+    bit restart;  // started at the expiry of another, when its turn came
   } timer_t;
 
   typedef struct {
@@ -112,6 +113,7 @@ package tb_reseq_pkg;
     bit exact_stash = 1'b0;
     int ev_latency = 2;  // classify cycle after the arrival is taken
     int merge_window = 32;
+    bit verbose;
 
     // CONTEXT STATE (as taken at the output)
     int next[NumContexts];
@@ -384,20 +386,20 @@ package tb_reseq_pkg;
       // An uncertain start close after another is folded into it, which only widens
       // what the model allows.
       if (!(gap_sure && !any) && timers[c].size() > 0 && !timers[c][$].certain
-          && now - timers[c][$].t_start <= merge_window) begin
+          && !timers[c][$].restart && now - timers[c][$].t_start <= merge_window) begin
         if (seq_dist(seq_add(hi[c], 1), next[c]) > seq_dist(timers[c][$].target, next[c])) begin
           timers[c][$].target = seq_add(hi[c], 1);
         end
         return;
       end
       timers[c].push_back('{t_start: now, target: seq_add(hi[c], 1), certain: gap_sure && !any,
-                            checked: 1'b0});
+                            checked: 1'b0, restart: 1'b0});
     endfunction
 
     // A timer restarted at an expiry records the highest seen when its turn came.
     function void raise_restarts(int c);
       for (int i = 0; i < timers[c].size(); i++) begin
-        if (!timers[c][i].certain && timers[c][i].t_start <= now
+        if (timers[c][i].restart && timers[c][i].t_start <= now
             && now <= timers[c][i].t_start + expiry_slack
             && seq_dist(seq_add(hi[c], 1), next[c]) > seq_dist(timers[c][i].target, next[c])) begin
           timers[c][i].target = seq_add(hi[c], 1);
@@ -411,7 +413,7 @@ package tb_reseq_pkg;
       for (int i = 0; i < n; i++) begin
         if (timers[c][i].t_start + timeout == now && gap_open(c)) begin
           timers[c].push_back('{t_start: now, target: seq_add(hi[c], 1), certain: 1'b0,
-                                checked: 1'b0});
+                                checked: 1'b0, restart: 1'b1});
         end
       end
     endfunction
@@ -597,6 +599,8 @@ package tb_reseq_pkg;
           late = now - timers[c][i].t_start - timeout;
           if (late < timeout_late_min) timeout_late_min = late;
           if (late > timeout_late_max) timeout_late_max = late;
+          if (verbose) $display("[%0d] ctx %0d seq %0d skip by timer started %0d target %0d restart %0d certain %0d",
+                                now, c, m, timers[c][i].t_start, timers[c][i].target, timers[c][i].restart, timers[c][i].certain);
           skip_kind_count[SkipTimeout]++;
           set_target(c, timers[c][i].target, SkipTimeout);
           return;
