@@ -441,9 +441,12 @@ module tb_reseq;
   else $error("output item unknown");
 
   // credit_cum is defined for released sequences only.
+  logic done_defined;
+  assign done_defined = !$isunknown({done.ctx, done.skipped})
+                        && (done.skipped || !$isunknown(done.credit_cum));
+
   ap_done_known :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-    done_valid |-> !$isunknown({done.ctx, done.skipped}) && (done.skipped || !$isunknown(done.credit_cum)))
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) done_valid |-> done_defined)
   else $error("done unknown");
 
   ap_kind :
@@ -469,12 +472,21 @@ module tb_reseq;
     rpt_pipe.delete();
     for (int c = 0; c < NumContexts; c++) begin
       send_seq[c] = 0;
+      send_cum[c] = 32'(rnd(65535));
       lost_any[c] = 1'b0;
       spray[c] = rnd(NumPlanes - 1);
     end
   endtask
 
-  // An arrival, a flush and a report wait through the reset and the init walk.
+  // The init walk writes one context a cycle.
+  task automatic check_init(longint released_at);
+    wait (init_done);
+    @(negedge clk);
+    $display("init walk took %0d cycles", cycle - released_at);
+    if (cycle - released_at > NumContexts + 8) fail("init walk longer than one cycle per context");
+  endtask
+
+  // An arrival waits through the reset and the init walk.
   task automatic do_reset(int length);
     @(negedge clk);
     rst_n = 1'b0;
@@ -494,8 +506,7 @@ module tb_reseq;
     rst_n = 1'b1;
     in_reset = 1'b0;
     resets_done++;
-    wait (init_done);
-    @(negedge clk);
+    check_init(cycle);
     @(negedge clk);
     if (waited_init != 0) fail("arrival waiting through init not taken in the first cycle");
   endtask
@@ -910,8 +921,7 @@ module tb_reseq;
     put(ctx_base, 0, 0, 0);
     send_seq[ctx_base] = 1;
     waited_init = -1;
-    wait (init_done);
-    @(negedge clk);
+    check_init(cycle);
     @(negedge clk);
     if (waited_init != 0) fail("arrival waiting through init not taken in the first cycle");
     wait_idle(1000);

@@ -513,8 +513,8 @@ package tb_reseq_pkg;
         return;
       end
       if (!done_valid) fail($sformatf("ctx %0d: item of kind %0d taken with no done pulse", c, o.kind));
-      else if (d.ctx != o.ctx) fail($sformatf("done names ctx %0d, item ctx %0d", d.ctx, o.ctx));
-      else if (d.skipped != (o.kind == RsqGap)) fail($sformatf("done skipped %0d for item kind %0d", d.skipped, o.kind));
+      else if (d.ctx !== o.ctx) fail($sformatf("done names ctx %0d, item ctx %0d", d.ctx, o.ctx));
+      else if (d.skipped !== (o.kind == RsqGap)) fail($sformatf("done skipped %0d for item kind %0d", d.skipped, o.kind));
       m = next[c];
       quiet = 0;
       if (o.kind == RsqRelease) begin
