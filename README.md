@@ -107,6 +107,17 @@ expected failures.
 | `segmenter:latency` | Start of a 1,500-byte packet in to its first cell out takes 13 cycles in the segmenter against the plan's 8-cycle share of the 48-cycle budget; most of it is the admission round trip. |
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
+| `reseq:random` | The counter pulse of a dropped arrival comes in cycle t + 3, one cycle after the classify cycle t + 2 in which the resequencer note places it, so the testbench cannot pair it with the arrival taken in cycle t. Seen first on an out-of-window arrival taken in cycle 31 of `reseq:edges`: pulse in cycle 34 instead of 33. |
+| `reseq:random_seed2` | Counter pulse one cycle late, as `reseq:random`. |
+| `reseq:bursts` | Counter pulse one cycle late, as `reseq:random`. |
+| `reseq:wrap` | Counter pulse one cycle late, as `reseq:random`. |
+| `reseq:dup` | Counter pulse one cycle late, as `reseq:random`. |
+| `reseq:dup_next` | Counter pulse one cycle late, as `reseq:random`. |
+| `reseq:edges` | Counter pulse one cycle late, as `reseq:random`. |
+| `reseq:flush` | Counter pulse one cycle late, as `reseq:random`. |
+| `reseq:reset` | Counter pulse one cycle late, as `reseq:random`. |
+| `reseq_full:planes` | Counter pulse one cycle late, as `reseq:random`. |
+| `reseq_full:stash` | Counter pulse one cycle late, as `reseq:random`. |
 
 Weaknesses found by tests, probes or reasoning, and features not built yet:
 
@@ -119,6 +130,7 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | low-buffer watermark | Not built (design review R2 and P4). |
 | gap timeout over many gaps | Not built (design review P5). |
 | timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in 8 of 13 units: segmenter by 11.5 ns (pool group close), link receive and transmit by 1.4 and 1.2 ns (the bit-serial CRC-32C function), spray by 1.2 ns, VOQ manager by 297 ps, request and credit by 155 ps, egress scheduler by 66 ps and egress credit by 34 ps. `doc/timing.rst` has the paths. `make synth` of the whole block needs more than 15 GB and has not completed. |
+| resequencer loss inference | Evidence bits clear whenever next expected moves, so a gap whose later cells all arrived before next expected reached it, from a source whose window is then full, is skipped only by its gap timeout. `reseq:inference` saw this for 3 of 375 lost cells. |
 | segmenter flush | A flush clears the reservations of requests made up to 2 cycles before it is announced, so cells of a packet requested just before can arrive without a reservation. Found by reasoning, not simulated. |
 | empty cells | After a refused or flushed request the segmenter may send cells with a fill of 0 to meet an admitted count. No test joins the segmenter to the VOQ manager and reassembler on such cells. |
 | system testbench | Written from the specification and run against the RTL by `make test-system`, which CI does not run yet. Its runs fail today, the first seen cause being the credit assertion above, so the top-level targets are neither met nor measured. |
