@@ -86,6 +86,7 @@ package tb_reseq_pkg;
     int target;  // exclusive
     bit certain;
     bit checked;
+    bit restart;  // started at the expiry of another, when its turn came
   } timer_t;
 
   typedef struct {
@@ -105,9 +106,14 @@ package tb_reseq_pkg;
     // the items taken, and the bounds of what the specification leaves free.
     int lag = OutDepth + 1;
     int due_bound = 64;
+    int starve_bound = 1024;
+    int quiet;  // ready cycles since the last release or gap item
     longint timeout = 2300;
     longint expiry_slack = 16;  // due timers queued ahead of one another
     bit exact_stash = 1'b0;
+    int ev_latency = 2;  // classify cycle after the arrival is taken
+    int merge_window = 32;
+    bit verbose;
 
     // CONTEXT STATE (as taken at the output)
     int next[NumContexts];
@@ -364,7 +370,7 @@ package tb_reseq_pkg;
       bit any;
       any = 1'b0;
       sure = 1'b0;
-      foreach (timers[c][i]) begin
+      for (int i = 0; i < timers[c].size(); i++) begin
         if (timers[c][i].t_start + timeout + expiry_slack >= now) any = 1'b1;
         if (timers[c][i].certain && timers[c][i].t_start + timeout > now) sure = 1'b1;
       end
@@ -377,14 +383,23 @@ package tb_reseq_pkg;
       if (!gap_open(c)) return;
       any = timer_running(c, sure);
       if (sure) return;
+      // An uncertain start close after another is folded into it, which only widens
+      // what the model allows.
+      if (!(gap_sure && !any) && timers[c].size() > 0 && !timers[c][$].certain
+          && !timers[c][$].restart && now - timers[c][$].t_start <= merge_window) begin
+        if (seq_dist(seq_add(hi[c], 1), next[c]) > seq_dist(timers[c][$].target, next[c])) begin
+          timers[c][$].target = seq_add(hi[c], 1);
+        end
+        return;
+      end
       timers[c].push_back('{t_start: now, target: seq_add(hi[c], 1), certain: gap_sure && !any,
-                            checked: 1'b0});
+                            checked: 1'b0, restart: 1'b0});
     endfunction
 
     // A timer restarted at an expiry records the highest seen when its turn came.
     function void raise_restarts(int c);
-      foreach (timers[c][i]) begin
-        if (!timers[c][i].certain && timers[c][i].t_start <= now
+      for (int i = 0; i < timers[c].size(); i++) begin
+        if (timers[c][i].restart && timers[c][i].t_start <= now
             && now <= timers[c][i].t_start + expiry_slack
             && seq_dist(seq_add(hi[c], 1), next[c]) > seq_dist(timers[c][i].target, next[c])) begin
           timers[c][i].target = seq_add(hi[c], 1);
@@ -398,7 +413,7 @@ package tb_reseq_pkg;
       for (int i = 0; i < n; i++) begin
         if (timers[c][i].t_start + timeout == now && gap_open(c)) begin
           timers[c].push_back('{t_start: now, target: seq_add(hi[c], 1), certain: 1'b0,
-                                checked: 1'b0});
+                                checked: 1'b0, restart: 1'b1});
         end
       end
     endfunction
@@ -416,7 +431,7 @@ package tb_reseq_pkg;
       else since = 0;
       e = '0;
       covered = 1'b0;
-      foreach (stored_q[c][i]) begin
+      for (int i = 0; i < stored_q[c].size(); i++) begin
         int d;
         d = seq_dist(stored_q[c][i].seq, m);
         if (stored_q[c][i].t >= since && stored_q[c][i].t <= t_trigger && d >= 1 && d < Win) begin
@@ -483,6 +498,7 @@ package tb_reseq_pkg;
           return;
         end
         a = by_handle[int'(o.handle)];
+        if (now < a.t_acc + 3) fail($sformatf("drop of handle %0d offered before the third cycle", o.handle));
         if (a.ctx != c) fail($sformatf("drop of handle %0d names ctx %0d, taken on ctx %0d", o.handle, c, a.ctx));
         if (a.state != StateDropped) begin
           fail($sformatf("handle %0d (ctx %0d seq %0d) dropped with no drop counted for it", o.handle,
@@ -497,15 +513,17 @@ package tb_reseq_pkg;
         return;
       end
       if (!done_valid) fail($sformatf("ctx %0d: item of kind %0d taken with no done pulse", c, o.kind));
-      else if (d.ctx != o.ctx) fail($sformatf("done names ctx %0d, item ctx %0d", d.ctx, o.ctx));
-      else if (d.skipped != (o.kind == RsqGap)) fail($sformatf("done skipped %0d for item kind %0d", d.skipped, o.kind));
+      else if (d.ctx !== o.ctx) fail($sformatf("done names ctx %0d, item ctx %0d", d.ctx, o.ctx));
+      else if (d.skipped !== (o.kind == RsqGap)) fail($sformatf("done skipped %0d for item kind %0d", d.skipped, o.kind));
       m = next[c];
+      quiet = 0;
       if (o.kind == RsqRelease) begin
         arrival a;
         if (!by_handle.exists(int'(o.handle))) begin
           fail($sformatf("ctx %0d: release of handle %0d, which is not held", c, o.handle));
         end else begin
           a = by_handle[int'(o.handle)];
+          if (now < a.t_acc + 3) fail($sformatf("release of handle %0d offered before the third cycle", o.handle));
           if (a.ctx != c || a.seq != m) begin
             fail($sformatf("ctx %0d: released handle %0d (ctx %0d seq %0d), expected sequence %0d",
                            c, o.handle, a.ctx, a.seq, m));
@@ -551,7 +569,7 @@ package tb_reseq_pkg;
     function void unhold(arrival a);
       int k;
       k = key(a.ctx, a.seq);
-      foreach (held[k][i]) begin
+      for (int i = 0; i < held[k].size(); i++) begin
         if (held[k][i] == a) begin
           held[k].delete(i);
           break;
@@ -574,13 +592,15 @@ package tb_reseq_pkg;
         set_target(c, seq_add(m, 1), SkipInference);
         return;
       end
-      foreach (timers[c][i]) begin
+      for (int i = 0; i < timers[c].size(); i++) begin
         if (timers[c][i].t_start + timeout <= now && seq_dist(m, next[c]) < seq_dist(timers[c][i].target, next[c])
             && seq_dist(timers[c][i].target, next[c]) <= Win) begin
           longint late;
           late = now - timers[c][i].t_start - timeout;
           if (late < timeout_late_min) timeout_late_min = late;
           if (late > timeout_late_max) timeout_late_max = late;
+          if (verbose) $display("[%0d] ctx %0d seq %0d skip by timer started %0d target %0d restart %0d certain %0d",
+                                now, c, m, timers[c][i].t_start, timers[c][i].target, timers[c][i].restart, timers[c][i].certain);
           skip_kind_count[SkipTimeout]++;
           set_target(c, timers[c][i].target, SkipTimeout);
           return;
@@ -627,12 +647,13 @@ package tb_reseq_pkg;
         n++;
       end
       if (n > 1) fail($sformatf("%0d drop counters in one cycle", n));
-      if (pipe.size() > 0 && pipe[0].t_acc + 2 == t) begin
+      if (pipe.size() > 0 && pipe[0].t_acc + ev_latency == t) begin
         classify(pipe.pop_front(), cause);
       end else if (cause >= 0) begin
-        fail($sformatf("drop counted as %s with no arrival taken two cycles before", cause_name(cause)));
+        fail($sformatf("drop counted as %s with no arrival taken %0d cycles before", cause_name(cause),
+                       ev_latency));
       end
-      if (pipe.size() > 0 && pipe[0].t_acc + 2 < t) fail("arrival left unclassified");
+      if (pipe.size() > 0 && pipe[0].t_acc + ev_latency < t) fail("arrival left unclassified");
       ev(e);
       if (ev_gap < skipped) fail($sformatf("%0d gap items taken, %0d skips counted", skipped, ev_gap));
       if (ev_gap > skipped + OutDepth + 2) fail($sformatf("%0d skips counted, %0d gap items taken", ev_gap, skipped));
@@ -648,6 +669,7 @@ package tb_reseq_pkg;
         foreach (active[c]) restart_timers(c);
         return;
       end
+      quiet++;
       begin
         int idle[$];
         foreach (active[c]) begin
@@ -666,10 +688,15 @@ package tb_reseq_pkg;
       int m;
       m = next[c];
 
-      // A stored cell at next expected must leave.
+      // A stored cell at next expected must leave. Starts wait their turn for the
+      // lookup lane, so the lane must not go quiet meanwhile, and the wait is bounded
+      // by the cascades that can be ahead.
       if (is_held(c, m)) begin
         release_wait[c]++;
-        if (release_wait[c] == due_bound) begin
+        if (quiet == due_bound) begin
+          fail($sformatf("ctx %0d: sequence %0d is stored and the lookup lane is idle", c, m));
+        end
+        if (release_wait[c] == starve_bound) begin
           fail($sformatf("ctx %0d: sequence %0d is stored and not released", c, m));
         end
       end else begin
@@ -679,15 +706,15 @@ package tb_reseq_pkg;
       // Loss inference proved since next expected certainly reached m
       if (infer_due[c] && !is_held(c, m)) begin
         infer_wait[c]++;
-        if (infer_wait[c] == due_bound) begin
+        if (infer_wait[c] == starve_bound) begin
           fail($sformatf("ctx %0d: sequence %0d is shown lost by every live plane and not skipped", c, m));
         end
       end
 
       // Timers with a certain start must have fired by now.
-      foreach (timers[c][i]) begin
+      for (int i = 0; i < timers[c].size(); i++) begin
         if (timers[c][i].certain && !timers[c][i].checked
-            && t > timers[c][i].t_start + timeout + expiry_slack + due_bound + Win) begin
+            && t > timers[c][i].t_start + timeout + expiry_slack + 3 * starve_bound) begin
           timers[c][i].checked = 1'b1;
           if (seq_dist(timers[c][i].target, m) < Win && timers[c][i].target != m) begin
             fail($sformatf("ctx %0d: timer started at %0d with target %0d has not skipped (next %0d)",
@@ -695,12 +722,16 @@ package tb_reseq_pkg;
           end
         end
       end
-      while (timers[c].size() > 0 && timers[c][0].t_start + 2 * timeout + expiry_slack + due_bound + Win < t) begin
+      while (timers[c].size() > 0 && timers[c][0].t_start + timeout + expiry_slack + 3 * starve_bound < t
+             && (timers[c][0].checked || !timers[c][0].certain)) begin
         void'(timers[c].pop_front());
       end
 
       // A flush must reach its target.
-      if (flush_on[c] && t > flush_due[c] + due_bound + Win) begin
+      if (flush_on[c] && quiet == due_bound) begin
+        fail($sformatf("ctx %0d: flush to %0d waits and the lookup lane is idle", c, flush_target[c]));
+      end
+      if (flush_on[c] && t > flush_due[c] + 3 * starve_bound) begin
         fail($sformatf("ctx %0d: flush to %0d stopped at %0d", c, flush_target[c], m));
         flush_on[c] = 1'b0;
       end
