@@ -403,7 +403,9 @@ a report carries the bytes used or returned so far and the next send sequence. T
 destination releases reservations by the difference between successive cumulative
 values, in sequence order, so a skipped cell is covered by the next value it sees.
 
-These rules belong to parts that are not built yet and hold for them:
+The following rules hold. The resequencer's share of the first and third is built, and
+the rest, with the path that brings report next send sequences to the resequencer, is
+not built yet:
 
 * A report's next send sequence starts the gap timeout of a context whose last cells
   were lost, so the open packet is discarded and its reservation released even when no

@@ -198,6 +198,21 @@ a plane leaving the receive-live mask, output backpressure, the pending-gap FIFO
 context has one timer) and port conflicts between an insert read and a lookup read in
 one bank, which the plan's one insert and one lookup per cycle rules out.
 
+The RTL departs from the model where many contexts share the pipeline, and these parts
+are not model-checked:
+
+* One lookup lane serves all contexts. Its context's state sits in registers beside a
+  second register for the context that waits for the lane, and further contexts wait in
+  a start queue. The model's context never waits for the lane.
+* The table keeps two copies of each way, one read by inserts and one by lookups, so an
+  insert read and a lookup read never meet on one port.
+* A timer does not stop when its gap closes. It stays in the timer queue, and on expiry
+  the context skips only if next expected is still behind the recorded target, then
+  starts a new timer if a gap is open. The model stops and restarts its one timer in
+  place.
+* A report's next send sequence raises the highest seen only when it is at most one
+  window ahead of next expected, as the model assumes of every report.
+
 Assumptions the design must keep
 --------------------------------
 
@@ -208,8 +223,8 @@ Assumptions the design must keep
 * A cell is delivered or dropped by the fabric before its flow has sent another
   ``2^14 - SeqWindow`` (12,288) cells. A cell later than that is classified in the
   window and stored as a future cell (C5).
-* The resequencer learns each report's ``next_seq`` (C4). ``chb_reseq`` has no port for
-  it yet.
+* The resequencer learns each report's ``next_seq`` (C4). ``chb_reseq`` takes it on
+  ``rpt_i``, which the top level does not drive yet.
 * The answer needs the responder's grants issued to 21 bits, because the requester sets
   ``credit_cum`` to that count times 2,048 modulo ``2^32``. The hello needs the fresh
   flag, and the offer must be a message type of its own, since a stale answer read as an

@@ -156,8 +156,18 @@ lookup of ``next + 1`` is issued, so a cascade releases one cell per cycle until
 first miss. A miss ends the cascade unless a skip is pending (below).
 
 A context needs a cascade when next expected moves while it has stored cells, or when a
-skip is pending. If another context holds the lookup lane, the context waits in a queue
-of start requests (one entry per context at most) and is started once the lane is idle.
+skip is pending. The lane holds the state of its context in registers, and one more
+context can wait beside it in a second register. The waiting context takes the lane in
+the cycle the lane's lookup misses without a skip, unless the operation being classified
+in that cycle writes the context RAM, in which case it moves at the next such chance. A
+context that needs the lane while both registers are taken joins the start queue (one
+entry per context at most). A queued start is taken into the arrival lane only while the
+waiting register is empty, and it is queued again if the lane is still busy when it is
+classified.
+
+A cascade keeps the lane until it misses, so a waiting context has no fixed bound on its
+wait. A skip cascade over the whole window (a flush or timeout to ``next + W``) holds
+the lane for 4,096 cycles.
 
 Within a cycle the lookup lane acts first and the arrival lane sees its result. An
 arrival on the cascade context is classified against next expected after the cycle's
@@ -183,9 +193,11 @@ cascade. A new target replaces a pending one only when it is further ahead.
 * Gap timeout. When an operation leaves a context with a gap and no timer, a timer
   starts: its context and start time join the timer queue, and the context records
   ``highest + 1`` as the timer's target. Timers leave the queue in the order they
-  started, each once ``gap_timeout`` cycles have passed. If next expected is then still
-  behind the recorded target, the target becomes the skip target. A context whose gap
-  is still open afterwards starts a new timer at once, at its current highest seen.
+  started, each once ``gap_timeout`` cycles have passed, as an operation of the arrival
+  lane. If next expected is then still behind the recorded target, the target becomes
+  the skip target. If the context still has a gap after this operation (highest seen at
+  or above next expected, a pending skip not counted), a new timer starts at once with
+  the current highest seen.
 * Report. ``rpt_i.next_seq - 1`` becomes the highest seen when it is ahead of it and
   ``0 < (next_seq - next) mod 2^14 <= W``, so a flow whose last cells were lost forms a
   gap and its timer starts.
@@ -194,11 +206,13 @@ cascade. A new target replaces a pending one only when it is further ahead.
   Otherwise the flush has no effect. Stored cells below the target are released, so no
   entry is stranded.
 
-The timer counts in cycles. ``gap_timeout`` resets to 2,300 (4 us at 575 MHz). A skip
-by timeout starts no earlier than ``gap_timeout`` cycles after the operation that
-started the timer reached the classify stage. A gap that forms while an earlier timer
-of its context runs is covered by the next timer, so it is skipped within twice the
-timeout plus the queueing delay.
+The timer counts in cycles. ``gap_timeout`` resets to 2,300 (4 us at 575 MHz). A timer
+started by the operation classified in cycle ``s`` leaves the queue in cycle
+``s + gap_timeout`` at the earliest. It then waits behind due timers ahead of it (the
+queue gives one every other cycle), takes the arrival lane and is classified two cycles
+later, and its skip cascade starts when its context gets the lookup lane (above). A gap
+that forms while an earlier timer of its context runs is covered by the next timer, so
+it is skipped within twice the timeout plus these waits.
 
 Timing
 ------
@@ -209,10 +223,17 @@ issued in ``u`` releases in ``u + 1``, offered from ``u + 2``. Flushes and repor
 the arrival slot and are classified two cycles after they are taken.
 
 The arrival lane takes one operation per cycle, chosen in the order: due timer, queued
-cascade start, flush, report, arrival. The lookup lane issues one lookup per cycle.
-Both lanes stop taking work when the eight-entry output queue could overflow with the
-items in flight, so with ``out_ready_i`` held high and no timer or start waiting, one
-arrival is taken every cycle.
+cascade start, flush, report, arrival. A flush or report is first noted in a register,
+so it is taken one cycle after it is presented at the earliest, and from then on it
+holds off arrivals until it is taken. All three readies come from registers. The lookup
+lane issues one lookup per cycle. Both lanes stop taking work when the eight-entry
+output queue could overflow with the items in flight, so with ``out_ready_i`` held high
+and no timer, start, flush or report waiting, one arrival is taken every cycle.
+
+Every stored cell is released through the lookup lane, so under reordering the
+sustained arrival rate depends on how many arrivals find stored cells behind them and on
+the length of each cascade. A lane change costs the miss that ends a cascade and one
+cycle to issue the next context's first lookup.
 
 Reset and init
 --------------
@@ -252,7 +273,8 @@ Where requests meet
 Counters
 --------
 
-``ev_o`` pulses once per event, in the cycle the arrival or lookup is classified.
+``ev_o`` pulses once per event. A drop is counted in the cycle its arrival is
+classified, and a skip one cycle after the compare of its lookup.
 
 .. list-table::
    :header-rows: 1

@@ -78,7 +78,11 @@ Results by unit
 ---------------
 
 The figures below are from ``make synth-units``. Area is in square microns and
-includes the macros. Slack is the worst setup slack in ps.
+includes the macros. Slack is the worst setup slack in ps. The ``chb_reseq`` row is
+from a later run of that unit alone, through the same synthesis script and settings
+(``tools/README.rst``). Its worst path runs from the lookup compare through the
+arrival classification to the drop counter output, which the specification places in
+the classify cycle.
 
 .. list-table::
    :header-rows: 1
@@ -155,12 +159,12 @@ includes the macros. Slack is the worst setup slack in ps.
      - ``eval_cand_q[0]/QN``
      - ``o1_mirror_valid/D``
    * - ``chb_reseq``
-     - 1,409
-     - 16
-     - 4,595
-     - 8
-     - ``s1_arr_q[63]/QN``
-     - ``u_ctx_ram.g_macro.g_row[10].g_col[0].u_tile/wdata_in[27]``
+     - 34,583
+     - 88
+     - 29,176
+     - 0
+     - ``u_table.l1_key_q[0]/QN``
+     - ``ev_o[4]``
    * - ``chb_segmenter``
      - 1,576,305
      - 145

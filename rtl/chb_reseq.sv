@@ -614,6 +614,7 @@ module chb_reseq
 
   // RELEASE NOTICE AND COUNTERS
   rsq_ev_t ev;
+  logic skip_count_q;
 
   assign done_valid_o = out_pop && (head.out.kind != RsqDrop);
   assign done_o = '{
@@ -628,7 +629,14 @@ module chb_reseq
     ev.late = a2_arrival && !l_hit_arrival && is_late;
     ev.out_of_window = a2_arrival && !l_hit_arrival && is_outside;
     ev.stash_full = is_full;
-    ev.gap_skip = l_skip;
+    ev.gap_skip = skip_count_q;
+  end
+
+  // The skip count comes a cycle after its lookup compare, which is too deep to reach an
+  // output in the same cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) skip_count_q <= 1'b0;
+    else skip_count_q <= l_skip;
   end
 
   assign ev_o = ev;

@@ -124,11 +124,11 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | area | issue |
 |---|---|
 | credit and spray | The spray scheduler lets a flow win more decisions in flight than the request and credit unit's `deep` flag covers, and the unit may defer an eligibility update after a departure without bound. At full load a single flow can overdraw credit; the system testbench saw the credit assertion fire. |
-| resequencer | Only the in-order form is built. A cell that arrives ahead of the next expected one is dropped, so any reordering across planes stalls its context until the hashed table and gap recovery are built. Duplicates are counted as late. |
 | pair resync | Not built. Contexts leave reset expecting sequence 0, so a system is reset as a whole, and the reset of one adapter is not recovered. The protocol model's counterexamples need a separate offer message type, a fresh flag and a 21-bit grant count in the resync answer, and a quiet time covering a fabric round trip. |
-| loss of a flow's last cells | Not built: the resequencer has no input for a report's next send sequence (design review P2). |
+| loss of a flow's last cells | The resequencer takes a report's next send sequence on its own input and starts the gap timer from it (design review P2), but nothing drives that input at the top level yet, so a flow's lost last cells are skipped only when a later cell arrives. |
+| resequencer lookup lane | One cascade runs at a time. A context whose next expected cell is stored waits while another context cascades, up to 4,096 cycles behind a skip across the whole window, and under heavy reordering the lane, not the table, limits the sustained arrival rate. Found by reasoning and a directed run in the proof build, not by a committed test. |
+| resequencer flush | The flush input (the skip cascade of pair resync, design review R9) is built and tied off at the top level, because pair resync is not built. |
 | low-buffer watermark | Not built (design review R2 and P4). |
-| gap timeout over many gaps | Not built (design review P5). |
 | timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in 8 of 13 units: segmenter by 11.5 ns (pool group close), link receive and transmit by 1.4 and 1.2 ns (the bit-serial CRC-32C function), spray by 1.2 ns, VOQ manager by 297 ps, request and credit by 155 ps, egress scheduler by 66 ps and egress credit by 34 ps. `doc/timing.rst` has the paths. `make synth` of the whole block needs more than 15 GB and has not completed. |
 | resequencer loss inference | Evidence bits clear whenever next expected moves, so a gap whose later cells all arrived before next expected reached it, from a source whose window is then full, is skipped only by its gap timeout. `reseq:inference` saw this for 3 of 375 lost cells. |
 | segmenter flush | A flush clears the reservations of requests made up to 2 cycles before it is announced, so cells of a packet requested just before can arrive without a reservation. Found by reasoning, not simulated. |
