@@ -24,8 +24,8 @@ yet.
      - high
      - Lookups compare with inserts not yet written and a pending match is a hit. An
        insert whose sequence equals next expected at write time is released.
-     - resequencer pipeline model (``make model``); the RTL is in its in-order form, so
-       the unit test waits for the hashed table
+     - resequencer pipeline model (``make model``); ``reseq:r1`` (back-to-back
+       ``m + 1``, ``m`` and an arrival meeting the cascade head) and ``reseq:dup_next``
    * - R2
      - Many contexts each hold part of a jumbo packet. The egress buffer fills with
        incomplete packets, granting stops and nothing completes.
@@ -76,15 +76,19 @@ yet.
        reservation a second time and the buffer later overflows.
      - high
      - Reservations are released by differences of cumulative byte counts in
-       sequence order, so a sequence number releases at most once.
-     - not run yet (duplication test with idle reservation check)
+       sequence order, so a sequence number releases at most once. The resequencer
+       gives one ``seq_done`` per released or skipped sequence number, in sequence
+       order, and none for a drop.
+     - ``reseq:dup`` checks one notice per sequence number in the unit; the top-level
+       duplication test is not run yet
    * - R9
      - Software resync overwrites next expected, stranding stored cells and later
        releasing a stale entry into the new stream.
      - high
      - Contexts move to a new next expected only through the skip cascade and start
        unsynchronized after reset.
-     - resequencer pipeline model; resync test not run yet
+     - resequencer pipeline model; ``reseq:flush`` drives the resequencer's flush
+       through the skip cascade; resync test not run yet
    * - R10
      - Resync zeroes cumulative grant counts, so a grant sent before the resync later
        gives credit that no reservation covers.
@@ -130,7 +134,8 @@ yet.
      - The next send sequence in refresh reports starts the gap timeout. A source
        whose reports stop for a set time has its open packets discarded and its
        reservations released.
-     - not built yet
+     - ``reseq:report`` in the unit; the report path to the resequencer and the source
+       timeout are not built yet
    * - P3
      - A unicast packet starts in the beat that ends a multicast packet and is mixed
        into the replayed copies' VOQ stream, or overtakes them.
@@ -153,4 +158,4 @@ yet.
      - high
      - When a gap timer starts it records the highest sequence seen, and on expiry
        every sequence still missing up to that value is skipped in one cascade.
-     - resequencer pipeline model; not built yet in RTL
+     - resequencer pipeline model; ``reseq:timeouts`` and ``reseq_full:timeouts_default``
