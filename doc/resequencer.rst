@@ -158,8 +158,9 @@ first miss. A miss ends the cascade unless a skip is pending (below).
 A context needs a cascade when next expected moves while it has stored cells, or when a
 skip is pending. The lane holds the state of its context in registers, and one more
 context can wait beside it in a second register. The waiting context takes the lane in
-the cycle the lane's lookup misses without a skip, unless the operation being classified
-in that cycle writes the context RAM, in which case it moves at the next such chance. A
+the first cycle the lane is free (its lookup missed without a skip, or it has none to
+compare), unless the operation being classified in that cycle writes the context RAM, in
+which case it moves at the next such chance. A
 context that needs the lane while both registers are taken joins the start queue (one
 entry per context at most). A queued start is taken into the arrival lane only while the
 waiting register is empty, and it is queued again if the lane is still busy when it is
