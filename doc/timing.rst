@@ -80,10 +80,12 @@ Results by unit
 The figures below are from ``make synth-units``. Area is in square microns and
 includes the macros. Slack is the worst setup slack in ps. The rows of the link units,
 the reassembler, the egress scheduler, ``chb_voq_mgr``, ``chb_egress_credit``,
-``chb_plane_health``, ``chb_req_credit`` and ``chb_spray`` come from runs of those units
-alone with the same script, file list and settings, made after their last changes. The
-worst path of ``chb_spray`` is the departure strobe, which passes the dequeue answer
-straight through and so spends both port budgets.
+``chb_plane_health``, ``chb_req_credit``, ``chb_spray`` and ``chb_reseq`` come from runs of
+those units alone with the same script, file list and settings, made after their last
+changes. The worst path of ``chb_spray`` is the departure strobe, which passes the
+dequeue answer straight through and so spends both port budgets. The worst path of
+``chb_reseq`` runs from the lookup compare through the arrival classification to the
+drop counter output, which the specification places in the classify cycle.
 
 .. list-table::
    :header-rows: 1
@@ -160,12 +162,12 @@ straight through and so spends both port budgets.
      - ``u_lane.o2_voq[2]/QN``
      - ``u_lane.o2_seq[27]/D``
    * - ``chb_reseq``
-     - 1,409
-     - 16
-     - 4,595
-     - 8
-     - ``s1_arr_q[63]/QN``
-     - ``u_ctx_ram.g_macro.g_row[10].g_col[0].u_tile/wdata_in[27]``
+     - 34,583
+     - 88
+     - 29,176
+     - 0
+     - ``u_table.l1_key_q[0]/QN``
+     - ``ev_o[4]``
    * - ``chb_segmenter``
      - 370,134
      - 255

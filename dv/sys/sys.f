@@ -38,6 +38,8 @@ rtl/chb_credit_lane.sv
 rtl/chb_credit_report.sv
 rtl/chb_req_credit.sv
 rtl/chb_reseq.sv
+rtl/chb_reseq_queue.sv
+rtl/chb_reseq_table.sv
 rtl/chb_rst_sync.sv
 rtl/chb_seg_cellbuf.sv
 rtl/chb_seg_crc.sv

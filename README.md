@@ -97,6 +97,8 @@ delay target and recovery within 20 us) have not been measured yet.
 | control message latency of a hot pair, 255 destinations pending | 452 cycles worst | 600 (stated bound) | `make test TESTS=dv/unit/ctrl_engine` (`hot_pair`) |
 | credit message model | 1,079,720 states, no error | | `make model` |
 | resequencer pipeline model | 1,149,713 states, no error | | `make model` |
+| resequencer, in-order and swapped-pair arrivals and releases | 1.000 per cycle | 1 per cycle (burst) | `make test TESTS=dv/unit/reseq` (`tput`) |
+| resequencer cascade from the table, full build | 512 releases in 513 cycles | 1 per cycle | `make test TESTS=dv/unit/reseq_full` (`tput`) |
 
 ## Known issues
 
@@ -113,12 +115,13 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 
 | area | issue |
 |---|---|
-| resequencer | Only the in-order form is built. A cell that arrives ahead of the next expected one is dropped, so any reordering across planes stalls its context until the hashed table and gap recovery are built. Duplicates are counted as late. |
 | pair resync | Not built. Contexts leave reset expecting sequence 0, so a system is reset as a whole, and the reset of one adapter is not recovered. The protocol model's counterexamples need a separate offer message type, a fresh flag and a 21-bit grant count in the resync answer, and a quiet time covering a fabric round trip. |
-| loss of a flow's last cells | Not built: the resequencer has no input for a report's next send sequence (design review P2). |
+| loss of a flow's last cells | The resequencer takes a report's next send sequence on its own input and starts the gap timer from it (design review P2), but nothing drives that input at the top level yet, so a flow's lost last cells are skipped only when a later cell arrives. |
+| resequencer lookup lane | One cascade runs at a time. A context whose next expected cell is stored waits while another context cascades, up to 4,096 cycles behind a skip across the whole window, and under heavy reordering the lane, not the table, limits the sustained arrival rate. Found by reasoning and a directed run in the proof build, not by a committed test. |
+| resequencer flush | The flush input (the skip cascade of pair resync, design review R9) is built and tied off at the top level, because pair resync is not built. |
 | low-buffer watermark | Not built (design review R2 and P4). |
-| gap timeout over many gaps | Not built (design review P5). |
 | timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in the segmenter alone, by 11.1 ns: its pool places three operations in series in one cycle. `doc/timing.rst` has the path. `make synth` of the whole block needs more than 15 GB and has not completed. |
+| resequencer loss inference | Evidence bits clear whenever next expected moves, so a gap whose later cells all arrived before next expected reached it, from a source whose window is then full, is skipped only by its gap timeout. `reseq:inference` saw this for 3 of 375 lost cells. |
 | egress length bound | The egress scheduler charges a requested packet at the longest packet its queue has held since it was last empty, until the packet's length arrives. A queue that mixes short and long packets and never empties gets fewer packets in flight (110 bytes per cycle in the unit's `imix` run, against 120 with the earlier running estimate, which did not hold the pause bound). |
 | system testbench | Written from the specification and run against the RTL by `make test-system`, which CI does not run yet. Its runs failed, the first seen cause being the credit assertion, which the dequeue tokens between the request and credit unit and the spray scheduler now rule out by construction. The system runs have not been repeated since, so the top-level targets are neither met nor measured. |
 | coverage, formal, mutants | Line and branch coverage, the SymbiYosys proofs and the mutation runs are not part of CI yet. The 30 mutation rows are drawn in `dv/mutants/mutants.tsv`. |
