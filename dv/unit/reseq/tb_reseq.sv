@@ -692,7 +692,7 @@ module tb_reseq;
       wait_idle(3 * model.timeout + 4 * Win);
     end
     pct_ready = 100;
-    if (model.skip_kind_count[SkipTimeout] == 0 && model.skipped == 0) fail("no flush skipped");
+    if (model.skip_kind_count[SkipFlush] == 0) fail("no sequence skipped by a flush");
   endtask
 
   // A flow's last cells lost: its report's next send sequence forms the gap.
