@@ -85,7 +85,6 @@ package tb_reseq_pkg;
     longint t_start;
     int target;  // exclusive
     bit certain;
-    bit checked;
     bit restart;  // started at the expiry of another, when its turn came
   } timer_t;
 
@@ -370,8 +369,10 @@ package tb_reseq_pkg;
       bit any;
       any = 1'b0;
       sure = 1'b0;
-      for (int i = 0; i < timers[c].size(); i++) begin
-        if (timers[c][i].t_start + timeout + expiry_slack >= now) any = 1'b1;
+      // Starts are kept in order, so only the newest few can still run.
+      for (int i = timers[c].size() - 1; i >= 0; i--) begin
+        if (timers[c][i].t_start + timeout + expiry_slack < now) break;
+        any = 1'b1;
         if (timers[c][i].certain && timers[c][i].t_start + timeout > now) sure = 1'b1;
       end
       return any;
@@ -393,14 +394,14 @@ package tb_reseq_pkg;
         return;
       end
       timers[c].push_back('{t_start: now, target: seq_add(hi[c], 1), certain: gap_sure && !any,
-                            checked: 1'b0, restart: 1'b0});
+                            restart: 1'b0});
     endfunction
 
     // A timer restarted at an expiry records the highest seen when its turn came.
     function void raise_restarts(int c);
-      for (int i = 0; i < timers[c].size(); i++) begin
+      for (int i = timers[c].size() - 1; i >= 0; i--) begin
+        if (timers[c][i].t_start + expiry_slack < now) break;
         if (timers[c][i].restart && timers[c][i].t_start <= now
-            && now <= timers[c][i].t_start + expiry_slack
             && seq_dist(seq_add(hi[c], 1), next[c]) > seq_dist(timers[c][i].target, next[c])) begin
           timers[c][i].target = seq_add(hi[c], 1);
         end
@@ -410,10 +411,11 @@ package tb_reseq_pkg;
     function void restart_timers(int c);
       int n;
       n = timers[c].size();
-      for (int i = 0; i < n; i++) begin
+      for (int i = n - 1; i >= 0; i--) begin
+        if (timers[c][i].t_start + timeout < now) break;
         if (timers[c][i].t_start + timeout == now && gap_open(c)) begin
           timers[c].push_back('{t_start: now, target: seq_add(hi[c], 1), certain: 1'b0,
-                                checked: 1'b0, restart: 1'b1});
+                                restart: 1'b1});
         end
       end
     endfunction
@@ -711,19 +713,13 @@ package tb_reseq_pkg;
         end
       end
 
-      // Timers with a certain start must have fired by now.
-      for (int i = 0; i < timers[c].size(); i++) begin
-        if (timers[c][i].certain && !timers[c][i].checked
-            && t > timers[c][i].t_start + timeout + expiry_slack + 3 * starve_bound) begin
-          timers[c][i].checked = 1'b1;
-          if (seq_dist(timers[c][i].target, m) < Win && timers[c][i].target != m) begin
-            fail($sformatf("ctx %0d: timer started at %0d with target %0d has not skipped (next %0d)",
-                           c, timers[c][i].t_start, timers[c][i].target, m));
-          end
+      // Timers with a certain start must have fired by now. Older starts are no
+      // longer needed to explain a skip.
+      while (timers[c].size() > 0 && t > timers[c][0].t_start + timeout + expiry_slack + 3 * starve_bound) begin
+        if (timers[c][0].certain && seq_dist(timers[c][0].target, m) < Win && timers[c][0].target != m) begin
+          fail($sformatf("ctx %0d: timer started at %0d with target %0d has not skipped (next %0d)",
+                         c, timers[c][0].t_start, timers[c][0].target, m));
         end
-      end
-      while (timers[c].size() > 0 && timers[c][0].t_start + timeout + expiry_slack + 3 * starve_bound < t
-             && (timers[c][0].checked || !timers[c][0].certain)) begin
         void'(timers[c].pop_front());
       end
 
