@@ -899,8 +899,8 @@ module tb_reseq;
     model.timeout = longint'(cfg.gap_timeout);
     // One long skip cascade and every other context's window can be ahead in the lane.
     model.starve_bound = 64 + num_ctx * (send_window + 16) + 2 * Win;
-    // Due timers leave the queue one a cycle, so a turn waits for those ahead of it.
-    model.expiry_slack = 16 + (test_name inside {"timeouts", "timeouts_default"} || num_ctx < 64 ? num_ctx : 64);
+    // Due timers leave the queue one every other cycle, so a turn waits for those ahead of it.
+    model.expiry_slack = 16 + 2 * (test_name inside {"timeouts", "timeouts_default"} || num_ctx < 64 ? num_ctx : 64);
     for (int p = 0; p < NumPlanes; p++) skew[p] = rnd(skew_max);
     $display("tb_reseq: test %s seed %0d, %0d contexts, %0d planes, gap timeout %0d", test_name,
              seed, num_ctx, NumPlanes, cfg.gap_timeout);
