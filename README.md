@@ -107,17 +107,6 @@ expected failures.
 | `segmenter:latency` | Start of a 1,500-byte packet in to its first cell out takes 13 cycles in the segmenter against the plan's 8-cycle share of the 48-cycle budget; most of it is the admission round trip. |
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
-| `reseq:random` | The counter pulse of a dropped arrival comes in cycle t + 3, one cycle after the classify cycle t + 2 in which the resequencer note places it, so the testbench cannot pair it with the arrival taken in cycle t. Seen first on an out-of-window arrival taken in cycle 31 of `reseq:edges`: pulse in cycle 34 instead of 33. |
-| `reseq:random_seed2` | Counter pulse one cycle late, as `reseq:random`. |
-| `reseq:bursts` | Counter pulse one cycle late, as `reseq:random`. |
-| `reseq:wrap` | Counter pulse one cycle late, as `reseq:random`. |
-| `reseq:dup` | Counter pulse one cycle late, as `reseq:random`. |
-| `reseq:dup_next` | Counter pulse one cycle late, as `reseq:random`. |
-| `reseq:edges` | Counter pulse one cycle late, as `reseq:random`. |
-| `reseq:flush` | Counter pulse one cycle late, as `reseq:random`. |
-| `reseq:reset` | Counter pulse one cycle late, as `reseq:random`. |
-| `reseq_full:planes` | Counter pulse one cycle late, as `reseq:random`. |
-| `reseq_full:stash` | Counter pulse one cycle late, as `reseq:random`. |
 
 Weaknesses found by tests, probes or reasoning, and features not built yet:
 
