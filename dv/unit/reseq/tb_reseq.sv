@@ -798,8 +798,6 @@ module tb_reseq;
     trace = $test$plusargs("trace");
     model = new();
     model.verbose = trace;
-    // For debugging only: the specification places the counter pulse in the classify cycle.
-    if (!$value$plusargs("ev_latency=%d", model.ev_latency)) model.ev_latency = 2;
     if (!$value$plusargs("due_bound=%d", model.due_bound)) model.due_bound = 64;
     cfg = '0;
     cfg.gap_timeout = 16'd400;
