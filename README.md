@@ -119,7 +119,7 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | resequencer flush | The flush input (the skip cascade of pair resync, design review R9) is built and tied off at the top level, because pair resync is not built. |
 | low-buffer watermark | Not built (design review R2 and P4). |
 | timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in 8 of 13 units: segmenter by 11.5 ns (pool group close), link receive and transmit by 1.4 and 1.2 ns (the bit-serial CRC-32C function), spray by 1.2 ns, VOQ manager by 297 ps, request and credit by 155 ps, egress scheduler by 66 ps and egress credit by 34 ps. `doc/timing.rst` has the paths. `make synth` of the whole block needs more than 15 GB and has not completed. |
-| resequencer loss inference | Evidence bits clear whenever next expected moves, so a gap whose later cells all arrived before next expected reached it, from a source whose window is then full, is skipped only by its gap timeout. `reseq:inference` saw this for 3 of 375 lost cells. |
+| resequencer loss inference | Evidence bits clear whenever next expected moves, so a gap whose later cells all arrived before next expected reached it, from a source whose window is then full, is skipped only by its gap timeout. An exploratory run with an 8-context, 12-cell source window saw this for 3 of 375 lost cells; `reseq:inference` (4 contexts, 16-cell window) needed no timeout. |
 | segmenter flush | A flush clears the reservations of requests made up to 2 cycles before it is announced, so cells of a packet requested just before can arrive without a reservation. Found by reasoning, not simulated. |
 | empty cells | After a refused or flushed request the segmenter may send cells with a fill of 0 to meet an admitted count. No test joins the segmenter to the VOQ manager and reassembler on such cells. |
 | system testbench | Written from the specification and run against the RTL by `make test-system`, which CI does not run yet. Its runs fail today, the first seen cause being the credit assertion above, so the top-level targets are neither met nor measured. |
