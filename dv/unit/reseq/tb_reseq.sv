@@ -692,7 +692,7 @@ module tb_reseq;
       wait_idle(3 * model.timeout + 4 * Win);
     end
     pct_ready = 100;
-    if (model.skip_kind_count[SkipTimeout] == 0 && model.skipped == 0) fail("no flush skipped");
+    if (model.skip_kind_count[SkipFlush] == 0) fail("no sequence skipped by a flush");
   endtask
 
   // A flow's last cells lost: its report's next send sequence forms the gap.
@@ -798,8 +798,6 @@ module tb_reseq;
     trace = $test$plusargs("trace");
     model = new();
     model.verbose = trace;
-    // For debugging only: the specification places the counter pulse in the classify cycle.
-    if (!$value$plusargs("ev_latency=%d", model.ev_latency)) model.ev_latency = 2;
     if (!$value$plusargs("due_bound=%d", model.due_bound)) model.due_bound = 64;
     cfg = '0;
     cfg.gap_timeout = 16'd400;
@@ -899,8 +897,8 @@ module tb_reseq;
     model.timeout = longint'(cfg.gap_timeout);
     // One long skip cascade and every other context's window can be ahead in the lane.
     model.starve_bound = 64 + num_ctx * (send_window + 16) + 2 * Win;
-    // Due timers leave the queue one a cycle, so a turn waits for those ahead of it.
-    model.expiry_slack = 16 + (test_name inside {"timeouts", "timeouts_default"} || num_ctx < 64 ? num_ctx : 64);
+    // Due timers leave the queue one every other cycle, so a turn waits for those ahead of it.
+    model.expiry_slack = 16 + 2 * (test_name inside {"timeouts", "timeouts_default"} || num_ctx < 64 ? num_ctx : 64);
     for (int p = 0; p < NumPlanes; p++) skew[p] = rnd(skew_max);
     $display("tb_reseq: test %s seed %0d, %0d contexts, %0d planes, gap timeout %0d", test_name,
              seed, num_ctx, NumPlanes, cfg.gap_timeout);
