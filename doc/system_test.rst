@@ -45,6 +45,11 @@ APB master
   presented in the first cycle after it. It checks that every access completes in its
   access phase.
 
+In every run but ``latency`` each host source also queues one 1,500-byte packet
+during reset, so a start is presented in the first cycle after reset ends. The
+source checks that ready stays low in reset, and the packet must be taken once the
+adapter is ready and delivered like any other.
+
 Configuration
 -------------
 
@@ -135,6 +140,9 @@ Tests
 
    * - run
      - stimulus and pass condition
+   * - ``single``
+     - one flow from adapter 0 to port 0 of adapter 1 at 400 Gb/s, 1,500 bytes, ports
+       at their reset rate; zero loss and 99 %
    * - ``a2a_64`` .. ``a2a_imix``
      - all-to-all at 400 Gb/s per source, self included, 4 ports, one class, equal plane
        delays; zero loss and 99 % throughput
@@ -163,6 +171,20 @@ Tests
      - 1e-4 each of header flip, payload flip, drop, duplicate and misroute
    * - ``ctrl_loss``
      - 1e-3 of control cells dropped and 1e-3 corrupted; zero data loss and 99 %
+   * - ``flush``
+     - adapter 0 sends 9,216-byte packets to port 0 of adapter 1 at 150 Gb/s against a
+       100 Gb/s port, so its VOQ holds a backlog and grants are in flight; background
+       traffic elsewhere at 200 Gb/s. The VOQ is flushed over APB while a packet to it is
+       in progress, and the source falls to 80 Gb/s. Packets of the flow that start more
+       than 64 cycles after the flush, and every other packet, must be delivered; the
+       flush must remove cells and cut the packet in progress
+   * - ``overload``
+     - sources 0 to 2 at 250 Gb/s each to port 0 of adapter 3, IMIX; admission refusals
+       must occur and every one is counted exactly
+   * - ``pack_edge_228``, ``pack_edge_110``
+     - all-to-all at 300 Gb/s with 228- or 110-byte packets, so packed packets end on
+       the last payload byte of a cell (every cell, or every second); at least one such
+       end must be seen, zero loss
    * - ``plane_pull``
      - plane 5 pulled at full load; loss allowed for packets in flight, 400 Gb/s back
        within 20 us
@@ -172,14 +194,24 @@ Tests
      - 90 % uniform load, 8 classes, Poisson IMIX, ports at 100 Gb/s; p99 excess at most
        3 us per class
 
+The flush test cannot check that reservations and outstanding credit return to their
+idle values, because the specification exposes neither in a register. It checks
+instead that the flushed VOQ keeps being granted, so that every packet after the
+flush is delivered. The plane models reject every data cell with a ``fill`` of 0, so
+refused, flushed and errored packets (``overload``, ``flush``, ``host_errors``) are
+checked to leave no cell without payload.
+
 A run can override its load, sizes, window, delays and fault rates with plusargs
 (``+rate``, ``+size``, ``+warm``, ``+measure``, ``+delay``, ``+corrupt_ppb`` and
 others in ``tb_sys``). A cycle watchdog ends a hung test as a failure.
 
-Loopback build
---------------
+CI set
+------
 
-``dv/sys/loopback.f`` builds the same testbench around a behavioural adapter in
-``dv/sys/sys_loopback_adapter.sv``, without packing or credit, to test the models and
-the reference model against each other. Its runs are in ``dv/sys/loopback.runs``. It
-says nothing about the design.
+``make test`` runs the folder ``dv/sys_ci``, which builds the same testbench under the
+top ``tb_sys_ci`` and runs the short set in ``dv/sys_ci/runs``. Its runs keep the
+measurement windows to a few thousand cycles so that the set fits the CI budget. The
+full-length runs are in ``dv/sys/runs`` and are started by ``make test-system``.
+Random initial state is exercised by every Verilator run (random reset of every
+variable) and by the ``rand_init`` run in the event-driven simulator (two-state
+random start of every flop of the adapters).

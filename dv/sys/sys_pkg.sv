@@ -226,12 +226,14 @@ package sys_pkg;
     bit spray_check = 1'b1;
     bit allow_adm_drop, allow_src_gap;
     bit track_cells;
+    bit first_transfer = 1'b1;
 
     // STATE
     int errors;
     longint release_at[SysAdapters];
     longint tol_until[SysAdapters];
     longint tol_all_until = -1;
+    longint tol_stream[int unsigned];
     sys_apb_req apb_q[SysAdapters][$];
     sys_pkt inject[SysAdapters][$];
     sys_pkt first_after_reset[SysAdapters];
@@ -264,10 +266,10 @@ package sys_pkg;
     longint cell_dup[SysAdapters], cell_lost_data[SysAdapters];
     longint xoff_worst = -1, pause_worst = -1;
     longint xoff_rises, pause_rises;
+    longint edge_ends;
     longint faults_injected[string];
     longint got_cnt[SysAdapters][string];
     bit counters_read[SysAdapters];
-    longint lb_cnt[SysAdapters][string];
 
     function new();
       foreach (src_gbps[a]) begin
@@ -302,6 +304,9 @@ package sys_pkg;
       pkts[p.id] = p;
       sent_pkts[p.src][p.kind]++;
       if (now < tol_until[p.src] || now < tol_until[p.dst] || now < tol_all_until) p.tolerant = 1'b1;
+      if (tol_stream.exists(stream_key(p.src, p.dst, p.cls)) &&
+          now < tol_stream[stream_key(p.src, p.dst, p.cls)])
+        p.tolerant = 1'b1;
       if (p.kind == KindRunt) return;
       f = p.flow();
       if (!ingress_q.exists(f)) begin
@@ -353,6 +358,20 @@ package sys_pkg;
       end
       if (adapter < 0) tol_all_until = end_cycle;
       else tol_until[adapter] = end_cycle;
+    endfunction
+
+    // Packets of one flow, such as a flushed VOQ, may be lost up to end_cycle.
+    function void tolerate_stream(int src, int dst, int cls, longint end_cycle);
+      int unsigned k;
+      k = stream_key(src, dst, cls);
+      foreach (ingress_q[f]) begin
+        foreach (ingress_q[f].q[i]) begin
+          sys_pkt p = ingress_q[f].q[i];
+          if (stream_key(p.src, p.dst, p.cls) == k) p.tolerant = 1'b1;
+        end
+      end
+      if (streams.exists(k) && streams[k].pkt != null) streams[k].pkt.tolerant = 1'b1;
+      tol_stream[k] = end_cycle;
     endfunction
 
     function void lose(sys_pkt p, string why);
@@ -594,6 +613,7 @@ package sys_pkg;
             n = s.left;
           end
           consume(s, pay, 0, n);
+          if (s.left == 0 && n == PayloadBytes) edge_ends++;
           if (s.left == 0) finish(s, h.cont_bad);
           else if (fo != OffsetNone) begin
             fail($sformatf("flow %0d->%0d class %0d sequence %0d starts a packet %0d bytes early",
@@ -642,6 +662,7 @@ package sys_pkg;
         n = (s.left < fill - pos) ? s.left : fill - pos;
         consume(s, pay, pos, n);
         pos += n;
+        if (s.left == 0 && pos == PayloadBytes) edge_ends++;
         if (s.left == 0) finish(s, 1'b0);
       end
 
@@ -984,6 +1005,7 @@ package sys_pkg;
                lf, li, lost_tolerant, lost_source_gap, nb);
       $display("RESULT xoff rises=%0d worst_start_cycles=%0d bound=%0d", xoff_rises, xoff_worst, XoffBound);
       $display("RESULT pause rises=%0d worst_start_cycles=%0d bound=%0d", pause_rises, pause_worst, PauseBound);
+      $display("RESULT packing packets_ending_on_last_payload_byte=%0d", edge_ends);
       foreach (faults_injected[kind]) $display("RESULT fault kind=%s cells=%0d", kind, faults_injected[kind]);
     endfunction
   endclass

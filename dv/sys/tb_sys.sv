@@ -1,9 +1,3 @@
-`ifdef SYS_LOOPBACK
-`define SYS_ADAPTER sys_loopback_adapter
-`else
-`define SYS_ADAPTER chb_fabric_adapter
-`endif
-
 module tb_sys;
   import chb_pkg::*;
   import sys_pkg::*;
@@ -52,7 +46,7 @@ module tb_sys;
 
   // ADAPTERS AND HOST MODELS
   for (genvar a = 0; a < SysAdapters; a++) begin : g_adapter
-    `SYS_ADAPTER u_adapter (
+    chb_fabric_adapter u_adapter (
       .clk_i(clk),
       .rst_ni(rst_n[a]),
       .adapter_id_i(8'(a)),
@@ -183,6 +177,7 @@ module tb_sys;
   // REGISTER MAP
   localparam logic [15:0] RegId = 16'h0000;
   localparam logic [15:0] RegStatus = 16'h0004;
+  localparam logic [15:0] RegFlush = 16'h0010;
   localparam logic [15:0] RegGlb = 16'h0100;
   localparam logic [15:0] RegPhClean = 16'h013C;
   localparam logic [15:0] RegEcsRate = 16'h0200;
@@ -211,7 +206,6 @@ module tb_sys;
   endfunction
 
   task automatic configure(int a);
-`ifndef SYS_LOOPBACK
     logic [31:0] glb, back;
     glb = (32'(SysAdapters) << 16) | 32'h1;
     reg_write(a, RegGlb, glb);
@@ -222,7 +216,6 @@ module tb_sys;
     end
     reg_read(a, RegGlb, back);
     if (back != glb) env.fail($sformatf("adapter %0d GLB reads %08h after writing %08h", a, back, glb));
-`endif
   endtask
 
   // Queued before reset ends, so it is presented in the first cycle after reset.
@@ -231,15 +224,12 @@ module tb_sys;
     bit slverr;
     apb(a, 1'b0, RegId, '0, rdata, slverr);
     $display("RESULT apb_first_cycle adapter=%0d rdata=%08h slverr=%0d", a, rdata, slverr);
-`ifndef SYS_LOOPBACK
     if (slverr || rdata != IdValue)
       env.fail($sformatf("adapter %0d ID read in the first cycle after reset gave %08h, pslverr %0d", a,
                          rdata, slverr));
-`endif
   endtask
 
   task automatic apb_errors(int a);
-`ifndef SYS_LOOPBACK
     logic [31:0] rdata;
     bit slverr;
     apb(a, 1'b1, RegId, 32'hFFFF_FFFF, rdata, slverr);
@@ -248,12 +238,10 @@ module tb_sys;
     if (!slverr) env.fail($sformatf("adapter %0d read of unmapped %04h gave no pslverr", a, RegUnmapped));
     apb(a, 1'b0, RegId, '0, rdata, slverr);
     if (slverr || rdata != IdValue) env.fail($sformatf("adapter %0d ID reads %08h after a refused write", a, rdata));
-`endif
   endtask
 
   // Waits for init done, every plane in the spray mask and receive live on every link.
   task automatic wait_planes();
-`ifndef SYS_LOOPBACK
     logic [31:0] status;
     longint limit;
     limit = env.now + 200000;
@@ -267,18 +255,10 @@ module tb_sys;
       if (status[0] !== 1'b1 || status[8+:NumPlanes] !== '1 || status[16+:NumPlanes] !== '1)
         env.fail($sformatf("adapter %0d STATUS %08h: not every plane joined", a, status));
     end
-`endif
   endtask
 
   // Counter names follow the expected counts of the reference model.
   task automatic read_counters(int a);
-`ifdef SYS_LOOPBACK
-    longint want[SysAdapters][string];
-    longint names[string];
-    env.expected_counts(want);
-    names = want[a];
-    foreach (names[name]) env.got_cnt[a][name] = env.lb_cnt[a].exists(name) ? env.lb_cnt[a][name] : 0;
-`else
     logic [31:0] c[LinkCounters+NumPlanes*16];
     string link_names[9];
     link_names = '{"framing", "hdr_crc", "pay_crc", "bad_type", "not_self", "bad_src", "bad_plane",
@@ -296,6 +276,7 @@ module tb_sys;
     env.got_cnt[a]["missing_eop"] = c[4];
     env.got_cnt[a]["host_err"] = c[5];
     env.got_cnt[a]["ingress_drop"] = c[6] + c[7];
+    env.got_cnt[a]["flush_cut"] = c[7];
     env.got_cnt[a]["mc_empty"] = c[8];
     env.got_cnt[a]["flush_cells"] = c[24];
     env.got_cnt[a]["msg_malformed"] = c[32];
@@ -316,7 +297,6 @@ module tb_sys;
       for (int l = 0; l < NumPlanes; l++) sum += c[LinkCounters+16*l+k];
       env.got_cnt[a][link_names[k]] = sum;
     end
-`endif
     env.counters_read[a] = 1'b1;
   endtask
 
@@ -325,11 +305,43 @@ module tb_sys;
   // run starts from random values.
   task automatic reset_all(int cycles);
     #100 rst_n = '0;
+    if (env.first_transfer) first_packets();
     repeat (cycles) @(posedge clk);
     foreach (env.release_at[a]) env.release_at[a] = env.now + 1;
     @(posedge clk);
     rst_n <= '1;
   endtask
+
+  // Queued during reset, so each source presents a start in the first cycle after it.
+  function automatic void first_packets();
+    for (int a = 0; a < SysAdapters; a++) begin
+      sys_pkt p;
+      p = new();
+      p.id = {8'(a), 8'hF1, 16'd0};
+      p.src = a;
+      p.dst = (a + 1) % SysAdapters;
+      p.port = env.src_ports[a].size() > 0 ? env.src_ports[a][0] : 0;
+      p.cls = env.src_classes[a].size() > 0 ? env.src_classes[a][0] : 0;
+      p.kind = KindGood;
+      p.decl_len = 1500;
+      p.wire_len = 1500;
+      env.inject[a].push_back(p);
+    end
+  endfunction
+
+  function automatic void check_first_transfers();
+    for (int a = 0; a < SysAdapters; a++) begin
+      sys_pkt p;
+      p = env.first_after_reset[a];
+      if (p == null) begin
+        env.fail($sformatf("adapter %0d host start not presented in the first cycle after reset", a));
+      end else begin
+        $display("RESULT first_transfer adapter=%0d accepted_after=%0d delivered=%0d", a,
+                 p.sop_in - env.release_at[a], p.delivered);
+        if (p.sop_in < 0) env.fail($sformatf("adapter %0d never took the start presented after reset", a));
+      end
+    end
+  endfunction
 
   task automatic reset_one(int a, int cycles, longint tolerate_after);
     @(posedge clk);
@@ -519,6 +531,31 @@ module tb_sys;
     sources(1'b0);
   endtask
 
+  // The flush meets a jumbo packet in progress to the VOQ and grants still in flight
+  // for its backlog. Packets of the flow that start after it must all be delivered.
+  task automatic test_flush();
+    longint flush_at, limit;
+    int unsigned voq;
+    env.win_start = env.now + env.warm;
+    env.win_end = env.win_start + env.measure;
+    env.tolerate_stream(0, 1, 0, env.win_end + env.drain);
+    sources(1'b1);
+    repeat (env.warm + env.measure / 3) @(posedge clk);
+    limit = env.now + 20000;
+    while (env.now < limit && !(g_adapter[0].u_src.cur != null && g_adapter[0].u_src.cur.dst == 1 &&
+                                g_adapter[0].u_src.cur.cls == 0 && g_adapter[0].u_src.cur_sent >= 2048))
+      @(posedge clk);
+    if (env.now >= limit) env.fail("no packet of the flushed VOQ was in progress at the flush");
+    voq = (1 << ClassIdW) | 0;
+    flush_at = env.now;
+    reg_write(0, RegFlush, 32'h8000_0000 | 32'(voq));
+    env.tolerate_stream(0, 1, 0, env.now + 64);
+    env.src_gbps[0] = 80.0;
+    $display("RESULT flush adapter=0 voq=%0d cycle=%0d", voq, flush_at);
+    while (env.now < env.win_end) @(posedge clk);
+    sources(1'b0);
+  endtask
+
   task automatic test_plane_pull();
     longint pull_at, back;
     real offered;
@@ -544,6 +581,39 @@ module tb_sys;
     set_all_to_all(400.0, 4, 1);
     case (env.test)
       "a2a": ;
+      "single": begin
+        foreach (env.src_dests[a]) env.src_dests[a].delete();
+        env.src_dests[0] = {1};
+        env.src_ports[0] = {0};
+        env.src_classes[0] = {0};
+        env.port_gbps[0] = 400.0;
+        size = "1500";
+      end
+      "pack_edge": begin
+        set_all_to_all(300.0, 4, 1);
+        size = "228";
+      end
+      "overload": begin
+        for (int a = 0; a < SysAdapters; a++) begin
+          env.src_dests[a].delete();
+          env.src_ports[a] = {0};
+          env.src_gbps[a] = 250.0;
+          if (a < 3) env.src_dests[a].push_back(3);
+        end
+        env.port_gbps[0] = 400.0;
+        env.allow_adm_drop = 1'b1;
+        size = "imix";
+      end
+      "flush": begin
+        set_all_to_all(200.0, 4, 1);
+        for (int a = 1; a < SysAdapters; a++) env.src_ports[a] = {1, 2, 3};
+        env.src_dests[0] = {1};
+        env.src_ports[0] = {0};
+        env.src_gbps[0] = 150.0;
+        env.port_gbps[0] = 100.0;
+        env.allow_src_gap = 1'b1;
+        size = "9216";
+      end
       "converge": begin
         for (int a = 0; a < SysAdapters; a++) begin
           env.src_dests[a].delete();
@@ -696,6 +766,7 @@ module tb_sys;
         end
       join_none
     end
+    if (env.test == "latency") env.first_transfer = 1'b0;
     reset_all(env.test == "rand_init" ? 2 : 20);
     wait_host_ready();
     apb_errors(0);
@@ -708,10 +779,12 @@ module tb_sys;
       "latency": test_latency();
       "reset_one": test_reset_one();
       "plane_pull": test_plane_pull();
+      "flush": test_flush();
       default: run_window();
     endcase
     drain();
     for (int a = 0; a < SysAdapters; a++) read_counters(a);
+    if (env.first_transfer) check_first_transfers();
 
     env.final_check();
     if (env.test != "latency") begin
@@ -719,11 +792,22 @@ module tb_sys;
       env.report_p99(env.test == "load90" ? P99TargetUs : 0.0);
     end
     if (env.test == "a2a" || env.test == "converge" || env.test == "faults" ||
-        env.test == "ctrl_loss" || env.test == "skew")
+        env.test == "ctrl_loss" || env.test == "skew" || env.test == "single")
       env.check_throughput(0.99);
     env.report_losses();
+    if (env.test == "pack_edge" && env.edge_ends == 0)
+      env.fail("no packet ended on the last payload byte of a cell");
+    if (env.test == "overload" && env.got_cnt[0]["ingress_drop"] + env.got_cnt[1]["ingress_drop"] +
+        env.got_cnt[2]["ingress_drop"] == 0)
+      env.fail("no packet was refused at admission");
+    if (env.test == "flush") begin
+      $display("RESULT flush cells_removed=%0d packets_cut=%0d", env.got_cnt[0]["flush_cells"],
+               env.got_cnt[0]["flush_cut"]);
+      if (env.got_cnt[0]["flush_cells"] == 0) env.fail("the flush removed no cell");
+      if (env.got_cnt[0]["flush_cut"] == 0) env.fail("the flush cut no packet in progress");
+    end
     if (env.test == "xoff" && env.xoff_rises == 0) env.fail("the planes never raised xoff");
-    exact = env.test != "reset_one" && env.test != "plane_pull";
+    exact = env.test != "reset_one" && env.test != "plane_pull" && env.test != "flush";
     env.compare_counts(exact);
     if (env.errors > 0) begin
       $display("TEST FAILED: %0d errors", env.errors);
