@@ -24,7 +24,7 @@ $(BUILDS:%=lint-%): lint-%:
 test:
 	bash dv/run_tests.sh $(BUILD)/test $(SIM_SCRIPT) $(TESTS)
 
-# SYSTEM TESTS (four adapters through the plane models; not in CI yet)
+# SYSTEM TESTS (four adapters through the plane models, full-length runs; CI runs the short set in dv/sys_ci)
 test-system:
 	JOBS=3 bash dv/run_tests.sh $(BUILD)/test-system $(SIM_SCRIPT) dv/sys
 

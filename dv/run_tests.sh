@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Runs test folders (by default every dv/unit/*) in both simulators.
+# Runs test folders (by default every dv/unit/* and the system CI set dv/sys_ci) in both simulators.
 # Usage: run_tests.sh BUILD_DIR SIM_SCRIPT [FOLDER...]
 # JOBS runs in parallel (6); RUN_LIMIT is the wall-clock limit of one run in seconds (900).
 set -u
@@ -8,7 +8,7 @@ sim=$2
 shift 2
 folders=("$@")
 if [ ${#folders[@]} -eq 0 ]; then
-  folders=($(ls -d dv/unit/*/ 2>/dev/null | sed 's:/$::'))
+  folders=($(ls -d dv/unit/*/ dv/sys_ci/ 2>/dev/null | sed 's:/$::'))
 fi
 export JOBS=${JOBS:-6}
 export RUN_LIMIT=${RUN_LIMIT:-900}

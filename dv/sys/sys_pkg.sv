@@ -559,6 +559,12 @@ package sys_pkg;
       s.next_seq = (s.next_seq + bestd) % SeqMod;
     endfunction
 
+    // The packets sent during init may find a plane not yet reachable and skip it, so
+    // the balance check counts from the start of traffic.
+    function void spray_restart();
+      foreach (streams[k]) foreach (streams[k].on_plane[q]) streams[k].on_plane[q] = 0;
+    endfunction
+
     function void flush_streams();
       foreach (streams[k]) advance(streams[k], 1'b1);
     endfunction

@@ -473,7 +473,7 @@ module tb_sys;
       p.decl_len = 1500;
       p.wire_len = 1500;
       env.inject[src].push_back(p);
-      limit = env.now + 20000;
+      limit = env.now + 8000;
       while (!p.delivered && env.now < limit) @(posedge clk);
       if (!p.delivered) begin
         env.fail({"latency packet ", p.name(), " not delivered"});
@@ -498,7 +498,7 @@ module tb_sys;
                            first - credit_wait));
       if (to_eop > 64 + skew)
         env.fail($sformatf("packet %0d took %0d cycles from last cell in to end of packet out", k, to_eop));
-      repeat (3000) @(posedge clk);
+      repeat (2000) @(posedge clk);
     end
   endtask
 
@@ -739,6 +739,7 @@ module tb_sys;
     if ($value$plusargs("ctrl_drop_ppb=%d", v)) env.ctrl_drop_ppb = v;
     if ($value$plusargs("bubble=%d", v)) foreach (env.bubble_permille[p]) env.bubble_permille[p] = v;
     if ($value$plusargs("tx_stall=%d", v)) env.tx_stall_permille = v;
+    if ($value$plusargs("first_transfer=%d", v)) env.first_transfer = v != 0;
   endtask
 
   // MAIN
@@ -774,6 +775,7 @@ module tb_sys;
 
     // Destinations become reachable with the next fabric cell of each plane.
     repeat (env.settle) @(posedge clk);
+    env.spray_restart();
 
     case (env.test)
       "latency": test_latency();
