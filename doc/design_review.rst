@@ -63,14 +63,15 @@ yet.
      - high
      - A flush uses up one sequence number, and the segmenter drops the rest of a
        packet in progress to that VOQ.
-     - ``voq_mgr:flush_progress``; system flush test not run yet
+     - ``voq_mgr:flush_progress``; ``sys_ci:flush`` (failing, see known issues)
    * - R7
      - A grant is rejected because it exceeds the reported backlog, so the applied
        count never advances and reservations leak until granting stops.
      - high
      - Every grant within the cap is applied and excess credit is returned in the
        next report. Only jumps past the cap are rejected.
-     - credit message model (``make model``); ``ctrl:lossy``
+     - credit message model (``make model``); ``ctrl:lossy``; ``sys_ci:flush`` checks
+       that the flushed VOQ keeps being granted (no register shows reservations)
    * - R8
      - A duplicate, or a cell arriving after its gap was skipped, releases its
        reservation a second time and the buffer later overflows.

@@ -22,8 +22,9 @@ build_folder() {
   name=$(basename "$dir")
   out="$build/$name"
   mkdir -p "$out"
+  # A folder may add Verilator options in verilator.flags (the system top builds at -O0).
   if verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique --top-module "tb_$name" \
+      --x-assign unique --x-initial unique --top-module "tb_$name" $(cat "$dir/verilator.flags" 2>/dev/null) \
       -Mdir "$out/obj" -o sim -f "$dir/$name.f" >"$out/build.log" 2>&1; then
     echo "PASS $name:build:verilator $out/build.log"
   else

@@ -179,7 +179,7 @@ package sys_pkg;
     logic [31:0] cum;
     longint on_plane[NumPlanes];
     int last_on_link[NumPlanes];
-    bit open, blind, mismatch, fault;
+    bit open, blind, mismatch, fault, imbalanced;
     int left, done;
     logic [31:0] tag;
     ich_t ich;
@@ -267,6 +267,7 @@ package sys_pkg;
     longint xoff_worst = -1, pause_worst = -1;
     longint xoff_rises, pause_rises;
     longint edge_ends;
+    longint imbalanced_cells;
     longint faults_injected[string];
     longint got_cnt[SysAdapters][string];
     bit counters_read[SysAdapters];
@@ -602,9 +603,14 @@ package sys_pkg;
       s.on_plane[plane]++;
       fewest = s.on_plane[0];
       foreach (s.on_plane[q]) if (s.on_plane[q] < fewest) fewest = s.on_plane[q];
-      if (spray_check && s.on_plane[plane] > fewest + 1)
-        fail($sformatf("flow %0d->%0d class %0d sequence %0d makes %0d cells on plane %0d, %0d on another",
-                       s.src, s.dst, s.cls, h.seq, s.on_plane[plane], plane, fewest));
+      // Only the first imbalance of a flow is reported, so that other errors stay visible.
+      if (spray_check && s.on_plane[plane] > fewest + 1) begin
+        if (!s.imbalanced)
+          fail($sformatf("flow %0d->%0d class %0d sequence %0d makes %0d cells on plane %0d, %0d on another",
+                         s.src, s.dst, s.cls, h.seq, s.on_plane[plane], plane, fewest));
+        s.imbalanced = 1'b1;
+        imbalanced_cells++;
+      end
 
       // continuing piece
       cont = (fo == OffsetNone) ? fill : fo;
@@ -1012,6 +1018,7 @@ package sys_pkg;
       $display("RESULT xoff rises=%0d worst_start_cycles=%0d bound=%0d", xoff_rises, xoff_worst, XoffBound);
       $display("RESULT pause rises=%0d worst_start_cycles=%0d bound=%0d", pause_rises, pause_worst, PauseBound);
       $display("RESULT packing packets_ending_on_last_payload_byte=%0d", edge_ends);
+      $display("RESULT spray cells_past_balance=%0d", imbalanced_cells);
       foreach (faults_injected[kind]) $display("RESULT fault kind=%s cells=%0d", kind, faults_injected[kind]);
     endfunction
   endclass

@@ -67,10 +67,10 @@ make elab     # design read for synthesis: no latch, loop, undriven or multiply 
 make model    # protocol models (outside CI)
 ```
 
-`make test TESTS=dv/unit/NAME` runs one test folder. `make test-system` runs the system
-testbench, four adapters joined through eight plane models; it is not part of `make
-test` yet, because its runs fail today (see known issues) and each takes minutes. The test command used by CI is
-`make test`. The tools that run each step are listed in [tools/README.rst](tools/README.rst).
+`make test TESTS=dv/unit/NAME` runs one test folder. `make test` also runs a short set
+of the system testbench (`dv/sys_ci`), four adapters joined through eight plane models,
+and `make test-system` runs its full-length runs (`dv/sys`). The test command used by CI
+is `make test`. The tools that run each step are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -120,7 +120,8 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | gap timeout over many gaps | Not built (design review P5). |
 | timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in 8 of 13 units: segmenter by 11.5 ns (pool group close), link receive and transmit by 1.4 and 1.2 ns (the bit-serial CRC-32C function), spray by 1.2 ns, VOQ manager by 297 ps, request and credit by 155 ps, egress scheduler by 66 ps and egress credit by 34 ps. `doc/timing.rst` has the paths. `make synth` of the whole block needs more than 15 GB and has not completed. |
 | segmenter flush | A flush clears the reservations of requests made up to 2 cycles before it is announced, so cells of a packet requested just before can arrive without a reservation. Found by reasoning, not simulated. |
-| empty cells | After a refused or flushed request the segmenter may send cells with a fill of 0 to meet an admitted count. No test joins the segmenter to the VOQ manager and reassembler on such cells. |
-| system testbench | Written from the specification and run against the RTL by `make test-system`, which CI does not run yet. Its runs fail today, the first seen cause being the credit assertion above, so the top-level targets are neither met nor measured. |
+| empty cells | After a refused or flushed request the segmenter may send cells with a fill of 0 to meet an admitted count. The plane models of the system testbench reject such a cell (`overload`, `flush`, `host_errors`), but those runs stop earlier on the faults listed above, so the case has not been reached. |
+| system testbench | Written from the specification and run against the RTL by `make test` (short set) and `make test-system`. Its runs fail today, so the top-level targets are neither met nor measured, apart from the one latency sample below. The specification exposes no register for reservations or outstanding credit, so the flush test cannot check that they return to their idle values (design review R7), only that the flushed VOQ keeps being granted. |
+| system build time | The Verilator build of the four-adapter top generates about 320 MB of C++, which is compiled at `-O0` for the system folders. On a loaded machine it took more than 20 minutes, which does not fit the CI budget. |
 | coverage, formal, mutants | Line and branch coverage, the SymbiYosys proofs and the mutation runs are not part of CI yet. The 30 mutation rows are drawn in `dv/mutants/mutants.tsv`. |
 | layout | Not run. |
