@@ -71,7 +71,8 @@ It checks the adapter at two points.
 * At fabric entry, cells are sorted per source, destination and class by sequence and
   parsed into packets. This checks the in-cell headers, the bytes, the bad flags,
   sequence order per link and the balance of each flow over the planes (counts within
-  one while every plane is live), and it shows which packets each faulted cell touched
+  one while every plane is live, counted from the start of traffic because packets
+  sent during init may find a plane not yet reachable), and it shows which packets each faulted cell touched
   and which packets never entered the fabric. ``credit_cum`` must grow by at least the
   cell's charge, since it also takes credit returned in reports.
 * At the host transmit bus, every packet must be byte-exact, in order within its flow

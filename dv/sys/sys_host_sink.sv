@@ -38,9 +38,12 @@ module sys_host_sink
     bit last;
     for (int s = 0; s < HostSegs; s++) begin
       sg = seg_i[s];
-      if (sg.sop && sg.eop && sg.eop_lane >= sg.sop_lane)
-        env.fail($sformatf("adapter %0d host transmit segment %0d has its start at lane %0d before its end at lane %0d",
-                           Adapter, s, sg.sop_lane, sg.eop_lane));
+      if (sg.sop && sg.eop && sg.eop_lane >= sg.sop_lane) begin
+        if (env.lane_order_breaks[Adapter] == 0)
+          env.fail($sformatf("adapter %0d host transmit segment %0d has its start at lane %0d before its end at lane %0d",
+                             Adapter, s, sg.sop_lane, sg.eop_lane));
+        env.lane_order_breaks[Adapter]++;
+      end
       for (int l = 0; l < SegLanes; l++) begin
         lane = data_i[128*(s*SegLanes+l)+:128];
         last = sg.eop && sg.eop_lane == l;

@@ -268,6 +268,7 @@ package sys_pkg;
     longint xoff_rises, pause_rises;
     longint edge_ends;
     longint imbalanced_cells;
+    longint lane_order_breaks[SysAdapters];
     longint faults_injected[string];
     longint got_cnt[SysAdapters][string];
     bit counters_read[SysAdapters];
@@ -1019,6 +1020,9 @@ package sys_pkg;
       $display("RESULT pause rises=%0d worst_start_cycles=%0d bound=%0d", pause_rises, pause_worst, PauseBound);
       $display("RESULT packing packets_ending_on_last_payload_byte=%0d", edge_ends);
       $display("RESULT spray cells_past_balance=%0d", imbalanced_cells);
+      foreach (lane_order_breaks[a])
+        if (lane_order_breaks[a] > 0)
+          $display("RESULT host_tx adapter=%0d segments_start_before_end=%0d", a, lane_order_breaks[a]);
       foreach (faults_injected[kind]) $display("RESULT fault kind=%s cells=%0d", kind, faults_injected[kind]);
     endfunction
   endclass
