@@ -533,9 +533,12 @@ module tb_sys;
 
   // The flush meets a jumbo packet in progress to the VOQ and grants still in flight
   // for its backlog. Packets of the flow that start after it must all be delivered.
+  sys_pkt flush_victim;
+
   task automatic test_flush();
     longint flush_at, limit;
     int unsigned voq;
+    sys_pkt cut;
     env.win_start = env.now + env.warm;
     env.win_end = env.win_start + env.measure;
     env.tolerate_stream(0, 1, 0, env.win_end + env.drain);
@@ -548,12 +551,14 @@ module tb_sys;
     if (env.now >= limit) env.fail("no packet of the flushed VOQ was in progress at the flush");
     voq = (1 << ClassIdW) | 0;
     flush_at = env.now;
+    cut = g_adapter[0].u_src.cur;
     reg_write(0, RegFlush, 32'h8000_0000 | 32'(voq));
     env.tolerate_stream(0, 1, 0, env.now + 64);
     env.src_gbps[0] = 80.0;
     $display("RESULT flush adapter=0 voq=%0d cycle=%0d", voq, flush_at);
     while (env.now < env.win_end) @(posedge clk);
     sources(1'b0);
+    flush_victim = cut;
   endtask
 
   task automatic test_plane_pull();
@@ -807,6 +812,8 @@ module tb_sys;
                env.got_cnt[0]["flush_cut"]);
       if (env.got_cnt[0]["flush_cells"] == 0) env.fail("the flush removed no cell");
       if (env.got_cnt[0]["flush_cut"] == 0) env.fail("the flush cut no packet in progress");
+      if (flush_victim != null && flush_victim.delivered)
+        env.fail({"packet ", flush_victim.name(), " was delivered although the flush met it in progress"});
     end
     if (env.test == "xoff" && env.xoff_rises == 0) env.fail("the planes never raised xoff");
     exact = env.test != "reset_one" && env.test != "plane_pull" && env.test != "flush";
