@@ -15,6 +15,7 @@ module chb_egress_arb
   output logic [1:0] pkt_req_valid_o,
   output logic [1:0][QueueW-1:0] pkt_req_queue_o,
   input logic pkt_req_ready_i,
+  input logic [NumQueues-1:0][PktLanesW-1:0] pkt_lanes_max_i,
 
   // FROM THE OUTPUT ENGINE
   input logic [1:0] sop_valid_i,
@@ -32,10 +33,10 @@ module chb_egress_arb
   localparam int unsigned ReqLatency = 8;  // request to first chunk, at most
   localparam int unsigned UnknownMax = 2 * (ReqLatency + 2);
   localparam int unsigned UnknownW = $clog2(UnknownMax + 1);
-  localparam int unsigned PktLanesW = LenW - $clog2(LaneBytes) + 1;
   localparam int unsigned AheadW = 17;
   localparam int unsigned BudgetLanes = (PauseBound - ReqLatency - 16) * HostLanes;
-  localparam int unsigned MaxPktLanes = MaxPktBytes / LaneBytes;
+  localparam int unsigned PendDepth = 32;
+  localparam int unsigned PendW = $clog2(PendDepth);
 
   typedef logic signed [DeficitW-1:0] deficit_t;
   typedef logic signed [BucketW-1:0] bucket_t;
@@ -54,17 +55,20 @@ module chb_egress_arb
   // Registered so that no path from the configuration registers enters the decision.
   logic [NumClasses-1:0][DeficitW-1:0] quantum;
   logic [NumClasses-1:0] strict;
+  logic [NumPorts-1:0][13:0] port_rate;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       quantum <= '0;
       strict <= '0;
+      port_rate <= '0;
     end else begin
       for (int c = 0; c < NumClasses; c++) begin
         quantum[c] <= DeficitW'((cfg_i.class_weight[c] == '0) ? 8'd1 : cfg_i.class_weight[c])
             << QuantumShift;
       end
       strict <= cfg_i.class_strict;
+      port_rate <= cfg_i.port_rate;
     end
   end
 
@@ -91,6 +95,7 @@ module chb_egress_arb
   logic [NumPorts-1:0] has_pick;
   logic [NumPorts-1:0] moved;
   logic [NumPorts-1:0][ClassW-1:0] pick_cls;
+  logic [NumPorts-1:0][NumClasses-1:0] pick_hot;
   logic [NumPorts-1:0][NumClasses-1:0] serve_add;
   logic [NumPorts-1:0][NumClasses-1:0] idle_add;
 
@@ -138,20 +143,24 @@ module chb_egress_arb
         moved[p] = found;
         if (!found) begin
           serve_add[p] = '0;
-          idle_add[p] = dwrr_waiting;
+          idle_add[p]  = dwrr_waiting;
         end
       end
+      pick_hot[p] = NumClasses'(1) << pick_cls[p];
     end
   end
 
   // PORT ROUND ROBIN
   // Two different ports are served in a cycle. A port alone takes both requests when its
-  // queue holds two packets.
+  // queue holds two packets. The winners are also kept one-hot, so the state updates
+  // behind the pick need no decode.
   logic [NumPorts-1:0] port_ok;
   logic first_found;
   logic second_found;
   logic [PortW-1:0] port_a;
   logic [PortW-1:0] port_b;
+  logic [NumPorts-1:0] hot_a;
+  logic [NumPorts-1:0] hot_b;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
@@ -161,6 +170,8 @@ module chb_egress_arb
     second_found = 1'b0;
     port_a = '0;
     port_b = '0;
+    hot_a = '0;
+    hot_b = '0;
     for (int i = 0; i < NumPorts; i++) begin
       logic [PortW-1:0] p;
       p = PortW'(rr_ptr_q + PortW'(i));
@@ -168,9 +179,11 @@ module chb_egress_arb
         if (!first_found) begin
           first_found = 1'b1;
           port_a = p;
+          hot_a[p] = 1'b1;
         end else if (!second_found) begin
           second_found = 1'b1;
           port_b = p;
+          hot_b[p] = 1'b1;
         end
       end
     end
@@ -178,19 +191,40 @@ module chb_egress_arb
 
   // PAUSE BUDGET
   // Lanes still to leave ahead of a new request: exact for packets whose start has been
-  // seen, and an estimate for the rest. Keeping this under the budget lets every request
-  // start on the host within the pause bound.
+  // seen, and the reassembler's bound on its queue for the rest. Keeping this under the
+  // budget lets every request start on the host within the pause bound. A second request
+  // waits behind the first, so it needs room for the first one's bound as well. The
+  // bounds of the last cycle's requests are kept apart from the running sum, which keeps
+  // the adder behind the bound select out of the next decision.
   logic [AheadW-1:0] known_q;
   logic [UnknownW-1:0] unknown_q;
-  logic [PktLanesW-1:0] estimate_q;
+  logic [AheadW-1:0] unknown_lanes_q;
+  logic [AheadW-1:0] base_q;  // known_q + unknown_lanes_q
+  logic [1:0] fresh_q;
+  logic [1:0][PktLanesW-1:0] fresh_lanes_q;
   logic [AheadW-1:0] ahead;
+  logic [AheadW-1:0] room;
+  logic [NumQueues-1:0] second_fits;
   logic allow_one;
   logic allow_two;
+  logic [NumQueues-1:0][PktLanesW-1:0] lanes_max_q;
 
-  assign ahead = known_q + AheadW'(unknown_q) * AheadW'(estimate_q);
+  // A copy a cycle old is still in time, because an announced packet is counted a cycle
+  // after its bound was raised.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) lanes_max_q <= '0;
+    else lanes_max_q <= pkt_lanes_max_i;
+  end
+
+  assign ahead = base_q + AheadW'(fresh_lanes_q[0]) + AheadW'(fresh_lanes_q[1]);
   assign allow_one = (ahead <= AheadW'(BudgetLanes)) && (unknown_q < UnknownW'(UnknownMax));
-  assign allow_two = ((ahead + AheadW'(estimate_q)) <= AheadW'(BudgetLanes))
-      && ((unknown_q + 1'b1) < UnknownW'(UnknownMax));
+  assign room = AheadW'(BudgetLanes) - ahead;
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      second_fits[q] = (AheadW'(lanes_max_q[q]) <= room);
+    end
+  end
 
   // REQUESTS
   logic issue_en;
@@ -199,11 +233,24 @@ module chb_egress_arb
   logic [QueueW-1:0] queue0;
   logic [QueueW-1:0] queue1;
 
+  logic [NumPorts-1:0] port_multi;
+  logic [NumPorts-1:0] port_fits;
+  logic [NumPorts-1:0] hot1;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      port_multi[p] = |(pick_hot[p] & multi[p*NumClasses+:NumClasses]);
+      port_fits[p]  = |(pick_hot[p] & second_fits[p*NumClasses+:NumClasses]);
+    end
+  end
+
   assign issue_en = !req_valid_q[0] || pkt_req_ready_i;
   assign queue0 = {port_a, pick_cls[port_a]};
   assign queue1 = second_found ? {port_b, pick_cls[port_b]} : queue0;
+  assign hot1 = second_found ? hot_b : hot_a;
   assign issue0 = issue_en && allow_one && first_found;
-  assign issue1 = issue0 && allow_two && (second_found || multi[queue0]);
+  assign allow_two = |(hot_a & port_fits) && ((unknown_q + 1'b1) < UnknownW'(UnknownMax));
+  assign issue1 = issue0 && allow_two && (second_found || |(hot_a & port_multi));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -221,29 +268,35 @@ module chb_egress_arb
   // SERVED PORTS
   logic [NumPorts-1:0] served;
 
-  always_comb begin
-    served = '0;
-    if (issue0) served[port_a] = 1'b1;
-    if (issue1 && second_found) served[port_b] = 1'b1;
-  end
+  assign served = ({NumPorts{issue0}} & hot_a) | ({NumPorts{issue1 && second_found}} & hot_b);
 
   // QUEUE COUNTS
+  // The sums for no, one and two requests are formed ahead of the pick, which selects one.
   logic [NumQueues-1:0][CountW-1:0] count_d;
 
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
-      logic [CountW-1:0] plus;
-      logic [CountW-1:0] minus;
-      plus = CountW'(pkt_enq_valid_i[0] && pkt_enq_queue_i[0] == QueueW'(q))
+      logic [CountW-1:0] added;
+      logic take0;
+      logic take1;
+      added = count_q[q] + CountW'(pkt_enq_valid_i[0] && pkt_enq_queue_i[0] == QueueW'(q))
           + CountW'(pkt_enq_valid_i[1] && pkt_enq_queue_i[1] == QueueW'(q));
-      minus = CountW'(issue0 && queue0 == QueueW'(q)) + CountW'(issue1 && queue1 == QueueW'(q));
-      count_d[q] = count_q[q] + plus - minus;
+      take0 = issue0 && hot_a[q/NumClasses] && pick_hot[q/NumClasses][q%NumClasses];
+      take1 = issue1 && hot1[q/NumClasses] && pick_hot[q/NumClasses][q%NumClasses];
+      unique case ({
+        take1, take0
+      })
+        2'b11: count_d[q] = added - CountW'(2);
+        2'b01, 2'b10: count_d[q] = added - CountW'(1);
+        default: count_d[q] = added;
+      endcase
     end
   end
 
   // DEFICITS
   // Lengths are known only when a packet starts, so each is charged then and a deficit
-  // can fall below zero by the packets still in flight.
+  // can fall below zero by the packets still in flight. Both outcomes of the quantum add
+  // are formed ahead of the pick, which then only selects one.
   logic [1:0][QueueW-1:0] sop_queue;
   deficit_t [NumQueues-1:0] deficit_d;
   logic [NumQueues-1:0] deficit_fits;
@@ -253,19 +306,23 @@ module chb_egress_arb
       sop_queue[k] = {sop_meta_i[k].port, sop_meta_i[k].cls[ClassW-1:0]};
     end
     for (int q = 0; q < NumQueues; q++) begin
+      logic signed [DeficitW+1:0] kept;
+      logic signed [DeficitW+1:0] added;
       logic signed [DeficitW+1:0] next;
       logic [ClassW-1:0] c;
       logic add;
       c = ClassW'(q % NumClasses);
-      add = served[q/NumClasses] ? serve_add[q/NumClasses][c] : idle_add[q/NumClasses][c];
-      next = (DeficitW + 2)'(deficit_q[q]);
-      if (add) next = next + (DeficitW + 2)'(quantum[c]);
+      kept = (DeficitW + 2)'(deficit_q[q]);
       for (int k = 0; k < 2; k++) begin
         if (sop_valid_i[k] && sop_queue[k] == QueueW'(q)) begin
-          next = next - (DeficitW + 2)'(sop_meta_i[k].len);
+          kept = kept - (DeficitW + 2)'(sop_meta_i[k].len);
         end
       end
-      if (strict[c] || (!nonempty[q] && next > 0)) next = '0;
+      added = kept + (DeficitW + 2)'(quantum[c]);
+      if (strict[c] || (!nonempty[q] && kept > 0)) kept = '0;
+      if (strict[c] || (!nonempty[q] && added > 0)) added = '0;
+      add = served[q/NumClasses] ? serve_add[q/NumClasses][c] : idle_add[q/NumClasses][c];
+      next = add ? added : kept;
       deficit_fits[q] = (next == (DeficitW + 2)'(deficit_t'(next)));
       deficit_d[q] = deficit_t'(next);
     end
@@ -279,7 +336,7 @@ module chb_egress_arb
     for (int p = 0; p < NumPorts; p++) begin
       logic signed [BucketW+1:0] next;
       next = (BucketW + 2)'(bucket_q[p]);
-      if (bucket_q[p] < bucket_t'(BucketCap)) next = next + (BucketW + 2)'(cfg_i.port_rate[p]);
+      if (bucket_q[p] < bucket_t'(BucketCap)) next = next + (BucketW + 2)'(port_rate[p]);
       for (int k = 0; k < 2; k++) begin
         if (sop_valid_i[k] && sop_meta_i[k].port == PortW'(p)) begin
           next = next - ((BucketW + 2)'(sop_meta_i[k].len) << RateShift);
@@ -291,33 +348,54 @@ module chb_egress_arb
   end
 
   // BUDGET UPDATE
-  // The estimate jumps to any longer packet and falls a sixteenth of the way toward a shorter one.
+  // The bound charged for each request waits in request order until its start is seen.
+  logic [PendDepth-1:0][PktLanesW-1:0] pend_lanes_q;
+  logic [PendW-1:0] pend_wr_q;
+  logic [PendW-1:0] pend_rd_q;
   logic [1:0][PktLanesW-1:0] sop_lanes;
-  logic [PktLanesW-1:0] sop_lanes_max;
+  logic [1:0][PktLanesW-1:0] sop_bound;
   logic [AheadW-1:0] known_d;
   logic [UnknownW-1:0] unknown_d;
-  logic [PktLanesW-1:0] estimate_d;
+  logic [AheadW-1:0] unknown_lanes_d;
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
       sop_lanes[k] = PktLanesW'(((LenW + 1)'(sop_meta_i[k].len) + (LenW + 1)'(LaneBytes - 1))
           >> $clog2(LaneBytes));
-    end
-    sop_lanes_max = '0;
-    for (int k = 0; k < 2; k++) begin
-      if (sop_valid_i[k] && sop_lanes[k] > sop_lanes_max) sop_lanes_max = sop_lanes[k];
+      sop_bound[k] = pend_lanes_q[PendW'(pend_rd_q+PendW'(k==1&&sop_valid_i[0]))];
     end
     known_d = known_q - AheadW'(sent_lanes_i);
+    unknown_lanes_d = unknown_lanes_q + AheadW'(fresh_lanes_q[0]) + AheadW'(fresh_lanes_q[1]);
     for (int k = 0; k < 2; k++) begin
-      if (sop_valid_i[k]) known_d = known_d + AheadW'(sop_lanes[k]);
+      if (sop_valid_i[k]) begin
+        known_d = known_d + AheadW'(sop_lanes[k]);
+        unknown_lanes_d = unknown_lanes_d - AheadW'(sop_bound[k]);
+      end
     end
     unknown_d = unknown_q + UnknownW'(issue0) + UnknownW'(issue1)
         - UnknownW'(sop_valid_i[0]) - UnknownW'(sop_valid_i[1]);
-    estimate_d = estimate_q;
-    if (sop_valid_i != '0) begin
-      if (sop_lanes_max >= estimate_q) estimate_d = sop_lanes_max;
-      else estimate_d = estimate_q - ((estimate_q - sop_lanes_max) >> 4);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= '0;
+      fresh_lanes_q <= '0;
+      base_q <= '0;
+      pend_wr_q <= '0;
+      pend_rd_q <= '0;
+    end else begin
+      fresh_q <= {issue1, issue0};
+      fresh_lanes_q[0] <= issue0 ? lanes_max_q[queue0] : '0;
+      fresh_lanes_q[1] <= issue1 ? lanes_max_q[queue1] : '0;
+      base_q <= known_d + unknown_lanes_d;
+      pend_wr_q <= pend_wr_q + PendW'(fresh_q[0]) + PendW'(fresh_q[1]);
+      pend_rd_q <= pend_rd_q + PendW'(sop_valid_i[0]) + PendW'(sop_valid_i[1]);
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fresh_q[0]) pend_lanes_q[pend_wr_q] <= fresh_lanes_q[0];
+    if (fresh_q[1]) pend_lanes_q[PendW'(pend_wr_q+1'b1)] <= fresh_lanes_q[1];
   end
 
   // STATE REGISTERS
@@ -331,7 +409,7 @@ module chb_egress_arb
       pause_q <= '0;
       known_q <= '0;
       unknown_q <= '0;
-      estimate_q <= PktLanesW'(MaxPktLanes);
+      unknown_lanes_q <= '0;
     end else begin
       count_q <= count_d;
       deficit_q <= deficit_d;
@@ -339,7 +417,7 @@ module chb_egress_arb
       pause_q <= pause_i;
       known_q <= known_d;
       unknown_q <= unknown_d;
-      estimate_q <= estimate_d;
+      unknown_lanes_q <= unknown_lanes_d;
       for (int p = 0; p < NumPorts; p++) begin
         if (served[p] && moved[p]) dwrr_ptr_q[p] <= pick_cls[p];
       end
@@ -353,9 +431,8 @@ module chb_egress_arb
   assign sop_count = 2'(sop_valid_i[0]) + 2'(sop_valid_i[1]);
 
   `CHB_ASSERT(a_req_order, pkt_req_valid_o[1] |-> pkt_req_valid_o[0])
-  `CHB_ASSERT(a_req_hold,
-              pkt_req_valid_o[0] && !pkt_req_ready_i |=> $stable(pkt_req_valid_o)
-              && $stable(pkt_req_queue_o))
+  `CHB_ASSERT(a_req_hold, pkt_req_valid_o[0] && !pkt_req_ready_i |=> $stable(pkt_req_valid_o)
+                          && $stable(pkt_req_queue_o))
   `CHB_ASSERT(a_req_announced,
               issue0 |-> count_q[queue0] >= (CountW'(1) + CountW'(issue1 && queue1 == queue0)))
   `CHB_ASSERT(a_req_announced1, issue1 |-> count_q[queue1] != '0)
@@ -363,6 +440,12 @@ module chb_egress_arb
   `CHB_ASSERT(a_count_no_wrap1, pkt_enq_valid_i[1] |-> count_q[pkt_enq_queue_i[1]] < '1 - 1'b1)
   `CHB_ASSERT(a_sop_was_requested, UnknownW'(sop_count) <= unknown_q)
   `CHB_ASSERT(a_sent_was_known, AheadW'(sent_lanes_i) <= known_q)
+  `CHB_ASSERT(a_pend_depth, 32'(unknown_q) <= PendDepth - 2)
+  `CHB_ASSERT(a_sop_within_bound0, sop_valid_i[0] |-> sop_lanes[0] <= sop_bound[0])
+  `CHB_ASSERT(a_sop_within_bound1, sop_valid_i[1] |-> sop_lanes[1] <= sop_bound[1])
+  `CHB_ASSERT(a_fresh_bound0, fresh_q[0] |-> fresh_lanes_q[0] != '0)
+  `CHB_ASSERT(a_fresh_bound1, fresh_q[1] |-> fresh_lanes_q[1] != '0)
+  `CHB_ASSERT(a_sop_bound_known, PendW'(sop_count) <= PendW'(pend_wr_q - pend_rd_q))
   `CHB_ASSERT(a_deficit_range, &deficit_fits)
   `CHB_ASSERT(a_bucket_range, &bucket_fits)
   `CHB_ASSERT_KNOWN(a_req_valid_known, pkt_req_valid_o)

@@ -78,6 +78,7 @@ package chb_pkg;
   localparam int unsigned HostBits = HostBytes * 8;
   localparam int unsigned MinPktBytes = 64;
   localparam int unsigned MaxPktBytes = 9216;
+  localparam int unsigned PktLanesW = $clog2(MaxPktBytes / LaneBytes) + 1;  // lanes of a packet
 
   // CELL
   localparam int unsigned BeatBits = 128;
@@ -466,6 +467,10 @@ package chb_pkg;
   typedef struct packed {
     logic [NumPlanes-1:0] plane_down;
     logic [NumPlanes-1:0] plane_up;
+    logic [NumPlanes-1:0] down_errors;  // causes of each failure, more than one may be set
+    logic [NumPlanes-1:0] down_keepalive;
+    logic [NumPlanes-1:0] down_link;
+    logic unreach_flush;
   } ph_ev_t;
 
   // CRC FUNCTIONS

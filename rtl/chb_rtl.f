@@ -7,10 +7,14 @@ rtl/chb_rst_sync.sv
 rtl/chb_seg_crc.sv
 rtl/chb_seg_parse.sv
 rtl/chb_seg_request.sv
+rtl/chb_seg_timers.sv
 rtl/chb_seg_pool.sv
+rtl/chb_seg_ret.sv
+rtl/chb_seg_queue.sv
 rtl/chb_seg_cellbuf.sv
 rtl/chb_seg_mcast.sv
 rtl/chb_segmenter.sv
+rtl/chb_link_crc.sv
 rtl/chb_link_tx.sv
 rtl/chb_link_rx.sv
 rtl/chb_plane_health.sv
@@ -35,10 +39,12 @@ rtl/chb_ctrl_grant_sched.sv
 rtl/chb_ctrl_tx.sv
 rtl/chb_ctrl_rx.sv
 rtl/chb_req_credit.sv
+rtl/chb_egress_release.sv
 rtl/chb_egress_credit.sv
 rtl/chb_ctrl_engine.sv
 rtl/chb_regs.sv
 rtl/chb_voq_flush.sv
+rtl/chb_voq_cells.sv
 rtl/chb_voq_admit.sv
 rtl/chb_voq_mgr.sv
 rtl/chb_spray_arb.sv

@@ -8,8 +8,8 @@ package chb_seg_pkg;
   localparam int unsigned IchLastPos = PayloadBytes - IchBytes;  // last offset a header fits at
   localparam int unsigned TableSize = 32;  // packets requested and not yet complete
   localparam int unsigned TableW = $clog2(TableSize);
-  localparam int unsigned GroupDepth = 8;  // groups between request and placement
-  localparam int unsigned RspDepth = 32;  // at least 2 * (GroupDepth + 2), a power of 2
+  localparam int unsigned GroupDepth = 8;  // groups in RAM between request and placement
+  localparam int unsigned RspDepth = 32;  // at least 2 * (GroupDepth + 4), a power of 2
   // Closes wait here for read-out. With packing, many cells can fill in the same few
   // cycles, and the queue has to ride that out while the VOQ manager takes a cell every
   // other cycle.
@@ -18,7 +18,13 @@ package chb_seg_pkg;
   // close credit bounds.
   localparam int unsigned NumBufs = NumEntries + CloseDepth;
   localparam int unsigned BufW = $clog2(NumBufs);
-  localparam int unsigned OutDepth = 4;
+  localparam int unsigned CellLanes = (PayloadBytes + LaneBytes - 1) / LaneBytes;
+  // In-cell headers one cell can hold, so the bad marks one cell can take
+  localparam int unsigned CellHeaders = (PayloadBytes + MinPktBytes + IchBytes - 1) /
+                                        (MinPktBytes + IchBytes);
+  // Two cells keep the output queue under the size that must be a RAM, and they cover
+  // the read-out loop at the VOQ manager's rate of a cell every other cycle.
+  localparam int unsigned OutDepth = 2;
   localparam int unsigned ReplBeats = MaxPktBytes / HostBytes + 1;
   localparam int unsigned ReplW = $clog2(ReplBeats + 1);
   localparam int unsigned McBanks = (NumAdapters + 31) / 32;
@@ -59,6 +65,7 @@ package chb_seg_pkg;
 
   typedef struct packed {
     logic valid;
+    logic [EntryW-1:0] entry;
     logic [BufW-1:0] buffer;
     logic [BufW-1:0] spill;  // buffer of the next cell, for bytes past the cell end
     logic [7:0] pos;
@@ -75,19 +82,41 @@ package chb_seg_pkg;
     logic [7:0] pos;
   } seg_patch_t;
 
-  typedef enum logic [1:0] {
-    CloseSend  = 2'd0,
-    CloseEmpty = 2'd1
-  } close_e;
-
   typedef struct packed {
-    close_e kind;
     logic [BufW-1:0] buffer;
     logic [VoqW-1:0] voq;
-    logic [6:0] count;  // empty cells to send
     icell_meta_t meta;
     logic [2:0] ends;  // packets completed in the cell
   } seg_close_t;
+
+  // Running totals of an open cell
+  typedef struct packed {
+    logic [7:0] first_offset;
+    logic [7:0] charge;
+    logic cont_bad;
+    logic [2:0] ends;
+  } cell_acc_t;
+
+  function automatic cell_acc_t acc_empty();
+    cell_acc_t acc;
+    acc = '0;
+    acc.first_offset = OffsetNone;
+    return acc;
+  endfunction
+
+  function automatic seg_close_t send_close(logic [BufW-1:0] buffer, logic [VoqW-1:0] voq,
+                                            logic [7:0] fill, cell_acc_t acc);
+    seg_close_t c;
+    c = '0;
+    c.buffer = buffer;
+    c.voq = voq;
+    c.meta.fill = fill;
+    c.meta.first_offset = acc.first_offset;
+    c.meta.cont_bad = acc.cont_bad;
+    c.meta.charge = acc.charge;
+    c.ends = acc.ends;
+    return c;
+  endfunction
 
   // ARITHMETIC
   // Quotient and remainder of a stream length by the payload size, by reciprocal.

@@ -28,6 +28,7 @@ module tb_egress_sched;
   logic [1:0] req_valid;
   logic [1:0][QueueW-1:0] req_queue;
   logic req_ready = 1'b0;
+  logic [NumQueues-1:0][PktLanesW-1:0] lanes_max = '0;
   logic [1:0] chunk_valid = '0;
   chunk_t [1:0] chunk;
   logic chunk_ready;
@@ -48,6 +49,7 @@ module tb_egress_sched;
     .pkt_req_valid_o(req_valid),
     .pkt_req_queue_o(req_queue),
     .pkt_req_ready_i(req_ready),
+    .pkt_lanes_max_i(lanes_max),
     .chunk_valid_i  (chunk_valid),
     .chunk_i        (chunk),
     .chunk_ready_o  (chunk_ready),
@@ -111,6 +113,7 @@ module tb_egress_sched;
 
   // REASSEMBLER MODEL
   int q_fifo[NumQueues][$];
+  int q_lanes_max[NumQueues];  // largest packet since the queue was last empty, in lanes
   int pkt_len[int];
   int pkt_queue[int];
   logic [7:0] pkt_src[int];
@@ -134,7 +137,7 @@ module tb_egress_sched;
       end
       default: begin
         r = rnd(9);
-        if (r == 0) return pick_range(1, 48);
+        if (r == 0) return pick_range(LaneBytes + 1, 48);
         if (r == 1) return MaxPktBytes;
         if (r == 2) return pick_range(8000, MaxPktBytes);
         return pick_range(49, 2000);
@@ -217,6 +220,7 @@ module tb_egress_sched;
   int reset_left;
   int short_pkts;
   int two_start_beats;
+  int end_start_segs;  // segments with an end and then a start
 
   task automatic fail(string msg);
     $display("[%0d] ERROR: %s", cycle, msg);
@@ -232,6 +236,13 @@ module tb_egress_sched;
     int starts;
     starts = 0;
     for (int s = 0; s < HostSegs; s++) begin
+      if (host_seg[s].sop && host_seg[s].eop) begin
+        if (host_seg[s].eop_lane >= host_seg[s].sop_lane) begin
+          fail($sformatf("segment %0d holds a start at lane %0d and an end at lane %0d", s,
+                         host_seg[s].sop_lane, host_seg[s].eop_lane));
+        end
+        end_start_segs++;
+      end
       for (int l = 0; l < SegLanes; l++) begin
         int lane;
         bit starts_here;
@@ -374,6 +385,10 @@ module tb_egress_sched;
           pkt_len[id] = gen_len(QueueW'(q));
           pkt_queue[id] = q;
           pkt_src[id] = 8'(rand32());
+          if (q_fifo[q].size() == 0) q_lanes_max[q] = 0;
+          if ((pkt_len[id] + LaneBytes - 1) / LaneBytes > q_lanes_max[q]) begin
+            q_lanes_max[q] = (pkt_len[id] + LaneBytes - 1) / LaneBytes;
+          end
           q_fifo[q].push_back(id);
           v[k] = 1'b1;
           qs[k] = QueueW'(q);
@@ -385,6 +400,9 @@ module tb_egress_sched;
     end
     enq_valid <= v;
     enq_queue <= qs;
+    for (int q = 0; q < NumQueues; q++) begin
+      lanes_max[q] <= PktLanesW'((q_fifo[q].size() == 0) ? 0 : q_lanes_max[q]);
+    end
     for (int k = 0; k < 2; k++) begin
       enq_seen_v[k] = enq_drv_v[k];
       enq_seen_q[k] = enq_drv_q[k];
@@ -402,7 +420,9 @@ module tb_egress_sched;
   bit directed_done;
   int directed_hold;
 
+  // A jumbo packet requested earlier and not yet ended on the host
   function automatic bit jumbo_ahead();
+    if (host_in_pkt && pkt_len[host_id] == MaxPktBytes) return 1'b1;
     for (int i = 0; i < exp_ids.size(); i++) begin
       if (pkt_len[exp_ids[i]] == MaxPktBytes) return 1'b1;
     end
@@ -597,6 +617,7 @@ module tb_egress_sched;
     directed_done = 1'b0;
     directed_hold = 0;
     max_age = 0;
+    end_start_segs = 0;
     for (int q = 0; q < NumQueues; q++) begin
       q_mode[q] = 0;
       stat_bytes_q[q] = 0;
@@ -629,6 +650,13 @@ module tb_egress_sched;
       "tput64_one": begin
         chunk_mode = 0;
         set_queue(7, 2, 1, 40, 0, 64, 0);
+      end
+      "seg_rule": begin
+        // One port, lengths around a segment, full chunks and a host that stalls
+        chunk_mode = 0;
+        pct_host_ready = 90;
+        set_queue(6, 3, 1, 24, 1, LaneBytes + 1, 80);
+        run_cycles = 20000;
       end
       "tput1500": begin
         for (int p = 0; p < 4; p++) set_queue(p, 1, 1, 6, 0, 1500, 0);
@@ -745,7 +773,8 @@ module tb_egress_sched;
     end
     if (host_in_pkt || exp_ids.size() != 0) fail("packets not delivered");
     $display("enqueued %0d, delivered %0d, strict checks %0d", enqueued, delivered, strict_checks);
-    $display("short packets %0d, two-start beats %0d", short_pkts, two_start_beats);
+    $display("short packets %0d, two-start beats %0d, segments with an end and a start %0d",
+             short_pkts, two_start_beats, end_start_segs);
     report();
     $display("TEST PASSED");
     $finish;
@@ -805,6 +834,10 @@ module tb_egress_sched;
         $display("pause bound: %0d cycles", PauseBound);
         if (paused_starts == 0) fail("no start on a paused port was measured");
         if (max_age > PauseBound) fail("pause bound exceeded");
+      end
+      "seg_rule": begin
+        if (end_start_segs < 1000) fail("too few segments with an end and a start");
+        if (short_pkts == 0) fail("no packet of three lanes or fewer");
       end
       "reset": begin
         if (resets_done != resets_planned) fail("resets not all done");
