@@ -1,55 +1,4 @@
-+incdir+rtl
-+define+CHB_PNR
-rtl/chb_pkg.sv
-rtl/chb_reasm_pkg.sv
-rtl/chb_seg_pkg.sv
-rtl/chb_ctrl_engine.sv
-rtl/chb_ctrl_grant_sched.sv
-rtl/chb_ctrl_pick.sv
-rtl/chb_ctrl_rx.sv
-rtl/chb_ctrl_tx.sv
-rtl/chb_egress_arb.sv
-rtl/chb_egress_release.sv
-rtl/chb_egress_credit.sv
-rtl/chb_egress_out.sv
-rtl/chb_egress_sched.sv
-rtl/chb_fabric_adapter.sv
-rtl/chb_fifo.sv
-rtl/chb_link_crc.sv
-rtl/chb_link_rx.sv
-rtl/chb_link_tx.sv
-rtl/chb_plane_health.sv
-rtl/chb_ram_1p.sv
-rtl/chb_ram_1r1w.sv
-rtl/chb_reasm.sv
-rtl/chb_reasm_buffer.sv
-rtl/chb_reasm_desc_store.sv
-rtl/chb_reasm_fetch.sv
-rtl/chb_reasm_fifo2.sv
-rtl/chb_reasm_free_list.sv
-rtl/chb_reasm_queues.sv
-rtl/chb_reasm_reader.sv
-rtl/chb_reasm_rebuild.sv
-rtl/chb_reasm_reclaim.sv
-rtl/chb_reasm_writer.sv
-rtl/chb_regs.sv
-rtl/chb_req_credit.sv
-rtl/chb_reseq.sv
-rtl/chb_rst_sync.sv
-rtl/chb_seg_cellbuf.sv
-rtl/chb_seg_crc.sv
-rtl/chb_seg_mcast.sv
-rtl/chb_seg_parse.sv
-rtl/chb_seg_pool.sv
-rtl/chb_seg_request.sv
-rtl/chb_segmenter.sv
-rtl/chb_spray.sv
-rtl/chb_spray_arb.sv
-rtl/chb_spray_thresh.sv
-rtl/chb_voq_cells.sv
-rtl/chb_voq_admit.sv
-rtl/chb_voq_flush.sv
-rtl/chb_voq_mgr.sv
+-f rtl/chb_pnr.f
 dv/sys/sys_pkg.sv
 dv/sys/sys_host_src.sv
 dv/sys/sys_host_sink.sv
