@@ -107,6 +107,45 @@ expected failures.
 | `segmenter:latency` | Start of a 1,500-byte packet in to its first cell out takes 14 cycles in the segmenter against the plan's 8-cycle share of the 48-cycle budget; most of it is the admission round trip, and the cell buffer's RAM read adds one. |
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. Reaching 2 needs about 2.7 granule reads a cycle and chunks that carry more than two granules a cycle to the egress scheduler; no design change has been tried yet. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
+| `sys_ci:latency` | The VOQ manager's dequeue-not-empty and the credit unit's never-negative assertions fire at the first packet of an empty system, and some of the eight packets are never delivered. |
+| `sys_ci:single` | The lone flow's cell counts over eight live planes differ by two, and the VOQ and credit assertions fire. |
+| `sys_ci:a2a_64` | Host transmit puts a 64-byte packet's start and end in one segment, start first. The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys_ci:a2a_1500` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. Flow cell counts over the planes differ by two, and receive overruns and bad reports are counted with no fault injected. |
+| `sys_ci:a2a_imix` | As `sys_ci:a2a_64`. |
+| `sys_ci:converge` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys_ci:host_errors` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops, so the error counters cannot be compared. |
+| `sys_ci:xoff` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys_ci:pause` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys_ci:reset_one` | Pair resync is not built, so traffic to and from the reset adapter does not resume. |
+| `sys_ci:rand_init` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys_ci:flush` | The flush uses up a sequence number, which the in-order resequencer cannot skip. The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys_ci:overload` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys_ci:pack_edge_228` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys_ci:pack_edge_110` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys:a2a_64` | As `sys_ci:a2a_64`, at full length. |
+| `sys:a2a_65` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys:a2a_237` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys:a2a_1500` | As `sys_ci:a2a_1500`, at full length. |
+| `sys:a2a_9216` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys:a2a_imix` | As `sys_ci:a2a_imix`, at full length. |
+| `sys:converge` | As `sys_ci:converge`, at full length. |
+| `sys:latency` | As `sys_ci:latency`, at full length. |
+| `sys:reset_one` | As `sys_ci:reset_one`, at full length. |
+| `sys:rand_init` | As `sys_ci:rand_init`, at full length. |
+| `sys:host_errors` | As `sys_ci:host_errors`, at full length. |
+| `sys:xoff` | As `sys_ci:xoff`, at full length. |
+| `sys:pause` | As `sys_ci:pause`, at full length. |
+| `sys:faults` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops; gap recovery, which these faults or skews need, is not built. |
+| `sys:fault_mix` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops; gap recovery, which these faults or skews need, is not built. |
+| `sys:ctrl_loss` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops; gap recovery, which these faults or skews need, is not built. |
+| `sys:plane_pull` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops; gap recovery, which these faults or skews need, is not built. |
+| `sys:skew` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops; gap recovery, which these faults or skews need, is not built. |
+| `sys:load90` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys:single` | As `sys_ci:single`, at full length. |
+| `sys:flush` | As `sys_ci:flush`, at full length. |
+| `sys:overload` | As `sys_ci:overload`, at full length. |
+| `sys:pack_edge_228` | As `sys_ci:pack_edge_228`, at full length. |
+| `sys:pack_edge_110` | As `sys_ci:pack_edge_110`, at full length. |
 
 Weaknesses found by tests, probes or reasoning, and features not built yet:
 
