@@ -745,7 +745,7 @@ package sys_pkg;
       lose(x, "it was dropped at ingress");
       if (x.tolerant) return;
       lost_ingress[x.src][x.cls]++;
-      if (!allow_adm_drop) fail({"packet ", x.name(), " was dropped at ingress"});
+      if (!allow_adm_drop) fail({"packet ", x.name(), " never entered the fabric (refused, or held in its VOQ)"});
     endfunction
 
     function void finish(sys_stream s, bit cont_bad);
