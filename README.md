@@ -75,8 +75,9 @@ is `make test`. The tools that run each step are listed in [tools/README.rst](to
 ## Measured results
 
 Unit-level figures, measured by the unit testbenches at the sizes their file lists set.
-The top-level targets (400 Gb/s at zero loss, the 48- and 64-cycle latencies, the 3 us
-delay target and recovery within 20 us) have not been measured yet.
+The top-level targets (400 Gb/s at zero loss, the 3 us delay target and recovery within
+20 us) have not been measured yet, because the system runs fail (see known issues). The
+two latencies were taken from the packets that the failing `latency` run delivered.
 
 | figure | measured | target | measured by |
 |---|---|---|---|
@@ -94,6 +95,8 @@ delay target and recovery within 20 us) have not been measured yet.
 | latest start after pause | 40 cycles | 64 | same (`pause`, `pause_mix`) |
 | latest start after pause, behind jumbo packets | 37 cycles | 64 | same (`pause_jumbo`) |
 | control message latency of a hot pair, 255 destinations pending | 452 cycles worst | 600 (stated bound) | `make test TESTS=dv/unit/ctrl_engine` (`hot_pair`) |
+| start of a 1,500-byte packet in to first cell on a link, empty system, credit held | 39 cycles (2 of 8 packets; the other 6 were not delivered) | 48 | `make test TESTS=dv/sys_ci` (`latency`, event-driven simulator) |
+| last cell in on a link to end of packet out, same packets | 41 and 43 cycles | 64 plus the plane skew (0) | same |
 | credit message model | 1,079,720 states, no error | | `make model` |
 | resequencer pipeline model | 1,149,713 states, no error | | `make model` |
 
@@ -108,7 +111,7 @@ expected failures.
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. Reaching 2 needs about 2.7 granule reads a cycle and chunks that carry more than two granules a cycle to the egress scheduler; no design change has been tried yet. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
 | `sys_ci:latency` | The VOQ manager's dequeue-not-empty and the credit unit's never-negative assertions fire at the first packet of an empty system, and some of the eight packets are never delivered. |
-| `sys_ci:single` | The lone flow's cell counts over eight live planes differ by two, and the VOQ and credit assertions fire. |
+| `sys_ci:single` | Adapter 1 counts receive overruns on every link with no bubble or fault, then drops the following cells as ahead of next, and none of the flow's packets is delivered. The VOQ and credit assertions fire. |
 | `sys_ci:a2a_64` | Host transmit puts a 64-byte packet's start and end in one segment, start first. The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
 | `sys_ci:a2a_1500` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. Flow cell counts over the planes differ by two, and receive overruns and bad reports are counted with no fault injected. |
 | `sys_ci:a2a_imix` | As `sys_ci:a2a_64`. |
