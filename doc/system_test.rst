@@ -212,7 +212,9 @@ CI set
 ``make test`` runs the folder ``dv/sys_ci``, which builds the same testbench under the
 top ``tb_sys_ci`` and runs the short set in ``dv/sys_ci/runs``. Its runs keep the
 measurement windows to a few thousand cycles so that the set fits the CI budget. The
-full-length runs are in ``dv/sys/runs`` and are started by ``make test-system``.
+full-length runs are in ``dv/sys/runs`` and are started by ``make test-system``. Both
+folders compile the Verilator model at ``-O0`` (``verilator.flags``), because the
+four-adapter top generates 131 MB of C++.
 Random initial state is exercised by every Verilator run (random reset of every
 variable) and by the ``rand_init`` run in the event-driven simulator (two-state
 random start of every flop of the adapters).
