@@ -95,7 +95,7 @@ two latencies were taken from the packets that the failing `latency` run deliver
 | latest start after pause | 40 cycles | 64 | same (`pause`, `pause_mix`) |
 | latest start after pause, behind jumbo packets | 37 cycles | 64 | same (`pause_jumbo`) |
 | control message latency of a hot pair, 255 destinations pending | 452 cycles worst | 600 (stated bound) | `make test TESTS=dv/unit/ctrl_engine` (`hot_pair`) |
-| start of a 1,500-byte packet in to first cell on a link, empty system, credit held | 39 cycles (2 of 8 packets; the other 6 were not delivered) | 48 | `make test TESTS=dv/sys_ci` (`latency`, event-driven simulator) |
+| start of a 1,500-byte packet in to first cell on a link, empty system, credit held | 39 cycles (2 of 8 packets; the other 6 were late or lost) | 48 | `make test TESTS=dv/sys_ci` (`latency`, event-driven simulator) |
 | last cell in on a link to end of packet out, same packets | 41 and 43 cycles | 64 plus the plane skew (0) | same |
 | credit message model | 1,079,720 states, no error | | `make model` |
 | resequencer pipeline model | 1,149,713 states, no error | | `make model` |
@@ -162,7 +162,7 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | gap timeout over many gaps | Not built (design review P5). |
 | timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in 5 of 13 units: segmenter by 10.9 ns (the pool places three operations in series in one cycle), spray by 1.2 ns, VOQ manager by 297 ps, request and credit by 155 ps and egress credit by 34 ps. `doc/timing.rst` has the paths. `make synth` of the whole block needs more than 15 GB and has not completed. |
 | egress length bound | The egress scheduler charges a requested packet at the longest packet its queue has held since it was last empty, until the packet's length arrives. A queue that mixes short and long packets and never empties gets fewer packets in flight (110 bytes per cycle in the unit's `imix` run, against 120 with the earlier running estimate, which did not hold the pause bound). |
-| system testbench | Written from the specification and run against the RTL by `make test` (short set) and `make test-system`. Its runs fail today, so the top-level targets are neither met nor measured, apart from the one latency sample below. The specification exposes no register for reservations or outstanding credit, so the flush test cannot check that they return to their idle values (design review R7), only that the flushed VOQ keeps being granted. |
+| system testbench | Written from the specification and run against the RTL by `make test` (short set) and `make test-system`. Its runs fail today, so the top-level targets are neither met nor measured, apart from the latencies of the two packets that the `latency` run delivered in time. The specification exposes no register for reservations or outstanding credit, so the flush test cannot check that they return to their idle values (design review R7), only that the flushed VOQ keeps being granted. |
 | system build time | The Verilator build of the four-adapter top generates 131 MB of C++ in 124 files, which the system folders compile at `-O0` (`verilator.flags`). On a machine loaded about six times over its cores it took 43 minutes, and one event-driven run of the short set took 17 to 25 minutes, so the set has not been shown to fit the CI budget. |
 | coverage, formal, mutants | Line and branch coverage, the SymbiYosys proofs and the mutation runs are not part of CI yet. The 30 mutation rows are drawn in `dv/mutants/mutants.tsv`. |
 | layout | Not run. |
