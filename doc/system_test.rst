@@ -71,9 +71,10 @@ It checks the adapter at two points.
 * At fabric entry, cells are sorted per source, destination and class by sequence and
   parsed into packets. This checks the in-cell headers, the bytes, the bad flags,
   sequence order per link and the balance of each flow over the planes (counts within
-  one while every plane is live, counted from the start of traffic because packets
-  sent during init may find a plane not yet reachable), and it shows which packets each faulted cell touched
-  and which packets never entered the fabric. ``credit_cum`` must grow by at least the
+  one while every plane is live). The balance is counted from the start of traffic,
+  because packets sent during init may find a plane not yet reachable. The parser
+  also shows which packets each faulted cell touched and which packets never entered
+  the fabric. ``credit_cum`` must grow by at least the
   cell's charge, since it also takes credit returned in reports.
 * At the host transmit bus, every packet must be byte-exact, in order within its flow
   and delivered once. A packet may be missing only if a faulted cell touched it, or if
@@ -210,11 +211,11 @@ CI set
 ------
 
 ``make test`` runs the folder ``dv/sys_ci``, which builds the same testbench under the
-top ``tb_sys_ci`` and runs the short set in ``dv/sys_ci/runs``. Its runs keep the
-measurement windows to a few thousand cycles so that the set fits the CI budget. The
-full-length runs are in ``dv/sys/runs`` and are started by ``make test-system``. Both
+top ``tb_sys_ci`` and runs the short set in ``dv/sys_ci/runs``. Its measurement
+windows are cut to a few thousand cycles to keep the set short. The full-length runs are in ``dv/sys/runs`` and are started by ``make test-system``. Both
 folders compile the Verilator model at ``-O0`` (``verilator.flags``), because the
 four-adapter top generates 131 MB of C++.
+
 Random initial state is exercised by every Verilator run (random reset of every
 variable) and by the ``rand_init`` run in the event-driven simulator (two-state
 random start of every flop of the adapters).
