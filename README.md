@@ -112,9 +112,9 @@ expected failures.
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
 | `sys_ci:latency` | The VOQ manager's dequeue-not-empty and the credit unit's never-negative assertions fire at the first packet of an empty system, and some of the eight packets are never delivered. |
 | `sys_ci:single` | Adapter 1 counts receive overruns on every link with no bubble or fault, then drops the following cells as ahead of next, and none of the flow's packets is delivered. The VOQ and credit assertions fire. |
-| `sys_ci:a2a_64` | Host transmit puts a 64-byte packet's start and end in one segment, start first. The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys_ci:a2a_64` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops after 251 packets. The credit unit's never-negative and the VOQ manager's dequeue-not-empty assertions fire. |
 | `sys_ci:a2a_1500` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. Flow cell counts over the planes differ by two, and receive overruns and bad reports are counted with no fault injected. |
-| `sys_ci:a2a_imix` | As `sys_ci:a2a_64`. |
+| `sys_ci:a2a_imix` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops, as in `sys_ci:a2a_64`. |
 | `sys_ci:converge` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
 | `sys_ci:host_errors` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops, so the error counters cannot be compared. |
 | `sys_ci:xoff` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
