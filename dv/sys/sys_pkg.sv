@@ -179,7 +179,7 @@ package sys_pkg;
     logic [31:0] cum;
     longint on_plane[NumPlanes];
     int last_on_link[NumPlanes];
-    bit open, blind, mismatch, fault;
+    bit open, blind, mismatch, fault, imbalanced;
     int left, done;
     logic [31:0] tag;
     ich_t ich;
@@ -226,12 +226,14 @@ package sys_pkg;
     bit spray_check = 1'b1;
     bit allow_adm_drop, allow_src_gap;
     bit track_cells;
+    bit first_transfer = 1'b1;
 
     // STATE
     int errors;
     longint release_at[SysAdapters];
     longint tol_until[SysAdapters];
     longint tol_all_until = -1;
+    longint tol_stream[int unsigned];
     sys_apb_req apb_q[SysAdapters][$];
     sys_pkt inject[SysAdapters][$];
     sys_pkt first_after_reset[SysAdapters];
@@ -264,10 +266,12 @@ package sys_pkg;
     longint cell_dup[SysAdapters], cell_lost_data[SysAdapters];
     longint xoff_worst = -1, pause_worst = -1;
     longint xoff_rises, pause_rises;
+    longint edge_ends;
+    longint imbalanced_cells;
+    longint lane_order_breaks[SysAdapters];
     longint faults_injected[string];
     longint got_cnt[SysAdapters][string];
     bit counters_read[SysAdapters];
-    longint lb_cnt[SysAdapters][string];
 
     function new();
       foreach (src_gbps[a]) begin
@@ -302,6 +306,9 @@ package sys_pkg;
       pkts[p.id] = p;
       sent_pkts[p.src][p.kind]++;
       if (now < tol_until[p.src] || now < tol_until[p.dst] || now < tol_all_until) p.tolerant = 1'b1;
+      if (tol_stream.exists(stream_key(p.src, p.dst, p.cls)) &&
+          now < tol_stream[stream_key(p.src, p.dst, p.cls)])
+        p.tolerant = 1'b1;
       if (p.kind == KindRunt) return;
       f = p.flow();
       if (!ingress_q.exists(f)) begin
@@ -353,6 +360,20 @@ package sys_pkg;
       end
       if (adapter < 0) tol_all_until = end_cycle;
       else tol_until[adapter] = end_cycle;
+    endfunction
+
+    // Packets of one flow, such as a flushed VOQ, may be lost up to end_cycle.
+    function void tolerate_stream(int src, int dst, int cls, longint end_cycle);
+      int unsigned k;
+      k = stream_key(src, dst, cls);
+      foreach (ingress_q[f]) begin
+        foreach (ingress_q[f].q[i]) begin
+          sys_pkt p = ingress_q[f].q[i];
+          if (stream_key(p.src, p.dst, p.cls) == k) p.tolerant = 1'b1;
+        end
+      end
+      if (streams.exists(k) && streams[k].pkt != null) streams[k].pkt.tolerant = 1'b1;
+      tol_stream[k] = end_cycle;
     endfunction
 
     function void lose(sys_pkt p, string why);
@@ -540,6 +561,12 @@ package sys_pkg;
       s.next_seq = (s.next_seq + bestd) % SeqMod;
     endfunction
 
+    // The packets sent during init may find a plane not yet reachable and skip it, so
+    // the balance check counts from the start of traffic.
+    function void spray_restart();
+      foreach (streams[k]) foreach (streams[k].on_plane[q]) streams[k].on_plane[q] = 0;
+    endfunction
+
     function void flush_streams();
       foreach (streams[k]) advance(streams[k], 1'b1);
     endfunction
@@ -577,9 +604,14 @@ package sys_pkg;
       s.on_plane[plane]++;
       fewest = s.on_plane[0];
       foreach (s.on_plane[q]) if (s.on_plane[q] < fewest) fewest = s.on_plane[q];
-      if (spray_check && s.on_plane[plane] > fewest + 1)
-        fail($sformatf("flow %0d->%0d class %0d sequence %0d makes %0d cells on plane %0d, %0d on another",
-                       s.src, s.dst, s.cls, h.seq, s.on_plane[plane], plane, fewest));
+      // Only the first imbalance of a flow is reported, so that other errors stay visible.
+      if (spray_check && s.on_plane[plane] > fewest + 1) begin
+        if (!s.imbalanced)
+          fail($sformatf("flow %0d->%0d class %0d sequence %0d makes %0d cells on plane %0d, %0d on another",
+                         s.src, s.dst, s.cls, h.seq, s.on_plane[plane], plane, fewest));
+        s.imbalanced = 1'b1;
+        imbalanced_cells++;
+      end
 
       // continuing piece
       cont = (fo == OffsetNone) ? fill : fo;
@@ -594,6 +626,7 @@ package sys_pkg;
             n = s.left;
           end
           consume(s, pay, 0, n);
+          if (s.left == 0 && n == PayloadBytes) edge_ends++;
           if (s.left == 0) finish(s, h.cont_bad);
           else if (fo != OffsetNone) begin
             fail($sformatf("flow %0d->%0d class %0d sequence %0d starts a packet %0d bytes early",
@@ -642,6 +675,7 @@ package sys_pkg;
         n = (s.left < fill - pos) ? s.left : fill - pos;
         consume(s, pay, pos, n);
         pos += n;
+        if (s.left == 0 && pos == PayloadBytes) edge_ends++;
         if (s.left == 0) finish(s, 1'b0);
       end
 
@@ -711,7 +745,7 @@ package sys_pkg;
       lose(x, "it was dropped at ingress");
       if (x.tolerant) return;
       lost_ingress[x.src][x.cls]++;
-      if (!allow_adm_drop) fail({"packet ", x.name(), " was dropped at ingress"});
+      if (!allow_adm_drop) fail({"packet ", x.name(), " never entered the fabric (refused, or held in its VOQ)"});
     endfunction
 
     function void finish(sys_stream s, bit cont_bad);
@@ -984,6 +1018,11 @@ package sys_pkg;
                lf, li, lost_tolerant, lost_source_gap, nb);
       $display("RESULT xoff rises=%0d worst_start_cycles=%0d bound=%0d", xoff_rises, xoff_worst, XoffBound);
       $display("RESULT pause rises=%0d worst_start_cycles=%0d bound=%0d", pause_rises, pause_worst, PauseBound);
+      $display("RESULT packing packets_ending_on_last_payload_byte=%0d", edge_ends);
+      $display("RESULT spray cells_past_balance=%0d", imbalanced_cells);
+      foreach (lane_order_breaks[a])
+        if (lane_order_breaks[a] > 0)
+          $display("RESULT host_tx adapter=%0d segments_start_before_end=%0d", a, lane_order_breaks[a]);
       foreach (faults_injected[kind]) $display("RESULT fault kind=%s cells=%0d", kind, faults_injected[kind]);
     endfunction
   endclass
