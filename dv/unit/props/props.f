@@ -1,0 +1,21 @@
++incdir+rtl
++define+CHB_PROOF
+rtl/chb_pkg.sv
+rtl/chb_fifo.sv
+rtl/chb_ram_1p.sv
+rtl/chb_ram_1r1w.sv
+rtl/chb_ctrl_pick.sv
+rtl/chb_voq_flush.sv
+rtl/chb_voq_admit.sv
+rtl/chb_voq_mgr.sv
+rtl/chb_spray_arb.sv
+rtl/chb_spray_thresh.sv
+rtl/chb_spray.sv
+rtl/chb_req_credit.sv
+rtl/chb_reseq.sv
+formal/chb_formal_reseq.sv
+formal/chb_formal_voq.sv
+formal/chb_formal_spray_balance.sv
+formal/chb_formal_spray_progress.sv
+formal/chb_formal_credit.sv
+dv/unit/props/tb_props.sv

@@ -1,0 +1,448 @@
+// Proof harness of the request and credit unit: a departure never exceeds the credit held.
+module chb_formal_credit
+  import chb_pkg::*;
+#(
+  parameter int unsigned DepLag = 2
+) (
+  input logic clk_i,
+  input logic rst_ni,
+  input glb_cfg_t glb_i,
+  input ctrl_cfg_t cfg_i,
+  input spray_cfg_t spray_cfg_i,
+  input logic [NumPlanes-1:0] spray_mask_i,
+  input logic [NumAdapters-1:0][NumPlanes-1:0] reach_i,
+  input logic [NumPlanes-1:0][NumClasses-1:0] xoff_i,
+  input logic [NumPlanes-1:0] tx_ready_i,
+  input logic enq_valid_i,  // a cell joins a VOQ in this slot
+  input logic [VoqW-1:0] enq_voq_i,
+  input logic [7:0] enq_charge_i,
+  input logic [7:0] next_charge_i,  // charge of the cell behind a departing head
+  input logic flush_valid_i,  // the VOQ manager chooses a flush in this slot
+  input logic [VoqW-1:0] flush_voq_i,
+  input logic grant_valid_i,
+  input ctrl_msg_t grant_msg_i,
+  input logic rpt_rd_valid_i,
+  input logic [AdapterW-1:0] rpt_rd_dest_i,
+  input logic [1:0][VoqW-1:0] flows_i,  // the VOQs that carry traffic, held after reset
+  output logic enq_allowed_o,  // for a testbench: the choices legal now
+  output logic flush_allowed_o,
+  output logic grant_allowed_o,
+  output logic rd_allowed_o,
+  output logic [7:0] next_low_o,  // range for next_charge_i
+  output logic [7:0] next_high_o
+);
+
+  localparam int unsigned NumFlows = NumVoqs;
+  localparam int unsigned CellsW = IcellW + 1;
+  localparam int unsigned MaxCells = 15;
+  localparam int unsigned MaxCharge = PayloadBytes;
+  localparam int unsigned FlushSteps = 8;  // flush choice to its notice
+
+  // SLOT TIMING
+  // Slots start in the cycle the spray scheduler dequeues, as in the VOQ manager.
+  logic phase_q;
+  logic slot_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) phase_q <= 1'b0;
+    else phase_q <= !phase_q;
+  end
+
+  assign slot_start = !phase_q;
+
+  // The VOQ manager takes no cell and sends no update during its init walk. Only the
+  // spray scheduler's threshold RAMs need the wait, and the proof cuts them out, so the
+  // proof lets traffic start at once.
+  logic init_done;
+
+`ifdef FORMAL
+  assign init_done = 1'b1;
+`else
+  logic [VoqW:0] init_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) init_q <= '0;
+    else if (!init_done) init_q <= init_q + 1'b1;
+  end
+
+  assign init_done = init_q > (VoqW + 1)'(NumVoqs);
+`endif
+
+  // VOQ MODEL
+  // Cells, bytes and head charge per VOQ. A departing head reveals the charge of the cell
+  // behind it, chosen so that some sequence of charges still fits the VOQ.
+  logic [NumFlows-1:0][CellsW-1:0] cells_q;
+  logic [NumFlows-1:0][23:0] backlog_q;
+  logic [NumFlows-1:0][7:0] head_q;
+
+  logic deq_valid;  // from the spray scheduler
+  logic [VoqW-1:0] deq_voq;
+
+  // Flush in progress: dequeues of its VOQ get no answer until the notice, and the
+  // splice slot takes no enqueue.
+  logic flush_busy_q;
+  logic [VoqW-1:0] flush_voq_q;
+  logic [3:0] flush_step_q;
+  logic fenced;
+  logic splice_slot;
+  logic splice;
+  logic notice;
+
+  assign fenced = flush_busy_q && deq_voq == flush_voq_q && flush_step_q >= 4'd2;
+  assign splice_slot = flush_busy_q && flush_step_q == 4'd6;
+  assign splice = flush_busy_q && flush_step_q == 4'd7;
+  assign notice = flush_busy_q && flush_step_q == 4'(FlushSteps);
+
+  // Stage 1 of a slot: the dequeue and the enqueue change the VOQ.
+  logic s1_deq_q;
+  logic [VoqW-1:0] s1_deq_voq_q;
+  logic s1_enq_q;
+  logic [VoqW-1:0] s1_enq_voq_q;
+  logic [7:0] s1_enq_charge_q;
+  logic deq_ok;
+  logic [CellsW-1:0] left;
+  logic [23:0] left_bytes;
+  logic [23:0] spread;
+
+  assign deq_ok = !slot_start && s1_deq_q && cells_q[s1_deq_voq_q] != '0;
+  assign left = cells_q[s1_deq_voq_q] - 1'b1;
+  assign left_bytes = backlog_q[s1_deq_voq_q] - 24'(head_q[s1_deq_voq_q]);
+  assign spread = 24'(MaxCharge) * 24'(left - 1'b1);
+  assign next_low_o = (left_bytes > spread) ? 8'(left_bytes - spread) : '0;
+  assign next_high_o = (left_bytes < 24'(MaxCharge)) ? 8'(left_bytes) : 8'(MaxCharge);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_deq_q <= 1'b0;
+      s1_deq_voq_q <= '0;
+      s1_enq_q <= 1'b0;
+      s1_enq_voq_q <= '0;
+      s1_enq_charge_q <= '0;
+    end else begin
+      s1_deq_q <= slot_start && deq_valid && !fenced;
+      s1_deq_voq_q <= deq_voq;
+      s1_enq_q <= slot_start && enq_valid_i;
+      s1_enq_voq_q <= enq_voq_i;
+      s1_enq_charge_q <= enq_charge_i;
+    end
+  end
+
+  logic [NumFlows-1:0][CellsW-1:0] cells_d;
+  logic [NumFlows-1:0][23:0] backlog_d;
+  logic [NumFlows-1:0][7:0] head_d;
+
+  always_comb begin
+    cells_d = cells_q;
+    backlog_d = backlog_q;
+    head_d = head_q;
+    if (deq_ok) begin
+      cells_d[s1_deq_voq_q] = left;
+      backlog_d[s1_deq_voq_q] = left_bytes;
+      head_d[s1_deq_voq_q] = (left == '0) ? '0 : (left == CellsW'(1)) ? 8'(left_bytes)
+                                                                      : next_charge_i;
+    end
+    if (!slot_start && s1_enq_q) begin
+      if (cells_d[s1_enq_voq_q] == '0) head_d[s1_enq_voq_q] = s1_enq_charge_q;
+      cells_d[s1_enq_voq_q] = cells_d[s1_enq_voq_q] + 1'b1;
+      backlog_d[s1_enq_voq_q] = backlog_d[s1_enq_voq_q] + 24'(s1_enq_charge_q);
+    end
+    if (splice) begin
+      cells_d[flush_voq_q] = '0;
+      backlog_d[flush_voq_q] = '0;
+      head_d[flush_voq_q] = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cells_q <= '0;
+      backlog_q <= '0;
+      head_q <= '0;
+    end else begin
+      cells_q <= cells_d;
+      backlog_q <= backlog_d;
+      head_q <= head_d;
+    end
+  end
+
+  // Updates: an enqueue alone reports in the next slot's first cycle, a dequeue (with an
+  // enqueue of its own VOQ in the same slot) one cycle later, a flush with its notice.
+  logic enq_upd_q;
+  logic [VoqW-1:0] enq_upd_voq_q;
+  logic [1:0] deq_upd_q;
+  logic [1:0][VoqW-1:0] deq_upd_voq_q;
+  logic [1:0][7:0] deq_charge_q;
+  logic voq_upd_valid;
+  voq_upd_t voq_upd;
+  logic [VoqW-1:0] upd_voq;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enq_upd_q <= 1'b0;
+      enq_upd_voq_q <= '0;
+      deq_upd_q <= '0;
+      deq_upd_voq_q <= '0;
+      deq_charge_q <= '0;
+    end else begin
+      enq_upd_q <= !slot_start && s1_enq_q && !(deq_ok && s1_deq_voq_q == s1_enq_voq_q);
+      enq_upd_voq_q <= s1_enq_voq_q;
+      deq_upd_q <= {deq_upd_q[0], deq_ok};
+      deq_upd_voq_q <= {deq_upd_voq_q[0], s1_deq_voq_q};
+      deq_charge_q <= {deq_charge_q[0], head_q[s1_deq_voq_q]};
+    end
+  end
+
+  always_comb begin
+    voq_upd_valid = notice || enq_upd_q || deq_upd_q[1];
+    upd_voq = notice ? flush_voq_q : deq_upd_q[1] ? deq_upd_voq_q[1] : enq_upd_voq_q;
+    voq_upd.voq = upd_voq;
+    voq_upd.cells = cells_q[upd_voq];
+    voq_upd.backlog = backlog_q[upd_voq];
+    voq_upd.head_charge = head_q[upd_voq];
+  end
+
+  // Answers to the spray scheduler, DeqLatency cycles after each dequeue that found a cell
+  logic [DeqLatency:4] rsp_valid_q;
+  logic [DeqLatency:4][VoqW-1:0] rsp_voq_q;
+  logic [DeqLatency:4][7:0] rsp_charge_q;
+  icell_t deq_rsp;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= '0;
+      rsp_voq_q <= '0;
+      rsp_charge_q <= '0;
+    end else begin
+      rsp_valid_q <= {rsp_valid_q[DeqLatency-1:4], deq_upd_q[1]};
+      rsp_voq_q <= {rsp_voq_q[DeqLatency-1:4], deq_upd_voq_q[1]};
+      rsp_charge_q <= {rsp_charge_q[DeqLatency-1:4], deq_charge_q[1]};
+    end
+  end
+
+  always_comb begin
+    deq_rsp = '0;
+    deq_rsp.voq = rsp_voq_q[DeqLatency];
+    deq_rsp.meta.charge = rsp_charge_q[DeqLatency];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_busy_q <= 1'b0;
+      flush_voq_q <= '0;
+      flush_step_q <= '0;
+    end else if (flush_busy_q) begin
+      flush_step_q <= flush_step_q + 1'b1;
+      if (notice) flush_busy_q <= 1'b0;
+    end else if (slot_start && flush_valid_i) begin
+      flush_busy_q <= 1'b1;
+      flush_voq_q <= flush_voq_i;
+      flush_step_q <= 4'd1;
+    end
+  end
+
+  // Traffic, flushes and grants use two VOQs. Every VOQ has its own state and the two
+  // meet in every shared pipeline, so two cover the cases of one, of one destination and
+  // of two destinations.
+  logic [VoqW-1:0] grant_voq;
+
+  assign grant_voq = {grant_msg_i.sender[AdapterW-1:0], grant_msg_i.cls[ClassW-1:0]};
+  assign enq_allowed_o = init_done && slot_start && !splice_slot && cells_q[enq_voq_i] < CellsW'(MaxCells) &&
+      enq_charge_i <= 8'(MaxCharge) && (enq_voq_i == flows_i[0] || enq_voq_i == flows_i[1]);
+  assign flush_allowed_o = init_done && slot_start && !flush_busy_q &&
+      (flush_voq_i == flows_i[0] || flush_voq_i == flows_i[1]);
+
+  // UNITS
+  logic dep_valid;
+  departure_t dep;
+  logic stamp_valid;
+  stamp_t stamp;
+  logic elig_valid;
+  elig_upd_t elig;
+  logic [NumVoqs-1:0] credit_idle;
+  logic rpt_pend_valid;
+  logic [AdapterW-1:0] rpt_pend_dest;
+  logic rpt_pend_urgent;
+  logic rpt_msg_valid;
+  logic rpt_msg_last;
+  ctrl_msg_t rpt_msg;
+  logic grant_stale;
+  logic grant_over_cap;
+  logic [NumPlanes-1:0] tx_valid;
+  txcell_t tx_cell;
+
+  chb_req_credit #(
+    .DepLag(DepLag)
+  ) u_credit (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .glb_i            (glb_i),
+    .cfg_i            (cfg_i),
+    .self_id_i        (8'd1),
+    .voq_upd_valid_i  (voq_upd_valid),
+    .voq_upd_i        (voq_upd),
+    .flush_valid_i    (notice),
+    .flush_voq_i      (flush_voq_q),
+    .dep_valid_i      (dep_valid),
+    .dep_i            (dep),
+    .stamp_valid_o    (stamp_valid),
+    .stamp_o          (stamp),
+    .elig_valid_o     (elig_valid),
+    .elig_o           (elig),
+    .credit_idle_o    (credit_idle),
+    .grant_valid_i    (grant_valid_i),
+    .grant_msg_i      (grant_msg_i),
+    .rpt_pend_valid_o (rpt_pend_valid),
+    .rpt_pend_dest_o  (rpt_pend_dest),
+    .rpt_pend_urgent_o(rpt_pend_urgent),
+    .rpt_rd_valid_i   (rpt_rd_valid_i),
+    .rpt_rd_dest_i    (rpt_rd_dest_i),
+    .rpt_msg_valid_o  (rpt_msg_valid),
+    .rpt_msg_last_o   (rpt_msg_last),
+    .rpt_msg_o        (rpt_msg),
+    .grant_stale_o    (grant_stale),
+    .grant_over_cap_o (grant_over_cap)
+  );
+
+  // The spray scheduler is the source of departures. Its own rule for choosing a flow
+  // again while earlier choices are in flight is part of what is checked here.
+  chb_spray u_spray (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .cfg_i          (spray_cfg_i),
+    .self_id_i      (8'd1),
+    .voq_upd_valid_i(voq_upd_valid),
+    .voq_upd_i      (voq_upd),
+    .elig_valid_i   (elig_valid),
+    .elig_i         (elig),
+    .flush_valid_i  (notice),
+    .flush_voq_i    (flush_voq_q),
+    .spray_mask_i   (spray_mask_i),
+    .reach_i        (reach_i),
+    .xoff_i         (xoff_i),
+    .deq_valid_o    (deq_valid),
+    .deq_voq_o      (deq_voq),
+    .deq_rsp_valid_i(rsp_valid_q[DeqLatency]),
+    .deq_rsp_i      (deq_rsp),
+    .dep_valid_o    (dep_valid),
+    .dep_o          (dep),
+    .stamp_valid_i  (stamp_valid),
+    .stamp_i        (stamp),
+    .tx_valid_o     (tx_valid),
+    .tx_cell_o      (tx_cell),
+    .tx_ready_i     (tx_ready_i)
+  );
+
+  // CONTROL-CELL ENGINE MODEL
+  // One report read at a time, from the read until its last message, and no grants in
+  // adjacent cycles.
+  logic read_open_q;
+  logic grant_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_open_q <= 1'b0;
+      grant_prev_q <= 1'b0;
+    end else begin
+      if (rpt_rd_valid_i) read_open_q <= 1'b1;
+      else if (rpt_msg_valid && rpt_msg_last) read_open_q <= 1'b0;
+      grant_prev_q <= grant_valid_i;
+    end
+  end
+
+  // Grants come in order, each one to three steps past the last one sent for its VOQ. Lost,
+  // repeated and stale grants change no credit, so they are left out.
+  logic [1:0][15:0] grant_cum_q;
+  logic grant_flow;
+  grant_body_t grant_body;
+  logic [15:0] grant_step;
+
+  assign grant_flow = grant_voq == flows_i[1];
+  assign grant_body = grant_body_t'(grant_msg_i.body);
+  assign grant_step = grant_body.grant_cum - grant_cum_q[grant_flow];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) grant_cum_q <= '0;
+    else if (grant_valid_i) grant_cum_q[grant_flow] <= grant_body.grant_cum;
+  end
+
+  assign rd_allowed_o = !read_open_q;
+  assign grant_allowed_o = !grant_prev_q && (grant_voq == flows_i[0] || grant_voq == flows_i[1]) &&
+      grant_msg_i.mtype == MsgGrant && grant_step != '0 && grant_step <= 16'd3 &&
+      !grant_body.sync && grant_body.reserved == '0;
+
+  // PROPERTIES
+  // The credit a departure meets in the unit covers its charge, and the spray scheduler
+  // dequeues only VOQs that hold a cell.
+  logic credit_covers;
+  logic deq_found;
+
+  assign credit_covers = !(u_credit.o1_valid && u_credit.o1_op == 3'd1) ||
+      u_credit.cred_fwd.credit >= 24'(u_credit.o1_charge);
+  assign deq_found = !(!slot_start && s1_deq_q) || deq_ok;
+
+`ifdef FORMAL
+  logic first_q = 1'b1;
+  glb_cfg_t glb_q;
+  ctrl_cfg_t cfg_q;
+  spray_cfg_t spray_cfg_q;
+  logic [1:0][VoqW-1:0] flows_q;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+    glb_q <= glb_i;
+    cfg_q <= cfg_i;
+    spray_cfg_q <= spray_cfg_i;
+    flows_q <= flows_i;
+  end
+
+  always_comb begin
+    if (first_q) assume (!rst_ni);
+    if (!first_q) begin
+      assume (glb_i == glb_q && cfg_i == cfg_q && spray_cfg_i == spray_cfg_q);
+      assume (flows_i == flows_q);
+    end
+    if (rst_ni) begin
+      if (enq_valid_i) assume (enq_allowed_o);
+      if (flush_valid_i) assume (flush_allowed_o);
+      if (grant_valid_i) assume (grant_allowed_o);
+      if (rpt_rd_valid_i) assume (rd_allowed_o);
+      if (deq_ok && left >= CellsW'(2)) assume (next_charge_i >= next_low_o &&
+                                                next_charge_i <= next_high_o);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      a_credit_covers : assert (credit_covers);
+      a_deq_found : assert (deq_found);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      c_report : cover (rpt_msg_valid && rpt_msg.mtype == MsgReport);
+      c_flush : cover (notice && cells_q[flush_voq_q] == '0 && credit_idle[flush_voq_q]);
+    end
+  end
+`else
+  a_cfg_held : assume property (@(posedge clk_i) disable iff (!rst_ni)
+      $stable(glb_i) && $stable(cfg_i) && $stable(spray_cfg_i) && $stable(flows_i));
+  a_enq_legal : assume property (@(posedge clk_i) disable iff (!rst_ni)
+      enq_valid_i |-> enq_allowed_o);
+  a_flush_legal : assume property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_valid_i |-> flush_allowed_o);
+  a_grant_legal : assume property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_valid_i |-> grant_allowed_o);
+  a_read_legal : assume property (@(posedge clk_i) disable iff (!rst_ni)
+      rpt_rd_valid_i |-> rd_allowed_o);
+  a_next_fits : assume property (@(posedge clk_i) disable iff (!rst_ni)
+      deq_ok && left >= CellsW'(2) |-> next_charge_i >= next_low_o &&
+      next_charge_i <= next_high_o);
+
+  a_credit_covers : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dep_valid |-> ##1 u_credit.cred_fwd.credit >= 24'(u_credit.o1_charge));
+  a_deq_found : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_start && deq_valid && !fenced |=> cells_q[$past(deq_voq)] != '0);
+`endif
+
+endmodule

@@ -1,0 +1,220 @@
+// Proof harness of the spray scheduler: a credited head cell leaves within a bound.
+module chb_formal_spray_progress
+  import chb_pkg::*;
+#(
+  parameter int unsigned Bound = 64
+) (
+  input logic clk_i,
+  input logic rst_ni,
+  input spray_cfg_t cfg_i,
+  input logic [AdapterIdW-1:0] self_id_i,
+  input logic voq_upd_valid_i,
+  input voq_upd_t voq_upd_i,
+  input logic elig_valid_i,
+  input elig_upd_t elig_i,
+  input logic flush_valid_i,
+  input logic [VoqW-1:0] flush_voq_i,
+  input logic [NumPlanes-1:0] spray_mask_i,
+  input logic [NumAdapters-1:0][NumPlanes-1:0] reach_i,
+  input logic [NumPlanes-1:0][NumClasses-1:0] xoff_i,
+  input logic [NumPlanes-1:0] tx_ready_i,
+  input logic [7:0] charge_i,
+  input logic [SeqW-1:0] stamp_seq_i,
+  input logic [VoqW-1:0] flow_i  // the flow watched, held while out of reset
+);
+
+  localparam int unsigned Settle = 2;
+  localparam int unsigned AgeW = 2;
+  localparam int unsigned WaitW = $clog2(Bound + 2);
+  localparam int unsigned PushDelay = DeqLatency + StampLatency;
+  localparam int unsigned NumFlows = NumVoqs;
+
+  // ENVIRONMENT: EVERY DEQUEUE ANSWERED, EVERY DEPARTURE STAMPED
+  logic deq_valid;
+  logic [VoqW-1:0] deq_voq;
+  logic deq_rsp_valid;
+  icell_t deq_rsp;
+  logic dep_valid;
+  departure_t dep;
+  logic stamp_valid;
+  stamp_t stamp;
+  logic [NumPlanes-1:0] tx_valid;
+  txcell_t tx_cell;
+  logic [PushDelay:1] pipe_valid_q;
+  logic [DeqLatency:1][VoqW-1:0] pipe_voq_q;
+
+  always_comb begin
+    deq_rsp = '0;
+    deq_rsp.voq = pipe_voq_q[DeqLatency];
+    deq_rsp.meta.charge = charge_i;
+    deq_rsp.meta.fill = 8'(PayloadBytes);
+    deq_rsp.meta.first_offset = OffsetNone;
+    stamp = '0;
+    stamp.seq = stamp_seq_i;
+  end
+
+  assign deq_rsp_valid = pipe_valid_q[DeqLatency];
+  assign stamp_valid = pipe_valid_q[PushDelay];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_valid_q <= '0;
+      pipe_voq_q <= '0;
+    end else begin
+      pipe_valid_q <= {pipe_valid_q[PushDelay-1:1], deq_valid};
+      pipe_voq_q <= {pipe_voq_q[DeqLatency-1:1], deq_voq};
+    end
+  end
+
+  // UNIT
+  chb_spray u_spray (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .cfg_i          (cfg_i),
+    .self_id_i      (self_id_i),
+    .voq_upd_valid_i(voq_upd_valid_i),
+    .voq_upd_i      (voq_upd_i),
+    .elig_valid_i   (elig_valid_i),
+    .elig_i         (elig_i),
+    .flush_valid_i  (flush_valid_i),
+    .flush_voq_i    (flush_voq_i),
+    .spray_mask_i   (spray_mask_i),
+    .reach_i        (reach_i),
+    .xoff_i         (xoff_i),
+    .deq_valid_o    (deq_valid),
+    .deq_voq_o      (deq_voq),
+    .deq_rsp_valid_i(deq_rsp_valid),
+    .deq_rsp_i      (deq_rsp),
+    .dep_valid_o    (dep_valid),
+    .dep_o          (dep),
+    .stamp_valid_i  (stamp_valid),
+    .stamp_i        (stamp),
+    .tx_valid_o     (tx_valid),
+    .tx_cell_o      (tx_cell),
+    .tx_ready_i     (tx_ready_i)
+  );
+
+  // FLOW STATE SEEN AT THE INPUTS
+  logic [NumFlows-1:0] nonempty_q;
+  logic [NumFlows-1:0] credited_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nonempty_q <= '0;
+      credited_q <= '0;
+    end else begin
+      if (voq_upd_valid_i) nonempty_q[voq_upd_i.voq] <= voq_upd_i.cells != '0;
+      if (elig_valid_i) credited_q[elig_i.voq] <= elig_i.eligible;
+      if (flush_valid_i) begin
+        nonempty_q[flush_voq_i] <= 1'b0;
+        credited_q[flush_voq_i] <= 1'b0;
+      end
+    end
+  end
+
+  // CONDITIONS
+  logic [AdapterW-1:0] dest;
+  logic [ClassW-1:0] cls;
+  logic [NumPlanes-1:0] live;
+  logic [NumPlanes-1:0] live_prev_q;
+  logic [AgeW-1:0] age_q;
+  logic [PlaneW-1:0] ptr;
+  logic [PlaneW-1:0] plane;
+  logic plane_found;
+  logic higher_busy;
+  logic [NumAdapters-1:0] pref;
+  logic fair;
+  logic ready;
+  logic leaves;
+  logic waiting;
+
+  assign dest = flow_i[VoqW-1:ClassW];
+  assign cls = flow_i[ClassW-1:0];
+  assign live = spray_mask_i & reach_i[dest];
+  assign ptr = u_spray.ptr_q[dest][cls];
+  assign pref = u_spray.pref[cls];
+
+  // Plane named by the pointer: the first live plane at or after it
+  always_comb begin
+    plane = ptr;
+    plane_found = 1'b0;
+    for (int k = 0; k < NumPlanes; k++) begin
+      if (!plane_found && live[PlaneW'(ptr + PlaneW'(k))]) begin
+        plane_found = 1'b1;
+        plane = PlaneW'(ptr + PlaneW'(k));
+      end
+    end
+  end
+
+  // Strict priority and the threshold preference may hold the flow back without limit. A flush
+  // notice kills the decisions of its flow for three cycles, and a killed decision leaves its
+  // link slot unused, so any flush notice restarts the count.
+  always_comb begin
+    higher_busy = 1'b0;
+    for (int f = 0; f < NumFlows; f++) begin
+      if (ClassW'(f % NumClasses) < cls && nonempty_q[f] && credited_q[f]) higher_busy = 1'b1;
+    end
+  end
+
+  assign fair = !higher_busy && (pref == '0 || pref[dest]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_prev_q <= '0;
+      age_q <= '0;
+    end else begin
+      live_prev_q <= live;
+      if (live != live_prev_q) age_q <= '0;
+      else if (age_q != '1) age_q <= age_q + 1'b1;
+    end
+  end
+
+  assign ready = nonempty_q[flow_i] && credited_q[flow_i] && plane_found &&
+      live == live_prev_q && age_q >= AgeW'(Settle) && !xoff_i[plane][cls] && tx_ready_i[plane] &&
+      !flush_valid_i && fair;
+  assign leaves = deq_valid && deq_voq == flow_i;
+  assign waiting = ready && !leaves;
+
+  // WAIT COUNTER
+  logic [WaitW-1:0] wait_q;  // consecutive cycles waiting before this one
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) wait_q <= '0;
+    else if (!waiting) wait_q <= '0;
+    else if (wait_q != '1) wait_q <= wait_q + 1'b1;
+  end
+
+  // PROPERTIES
+  logic within_bound;
+
+  assign within_bound = !waiting || wait_q < WaitW'(Bound);
+
+`ifdef FORMAL
+  logic first_q = 1'b1;
+  logic [VoqW-1:0] flow_q;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+    flow_q <= flow_i;
+  end
+
+  always_comb begin
+    if (first_q) assume (!rst_ni);
+    if (!first_q) assume (flow_i == flow_q);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) a_within_bound : assert (within_bound);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) c_long_wait : cover (waiting && wait_q == WaitW'(12));
+  end
+`else
+  a_flow_held : assume property (@(posedge clk_i) disable iff (!rst_ni) $stable(flow_i));
+
+  a_within_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      waiting [* Bound] |=> !waiting);
+`endif
+
+endmodule
