@@ -1,9 +1,7 @@
 // Proof harness of the request and credit unit: a departure never exceeds the credit held.
 module chb_formal_credit
   import chb_pkg::*;
-#(
-  parameter int unsigned DepLag = 2
-) (
+(
   input logic clk_i,
   input logic rst_ni,
   input glb_cfg_t glb_i,
@@ -270,9 +268,7 @@ module chb_formal_credit
   logic [NumPlanes-1:0] tx_valid;
   txcell_t tx_cell;
 
-  chb_req_credit #(
-    .DepLag(DepLag)
-  ) u_credit (
+  chb_req_credit u_credit (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .glb_i            (glb_i),

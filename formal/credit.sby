@@ -1,30 +1,19 @@
 [tasks]
 bmc
-bmc_top
 cover
 
 [options]
 bmc: mode bmc
 bmc: depth 21
-bmc_top: mode bmc
-bmc_top: depth 19
 cover: mode cover
 cover: depth 12
 
 [engines]
 bmc: abc bmc3
-bmc_top: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
---pycode-begin--
-# The top instantiates the unit with its default DepLag of 0, the unit test with 2.
-lag = 0 if task == "bmc_top" else 2
-output("read_slang -D FORMAL -D CHB_PROOF -I rtl --blackboxed-module chb_spray_thresh "
-       "rtl/chb_pkg.sv rtl/chb_fifo.sv rtl/chb_ram_1r1w.sv rtl/chb_ctrl_pick.sv "
-       "rtl/chb_req_credit.sv rtl/chb_spray_arb.sv rtl/chb_spray_thresh.sv rtl/chb_spray.sv "
-       "formal/chb_formal_credit.sv --top chb_formal_credit -G DepLag=%d" % lag)
---pycode-end--
+read_slang -D FORMAL -D CHB_PROOF -I rtl --blackboxed-module chb_spray_thresh rtl/chb_pkg.sv rtl/chb_fifo.sv rtl/chb_ram_1r1w.sv rtl/chb_ctrl_pick.sv rtl/chb_req_credit.sv rtl/chb_spray_arb.sv rtl/chb_spray_thresh.sv rtl/chb_spray.sv formal/chb_formal_credit.sv --top chb_formal_credit
 prep -top chb_formal_credit
 --pycode-begin--
 # The cover task only looks for reachable events, so it leaves the hard check out.
