@@ -1,13 +1,16 @@
 #!/usr/bin/env python3
-"""Mutation testing: draw one-line RTL faults once, then run each against its test.
+"""Mutation runs: one-line faults planted in a copy of rtl/, each run against its test.
 
-draw: picks lines with shuf from the unit RTL files, half in control logic, and
-appends rows to mutants.tsv (id, file, line, old, new, test). Rows already in the
-table are kept, so a later draw only adds rows.
-run: applies each row to a copy of rtl/, builds the row's unit test with Verilator
-and runs it. A failing run kills the mutant; a build error is reported, not a kill.
+draw: picks lines with shuf from the unit RTL files, half in control logic, and appends
+rows to mutants.tsv (id, file, line, old, new, test). Rows already in the table are kept.
+check: reports every row whose text is no longer on its line, and moves a row whose text
+is found on exactly one other line of its file.
+run: applies each row to a copy of rtl/, builds the row's unit test in Verilator and runs
+its runs until one fails. A failing run kills the mutant. A build error or a run that
+reaches the wall-clock limit is not a kill, and the target fails on either.
 """
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
@@ -17,7 +20,11 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+WAIVED = os.path.join(ROOT, "dv", "mutants", "waived")
 FIELDS = ["id", "file", "line", "old", "new", "test"]
+NOTE = ("# Deliberate test faults. Each row is planted in a copy of rtl/ by mutants.py "
+        "and never in the product.")
+TARGET = 30
 
 # Fixed operator list: (pattern, replacement), tried in order from a row's offset
 OPERATORS = [
@@ -110,17 +117,48 @@ def read_table():
     if not os.path.exists(TABLE):
         return []
     with open(TABLE, newline="") as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def write_table(rows):
+    with open(TABLE, "w", newline="") as handle:
+        handle.write(NOTE + "\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t",
+                                lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def read_waived():
+    waived = {}
+    if os.path.exists(WAIVED):
+        with open(WAIVED) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    key, reason = line.rstrip("\n").split("\t", 1)
+                    waived[key] = reason
+    return waived
+
+
+def known_issues():
+    # Runs listed as known issues in the README fail on the product as well, so they
+    # cannot kill a mutant.
+    with open(os.path.join(ROOT, "README.md")) as handle:
+        return set(re.findall(r"^\| *`([a-z0-9_]+:[a-z0-9_]+)`", handle.read(), re.M))
 
 
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
+    count = args.count if args.count is not None else TARGET - len(rows)
+    if count <= 0:
+        print(f"{len(rows)} rows in the table, none drawn")
+        return
     control, data = candidate_lines()
     control = [c for c in control if tuple(c.split(":")) not in taken]
     data = [d for d in data if tuple(d.split(":")) not in taken]
-    picked = shuf(control, args.count // 2, args.seed) + shuf(data, args.count - args.count // 2,
-                                                               args.seed)
+    picked = shuf(control, count // 2, args.seed) + shuf(data, count - count // 2, args.seed)
     next_id = 1 + max([int(row["id"]) for row in rows] or [0])
     for entry in picked:
         path, number = entry.split(":")
@@ -142,14 +180,42 @@ def draw(args):
         rows.append({"id": str(next_id), "file": path, "line": number, "old": old_text,
                      "new": new_text, "test": test_for(os.path.basename(path))})
         next_id += 1
-    with open(TABLE, "w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
-        writer.writeheader()
-        writer.writerows(rows)
+    write_table(rows)
     print(f"{len(picked)} rows added, {len(rows)} in the table")
 
 
-def run_row(row, build):
+def check(args):
+    rows = read_table()
+    gone = []
+    for row in rows:
+        with open(os.path.join(ROOT, row["file"])) as handle:
+            lines = handle.read().split("\n")
+        index = int(row["line"]) - 1
+        if index < len(lines) and row["old"] in lines[index]:
+            continue
+        found = [i for i, text in enumerate(lines) if row["old"] in text]
+        if len(found) == 1:
+            print(f"{row['id']}\t{row['file']}:{row['line']}\tmoved to line {found[0] + 1}")
+            row["line"] = str(found[0] + 1)
+        else:
+            print(f"{row['id']}\t{row['file']}:{row['line']}\tline gone")
+            gone.append(row)
+    if args.fix:
+        rows = [row for row in rows if row not in gone]
+        write_table(rows)
+        print(f"{len(gone)} rows removed, {len(rows)} in the table")
+    return 1 if gone and not args.fix else 0
+
+
+def sim_runs(test):
+    name = os.path.basename(test)
+    skip = known_issues()
+    with open(os.path.join(ROOT, test, "runs")) as handle:
+        runs = [line.split() for line in handle if line.strip() and not line.startswith("#")]
+    return [run for run in runs if f"{name}:{run[0]}" not in skip]
+
+
+def run_row(row, build, limit):
     work = os.path.join(build, f"m{row['id']}")
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
@@ -157,7 +223,7 @@ def run_row(row, build):
     with open(target) as handle:
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
-    if row["old"] not in lines[index]:
+    if index >= len(lines) or row["old"] not in lines[index]:
         return "line gone"
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(target, "w") as handle:
@@ -176,20 +242,23 @@ def run_row(row, build):
     build_log = os.path.join(work, "build.log")
     with open(build_log, "w") as log:
         built = subprocess.run(["verilator", "--binary", "--timing", "--assert", "-j", "2",
-                                "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module",
-                                f"tb_{name}", "-Mdir", os.path.join(work, "obj"), "-o", "sim",
+                                "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
+                                "--x-initial", "unique", "--top-module", f"tb_{name}",
+                                "-Mdir", os.path.join(work, "obj"), "-o", "sim",
                                 "-f", filelist], stdout=log, stderr=log, cwd=ROOT)
     if built.returncode != 0:
         return "build error"
-    with open(os.path.join(test, "runs")) as handle:
-        runs = [line.split() for line in handle if line.strip() and not line.startswith("#")]
-    for run in runs:
+    for run in sim_runs(row["test"]):
+        seed = next((arg.split("=", 1)[1] for arg in run[1:] if arg.startswith("+seed=")), "1")
+        command = [os.path.join(work, "obj", "sim"), f"+verilator+seed+{seed}",
+                   "+verilator+rand+reset+2"] + run[1:]
         try:
-            out = subprocess.run([os.path.join(work, "obj", "sim")] + run[1:], cwd=ROOT,
-                                 capture_output=True, text=True, timeout=600)
+            out = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
+                                 timeout=limit)
         except subprocess.TimeoutExpired:
-            return f"survived ({run[0]} ran past the wall-clock limit)"
+            return f"not killed ({run[0]} reached the wall-clock limit)"
         if out.returncode != 0 or "TEST PASSED" not in out.stdout:
+            shutil.rmtree(os.path.join(work, "obj"), ignore_errors=True)
             return f"killed by {run[0]}"
     return "survived"
 
@@ -198,31 +267,45 @@ def run(args):
     rows = read_table()
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids.split(",")]
-    killed = survived = 0
-    for row in rows:
-        result = run_row(row, args.build)
-        print(f"{row['id']}\t{row['file']}:{row['line']}\t{result}", flush=True)
+    waived = read_waived()
+    if len(waived) > 2:
+        print(f"{len(waived)} rows waived, at most 2 may be")
+        return 1
+    limit = int(os.environ.get("RUN_LIMIT", "900"))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: run_row(row, args.build, limit), rows))
+    killed = failed = 0
+    for row, result in zip(rows, results):
+        if result == "survived" and row["id"] in waived:
+            result = f"survived, waived: {waived[row['id']]}"
+        print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['test']}\t{result}")
         if result.startswith("killed"):
             killed += 1
-        elif result.startswith("survived"):
-            survived += 1
-    print(f"{killed} killed, {survived} survived, {len(rows) - killed - survived} not run")
-    return 1 if survived else 0
+        elif not result.startswith("survived, waived"):
+            failed += 1
+    print(f"mutants: {killed} killed, {failed} not killed, "
+          f"{len(rows) - killed - failed} waived, of {len(rows)}")
+    return 1 if failed else 0
 
 
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     d = sub.add_parser("draw")
-    d.add_argument("--count", type=int, default=30)
+    d.add_argument("--count", type=int, default=None)
     d.add_argument("--seed", default="chambeshi")
+    c = sub.add_parser("check")
+    c.add_argument("--fix", action="store_true")
     r = sub.add_parser("run")
     r.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     r.add_argument("--ids", default="")
+    r.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "2")))
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "check":
+        return check(args)
     return run(args)
 
 
