@@ -34,9 +34,16 @@ elab: $(BUILDS:%=elab-%)
 $(BUILDS:%=elab-%): elab-%:
 	$(call ELAB_CMD,rtl/chb_$*.f)
 
-# MUTANTS (the table is dv/mutants/mutants.tsv)
+# COVERAGE of the last make test, which builds with coverage on
+.PHONY: coverage
+coverage:
+	@[ -f $(BUILD)/test/results.txt ] || $(MAKE) test
+	bash dv/coverage/report.sh $(BUILD)/coverage $(BUILD)/test
+
+# MUTANTS (the table is dv/mutants/mutants.tsv, deliberate test faults)
+MUTANT_JOBS ?= 2
 mutants:
-	python3 dv/mutants/mutants.py run
+	python3 dv/mutants/mutants.py run --jobs $(MUTANT_JOBS) --build $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)

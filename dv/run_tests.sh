@@ -22,7 +22,9 @@ build_folder() {
   name=$(basename "$dir")
   out="$build/$name"
   mkdir -p "$out"
-  if verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  rm -f "$out"/*.dat
+  if verilator --binary --timing --assert --coverage-line --coverage-user -j 2 \
+      -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique --top-module "tb_$name" \
       -Mdir "$out/obj" -o sim -f "$dir/$name.f" >"$out/build.log" 2>&1; then
     echo "PASS $name:build:verilator $out/build.log"
@@ -41,8 +43,8 @@ run_one() {
   log="$out/$run.$kind.log"
   if [ "$kind" = verilator ]; then
     [ -x "$out/obj/sim" ] || { echo "FAIL $name:$run:$kind $out/build.log"; return; }
-    timeout "$RUN_LIMIT" "$out/obj/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 $args \
-      >"$log" 2>&1
+    timeout "$RUN_LIMIT" "$out/obj/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+      +verilator+coverage+file+"$out/$run.dat" $args >"$log" 2>&1
   else
     timeout "$RUN_LIMIT" "$sim" "$dir/$name.f" "tb_$name" "$seed" $args >"$log" 2>&1
   fi
