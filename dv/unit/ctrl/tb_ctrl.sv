@@ -267,6 +267,9 @@ module tb_ctrl;
   int unsigned plane_delay[NumPlanes];
   int unsigned ctrl_cells = 0;
   int unsigned ctrl_msgs = 0;
+  int unsigned count_seen[MaxMsgs+1];  // control cells by message count
+  int unsigned last_count[Nodes];
+  int unsigned shrunk = 0;  // cells with fewer messages than the node's cell before
 
   function automatic longint unsigned hist_backlog(input int unsigned n, input int unsigned v,
                                                    input longint unsigned at);
@@ -548,6 +551,26 @@ module tb_ctrl;
     dest = c.dest;
     ctrl_cells++;
     ctrl_msgs += c.msg_count;
+
+    // Cell layout: 1 to 14 messages, unused slots and the tail of the payload zero
+    if (c.msg_count == 0 || c.msg_count > MaxMsgs) begin
+      $error("node %0d: control cell with %0d messages", n, c.msg_count);
+      errors++;
+    end else begin
+      count_seen[c.msg_count]++;
+      if (c.msg_count < last_count[n]) shrunk++;
+      last_count[n] = c.msg_count;
+    end
+    for (int i = 0; i < MaxMsgs; i++) begin
+      if (i >= int'(c.msg_count) && c.payload[128*i+:128] != '0) begin
+        $error("node %0d: control cell with %0d messages, slot %0d not zero", n, c.msg_count, i);
+        errors++;
+      end
+    end
+    if (c.payload[PayloadBits-1:MaxMsgs*128] != '0) begin
+      $error("node %0d: control cell payload bytes 224 to 235 not zero", n);
+      errors++;
+    end
     if (dest >= Nodes) begin
       $error("node %0d: control cell for adapter %0d", n, dest);
       errors++;
@@ -1031,6 +1054,11 @@ module tb_ctrl;
     end else if (test == "forged") begin
       ctrl_dup = 30;
       source_cap = 2;
+    end else if (test == "cell_format") begin
+      // A long hold gathers many messages per cell, and the quiet spells between bursts
+      // send cells with fewer messages than the one before.
+      ctrl_cfg.hold = 8'd120;
+      arrival_rate = 80;
     end else begin
       $fatal(1, "unknown test %s", test);
     end
@@ -1115,6 +1143,18 @@ module tb_ctrl;
     end
     $display("control: %0d cells, %0d messages; max egress occupancy %0d granules", ctrl_cells,
              ctrl_msgs, max_occupied);
+    if (test == "cell_format") begin
+      int unsigned counts;
+      counts = 0;
+      for (int k = 1; k <= MaxMsgs; k++) begin
+        if (count_seen[k] != 0) counts++;
+        if (count_seen[k] != 0) $display("cells with %0d messages: %0d", k, count_seen[k]);
+      end
+      if (counts < 3 || shrunk == 0) begin
+        $error("cell_format: %0d message counts and %0d shorter cells seen", counts, shrunk);
+        errors++;
+      end
+    end
     if (!drained()) begin
       for (int n = 0; n < Nodes; n++) begin
         $display("node %0d: %0d updates, %0d stamps, %0d granules held", n, upd_fifo[n].size(),
