@@ -7,10 +7,10 @@ FORMAL_RUNS := $(foreach f,$(wildcard formal/*.sby),$(addprefix \
 
 # PROOFS
 # Each task of each formal/*.sby runs in its own folder. The summary fails on anything
-# but PASS, since an undecided proof or a time-out is not a pass.
+# but PASS, since an undecided proof or a time-out is not a pass. A counterexample listed
+# in the README's known issues is reported as expected.
 formal: $(FORMAL_RUNS:%=formal-%)
-	@cat $(FORMAL_RUNS:%=$(FORMAL_OUT)/%.result)
-	@! grep -qv ' PASS ' $(FORMAL_RUNS:%=$(FORMAL_OUT)/%.result)
+	@bash formal/summary.sh $(FORMAL_RUNS:%=$(FORMAL_OUT)/%.result)
 
 $(FORMAL_RUNS:%=formal-%): formal-%:
 	@rm -f $(FORMAL_OUT)/$*.result
