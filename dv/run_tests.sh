@@ -26,7 +26,8 @@ build_folder() {
   if verilator --binary --timing --assert --coverage-line --coverage-user -j 2 \
       -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique --top-module "tb_$name" \
-      -Mdir "$out/obj" -o sim -f "$dir/$name.f" >"$out/build.log" 2>&1; then
+      -Mdir "$out/obj" -o sim dv/coverage/rtl_only.vlt -f "$dir/$name.f" \
+      >"$out/build.log" 2>&1; then
     echo "PASS $name:build:verilator $out/build.log"
   else
     echo "FAIL $name:build:verilator $out/build.log"
