@@ -251,16 +251,9 @@ two destinations. The link inputs of the scheduler are free and its threshold un
 cut. In the proof the VOQ manager's init walk is left out, because only the cut
 threshold RAMs need it.
 
-The unit is built with ``DepLag`` 2, as its unit test builds it, which holds VOQ updates
-until the departure of the same dequeue has arrived. The top level instantiates it
-without the parameter, so with 0, and that configuration runs as a second task.
-
-* With ``DepLag`` 0 the bounded proof fails in cycle 18 (case F1).
-* With ``DepLag`` 2 the first departure reaches the check in cycle 20, and the solver
-  has not decided that cycle within the 10-minute limit, so the property is not
-  established. Depth 19 passes in under a minute, but it holds no departure. The
-  simulation runs of the harness with ``DepLag`` 2 see about 1,000 departures each and
-  no negative credit.
+The unit is built as the top level builds it. In the RTL of this run it takes each VOQ
+update as it comes, so an update can overtake the departure of its own dequeue, and the
+bounded proof fails in cycle 17 (case F1).
 
 Cases found
 -----------
@@ -274,15 +267,16 @@ Cases found
      - expected
      - seen
    * - F1
-     - ``chb_req_credit`` with ``DepLag`` 0. VOQ 6 (destination 3, class 0) holds one
-       cell of charge 1 and, after a report, 1 byte of credit. The scheduler dequeues it
-       in cycle 11, grants raise the credit to 4,097 bytes, and the VOQ update of the
-       dequeue (no cells, no bytes) arrives in cycle 14. The engine reads destination 3
-       in cycle 14, and the report is built in cycle 16, when the departure arrives.
+     - ``chb_req_credit``. VOQ 5 (destination 2, class 1) holds 18,432 bytes of credit
+       and a head cell of 75 bytes. The scheduler dequeues the head in cycle 11, a report
+       of destination 2 is read in cycle 13, and the VOQ update of the dequeue, with the
+       head left out, arrives in cycle 14. The report is built from that update and
+       gives back every byte above the remaining backlog. The departure reaches the unit
+       in cycle 16.
      - the report keeps the credit of the cell already dequeued, and the departure meets
-       credit of at least 1
-     - the report returns all 4,097 bytes, the departure meets credit 0 and credit
-       becomes 2^24 - 1
+       at least 75 bytes of credit
+     - the departure meets 73 bytes of credit in cycle 17, so the credit would go
+       negative
    * - F2
      - ``chb_spray``. Flow (destination 0, class 0) with plane 3 its only live plane, no
        xoff and link room. Destinations 1, 2 and 3 of class 0 are deep and win the other
