@@ -107,6 +107,9 @@ expected failures.
 | `segmenter:latency` | Start of a 1,500-byte packet in to its first cell out takes 13 cycles in the segmenter against the plan's 8-cycle share of the 48-cycle budget; most of it is the admission round trip. |
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
+| `formal:credit-bmc` | Credit goes negative (proof case F1 in `doc/formal.rst`): a report read between a dequeue's VOQ update and its departure gives back the credit that the departure still needs, so a 75-byte departure meets 73 bytes of credit in cycle 17. |
+| `formal:spray_progress-prove` | A credited head cell with a live plane can wait without bound (proof case F2): the round-robin pointer of a class is shared by all links, so wins on other links can put the flow last at every decision of its own plane. |
+| `props:spray_progress_s1` | The simulation twin of the progress proof sees the same wait as case F2, 106 cycles against the bound of 73. |
 
 Weaknesses found by tests, probes or reasoning, and features not built yet:
 
