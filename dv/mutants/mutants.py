@@ -272,17 +272,20 @@ def run(args):
         print(f"{len(waived)} rows waived, at most 2 may be")
         return 1
     limit = int(os.environ.get("RUN_LIMIT", "900"))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_row(row, args.build, limit), rows))
     killed = failed = 0
-    for row, result in zip(rows, results):
-        if result == "survived" and row["id"] in waived:
-            result = f"survived, waived: {waived[row['id']]}"
-        print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['test']}\t{result}")
-        if result.startswith("killed"):
-            killed += 1
-        elif not result.startswith("survived, waived"):
-            failed += 1
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_row, row, args.build, limit): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            result = future.result()
+            if result == "survived" and row["id"] in waived:
+                result = f"survived, waived: {waived[row['id']]}"
+            print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['test']}\t{result}",
+                  flush=True)
+            if result.startswith("killed"):
+                killed += 1
+            elif not result.startswith("survived, waived"):
+                failed += 1
     print(f"mutants: {killed} killed, {failed} not killed, "
           f"{len(rows) - killed - failed} waived, of {len(rows)}")
     return 1 if failed else 0
