@@ -3,8 +3,9 @@
 
 draw: picks lines with shuf from the unit RTL files, half in control logic, and appends
 rows to mutants.tsv (id, file, line, old, new, test). Rows already in the table are kept.
-check: reports every row whose text is no longer on its line, and moves a row whose text
-is found on exactly one other line of its file.
+check: reports every row whose text is no longer on its line. A row follows its line when
+a diff from the revision the table refers to (--since) shows the line unchanged at a new
+place, or without --since, when its text is on exactly one other line of its file.
 run: applies each row to a copy of rtl/, builds the row's unit test in Verilator and runs
 its runs until one fails. A failing run kills the mutant. A build error or a run that
 reaches the wall-clock limit is not a kill, and the target fails on either.
@@ -12,6 +13,7 @@ reaches the wall-clock limit is not a kill, and the target fails on either.
 import argparse
 import concurrent.futures
 import csv
+import difflib
 import os
 import re
 import shutil
@@ -51,7 +53,7 @@ TEST_OF_PREFIX = [
     ("chb_voq", "dv/unit/voq_mgr"),
     ("chb_spray", "dv/unit/spray"),
     ("chb_link", "dv/unit/link"),
-    ("chb_plane_health", "dv/unit/link"),
+    ("chb_plane_health", "dv/unit/plane_health"),
     ("chb_crc", "dv/unit/link"),
     ("chb_reasm", "dv/unit/reasm"),
     ("chb_reseq", "dv/unit/reseq"),
@@ -184,6 +186,20 @@ def draw(args):
     print(f"{len(picked)} rows added, {len(rows)} in the table")
 
 
+def line_map(rev, path, lines):
+    # Where each line of the file at rev is now, from a diff of the two versions
+    before = subprocess.run(["git", "show", f"{rev}:{path}"], cwd=ROOT, capture_output=True,
+                            text=True)
+    if before.returncode != 0:
+        return {}
+    matcher = difflib.SequenceMatcher(None, before.stdout.split("\n"), lines, autojunk=False)
+    moved = {}
+    for block in matcher.get_matching_blocks():
+        for k in range(block.size):
+            moved[block.a + k] = block.b + k
+    return moved
+
+
 def check(args):
     rows = read_table()
     gone = []
@@ -194,6 +210,9 @@ def check(args):
         if index < len(lines) and row["old"] in lines[index]:
             continue
         found = [i for i, text in enumerate(lines) if row["old"] in text]
+        if args.since:
+            mapped = line_map(args.since, row["file"], lines).get(index)
+            found = [mapped] if mapped is not None and row["old"] in lines[mapped] else []
         if len(found) == 1:
             print(f"{row['id']}\t{row['file']}:{row['line']}\tmoved to line {found[0] + 1}")
             row["line"] = str(found[0] + 1)
@@ -299,6 +318,7 @@ def main():
     d.add_argument("--seed", default="chambeshi")
     c = sub.add_parser("check")
     c.add_argument("--fix", action="store_true")
+    c.add_argument("--since", default="", help="revision the line numbers refer to")
     r = sub.add_parser("run")
     r.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     r.add_argument("--ids", default="")
