@@ -13,7 +13,7 @@ bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D CHB_PROOF -I rtl --blackboxed-module chb_ram_1p rtl/chb_pkg.sv rtl/chb_fifo.sv rtl/chb_ram_1p.sv rtl/chb_ram_1r1w.sv rtl/chb_voq_flush.sv rtl/chb_voq_admit.sv rtl/chb_voq_mgr.sv formal/chb_formal_voq.sv --top chb_formal_voq
+read_slang -D FORMAL -D CHB_PROOF -I rtl --blackboxed-module chb_ram_1p rtl/chb_pkg.sv rtl/chb_fifo.sv rtl/chb_ram_1p.sv rtl/chb_ram_1r1w.sv rtl/chb_voq_flush.sv rtl/chb_voq_cells.sv rtl/chb_voq_admit.sv rtl/chb_voq_mgr.sv formal/chb_formal_voq.sv --top chb_formal_voq
 prep -top chb_formal_voq
 cutpoint -blackbox
 
@@ -24,6 +24,7 @@ rtl/chb_fifo.sv ../rtl/chb_fifo.sv
 rtl/chb_ram_1p.sv ../rtl/chb_ram_1p.sv
 rtl/chb_ram_1r1w.sv ../rtl/chb_ram_1r1w.sv
 rtl/chb_voq_flush.sv ../rtl/chb_voq_flush.sv
+rtl/chb_voq_cells.sv ../rtl/chb_voq_cells.sv
 rtl/chb_voq_admit.sv ../rtl/chb_voq_admit.sv
 rtl/chb_voq_mgr.sv ../rtl/chb_voq_mgr.sv
 formal/chb_formal_voq.sv chb_formal_voq.sv

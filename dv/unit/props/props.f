@@ -6,6 +6,7 @@ rtl/chb_ram_1p.sv
 rtl/chb_ram_1r1w.sv
 rtl/chb_ctrl_pick.sv
 rtl/chb_voq_flush.sv
+rtl/chb_voq_cells.sv
 rtl/chb_voq_admit.sv
 rtl/chb_voq_mgr.sv
 rtl/chb_spray_arb.sv
