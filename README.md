@@ -64,6 +64,9 @@ Large RAMs map to PDK macro tiles when `CHB_MACROS` is defined (layout only).
 make lint     # Verilator -Wall and slang on every build
 make test     # unit and system tests in both simulators
 make elab     # design read for synthesis: no latch, loop, undriven or multiply driven net
+make coverage # line, branch and cover point coverage of the last make test
+make formal   # proofs of the five properties at the proof size
+make mutants  # deliberate one-line faults, each run against its unit test
 make model    # protocol models (outside CI)
 ```
 
@@ -109,7 +112,8 @@ expected failures.
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
 | `formal:credit-bmc` | Credit goes negative (proof case F1 in `doc/formal.rst`): a report read between a dequeue's VOQ update and its departure gives back the credit that the departure still needs, so a 75-byte departure meets 73 bytes of credit in cycle 17. |
 | `formal:spray_progress-prove` | A credited head cell with a live plane can wait without bound (proof case F2): the round-robin pointer of a class is shared by all links, so wins on other links can put the flow last at every decision of its own plane. |
-| `props:spray_progress_s1` | The simulation twin of the progress proof sees the same wait as case F2, 106 cycles against the bound of 73. |
+| `props:spray_progress_s1` | The simulation twin of the progress proof sees the same wait as case F2 in the event-driven simulator, 106 cycles against the bound of 73. |
+| `props:credit` | The simulation twin of the credit proof fires the request and credit unit's own assertion `a_credit_never_negative`, as in case F1. |
 
 Weaknesses found by tests, probes or reasoning, and features not built yet:
 
