@@ -32,7 +32,7 @@ for type in line branch user; do
   verilator_coverage --filter-type "$type" --write-info "$out/$type.all.info" "$out/merged.dat" \
     || exit 1
   lcov "${lcov_opts[@]}" --extract "$out/$type.all.info" 'rtl/*' "${omit[@]}" \
-    -o "$out/$type.info" || exit 1
+    -o "$out/$type.info" >"$out/lcov.log" 2>&1 || { cat "$out/lcov.log"; exit 1; }
 done
 
 figure() {
@@ -48,7 +48,8 @@ read -r br_hit br_all br_pct < <(figure "$out/branch.info" BRH BRF)
 awk -F'[:,]' '/^SF:/ {file = $2} /^DA:/ {count[file " " $2] += $3}
   END {for (k in count) print k, count[k]}' "$out/user.info" | sort -k1,1 -k2,2n |
   while read -r file number count; do
-    name=$(sed -n "${number}p" "$file" | sed -n 's/.*CHB_COVER(\([a-z0-9_]*\).*/\1/p')
+    name=$(head -n "$number" "$file" | grep 'CHB_COVER(' | tail -n 1 |
+      sed -n 's/.*CHB_COVER(\([a-z0-9_]*\).*/\1/p')
     printf '%-34s %-34s %d\n' "$file:$number" "${name:-?}" "$count"
   done >"$out/cover_points.txt"
 cover_all=$(wc -l <"$out/cover_points.txt")
@@ -56,9 +57,15 @@ cover_hit=$(awk '$3 > 0' "$out/cover_points.txt" | wc -l)
 declared=$(grep -c '^ *`CHB_COVER(' rtl/*.sv | awk -F: '{n += $2} END {print n}')
 
 # FILES WITHOUT DATA
+# An RTL module that no test folder with data compiles has no coverage at all. A module
+# that is compiled but holds only instances has no points, and is not listed.
 : >"$out/unmeasured.txt"
+lists=$(for data_file in "${data[@]}"; do
+  name=$(basename "$(dirname "$data_file")")
+  find dv -path "*/$name/$name.f"
+done | sort -u)
 for file in $(grep -l '^module ' rtl/*.sv); do
-  grep -q "^SF:$file\$" "$out/line.info" || echo "$file" >>"$out/unmeasured.txt"
+  grep -qx "$file" $lists || echo "$file" >>"$out/unmeasured.txt"
 done
 
 # REPORT
