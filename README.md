@@ -159,6 +159,7 @@ expected failures.
 | `formal:spray_progress-prove` | A credited head cell with a live plane can wait without bound (proof case F2): the round-robin pointer of a class is shared by all links, so wins on other links can put the flow last at every decision of its own plane. |
 | `props:spray_progress_s1` | The simulation twin of the progress proof sees the same wait as case F2 in the event-driven simulator, 106 cycles against the bound of 73. |
 | `props:credit` | The simulation twin of the credit proof fires the request and credit unit's own assertion `a_credit_never_negative`, as in case F1. |
+| `reseq:wrap` | Did not finish within the 900 s run limit in either simulator on a shared machine (load average above 25). Run alone without the limit in Verilator, it passed 35,000 of its roughly 70,000 cycles with no model error before it was stopped, so the run is slow rather than known to fail; it needs a shorter stimulus or a longer limit. |
 
 Weaknesses found by tests, probes or reasoning, and features not built yet:
 
