@@ -225,6 +225,7 @@ module tb_spray;
   } grant_mark_t;
   grant_mark_t grant_wait[$];  // grants offered and not yet applied
   int grants_of[NumVoqs];
+  bit grant_asked;  // the loop flow gets a grant in the next loop step
   int charges_of[NumVoqs][$];  // charges of a flow's cells in arrival order
   longint grant_last;
   longint returned;  // credit the unit gave back in reports
@@ -295,6 +296,7 @@ module tb_spray;
     rsp_q.delete();
     push_q.delete();
     grant_wait.delete();
+    grant_asked = 1'b0;
     for (int v = 0; v < NumVoqs; v++) begin
       grants_of[v] = 0;
       charges_of[v].delete();
@@ -1087,14 +1089,17 @@ module tb_spray;
   // whenever credit and grants on the way are below ahead grants.
   task automatic loop_step(input int ahead, input int pace);
     step();
-    grant_valid <= 1'b0;
-    if (pace > 0 ? now - grant_last >= pace
+    // One drive of the grant strobe a cycle, so no two assignments of it meet in one step
+    if (grant_asked || (pace > 0 ? now - grant_last >= pace
                  : now - grant_last >= 4 &&
                    credit[loop_flow] + waiting_of(
             loop_flow
-        ) * GrantBytes < ahead * GrantBytes) begin
+        ) * GrantBytes < ahead * GrantBytes)) begin
       send_grant(loop_flow);
+    end else begin
+      grant_valid <= 1'b0;
     end
+    grant_asked = 1'b0;
     rpt_rd_valid <= 1'b0;
     if (loop_reports && !read_busy && pend_q.size() > 0 && $urandom_range(3) == 0) begin
       read_dest = pend_q.pop_front();
@@ -1199,7 +1204,7 @@ module tb_spray;
              ));
       end
       for (int g = $urandom_range(1, 3); g > 0; g--) begin
-        send_grant(loop_flow);
+        grant_asked = 1'b1;
         loop_step(0, 0);
         repeat (400) loop_step(0, 0);
         expect_cells = covered_cells(loop_flow, longint'(grants_of[loop_flow]) * GrantBytes);
@@ -1287,17 +1292,21 @@ module tb_spray;
     for (int t = 0; t < 22000; t++) begin
       if (t == 2000) window_reset();
       step();
-      grant_valid <= 1'b0;
-      if (now - grant_last >= 2) begin
-        for (int k = 0; k < flows.size(); k++) begin
-          int v;
-          v = flows[(rr+k)%flows.size()];
-          if (credit[v] + waiting_of(v) * GrantBytes < 2 * GrantBytes) begin
-            send_grant(v);
-            rr = (rr + k + 1) % flows.size();
-            break;
+      begin
+        int pick;
+        pick = -1;
+        if (now - grant_last >= 2) begin
+          for (int k = 0; k < flows.size() && pick < 0; k++) begin
+            int v;
+            v = flows[(rr+k)%flows.size()];
+            if (credit[v] + waiting_of(v) * GrantBytes < 2 * GrantBytes) begin
+              pick = v;
+              rr   = (rr + k + 1) % flows.size();
+            end
           end
         end
+        if (pick >= 0) send_grant(pick);
+        else grant_valid <= 1'b0;
       end
     end
     rate = real'(n_deq_window) / 20000.0;
