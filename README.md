@@ -108,8 +108,6 @@ expected failures.
 | `segmenter:latency` | Start of a 1,500-byte packet in to its first cell out takes 13 cycles in the segmenter against the plan's 8-cycle share of the 48-cycle budget; most of it is the admission round trip. |
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
-| `spray:exact_credit` | In the cycle-based simulator the second grant of a round never reaches the request and credit unit (no grant op follows it), so the flow stops short of the cells its grants cover (15 of 32 sent). The event-driven simulator passes both seeds, also from a random start state of the credit unit and its RAMs. The cause, most likely in the testbench's drive of the grant strobe in that simulator, is not found yet. |
-| `spray:exact_credit_s2` | The same, 29 of 43 covered cells sent. |
 
 Weaknesses found by tests, probes or reasoning, and features not built yet:
 
