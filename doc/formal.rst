@@ -19,16 +19,19 @@ After that, reset is a free input, so every proof also covers resets in mid-traf
 Results
 -------
 
-The table lists the run of ``make formal`` on the current RTL. Times are wall clock on
-a shared machine with two proofs running at a time.
+The table lists the proof tasks of ``make formal`` on the RTL of this branch, with the
+in-order resequencer. Times are wall clock of one task on a machine shared with other
+jobs (load average 30 to 60 on 8 cores), so they are several times what the same task
+takes on an idle machine. In the run of ``make -j2 formal`` three tasks reached the
+600 s limit. They were run again alone with a limit of 1,500 s, and the table gives that
+run, marked in the last column.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 12 16 12 14 8 8
+   :widths: 30 14 16 14 12 14
 
    * - property
      - unit
-     - harness
      - engine
      - reach
      - result
@@ -36,46 +39,38 @@ a shared machine with two proofs running at a time.
    * - released sequence numbers strictly increase per context, every accepted cell has
        exactly one outcome
      - ``chb_reseq``
-     - ``chb_formal_reseq``
-     - smtbmc, bitwuzla, k-induction
+     - smtbmc, Bitwuzla, k-induction
      - unbounded (k = 6)
      - PASS
-     - 15 s
+     - 98 s
    * - the free list and the queues conserve cells, no cell is in two places
      - ``chb_voq_mgr``
-     - ``chb_formal_voq``
      - abc bmc3
      - depth 21
      - PASS
-     - 28 s
+     - 370 s
    * - per-flow plane counts within one since the live set changed
      - ``chb_spray``
-     - ``chb_formal_spray_balance``
-     - smtbmc, bitwuzla, k-induction
+     - smtbmc, Bitwuzla, k-induction
      - unbounded (k = 12)
      - PASS
-     - 16 s
+     - 82 s
    * - credit never goes negative
      - ``chb_req_credit``
-     - ``chb_formal_credit``
      - abc bmc3
-     - depth 19
-     - PASS
-     - RUNTIME_CREDIT
-   * - credit never goes negative, with ``DepLag`` 0 as the top level has it now
-     - ``chb_req_credit``
-     - ``chb_formal_credit``
-     - abc bmc3
-     - depth 19
-     - FAIL (case F1)
-     - 68 s
+     - depth 21
+     - FAIL at step 18 (case F1)
+     - 189 s, alone
    * - a credited head cell is dequeued within 73 cycles
      - ``chb_spray``
-     - ``chb_formal_spray_progress``
      - abc pdr
      - unbounded
-     - FAIL (case F2)
-     - 37 s
+     - FAIL at step 125 (case F2)
+     - 521 s, alone
+
+Cover tasks of the same run: ``reseq-cover`` (depth 16, 35 s), ``spray_balance-cover``
+(depth 30, 160 s), ``spray_progress-cover`` (depth 40, 134 s) and ``voq-cover`` (depth
+24, 352 s) reached every cover. CREDIT_COVER
 
 Each ``.sby`` also has a cover task that reaches the events the properties speak of
 (releases after releases, drops of each kind, free-list and recycled allocations, a
@@ -278,13 +273,13 @@ Cases found
      - the departure meets 73 bytes of credit in cycle 17, so the credit would go
        negative
    * - F2
-     - ``chb_spray``. Flow (destination 0, class 0) with plane 3 its only live plane, no
-       xoff and link room. Destinations 1, 2 and 3 of class 0 are deep and win the other
-       links. Destination 1 wins link 2 two cycles before each decision of link 3.
+     - ``chb_spray``. Flow 0 (destination 0, class 0) is queued, credited and has a live
+       plane with no xoff and link room from cycle 51. Destinations 1, 2 and 3 of class 0
+       (VOQs 2, 4 and 6) are deep and win decisions between cycles 71 and 119.
      - the flow is dequeued within 73 cycles
-     - each link-2 win of destination 1 moves the class's round-robin pointer to 2, and
-       destination 2 wins link 3 in cycles 72, 88 and 104 with the flow requesting, then
-       destination 3 in cycle 120. The pattern repeats, so the wait has no bound.
+     - the flow is still waiting after 74 cycles, in cycle 124. Wins on other links
+       move the class's shared round-robin pointer past destination 0 before each
+       decision of the flow's plane, so the pattern can repeat and the wait has no bound.
 
 Simulation
 ----------
@@ -300,12 +295,30 @@ the init walk, and the threshold unit is whole.
 in a copy of its unit and checks in Verilator that the named property fires. All five
 are caught.
 
-Run ``spray_progress_s1`` fails in the simulator by case F2, with a wait of 106 cycles.
+Run ``spray_progress_s1`` fails in the event-driven simulator by case F2, with a wait of
+106 cycles, and passes in Verilator, whose random stimulus differs. Run ``credit`` fails
+in both simulators on the request and credit unit's own assertion
+``a_credit_never_negative``, as in case F1. Both are known issues in the README.
 
 Running
 -------
 
 ``make formal`` (from ``formal/formal.mk``) runs every task of every ``formal/*.sby``,
 each in its own folder under ``build/formal``, and prints one line per task: name,
-result, reach and seconds. Anything but PASS, a time-out included, fails the target.
-``make -j2 formal`` runs two tasks at a time.
+result, reach and seconds. Anything but PASS, a time-out included, fails the target,
+except a FAIL that the README lists as a known issue (``formal:NAME-TASK``), which is
+reported as expected. A time-out or an error is never taken as expected. Each task has a
+limit of 600 s (``FORMAL_TIMEOUT``). CI runs ``make -j2 formal``.
+
+What was not run
+----------------
+
+* The hashed resequencer with gap recovery is not on the branch these proofs ran
+  against. The resequencer proof and its simulation twin run against the in-order form,
+  and their proof aids name its internals.
+* An unbounded proof of the VOQ manager, which needs invariants over the link RAM.
+* An unbounded proof of the credit property. The bounded proof fails before it would
+  matter (case F1).
+* The progress bound is derived by hand for round robin per link, not proved, because
+  the proof fails on the shared pointer (case F2).
+* ``make props-faults`` is not part of CI.
