@@ -22,8 +22,8 @@ A host beat goes through these stages in order:
   admission answers;
 * placement (``chb_seg_pool``), which places header and data bytes in open cells,
   opens and closes cells, keeps the pool of open cells and its timers
-  (``chb_seg_timers``), and gives back admitted cells it will not use
-  (``chb_seg_ret``);
+  (``chb_seg_timers``), takes buffers from a free list (``chb_seg_free``), and gives
+  back admitted cells it will not use (``chb_seg_ret``);
 * cell storage (``chb_seg_cellbuf``), where the bytes are turned to their offset and
   written into lane RAMs, and closed cells wait to be read out;
 * the CRC stage (``chb_seg_crc``) and an output queue of two cells.
@@ -135,9 +135,9 @@ releases its reservation. A cell is given back in these cases:
 * on a flush, the VOQ's open cell, which is dropped;
 * on a flush, the cells that the VOQ's packet in progress has not opened yet.
 
-A return leaves a queue of four at most one per cycle. Placement gives back at most one
-dropped packet per cycle and waits while the queue has no room for it, so that a flush
-always finds room. No cell without payload is sent.
+Returns wait in a queue of four and leave at most one per cycle. Placement gives back
+at most one dropped packet per cycle and waits while the queue has no room for it, so
+that a flush always finds room. No cell without payload is sent.
 
 A refused packet is dropped whole and counted as an admission drop.
 
@@ -192,13 +192,13 @@ back to back, and the unit test checks them.
      - rate
      - checked against
    * - 1 to 32 active VOQs, random order
-     - 470 to 483 Gb/s
+     - 467 to 483 Gb/s
      - 400 Gb/s
    * - 32 active VOQs in strict turn
      - 438 Gb/s
      - 400 Gb/s
    * - 64 active VOQs, random order
-     - 298 Gb/s
+     - 293 to 298 Gb/s
      - 250 Gb/s
    * - 64 active VOQs in strict turn
      - 147 Gb/s (one cell per packet)
@@ -290,10 +290,11 @@ Performance
    * - 9,216-byte packets, without and with packing
      - 530 and 545 Gb/s
    * - IMIX (7:4:1 of 64, 576 and 1,500 bytes) with packing
-     - 518 Gb/s
+     - 508 to 518 Gb/s
 
 The rates are taken with the host sending back to back and the VOQ manager taking a cell
-every other cycle, so every large-packet figure is the cell rate of the VOQ manager.
+every other cycle, so every large-packet figure is the cell rate of the VOQ manager. A
+range gives the figures of the two simulators, whose random choices differ.
 
 The segmenter's share of the 48-cycle bound from a packet's start to its first cell on
 a link is 8 cycles, and the 14 measured miss it. They are the input buffer, parse,
@@ -385,7 +386,7 @@ Timing
 ------
 
 Timing at 575 MHz has not been closed. Synthesis of the whole unit at the slow corner
-(the segmenter's run of ``make synth-units``) misses the 1,739 ps clock by 10.9 ns, on a
+(the segmenter's run of ``make synth-units``) misses the 1,739 ps clock by 11.1 ns, on a
 path from the parse register through the request stage into the pool's close register.
 Earlier runs of each stage alone gave these longest paths:
 

@@ -79,8 +79,13 @@ Results by unit
 
 The figures below are from ``make synth-units``. Area is in square microns and
 includes the macros. Slack is the worst setup slack in ps. The rows of the link units,
-the reassembler and the egress scheduler come from runs of those units alone with the
-same script, file list and settings, made after their last changes.
+the reassembler, the egress scheduler, ``chb_voq_mgr``, ``chb_egress_credit``,
+``chb_plane_health``, ``chb_req_credit``, ``chb_spray`` and ``chb_reseq`` come from runs of
+those units alone with the same script, file list and settings, made after their last
+changes. The worst path of ``chb_spray`` is the departure strobe, which passes the
+dequeue answer straight through and so spends both port budgets. The worst path of
+``chb_reseq`` runs from the lookup compare through the arrival classification to the
+drop counter output, which the specification places in the classify cycle.
 
 .. list-table::
    :header-rows: 1
@@ -101,19 +106,19 @@ same script, file list and settings, made after their last changes.
      - ``spray_mask_i[6]``
      - ``u_tx.norm_q[23]/D``
    * - ``chb_egress_credit``
-     - 101,579
+     - 101,727
      - 80
-     - 37,828
-     - -34
-     - ``src_ok_q[25]/QN``
-     - ``u_sched.req_src_q[0]/D``
+     - 37,815
+     - 48
+     - ``u_release.settle_cand_q[0]/QN``
+     - ``u_release.d1_rel_valid/D``
    * - ``chb_egress_sched``
-     - 141,007
+     - 146,028
      - 0
-     - 18,389
-     - -66
-     - ``u_arb.quantum[12]/QN``
-     - ``u_arb.deficit_q[694]/D``
+     - 20,213
+     - 9
+     - ``u_out.sop_valid_q[1]/QN``
+     - ``u_arb.deficit_q[1639]/D``
    * - ``chb_link_rx``
      - 18,964
      - 0
@@ -129,19 +134,19 @@ same script, file list and settings, made after their last changes.
      - ``init_done_i``
      - ``data_q[7]/D``
    * - ``chb_plane_health``
-     - 20,874
+     - 20,943
      - 0
-     - 3,221
-     - 31
-     - ``clean_q[92]/QN``
-     - ``hold_q[96]/D``
+     - 3,231
+     - 13
+     - ``window_q[5]/QN``
+     - ``hold_q[142]/D``
    * - ``chb_reasm``
-     - 337,288
+     - 345,808
      - 202
-     - 181,610
-     - 48
-     - ``u_writer.p_q[4533]/QN``
-     - ``u_writer.p_q[6814]/D``
+     - 182,936
+     - 27
+     - ``rsq_i[10]``
+     - ``u_rebuild.s1_state_q[1]/D``
    * - ``chb_regs``
      - 25,234
      - 0
@@ -150,40 +155,40 @@ same script, file list and settings, made after their last changes.
      - ``paddr_i[11]``
      - ``counter_q[762]/D``
    * - ``chb_req_credit``
-     - 153,974
-     - 80
-     - 43,204
-     - -155
-     - ``eval_cand_q[0]/QN``
-     - ``o1_mirror_valid/D``
+     - 125,901
+     - 112
+     - 48,822
+     - 65
+     - ``u_lane.o2_voq[2]/QN``
+     - ``u_lane.o2_seq[27]/D``
    * - ``chb_reseq``
-     - 1,409
-     - 16
-     - 4,595
-     - 8
-     - ``s1_arr_q[63]/QN``
-     - ``u_ctx_ram.g_macro.g_row[10].g_col[0].u_tile/wdata_in[27]``
+     - 34,583
+     - 88
+     - 29,176
+     - 0
+     - ``u_table.l1_key_q[0]/QN``
+     - ``ev_o[4]``
    * - ``chb_segmenter``
-     - 372,715
+     - 370,134
      - 255
-     - 438,214
-     - -10,863
-     - ``u_parse.out_group_q[1051]/QN``
-     - ``u_pool.close_q[0]/D``
+     - 438,085
+     - -11,131
+     - ``u_parse.out_group_q[1080]/QN``
+     - ``u_pool.close_q[4]/D``
    * - ``chb_spray``
-     - 150,000
+     - 163,455
      - 32
-     - 29,551
-     - -1,221
-     - ``win_dest_q[5]/QN``
-     - ``u_arb.cand_q[154]/D``
+     - 31,087
+     - 22
+     - ``deq_rsp_valid_i``
+     - ``dep_valid_o``
    * - ``chb_voq_mgr``
-     - 48,220
+     - 43,186
      - 104
-     - 114,251
-     - -297
-     - ``cfg_i[33]``
-     - ``u_admit.pend_cnt_q[450]/D``
+     - 113,782
+     - 11
+     - ``u_admit.g_lane[1].u_queued.g_macro.rd_row_q[2]/QN``
+     - ``u_admit.total_q[12]/D``
 
 Paths that miss the clock
 -------------------------
@@ -195,15 +200,6 @@ the worst path.
   cycle, over 300 levels of logic from ``u_parse.out_group_q`` to ``u_pool.close_q``.
   The path enters the pool through the request stage's view of the starts it is
   requesting, which marks pool entries busy.
-* ``chb_spray``: the check of the last winner (``again``) feeds the next arbitration
-  over all VOQs in the same cycle, through selects with fan-outs of several hundred.
-  The threshold unit also misses by over 1 ns on the update of ``total_q``.
-* ``chb_voq_mgr``: the two admission lanes are decided in series in one cycle. Lane 1
-  waits for the class reserve, room and limit checks of lane 0 before its own, and
-  the result is written into ``pend_cnt_q``.
-* ``chb_req_credit``: stage 0 of the credit lane reads ``dirty_q`` at the candidate
-  VOQ (a 2,048-to-1 select) and chooses the operation of the lane in the same cycle.
-* ``chb_egress_credit``: the pick among all eligible sources in the grant scheduler.
 
 Registers held in flops
 -----------------------
@@ -239,6 +235,10 @@ arrays of over 4,096 bits are kept in flops:
      - ``ptr_q``
      - 6,144
      - plane pointer per VOQ, all read at once
+   * - ``chb_spray``
+     - ``token_q``
+     - 6,144
+     - dequeue tokens per VOQ, all read at once
 
 None of them is read by index as a memory is. They are read in parallel or are
 pipeline stages, and belong in flops.
@@ -267,14 +267,15 @@ synth-units``, made alone through ``tools/synth.sh``, gave:
      - 579,420
      - -11,490
    * - after
-     - 372,715
+     - 370,134
      - 255
-     - 438,214
-     - -10,863
+     - 438,085
+     - -11,131
 
-The run took 13 minutes on a loaded machine and 1.4 GB, against 10 minutes and
-11.6 GB before. The placement stage still misses the clock by about as much as
-before, because it has not been pipelined.
+The run took 16 minutes on a heavily loaded machine and 1.4 GB, against 10 minutes and
+11.6 GB before. The placement stage still misses the clock by about as much as before,
+because it has not been pipelined. Taking buffers from a free list instead of a search
+did not move the worst path, which enters the pool from the request stage.
 
 Whole block
 -----------

@@ -8,6 +8,7 @@ rtl/chb_seg_crc.sv
 rtl/chb_seg_parse.sv
 rtl/chb_seg_request.sv
 rtl/chb_seg_timers.sv
+rtl/chb_seg_free.sv
 rtl/chb_seg_pool.sv
 rtl/chb_seg_ret.sv
 rtl/chb_seg_queue.sv
@@ -18,6 +19,8 @@ rtl/chb_link_crc.sv
 rtl/chb_link_tx.sv
 rtl/chb_link_rx.sv
 rtl/chb_plane_health.sv
+rtl/chb_reseq_queue.sv
+rtl/chb_reseq_table.sv
 rtl/chb_reseq.sv
 rtl/chb_reasm_pkg.sv
 rtl/chb_reasm_fifo2.sv
@@ -38,6 +41,9 @@ rtl/chb_ctrl_pick.sv
 rtl/chb_ctrl_grant_sched.sv
 rtl/chb_ctrl_tx.sv
 rtl/chb_ctrl_rx.sv
+rtl/chb_credit_pkg.sv
+rtl/chb_credit_lane.sv
+rtl/chb_credit_report.sv
 rtl/chb_req_credit.sv
 rtl/chb_egress_release.sv
 rtl/chb_egress_credit.sv

@@ -84,7 +84,16 @@ module chb_seg_pool
   logic [NumEntries-1:0] expired;
   logic [NumEntries-1:0] open_cells;
   logic [NumEntries-1:0][NumEntries-1:0] lru_q, lru_d;  // [i][j]: i used after j
-  logic [NumBufs-1:0] free_q, free_d;
+
+  // FREE BUFFERS
+  // Free buffer numbers wait in a list, so a placement takes the next ones in order
+  // instead of searching for them.
+  localparam int unsigned FreeW = $clog2(NumBufs + 1);
+  logic [FreeW-1:0] free_cnt;
+  logic [2:0][BufW-1:0] free_next;
+  logic [1:0] taken;  // buffers taken this cycle
+  logic [1:0] freed_valid;  // read out, dropped by a flush
+  logic [1:0][BufW-1:0] freed;
   open_t open_q, open_d;
   logic [1:0] idx_q, idx_d;
 
@@ -153,7 +162,9 @@ module chb_seg_pool
     ent_fill_d = ent_fill_q;
     ent_acc_d = ent_acc_q;
     lru_d = lru_q;
-    free_d = free_q;
+    taken = '0;
+    freed_valid = '0;
+    freed = '0;
     open_d = open_q;
     wr_d = '0;
     patch_d = '0;
@@ -238,7 +249,8 @@ module chb_seg_pool
         if (ent_valid_d[i] && ent_voq_d[i] == flush_voq_i) begin
           if (ent_fill_d[i] != '0) begin
             cut_n = cut_n + ent_acc_d[i].ends;
-            free_d[ent_buf_d[i]] = 1'b1;
+            freed_valid[1] = 1'b1;
+            freed[1] = ent_buf_d[i];
             ret_d[1].cells = ret_d[1].cells + 7'd1;
           end
           ent_fill_d[i]  = '0;
@@ -342,14 +354,8 @@ module chb_seg_pool
                       (!Packing || fill_after == CellEnd || fill_after > 8'(IchLastPos));
           if (end_close) need = need + 2'd1;
           if (need_buf) begin
-            found = 1'b0;
-            for (int b = NumBufs - 1; b >= 0; b--) begin
-              if (free_d[b]) begin
-                found = 1'b1;
-                nxt   = BufW'(b);
-              end
-            end
-            if (!found) feasible = 1'b0;
+            nxt = free_next[taken];
+            if (FreeW'(taken) >= free_cnt) feasible = 1'b0;
           end
         end
         if (32'(nclose) + 32'(need) > 32'(budget)) feasible = 1'b0;
@@ -396,12 +402,12 @@ module chb_seg_pool
             cur = ent_buf_d[e];
             if (f == '0) begin
               cur = nxt;
-              free_d[nxt] = 1'b0;
+              taken = taken + 2'd1;
               ent_buf_d[e] = nxt;
               ent_acc_d[e] = acc_empty();
               fresh[e] = 1'b1;
             end else if (spill) begin
-              free_d[nxt] = 1'b0;
+              taken = taken + 2'd1;
             end
 
             // in-cell header, marked bad at once when the whole packet is here
@@ -534,7 +540,8 @@ module chb_seg_pool
     ret_valid_d[1] = flush_valid_i && ret_d[1].cells != '0;
 
     // BUFFERS READ OUT
-    if (done_valid_i) free_d[done_buf_i] = 1'b1;
+    freed_valid[0] = done_valid_i;
+    freed[0] = done_buf_i;
 
     if (grp_valid_i && !valid4[idx]) begin
       grp_pop_o = 1'b1;
@@ -544,6 +551,16 @@ module chb_seg_pool
       idx_d = idx;
     end
   end
+
+  chb_seg_free u_free (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .next_o     (free_next),
+    .count_o    (free_cnt),
+    .take_i     (taken),
+    .put_valid_i(freed_valid),
+    .put_i      (freed)
+  );
 
   // TIMERS
   always_comb begin
@@ -571,7 +588,6 @@ module chb_seg_pool
       ent_fill_q  <= '0;
       for (int i = 0; i < NumEntries; i++) ent_acc_q[i] <= acc_empty();
       lru_q <= '0;
-      free_q <= '1;
       open_q <= '0;
       idx_q <= '0;
       rsp_ok_q <= '0;
@@ -592,14 +608,13 @@ module chb_seg_pool
       logic [RspW-1:0] wr;
       logic [  RspW:0] cnt;
       ent_valid_q <= ent_valid_d;
-      ent_voq_q   <= ent_voq_d;
-      ent_buf_q   <= ent_buf_d;
-      ent_fill_q  <= ent_fill_d;
-      ent_acc_q   <= ent_acc_d;
-      lru_q  <= lru_d;
-      free_q <= free_d;
+      ent_voq_q <= ent_voq_d;
+      ent_buf_q <= ent_buf_d;
+      ent_fill_q <= ent_fill_d;
+      ent_acc_q <= ent_acc_d;
+      lru_q <= lru_d;
       open_q <= open_d;
-      idx_q  <= idx_d;
+      idx_q <= idx_d;
 
       // responses in request order, port 0 first
       wr  = rsp_wr_q;
@@ -653,15 +668,11 @@ module chb_seg_pool
       grp_valid_i && idx_q != 2'd3 && grp_i.valid[idx_q] && !grp_i.op[idx_q].sop |-> open_q.active)
   // A packet that completes has opened exactly the cells it was admitted for.
   `CHB_ASSERT(a_cells_used, !used_left)
-  `CHB_ASSERT(a_done_busy, done_valid_i |-> !free_q[done_buf_i])
   // Buffers in use are the open cells plus the closes not yet read out, so a buffer is
   // always free when close credit is.
-  logic [NumBufs-1:0] used_bufs;
-  assign used_bufs = ~free_q;
-  `CHB_ASSERT(a_buffers_counted, $countones(used_bufs) <= $countones(open_cells) + 32'(cq_used_q))
+  `CHB_ASSERT(a_buffers_counted, NumBufs - 32'(free_cnt) <= $countones(open_cells) + 32'(cq_used_q))
   for (genvar i = 0; i < NumEntries; i++) begin : g_entry_check
     `CHB_ASSERT(a_fill_range, ent_fill_q[i] <= CellEnd)
-    `CHB_ASSERT(a_open_buffer, ent_fill_q[i] != '0 |-> !free_q[ent_buf_q[i]])
   end
 
 endmodule

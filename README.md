@@ -70,24 +70,26 @@ make mutants  # deliberate one-line faults, each run against its unit test
 make model    # protocol models (outside CI)
 ```
 
-`make test TESTS=dv/unit/NAME` runs one test folder. `make test-system` runs the system
-testbench, four adapters joined through eight plane models; it is not part of `make
-test` yet, because its runs fail today (see known issues) and each takes minutes. The test command used by CI is
-`make test`. The tools that run each step are listed in [tools/README.rst](tools/README.rst).
+`make test TESTS=dv/unit/NAME` runs one test folder. `make test` also runs a short set
+of the system testbench (`dv/sys_ci`), four adapters joined through eight plane models,
+and `make test-system` runs its full-length runs (`dv/sys`). The test command used by CI
+is `make test`. The tools that run each step are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
 Unit-level figures, measured by the unit testbenches at the sizes their file lists set.
-The top-level targets (400 Gb/s at zero loss, the 48- and 64-cycle latencies, the 3 us
-delay target and recovery within 20 us) have not been measured yet.
+The top-level targets (400 Gb/s at zero loss, the 3 us delay target and recovery within
+20 us) have not been measured yet, because the system runs fail (see known issues). The
+two latencies were taken from the packets that the failing `latency` run delivered.
 
 | figure | measured | target | measured by |
 |---|---|---|---|
 | single flow through the spray scheduler, 8 planes | 0.5 cells per cycle (543 Gb/s of payload) | 400 Gb/s | `make test TESTS=dv/unit/spray` (`single_flow`) |
 | the same with 7 planes | 0.4375 cells per cycle (475 Gb/s) | | same |
+| 24 flows through the spray scheduler and the real credit unit | 0.499 decisions per cycle | 0.5 | same (`many_flows`) |
 | latest data cell start after xoff | 26 cycles | 64 | same (`xoff`) |
-| packing of 64-byte packets, up to 32 active VOQs | 470 to 483 Gb/s | | `make test TESTS=dv/unit/segmenter` (`rate`) |
-| packing of 64-byte packets, 64 active VOQs | 298 Gb/s | | same |
+| packing of 64-byte packets, up to 32 active VOQs | 467 to 483 Gb/s | | `make test TESTS=dv/unit/segmenter` (`rate`) |
+| packing of 64-byte packets, 64 active VOQs | 293 to 298 Gb/s | | same |
 | segmenter, start of packet in to first cell out | 14 cycles | 8 (plan share) | same (`latency`) |
 | reassembler, 64-byte packets, sustained | 1.46 packets per cycle | 1.36 | `make test TESTS=dv/unit/reasm` (`perf64`) |
 | reassembler, 64-byte packets, burst | 1.44 packets per cycle | 2 | same (`perf64_burst`) |
@@ -97,8 +99,12 @@ delay target and recovery within 20 us) have not been measured yet.
 | latest start after pause | 40 cycles | 64 | same (`pause`, `pause_mix`) |
 | latest start after pause, behind jumbo packets | 37 cycles | 64 | same (`pause_jumbo`) |
 | control message latency of a hot pair, 255 destinations pending | 452 cycles worst | 600 (stated bound) | `make test TESTS=dv/unit/ctrl_engine` (`hot_pair`) |
+| start of a 1,500-byte packet in to first cell on a link, empty system, credit held | 39 cycles (2 of 8 packets; the other 6 were late or lost) | 48 | `make test TESTS=dv/sys_ci` (`latency`, event-driven simulator) |
+| last cell in on a link to end of packet out, same packets | 41 and 43 cycles | 64 plus the plane skew (0) | same |
 | credit message model | 1,079,720 states, no error | | `make model` |
 | resequencer pipeline model | 1,149,713 states, no error | | `make model` |
+| resequencer, in-order and swapped-pair arrivals and releases | 1.000 per cycle | 1 per cycle (burst) | `make test TESTS=dv/unit/reseq` (`tput`) |
+| resequencer cascade from the table, full build | 512 releases in 513 cycles | 1 per cycle | `make test TESTS=dv/unit/reseq_full` (`tput`) |
 
 ## Known issues
 
@@ -110,6 +116,45 @@ expected failures.
 | `segmenter:latency` | Start of a 1,500-byte packet in to its first cell out takes 14 cycles in the segmenter against the plan's 8-cycle share of the 48-cycle budget; most of it is the admission round trip, and the cell buffer's RAM read adds one. |
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. Reaching 2 needs about 2.7 granule reads a cycle and chunks that carry more than two granules a cycle to the egress scheduler; no design change has been tried yet. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
+| `sys_ci:latency` | The VOQ manager's dequeue-not-empty and the credit unit's never-negative assertions fire at the first packet of an empty system, and some of the eight packets are never delivered. |
+| `sys_ci:single` | Adapter 1 counts receive overruns on every link with no bubble or fault, then drops the following cells as ahead of next, and none of the flow's packets is delivered. The VOQ and credit assertions fire. |
+| `sys_ci:a2a_64` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops after 251 packets. The credit unit's never-negative and the VOQ manager's dequeue-not-empty assertions fire. |
+| `sys_ci:a2a_1500` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. Flow cell counts over the planes differ by two, and receive overruns and bad reports are counted with no fault injected. |
+| `sys_ci:a2a_imix` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops, as in `sys_ci:a2a_64`. |
+| `sys_ci:converge` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys_ci:host_errors` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops, so the error counters cannot be compared. |
+| `sys_ci:xoff` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys_ci:pause` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys_ci:reset_one` | Pair resync is not built, so traffic to and from the reset adapter does not resume. |
+| `sys_ci:rand_init` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys_ci:flush` | The flush uses up a sequence number, which the in-order resequencer cannot skip. The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys_ci:overload` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys_ci:pack_edge_228` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys_ci:pack_edge_110` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys:a2a_64` | As `sys_ci:a2a_64`, at full length. |
+| `sys:a2a_65` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys:a2a_237` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys:a2a_1500` | As `sys_ci:a2a_1500`, at full length. |
+| `sys:a2a_9216` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys:a2a_imix` | As `sys_ci:a2a_imix`, at full length. |
+| `sys:converge` | As `sys_ci:converge`, at full length. |
+| `sys:latency` | As `sys_ci:latency`, at full length. |
+| `sys:reset_one` | As `sys_ci:reset_one`, at full length. |
+| `sys:rand_init` | As `sys_ci:rand_init`, at full length. |
+| `sys:host_errors` | As `sys_ci:host_errors`, at full length. |
+| `sys:xoff` | As `sys_ci:xoff`, at full length. |
+| `sys:pause` | As `sys_ci:pause`, at full length. |
+| `sys:faults` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops; gap recovery, which these faults or skews need, is not built. |
+| `sys:fault_mix` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops; gap recovery, which these faults or skews need, is not built. |
+| `sys:ctrl_loss` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops; gap recovery, which these faults or skews need, is not built. |
+| `sys:plane_pull` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops; gap recovery, which these faults or skews need, is not built. |
+| `sys:skew` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops; gap recovery, which these faults or skews need, is not built. |
+| `sys:load90` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys:single` | As `sys_ci:single`, at full length. |
+| `sys:flush` | As `sys_ci:flush`, at full length. |
+| `sys:overload` | As `sys_ci:overload`, at full length. |
+| `sys:pack_edge_228` | As `sys_ci:pack_edge_228`, at full length. |
+| `sys:pack_edge_110` | As `sys_ci:pack_edge_110`, at full length. |
 | `formal:credit-bmc` | Credit goes negative (proof case F1 in `doc/formal.rst`): a report read between a dequeue's VOQ update and its departure gives back the credit that the departure still needs, so a 75-byte departure meets 73 bytes of credit in cycle 17. |
 | `formal:spray_progress-prove` | A credited head cell with a live plane can wait without bound (proof case F2): the round-robin pointer of a class is shared by all links, so wins on other links can put the flow last at every decision of its own plane. |
 | `props:spray_progress_s1` | The simulation twin of the progress proof sees the same wait as case F2 in the event-driven simulator, 106 cycles against the bound of 73. |
@@ -119,14 +164,15 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 
 | area | issue |
 |---|---|
-| credit and spray | The spray scheduler lets a flow win more decisions in flight than the request and credit unit's `deep` flag covers, and the unit may defer an eligibility update after a departure without bound. At full load a single flow can overdraw credit; the system testbench saw the credit assertion fire. |
-| resequencer | Only the in-order form is built. A cell that arrives ahead of the next expected one is dropped, so any reordering across planes stalls its context until the hashed table and gap recovery are built. Duplicates are counted as late. |
 | pair resync | Not built. Contexts leave reset expecting sequence 0, so a system is reset as a whole, and the reset of one adapter is not recovered. The protocol model's counterexamples need a separate offer message type, a fresh flag and a 21-bit grant count in the resync answer, and a quiet time covering a fabric round trip. |
-| loss of a flow's last cells | Not built: the resequencer has no input for a report's next send sequence (design review P2). |
+| loss of a flow's last cells | The resequencer takes a report's next send sequence on its own input and starts the gap timer from it (design review P2), but nothing drives that input at the top level yet, so a flow's lost last cells are skipped only when a later cell arrives. |
+| resequencer lookup lane | One cascade runs at a time. A context whose next expected cell is stored waits while another context cascades, up to 4,096 cycles behind a skip across the whole window, and under heavy reordering the lane, not the table, limits the sustained arrival rate. Found by reasoning and a directed run in the proof build, not by a committed test. |
+| resequencer flush | The flush input (the skip cascade of pair resync, design review R9) is built and tied off at the top level, because pair resync is not built. |
 | low-buffer watermark | Not built (design review R2 and P4). |
-| gap timeout over many gaps | Not built (design review P5). |
-| timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in 5 of 13 units: segmenter by 10.9 ns (the pool places three operations in series in one cycle), spray by 1.2 ns, VOQ manager by 297 ps, request and credit by 155 ps and egress credit by 34 ps. `doc/timing.rst` has the paths. `make synth` of the whole block needs more than 15 GB and has not completed. |
+| timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in the segmenter alone, by 11.1 ns: its pool places three operations in series in one cycle. `doc/timing.rst` has the path. `make synth` of the whole block needs more than 15 GB and has not completed. |
+| resequencer loss inference | Evidence bits clear whenever next expected moves, so a gap whose later cells all arrived before next expected reached it, from a source whose window is then full, is skipped only by its gap timeout. An exploratory run with an 8-context, 12-cell source window saw this for 3 of 375 lost cells; `reseq:inference` (4 contexts, 16-cell window) needed no timeout. |
 | egress length bound | The egress scheduler charges a requested packet at the longest packet its queue has held since it was last empty, until the packet's length arrives. A queue that mixes short and long packets and never empties gets fewer packets in flight (110 bytes per cycle in the unit's `imix` run, against 120 with the earlier running estimate, which did not hold the pause bound). |
-| system testbench | Written from the specification and run against the RTL by `make test-system`, which CI does not run yet. Its runs fail today, the first seen cause being the credit assertion above, so the top-level targets are neither met nor measured. |
+| system testbench | Written from the specification and run against the RTL by `make test` (short set) and `make test-system`. Its runs fail today, so the top-level targets are neither met nor measured, apart from the latencies of the two packets that the `latency` run delivered in time. The specification exposes no register for reservations or outstanding credit, so the flush test cannot check that they return to their idle values (design review R7), only that the flushed VOQ keeps being granted. |
+| system build time | The Verilator build of the four-adapter top generates 131 MB of C++ in 124 files, which the system folders compile at `-O0` (`verilator.flags`). On a machine loaded about six times over its cores it took 43 minutes, and one event-driven run of the short set took 17 to 25 minutes, so the set has not been shown to fit the CI budget. |
 | coverage, formal, mutants | Line and branch coverage, the SymbiYosys proofs and the mutation runs are not part of CI yet. The 30 mutation rows are drawn in `dv/mutants/mutants.tsv`. |
 | layout | Not run. |
