@@ -268,7 +268,10 @@ module chb_formal_credit
   logic [NumPlanes-1:0] tx_valid;
   txcell_t tx_cell;
 
-  chb_req_credit u_credit (
+  // Built as the top level builds it
+  chb_req_credit #(
+    .DepLag(2)
+  ) u_credit (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .glb_i            (glb_i),
@@ -372,8 +375,8 @@ module chb_formal_credit
   logic credit_covers;
   logic deq_found;
 
-  assign credit_covers = !(u_credit.o1_valid && u_credit.o1_op == 3'd1) ||
-      u_credit.cred_fwd.credit >= 24'(u_credit.o1_charge);
+  assign credit_covers = !(u_credit.u_lane.o1_valid && u_credit.u_lane.o1_op == 3'd1) ||
+      u_credit.u_lane.cred_fwd.credit >= 24'(u_credit.u_lane.o1_charge);
   assign deq_found = !(!slot_start && s1_deq_q) || deq_ok;
 
 `ifdef FORMAL
@@ -436,7 +439,7 @@ module chb_formal_credit
       next_charge_i <= next_high_o);
 
   a_credit_covers : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dep_valid |-> ##1 u_credit.cred_fwd.credit >= 24'(u_credit.o1_charge));
+      dep_valid |-> ##1 u_credit.u_lane.cred_fwd.credit >= 24'(u_credit.u_lane.o1_charge));
   a_deq_found : assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_start && deq_valid && !fenced |=> cells_q[$past(deq_voq)] != '0);
 `endif

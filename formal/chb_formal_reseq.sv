@@ -1,4 +1,4 @@
-// Proof harness of the resequencer: release order and one outcome per arrival.
+// Proof harness of the resequencer: release order per context and one outcome per arrival.
 module chb_formal_reseq
   import chb_pkg::*;
 (
@@ -8,295 +8,247 @@ module chb_formal_reseq
   input logic [NumPlanes-1:0] rx_live_i,
   input logic arr_valid_i,
   input rsq_arrival_t arr_i,
+  input logic flush_valid_i,
+  input rsq_flush_t flush_i,
+  input logic rpt_valid_i,
+  input rsq_report_t rpt_i,
   input logic out_ready_i,
-  output logic arr_ready_o
+  output logic arr_ready_o,
+  output logic flush_ready_o,
+  output logic rpt_ready_o,
+  output logic init_done_o,
+  output logic [HandleW-1:0] free_handle_o  // for a testbench: a handle not held now
 );
 
-  localparam int unsigned Slots = 8;
-  localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned Handles = 1 << HandleW;
+  localparam int unsigned CountW = 8;
 
   // UNIT
   logic out_valid;
   rsq_out_t out;
   logic done_valid;
   seq_done_t done;
-  logic init_done;
   rsq_ev_t ev;
 
   chb_reseq u_reseq (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .cfg_i       (cfg_i),
-    .rx_live_i   (rx_live_i),
-    .arr_valid_i (arr_valid_i),
-    .arr_ready_o (arr_ready_o),
-    .arr_i       (arr_i),
-    .out_valid_o (out_valid),
-    .out_ready_i (out_ready_i),
-    .out_o       (out),
-    .done_valid_o(done_valid),
-    .done_o      (done),
-    .init_done_o (init_done),
-    .ev_o        (ev)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cfg_i        (cfg_i),
+    .rx_live_i    (rx_live_i),
+    .arr_valid_i  (arr_valid_i),
+    .arr_ready_o  (arr_ready_o),
+    .arr_i        (arr_i),
+    .flush_valid_i(flush_valid_i),
+    .flush_ready_o(flush_ready_o),
+    .flush_i      (flush_i),
+    .rpt_valid_i  (rpt_valid_i),
+    .rpt_ready_o  (rpt_ready_o),
+    .rpt_i        (rpt_i),
+    .out_valid_o  (out_valid),
+    .out_ready_i  (out_ready_i),
+    .out_o        (out),
+    .done_valid_o (done_valid),
+    .done_o       (done),
+    .init_done_o  (init_done_o),
+    .ev_o         (ev)
   );
 
   logic accept;
   logic out_fire;
-  logic [2:0] drops;
+  logic release_item;
+  logic gap_item;
+  logic drop_item;
+  logic drop_event;
 
   assign accept = arr_valid_i && arr_ready_o;
   assign out_fire = out_valid && out_ready_i;
-  assign drops = 3'(ev.duplicate) + 3'(ev.late) + 3'(ev.out_of_window) + 3'(ev.ahead_drop) +
-      3'(ev.unsynced) + 3'(ev.stash_full);
+  assign release_item = out_fire && out.kind == RsqRelease;
+  assign gap_item = out_fire && out.kind == RsqGap;
+  assign drop_item = out_fire && out.kind == RsqDrop;
+  assign drop_event = ev.duplicate || ev.late || ev.out_of_window || ev.ahead_drop ||
+      ev.unsynced || ev.stash_full;
 
   // INPUT RULES
-  logic stall_q;
-  rsq_arrival_t stall_arr_q;
+  // Valid inputs hold with stable data until taken, and the reassembler never hands over a
+  // handle that the resequencer still holds.
+  logic arr_stall_q;
+  rsq_arrival_t arr_stall_data_q;
+  logic flush_stall_q;
+  rsq_flush_t flush_stall_data_q;
+  logic rpt_stall_q;
+  rsq_report_t rpt_stall_data_q;
+  logic out_stall_q;
+  rsq_out_t out_stall_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stall_q <= 1'b0;
-      stall_arr_q <= '0;
+      arr_stall_q <= 1'b0;
+      arr_stall_data_q <= '0;
+      flush_stall_q <= 1'b0;
+      flush_stall_data_q <= '0;
+      rpt_stall_q <= 1'b0;
+      rpt_stall_data_q <= '0;
+      out_stall_q <= 1'b0;
+      out_stall_data_q <= '0;
     end else begin
-      stall_q <= arr_valid_i && !arr_ready_o;
-      stall_arr_q <= arr_i;
+      arr_stall_q <= arr_valid_i && !arr_ready_o;
+      arr_stall_data_q <= arr_i;
+      flush_stall_q <= flush_valid_i && !flush_ready_o;
+      flush_stall_data_q <= flush_i;
+      rpt_stall_q <= rpt_valid_i && !rpt_ready_o;
+      rpt_stall_data_q <= rpt_i;
+      out_stall_q <= out_valid && !out_ready_i;
+      out_stall_data_q <= out;
     end
   end
 
-  // REFERENCE NEXT EXPECTED
-  // In-order classification of every accepted arrival, in acceptance order
-  logic [NumContexts-1:0][SeqW-1:0] expect_q;
-  logic predict_release;
+  // SHADOW OF HELD CELLS
+  // Every accepted arrival is held here by its handle until its release or drop item leaves.
+  logic [Handles-1:0] held_q;
+  logic [Handles-1:0][CtxW-1:0] held_ctx_q;
+  logic [Handles-1:0][SeqW-1:0] held_seq_q;
+  logic [Handles-1:0][31:0] held_cum_q;
+  logic [31:0] out_cum;  // credit_cum of the cell an item names
 
-  assign predict_release = arr_i.seq == expect_q[arr_i.ctx];
+  // Next sequence number due at the output per context, known from its first release on
+  logic [NumContexts-1:0] due_valid_q;
+  logic [NumContexts-1:0][SeqW-1:0] due_q;
 
-  // ARRIVALS IN FLIGHT
-  // Every accepted arrival waits here, in order, until its output item is taken.
-  logic [Slots-1:0][CtxW-1:0] slot_ctx_q;
-  logic [Slots-1:0][HandleW-1:0] slot_handle_q;
-  logic [Slots-1:0] slot_release_q;  // predicted by the reference
-  logic [Slots-1:0] slot_noticed_q;  // release notice seen
-  logic [SlotW-1:0] wr_q;
-  logic [SlotW-1:0] rd_q;
-  logic [SlotW:0] count_q;
-
-  // Arrival pipeline up to the release notice and the drop pulse
-  logic [2:1] acc_q;
-  logic [2:1] acc_release_q;
-  logic [2:1][SlotW-1:0] acc_slot_q;
-  logic [2:1][CtxW-1:0] acc_ctx_q;
-  logic [2:1][SeqW-1:0] acc_seq_q;
-  logic [2:1][31:0] acc_cum_q;
-
-  // Last released sequence per context, taken from the release notices
-  logic [NumContexts-1:0][SeqW-1:0] last_seq_q;
-  logic [NumContexts-1:0] last_valid_q;
-  logic [SeqW-1:0] advance;
-  logic head_noticed;
-
-  assign head_noticed = slot_noticed_q[rd_q] || (done_valid && acc_slot_q[2] == rd_q);
-  assign advance = acc_seq_q[2] - last_seq_q[acc_ctx_q[2]];
+  // Drop items against counted drops
+  logic [CountW-1:0] drop_items_q;
+  logic [CountW-1:0] drop_events_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      expect_q <= '0;
-      slot_ctx_q <= '0;
-      slot_handle_q <= '0;
-      slot_release_q <= '0;
-      slot_noticed_q <= '0;
-      wr_q <= '0;
-      rd_q <= '0;
-      count_q <= '0;
-      acc_q <= '0;
-      acc_release_q <= '0;
-      acc_slot_q <= '0;
-      acc_ctx_q <= '0;
-      acc_seq_q <= '0;
-      acc_cum_q <= '0;
-      last_seq_q <= '0;
-      last_valid_q <= '0;
+      held_q <= '0;
+      held_ctx_q <= '0;
+      held_seq_q <= '0;
+      held_cum_q <= '0;
+      due_valid_q <= '0;
+      due_q <= '0;
+      drop_items_q <= '0;
+      drop_events_q <= '0;
     end else begin
+      if ((release_item || drop_item) && held_q[out.handle]) held_q[out.handle] <= 1'b0;
       if (accept) begin
-        if (predict_release) expect_q[arr_i.ctx] <= arr_i.seq + 1'b1;
-        slot_ctx_q[wr_q] <= arr_i.ctx;
-        slot_handle_q[wr_q] <= arr_i.handle;
-        slot_release_q[wr_q] <= predict_release;
-        slot_noticed_q[wr_q] <= 1'b0;
-        wr_q <= wr_q + 1'b1;
+        held_q[arr_i.handle] <= 1'b1;
+        held_ctx_q[arr_i.handle] <= arr_i.ctx;
+        held_seq_q[arr_i.handle] <= arr_i.seq;
+`ifndef FORMAL
+        held_cum_q[arr_i.handle] <= arr_i.credit_cum;
+`endif
       end
-      if (out_fire) rd_q <= rd_q + 1'b1;
-      count_q <= count_q + (SlotW + 1)'(accept) - (SlotW + 1)'(out_fire);
-
-      acc_q <= {acc_q[1], accept};
-      acc_release_q <= {acc_release_q[1], predict_release};
-      acc_slot_q <= {acc_slot_q[1], wr_q};
-      acc_ctx_q <= {acc_ctx_q[1], arr_i.ctx};
-      acc_seq_q <= {acc_seq_q[1], arr_i.seq};
-      acc_cum_q <= {acc_cum_q[1], arr_i.credit_cum};
-
-      if (done_valid) begin
-        slot_noticed_q[acc_slot_q[2]] <= 1'b1;
-        last_seq_q[acc_ctx_q[2]] <= acc_seq_q[2];
-        last_valid_q[acc_ctx_q[2]] <= 1'b1;
+      if (release_item) begin
+        due_valid_q[out.ctx] <= 1'b1;
+        due_q[out.ctx] <= held_seq_q[out.handle] + 1'b1;
       end
+      if (gap_item) due_q[out.ctx] <= due_q[out.ctx] + 1'b1;
+      drop_items_q <= drop_items_q + CountW'(drop_item);
+      drop_events_q <= drop_events_q + CountW'(drop_event);
     end
+  end
+
+  // The proof gives every arrival its handle as credit_cum, so the unit's stored copies
+  // of the field stay small and the shadow needs none.
+`ifdef FORMAL
+  assign out_cum = 32'(out.handle);
+`else
+  assign out_cum = held_cum_q[out.handle];
+`endif
+
+  always_comb begin
+    free_handle_o = '0;
+    for (int h = Handles - 1; h >= 0; h--) if (!held_q[h]) free_handle_o = HandleW'(h);
   end
 
   // PROPERTIES
-  logic release_in_order;
-  logic one_outcome;
-  logic notice_matches;
-  logic item_matches;
-  logic within_slots;
+  logic release_held;  // a release names a held cell of its context
+  logic release_in_order;  // and carries the sequence number due next
+  logic drop_held;
+  logic drop_counted;  // no more drop items than counted drops
+  logic gap_clean;
+  logic done_matches;
 
-  // A released sequence is ahead of the last one of its context and inside the window.
-  assign release_in_order = !(done_valid && last_valid_q[acc_ctx_q[2]]) ||
-      (advance != '0 && advance < SeqW'(SeqWindow));
-
-  // Each accepted arrival is released or counted as dropped, once, two cycles later.
-  assign one_outcome = (3'(done_valid) + drops) == 3'(acc_q[2]);
-
-  assign notice_matches = !done_valid ||
-      (done.ctx == acc_ctx_q[2] && !done.skipped && done.credit_cum == acc_cum_q[2]);
-
-  // Each arrival gives one output item, in arrival order, released exactly when its notice is.
-  assign item_matches = !out_fire ||
-      (count_q != '0 && out.ctx == slot_ctx_q[rd_q] && out.handle == slot_handle_q[rd_q] &&
-       (out.kind == RsqRelease) == head_noticed && out.kind != RsqGap);
-
-  assign within_slots = count_q <= (SlotW + 1)'(Slots - 1);
+  assign release_held = !release_item ||
+      (held_q[out.handle] && held_ctx_q[out.handle] == out.ctx);
+  assign release_in_order = !release_item || !due_valid_q[out.ctx] ||
+      held_seq_q[out.handle] == due_q[out.ctx];
+  assign drop_held = !drop_item || (held_q[out.handle] && held_ctx_q[out.handle] == out.ctx);
+  assign drop_counted = drop_items_q + CountW'(drop_item) <=
+      drop_events_q + CountW'(drop_event);
+  assign gap_clean = !gap_item || out.handle == '0;
+  assign done_matches = done_valid == (release_item || gap_item) &&
+      (!done_valid || (done.ctx == out.ctx && done.skipped == gap_item &&
+                       (gap_item || done.credit_cum == out_cum)));
 
 `ifdef FORMAL
   logic first_q = 1'b1;
+  rsq_cfg_t cfg_q;
 
-  always_ff @(posedge clk_i) first_q <= 1'b0;
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+    cfg_q <= cfg_i;
+  end
 
   always_comb begin
     if (first_q) assume (!rst_ni);
-    if (rst_ni && stall_q) assume (arr_valid_i && arr_i == stall_arr_q);
+    if (!first_q) assume (cfg_i == cfg_q);
+    if (rst_ni) begin
+      if (arr_stall_q) assume (arr_valid_i && arr_i == arr_stall_data_q);
+      if (flush_stall_q) assume (flush_valid_i && flush_i == flush_stall_data_q);
+      if (rpt_stall_q) assume (rpt_valid_i && rpt_i == rpt_stall_data_q);
+      if (arr_valid_i) assume (!held_q[arr_i.handle] && arr_i.credit_cum == 32'(arr_i.handle));
+    end
   end
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
+      a_release_held : assert (release_held);
       a_release_in_order : assert (release_in_order);
-      a_one_outcome : assert (one_outcome);
-      a_notice_matches : assert (notice_matches);
-      a_item_matches : assert (item_matches);
-      a_within_slots : assert (within_slots);
-    end
-  end
-
-  // PROOF AIDS
-  // Induction needs the context RAM, the classify stage and the output FIFO tied to the
-  // reference. These name internals of the in-order form.
-  logic [NumContexts-1:0] ram_agrees;
-  logic [NumContexts-1:0] init_agrees;
-  logic [NumContexts-1:0] last_agrees;
-  logic [3:0] fifo_agrees;
-  logic stage_agrees;
-  logic notice_predicted;
-  logic [SlotW:0] unit_count;
-  logic [1:0] unit_rd;
-  logic [Slots-1:0] slot_settled;
-
-  assign unit_count = (SlotW + 1)'(u_reseq.u_out_fifo.count_q) + (SlotW + 1)'(u_reseq.s1_valid_q);
-  assign unit_rd = u_reseq.u_out_fifo.rd_ptr_q;
-
-  always_comb begin
-    for (int c = 0; c < NumContexts; c++) begin
-      logic [SeqW-1:0] next;
-      logic [SeqW-1:0] pending;
-      next = u_reseq.u_ctx_ram.g_flops.mem_q[c][SeqW-1:0];
-      if (u_reseq.s1_valid_q && u_reseq.s1_arr_q.ctx == CtxW'(c)) next = u_reseq.updated.next;
-      ram_agrees[c] = !init_done || (next == expect_q[c]);
-      init_agrees[c] = init_done || (expect_q[c] == '0 && !last_valid_q[c] &&
-          (c >= int'(u_reseq.init_ctx_q) || u_reseq.u_ctx_ram.g_flops.mem_q[c][SeqW-1:0] == '0));
-      pending = SeqW'(acc_q[1] && acc_release_q[1] && acc_ctx_q[1] == CtxW'(c)) +
-          SeqW'(acc_q[2] && acc_release_q[2] && acc_ctx_q[2] == CtxW'(c));
-      last_agrees[c] = expect_q[c] == (last_valid_q[c] ? last_seq_q[c] + 1'b1 : '0) + pending;
-    end
-    for (int i = 0; i < Slots; i++) begin
-      logic [SlotW-1:0] slot;
-      logic young;
-      slot = rd_q + SlotW'(i);
-      young = (acc_q[1] && acc_slot_q[1] == slot) || (acc_q[2] && acc_slot_q[2] == slot);
-      slot_settled[i] = ((SlotW + 1)'(i) >= count_q) ||
-          (young ? !slot_noticed_q[slot] : slot_noticed_q[slot] == slot_release_q[slot]);
-    end
-    for (int i = 0; i < 4; i++) begin
-      rsq_out_t entry;
-      logic [SlotW-1:0] slot;
-      entry = u_reseq.u_out_fifo.mem_q[2'(unit_rd + 2'(i))];
-      slot = rd_q + SlotW'(i);
-      fifo_agrees[i] = (i >= int'(u_reseq.u_out_fifo.count_q)) ||
-          (entry.ctx == slot_ctx_q[slot] && entry.handle == slot_handle_q[slot] &&
-           (entry.kind == RsqRelease) == slot_release_q[slot] && entry.kind != RsqGap);
-    end
-  end
-
-  assign stage_agrees = (u_reseq.s1_valid_q == acc_q[1]) &&
-      (!acc_q[1] || (u_reseq.s1_arr_q.ctx == acc_ctx_q[1] && u_reseq.s1_arr_q.seq == acc_seq_q[1] &&
-                     u_reseq.s1_arr_q.handle == slot_handle_q[wr_q - 1'b1] &&
-                     u_reseq.s1_arr_q.credit_cum == acc_cum_q[1]));
-  assign notice_predicted = (done_valid == (acc_q[2] && acc_release_q[2]));
-
-  always_ff @(posedge clk_i) begin
-    if (rst_ni) begin
-      h_ram_agrees : assert (&ram_agrees);
-      h_init_agrees : assert (&init_agrees);
-      h_last_agrees : assert (&last_agrees);
-      h_fifo_agrees : assert (&fifo_agrees);
-      h_fifo_count : assert (unit_count == count_q && u_reseq.u_out_fifo.count_q <= 3'd4 &&
-                             2'(u_reseq.u_out_fifo.wr_ptr_q - unit_rd) ==
-                             2'(u_reseq.u_out_fifo.count_q));
-      h_stage_agrees : assert (stage_agrees);
-      h_notice_predicted : assert (notice_predicted);
-      h_slot_noticed : assert (&slot_settled);
-      h_held : assert (!u_reseq.held_valid_q || (u_reseq.held_state_q ==
-                       u_reseq.u_ctx_ram.g_flops.mem_q[u_reseq.held_ctx_q]));
-      h_release_chain : assert (!(acc_q[2] && acc_release_q[2] && last_valid_q[acc_ctx_q[2]]) ||
-                                acc_seq_q[2] == last_seq_q[acc_ctx_q[2]] + 1'b1);
-      h_no_arrival_in_init : assert (init_done || (!acc_q[1] && !acc_q[2] && count_q == '0));
-      h_slot_count : assert (wr_q - rd_q == count_q[SlotW-1:0] && count_q <= (SlotW + 1)'(Slots));
-      h_young_slots : assert ((!acc_q[1] || acc_slot_q[1] == wr_q - 1'b1) &&
-                              (!acc_q[2] || acc_slot_q[2] == wr_q - 1'b1 - SlotW'(acc_q[1])) &&
-                              (!acc_q[2] || count_q > (SlotW + 1)'(acc_q[1])) &&
-                              (!acc_q[1] || count_q != '0));
+      a_drop_held : assert (drop_held);
+      a_drop_counted : assert (drop_counted);
+      a_gap_clean : assert (gap_clean);
+      a_done_matches : assert (done_matches);
+      a_out_held : assert (!out_stall_q || (out_valid && out == out_stall_data_q));
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      c_release_after_release : cover (done_valid && last_valid_q[acc_ctx_q[2]]);
-      c_late_drop : cover (ev.late);
-      c_ahead_drop : cover (ev.ahead_drop);
-      c_full_stall : cover (arr_valid_i && !arr_ready_o && init_done);
+      c_cascade : cover (release_item && due_valid_q[out.ctx] && out_stall_q == 1'b0 &&
+                         held_seq_q[out.handle] != '0);
+      c_gap : cover (gap_item);
+      c_duplicate : cover (ev.duplicate);
+      c_late : cover (ev.late);
+      c_window : cover (ev.out_of_window);
     end
   end
 `else
-  a_arr_held : assume property (@(posedge clk_i) disable iff (!rst_ni)
+  a_cfg_held : assume property (@(posedge clk_i) disable iff (!rst_ni) $stable(cfg_i));
+  a_arr_stable : assume property (@(posedge clk_i) disable iff (!rst_ni)
       arr_valid_i && !arr_ready_o |=> arr_valid_i && $stable(arr_i));
+  a_flush_stable : assume property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_valid_i && !flush_ready_o |=> flush_valid_i && $stable(flush_i));
+  a_rpt_stable : assume property (@(posedge clk_i) disable iff (!rst_ni)
+      rpt_valid_i && !rpt_ready_o |=> rpt_valid_i && $stable(rpt_i));
+  a_handle_free : assume property (@(posedge clk_i) disable iff (!rst_ni)
+      arr_valid_i |-> !held_q[arr_i.handle]);
 
+  a_release_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_item |-> held_q[out.handle] && held_ctx_q[out.handle] == out.ctx);
   a_release_in_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      done_valid && last_valid_q[acc_ctx_q[2]] |-> advance != '0 && advance < SeqW'(SeqWindow));
-
-  a_one_outcome : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept |-> ##2 $onehot({done_valid, ev.duplicate, ev.late, ev.out_of_window,
-                              ev.ahead_drop, ev.unsynced, ev.stash_full}));
-
-  a_no_spare_outcome : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !accept |-> ##2 !done_valid && drops == '0);
-
-  a_notice_matches : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept ##2 done_valid |-> done.ctx == $past(arr_i.ctx, 2) && !done.skipped &&
-      done.credit_cum == $past(arr_i.credit_cum, 2));
-
-  a_item_matches : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_fire |-> count_q != '0 && out.ctx == slot_ctx_q[rd_q] &&
-      out.handle == slot_handle_q[rd_q] && (out.kind == RsqRelease) == head_noticed &&
-      out.kind != RsqGap);
-
-  a_within_slots : assert property (@(posedge clk_i) disable iff (!rst_ni) within_slots);
+      release_item && due_valid_q[out.ctx] |-> held_seq_q[out.handle] == due_q[out.ctx]);
+  a_drop_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drop_item |-> held_q[out.handle] && held_ctx_q[out.handle] == out.ctx);
+  a_drop_counted : assert property (@(posedge clk_i) disable iff (!rst_ni) drop_counted);
+  a_gap_clean : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      gap_item |-> out.handle == '0);
+  a_done_matches : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_valid == (release_item || gap_item) and
+      (done_valid |-> done.ctx == out.ctx && done.skipped == gap_item &&
+       (gap_item || done.credit_cum == held_cum_q[out.handle])));
+  a_out_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid && !out_ready_i |=> out_valid && $stable(out));
 `endif
 
 endmodule

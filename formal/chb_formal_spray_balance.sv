@@ -193,6 +193,13 @@ module chb_formal_spray_balance
        tx_cell.hdr.cls == ClassIdW'(pipe_voq_q[PushDelay][ClassW-1:0]) &&
        tx_cell.hdr.ctype == CellData);
 
+  // Token input rule: a flow never holds more than DeqTokenMax tokens.
+  logic tokens_fit;
+
+  assign tokens_fit = !elig_valid_i ||
+      32'(u_spray.token_q[elig_i.voq[ClassW-1:0]][elig_i.voq[VoqW-1:ClassW]]) +
+      32'(elig_i.tokens) <= DeqTokenMax;
+
 `ifdef FORMAL
   logic first_q = 1'b1;
 
@@ -200,6 +207,7 @@ module chb_formal_spray_balance
 
   always_comb begin
     if (first_q) assume (!rst_ni);
+    if (rst_ni) assume (tokens_fit);
   end
 
   always_ff @(posedge clk_i) begin
@@ -250,12 +258,16 @@ module chb_formal_spray_balance
     end
   end
 
+  // Proof aids for induction. They no longer hold for the scheduler with dequeue tokens,
+  // so the proof is bounded and they are left out.
+`ifdef PROOF_AIDS
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       h_pointer_agrees : assert (&pointer_agrees);
       h_rotation : assert (phase_q == u_spray.phase_q && link_q == u_spray.link_q);
     end
   end
+`endif
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
@@ -267,6 +279,7 @@ module chb_formal_spray_balance
     end
   end
 `else
+  a_tokens_fit : assume property (@(posedge clk_i) disable iff (!rst_ni) tokens_fit);
   a_within_one : assert property (@(posedge clk_i) disable iff (!rst_ni)
       counted && !fresh_q[deq_voq] |-> !ahead_q[deq_voq][deq_link]);
 

@@ -95,22 +95,31 @@ module chb_formal_spray_progress
   );
 
   // FLOW STATE SEEN AT THE INPUTS
+  // A flow is credited while the scheduler holds dequeue tokens for it.
   logic [NumFlows-1:0] nonempty_q;
   logic [NumFlows-1:0] credited_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       nonempty_q <= '0;
-      credited_q <= '0;
     end else begin
       if (voq_upd_valid_i) nonempty_q[voq_upd_i.voq] <= voq_upd_i.cells != '0;
-      if (elig_valid_i) credited_q[elig_i.voq] <= elig_i.eligible;
-      if (flush_valid_i) begin
-        nonempty_q[flush_voq_i] <= 1'b0;
-        credited_q[flush_voq_i] <= 1'b0;
-      end
+      if (flush_valid_i) nonempty_q[flush_voq_i] <= 1'b0;
     end
   end
+
+  always_comb begin
+    for (int v = 0; v < NumFlows; v++) begin
+      credited_q[v] = u_spray.token_q[v%NumClasses][v/NumClasses] != '0;
+    end
+  end
+
+  // Token input rule: a flow never holds more than DeqTokenMax tokens.
+  logic tokens_fit;
+
+  assign tokens_fit = !elig_valid_i ||
+      32'(u_spray.token_q[elig_i.voq[ClassW-1:0]][elig_i.voq[VoqW-1:ClassW]]) +
+      32'(elig_i.tokens) <= DeqTokenMax;
 
   // CONDITIONS
   logic [AdapterW-1:0] dest;
@@ -201,6 +210,7 @@ module chb_formal_spray_progress
   always_comb begin
     if (first_q) assume (!rst_ni);
     if (!first_q) assume (flow_i == flow_q);
+    if (rst_ni) assume (tokens_fit);
   end
 
   always_ff @(posedge clk_i) begin
@@ -212,6 +222,7 @@ module chb_formal_spray_progress
   end
 `else
   a_flow_held : assume property (@(posedge clk_i) disable iff (!rst_ni) $stable(flow_i));
+  a_tokens_fit : assume property (@(posedge clk_i) disable iff (!rst_ni) tokens_fit);
 
   a_within_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
       waiting [* Bound] |=> !waiting);

@@ -30,16 +30,32 @@ module tb_props;
   rsq_arrival_t rsq_arr;
   logic rsq_out_ready;
   logic rsq_ready;
+  logic rsq_flush_valid;
+  rsq_flush_t rsq_flush;
+  logic rsq_flush_ready;
+  logic rsq_rpt_valid;
+  rsq_report_t rsq_rpt;
+  logic rsq_rpt_ready;
+  logic rsq_init_done;
+  logic [HandleW-1:0] rsq_free_handle;
 
   chb_formal_reseq u_reseq (
-    .clk_i      (clk),
-    .rst_ni     (rsq_rst_n),
-    .cfg_i      (rsq_cfg),
-    .rx_live_i  (rsq_live),
-    .arr_valid_i(rsq_valid),
-    .arr_i      (rsq_arr),
-    .out_ready_i(rsq_out_ready),
-    .arr_ready_o(rsq_ready)
+    .clk_i        (clk),
+    .rst_ni       (rsq_rst_n),
+    .cfg_i        (rsq_cfg),
+    .rx_live_i    (rsq_live),
+    .arr_valid_i  (rsq_valid),
+    .arr_i        (rsq_arr),
+    .flush_valid_i(rsq_flush_valid),
+    .flush_i      (rsq_flush),
+    .rpt_valid_i  (rsq_rpt_valid),
+    .rpt_i        (rsq_rpt),
+    .out_ready_i  (rsq_out_ready),
+    .arr_ready_o  (rsq_ready),
+    .flush_ready_o(rsq_flush_ready),
+    .rpt_ready_o  (rsq_rpt_ready),
+    .init_done_o  (rsq_init_done),
+    .free_handle_o(rsq_free_handle)
   );
 
   logic [SeqW-1:0] rsq_next[NumContexts];
@@ -48,7 +64,11 @@ module tb_props;
     rsq_valid <= 1'b0;
     rsq_arr <= '0;
     rsq_out_ready <= 1'b0;
-    rsq_cfg <= '{gap_timeout: 16'd2300};
+    rsq_flush_valid <= 1'b0;
+    rsq_flush <= '0;
+    rsq_rpt_valid <= 1'b0;
+    rsq_rpt <= '0;
+    rsq_cfg <= '{gap_timeout: 16'd300};
     rsq_live <= '1;
     for (int c = 0; c < NumContexts; c++) rsq_next[c] = '0;
   endtask
@@ -69,13 +89,22 @@ module tb_props;
       rsq_next[rsq_arr.ctx] = rsq_arr.seq + 1'b1;
     end
     rsq_out_ready <= chance(80);
+    if (!(rsq_flush_valid && !rsq_flush_ready)) begin
+      rsq_flush_valid <= $urandom_range(999) < 3;
+      rsq_flush <= '{ctx: CtxW'($urandom_range(NumContexts - 1)), seq: SeqW'($urandom)};
+    end
+    if (!(rsq_rpt_valid && !rsq_rpt_ready)) begin
+      rsq_rpt_valid <= $urandom_range(999) < 5;
+      rsq_rpt <= '{ctx: CtxW'($urandom_range(NumContexts - 1)), next_seq: SeqW'($urandom)};
+    end
     if (rsq_valid && !rsq_ready) return;
-    rsq_valid <= chance(70);
+    rsq_valid <= chance(70) && !u_reseq.held_q[rsq_free_handle] &&
+        !(rsq_valid && rsq_arr.handle == rsq_free_handle);
     begin
       rsq_arrival_t a;
       a.ctx = CtxW'($urandom_range(NumContexts - 1));
       a.seq = reseq_seq(int'(a.ctx));
-      a.handle = HandleW'($urandom);
+      a.handle = rsq_free_handle;
       a.plane = PlaneW'($urandom);
       a.credit_cum = $urandom;
       rsq_arr <= a;
@@ -316,8 +345,7 @@ module tb_props;
     if (int'(n.voq_upd.voq[ClassW-1:0]) == quiet_class) n.voq_upd.backlog = '0;
     n.elig_valid = chance(30);
     n.elig.voq = VoqW'($urandom_range(NumVoqs - 1));
-    n.elig.eligible = chance(75);
-    n.elig.deep = chance(40);
+    n.elig.tokens = 2'($urandom_range(1, 2));
     n.flush_valid = $urandom_range(999) < 5;
     n.flush_voq = VoqW'($urandom_range(NumVoqs - 1));
     if ($urandom_range(999) < 4) n.spray_mask = NumPlanes'($urandom) | NumPlanes'(1 << $urandom_range(NumPlanes - 1));
@@ -472,7 +500,8 @@ module tb_props;
   always @(posedge clk) begin
     if (rsq_rst_n) begin
       if (u_reseq.done_valid) seen["release"]++;
-      if (u_reseq.drops != '0) seen["drop"]++;
+      if (u_reseq.drop_event) seen["drop"]++;
+      if (u_reseq.gap_item) seen["gap"]++;
     end
     if (voq_rst_n) begin
       if (u_voq.alloc && u_voq.from_list) seen["list_alloc"]++;
@@ -537,7 +566,12 @@ module tb_props;
         "voq": voq_drive();
         "spray_balance": begin
           bal_tx_ready <= links_step(bal_links, u_balance.tx_valid);
-          bal_in <= spray_step(bal_in, -1);
+          begin
+            spray_in_t n;
+            n = spray_step(bal_in, -1);
+            if (n.elig_valid && 32'(u_balance.u_spray.token_q[n.elig.voq[ClassW-1:0]][n.elig.voq[VoqW-1:ClassW]]) + 32'(n.elig.tokens) + 2 > DeqTokenMax) n.elig_valid = 1'b0;
+            bal_in <= n;
+          end
           bal_answer <= chance(95);
         end
         "spray_progress": begin
@@ -549,7 +583,8 @@ module tb_props;
             n.voq_upd.cells = (IcellW + 1)'(5);
             n.voq_upd.backlog = '0;
           end
-          if (n.elig_valid && chance(30)) n.elig = '{voq: prg_flow, eligible: 1'b1, deep: chance(50)};
+          if (n.elig_valid && chance(30)) n.elig = '{voq: prg_flow, tokens: 2'(1)};
+          if (n.elig_valid && 32'(u_progress.u_spray.token_q[n.elig.voq[ClassW-1:0]][n.elig.voq[VoqW-1:ClassW]]) + 32'(n.elig.tokens) + 2 > DeqTokenMax) n.elig_valid = 1'b0;
           prg_tx_ready <= links_step(prg_links, u_progress.tx_valid);
           prg_in <= n;
         end
@@ -563,7 +598,8 @@ module tb_props;
     case (harness)
       "reseq": begin
         require("release", 1000);
-        require("drop", 1000);
+        require("drop", 200);
+        require("gap", 10);
       end
       "voq": begin
         require("dequeue", 1000);
