@@ -1,0 +1,143 @@
+Coverage
+========
+
+We measure line and branch coverage of the RTL, and the hits of its cover points, with
+Verilator on the runs of ``make test``. Every Verilator build of ``dv/run_tests.sh`` is
+built with ``--coverage-line --coverage-user``, and every Verilator run writes its own
+data file beside its log. ``make coverage`` then merges those files with
+``verilator_coverage``, keeps the files under ``rtl/`` and reports three figures against
+the requirement. The tests are not run a second time. When no data from ``make test``
+is found, ``make coverage`` runs ``make test`` first.
+
+The event-driven simulator counts no line or branch coverage, so the figures come from
+the Verilator half of the runs alone. Both halves run the same tests with the same
+seeds.
+
+What is counted
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - figure
+     - points
+   * - lines
+     - Verilator's line points in ``rtl/``: each block of statements, each ``case`` arm
+       and each continuous assignment. A line is hit when any instance in any testbench
+       executes it.
+   * - branches
+     - both arms of every ``if`` in ``rtl/``, the missing ``else`` included
+   * - cover points
+     - every ``CHB_COVER`` of the RTL. Neither the RTL nor the testbenches hold a
+       covergroup.
+
+Testbench code, the proof harnesses in ``formal/`` and toggle and expression coverage
+are not counted. An RTL module that no test of ``make test`` instantiates has no data,
+and the report lists it by name rather than leaving it out silently.
+
+The requirement is 90% of lines and 90% of branches, and every cover point hit. The
+target prints each figure as PASS or FAIL. A figure below its target fails the target
+unless the README lists it as a known issue (``coverage:line``, ``coverage:branch``,
+``coverage:cover`` or ``coverage:files``), in which case it is reported as expected.
+
+Exclusions
+----------
+
+``dv/coverage/exclusions`` holds regular expressions over RTL source lines, each with
+its reason. Lines that match are left out of both figures, and an exclusion without a
+reason stops the report.
+
+No exclusions are listed.
+
+Results
+-------
+
+The figures below were measured on the RTL before the hashed resequencer, the split
+request and credit unit and the dequeue tokens were merged. ``make test`` did not finish
+in the time available on a machine shared with other jobs, so the Verilator runs of every
+test folder but ``voq_mgr`` were run by hand with the binaries that ``make test`` had
+built and the same seeds and arguments, and ``dv/coverage/report.sh`` merged them (148
+runs). The VOQ manager's own runs are missing, and its RTL is counted through the proof
+harness runs of ``dv/unit/props`` only. The figures are to be measured again by
+``make coverage`` on the current RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 15 30
+
+   * - figure
+     - measured
+     - target
+     - measured by
+   * - lines (Verilator line points)
+     - 97.9% (2,101 of 2,147)
+     - 90%
+     - ``dv/coverage/report.sh`` as in ``make coverage``, runs above
+   * - branches
+     - 89.9% (6,078 of 6,759)
+     - 90%
+     - same
+   * - cover points hit
+     - 36 of 49
+     - 49
+     - same
+   * - RTL files with no test
+     - ``chb_fabric_adapter.sv``, ``chb_rst_sync.sv``
+     - none
+     - same
+
+The files with the lowest branch figures were ``chb_req_credit.sv`` (72.1%),
+``chb_seg_request.sv`` (75.8%), ``chb_voq_admit.sv`` (81.4%) and ``chb_seg_parse.sv``
+(85.3%). The cover points not hit were ``c_strict_grant``, ``c_full_cell``,
+``c_demote``, ``c_grant_cancel``, ``c_spare_sets_next``, ``c_five_results``,
+``c_dep_takes_flush``, ``c_both_lanes_same_voq``, ``c_both_lanes_same_class``,
+``c_lane1_drop_after_lane0``, ``c_return_frees_entry``, ``c_sw_two_waiting`` and
+``c_enq_drop``. Six of them belong to the VOQ manager, whose own runs are missing.
+
+What was not run
+----------------
+
+* The system testbench (``dv/sys``) was not part of ``make test`` when the figures were
+  taken, so the top level (``chb_fabric_adapter``) has no coverage data. Its short set
+  is now part of ``make test`` and will be counted.
+* The event-driven half of ``make test`` was not finished for the figures above.
+* Toggle and expression coverage were not measured.
+* The figures are those of the build each testbench compiles. The proof build is used
+  by most unit tests, and the segmenter runs in all four option builds.
+
+Mutation runs
+-------------
+
+``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults in the RTL. Each row
+gives the file, the line, the old and the new text and the unit test folder that must
+catch it. The lines were drawn once with ``shuf`` (``mutants.py draw``), half of them on
+control logic, and each fault is the first match from a fixed list of operator swaps.
+``make mutants`` copies ``rtl/``, plants one row in the copy, builds the row's test
+folder in Verilator and runs its runs until one fails. The product RTL is never changed.
+
+A failing run, the testbench's cycle watchdog included, kills the mutant. A build error,
+a run that reaches the wall-clock limit (``RUN_LIMIT``, 900 s) and a survivor fail the
+target. Runs that the README lists as known issues fail on the product as well, so they
+are left out. A survivor needs a new test or a proof of equivalence, and at most two
+rows may be waived, each with its reason in ``dv/mutants/waived``.
+
+A row leaves the table only when its line is gone or it does not build, and new rows are
+drawn to keep 30. ``mutants.py check --since REV`` follows each row's line through the
+changes since ``REV`` and reports the rows whose line is gone.
+
+Row 3 (``chb_ctrl_tx.sv``, a message slot past the count filled) survived its test
+folder at first, because the credit loop test did not check the control cell layout.
+The test now checks, for every control cell, 1 to 14 messages, zero unused slots and
+zero payload bytes 224 to 235, and the new run ``ctrl:cell_format`` gathers cells of
+several message counts. The row is killed by ``ctrl:loop`` and by ``ctrl:cell_format``
+alone.
+
+In this session ``make mutants`` was started on the whole table, and only part of it
+finished before the report, on a machine shared with other jobs. The rows run so far
+(1, 2, 3, 5, 6 and 8) were all killed. The other rows were not run. No row is waived.
+
+Three rows left the table when the VOQ admission and egress credit changes took their
+lines out (4, 22 and 24), and rows 31 to 33 were drawn. Two more left with the credit
+and spray changes (16, and 33 on the spray threshold unit), and rows 34 and 35 were
+drawn. Row numbers are not reused.
