@@ -158,6 +158,9 @@ expected failures.
 | `formal:credit-bmc` | Credit goes negative (proof case F1 in `doc/formal.rst`): a report read between a dequeue's VOQ update and its departure gives back the credit that the departure still needs, so a 75-byte departure meets 73 bytes of credit in cycle 17. |
 | `formal:spray_progress-prove` | A credited head cell with a live plane can wait without bound (proof case F2): the round-robin pointer of a class is shared by all links, so wins on other links can put the flow last at every decision of its own plane. |
 | `props:spray_progress_s1` | The simulation twin of the progress proof sees the same wait as case F2 in the event-driven simulator, 106 cycles against the bound of 73. |
+| `coverage:branch` | Branch coverage 89.9% against 90% (`doc/coverage.rst`); lowest in the request and credit unit (72.1%) and the segmenter's request stage (75.8%). |
+| `coverage:cover` | 13 of 49 cover points not hit, listed in `doc/coverage.rst`. |
+| `coverage:files` | No unit test compiles `chb_fabric_adapter` or `chb_rst_sync`; only the system testbench does. |
 | `props:credit` | The simulation twin of the credit proof fires the request and credit unit's own assertion `a_credit_never_negative`, as in case F1. |
 
 Weaknesses found by tests, probes or reasoning, and features not built yet:
@@ -174,5 +177,5 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | egress length bound | The egress scheduler charges a requested packet at the longest packet its queue has held since it was last empty, until the packet's length arrives. A queue that mixes short and long packets and never empties gets fewer packets in flight (110 bytes per cycle in the unit's `imix` run, against 120 with the earlier running estimate, which did not hold the pause bound). |
 | system testbench | Written from the specification and run against the RTL by `make test` (short set) and `make test-system`. Its runs fail today, so the top-level targets are neither met nor measured, apart from the latencies of the two packets that the `latency` run delivered in time. The specification exposes no register for reservations or outstanding credit, so the flush test cannot check that they return to their idle values (design review R7), only that the flushed VOQ keeps being granted. |
 | system build time | The Verilator build of the four-adapter top generates 131 MB of C++ in 124 files, which the system folders compile at `-O0` (`verilator.flags`). On a machine loaded about six times over its cores it took 43 minutes, and one event-driven run of the short set took 17 to 25 minutes, so the set has not been shown to fit the CI budget. |
-| coverage, formal, mutants | Line and branch coverage, the SymbiYosys proofs and the mutation runs are not part of CI yet. The 30 mutation rows are drawn in `dv/mutants/mutants.tsv`. |
+| coverage, formal, mutants | `make coverage`, `make formal` and `make mutants` run in CI. In this session the mutation runs finished for 6 of the 30 rows (all killed) and the coverage figures in `doc/coverage.rst` were taken on the RTL before the hashed resequencer and dequeue tokens landed, without the VOQ manager's own runs. |
 | layout | Not run. |
