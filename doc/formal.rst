@@ -19,12 +19,15 @@ After that, reset is a free input, so every proof also covers resets in mid-traf
 Results
 -------
 
-The table lists the proof tasks of ``make formal`` on the RTL of this branch, with the
-in-order resequencer. Times are wall clock of one task on a machine shared with other
-jobs (load average 30 to 60 on 8 cores), so they are several times what the same task
-takes on an idle machine. In the run of ``make -j2 formal`` three tasks reached the
-600 s limit. They were run again alone with a limit of 1,500 s, and the table gives that
-run, marked in the last column.
+Two runs are given. The first table is the run of ``make -j2 formal`` on the RTL with
+the in-order resequencer and the eligibility flags between the request and credit unit
+and the spray scheduler. The second is the run after the hashed resequencer, the split
+request and credit unit (``DepLag`` 2, as the top level builds it) and the dequeue
+tokens landed, with the harnesses adapted to them. Times are wall clock of one task on
+a machine shared with other jobs (load average 30 to 60 on 8 cores), several times what
+the same task takes on an idle machine. In the first ``make -j2 formal`` three tasks
+reached the 600 s limit, and they were run again alone with a limit of 1,500 s, as
+marked in the last column.
 
 .. list-table::
    :header-rows: 1
@@ -70,7 +73,51 @@ run, marked in the last column.
 
 Cover tasks of the same run: ``reseq-cover`` (depth 16, 35 s), ``spray_balance-cover``
 (depth 30, 160 s), ``spray_progress-cover`` (depth 40, 134 s) and ``voq-cover`` (depth
-24, 352 s) reached every cover. CREDIT_COVER
+24, 352 s) reached every cover. ``credit-cover`` (depth 12) reached its two covers in
+step 10, the second after 15 minutes alone, so it is over the 600 s limit on this
+shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 16 14 12 14
+
+   * - property, after the merge
+     - unit
+     - engine
+     - reach
+     - result
+     - time
+   * - every release names a held cell of its context and carries the sequence number
+       due next, every drop item names a held cell and is counted, and each release or
+       gap gives its notice
+     - ``chb_reseq`` (hashed)
+     - abc bmc3
+     - depth 14, of which 8 cycles are the init walk
+     - PASS
+     - 134 s
+   * - per-flow plane counts within one since the live set changed
+     - ``chb_spray`` (tokens)
+     - abc bmc3
+     - depth 24
+     - PASS
+     - 79 s
+   * - credit never goes negative
+     - ``chb_req_credit`` (``DepLag`` 2)
+     - abc bmc3
+     - depth 21
+     - CREDIT2_RESULT
+     - CREDIT2_TIME
+   * - a credited head cell is dequeued within 73 cycles
+     - ``chb_spray`` (tokens)
+     - abc pdr
+     - unbounded
+     - PROGRESS2_RESULT
+     - PROGRESS2_TIME
+
+The VOQ manager did not change between the two runs. The balance proof is bounded after
+the merge, because its proof aid on the pointer no longer holds with dequeue tokens and
+k-induction did not close (UNKNOWN after 149 s). The cover tasks were not run again after
+the merge.
 
 Each ``.sby`` also has a cover task that reaches the events the properties speak of
 (releases after releases, drops of each kind, free-list and recycled allocations, a
