@@ -128,29 +128,27 @@ proof for every input sequence of that many cycles from reset, and no more.
 Resequencer
 -----------
 
-The harness keeps every accepted arrival in a shadow FIFO in acceptance order, with its
-context, sequence number and handle, and the last released sequence number of each
-context. It checks:
+The harness holds every accepted arrival by its handle, with its context and sequence
+number, until its release or drop item leaves, and keeps per context the sequence number
+due next at the output, known from the context's first release on. It checks:
 
-* each release notice (``done_o``) carries the context and ``credit_cum`` of the
-  arrival accepted 2 cycles before, ``skipped`` is 0, and its sequence number is ahead of
-  the context's last released one by 1 to ``SeqWindow - 1``, modulo 2^14;
-* 2 cycles after each accepted arrival exactly one of the release notice and the drop
-  counters (``late``, ``out_of_window``, ``ahead_drop``, ``duplicate``, ``unsynced``,
-  ``stash_full``) pulses, and none pulses without an arrival;
-* the output items come one per arrival in arrival order, with the arrival's context and
-  handle, and are ``RsqRelease`` exactly for the arrivals whose release notice was sent.
+* a release item names a held cell of its context and carries the sequence number due
+  next, and a gap item moves that number on by one, so releases and gaps of a context
+  leave in strictly increasing order with no number twice;
+* a drop item names a held cell of its context, and the drop items never outnumber the
+  drops counted in ``ev_o`` (``duplicate``, ``late``, ``out_of_window``, ``ahead_drop``,
+  ``unsynced``, ``stash_full``);
+* ``done_valid_o`` pulses exactly when a release or gap item is taken, with its context,
+  ``skipped`` for a gap and the cell's ``credit_cum`` for a release;
+* an output item held while ``out_ready_i`` is low keeps its value.
 
-The last point makes the order of released items the order of the notices, so the first
-point holds for the output stream as well.
-
-Assumptions: an arrival held while ``arr_ready_o`` is low keeps its data. ``cfg_i``,
-``rx_live_i`` and ``out_ready_i`` are free.
-
-Induction needs the shadow state tied to the unit. A reference next expected per context
-(the in-order rule) is kept beside the shadow, and proof-only assertions tie it to the
-context RAM, the classify stage, the held write and the output FIFO. These name internals
-of the in-order form and are rewritten with the hashed form.
+Assumptions: the three inputs hold their data until taken, an arrival never carries a
+handle the resequencer holds, and ``cfg_i`` is held after reset. Flushes and reports are
+free. In the proof every arrival carries its handle as ``credit_cum``, so the unit's
+stored copies of the field stay small. The bounded proof covers 14 cycles, of which the
+init walk takes 8. That an accepted cell leaves at all, rather than staying stored, is
+not proved. Stored cells leave by the cascade or the gap timeout, which a bound this
+short does not reach.
 
 VOQ manager
 -----------
@@ -360,9 +358,8 @@ limit of 600 s (``FORMAL_TIMEOUT``). CI runs ``make -j2 formal``.
 What was not run
 ----------------
 
-* The hashed resequencer with gap recovery is not on the branch these proofs ran
-  against. The resequencer proof and its simulation twin run against the in-order form,
-  and their proof aids name its internals.
+* A proof that every stored cell of the hashed resequencer leaves within a bound.
+* Unbounded proofs of the resequencer and of plane balance after the merge.
 * An unbounded proof of the VOQ manager, which needs invariants over the link RAM.
 * An unbounded proof of the credit property. The bounded proof fails before it would
   matter (case F1).
