@@ -111,8 +111,8 @@ shared machine.
      - ``chb_spray`` (tokens)
      - abc pdr
      - unbounded
-     - PROGRESS2_RESULT
-     - PROGRESS2_TIME
+     - FAIL at step 183 (case F2)
+     - 72 s
 
 The VOQ manager did not change between the two runs. The balance proof is bounded after
 the merge, because its proof aid on the pointer no longer holds with dequeue tokens and
@@ -325,6 +325,9 @@ Cases found
      - the flow is still waiting after 74 cycles, in cycle 124. Wins on other links
        move the class's shared round-robin pointer past destination 0 before each
        decision of the flow's plane, so the pattern can repeat and the wait has no bound.
+       After the dequeue tokens landed the proof fails again: flow 1 (destination 0,
+       class 1) waits from cycle 108 to 182 while the other seven flows are dequeued.
+       That trace was not analysed further.
 
 Simulation
 ----------
