@@ -161,7 +161,7 @@ expected failures.
 | `coverage:branch` | Branch coverage 89.9% against 90% (`doc/coverage.rst`); lowest in the request and credit unit (72.1%) and the segmenter's request stage (75.8%). |
 | `coverage:cover` | 13 of 49 cover points not hit, listed in `doc/coverage.rst`. |
 | `coverage:files` | No unit test compiles `chb_fabric_adapter` or `chb_rst_sync`; only the system testbench does. |
-| `props:credit` | The simulation twin of the credit proof fires the request and credit unit's own assertion `a_credit_never_negative` (case F1 before the credit unit was split; with `DepLag` 2 and dequeue tokens it still fires near cycle 2,400 of seed 7, cause not yet analysed). |
+| `props:credit` | The simulation twin of the credit proof fires the request and credit unit's own assertion `a_credit_never_negative` (case F1 before the credit unit was split; with `DepLag` 2 and dequeue tokens it still fires early in the run of seed 7, cause not yet analysed). |
 
 Weaknesses found by tests, probes or reasoning, and features not built yet:
 
