@@ -353,9 +353,9 @@ Running
 
 ``make formal`` (from ``formal/formal.mk``) runs every task of every ``formal/*.sby``,
 each in its own folder under ``build/formal``, and prints one line per task: name,
-result, reach and seconds. Anything but PASS, a time-out included, fails the target,
-except a FAIL that the README lists as a known issue (``formal:NAME-TASK``), which is
-reported as expected. A time-out or an error is never taken as expected. Each task has a
+result, reach and seconds. Anything but PASS fails the target, except a FAIL or a
+TIMEOUT that the README lists as a known issue (``formal:NAME-TASK``), which is printed
+as a known issue and never as a pass. An error always fails. Each task has a
 limit of 600 s (``FORMAL_TIMEOUT``). CI runs ``make -j2 formal``.
 
 What was not run

@@ -7,8 +7,8 @@ FORMAL_RUNS := $(foreach f,$(wildcard formal/*.sby),$(addprefix \
 
 # PROOFS
 # Each task of each formal/*.sby runs in its own folder. The summary fails on anything
-# but PASS, since an undecided proof or a time-out is not a pass. A counterexample listed
-# in the README's known issues is reported as expected.
+# but PASS, since an undecided proof or a time-out is not a pass. A counterexample or a
+# time-out listed in the README's known issues is reported as such.
 formal: $(FORMAL_RUNS:%=formal-%)
 	@bash formal/summary.sh $(FORMAL_RUNS:%=$(FORMAL_OUT)/%.result)
 

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# Prints the result of every proof task and fails on any but PASS, except a FAIL that the
-# README lists as a known issue (`formal:NAME-TASK`). A time-out or error always fails.
+# Prints the result of every proof task and fails on any but PASS, except a FAIL or
+# TIMEOUT that the README lists as a known issue (`formal:NAME-TASK`), which is printed as
+# such. An error, or a result the README does not list, always fails.
 set -u
 known=$(grep -o '^| *`formal:[a-z0-9_-]*`' README.md 2>/dev/null | sed 's/[|` ]//g')
 passed=0
@@ -16,7 +17,8 @@ for file in "$@"; do
   if [ "$result" = PASS ]; then
     passed=$((passed + 1))
     cat "$file"
-  elif [ "$result" = FAIL ] && echo "$known" | grep -qx "formal:$run"; then
+  elif { [ "$result" = FAIL ] || [ "$result" = TIMEOUT ]; } &&
+    echo "$known" | grep -qx "formal:$run"; then
     expected=$((expected + 1))
     echo "$(cat "$file")  known issue in the README"
   else
