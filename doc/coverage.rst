@@ -134,8 +134,12 @@ several message counts. The row is killed by ``ctrl:loop`` and by ``ctrl:cell_fo
 alone.
 
 In this session ``make mutants`` was started on the whole table, and only part of it
-finished before the report, on a machine shared with other jobs. The rows run so far
-(1, 2, 3, 5, 6 and 8) were all killed. The other rows were not run. No row is waived.
+finished before the report, on a machine shared with other jobs. Rows 1, 2, 3, 5 to 10
+and 12 to 15 were killed. Row 11 (``chb_reasm_writer.sv``, the link pick's round-robin
+pointer set to the grant less one) survived the reassembler tests. With that fault two
+links that stay busy can take every pick between them, and no test keeps two receive
+buffers busy long enough to see it, so the row needs a new run. The other rows were not
+run. No row is waived.
 
 Three rows left the table when the VOQ admission and egress credit changes took their
 lines out (4, 22 and 24), and rows 31 to 33 were drawn. Two more left with the credit

@@ -74,8 +74,7 @@ marked in the last column.
 Cover tasks of the same run: ``reseq-cover`` (depth 16, 35 s), ``spray_balance-cover``
 (depth 30, 160 s), ``spray_progress-cover`` (depth 40, 134 s) and ``voq-cover`` (depth
 24, 352 s) reached every cover. ``credit-cover`` (depth 12) reached its two covers in
-step 10, the second after 15 minutes alone, so it is over the 600 s limit on this
-shared machine.
+step 10 and passed in 1,208 s alone, over the 600 s limit on this shared machine.
 
 .. list-table::
    :header-rows: 1
