@@ -136,8 +136,8 @@ alone.
 In this session ``make mutants`` was started on the whole table, and only part of it
 finished before the report, on a machine shared with other jobs. Rows 1, 2, 3, 5 to 10
 and 12 to 15 were killed. Row 11 (``chb_reasm_writer.sv``, the link pick's round-robin
-pointer set to the grant less one) survived the reassembler tests. With that fault two
-links that stay busy can take every pick between them, and no test keeps two receive
+pointer set to the grant less one) survived the reassembler tests. With that fault one
+busy link can take every pick while the busy link just above it starves, and no test keeps two receive
 buffers busy long enough to see it, so the row needs a new run. The other rows were not
 run. No row is waived.
 
