@@ -137,9 +137,9 @@ In this session ``make mutants`` was started on the whole table, and only part o
 finished before the report, on a machine shared with other jobs. Rows 1, 2, 3, 5 to 10
 and 12 to 15 were killed. Row 11 (``chb_reasm_writer.sv``, the link pick's round-robin
 pointer set to the grant less one) survived the reassembler tests. With that fault one
-busy link can take every pick while the busy link just above it starves, and no test keeps two receive
-buffers busy long enough to see it, so the row needs a new run. The other rows were not
-run. No row is waived.
+busy link can take every pick while the busy link just above it starves, and no test
+keeps two receive buffers busy long enough to see it, so the row needs a new run. The
+other rows were not run. No row is waived.
 
 Three rows left the table when the VOQ admission and egress credit changes took their
 lines out (4, 22 and 24), and rows 31 to 33 were drawn. Two more left with the credit

@@ -177,6 +177,6 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | egress length bound | The egress scheduler charges a requested packet at the longest packet its queue has held since it was last empty, until the packet's length arrives. A queue that mixes short and long packets and never empties gets fewer packets in flight (110 bytes per cycle in the unit's `imix` run, against 120 with the earlier running estimate, which did not hold the pause bound). |
 | system testbench | Written from the specification and run against the RTL by `make test` (short set) and `make test-system`. Its runs fail today, so the top-level targets are neither met nor measured, apart from the latencies of the two packets that the `latency` run delivered in time. The specification exposes no register for reservations or outstanding credit, so the flush test cannot check that they return to their idle values (design review R7), only that the flushed VOQ keeps being granted. |
 | system build time | The Verilator build of the four-adapter top generates 131 MB of C++ in 124 files, which the system folders compile at `-O0` (`verilator.flags`). On a machine loaded about six times over its cores it took 43 minutes, and one event-driven run of the short set took 17 to 25 minutes, so the set has not been shown to fit the CI budget. |
-| mutant 11 | Mutant row 11 (`chb_reasm_writer.sv`, the round-robin pointer set to grant - 1 instead of grant + 1) survives the reassembler tests: no test has two link receive buffers busy at once long enough to see one of them starve. It needs a new run. |
+| mutant 11 | Mutant row 11 (`chb_reasm_writer.sv`, the round-robin pointer set to grant - 1 instead of grant + 1) survives the reassembler tests: one busy link can then take every pick while the busy link above it starves, and no test keeps two receive buffers busy long enough to see it. It needs a new run. |
 | coverage, formal, mutants | `make coverage`, `make formal` and `make mutants` run in CI. In this session the mutation runs finished for 13 rows (12 killed, row 11 survived) and the coverage figures in `doc/coverage.rst` were taken on the RTL before the hashed resequencer and dequeue tokens landed, without the VOQ manager's own runs. |
 | layout | Not run. |
