@@ -104,8 +104,8 @@ step 10 and passed in 1,208 s alone, over the 600 s limit on this shared machine
      - ``chb_req_credit`` (``DepLag`` 2)
      - abc bmc3
      - depth 21
-     - CREDIT2_RESULT
-     - CREDIT2_TIME
+     - TIMEOUT, undecided at step 20
+     - 900 s limit, alone
    * - a credited head cell is dequeued within 73 cycles
      - ``chb_spray`` (tokens)
      - abc pdr
@@ -292,7 +292,10 @@ threshold RAMs need it.
 
 The unit is built as the top level builds it. In the RTL of this run it takes each VOQ
 update as it comes, so an update can overtake the departure of its own dequeue, and the
-bounded proof fails in cycle 17 (case F1).
+bounded proof fails in cycle 17 (case F1). After the split, the unit is built with
+``DepLag`` 2 as the top level now builds it, and the proof is undecided at step 20, the
+first step at which a departure reaches the check, after 900 s. The property is not
+established, and its simulation twin still fires the unit's own assertion.
 
 Cases found
 -----------
