@@ -135,11 +135,13 @@ alone.
 
 In this session ``make mutants`` was started on the whole table, and only part of it
 finished before the report, on a machine shared with other jobs. Rows 1, 2, 3, 5 to 10
-and 12 to 15 were killed. Row 11 (``chb_reasm_writer.sv``, the link pick's round-robin
+and 12 to 15 were killed, and row 16 left the table. Row 11 (``chb_reasm_writer.sv``, the link pick's round-robin
 pointer set to the grant less one) survived the reassembler tests. With that fault one
 busy link can take every pick while the busy link just above it starves, and no test
-keeps two receive buffers busy long enough to see it, so the row needs a new run. The
-other rows were not run. No row is waived.
+keeps two receive buffers busy long enough to see it, so the row needs a new run. Rows
+17 (``chb_egress_credit.sv``, ``m2_bad`` set instead of cleared) and 18
+(``chb_ctrl_grant_sched.sv``, a found flag cleared instead of set) also survived
+``dv/unit/ctrl`` and were not analysed. Rows 19 to 35 were not run. No row is waived.
 
 Three rows left the table when the VOQ admission and egress credit changes took their
 lines out (4, 22 and 24), and rows 31 to 33 were drawn. Two more left with the credit

@@ -179,5 +179,6 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | system testbench | Written from the specification and run against the RTL by `make test` (short set) and `make test-system`. Its runs fail today, so the top-level targets are neither met nor measured, apart from the latencies of the two packets that the `latency` run delivered in time. The specification exposes no register for reservations or outstanding credit, so the flush test cannot check that they return to their idle values (design review R7), only that the flushed VOQ keeps being granted. |
 | system build time | The Verilator build of the four-adapter top generates 131 MB of C++ in 124 files, which the system folders compile at `-O0` (`verilator.flags`). On a machine loaded about six times over its cores it took 43 minutes, and one event-driven run of the short set took 17 to 25 minutes, so the set has not been shown to fit the CI budget. |
 | mutant 11 | Mutant row 11 (`chb_reasm_writer.sv`, the round-robin pointer set to grant - 1 instead of grant + 1) survives the reassembler tests: one busy link can then take every pick while the busy link above it starves, and no test keeps two receive buffers busy long enough to see it. It needs a new run. |
-| coverage, formal, mutants | `make coverage`, `make formal` and `make mutants` run in CI. In this session the mutation runs finished for 13 rows (12 killed, row 11 survived) and the coverage figures in `doc/coverage.rst` were taken on the RTL before the hashed resequencer and dequeue tokens landed, without the VOQ manager's own runs. |
+| mutants 17 and 18 | Rows 17 (`chb_egress_credit.sv`) and 18 (`chb_ctrl_grant_sched.sv`) survive `dv/unit/ctrl`; not analysed yet. |
+| coverage, formal, mutants | `make coverage`, `make formal` and `make mutants` run in CI. In this session the mutation runs finished for 15 rows (12 killed, rows 11, 17 and 18 survived) and the coverage figures in `doc/coverage.rst` were taken on the RTL before the hashed resequencer and dequeue tokens landed, without the VOQ manager's own runs. |
 | layout | Not run. |
