@@ -19,16 +19,22 @@ After that, reset is a free input, so every proof also covers resets in mid-traf
 Results
 -------
 
-The table lists the run of ``make formal`` on the current RTL. Times are wall clock on
-a shared machine with two proofs running at a time.
+Two runs are given. The first table is the run of ``make -j2 formal`` on the RTL with
+the in-order resequencer and the eligibility flags between the request and credit unit
+and the spray scheduler. The second is the run after the hashed resequencer, the split
+request and credit unit (``DepLag`` 2, as the top level builds it) and the dequeue
+tokens landed, with the harnesses adapted to them. Times are wall clock of one task on
+a machine shared with other jobs (load average 30 to 60 on 8 cores), several times what
+the same task takes on an idle machine. In the first ``make -j2 formal`` three tasks
+reached the 600 s limit, and they were run again alone with a limit of 1,500 s, as
+marked in the last column.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 12 16 12 14 8 8
+   :widths: 30 14 16 14 12 14
 
    * - property
      - unit
-     - harness
      - engine
      - reach
      - result
@@ -36,46 +42,81 @@ a shared machine with two proofs running at a time.
    * - released sequence numbers strictly increase per context, every accepted cell has
        exactly one outcome
      - ``chb_reseq``
-     - ``chb_formal_reseq``
-     - smtbmc, bitwuzla, k-induction
+     - smtbmc, Bitwuzla, k-induction
      - unbounded (k = 6)
      - PASS
-     - 15 s
+     - 98 s
    * - the free list and the queues conserve cells, no cell is in two places
      - ``chb_voq_mgr``
-     - ``chb_formal_voq``
      - abc bmc3
      - depth 21
      - PASS
-     - 28 s
+     - 370 s
    * - per-flow plane counts within one since the live set changed
      - ``chb_spray``
-     - ``chb_formal_spray_balance``
-     - smtbmc, bitwuzla, k-induction
+     - smtbmc, Bitwuzla, k-induction
      - unbounded (k = 12)
      - PASS
-     - 16 s
+     - 82 s
    * - credit never goes negative
      - ``chb_req_credit``
-     - ``chb_formal_credit``
      - abc bmc3
-     - depth 19
-     - PASS
-     - RUNTIME_CREDIT
-   * - credit never goes negative, with ``DepLag`` 0 as the top level has it now
-     - ``chb_req_credit``
-     - ``chb_formal_credit``
-     - abc bmc3
-     - depth 19
-     - FAIL (case F1)
-     - 68 s
+     - depth 21
+     - FAIL at step 18 (case F1)
+     - 189 s, alone
    * - a credited head cell is dequeued within 73 cycles
      - ``chb_spray``
-     - ``chb_formal_spray_progress``
      - abc pdr
      - unbounded
-     - FAIL (case F2)
-     - 37 s
+     - FAIL at step 125 (case F2)
+     - 521 s, alone
+
+Cover tasks of the same run: ``reseq-cover`` (depth 16, 35 s), ``spray_balance-cover``
+(depth 30, 160 s), ``spray_progress-cover`` (depth 40, 134 s) and ``voq-cover`` (depth
+24, 352 s) reached every cover. ``credit-cover`` (depth 12) reached its two covers in
+step 10 and passed in 1,208 s alone, over the 600 s limit on this shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 16 14 12 14
+
+   * - property, after the merge
+     - unit
+     - engine
+     - reach
+     - result
+     - time
+   * - every release names a held cell of its context and carries the sequence number
+       due next, every drop item names a held cell and is counted, and each release or
+       gap gives its notice
+     - ``chb_reseq`` (hashed)
+     - abc bmc3
+     - depth 14, of which 8 cycles are the init walk
+     - PASS
+     - 134 s
+   * - per-flow plane counts within one since the live set changed
+     - ``chb_spray`` (tokens)
+     - abc bmc3
+     - depth 24
+     - PASS
+     - 79 s
+   * - credit never goes negative
+     - ``chb_req_credit`` (``DepLag`` 2)
+     - abc bmc3
+     - depth 21
+     - TIMEOUT, undecided at step 20
+     - 900 s limit, alone
+   * - a credited head cell is dequeued within 73 cycles
+     - ``chb_spray`` (tokens)
+     - abc pdr
+     - unbounded
+     - FAIL at step 183 (case F2)
+     - 72 s
+
+The VOQ manager did not change between the two runs. The balance proof is bounded after
+the merge, because its proof aid on the pointer no longer holds with dequeue tokens and
+k-induction did not close (UNKNOWN after 149 s). The cover tasks were not run again after
+the merge.
 
 Each ``.sby`` also has a cover task that reaches the events the properties speak of
 (releases after releases, drops of each kind, free-list and recycled allocations, a
@@ -86,29 +127,27 @@ proof for every input sequence of that many cycles from reset, and no more.
 Resequencer
 -----------
 
-The harness keeps every accepted arrival in a shadow FIFO in acceptance order, with its
-context, sequence number and handle, and the last released sequence number of each
-context. It checks:
+The harness holds every accepted arrival by its handle, with its context and sequence
+number, until its release or drop item leaves, and keeps per context the sequence number
+due next at the output, known from the context's first release on. It checks:
 
-* each release notice (``done_o``) carries the context and ``credit_cum`` of the
-  arrival accepted 2 cycles before, ``skipped`` is 0, and its sequence number is ahead of
-  the context's last released one by 1 to ``SeqWindow - 1``, modulo 2^14;
-* 2 cycles after each accepted arrival exactly one of the release notice and the drop
-  counters (``late``, ``out_of_window``, ``ahead_drop``, ``duplicate``, ``unsynced``,
-  ``stash_full``) pulses, and none pulses without an arrival;
-* the output items come one per arrival in arrival order, with the arrival's context and
-  handle, and are ``RsqRelease`` exactly for the arrivals whose release notice was sent.
+* a release item names a held cell of its context and carries the sequence number due
+  next, and a gap item moves that number on by one, so releases and gaps of a context
+  leave in strictly increasing order with no number twice;
+* a drop item names a held cell of its context, and the drop items never outnumber the
+  drops counted in ``ev_o`` (``duplicate``, ``late``, ``out_of_window``, ``ahead_drop``,
+  ``unsynced``, ``stash_full``);
+* ``done_valid_o`` pulses exactly when a release or gap item is taken, with its context,
+  ``skipped`` for a gap and the cell's ``credit_cum`` for a release;
+* an output item held while ``out_ready_i`` is low keeps its value.
 
-The last point makes the order of released items the order of the notices, so the first
-point holds for the output stream as well.
-
-Assumptions: an arrival held while ``arr_ready_o`` is low keeps its data. ``cfg_i``,
-``rx_live_i`` and ``out_ready_i`` are free.
-
-Induction needs the shadow state tied to the unit. A reference next expected per context
-(the in-order rule) is kept beside the shadow, and proof-only assertions tie it to the
-context RAM, the classify stage, the held write and the output FIFO. These name internals
-of the in-order form and are rewritten with the hashed form.
+Assumptions: the three inputs hold their data until taken, an arrival never carries a
+handle the resequencer holds, and ``cfg_i`` is held after reset. Flushes and reports are
+free. In the proof every arrival carries its handle as ``credit_cum``, so the unit's
+stored copies of the field stay small. The bounded proof covers 14 cycles, of which the
+init walk takes 8. That an accepted cell leaves at all, rather than staying stored, is
+not proved. Stored cells leave by the cascade or the gap timeout, which a bound this
+short does not reach.
 
 VOQ manager
 -----------
@@ -253,7 +292,10 @@ threshold RAMs need it.
 
 The unit is built as the top level builds it. In the RTL of this run it takes each VOQ
 update as it comes, so an update can overtake the departure of its own dequeue, and the
-bounded proof fails in cycle 17 (case F1).
+bounded proof fails in cycle 17 (case F1). After the split, the unit is built with
+``DepLag`` 2 as the top level now builds it, and the proof is undecided at step 20, the
+first step at which a departure reaches the check, after 900 s. The property is not
+established, and its simulation twin still fires the unit's own assertion.
 
 Cases found
 -----------
@@ -278,13 +320,16 @@ Cases found
      - the departure meets 73 bytes of credit in cycle 17, so the credit would go
        negative
    * - F2
-     - ``chb_spray``. Flow (destination 0, class 0) with plane 3 its only live plane, no
-       xoff and link room. Destinations 1, 2 and 3 of class 0 are deep and win the other
-       links. Destination 1 wins link 2 two cycles before each decision of link 3.
+     - ``chb_spray``. Flow 0 (destination 0, class 0) is queued, credited and has a live
+       plane with no xoff and link room from cycle 51. Destinations 1, 2 and 3 of class 0
+       (VOQs 2, 4 and 6) are deep and win decisions between cycles 71 and 119.
      - the flow is dequeued within 73 cycles
-     - each link-2 win of destination 1 moves the class's round-robin pointer to 2, and
-       destination 2 wins link 3 in cycles 72, 88 and 104 with the flow requesting, then
-       destination 3 in cycle 120. The pattern repeats, so the wait has no bound.
+     - the flow is still waiting after 74 cycles, in cycle 124. Wins on other links
+       move the class's shared round-robin pointer past destination 0 before each
+       decision of the flow's plane, so the pattern can repeat and the wait has no bound.
+       After the dequeue tokens landed the proof fails again: flow 1 (destination 0,
+       class 1) waits from cycle 108 to 182 while the other seven flows are dequeued.
+       That trace was not analysed further.
 
 Simulation
 ----------
@@ -300,12 +345,29 @@ the init walk, and the threshold unit is whole.
 in a copy of its unit and checks in Verilator that the named property fires. All five
 are caught.
 
-Run ``spray_progress_s1`` fails in the simulator by case F2, with a wait of 106 cycles.
+Run ``spray_progress_s1`` fails in the event-driven simulator by case F2, with a wait of
+106 cycles, and passes in Verilator, whose random stimulus differs. Run ``credit`` fails
+in both simulators on the request and credit unit's own assertion
+``a_credit_never_negative``, as in case F1. Both are known issues in the README.
 
 Running
 -------
 
 ``make formal`` (from ``formal/formal.mk``) runs every task of every ``formal/*.sby``,
 each in its own folder under ``build/formal``, and prints one line per task: name,
-result, reach and seconds. Anything but PASS, a time-out included, fails the target.
-``make -j2 formal`` runs two tasks at a time.
+result, reach and seconds. Anything but PASS fails the target, except a FAIL or a
+TIMEOUT that the README lists as a known issue (``formal:NAME-TASK``), which is printed
+as a known issue and never as a pass. An error always fails. Each task has a
+limit of 600 s (``FORMAL_TIMEOUT``). CI runs ``make -j2 formal``.
+
+What was not run
+----------------
+
+* A proof that every stored cell of the hashed resequencer leaves within a bound.
+* Unbounded proofs of the resequencer and of plane balance after the merge.
+* An unbounded proof of the VOQ manager, which needs invariants over the link RAM.
+* An unbounded proof of the credit property. The bounded proof fails before it would
+  matter (case F1).
+* The progress bound is derived by hand for round robin per link, not proved, because
+  the proof fails on the shared pointer (case F2).
+* ``make props-faults`` is not part of CI.
