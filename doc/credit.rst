@@ -115,6 +115,8 @@ valid bits in flops beside the RAMs.
      - use
    * - credit
      - byte credit, 24 bits, never negative
+   * - tokens
+     - dequeue tokens issued to the spray scheduler and not yet departed, 0 to 7
    * - applied, ``credit_cum``, ``seq``, ``report_seq``
      - the counts above
    * - cells, backlog, head charge
@@ -122,7 +124,8 @@ valid bits in flops beside the RAMs.
    * - last reported demand and report time
      - for the report triggers and the rate limit
    * - flags
-     - report owed, refresh mark, in hold-off queue, flush owed, eligibility sent
+     - report owed, refresh mark, in hold-off queue, flush owed, evaluation owed, tokens
+       void
 
 Departure
 ~~~~~~~~~
@@ -165,12 +168,12 @@ Report
 ~~~~~~
 
 A report for VOQ ``v`` is built from the state at the time the engine reads it. The
-credit kept is ``C = 0`` when credit is below the head charge, and ``C = min(credit, B)``
-otherwise. The rest of the credit is returned: it is added to ``credit_cum`` and leaves
-the unit in this report. Credit beyond the backlog is returned because the destination
-holds a reservation for it. Credit too small for the head cell is returned because the
-destination reserves in whole grants, and a source waiting on such a residue while the
-destination waits on its reservation would hold the loop still.
+credit kept is ``C = 0`` when credit is below the head charge and no token is out, and
+``C = min(credit, B)`` otherwise. The rest of the credit is returned: it is added to
+``credit_cum`` and leaves the unit in this report. Credit beyond the backlog is returned
+because the destination holds a reservation for it. Credit too small for the head cell
+is returned because the destination reserves in whole grants, and a source waiting on
+such a residue while the destination waits on its reservation would hold the loop still.
 
 A report is owed when, after a VOQ update, a grant or a flush, any of these holds:
 
@@ -196,32 +199,50 @@ more after its last change.
 When the engine reads a destination, every VOQ of it with a report owed is reported and
 its flag is cleared.
 
-Eligibility
-~~~~~~~~~~~
+Dequeue tokens
+~~~~~~~~~~~~~~
 
-For the spray scheduler the unit sends ``elig_o`` for a VOQ whenever one of these flags
-changes.
+The spray scheduler may take a cell only against a dequeue token of this unit. A token
+stands for one queued cell together with credit for that cell's charge, so we never rely
+on the timing of the decisions, dequeues and updates in flight between the two units.
+Per VOQ the unit counts ``T``, the tokens issued and not yet departed, and issues token
+``T + 1`` only while all of these hold:
 
-* ``eligible`` is set with cells above zero and credit of at least the head charge.
-* ``deep`` is set with at least 3 cells and credit of at least the head charge plus 472
-  bytes (two cells at the largest charge of 236 bytes).
+* ``T + 1`` is at most ``DeqTokenMax`` (7) and at most the cells of the last VOQ update.
+* Credit covers the first ``T + 1`` cells at their worst, which is
+  ``min(B, h + T * 236)`` for a backlog ``B`` and a head charge ``h``.
 
-``credit_idle_o[v]`` is high while credit is above zero and the VOQ holds no cell.
+Credit never goes negative because the credit kept covers the exact charges of the ``T``
+head cells at all times. A departure subtracts the charge of the head cell and ends its
+token. A report keeps ``min(credit, B)``, and ``B`` holds those cells. A grant only adds.
+So the difference between the worst-case charge that a token held and the real charge is
+settled at the departure, and the next token can use it.
 
-A VOQ update in cycle ``t`` is reflected in cycle ``t + 3``, together with every
-departure, grant and report taken before it. If the flags changed, ``elig_valid_o`` is
-high in ``t + 3``. A change caused by a departure, grant, flush or report goes out three
-cycles after the unit takes it up, unless a change caused by a VOQ update takes the port
-in that cycle. It is then sent in a later free cycle with the state current then.
+Every op of the credit lane (departure, grant, flush, report and evaluation) ends by
+issuing up to 2 tokens, which go out on ``elig_o`` 3 cycles after the op is taken. A VOQ
+update that may allow a token marks the VOQ for an evaluation in a free cycle of the
+lane. So does an op that issued 2 tokens and may owe more. ``elig_o.tokens`` is the
+number added to the scheduler's count, never 0. ``credit_idle_o[v]`` is high while credit
+is above zero and the VOQ holds no cell.
 
-Credit never goes negative only if the spray scheduler and the VOQ manager keep two
-rules, which the unit cannot check itself.
+The unit takes VOQ updates and flushes ``DepLag`` cycles after they arrive, so that the
+update of a dequeue is taken in the cycle of its departure. The top sets ``DepLag`` to 2.
+A flush arrives with its own update of zero cells. The unit then voids ``T`` of the
+VOQ, since the scheduler drops the tokens it holds and the dequeues of the flush fence
+never depart. From ``flush_valid_i`` until the void has been taken up by the lane,
+``DepLag + 1`` cycles later, the unit issues no token for that VOQ, because such a token
+would be counted against cells that are gone.
 
-* The departure of a cell reaches the unit no later than the VOQ update that leaves the
-  cell out.
-* A VOQ the scheduler has chosen is chosen again before the eligibility for the VOQ
-  update of that dequeue has arrived (``t + 3``) only while its last ``deep`` flag was
-  set, and at most twice.
+The scheduler and the VOQ manager must keep these port rules, which the unit asserts:
+
+* A departure comes in the cycle of its dequeue's update, after ``DepLag``
+  (``a_dep_meets_update``), and finds a token (``a_dep_has_token``).
+* A flush comes with an update of its VOQ with zero cells (``a_flush_meets_update``).
+* No departure of a VOQ is taken while its tokens are hushed (``a_dep_not_hushed``).
+
+``a_credit_never_negative`` checks every departure against the credit it finds, and
+``a_tokens_within_cells`` checks ``T`` against the cells after every op. Both are
+concurrent assertions of the RTL and run in every simulation.
 
 Departures come at most one every 2 cycles. Together with grants from the engine spaced
 by at least one cycle this bounds the unit's grant queue to 4 entries.
@@ -453,7 +474,11 @@ the grant and report counters, that no grant goes beyond the demand of a kept re
 that the reservation of each context covers its cells in flight, that no source passes
 its cap, and that after the traffic every cell is delivered and every credit and
 reservation returns to zero. ``dv/unit/ctrl_engine`` runs the engine alone in the full
-build for the hot pair bound and for malformed messages of every kind.
+build for the hot pair bound and for malformed messages of every kind. The ``ctrl`` runs
+use ``DepLag`` 0, with each departure in the same cycle as the update of its dequeue or
+before it. The ``loop`` runs of ``dv/unit/spray`` join the unit,
+with ``DepLag`` 2, to the real spray scheduler and a model of the VOQ manager's timing,
+and are described with that unit.
 
 .. list-table::
    :header-rows: 1

@@ -122,9 +122,10 @@ hold:
   reservation entries is free.
 
 A request sees every ``upd_o`` up to its own cycle, every return made before its own
-cycle and every earlier request. Lane 0 is decided before lane 1 of the same cycle. A class takes its private cells first, and a
-release returns shared cells first. Limits may be changed at any time and apply to requests made from the cycle after the
-change. We expect ``sum(class_reserve) + shared_limit <= IngressCells``, but the total
+cycle and every earlier request. Lane 0 is decided before lane 1 of the same cycle. A
+class takes its private cells first, and a release returns shared cells first. Limits
+may be changed at any time and apply to requests made in the cycle of the change and
+later. We expect ``sum(class_reserve) + shared_limit <= IngressCells``, but the total
 check keeps the buffer safe either way.
 
 Each enqueued cell takes one reserved cell of its VOQ. A cell that arrives without a
@@ -173,7 +174,7 @@ other operations on the same VOQ, the outcome is fixed as follows.
    * - cell not yet enqueued by then
      - stays in the VOQ. A cell accepted in cycle ``c`` is enqueued in the first slot
        that starts after ``c`` and is not taken by a flush.
-   * - admission request made before ``f``
+   * - admission request made at any time
      - keeps its reservation. The segmenter returns the cells of the packet that it
        does not send.
 
@@ -209,23 +210,28 @@ Decision
 ~~~~~~~~
 
 Links are served in a fixed rotation, one link per 2-cycle slot. A flow (VOQ) requests a
-link when it is nonempty by its last ``voq_upd_i``, credited by its last ``elig_i``,
-not blocked in flight, pointed at that link, and its class is not in xoff on it. The link
-must also have room, which means its registered ``tx_ready_i`` is high and it has no
-decision of ours still on the way to its FIFO.
+link when it holds a dequeue token, is pointed at that link, and its class is not in
+xoff on it. The link must also have room, which means its registered ``tx_ready_i`` is
+high and it has no decision of ours still on the way to its FIFO.
 
 The requests for a slot are worked out during the previous slot as per-class destination
 bitmaps. Only the arbitration closes in the 2-cycle loop:
 
-* cycle 1 applies the previous winner's term, the live set of each destination and the
-  class masks, takes the first class with a request (class 0 highest), and keeps the
-  preferred destinations of that class if any;
-* cycle 2 runs round robin over the destinations, from a per-class pointer that moves
-  past each winner.
+* cycle 1 applies the live set of each destination and the class masks, takes the first
+  class with a request (class 0 highest), keeps the preferred destinations of that class
+  if any, and masks them with the class's round robin pointer;
+* cycle 2 picks the lowest candidate at or after the pointer, or else the lowest one, as
+  a one-hot vector, and moves the pointer past it.
+
+The precompute for the next slot runs in cycle 2 of this one, before its winner is
+known. The one-hot winner then selects, for that flow alone, the request with its
+pointer already moved and one token spent, so no index of the winner is decoded in the
+loop.
 
 A destination is preferred when its VOQ's backlog is nonzero and at least the class total
-shifted right by ``threshold_shift``. The bit is evaluated at every update of the VOQ and
-is also refreshed by a sweep of one VOQ per cycle. Without the sweep, a full VOQ that
+shifted right by ``threshold_shift``. The bit is evaluated 3 cycles after every update of
+the VOQ, against the class total of the cycle before, and is also refreshed by a sweep
+of one VOQ per cycle. Without the sweep, a full VOQ that
 neither receives nor sends keeps a stale bit and can starve behind a preferred one.
 
 Pointers
@@ -239,20 +245,26 @@ decision on. The live set (``spray_mask_i & reach_i[dest]``) is sampled at each 
 boundary. Counted since a flow's live set last changed, its cells on its live planes then
 differ by at most one. A simulation checker in the RTL asserts this at every win.
 
-Decisions in flight
-~~~~~~~~~~~~~~~~~~~
+Dequeue tokens
+~~~~~~~~~~~~~~
 
-A decision's effects reach the scheduler only through the VOQ update, about 5 cycles
-later, and through the eligibility update that follows its departure. A flow that won one
-of the last 6 decisions is in flight. It may win again only while its last ``elig_i`` had
-``deep`` set. The winner of the previous slot may take the next link in the rotation
-directly, which is what lets a single flow win every slot.
+Each flow holds a count of dequeue tokens from the request and credit unit, up to
+``DeqTokenMax`` (7). ``elig_i`` adds 1 or 2 to it, and a win spends one. A token stands
+for a cell that the VOQ holds and for credit that covers its charge at its worst, so the
+scheduler may win as often as it holds tokens, whatever is still in flight between its
+decisions and the credit unit. Nothing here depends on how many decisions are in flight,
+and a decision can neither overdraw credit nor dequeue an empty VOQ.
 
-This places two requirements on the request and credit unit:
+A single flow keeps 0.5 cells per cycle because a token spent comes back 12 cycles
+(6 decisions) later: dequeue 1, answer and departure 5, credit lane 3, count 1, and
+the precompute 2. With ``DeqTokenMax`` tokens out, the
+flow therefore still holds 2 when it must win again.
 
-* ``elig_i`` reflects a departure within 5 cycles of its ``dep_valid_o``;
-* ``deep`` means the flow's credit and its cells (by the last ``voq_upd_i``) each cover
-  at least 7 more departures of up to 236 bytes.
+On ``flush_valid_i`` the count drops to zero, also when ``elig_i`` names the flow in the
+same cycle, because the cells the tokens stood for are gone. The credit unit sends no
+token evaluated before the flush after it. A winner flushed in the last 3 cycles is
+dropped before its dequeue, since its request was formed before the flush. Its token is
+still spent, from a count that the flush has already cleared.
 
 Output
 ~~~~~~
@@ -274,11 +286,10 @@ A flow whose pointer names a link in xoff for its class waits for that link, bec
 skipping it would break the plane balance. Under a long xoff on one link, a class
 therefore stops on every plane once its flows have reached that link.
 
-On ``flush_valid_i`` the flow is no longer nonempty until an update shows new cells, and
-a winner flushed in the last 3 cycles is dropped before its dequeue. A dequeue in the VOQ
-manager's fence gets no answer, and then no departure or push follows. ``voq_upd_i`` must
-stay low for ``NumVoqs`` cycles after reset, while the backlog RAMs are written, which
-the VOQ manager's own init ensures.
+A dequeue in the VOQ manager's fence gets no answer, and then no departure or push
+follows. ``voq_upd_i`` must stay low for ``NumVoqs`` cycles
+after reset, while the backlog RAMs are written, which the VOQ manager's own init
+ensures.
 
 Latencies
 ---------
@@ -305,7 +316,13 @@ Verification
 
 The unit testbenches are ``dv/unit/voq_mgr`` (proof build) and ``dv/unit/spray`` (pnr
 build). Each has its own reference models and runs in both simulators with the runs
-listed in its ``runs`` file.
+listed in its ``runs`` file. The spray testbench models the VOQ manager's timing, with
+one operation per update as the VOQ manager sends them. Its ``loop`` runs replace the
+credit model with the real request and credit unit, built with ``DepLag`` 2 as in the
+top level, and the testbench then only sends grants of 2 KB and, in the ``loop_reports``
+runs, reads reports like the control-cell engine. They check credit against a model that
+applies grants in the cycles without a departure and takes back what each report
+returns, and every stamp against it.
 
 .. list-table::
    :header-rows: 1
@@ -340,7 +357,26 @@ listed in its ``runs`` file.
      - latest start of a data cell after xoff, with links that take control cells
    * - ``flush``, ``credit``, ``reset_mid``
      - fenced dequeues, no dequeue beyond announced cells, no credit overdrawn with 2 KB
-       grants, and reset in mid-traffic
+       grants, and reset in mid-traffic with a token in the first cycle out of reset
+   * - ``loop``
+     - one flow through the real credit unit for 20,000 cycles each at full rate (credit
+       kept up to 4 grants ahead), short of credit (a grant every 40 cycles) and short of
+       cells (arrivals in 45 % of cycles, at most 9 queued), then 60 flushes while short
+       of credit: rate, no credit overdrawn, no empty VOQ dequeued, every stamp
+   * - ``loop_reports``, ``loop_reports_s2``
+     - the same with reports read, so that credit beyond the backlog and credit below the
+       head charge are returned while cells are in flight and just after a flush
+   * - ``exact_credit``
+     - one flow through the real credit unit with 20 to 40 cells queued before each
+       round's 1 to 3 grants: exactly the cells the grants cover depart, no more
+   * - ``credit_drip``
+     - credit given one cell at a time for the next cell in line: every credited cell
+       leaves and no other
+   * - ``loop_flush``
+     - 80 flushes of one flow at full rate through the real credit unit, so that each meets
+       decisions, dequeues and tokens in flight
+   * - ``many_flows``
+     - 24 flows through the real credit unit at full load, each kept up to 2 grants ahead
 
 .. list-table::
    :header-rows: 1
@@ -358,6 +394,12 @@ listed in its ``runs`` file.
      - 2,497 to 2,503 cells each of 10,000
    * - latest data cell start after xoff
      - 26 cycles (bound 64)
+   * - one flow through the real credit unit, 8 planes, 2 KB grants
+     - 0.5 cells per cycle (target 0.42), 488 Gb/s of packet bytes at 212 bytes a cell
+   * - 24 flows through the real credit unit at full load
+     - 0.499 decisions per cycle
+   * - credit given one cell at a time
+     - every credited cell sent and no other (359 and 367 cells)
 
-Synthesis has not been run on these units, so the 2-cycle loop and the lane 1 admission
-path are not yet timed.
+Synthesis of each unit alone (``make synth-units``) gives the figures of the timing note.
+The spray scheduler meets 575 MHz there, its 2-cycle loop included.
