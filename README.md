@@ -79,8 +79,7 @@ is `make test`. The tools that run each step are listed in [tools/README.rst](to
 
 Unit-level figures, measured by the unit testbenches at the sizes their file lists set.
 The top-level targets (400 Gb/s at zero loss, the 3 us delay target and recovery within
-20 us) have not been measured yet, because the system runs fail (see known issues). The
-two latencies were taken from the packets that the failing `latency` run delivered.
+20 us) have not been measured yet, because those system runs fail (see known issues).
 
 | figure | measured | target | measured by |
 |---|---|---|---|
@@ -99,8 +98,9 @@ two latencies were taken from the packets that the failing `latency` run deliver
 | latest start after pause | 40 cycles | 64 | same (`pause`, `pause_mix`) |
 | latest start after pause, behind jumbo packets | 37 cycles | 64 | same (`pause_jumbo`) |
 | control message latency of a hot pair, 255 destinations pending | 452 cycles worst | 600 (stated bound) | `make test TESTS=dv/unit/ctrl_engine` (`hot_pair`) |
-| start of a 1,500-byte packet in to first cell on a link, empty system, credit held | 39 cycles (2 of 8 packets; the other 6 were late or lost) | 48 | `make test TESTS=dv/sys_ci` (`latency`, event-driven simulator) |
-| last cell in on a link to end of packet out, same packets | 41 and 43 cycles | 64 plus the plane skew (0) | same |
+| start of a 1,500-byte packet in to first cell on a link, empty system, credit held | 23 to 39 cycles (8 packets) | 48 | `make test TESTS=dv/sys_ci` (`latency`, event-driven simulator) |
+| last cell in on a link to end of packet out, same packets | 40 cycles | 64 plus the plane skew (0) | same |
+| one flow, 1,500-byte packets, 8 planes | 400.2 Gb/s delivered of 400 offered, no loss | 400 Gb/s | same (`single`) |
 | credit message model | 1,079,720 states, no error | | `make model` |
 | resequencer pipeline model | 1,149,713 states, no error | | `make model` |
 | resequencer, in-order and swapped-pair arrivals and releases | 1.000 per cycle | 1 per cycle (burst) | `make test TESTS=dv/unit/reseq` (`tput`) |
@@ -116,26 +116,26 @@ expected failures.
 | `segmenter:latency` | Start of a 1,500-byte packet in to its first cell out takes 14 cycles in the segmenter against the plan's 8-cycle share of the 48-cycle budget; most of it is the admission round trip, and the cell buffer's RAM read adds one. |
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. Reaching 2 needs about 2.7 granule reads a cycle and chunks that carry more than two granules a cycle to the egress scheduler; no design change has been tried yet. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
-| `sys_ci:latency` | The VOQ manager's dequeue-not-empty and the credit unit's never-negative assertions fire at the first packet of an empty system, and some of the eight packets are never delivered. |
-| `sys_ci:single` | Adapter 1 counts receive overruns on every link with no bubble or fault, then drops the following cells as ahead of next, and none of the flow's packets is delivered. The VOQ and credit assertions fire. |
-| `sys_ci:a2a_64` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops after 251 packets. The credit unit's never-negative and the VOQ manager's dequeue-not-empty assertions fire. |
-| `sys_ci:a2a_1500` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. Flow cell counts over the planes differ by two, and receive overruns and bad reports are counted with no fault injected. |
-| `sys_ci:a2a_imix` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops, as in `sys_ci:a2a_64`. |
-| `sys_ci:converge` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
-| `sys_ci:host_errors` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops, so the error counters cannot be compared. |
-| `sys_ci:xoff` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
-| `sys_ci:pause` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys_ci:latency` | Passes in the event-driven simulator since the hashed resequencer landed. Before that, the Verilator run stopped at the VOQ manager's dequeue-not-empty assertion, and it has not been rerun. |
+| `sys_ci:single` | Passes in the event-driven simulator since the hashed resequencer landed (400 Gb/s delivered). The Verilator run has not been rerun since it stopped at the VOQ manager's dequeue-not-empty assertion. |
+| `sys_ci:a2a_64` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since after 251 packets. The credit unit's never-negative and the VOQ manager's dequeue-not-empty assertions fire. |
+| `sys_ci:a2a_1500` | Delivers 1,479 Gb/s of the 1,600 offered (92.5 %, target 99 %) over its 3,000-cycle window, with no loss and exact counters. The short window may bias the figure; the full-length `sys:a2a_1500` has not been run. |
+| `sys_ci:a2a_imix` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since, as in `sys_ci:a2a_64`. |
+| `sys_ci:converge` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since. |
+| `sys_ci:host_errors` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since, so the error counters cannot be compared. |
+| `sys_ci:xoff` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since. |
+| `sys_ci:pause` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since. |
 | `sys_ci:reset_one` | Pair resync is not built, so traffic to and from the reset adapter does not resume. |
-| `sys_ci:rand_init` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
-| `sys_ci:flush` | The flush uses up a sequence number, which the in-order resequencer cannot skip. The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
-| `sys_ci:overload` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
-| `sys_ci:pack_edge_228` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
-| `sys_ci:pack_edge_110` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys_ci:rand_init` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since. |
+| `sys_ci:flush` | The flush uses up a sequence number, which the in-order resequencer cannot skip. Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since. |
+| `sys_ci:overload` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since. |
+| `sys_ci:pack_edge_228` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since. |
+| `sys_ci:pack_edge_110` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since. |
 | `sys:a2a_64` | As `sys_ci:a2a_64`, at full length. |
-| `sys:a2a_65` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
-| `sys:a2a_237` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys:a2a_65` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since. |
+| `sys:a2a_237` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since. |
 | `sys:a2a_1500` | As `sys_ci:a2a_1500`, at full length. |
-| `sys:a2a_9216` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys:a2a_9216` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since. |
 | `sys:a2a_imix` | As `sys_ci:a2a_imix`, at full length. |
 | `sys:converge` | As `sys_ci:converge`, at full length. |
 | `sys:latency` | As `sys_ci:latency`, at full length. |
@@ -144,12 +144,12 @@ expected failures.
 | `sys:host_errors` | As `sys_ci:host_errors`, at full length. |
 | `sys:xoff` | As `sys_ci:xoff`, at full length. |
 | `sys:pause` | As `sys_ci:pause`, at full length. |
-| `sys:faults` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops; gap recovery, which these faults or skews need, is not built. |
-| `sys:fault_mix` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops; gap recovery, which these faults or skews need, is not built. |
-| `sys:ctrl_loss` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops; gap recovery, which these faults or skews need, is not built. |
-| `sys:plane_pull` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops; gap recovery, which these faults or skews need, is not built. |
-| `sys:skew` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops; gap recovery, which these faults or skews need, is not built. |
-| `sys:load90` | The in-order resequencer drops cells that arrive ahead of their turn (counter 51) and delivery stops. |
+| `sys:faults` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since; gap recovery, which these faults or skews need, is not built. |
+| `sys:fault_mix` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since; gap recovery, which these faults or skews need, is not built. |
+| `sys:ctrl_loss` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since; gap recovery, which these faults or skews need, is not built. |
+| `sys:plane_pull` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since; gap recovery, which these faults or skews need, is not built. |
+| `sys:skew` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since; gap recovery, which these faults or skews need, is not built. |
+| `sys:load90` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since. |
 | `sys:single` | As `sys_ci:single`, at full length. |
 | `sys:flush` | As `sys_ci:flush`, at full length. |
 | `sys:overload` | As `sys_ci:overload`, at full length. |
@@ -173,7 +173,7 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in the segmenter alone, by 11.1 ns: its pool places three operations in series in one cycle. `doc/timing.rst` has the path. `make synth` of the whole block needs more than 15 GB and has not completed. |
 | resequencer loss inference | Evidence bits clear whenever next expected moves, so a gap whose later cells all arrived before next expected reached it, from a source whose window is then full, is skipped only by its gap timeout. An exploratory run with an 8-context, 12-cell source window saw this for 3 of 375 lost cells; `reseq:inference` (4 contexts, 16-cell window) needed no timeout. |
 | egress length bound | The egress scheduler charges a requested packet at the longest packet its queue has held since it was last empty, until the packet's length arrives. A queue that mixes short and long packets and never empties gets fewer packets in flight (110 bytes per cycle in the unit's `imix` run, against 120 with the earlier running estimate, which did not hold the pause bound). |
-| system testbench | Written from the specification and run against the RTL by `make test` (short set) and `make test-system`. Its runs fail today, so the top-level targets are neither met nor measured, apart from the latencies of the two packets that the `latency` run delivered in time. The specification exposes no register for reservations or outstanding credit, so the flush test cannot check that they return to their idle values (design review R7), only that the flushed VOQ keeps being granted. |
+| system testbench | Written from the specification and run against the RTL by `make test` (short set) and `make test-system`. Most of its runs failed before the last merge, so most top-level targets are neither met nor measured. Only `latency`, `single` and `a2a_1500` were rerun after the hashed resequencer landed. The specification exposes no register for reservations or outstanding credit, so the flush test cannot check that they return to their idle values (design review R7), only that the flushed VOQ keeps being granted. |
 | system build time | The Verilator build of the four-adapter top generates 131 MB of C++ in 124 files, which the system folders compile at `-O0` (`verilator.flags`). On a machine loaded three to eight times over its cores the build took 43 and 63 minutes (21 minutes of C++ compilation in the second), and one event-driven run of the short set took 6 to 25 minutes, so the set has not been shown to fit the CI budget. |
 | coverage, formal, mutants | Line and branch coverage, the SymbiYosys proofs and the mutation runs are not part of CI yet. The 30 mutation rows are drawn in `dv/mutants/mutants.tsv`. |
 | layout | Not run. |
