@@ -228,7 +228,7 @@ module chb_egress_out
   end
 
   always_ff @(posedge clk_i) begin
-    open_data_q <= (finished == 2'(Frame)) ? '0 : frame_data[finished];
+    open_data_q <= (finished < 2'(Frame)) ? frame_data[finished] : '0;
   end
 
   // ROW STORE

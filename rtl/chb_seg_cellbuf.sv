@@ -114,6 +114,7 @@ module chb_seg_cellbuf
     logic [3:0] first_lane;
     logic [3:0] last_lane;
     logic [LaneBits-1:0] low;
+    logic [MarkW-1:0] count;
 
     carry_d = carry_q;
     slot_d = slot_q;
@@ -124,6 +125,7 @@ module chb_seg_cellbuf
     lane_addr = '0;
     lane_wdata = '0;
     last = '0;
+    count = '0;
 
     for (int j = 0; j < Slots; j++) begin
       end_pos = 9'(w_q[j].pos) + 9'(w_q[j].total);
@@ -156,7 +158,13 @@ module chb_seg_cellbuf
         end
       end
 
-      last[j] = (w_q[j].total == '0) ? prev : lane_wdata[j][last_lane];
+      // The last lane is always below CellLanes (a_op_start, a_op_size). The guard only
+      // keeps the read inside the array.
+      if (w_q[j].total == '0) begin
+        last[j] = prev;
+      end else begin
+        last[j] = (last_lane < 4'(CellLanes)) ? lane_wdata[j][last_lane] : '0;
+      end
       if (w_q[j].valid) carry_d[w_q[j].entry] = last[j];
 
       // a new cell starts its marks afresh
@@ -175,11 +183,12 @@ module chb_seg_cellbuf
     // read-out, because the lane RAMs take no byte mask.
     for (int j = 0; j < Slots; j++) begin
       if (p_q[j].valid) begin
-        if (32'(mark_cnt_d[p_q[j].buffer]) >= CellHeaders) begin
+        count = (32'(p_q[j].buffer) < NumBufs) ? mark_cnt_d[p_q[j].buffer] : '0;
+        if (32'(count) >= CellHeaders) begin
           mark_over = 1'b1;
         end else begin
-          mark_pos_d[p_q[j].buffer][mark_cnt_d[p_q[j].buffer]] = p_q[j].pos;
-          mark_cnt_d[p_q[j].buffer] = mark_cnt_d[p_q[j].buffer] + 1'b1;
+          mark_pos_d[p_q[j].buffer][count] = p_q[j].pos;
+          mark_cnt_d[p_q[j].buffer] = count + 1'b1;
         end
       end
     end
@@ -262,6 +271,15 @@ module chb_seg_cellbuf
   logic [CellLanes-1:0][1:0] rd_slot_q;
   logic [PayloadBytes-1:0] rd_keep_q;  // bytes below the fill
   logic [IchLastPos:0] rd_mark_q;  // headers marked bad
+  logic [MarkW-1:0] head_mark_cnt;
+  logic [CellHeaders-1:0][7:0] head_mark_pos;
+  logic [CellLanes-1:0][1:0] head_slot;
+
+  // The buffer count need not be a power of two, so reads by buffer number are guarded.
+  // A queued buffer is always in range (a_head_range).
+  assign head_mark_cnt = (32'(head.buffer) < NumBufs) ? mark_cnt_q[head.buffer] : '0;
+  assign head_mark_pos = (32'(head.buffer) < NumBufs) ? mark_pos_q[head.buffer] : '0;
+  assign head_slot = (32'(head.buffer) < NumBufs) ? slot_q[head.buffer] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -279,7 +297,7 @@ module chb_seg_cellbuf
         for (int b = 0; b <= IchLastPos; b++) begin
           rd_mark_q[b] <= 1'b0;
           for (int h = 0; h < CellHeaders; h++) begin
-            if (MarkW'(h) < mark_cnt_q[head.buffer] && mark_pos_q[head.buffer][h] == 8'(b)) begin
+            if (MarkW'(h) < head_mark_cnt && head_mark_pos[h] == 8'(b)) begin
               rd_mark_q[b] <= 1'b1;
             end
           end
@@ -287,7 +305,7 @@ module chb_seg_cellbuf
         rd_voq_q  <= head.voq;
         rd_meta_q <= head.meta;
         rd_ends_q <= head.ends;
-        rd_slot_q <= slot_q[head.buffer];
+        rd_slot_q <= head_slot;
       end
     end
   end
@@ -299,7 +317,9 @@ module chb_seg_cellbuf
 
   always_comb begin
     logic [PayloadBits-1:0] payload;
-    for (int k = 0; k < CellLanes; k++) frame[LaneBits*k+:LaneBits] = lane_rdata[rd_slot_q[k]][k];
+    for (int k = 0; k < CellLanes; k++) begin
+      frame[LaneBits*k+:LaneBits] = (rd_slot_q[k] < 2'(Slots)) ? lane_rdata[rd_slot_q[k]][k] : '0;
+    end
     payload = PayloadBits'(frame);
     for (int b = 0; b < PayloadBytes; b++) payload[8*b+:8] = rd_keep_q[b] ? payload[8*b+:8] : 8'd0;
     for (int b = 0; b <= IchLastPos; b++) begin
@@ -320,9 +340,15 @@ module chb_seg_cellbuf
   `CHB_ASSERT(a_queue_room, q_cnt_q <= (CqW + 1)'(CloseDepth))
   `CHB_ASSERT(a_send_fill, q_cnt_q != '0 |-> head.meta.fill != '0)
   `CHB_ASSERT(a_mark_room, !mark_over)
+  `CHB_ASSERT(a_head_range, q_cnt_q != '0 |-> 32'(head.buffer) < NumBufs)
+  for (genvar k = 0; k < CellLanes; k++) begin : g_slot_check
+    `CHB_ASSERT(a_slot_range, rd_slot_q[k] < 2'(Slots))
+  end
   for (genvar j = 0; j < Slots; j++) begin : g_write_check
     `CHB_ASSERT(a_buffer_range, w_q[j].valid |-> 32'(w_q[j].buffer) < NumBufs)
     `CHB_ASSERT(a_op_size, w_q[j].valid |-> 32'(w_q[j].total) <= HostBytes + IchBytes)
+    `CHB_ASSERT(a_op_start, w_q[j].valid |-> 32'(w_q[j].pos) <= CellEnd)
+    `CHB_ASSERT(a_patch_range, p_q[j].valid |-> 32'(p_q[j].buffer) < NumBufs)
   end
 
 endmodule

@@ -26,8 +26,14 @@ module chb_seg_free
     return BufW'(sum);
   endfunction
 
+  // The guard keeps the read inside the list, whose depth need not be a power of two. It
+  // changes no value, because the index never passes the last entry (a_rd_range).
   always_comb begin
-    for (int k = 0; k < 3; k++) next_o[k] = list_q[next_index(rd_q, 2'(k))];
+    for (int k = 0; k < 3; k++) begin
+      logic [BufW-1:0] index;
+      index = next_index(rd_q, 2'(k));
+      next_o[k] = (32'(index) < NumBufs) ? list_q[index] : '0;
+    end
   end
 
   assign count_o = count_q;
@@ -50,6 +56,8 @@ module chb_seg_free
 
   `CHB_ASSERT(a_count_range, 32'(count_q) <= NumBufs)
   `CHB_ASSERT(a_take_free, FreeW'(take_i) <= count_q)
+  `CHB_ASSERT(a_rd_range, 32'(rd_q) < NumBufs)
+  `CHB_ASSERT(a_wr_range, 32'(wr_q) < NumBufs)
 
 `ifndef SYNTHESIS
   // A buffer is given back only while it is taken, so the list never holds it twice.
