@@ -292,3 +292,20 @@ million cells (2,525 macros) and missed the clock by 9.9 ns, with the worst path
 ``chb_req_credit`` and ``chb_segmenter``. Once one path misses by that much,
 synthesis aims at what it can reach for the whole block, so that run says little
 about the paths of the other units.
+
+Design read
+-----------
+
+``make elab`` reads each of the six builds as synthesis would and fails on a latch, a
+combinational loop, or an undriven or multiply driven net. It also warns of a read whose
+index can pass the end of its array, where simulation gives X and the netlist any value.
+All six builds read without a warning.
+
+Arrays whose depth is not a power of two are read through a guard of the form
+``(index < Depth) ? array[index] : '0``. These are the segmenter's buffer arrays (48
+entries, or 12 without packing), its 15 lanes of a cell and three write slots, and the
+egress frame of three rows. An assertion states that each index stays in range, so the
+guard changes no value. It costs a compare of a few bits beside the read multiplexer, off
+the segmenter's worst path. Rounding the buffer arrays up to 64 or 16 entries would have
+added about 1,100 or 280 flops instead. The RAM wrapper reads a flop array of such a depth
+through a select over its words.
