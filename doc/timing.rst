@@ -305,7 +305,8 @@ Arrays whose depth is not a power of two are read through a guard of the form
 ``(index < Depth) ? array[index] : '0``. These are the segmenter's buffer arrays (48
 entries, or 12 without packing), its 15 lanes of a cell and three write slots, and the
 egress frame of three rows. An assertion states that each index stays in range, so the
-guard changes no value. It costs a compare of a few bits beside the read multiplexer, off
-the segmenter's worst path. Rounding the buffer arrays up to 64 or 16 entries would have
+guard changes no value. It costs a compare of a few bits and one gate after the read
+multiplexer. Every guarded index comes from flops a few gates back, away from the
+segmenter's worst path. Rounding the buffer arrays up to 64 or 16 entries would have
 added about 1,100 or 280 flops instead. The RAM wrapper reads a flop array of such a depth
 through a select over its words.
