@@ -23,7 +23,7 @@ build_folder() {
   out="$build/$name"
   mkdir -p "$out"
   rm -f "$out"/*.dat
-  # A folder may add Verilator options in verilator.flags (the system top builds at -O0).
+  # A folder may add Verilator options in verilator.flags (the largest models build at -O0).
   if verilator --binary --timing --assert --coverage-line --coverage-user -j 2 \
       -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique --top-module "tb_$name" \

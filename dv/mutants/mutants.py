@@ -258,13 +258,15 @@ def run_row(row, build, limit):
             if entry.startswith("dv/"):
                 entry = os.path.join(ROOT, entry)
             dst.write(entry + "\n")
+    flags_file = os.path.join(test, "verilator.flags")
+    flags = open(flags_file).read().split() if os.path.exists(flags_file) else []
     build_log = os.path.join(work, "build.log")
     with open(build_log, "w") as log:
         built = subprocess.run(["verilator", "--binary", "--timing", "--assert", "-j", "2",
                                 "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
                                 "--x-initial", "unique", "--top-module", f"tb_{name}",
-                                "-Mdir", os.path.join(work, "obj"), "-o", "sim",
-                                "-f", filelist], stdout=log, stderr=log, cwd=ROOT)
+                                "-Mdir", os.path.join(work, "obj"), "-o", "sim"] + flags +
+                               ["-f", filelist], stdout=log, stderr=log, cwd=ROOT)
     if built.returncode != 0:
         return "build error"
     for run in sim_runs(row["test"]):
