@@ -202,6 +202,8 @@ module chb_spray
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .first_i     (!phase_q),
+      .link_i      (link_q),
+      .next_link_i (next_link),
       .req_i       (req),
       .pref_i      (pref),
       .win_valid_o (arb_valid),

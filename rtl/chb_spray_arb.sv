@@ -5,6 +5,8 @@ module chb_spray_arb
     input logic clk_i,
     input logic rst_ni,
     input logic first_i,
+    input logic [PlaneW-1:0] link_i,
+    input logic [PlaneW-1:0] next_link_i,
     input logic [NumClasses-1:0][NumAdapters-1:0] req_i,
     input logic [NumClasses-1:0][NumAdapters-1:0] pref_i,
     output logic win_valid_o,
@@ -26,7 +28,8 @@ module chb_spray_arb
   logic [NumAdapters-1:0] cand_q;
   logic [NumAdapters-1:0] upper;
   logic [NumAdapters-1:0] upper_q;  // candidates at or after the round robin pointer
-  logic [NumClasses-1:0][AdapterW-1:0] rr_q;  // first destination to consider
+  logic [NumPlanes-1:0][NumClasses-1:0][AdapterW-1:0] rr_q;  // first destination to consider
+  logic [NumClasses-1:0][AdapterW-1:0] rr_link_q;  // pointers of this slot's link
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
@@ -42,7 +45,8 @@ module chb_spray_arb
       end
     end
     cand = any_pref[top_cls] ? (req_i[top_cls] & pref_i[top_cls]) : req_i[top_cls];
-    for (int d = 0; d < NumAdapters; d++) upper[d] = cand[d] && (AdapterW'(d) >= rr_q[top_cls]);
+    for (int d = 0; d < NumAdapters; d++)
+    upper[d] = cand[d] && (AdapterW'(d) >= rr_link_q[top_cls]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -62,7 +66,6 @@ module chb_spray_arb
   end
 
   // CYCLE 2: ROUND ROBIN OVER DESTINATIONS
-  // The pointer mask is formed in cycle 1, which sees the pointer moved by the last win.
   // The one-hot winner comes straight from the lowest-bit select, so the scheduler can
   // apply it to every flow without decoding the index.
   logic [NumAdapters-1:0] chosen;
@@ -83,11 +86,16 @@ module chb_spray_arb
   assign win_cls_o = cand_cls_q;
   assign win_onehot_o = onehot;
 
+  // POINTERS PER LINK AND CLASS
+  // The pointers of the next link are read in cycle 2, a cycle ahead of their use. The
+  // rotation is fixed, so the entry written by this slot's win is not the one read.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rr_q <= '0;
-    end else if (win_take_i) begin
-      rr_q[cand_cls_q] <= win_dest_o + 1'b1;
+      rr_link_q <= '0;
+    end else begin
+      if (win_take_i) rr_q[link_i][cand_cls_q] <= win_dest_o + 1'b1;
+      if (!first_i) rr_link_q <= rr_q[next_link_i];
     end
   end
 
@@ -95,5 +103,6 @@ module chb_spray_arb
   `CHB_ASSERT(a_take_valid, win_take_i |-> win_valid_o)
   `CHB_ASSERT(a_one_cycle, cand_valid_q |=> !cand_valid_q)
   `CHB_ASSERT(a_onehot, win_valid_o |-> $onehot(win_onehot_o))
+  `CHB_ASSERT(a_next_link, !first_i |-> next_link_i != link_i)
 
 endmodule

@@ -1314,6 +1314,57 @@ module tb_spray;
     if (rate < 0.42) fail($sformatf("%0.4f decisions per cycle at full load, below 0.42", rate));
   endtask
 
+  // Flow (0, 0) lives on plane 3 alone. Destination 1 lives on plane 2 alone and takes link 2
+  // in the slot before every turn of link 3. Destinations 2 and 3 take the other links.
+  // Once the flow has won link 3, each of the 2 others can win that link once before it.
+  task automatic test_pinned_wait();
+    logic [NumAdapters-1:0][NumPlanes-1:0] r;
+    int f;
+    int others;
+    int bound;
+    longint last_deq;
+    longint worst;
+    longint wins;
+    longint link2_dest1;
+    longint turns;
+    f = 0;
+    others = 2;
+    bound = (others + 1) * 2 * NumPlanes;
+    cfg.threshold_shift = 4'd15;
+    fixed_charge = 200;
+    for (int d = 0; d < NumAdapters; d++) r[d] = '1;
+    r[0] = NumPlanes'(1 << 3);
+    r[1] = NumPlanes'(1 << 2);
+    r[2] = ~NumPlanes'(1 << 2);
+    r[3] = ~NumPlanes'(1 << 2);
+    set_live('1, r);
+    for (int d = 0; d < 4; d++) flows_endless(d * NumClasses, d * NumClasses, 1);
+    repeat (400) step();
+    last_deq = -1;
+    worst = 0;
+    wins = 0;
+    link2_dest1 = 0;
+    turns = 0;
+    for (int i = 0; i < 20000; i++) begin
+      step();
+      if (vq[f].size() == 0) fail("pinned flow ran out of cells");
+      if (tx_valid[2] && int'(tx_cell.hdr.dest) == 1) link2_dest1++;
+      if (now % (2 * NumPlanes) == 0) turns++;
+      if (deq_valid && int'(deq_voq) == f) begin
+        if (last_deq >= 0 && now - last_deq > worst) worst = now - last_deq;
+        last_deq = now;
+        wins++;
+      end
+      if (last_deq >= 0 && now - last_deq > bound)
+        fail($sformatf("pinned flow waits %0d cycles, bound %0d", now - last_deq, bound));
+    end
+    $display(
+        "RESULT pinned wait: %0d wins, longest gap %0d cycles (bound %0d), link 2 to destination 1 in %0d of %0d turns",
+        wins, worst, bound, link2_dest1, turns);
+    if (link2_dest1 < turns * 9 / 10) fail("destination 1 did not hold link 2");
+    if (wins < 20000 / bound) fail("pinned flow won too rarely");
+  endtask
+
   // MAIN
   initial begin
     int seed;
@@ -1380,6 +1431,7 @@ module tb_spray;
       "exact_credit": test_exact_credit();
       "credit_drip": test_credit_drip();
       "many_flows": test_many_flows();
+      "pinned_wait": test_pinned_wait();
       default: fail({"unknown test ", test_name});
     endcase
 
