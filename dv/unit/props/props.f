@@ -12,7 +12,12 @@ rtl/chb_voq_mgr.sv
 rtl/chb_spray_arb.sv
 rtl/chb_spray_thresh.sv
 rtl/chb_spray.sv
+rtl/chb_credit_pkg.sv
+rtl/chb_credit_lane.sv
+rtl/chb_credit_report.sv
 rtl/chb_req_credit.sv
+rtl/chb_reseq_queue.sv
+rtl/chb_reseq_table.sv
 rtl/chb_reseq.sv
 formal/chb_formal_reseq.sv
 formal/chb_formal_voq.sv
