@@ -212,8 +212,11 @@ pointer per link, abc pdr did not decide the property within 30 minutes.
 Abstractions: the threshold unit is cut as in the balance proof. Every dequeue is
 answered and every departure stamped.
 
-The proof fails (case F2): the round-robin pointer of a class is shared by all links,
-so wins on other links can put ``f`` last at every decision of its own plane.
+The proof failed (case F2) while the round-robin pointer of a class was shared by all
+links, so wins on other links could put ``f`` last at every decision of its own plane.
+The scheduler now keeps a pointer per link and class. The harness still reads the
+eligibility flags that the dequeue tokens replaced and does not elaborate, so the proof
+and its twin have not been run on the change.
 
 Request and credit unit
 -----------------------
@@ -300,7 +303,7 @@ the init walk, and the threshold unit is whole.
 in a copy of its unit and checks in Verilator that the named property fires. All five
 are caught.
 
-Run ``spray_progress_s1`` fails in the simulator by case F2, with a wait of 106 cycles.
+Run ``spray_progress_s1`` failed in the simulator by case F2, with a wait of 106 cycles.
 
 Running
 -------

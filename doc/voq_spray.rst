@@ -219,9 +219,14 @@ bitmaps. Only the arbitration closes in the 2-cycle loop:
 
 * cycle 1 applies the live set of each destination and the class masks, takes the first
   class with a request (class 0 highest), keeps the preferred destinations of that class
-  if any, and masks them with the class's round robin pointer;
+  if any, and masks them with the round robin pointer of the link and class;
 * cycle 2 picks the lowest candidate at or after the pointer, or else the lowest one, as
   a one-hot vector, and moves the pointer past it.
+
+Each link has its own pointer per class, read in cycle 2 of the slot before, since the
+rotation is fixed. A destination that has just won a link's decision does not come
+before a waiting flow at that link again, so a flow that requests a link loses at most
+one of its decisions to each other destination of the class.
 
 The precompute for the next slot runs in cycle 2 of this one, before its winner is
 known. The one-hot winner then selects, for that flow alone, the request with its
@@ -377,6 +382,10 @@ returns, and every stamp against it.
        decisions, dequeues and tokens in flight
    * - ``many_flows``
      - 24 flows through the real credit unit at full load, each kept up to 2 grants ahead
+   * - ``pinned_wait``
+     - a flow live on plane 3 alone, with destination 1 taking link 2 before every turn of
+       link 3 and destinations 2 and 3 of its class taking the other links: the gap between
+       its dequeues stays within 3 turns of the link (48 cycles)
 
 .. list-table::
    :header-rows: 1
@@ -400,6 +409,8 @@ returns, and every stamp against it.
      - 0.499 decisions per cycle
    * - credit given one cell at a time
      - every credited cell sent and no other (359 and 367 cells)
+   * - longest gap between dequeues of a flow pinned to one plane
+     - 48 cycles (bound 48), 417 dequeues in 20,000 cycles
 
 Synthesis of each unit alone (``make synth-units``) gives the figures of the timing note.
 The spray scheduler meets 575 MHz there, its 2-cycle loop included.

@@ -156,8 +156,8 @@ expected failures.
 | `sys:pack_edge_228` | As `sys_ci:pack_edge_228`, at full length. |
 | `sys:pack_edge_110` | As `sys_ci:pack_edge_110`, at full length. |
 | `formal:credit-bmc` | Credit goes negative (proof case F1 in `doc/formal.rst`): a report read between a dequeue's VOQ update and its departure gives back the credit that the departure still needs, so a 75-byte departure meets 73 bytes of credit in cycle 17. |
-| `formal:spray_progress-prove` | A credited head cell with a live plane can wait without bound (proof case F2): the round-robin pointer of a class is shared by all links, so wins on other links can put the flow last at every decision of its own plane. |
-| `props:spray_progress_s1` | The simulation twin of the progress proof sees the same wait as case F2 in the event-driven simulator, 106 cycles against the bound of 73. |
+| `formal:spray_progress-prove` | The harness reads the eligibility flags that the dequeue tokens replaced, so it does not elaborate. The fix of case F2 (a round-robin pointer per link and class) is therefore not proved. |
+| `props:spray_progress_s1` | The property testbench and the progress and credit harnesses still use the eligibility flags that the dequeue tokens replaced, so the folder does not build in either simulator. The F2 pattern itself is checked by `spray:pinned_wait`. |
 | `props:credit` | The simulation twin of the credit proof fires the request and credit unit's own assertion `a_credit_never_negative`, as in case F1. |
 | `reseq:wrap` | Did not finish within the 900 s run limit in either simulator on a shared machine (load average above 25). Run alone without the limit in Verilator, it passed 35,000 of its roughly 70,000 cycles with no model error before it was stopped, so the run is slow rather than known to fail; it needs a shorter stimulus or a longer limit. |
 
