@@ -87,14 +87,30 @@ module chb_spray_arb
   assign win_onehot_o = onehot;
 
   // POINTERS PER LINK AND CLASS
-  // The pointers of the next link are read in cycle 2, a cycle ahead of their use. The
-  // rotation is fixed, so the entry written by this slot's win is not the one read.
+  // A win is written a cycle late, and the pointers of the next link are read in cycle 2,
+  // a cycle ahead of their use. The rotation is fixed, so neither is in the loop: the
+  // entry a win writes is read again only at that link's next turn.
+  logic take_q;
+  logic [PlaneW-1:0] take_link_q;
+  logic [ClassW-1:0] take_cls_q;
+  logic [AdapterW-1:0] take_next_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      take_q <= 1'b0;
+      take_link_q <= '0;
+      take_cls_q <= '0;
+      take_next_q <= '0;
       rr_q <= '0;
       rr_link_q <= '0;
     end else begin
-      if (win_take_i) rr_q[link_i][cand_cls_q] <= win_dest_o + 1'b1;
+      take_q <= win_take_i;
+      if (win_take_i) begin
+        take_link_q <= link_i;
+        take_cls_q  <= cand_cls_q;
+        take_next_q <= win_dest_o + 1'b1;
+      end
+      if (take_q) rr_q[take_link_q][take_cls_q] <= take_next_q;
       if (!first_i) rr_link_q <= rr_q[next_link_i];
     end
   end
@@ -104,5 +120,6 @@ module chb_spray_arb
   `CHB_ASSERT(a_one_cycle, cand_valid_q |=> !cand_valid_q)
   `CHB_ASSERT(a_onehot, win_valid_o |-> $onehot(win_onehot_o))
   `CHB_ASSERT(a_next_link, !first_i |-> next_link_i != link_i)
+  `CHB_ASSERT(a_write_before_read, take_q |-> first_i)
 
 endmodule
