@@ -223,8 +223,9 @@ bitmaps. Only the arbitration closes in the 2-cycle loop:
 * cycle 2 picks the lowest candidate at or after the pointer, or else the lowest one, as
   a one-hot vector, and moves the pointer past it.
 
-Each link has its own pointer per class, read in cycle 2 of the slot before, since the
-rotation is fixed. A destination that has just won a link's decision does not come
+Each link has its own pointer per class. Because the rotation is fixed, a win moves its
+pointer one cycle after the decision and the pointers of a link are read in cycle 2 of
+the slot before its own, both outside the loop. A destination that has just won a link's decision does not come
 before a waiting flow at that link again, so a flow that requests a link loses at most
 one of its decisions to each other destination of the class.
 
