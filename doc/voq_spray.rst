@@ -221,13 +221,14 @@ bitmaps. Only the arbitration closes in the 2-cycle loop:
   class with a request (class 0 highest), keeps the preferred destinations of that class
   if any, and masks them with the round robin pointer of the link and class;
 * cycle 2 picks the lowest candidate at or after the pointer, or else the lowest one, as
-  a one-hot vector, and moves the pointer past it.
+  a one-hot vector.
 
-Each link has its own pointer per class. Because the rotation is fixed, a win moves its
-pointer one cycle after the decision and the pointers of a link are read in cycle 2 of
-the slot before its own, both outside the loop. A destination that has just won a link's decision does not come
-before a waiting flow at that link again, so a flow that requests a link loses at most
-one of its decisions to each other destination of the class.
+Each link has its own pointer per class, and a win moves it past the winner. Because the
+rotation is fixed, the pointer is written one cycle after the decision and the pointers
+of a link are read in cycle 2 of the slot before its own, both outside the loop. A
+destination that has just won a link's decision does not come before a waiting flow at
+that link again, so a flow that requests a link loses at most one of its decisions to
+each other destination of the class.
 
 The precompute for the next slot runs in cycle 2 of this one, before its winner is
 known. The one-hot winner then selects, for that flow alone, the request with its
