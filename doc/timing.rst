@@ -82,9 +82,8 @@ includes the macros. Slack is the worst setup slack in ps. The rows of the link 
 the reassembler, the egress scheduler, ``chb_voq_mgr``, ``chb_egress_credit``,
 ``chb_plane_health``, ``chb_req_credit``, ``chb_spray`` and ``chb_reseq`` come from runs of
 those units alone with the same script, file list and settings, made after their last
-changes. The worst path of ``chb_spray`` runs from the link count through the request
-masks and the class select to the round robin candidates, in cycle 1 of the arbitration.
-The worst path of
+changes. The worst path of ``chb_spray`` is the departure strobe, which passes the
+dequeue answer straight through and so spends both port budgets. The worst path of
 ``chb_reseq`` runs from the lookup compare through the arrival classification to the
 drop counter output, which the specification places in the classify cycle.
 
@@ -177,12 +176,12 @@ drop counter output, which the specification places in the classify cycle.
      - ``u_parse.out_group_q[1080]/QN``
      - ``u_pool.close_q[4]/D``
    * - ``chb_spray``
-     - 165,558
+     - 166,082
      - 32
-     - 31,402
-     - 51
-     - ``link_q[0]/QN``
-     - ``u_arb.upper_q[148]/D``
+     - 31,403
+     - 23
+     - ``deq_rsp_valid_i``
+     - ``dep_valid_o``
    * - ``chb_voq_mgr``
      - 43,186
      - 104
