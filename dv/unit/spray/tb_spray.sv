@@ -1340,7 +1340,8 @@ module tb_spray;
     set_live('1, r);
     for (int d = 0; d < 4; d++) flows_endless(d * NumClasses, d * NumClasses, 1);
     repeat (400) step();
-    last_deq = -1;
+    // the wait counts from the window start until the first dequeue is seen
+    last_deq = now;
     worst = 0;
     wins = 0;
     link2_dest1 = 0;
@@ -1351,11 +1352,11 @@ module tb_spray;
       if (tx_valid[2] && int'(tx_cell.hdr.dest) == 1) link2_dest1++;
       if (now % (2 * NumPlanes) == 0) turns++;
       if (deq_valid && int'(deq_voq) == f) begin
-        if (last_deq >= 0 && now - last_deq > worst) worst = now - last_deq;
+        if (wins > 0 && now - last_deq > worst) worst = now - last_deq;
         last_deq = now;
         wins++;
       end
-      if (last_deq >= 0 && now - last_deq > bound)
+      if (now - last_deq > bound)
         fail($sformatf("pinned flow waits %0d cycles, bound %0d", now - last_deq, bound));
     end
     $display(
