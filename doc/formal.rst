@@ -74,8 +74,8 @@ a shared machine with two proofs running at a time.
      - ``chb_formal_spray_progress``
      - abc pdr
      - unbounded
-     - FAIL (case F2)
-     - 37 s
+     - ERROR (does not elaborate)
+     - 1 s
 
 Each ``.sby`` also has a cover task that reaches the events the properties speak of
 (releases after releases, drops of each kind, free-list and recycled allocations, a
