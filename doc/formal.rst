@@ -118,6 +118,10 @@ the merge, because its proof aid on the pointer no longer holds with dequeue tok
 k-induction did not close (UNKNOWN after 149 s). The cover tasks were not run again after
 the merge.
 
+After these runs the spray scheduler took a round-robin pointer per link and class,
+which removes the pattern of case F2 (``spray:pinned_wait`` in ``dv/unit/spray`` checks it).
+The progress proof has not been run on that change.
+
 Each ``.sby`` also has a cover task that reaches the events the properties speak of
 (releases after releases, drops of each kind, free-list and recycled allocations, a
 flush of several cells, full rounds over the live planes, departures, reports, flushes
@@ -251,8 +255,11 @@ pointer per link, abc pdr did not decide the property within 30 minutes.
 Abstractions: the threshold unit is cut as in the balance proof. Every dequeue is
 answered and every departure stamped.
 
-The proof fails (case F2): the round-robin pointer of a class is shared by all links,
-so wins on other links can put ``f`` last at every decision of its own plane.
+The proof failed (case F2) while the round-robin pointer of a class was shared by all
+links, so wins on other links could put ``f`` last at every decision of its own plane.
+The scheduler now keeps a pointer per link and class. The harness still reads the
+eligibility flags that the dequeue tokens replaced and does not elaborate, so the proof
+and its twin have not been run on the change.
 
 Request and credit unit
 -----------------------

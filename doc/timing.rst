@@ -176,10 +176,10 @@ drop counter output, which the specification places in the classify cycle.
      - ``u_parse.out_group_q[1080]/QN``
      - ``u_pool.close_q[4]/D``
    * - ``chb_spray``
-     - 163,455
+     - 166,082
      - 32
-     - 31,087
-     - 22
+     - 31,403
+     - 23
      - ``deq_rsp_valid_i``
      - ``dep_valid_o``
    * - ``chb_voq_mgr``

@@ -157,8 +157,8 @@ expected failures.
 | `sys:pack_edge_110` | As `sys_ci:pack_edge_110`, at full length. |
 | `formal:credit-bmc` | Before the credit unit was split, credit went negative (proof case F1 in `doc/formal.rst`: a report read between a dequeue's VOQ update and its departure gave back the credit the departure still needed). With `DepLag` 2 and dequeue tokens the bounded proof is undecided at step 20 after 900 s, so the property is not established. |
 | `formal:credit-cover` | The cover task took 1,208 s alone on a shared machine, over the 600 s limit. |
-| `formal:spray_progress-prove` | A credited head cell with a live plane can wait without bound (proof case F2): the round-robin pointer of a class is shared by all links, so wins on other links can put the flow last at every decision of its own plane. It fails again with dequeue tokens (a 74-cycle wait). |
-| `props:spray_progress_s1` | The simulation twin of the progress proof sees the same wait as case F2 in the event-driven simulator, 106 cycles against the bound of 73. |
+| `formal:spray_progress-prove` | A credited head cell with a live plane can wait without bound (proof case F2): the round-robin pointer of a class is shared by all links, so wins on other links can put the flow last at every decision of its own plane. It failed again with dequeue tokens (a 74-cycle wait). The spray scheduler now keeps a round-robin pointer per link and class, and `spray:pinned_wait` shows the F2 pattern served within its bound, but the proof has not been run on that change. |
+| `props:spray_progress_s1` | The simulation twin of the progress proof sees the same wait as case F2 in the event-driven simulator, 106 cycles against the bound of 73, on the RTL before the round-robin pointer per link; not run since. |
 | `props:credit` | The simulation twin of the credit proof fires the request and credit unit's own assertion `a_credit_never_negative` (case F1 before the credit unit was split; with `DepLag` 2 and dequeue tokens it still fires early in the run of seed 7, cause not yet analysed). |
 | `reseq:wrap` | Did not finish within the 900 s run limit in either simulator on a shared machine (load average above 25). Run alone without the limit in Verilator, it passed 35,000 of its roughly 70,000 cycles with no model error before it was stopped, so the run is slow rather than known to fail; it needs a shorter stimulus or a longer limit. |
 | `coverage:branch` | Branch coverage 89.9% against 90% (`doc/coverage.rst`); lowest in the request and credit unit (72.1%) and the segmenter's request stage (75.8%). |
