@@ -108,62 +108,69 @@ The top-level targets (400 Gb/s at zero loss, the 3 us delay target and recovery
 
 ## Known issues
 
-Tests listed here fail today and stay in the suite. The test runner reports them as
-expected failures.
+The runs listed here fail today and stay in the suite, and the test runner reports them as
+expected failures. Proof tasks (`formal:`), coverage shortfalls (`coverage:`) and surviving
+mutants (`mutant:`) listed here are unmet checks that their make targets report as such.
+A run that is listed but passes is reported as a pass.
 
 | test | reason |
 |---|---|
 | `segmenter:latency` | Start of a 1,500-byte packet in to its first cell out takes 14 cycles in the segmenter against the plan's 8-cycle share of the 48-cycle budget; most of it is the admission round trip, and the cell buffer's RAM read adds one. |
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. Reaching 2 needs about 2.7 granule reads a cycle and chunks that carry more than two granules a cycle to the egress scheduler; no design change has been tried yet. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
-| `sys_ci:latency` | Passes in the event-driven simulator since the hashed resequencer landed. Before that, the Verilator run stopped at the VOQ manager's dequeue-not-empty assertion, and it has not been rerun. |
-| `sys_ci:single` | Passes in the event-driven simulator since the hashed resequencer landed (400 Gb/s delivered). The Verilator run has not been rerun since it stopped at the VOQ manager's dequeue-not-empty assertion. |
-| `sys_ci:a2a_64` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since after 251 packets. The credit unit's never-negative and the VOQ manager's dequeue-not-empty assertions fire. |
-| `sys_ci:a2a_1500` | Delivers 1,479 Gb/s of the 1,600 offered (92.5 %, target 99 %) over its 3,000-cycle window, with no loss and exact counters. The short window may bias the figure; the full-length `sys:a2a_1500` has not been run. |
-| `sys_ci:a2a_imix` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since, as in `sys_ci:a2a_64`. |
-| `sys_ci:converge` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since. |
-| `sys_ci:host_errors` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since, so the error counters cannot be compared. |
-| `sys_ci:xoff` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since. |
-| `sys_ci:pause` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since. |
+| `reseq:wrap` | Did not finish within the 900 s run limit in either simulator on a shared machine (load average above 25). Run alone without the limit in Verilator, it passed 35,000 of its roughly 70,000 cycles with no model error before it was stopped, so the run is slow rather than known to fail; it needs a shorter stimulus or a longer limit. |
+| `sys_ci:latency` | Passes in the event-driven simulator and delivers every packet within the latency bounds. Listed because the Verilator run stopped at an assertion before the hashed resequencer landed and its result on the current RTL is not yet recorded. |
+| `sys_ci:single` | Passes in both simulators on the current RTL (400 Gb/s delivered). Listed until a run of `make test` on a quiet machine confirms it within the run limit. |
+| `sys_ci:a2a_64` | All-to-all at 64 bytes delivers about 96 % of the offered 1,600 Gb/s (1,529 to 1,534 Gb/s) over its short window, against the target of 99 %, with every packet byte-exact and in order. In the event-driven simulator adapter 2 also counted one receive overrun with no fault injected, which became a gap (`gap_skip` 1) and cost four packets. |
+| `sys_ci:a2a_1500` | All-to-all at 1,500 bytes delivers 1,479 Gb/s of the 1,600 offered (92.5 %, target 99 %) over its short window, with no loss and exact counters. |
+| `sys_ci:a2a_imix` | All-to-all IMIX delivers about 96 % of the offered 1,600 Gb/s (1,529 to 1,534 Gb/s) over its short window, against the target of 99 %, with every packet byte-exact and in order. |
+| `sys_ci:converge` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
+| `sys_ci:host_errors` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
+| `sys_ci:xoff` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
+| `sys_ci:pause` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
 | `sys_ci:reset_one` | Pair resync is not built, so traffic to and from the reset adapter does not resume. |
-| `sys_ci:rand_init` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since. |
-| `sys_ci:flush` | The flush uses up a sequence number, which the in-order resequencer cannot skip. Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since. |
-| `sys_ci:overload` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since. |
-| `sys_ci:pack_edge_228` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since. |
-| `sys_ci:pack_edge_110` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since. |
-| `sys:a2a_64` | As `sys_ci:a2a_64`, at full length. |
-| `sys:a2a_65` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since. |
-| `sys:a2a_237` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since. |
-| `sys:a2a_1500` | As `sys_ci:a2a_1500`, at full length. |
-| `sys:a2a_9216` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since. |
-| `sys:a2a_imix` | As `sys_ci:a2a_imix`, at full length. |
-| `sys:converge` | As `sys_ci:converge`, at full length. |
-| `sys:latency` | As `sys_ci:latency`, at full length. |
-| `sys:reset_one` | As `sys_ci:reset_one`, at full length. |
-| `sys:rand_init` | As `sys_ci:rand_init`, at full length. |
-| `sys:host_errors` | As `sys_ci:host_errors`, at full length. |
-| `sys:xoff` | As `sys_ci:xoff`, at full length. |
-| `sys:pause` | As `sys_ci:pause`, at full length. |
-| `sys:faults` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since; gap recovery, which these faults or skews need, is not built. |
-| `sys:fault_mix` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since; gap recovery, which these faults or skews need, is not built. |
-| `sys:ctrl_loss` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since; gap recovery, which these faults or skews need, is not built. |
-| `sys:plane_pull` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since; gap recovery, which these faults or skews need, is not built. |
-| `sys:skew` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since; gap recovery, which these faults or skews need, is not built. |
-| `sys:load90` | Before the hashed resequencer landed, the in-order resequencer dropped cells that arrived ahead of their turn (counter 51) and delivery stopped; not rerun since. |
-| `sys:single` | As `sys_ci:single`, at full length. |
-| `sys:flush` | As `sys_ci:flush`, at full length. |
-| `sys:overload` | As `sys_ci:overload`, at full length. |
-| `sys:pack_edge_228` | As `sys_ci:pack_edge_228`, at full length. |
-| `sys:pack_edge_110` | As `sys_ci:pack_edge_110`, at full length. |
+| `sys_ci:rand_init` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
+| `sys_ci:flush` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
+| `sys_ci:overload` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
+| `sys_ci:pack_edge_228` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
+| `sys_ci:pack_edge_110` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
+| `sys:a2a_64` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
+| `sys:a2a_65` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
+| `sys:a2a_237` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
+| `sys:a2a_1500` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
+| `sys:a2a_9216` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
+| `sys:a2a_imix` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
+| `sys:converge` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
+| `sys:latency` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
+| `sys:reset_one` | Full-length run of `make test-system`. Pair resync is not built, so traffic to and from the reset adapter does not resume. |
+| `sys:rand_init` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
+| `sys:host_errors` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
+| `sys:xoff` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
+| `sys:pause` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
+| `sys:faults` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
+| `sys:fault_mix` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
+| `sys:ctrl_loss` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
+| `sys:plane_pull` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
+| `sys:skew` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
+| `sys:load90` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
+| `sys:single` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
+| `sys:flush` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
+| `sys:overload` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
+| `sys:pack_edge_228` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
+| `sys:pack_edge_110` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `formal:credit-bmc` | Before the credit unit was split, credit went negative (proof case F1 in `doc/formal.rst`: a report read between a dequeue's VOQ update and its departure gave back the credit the departure still needed). With `DepLag` 2 and dequeue tokens the bounded proof is undecided at step 20 after 900 s, so the property is not established. |
 | `formal:credit-cover` | The cover task took 1,208 s alone on a shared machine, over the 600 s limit. |
 | `formal:spray_progress-prove` | A credited head cell with a live plane can wait without bound (proof case F2): the round-robin pointer of a class is shared by all links, so wins on other links can put the flow last at every decision of its own plane. It failed again with dequeue tokens (a 74-cycle wait). The spray scheduler now keeps a round-robin pointer per link and class, and `spray:pinned_wait` shows the F2 pattern served within its bound, but the proof has not been run on that change. |
 | `props:spray_progress_s1` | The simulation twin of the progress proof sees the same wait as case F2 in the event-driven simulator, 106 cycles against the bound of 73, on the RTL before the round-robin pointer per link; not run since. |
 | `props:credit` | The simulation twin of the credit proof fires the request and credit unit's own assertion `a_credit_never_negative` (case F1 before the credit unit was split; with `DepLag` 2 and dequeue tokens it still fires early in the run of seed 7, cause not yet analysed). |
-| `reseq:wrap` | Did not finish within the 900 s run limit in either simulator on a shared machine (load average above 25). Run alone without the limit in Verilator, it passed 35,000 of its roughly 70,000 cycles with no model error before it was stopped, so the run is slow rather than known to fail; it needs a shorter stimulus or a longer limit. |
 | `coverage:branch` | Branch coverage 89.9% against 90% (`doc/coverage.rst`); lowest in the request and credit unit (72.1%) and the segmenter's request stage (75.8%). |
 | `coverage:cover` | 13 of 49 cover points not hit, listed in `doc/coverage.rst`. |
 | `coverage:files` | No unit test compiles `chb_fabric_adapter` or `chb_rst_sync`; only the system testbench does. |
+| `mutant:11` | Row 11 (`chb_reasm_writer.sv`, the receive-buffer round-robin pointer set to grant - 1 instead of grant + 1) survives the reassembler tests: one busy link can then take every pick while the busy link above it starves, and no test keeps two receive buffers busy long enough to see it. It needs a reassembler test that does. |
+| `mutant:17` | Row 17 (`chb_egress_credit.sv`, a report's bad flag held set) survives `dv/unit/ctrl`; not analysed yet. |
+| `mutant:18` | Row 18 (`chb_ctrl_grant_sched.sv`, the candidate found flag cleared) survives `dv/unit/ctrl`; not analysed yet. |
+| `mutant:27` | Row 27 (`chb_seg_pool.sv`, an inverted condition on the active flag of an open cell) survives the segmenter tests; not analysed yet. |
+| `mutant:31` | Row 31 (`chb_seg_crc.sv`, the payload bound of the CRC chunk loosened by one bit) survives the segmenter tests. The extra bit lies past the payload, so the mutant may be equivalent; this has not been shown with an equivalence check. |
 
 Weaknesses found by tests, probes or reasoning, and features not built yet:
 
@@ -174,12 +181,10 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | resequencer lookup lane | One cascade runs at a time. A context whose next expected cell is stored waits while another context cascades, up to 4,096 cycles behind a skip across the whole window, and under heavy reordering the lane, not the table, limits the sustained arrival rate. Found by reasoning and a directed run in the proof build, not by a committed test. |
 | resequencer flush | The flush input (the skip cascade of pair resync, design review R9) is built and tied off at the top level, because pair resync is not built. |
 | low-buffer watermark | Not built (design review R2 and P4). |
-| timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in the segmenter alone, by 11.1 ns: its pool places three operations in series in one cycle. `doc/timing.rst` has the path. `make synth` of the whole block needs more than 15 GB and has not completed. |
+| timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in the segmenter alone, by 11.1 ns: its pool places three operations in series in one cycle. The RAM storage and the free list of this landing did not move that path, and the pipelined pool is not built. `doc/timing.rst` has the path. `make synth` of the whole block was not run again in this landing; its last attempt needed more than 15 GB and did not complete. |
 | resequencer loss inference | Evidence bits clear whenever next expected moves, so a gap whose later cells all arrived before next expected reached it, from a source whose window is then full, is skipped only by its gap timeout. An exploratory run with an 8-context, 12-cell source window saw this for 3 of 375 lost cells; `reseq:inference` (4 contexts, 16-cell window) needed no timeout. |
 | egress length bound | The egress scheduler charges a requested packet at the longest packet its queue has held since it was last empty, until the packet's length arrives. A queue that mixes short and long packets and never empties gets fewer packets in flight (110 bytes per cycle in the unit's `imix` run, against 120 with the earlier running estimate, which did not hold the pause bound). |
-| system testbench | Written from the specification and run against the RTL by `make test` (short set) and `make test-system`. Most of its runs failed before the last merge, so most top-level targets are neither met nor measured. Only `latency`, `single` and `a2a_1500` were rerun after the hashed resequencer landed. The specification exposes no register for reservations or outstanding credit, so the flush test cannot check that they return to their idle values (design review R7), only that the flushed VOQ keeps being granted. |
-| system build time | The Verilator build of the four-adapter top generates 131 MB of C++ in 124 files, which the system folders compile at `-O0` (`verilator.flags`). On a machine loaded three to eight times over its cores the build took 43 and 63 minutes (21 minutes of C++ compilation in the second), and one event-driven run of the short set took 6 to 25 minutes, so the set has not been shown to fit the CI budget. |
-| mutant 11 | Mutant row 11 (`chb_reasm_writer.sv`, the round-robin pointer set to grant - 1 instead of grant + 1) survives the reassembler tests: one busy link can then take every pick while the busy link above it starves, and no test keeps two receive buffers busy long enough to see it. It needs a new run. |
-| mutants 17 and 18 | Rows 17 (`chb_egress_credit.sv`) and 18 (`chb_ctrl_grant_sched.sv`) survive `dv/unit/ctrl`; not analysed yet. |
-| coverage, formal, mutants | Line and branch coverage, the SymbiYosys proofs and the mutation runs are not part of CI yet. The 30 mutation rows are drawn in `dv/mutants/mutants.tsv`. |
+| system testbench | Written from the specification and run against the RTL by `make test` (short set) and `make test-system`. The short set was run on the current RTL except for the round-robin pointer per link of the spray scheduler; the full-length runs were not. The top-level targets of throughput at 99 % of offered load, the 3 us delay target and recovery within 20 us are not met or not measured. The specification exposes no register for reservations or outstanding credit, so the flush test cannot check that they return to their idle values (design review R7), only that the flushed VOQ keeps being granted. |
+| system build time | The Verilator build of the four-adapter top generates 131 MB of C++ in 124 files. The largest models (the system top, the spray and VOQ manager testbenches) compile their C++ at `-O0` through `verilator.flags`, because at `-Os` the VOQ manager testbench alone took over 20 minutes to compile and the system top 13 minutes. |
+| coverage, formal, mutants | `make coverage`, `make formal` and `make mutants` run in CI. Coverage was last measured on the RTL before the hashed resequencer and the credit split landed (`doc/coverage.rst`). The proof results in `doc/formal.rst` were taken before the round-robin pointer per link of the spray scheduler. Rows 19 to 35 of the mutation table were first run in this landing. |
 | layout | Not run. |
