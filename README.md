@@ -98,7 +98,7 @@ The top-level targets (400 Gb/s at zero loss, the 3 us delay target and recovery
 | latest start after pause | 40 cycles | 64 | same (`pause`, `pause_mix`) |
 | latest start after pause, behind jumbo packets | 37 cycles | 64 | same (`pause_jumbo`) |
 | control message latency of a hot pair, 255 destinations pending | 452 cycles worst | 600 (stated bound) | `make test TESTS=dv/unit/ctrl_engine` (`hot_pair`) |
-| start of a 1,500-byte packet in to first cell on a link, empty system, credit held | 23 to 39 cycles (8 packets) | 48 | `make test TESTS=dv/sys_ci` (`latency`, event-driven simulator) |
+| start of a 1,500-byte packet in to first cell on a link, empty system, credit held | 23 to 39 cycles (8 packets) | 48 | `make test TESTS=dv/sys_ci` (`latency`, both simulators) |
 | last cell in on a link to end of packet out, same packets | 40 cycles | 64 plus the plane skew (0) | same |
 | one flow, 1,500-byte packets, 8 planes | 400.2 Gb/s delivered of 400 offered, no loss | 400 Gb/s | same (`single`) |
 | credit message model | 1,079,720 states, no error | | `make model` |
@@ -119,15 +119,12 @@ A run that is listed but passes is reported as a pass.
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. Reaching 2 needs about 2.7 granule reads a cycle and chunks that carry more than two granules a cycle to the egress scheduler; no design change has been tried yet. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
 | `reseq:wrap` | Did not finish within the 900 s run limit in either simulator on a shared machine (load average above 25). Run alone without the limit in Verilator, it passed 35,000 of its roughly 70,000 cycles with no model error before it was stopped, so the run is slow rather than known to fail; it needs a shorter stimulus or a longer limit. |
-| `sys_ci:latency` | Passes in the event-driven simulator and delivers every packet within the latency bounds. Listed because the Verilator run stopped at an assertion before the hashed resequencer landed and its result on the current RTL is not yet recorded. |
-| `sys_ci:single` | Passes in both simulators on the current RTL (400 Gb/s delivered). Listed until a run of `make test` on a quiet machine confirms it within the run limit. |
 | `sys_ci:a2a_64` | All-to-all at 64 bytes delivers about 96 % of the offered 1,600 Gb/s (1,529 to 1,534 Gb/s) over its short window, against the target of 99 %, with every packet byte-exact and in order. In the event-driven simulator adapter 2 also counted one receive overrun with no fault injected, which became a gap (`gap_skip` 1) and cost four packets. |
 | `sys_ci:a2a_1500` | All-to-all at 1,500 bytes delivers 1,479 Gb/s of the 1,600 offered (92.5 %, target 99 %) over its short window, with no loss and exact counters. |
 | `sys_ci:a2a_imix` | All-to-all IMIX delivers about 96 % of the offered 1,600 Gb/s (1,529 to 1,534 Gb/s) over its short window, against the target of 99 %, with every packet byte-exact and in order. |
-| `sys_ci:converge` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
-| `sys_ci:host_errors` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
-| `sys_ci:xoff` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
-| `sys_ci:pause` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
+| `sys_ci:host_errors` | Passes in the event-driven simulator. In Verilator, adapter 0 counted one receive overrun with no fault injected, which became a gap (`gap_skip` 1) and lost the two packets it touched. |
+| `sys_ci:xoff` | Passes in the event-driven simulator. In Verilator, adapter 0 counted one receive overrun with no fault injected. |
+| `sys_ci:pause` | In the event-driven simulator the paused destination (adapter 2) counted four receive overruns with no fault injected, which became two gaps and lost the packets they touched. |
 | `sys_ci:reset_one` | Pair resync is not built, so traffic to and from the reset adapter does not resume. |
 | `sys_ci:rand_init` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
 | `sys_ci:flush` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
@@ -169,6 +166,8 @@ A run that is listed but passes is reported as a pass.
 | `mutant:11` | Row 11 (`chb_reasm_writer.sv`, the receive-buffer round-robin pointer set to grant - 1 instead of grant + 1) survives the reassembler tests: one busy link can then take every pick while the busy link above it starves, and no test keeps two receive buffers busy long enough to see it. It needs a reassembler test that does. |
 | `mutant:17` | Row 17 (`chb_egress_credit.sv`, a report's bad flag held set) survives `dv/unit/ctrl`; not analysed yet. |
 | `mutant:18` | Row 18 (`chb_ctrl_grant_sched.sv`, the candidate found flag cleared) survives `dv/unit/ctrl`; not analysed yet. |
+| `mutant:19` | Row 19 (`chb_voq_mgr.sv`, a pending-enqueue flag set instead of cleared) survives the VOQ manager tests; not analysed yet. |
+| `mutant:20` | Row 20 (`chb_voq_mgr.sv`, the default of the link write enable set instead of cleared) survives the VOQ manager tests; not analysed yet. |
 | `mutant:27` | Row 27 (`chb_seg_pool.sv`, an inverted condition on the active flag of an open cell) survives the segmenter tests; not analysed yet. |
 | `mutant:31` | Row 31 (`chb_seg_crc.sv`, the payload bound of the CRC chunk loosened by one bit) survives the segmenter tests. The extra bit lies past the payload, so the mutant may be equivalent; this has not been shown with an equivalence check. |
 
@@ -180,6 +179,7 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | loss of a flow's last cells | The resequencer takes a report's next send sequence on its own input and starts the gap timer from it (design review P2), but nothing drives that input at the top level yet, so a flow's lost last cells are skipped only when a later cell arrives. |
 | resequencer lookup lane | One cascade runs at a time. A context whose next expected cell is stored waits while another context cascades, up to 4,096 cycles behind a skip across the whole window, and under heavy reordering the lane, not the table, limits the sustained arrival rate. Found by reasoning and a directed run in the proof build, not by a committed test. |
 | resequencer flush | The flush input (the skip cascade of pair resync, design review R9) is built and tied off at the top level, because pair resync is not built. |
+| receive overrun | In the short system set a link receiver now and then counts a receive overrun with no fault injected (`sys_ci:a2a_64`, `host_errors`, `xoff`, `pause`): the two-cell receive buffer fills because the reassembler's cell writer does not take its cells in time, and the lost cell becomes a gap. Not analysed further. |
 | low-buffer watermark | Not built (design review R2 and P4). |
 | timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in the segmenter alone, by 11.1 ns: its pool places three operations in series in one cycle. The RAM storage and the free list of this landing did not move that path, and the pipelined pool is not built. `doc/timing.rst` has the path. `make synth` of the whole block was not run again in this landing; its last attempt needed more than 15 GB and did not complete. |
 | resequencer loss inference | Evidence bits clear whenever next expected moves, so a gap whose later cells all arrived before next expected reached it, from a source whose window is then full, is skipped only by its gap timeout. An exploratory run with an 8-context, 12-cell source window saw this for 3 of 375 lost cells; `reseq:inference` (4 contexts, 16-cell window) needed no timeout. |
