@@ -133,15 +133,17 @@ zero payload bytes 224 to 235, and the new run ``ctrl:cell_format`` gathers cell
 several message counts. The row is killed by ``ctrl:loop`` and by ``ctrl:cell_format``
 alone.
 
-In this session ``make mutants`` was started on the whole table, and only part of it
-finished before the report, on a machine shared with other jobs. Rows 1, 2, 3, 5 to 10
-and 12 to 15 were killed, and row 16 left the table. Row 11 (``chb_reasm_writer.sv``, the link pick's round-robin
-pointer set to the grant less one) survived the reassembler tests. With that fault one
-busy link can take every pick while the busy link just above it starves, and no test
-keeps two receive buffers busy long enough to see it, so the row needs a new run. Rows
-17 (``chb_egress_credit.sv``, ``m2_bad`` set instead of cleared) and 18
-(``chb_ctrl_grant_sched.sv``, a found flag cleared instead of set) also survived
-``dv/unit/ctrl`` and were not analysed. Rows 19 to 35 were not run. No row is waived.
+The last run of the whole table, made row by row on the current table with the
+script of ``make mutants`` on a machine shared with other jobs, killed 23 of the 30
+rows. Seven survive and are listed in the README's known issues: row 11
+(``chb_reasm_writer.sv``, the link pick's round-robin pointer set to the grant less one,
+which lets one busy link starve the busy link just above it, and no test keeps two
+receive buffers busy long enough to see it), rows 17 and 18 (``chb_egress_credit.sv``
+and ``chb_ctrl_grant_sched.sv``, against ``dv/unit/ctrl``), rows 19 and 20
+(``chb_voq_mgr.sv``, against ``dv/unit/voq_mgr``), row 27 (``chb_seg_pool.sv``) and row
+31 (``chb_seg_crc.sv``, a loop bound one bit past the payload, which may be equivalent).
+None of them has been analysed or proved equivalent yet, and no row is waived. Each
+needs a new test or an equivalence proof.
 
 Three rows left the table when the VOQ admission and egress credit changes took their
 lines out (4, 22 and 24), and rows 31 to 33 were drawn. Two more left with the credit
