@@ -134,14 +134,15 @@ several message counts. The row is killed by ``ctrl:loop`` and by ``ctrl:cell_fo
 alone.
 
 The last run of the whole table, made row by row on the current table with the
-script of ``make mutants`` on a machine shared with other jobs, killed 23 of the 30
-rows. Seven survive and are listed in the README's known issues: row 11
+script of ``make mutants`` on a machine shared with other jobs, killed 22 of the 30
+rows. Eight survive and are listed in the README's known issues: row 11
 (``chb_reasm_writer.sv``, the link pick's round-robin pointer set to the grant less one,
 which lets one busy link starve the busy link just above it, and no test keeps two
 receive buffers busy long enough to see it), rows 17 and 18 (``chb_egress_credit.sv``
 and ``chb_ctrl_grant_sched.sv``, against ``dv/unit/ctrl``), rows 19 and 20
-(``chb_voq_mgr.sv``, against ``dv/unit/voq_mgr``), row 27 (``chb_seg_pool.sv``) and row
-31 (``chb_seg_crc.sv``, a loop bound one bit past the payload, which may be equivalent).
+(``chb_voq_mgr.sv``, against ``dv/unit/voq_mgr``), row 27 (``chb_seg_pool.sv``), row 31
+(``chb_seg_crc.sv``, a loop bound one bit past the payload, which may be equivalent) and
+row 32 (``chb_seg_parse.sv``).
 None of them has been analysed or proved equivalent yet, and no row is waived. Each
 needs a new test or an equivalence proof.
 
