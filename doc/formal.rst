@@ -122,6 +122,13 @@ After these runs the spray scheduler took a round-robin pointer per link and cla
 which removes the pattern of case F2 (``spray:pinned_wait`` in ``dv/unit/spray`` checks it).
 The progress proof has not been run on that change.
 
+A last run of ``make formal`` with two proofs at a time, on the merged RTL just before
+that change and on a shared machine, gave PASS for ``reseq-bmc`` (45 s), ``voq-bmc``
+(77 s), ``voq-cover`` (103 s), ``spray_balance-bmc`` (55 s), ``spray_balance-cover`` (70 s),
+``spray_progress-cover`` (45 s) and ``credit-cover`` (402 s), FAIL for
+``spray_progress-prove`` (71 s, case F2), and TIMEOUT at the 600 s limit for
+``credit-bmc`` and for ``reseq-cover``, the cover task of the hashed resequencer.
+
 Each ``.sby`` also has a cover task that reaches the events the properties speak of
 (releases after releases, drops of each kind, free-list and recycled allocations, a
 flush of several cells, full rounds over the live planes, departures, reports, flushes
