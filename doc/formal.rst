@@ -180,7 +180,8 @@ allocation, linking, dequeue, spill and splice events, and checks:
 
 Abstractions: the two cell banks (``chb_ram_1p``) are cut, so their read data is free.
 Only cell payloads travel through them. The cell's payload, CRC, fill, offset and bad
-flag are tied to zero at the input for the same reason. The link RAM and the state RAMs
+flag are tied to zero at the input for the same reason. The return of unused admitted
+cells is tied off, so returns take no part in the proof or its simulation twin. The link RAM and the state RAMs
 are kept whole. The admission module is in the proof but takes no part in the lists, and
 admission reservations are not part of the count, because they claim free cells rather
 than hold them.

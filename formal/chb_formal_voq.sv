@@ -50,6 +50,8 @@ module chb_formal_voq
     .adm_req_i       (adm_req_i),
     .adm_rsp_valid_o (adm_rsp_valid),
     .adm_rsp_ok_o    (adm_rsp_ok),
+    .adm_ret_valid_i (1'b0),
+    .adm_ret_i       ('0),
     .cell_valid_i    (cell_valid_i),
     .cell_ready_o    (cell_ready_o),
     .cell_i          (icell),
