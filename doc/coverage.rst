@@ -53,14 +53,10 @@ No exclusions are listed.
 Results
 -------
 
-The figures below were measured on the RTL before the hashed resequencer, the split
-request and credit unit and the dequeue tokens were merged. ``make test`` did not finish
-in the time available on a machine shared with other jobs, so the Verilator runs of every
-test folder but ``voq_mgr`` were run by hand with the binaries that ``make test`` had
-built and the same seeds and arguments, and ``dv/coverage/report.sh`` merged them (148
-runs). The VOQ manager's own runs are missing, and its RTL is counted through the proof
-harness runs of ``dv/unit/props`` only. The figures are to be measured again by
-``make coverage`` on the current RTL.
+The figures below come from the Verilator runs of one run of ``make test`` on the merged
+RTL of this landing (203 runs with data), before the VOQ manager's proof harness tied off
+the return input and before the round-robin pointer per link of the spray scheduler.
+``dv/coverage/report.sh`` merged them as ``make coverage`` does.
 
 .. list-table::
    :header-rows: 1
@@ -71,29 +67,26 @@ harness runs of ``dv/unit/props`` only. The figures are to be measured again by
      - target
      - measured by
    * - lines (Verilator line points)
-     - 97.9% (2,101 of 2,147)
+     - 98.8% (2,313 of 2,340)
      - 90%
-     - ``dv/coverage/report.sh`` as in ``make coverage``, runs above
+     - ``make coverage`` after ``make test``
    * - branches
-     - 89.9% (6,078 of 6,759)
+     - 92.0% (12,855 of 13,980)
      - 90%
      - same
    * - cover points hit
-     - 36 of 49
-     - 49
+     - 46 of 52
+     - 52
      - same
    * - RTL files with no test
-     - ``chb_fabric_adapter.sv``, ``chb_rst_sync.sv``
+     - none
      - none
      - same
 
-The files with the lowest branch figures were ``chb_req_credit.sv`` (72.1%),
-``chb_seg_request.sv`` (75.8%), ``chb_voq_admit.sv`` (81.4%) and ``chb_seg_parse.sv``
-(85.3%). The cover points not hit were ``c_strict_grant``, ``c_full_cell``,
-``c_demote``, ``c_grant_cancel``, ``c_spare_sets_next``, ``c_five_results``,
-``c_dep_takes_flush``, ``c_both_lanes_same_voq``, ``c_both_lanes_same_class``,
-``c_lane1_drop_after_lane0``, ``c_return_frees_entry``, ``c_sw_two_waiting`` and
-``c_enq_drop``. Six of them belong to the VOQ manager, whose own runs are missing.
+The cover points not hit were ``c_dep_takes_flush`` (``chb_credit_lane``),
+``c_full_cell`` (``chb_ctrl_rx``), ``c_spare_sets_next`` (``chb_reasm_queues``),
+``c_five_results`` (``chb_reasm_rebuild``), ``c_sw_two_waiting`` (``chb_voq_flush``) and
+``c_enq_drop`` (``chb_voq_mgr``).
 
 What was not run
 ----------------

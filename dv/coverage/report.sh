@@ -60,9 +60,17 @@ declared=$(grep -c '^ *`CHB_COVER(' rtl/*.sv | awk -F: '{n += $2} END {print n}'
 # An RTL module that no test folder with data compiles has no coverage at all. A module
 # that is compiled but holds only instances has no points, and is not listed.
 : >"$out/unmeasured.txt"
+# A list may name further lists with -f, which are followed.
+expand() {
+  local list
+  for list in "$@"; do
+    echo "$list"
+    expand $(sed -n 's/^-f *//p' "$list")
+  done
+}
 lists=$(for data_file in "${data[@]}"; do
   name=$(basename "$(dirname "$data_file")")
-  find dv -path "*/$name/$name.f"
+  expand $(find dv -path "*/$name/$name.f")
 done | sort -u)
 for file in $(grep -l '^module ' rtl/*.sv); do
   grep -qx "$file" $lists || echo "$file" >>"$out/unmeasured.txt"
