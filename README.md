@@ -101,6 +101,9 @@ The top-level targets (400 Gb/s at zero loss, the 3 us delay target and recovery
 | start of a 1,500-byte packet in to first cell on a link, empty system, credit held | 23 to 39 cycles (8 packets) | 48 | `make test TESTS=dv/sys_ci` (`latency`, both simulators) |
 | last cell in on a link to end of packet out, same packets | 40 cycles | 64 plus the plane skew (0) | same |
 | one flow, 1,500-byte packets, 8 planes | 400.2 Gb/s delivered of 400 offered, no loss | 400 Gb/s | same (`single`) |
+| RTL line coverage, Verilator runs of `make test` | 98.8 % | 90 % | `make coverage` |
+| RTL branch coverage, same runs | 92.0 % | 90 % | same |
+| mutants killed | 22 of 30 | 30, at most 2 waived | `make mutants` |
 | credit message model | 1,079,720 states, no error | | `make model` |
 | resequencer pipeline model | 1,149,713 states, no error | | `make model` |
 | resequencer, in-order and swapped-pair arrivals and releases | 1.000 per cycle | 1 per cycle (burst) | `make test TESTS=dv/unit/reseq` (`tput`) |
