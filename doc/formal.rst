@@ -120,7 +120,9 @@ the merge.
 
 After these runs the spray scheduler took a round-robin pointer per link and class,
 which removes the pattern of case F2 (``spray:pinned_wait`` in ``dv/unit/spray`` checks it).
-The progress proof has not been run on that change.
+On that change ``spray_balance-bmc``, ``spray_balance-cover`` and ``spray_progress-cover``
+pass, and ``spray_progress-prove`` still fails (125 s). Its new counterexample has not been
+analysed.
 
 A last run of ``make formal`` with two proofs at a time, on the merged RTL just before
 that change and on a shared machine, gave PASS for ``reseq-bmc`` (45 s), ``voq-bmc``
