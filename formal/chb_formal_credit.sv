@@ -6,15 +6,11 @@ module chb_formal_credit
   input logic rst_ni,
   input glb_cfg_t glb_i,
   input ctrl_cfg_t cfg_i,
-  input spray_cfg_t spray_cfg_i,
-  input logic [NumPlanes-1:0] spray_mask_i,
-  input logic [NumAdapters-1:0][NumPlanes-1:0] reach_i,
-  input logic [NumPlanes-1:0][NumClasses-1:0] xoff_i,
-  input logic [NumPlanes-1:0] tx_ready_i,
+  input logic deq_valid_i,  // a scheduler dequeues in this slot
+  input logic [VoqW-1:0] deq_voq_i,
   input logic enq_valid_i,  // a cell joins a VOQ in this slot
   input logic [VoqW-1:0] enq_voq_i,
   input logic [7:0] enq_charge_i,
-  input logic [7:0] next_charge_i,  // charge of the cell behind a departing head
   input logic flush_valid_i,  // the VOQ manager chooses a flush in this slot
   input logic [VoqW-1:0] flush_voq_i,
   input logic grant_valid_i,
@@ -22,12 +18,11 @@ module chb_formal_credit
   input logic rpt_rd_valid_i,
   input logic [AdapterW-1:0] rpt_rd_dest_i,
   input logic [1:0][VoqW-1:0] flows_i,  // the VOQs that carry traffic, held after reset
-  output logic enq_allowed_o,  // for a testbench: the choices legal now
+  output logic deq_allowed_o,  // for a testbench: the choices legal now
+  output logic enq_allowed_o,
   output logic flush_allowed_o,
   output logic grant_allowed_o,
-  output logic rd_allowed_o,
-  output logic [7:0] next_low_o,  // range for next_charge_i
-  output logic [7:0] next_high_o
+  output logic rd_allowed_o
 );
 
   localparam int unsigned NumFlows = NumVoqs;
@@ -37,7 +32,7 @@ module chb_formal_credit
   localparam int unsigned FlushSteps = 8;  // flush choice to its notice
 
   // SLOT TIMING
-  // Slots start in the cycle the spray scheduler dequeues, as in the VOQ manager.
+  // Slots start in the cycle the scheduler dequeues, as in the VOQ manager.
   logic phase_q;
   logic slot_start;
 
@@ -48,9 +43,8 @@ module chb_formal_credit
 
   assign slot_start = !phase_q;
 
-  // The VOQ manager takes no cell and sends no update during its init walk. Only the
-  // spray scheduler's threshold RAMs need the wait, and the proof cuts them out, so the
-  // proof lets traffic start at once.
+  // The VOQ manager takes no cell and sends no update during its init walk. The unit does
+  // not need the wait, so the proof lets traffic start at once.
   logic init_done;
 
 `ifdef FORMAL
@@ -67,13 +61,15 @@ module chb_formal_credit
 `endif
 
   // VOQ MODEL
-  // Cells, bytes and head charge per VOQ. A departing head reveals the charge of the cell
-  // behind it, chosen so that some sequence of charges still fits the VOQ.
+  // Cells, bytes and head charge per VOQ, and the charge of every queued cell of the two
+  // traffic VOQs in queue order. The unit issues tokens against the cells it has seen, so
+  // a cell keeps its charge from enqueue to departure.
   logic [NumFlows-1:0][CellsW-1:0] cells_q;
   logic [NumFlows-1:0][23:0] backlog_q;
   logic [NumFlows-1:0][7:0] head_q;
+  logic [1:0][MaxCells-1:0][7:0] charges_q;
 
-  logic deq_valid;  // from the spray scheduler
+  logic deq_valid;
   logic [VoqW-1:0] deq_voq;
 
   // Flush in progress: dequeues of its VOQ get no answer until the notice, and the
@@ -99,15 +95,13 @@ module chb_formal_credit
   logic [7:0] s1_enq_charge_q;
   logic deq_ok;
   logic [CellsW-1:0] left;
-  logic [23:0] left_bytes;
-  logic [23:0] spread;
+  logic deq_lane;
+  logic enq_lane;
 
   assign deq_ok = !slot_start && s1_deq_q && cells_q[s1_deq_voq_q] != '0;
   assign left = cells_q[s1_deq_voq_q] - 1'b1;
-  assign left_bytes = backlog_q[s1_deq_voq_q] - 24'(head_q[s1_deq_voq_q]);
-  assign spread = 24'(MaxCharge) * 24'(left - 1'b1);
-  assign next_low_o = (left_bytes > spread) ? 8'(left_bytes - spread) : '0;
-  assign next_high_o = (left_bytes < 24'(MaxCharge)) ? 8'(left_bytes) : 8'(MaxCharge);
+  assign deq_lane = s1_deq_voq_q != flows_i[0];
+  assign enq_lane = s1_enq_voq_q != flows_i[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -128,19 +122,22 @@ module chb_formal_credit
   logic [NumFlows-1:0][CellsW-1:0] cells_d;
   logic [NumFlows-1:0][23:0] backlog_d;
   logic [NumFlows-1:0][7:0] head_d;
+  logic [1:0][MaxCells-1:0][7:0] charges_d;
 
   always_comb begin
     cells_d = cells_q;
     backlog_d = backlog_q;
     head_d = head_q;
+    charges_d = charges_q;
     if (deq_ok) begin
       cells_d[s1_deq_voq_q] = left;
-      backlog_d[s1_deq_voq_q] = left_bytes;
-      head_d[s1_deq_voq_q] = (left == '0) ? '0 : (left == CellsW'(1)) ? 8'(left_bytes)
-                                                                      : next_charge_i;
+      backlog_d[s1_deq_voq_q] = backlog_q[s1_deq_voq_q] - 24'(head_q[s1_deq_voq_q]);
+      head_d[s1_deq_voq_q] = (left == '0) ? '0 : charges_q[deq_lane][1];
+      for (int k = 0; k < MaxCells - 1; k++) charges_d[deq_lane][k] = charges_q[deq_lane][k+1];
     end
     if (!slot_start && s1_enq_q) begin
       if (cells_d[s1_enq_voq_q] == '0) head_d[s1_enq_voq_q] = s1_enq_charge_q;
+      charges_d[enq_lane][cells_d[s1_enq_voq_q]] = s1_enq_charge_q;
       cells_d[s1_enq_voq_q] = cells_d[s1_enq_voq_q] + 1'b1;
       backlog_d[s1_enq_voq_q] = backlog_d[s1_enq_voq_q] + 24'(s1_enq_charge_q);
     end
@@ -156,10 +153,12 @@ module chb_formal_credit
       cells_q <= '0;
       backlog_q <= '0;
       head_q <= '0;
+      charges_q <= '0;
     end else begin
       cells_q <= cells_d;
       backlog_q <= backlog_d;
       head_q <= head_d;
+      charges_q <= charges_d;
     end
   end
 
@@ -199,7 +198,7 @@ module chb_formal_credit
     voq_upd.head_charge = head_q[upd_voq];
   end
 
-  // Answers to the spray scheduler, DeqLatency cycles after each dequeue that found a cell
+  // Answers to the scheduler, DeqLatency cycles after each dequeue that found a cell
   logic [DeqLatency:4] rsp_valid_q;
   logic [DeqLatency:4][VoqW-1:0] rsp_voq_q;
   logic [DeqLatency:4][7:0] rsp_charge_q;
@@ -265,8 +264,6 @@ module chb_formal_credit
   ctrl_msg_t rpt_msg;
   logic grant_stale;
   logic grant_over_cap;
-  logic [NumPlanes-1:0] tx_valid;
-  txcell_t tx_cell;
 
   // Built as the top level builds it
   chb_req_credit #(
@@ -302,34 +299,33 @@ module chb_formal_credit
     .grant_over_cap_o (grant_over_cap)
   );
 
-  // The spray scheduler is the source of departures. Its own rule for choosing a flow
-  // again while earlier choices are in flight is part of what is checked here.
-  chb_spray u_spray (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .cfg_i          (spray_cfg_i),
-    .self_id_i      (8'd1),
-    .voq_upd_valid_i(voq_upd_valid),
-    .voq_upd_i      (voq_upd),
-    .elig_valid_i   (elig_valid),
-    .elig_i         (elig),
-    .flush_valid_i  (notice),
-    .flush_voq_i    (flush_voq_q),
-    .spray_mask_i   (spray_mask_i),
-    .reach_i        (reach_i),
-    .xoff_i         (xoff_i),
-    .deq_valid_o    (deq_valid),
-    .deq_voq_o      (deq_voq),
-    .deq_rsp_valid_i(rsp_valid_q[DeqLatency]),
-    .deq_rsp_i      (deq_rsp),
-    .dep_valid_o    (dep_valid),
-    .dep_o          (dep),
-    .stamp_valid_i  (stamp_valid),
-    .stamp_i        (stamp),
-    .tx_valid_o     (tx_valid),
-    .tx_cell_o      (tx_cell),
-    .tx_ready_i     (tx_ready_i)
-  );
+  // SCHEDULER MODEL
+  // Any scheduler that keeps the unit's token rule: one dequeue a slot, each against a
+  // token, and its tokens dropped at the flush notice. The departure is the answer of the
+  // VOQ manager, as the spray scheduler passes it on. So the proof holds for every order
+  // and timing of decisions the spray scheduler may take.
+  logic [NumVoqs-1:0][DeqTokenW-1:0] tokens_q;
+
+  assign deq_valid = deq_valid_i;
+  assign deq_voq = deq_voq_i;
+  assign deq_allowed_o = slot_start && tokens_q[deq_voq_i] != '0;
+  assign dep_valid = rsp_valid_q[DeqLatency];
+  assign dep.voq = deq_rsp.voq;
+  assign dep.charge = deq_rsp.meta.charge;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tokens_q <= '0;
+    else begin
+      for (int v = 0; v < NumVoqs; v++) begin
+        logic [DeqTokenW-1:0] count;
+        count = tokens_q[v];
+        if (elig_valid && elig.voq == VoqW'(v)) count = count + DeqTokenW'(elig.tokens);
+        if (deq_valid_i && deq_voq_i == VoqW'(v)) count = count - 1'b1;
+        if (notice && flush_voq_q == VoqW'(v)) count = '0;
+        tokens_q[v] <= count;
+      end
+    end
+  end
 
   // CONTROL-CELL ENGINE MODEL
   // One report read at a time, from the read until its last message, and no grants in
@@ -370,8 +366,8 @@ module chb_formal_credit
       !grant_body.sync && grant_body.reserved == '0;
 
   // PROPERTIES
-  // The credit a departure meets in the unit covers its charge, and the spray scheduler
-  // dequeues only VOQs that hold a cell.
+  // The credit a departure meets in the unit covers its charge, and a dequeue against a
+  // token finds a cell.
   logic credit_covers;
   logic deq_found;
 
@@ -383,30 +379,27 @@ module chb_formal_credit
   logic first_q = 1'b1;
   glb_cfg_t glb_q;
   ctrl_cfg_t cfg_q;
-  spray_cfg_t spray_cfg_q;
   logic [1:0][VoqW-1:0] flows_q;
 
   always_ff @(posedge clk_i) begin
     first_q <= 1'b0;
     glb_q <= glb_i;
     cfg_q <= cfg_i;
-    spray_cfg_q <= spray_cfg_i;
     flows_q <= flows_i;
   end
 
   always_comb begin
     if (first_q) assume (!rst_ni);
     if (!first_q) begin
-      assume (glb_i == glb_q && cfg_i == cfg_q && spray_cfg_i == spray_cfg_q);
+      assume (glb_i == glb_q && cfg_i == cfg_q);
       assume (flows_i == flows_q);
     end
     if (rst_ni) begin
+      if (deq_valid_i) assume (deq_allowed_o);
       if (enq_valid_i) assume (enq_allowed_o);
       if (flush_valid_i) assume (flush_allowed_o);
       if (grant_valid_i) assume (grant_allowed_o);
       if (rpt_rd_valid_i) assume (rd_allowed_o);
-      if (deq_ok && left >= CellsW'(2)) assume (next_charge_i >= next_low_o &&
-                                                next_charge_i <= next_high_o);
     end
   end
 
@@ -419,13 +412,15 @@ module chb_formal_credit
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      c_report : cover (rpt_msg_valid && rpt_msg.mtype == MsgReport);
+      c_report : cover (u_credit.o2_valid && u_credit.o2_op == chb_credit_pkg::OpReport);
       c_flush : cover (notice && cells_q[flush_voq_q] == '0 && credit_idle[flush_voq_q]);
     end
   end
 `else
   a_cfg_held : assume property (@(posedge clk_i) disable iff (!rst_ni)
-      $stable(glb_i) && $stable(cfg_i) && $stable(spray_cfg_i) && $stable(flows_i));
+      $stable(glb_i) && $stable(cfg_i) && $stable(flows_i));
+  a_deq_legal : assume property (@(posedge clk_i) disable iff (!rst_ni)
+      deq_valid_i |-> deq_allowed_o);
   a_enq_legal : assume property (@(posedge clk_i) disable iff (!rst_ni)
       enq_valid_i |-> enq_allowed_o);
   a_flush_legal : assume property (@(posedge clk_i) disable iff (!rst_ni)
@@ -434,9 +429,6 @@ module chb_formal_credit
       grant_valid_i |-> grant_allowed_o);
   a_read_legal : assume property (@(posedge clk_i) disable iff (!rst_ni)
       rpt_rd_valid_i |-> rd_allowed_o);
-  a_next_fits : assume property (@(posedge clk_i) disable iff (!rst_ni)
-      deq_ok && left >= CellsW'(2) |-> next_charge_i >= next_low_o &&
-      next_charge_i <= next_high_o);
 
   a_credit_covers : assert property (@(posedge clk_i) disable iff (!rst_ni)
       dep_valid |-> ##1 u_credit.u_lane.cred_fwd.credit >= 24'(u_credit.u_lane.o1_charge));

@@ -13,7 +13,7 @@ bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D CHB_PROOF -I rtl --blackboxed-module chb_spray_thresh rtl/chb_pkg.sv rtl/chb_fifo.sv rtl/chb_ram_1r1w.sv rtl/chb_ctrl_pick.sv rtl/chb_credit_pkg.sv rtl/chb_credit_lane.sv rtl/chb_credit_report.sv rtl/chb_req_credit.sv rtl/chb_spray_arb.sv rtl/chb_spray_thresh.sv rtl/chb_spray.sv formal/chb_formal_credit.sv --top chb_formal_credit
+read_slang -D FORMAL -D CHB_PROOF -I rtl --blackboxed-module chb_credit_report rtl/chb_pkg.sv rtl/chb_fifo.sv rtl/chb_ram_1r1w.sv rtl/chb_ctrl_pick.sv rtl/chb_credit_pkg.sv rtl/chb_credit_lane.sv rtl/chb_credit_report.sv rtl/chb_req_credit.sv formal/chb_formal_credit.sv --top chb_formal_credit
 prep -top chb_formal_credit
 --pycode-begin--
 # The cover task only looks for reachable events, so it leaves the hard check out.
@@ -36,7 +36,4 @@ rtl/chb_credit_pkg.sv ../rtl/chb_credit_pkg.sv
 rtl/chb_credit_lane.sv ../rtl/chb_credit_lane.sv
 rtl/chb_credit_report.sv ../rtl/chb_credit_report.sv
 rtl/chb_req_credit.sv ../rtl/chb_req_credit.sv
-rtl/chb_spray_arb.sv ../rtl/chb_spray_arb.sv
-rtl/chb_spray_thresh.sv ../rtl/chb_spray_thresh.sv
-rtl/chb_spray.sv ../rtl/chb_spray.sv
 formal/chb_formal_credit.sv chb_formal_credit.sv

@@ -364,12 +364,12 @@ module tb_props;
   logic crd_rst_n;
   glb_cfg_t crd_glb;
   ctrl_cfg_t crd_cfg;
-  spray_in_t crd_spray;
-  logic [NumPlanes-1:0] crd_tx_ready;
+  logic crd_deq_valid;
+  logic [VoqW-1:0] crd_deq_voq;
+  logic crd_deq_allowed;
   logic crd_enq_valid;
   logic [VoqW-1:0] crd_enq_voq;
   logic [7:0] crd_enq_charge;
-  logic [7:0] crd_next_charge;
   logic crd_flush_valid;
   logic [VoqW-1:0] crd_flush_voq;
   logic crd_grant_valid;
@@ -380,8 +380,6 @@ module tb_props;
   logic crd_flush_allowed;
   logic crd_grant_allowed;
   logic crd_rd_allowed;
-  logic [7:0] crd_next_low;
-  logic [7:0] crd_next_high;
   logic [1:0][VoqW-1:0] crd_flows;
 
   chb_formal_credit u_credit (
@@ -389,15 +387,11 @@ module tb_props;
     .rst_ni         (crd_rst_n),
     .glb_i          (crd_glb),
     .cfg_i          (crd_cfg),
-    .spray_cfg_i    (crd_spray.cfg),
-    .spray_mask_i   (crd_spray.spray_mask),
-    .reach_i        (crd_spray.reach),
-    .xoff_i         (crd_spray.xoff),
-    .tx_ready_i     (crd_tx_ready),
+    .deq_valid_i    (crd_deq_valid),
+    .deq_voq_i      (crd_deq_voq),
     .enq_valid_i    (crd_enq_valid),
     .enq_voq_i      (crd_enq_voq),
     .enq_charge_i   (crd_enq_charge),
-    .next_charge_i  (crd_next_charge),
     .flush_valid_i  (crd_flush_valid),
     .flush_voq_i    (crd_flush_voq),
     .grant_valid_i  (crd_grant_valid),
@@ -405,33 +399,29 @@ module tb_props;
     .rpt_rd_valid_i (crd_rd_valid),
     .rpt_rd_dest_i  (crd_rd_dest),
     .flows_i        (crd_flows),
+    .deq_allowed_o  (crd_deq_allowed),
     .enq_allowed_o  (crd_enq_allowed),
     .flush_allowed_o(crd_flush_allowed),
     .grant_allowed_o(crd_grant_allowed),
-    .rd_allowed_o   (crd_rd_allowed),
-    .next_low_o     (crd_next_low),
-    .next_high_o    (crd_next_high)
+    .rd_allowed_o   (crd_rd_allowed)
   );
 
-  links_t crd_links;
   logic [15:0] crd_grant_cum[NumVoqs];
 
   task automatic credit_reset();
     crd_glb <= '{enable: 1'b1, adapter_count: 9'(NumAdapters)};
     crd_cfg <= '{hold: 8'd4, refresh: 16'd300, report_gap: 8'd2, grant_cap: 8'd8};
-    crd_spray <= spray_idle();
-    crd_tx_ready <= '1;
+    crd_deq_valid <= 1'b0;
+    crd_deq_voq <= '0;
     crd_enq_valid <= 1'b0;
     crd_enq_voq <= '0;
     crd_enq_charge <= '0;
-    crd_next_charge <= '0;
     crd_flush_valid <= 1'b0;
     crd_flush_voq <= '0;
     crd_grant_valid <= 1'b0;
     crd_grant <= '0;
     crd_rd_valid <= 1'b0;
     crd_rd_dest <= '0;
-    links_reset(crd_links);
     for (int v = 0; v < NumVoqs; v++) crd_grant_cum[v] = '0;
   endtask
 
@@ -439,15 +429,9 @@ module tb_props;
   task automatic credit_drive();
     ctrl_msg_t m;
     grant_body_t g;
-    spray_in_t n;
     int v;
-    n = spray_step(crd_spray, -1);
-    crd_spray <= '{cfg: n.cfg, self_id: n.self_id, voq_upd_valid: 1'b0, voq_upd: '0,
-                   elig_valid: 1'b0, elig: '0, flush_valid: 1'b0, flush_voq: '0,
-                   spray_mask: n.spray_mask, reach: n.reach, xoff: n.xoff, charge: '0,
-                   stamp_seq: '0};
-    crd_tx_ready <= links_step(crd_links, u_credit.tx_valid);
     #1;
+    crd_deq_voq = crd_flows[$urandom_range(1)];
     crd_enq_voq = crd_flows[$urandom_range(1)];
     crd_enq_charge = chance(10) ? 8'd0 : 8'($urandom_range(1, PayloadBytes));
     crd_flush_voq = crd_flows[$urandom_range(1)];
@@ -462,7 +446,7 @@ module tb_props;
     m.body = 113'(g);
     crd_grant = m;
     #1;
-    crd_next_charge = 8'($urandom_range(int'(crd_next_high), int'(crd_next_low)));
+    crd_deq_valid = crd_deq_allowed && chance(70);
     crd_enq_valid = crd_enq_allowed && chance(60);
     crd_flush_valid = crd_flush_allowed && $urandom_range(999) < 10;
     crd_grant_valid = crd_grant_allowed && chance(15);
