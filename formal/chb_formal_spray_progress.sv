@@ -157,11 +157,13 @@ module chb_formal_spray_progress
 
   // Strict priority and the threshold preference may hold the flow back without limit. A flush
   // notice kills the decisions of its flow for three cycles, and a killed decision leaves its
-  // link slot unused, so any flush notice restarts the count.
+  // link slot unused, so any flush notice restarts the count. A flow of a higher class
+  // competes while it holds a token, whatever its last VOQ update showed, because the
+  // scheduler requests on tokens alone.
   always_comb begin
     higher_busy = 1'b0;
     for (int f = 0; f < NumFlows; f++) begin
-      if (ClassW'(f % NumClasses) < cls && nonempty_q[f] && credited_q[f]) higher_busy = 1'b1;
+      if (ClassW'(f % NumClasses) < cls && credited_q[f]) higher_busy = 1'b1;
     end
   end
 
