@@ -1070,6 +1070,11 @@ module tb_ctrl;
       ctrl_dup   = 20;
       data_loss  = 5;
       source_cap = 1;
+    end else if (test == "strict") begin
+      // The top class and class 1 go before the classes shared by weight.
+      ecs_cfg.class_strict = '0;
+      ecs_cfg.class_strict[NumClasses-1] = 1'b1;
+      ecs_cfg.class_strict[1] = 1'b1;
     end else if (test == "forged") begin
       ctrl_dup   = 30;
       source_cap = 2;
