@@ -96,6 +96,8 @@ module tb_reasm;
   int cfg_late_pct;
   int cfg_dup_pct;
   int cfg_link_mode;  // 0 random valid, 1 one cell per 16 cycles a link, 2 back to back
+  int cfg_link_base;  // cells use links base to base + count - 1
+  int cfg_link_count;
   int cfg_link_pct;
   int cfg_arr_ready_pct;
   int cfg_rsq_idle_pct;
@@ -221,7 +223,7 @@ module tb_reasm;
     f_cls.push_back(cls);
     f_cur.push_back(-1);
     f_used.push_back(0);
-    f_plane.push_back($urandom_range(Links - 1));
+    f_plane.push_back(cfg_link_base + $urandom_range(cfg_link_count - 1));
     f_count.push_back(0);
     f_next.push_back(0);
     f_credit.push_back($urandom());
@@ -255,7 +257,7 @@ module tb_reasm;
     c.index = f_count[f];
     f_count[f]++;
     c.plane = f_plane[f];
-    f_plane[f] = (f_plane[f] + 1) % Links;
+    f_plane[f] = cfg_link_base + (f_plane[f] + 1 - cfg_link_base) % cfg_link_count;
     c.first_offset = OffsetNone;
     c.cont_bytes = 0;
     c.cont_pkt = cont_pkt;
@@ -508,6 +510,23 @@ module tb_reasm;
           link_inst[l] = link_q[l].pop_front();
           cell_in[l] <= make_rxcell(cells[inst_cell[link_inst[l]]]);
           cell_valid[l] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ROUND ROBIN OVER THE LINKS
+  // A cell offered on a link is taken before the writer takes a cell from every other link.
+  int passed_over[Links];
+
+  always @(posedge clk_i) begin
+    for (int l = 0; l < Links; l++) begin
+      if (!rst_ni || !cell_valid[l] || cell_ready[l]) begin
+        passed_over[l] = 0;
+      end else if ((cell_valid & cell_ready) != '0) begin
+        passed_over[l]++;
+        if (passed_over[l] > Links - 1) begin
+          fail($sformatf("link %0d passed over by %0d cells of other links", l, passed_over[l]));
         end
       end
     end
@@ -1089,6 +1108,8 @@ module tb_reasm;
     cfg_late_pct = 0;
     cfg_dup_pct = 0;
     cfg_link_mode = 0;
+    cfg_link_base = 0;
+    cfg_link_count = Links;
     cfg_link_pct = 40;
     cfg_arr_ready_pct = 80;
     cfg_rsq_idle_pct = 20;
@@ -1486,6 +1507,19 @@ module tb_reasm;
         cfg_packets = 350;
         run_deep_queues("queues", 5);
         if (cov_deep_packets < 5000) fail("queues: the queues never got deep");
+      end
+      "two_links": begin
+        // Two neighbouring links offer cells back to back, so each pick is between them.
+        cfg_link_mode = 2;
+        cfg_link_base = 2;
+        cfg_link_count = 2;
+        cfg_flows = 4;
+        cfg_packets = 200;
+        cfg_arr_ready_pct = 100;
+        cfg_rsq_idle_pct = 0;
+        cfg_req_pct = 100;
+        cfg_chunk_pct = 100;
+        run_traffic("two_links");
       end
       "latency": run_latency();
       default:   $fatal(1, "unknown test %s", test_name);
