@@ -128,16 +128,46 @@ alone.
 
 The last run of the whole table, made row by row on the current table with the
 script of ``make mutants`` on a machine shared with other jobs, killed 22 of the 30
-rows. Eight survive and are listed in the README's known issues: row 11
-(``chb_reasm_writer.sv``, the link pick's round-robin pointer set to the grant less one,
-which lets one busy link starve the busy link just above it, and no test keeps two
-receive buffers busy long enough to see it), rows 17 and 18 (``chb_egress_credit.sv``
-and ``chb_ctrl_grant_sched.sv``, against ``dv/unit/ctrl``), rows 19 and 20
-(``chb_voq_mgr.sv``, against ``dv/unit/voq_mgr``), row 27 (``chb_seg_pool.sv``), row 31
-(``chb_seg_crc.sv``, a loop bound one bit past the payload, which may be equivalent) and
-row 32 (``chb_seg_parse.sv``).
-None of them has been analysed or proved equivalent yet, and no row is waived. Each
-needs a new test or an equivalence proof.
+rows. Of the eight survivors, five have since been dealt with, each run alone with
+``mutants.py run --ids N`` after the change:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - row
+     - fault
+     - outcome
+   * - 11
+     - ``chb_reasm_writer.sv``, the link pick's round-robin pointer set to the grant less
+       one
+     - killed by ``reasm:basic``. Every reassembler run now checks that a cell offered on
+       a link is taken before the writer takes one from every other link, and
+       ``reasm:two_links`` offers cells back to back on two neighbouring links, where the
+       fault starves one of them.
+   * - 17
+     - ``chb_egress_credit.sv``, reset value of ``m2_bad`` set
+     - waived in ``dv/mutants/waived``. The register is loaded at every clock out of
+       reset, and its only reader is qualified by ``m2_valid``, which resets low and is
+       loaded in the same clock.
+   * - 18
+     - ``chb_ctrl_grant_sched.sv``, the strict class search never finds a class
+     - killed by ``ctrl:strict``, the first run with strict classes
+   * - 19
+     - ``chb_voq_mgr.sv``, reset value of ``upd_enq_q`` set
+     - waived, for the same reason as row 17 (its reader is qualified by
+       ``upd_valid_q``)
+   * - 20
+     - ``chb_voq_mgr.sv``, default of ``link_wr`` set
+     - shown equivalent. Every path of the block below the default assigns ``link_wr``.
+
+A row listed in ``dv/mutants/equivalent`` is not simulated. ``make mutants`` instead
+reads the product and the mutant at the proof sizes with Yosys, matches them by name
+and proves every matched signal equal by induction (``equiv_simple``, ``equiv_induct``),
+and the row fails unless that passes. The check keeps registers apart by their reset
+values, so it cannot show rows 17 and 19, which differ only in a reset value, and those
+two are waived with their reasons. Rows 27, 31 and 32, in segmenter files that are being
+rewritten, still survive and are listed in the README's known issues.
 
 Three rows left the table when the VOQ admission and egress credit changes took their
 lines out (4, 22 and 24), and rows 31 to 33 were drawn. Two more left with the credit

@@ -8,7 +8,9 @@ a diff from the revision the table refers to (--since) shows the line unchanged 
 place, or without --since, when its text is on exactly one other line of its file.
 run: applies each row to a copy of rtl/, builds the row's unit test in Verilator and runs
 its runs until one fails. A failing run kills the mutant. A build error or a run that
-reaches the wall-clock limit is not a kill, and the target fails on either.
+reaches the wall-clock limit is not a kill, and the target fails on either. A row listed
+in the file equivalent is instead checked for equivalence with the product by Yosys, at
+the proof sizes, and fails unless the check passes.
 """
 import argparse
 import concurrent.futures
@@ -23,6 +25,7 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVED = os.path.join(ROOT, "dv", "mutants", "waived")
+EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent")
 FIELDS = ["id", "file", "line", "old", "new", "test"]
 NOTE = ("# Deliberate test faults. Each row is planted in a copy of rtl/ by mutants.py "
         "and never in the product.")
@@ -143,6 +146,46 @@ def read_waived():
     return waived
 
 
+def read_equivalent():
+    # id, module that holds the row, reason
+    rows = {}
+    if os.path.exists(EQUIVALENT):
+        with open(EQUIVALENT) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    key, module, _ = line.rstrip("\n").split("\t", 2)
+                    rows[key] = module
+    return rows
+
+
+def equivalence(work, module):
+    # Matches the two designs by name, then proves every matched signal equal by induction.
+    # Registers keep their names, so a mutant that changes only logic between them is shown
+    # equivalent, and one that changes what a register holds is not.
+    work = os.path.abspath(work)
+    files = [line.strip() for line in open(os.path.join(ROOT, "rtl", "chb_rtl.f"))
+             if line.strip()]
+    gate = [os.path.join(work, f) for f in files]
+    gold = [os.path.join(ROOT, f) for f in files]
+    read = "read_slang -D CHB_PROOF -I {inc} {files} --top {top}"
+    script = "\n".join([
+        read.format(inc=os.path.join(ROOT, "rtl"), files=" ".join(gold), top=module),
+        f"prep -top {module}", "flatten", f"rename {module} gold", "design -stash gold",
+        read.format(inc=os.path.join(work, "rtl"), files=" ".join(gate), top=module),
+        f"prep -top {module}", "flatten", f"rename {module} gate", "design -stash gate",
+        "design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+        "equiv_make gold gate equiv", "hierarchy -top equiv", "async2sync",
+        "equiv_simple", "equiv_induct", "equiv_status -assert", ""])
+    with open(os.path.join(work, "equiv.ys"), "w") as handle:
+        handle.write(script)
+    with open(os.path.join(work, "equiv.log"), "w") as log:
+        done = subprocess.run(["yosys", "-s", os.path.join(work, "equiv.ys")], stdout=log,
+                              stderr=log, cwd=work)
+    if done.returncode == 0:
+        return f"equivalent to the product ({module}, log in {work}/equiv.log)"
+    return f"not killed (equivalence of {module} not shown, log in {work}/equiv.log)"
+
+
 def known_issues():
     # Runs listed as known issues in the README fail on the product as well, so they
     # cannot kill a mutant.
@@ -234,7 +277,7 @@ def sim_runs(test):
     return [run for run in runs if f"{name}:{run[0]}" not in skip]
 
 
-def run_row(row, build, limit):
+def run_row(row, build, limit, equivalent=None):
     work = os.path.join(build, f"m{row['id']}")
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
@@ -247,6 +290,8 @@ def run_row(row, build, limit):
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
+    if equivalent:
+        return equivalence(work, equivalent)
 
     test = os.path.join(ROOT, row["test"])
     name = os.path.basename(row["test"])
@@ -289,14 +334,16 @@ def run(args):
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids.split(",")]
     waived = read_waived()
+    equivalent = read_equivalent()
     if len(waived) > 2:
         print(f"{len(waived)} rows waived, at most 2 may be")
         return 1
     limit = int(os.environ.get("RUN_LIMIT", "900"))
     known = known_issues()
-    killed = failed = listed = 0
+    killed = failed = listed = same = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_row, row, args.build, limit): row for row in rows}
+        futures = {pool.submit(run_row, row, args.build, limit, equivalent.get(row["id"])): row
+                   for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             result = future.result()
@@ -308,12 +355,15 @@ def run(args):
                   flush=True)
             if result.startswith("killed"):
                 killed += 1
+            elif result.startswith("equivalent"):
+                same += 1
             elif result == "survived, listed in the known issues":
                 listed += 1
             elif not result.startswith("survived, waived"):
                 failed += 1
-    print(f"mutants: {killed} killed, {failed} not killed, {listed} surviving as listed in "
-          f"the known issues, {len(rows) - killed - failed - listed} waived, of {len(rows)}")
+    waived_count = len(rows) - killed - same - failed - listed
+    print(f"mutants: {killed} killed, {same} shown equivalent, {failed} not killed, {listed} "
+          f"surviving as listed in the known issues, {waived_count} waived, of {len(rows)}")
     return 1 if failed else 0
 
 
