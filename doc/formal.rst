@@ -267,32 +267,38 @@ answered and every departure stamped.
 
 The proof failed (case F2) while the round-robin pointer of a class was shared by all
 links, so wins on other links could put ``f`` last at every decision of its own plane.
-The scheduler now keeps a pointer per link and class. The harness still reads the
-eligibility flags that the dequeue tokens replaced and does not elaborate, so the proof
-and its twin have not been run on the change.
+The scheduler now keeps a pointer per link and class. On that RTL abc pdr found a wait of
+74 cycles after 880 s (case F4), in which class 0 flows won three of the watched plane's
+decisions. They held tokens, but the harness took a higher class as competing only when
+its last VOQ update showed cells, and counted those cycles as waiting. The scheduler
+requests on tokens alone, so the harness was at fault and the RTL is not. The harness now
+takes a higher class as competing while it holds a token. On that harness abc pdr did not
+decide within 2,400 s (run alone with ``FORMAL_TIMEOUT=2400`` on a machine with a load
+average near 45), so the bound is still not proved. The simulation twin passes in both
+simulators (``props:spray_progress`` and ``props:spray_progress_s1``).
 
 Request and credit unit
 -----------------------
 
 The property is checked where a departure meets the unit's credit: in the stage that
 subtracts the charge, the credit read (with forwarding) is at least the charge. The
-harness also checks that the spray scheduler never dequeues a VOQ that holds no cell.
+harness also checks that a dequeue made against a token finds a cell.
 
-The departures come from the spray scheduler itself. The unit's note states two rules
-that it relies on and cannot check (a departure reaches it no later than the VOQ update
-that leaves the cell out, and a chosen VOQ is chosen again before its flags show the
-dequeue only while ``deep`` is set), and the second is the scheduler's in-flight rule,
-which has changed since. Taking the scheduler as the source of departures checks the
-rule as built, and keeps the proof right when it changes.
+The departures come from a model of the scheduler that keeps the unit's token rule and
+nothing more: at most one dequeue a slot, each of a VOQ for which it holds a token, with
+tokens counted from ``elig_o`` and dropped at the flush notice. Any order and timing of
+the spray scheduler's decisions is one of these, so the proof covers the scheduler as
+built and any change to it that keeps the rule. The spray scheduler's own
+``a_win_has_token`` checks the rule in every simulation. The departure is the VOQ
+manager's answer, passed on in the same cycle, as the spray scheduler does.
 
 The harness models the VOQ manager at its ports, slot by slot:
 
-* cells, bytes and head charge per VOQ. A dequeue that finds a cell reports its VOQ
-  update 3 cycles after the dequeue and the answer with the head charge 5 cycles after,
-  an enqueue alone reports in the next slot's first cycle, and an enqueue with a dequeue
-  of its VOQ in the same slot reports with the dequeue;
-* the charge behind a departing head is free, within the range that lets the remaining
-  bytes fit the remaining cells at 236 bytes each;
+* cells, bytes and head charge per VOQ, and for the two traffic VOQs the charge of every
+  queued cell in queue order. A dequeue that finds a cell reports its VOQ update 3 cycles
+  after the dequeue and the answer with the head charge 5 cycles after, an enqueue alone
+  reports in the next slot's first cycle, and an enqueue with a dequeue of its VOQ in the
+  same slot reports with the dequeue;
 * a flush chosen in slot ``f`` fences the VOQ's dequeues in slots ``f + 2`` to ``f + 8``,
   splices in slot ``f + 6`` (which takes no enqueue), and gives its notice and update in
   ``f + 8``.
@@ -303,16 +309,32 @@ cycles. Grants come in order, each 1 to 3 steps past the last one sent for its V
 without ``sync``. Lost, repeated and stale grants change no credit and are left out.
 Traffic, grants and flushes use two VOQs, free and held. Every VOQ has its own state and
 the two meet in every shared pipeline, so two cover one VOQ, two of one destination and
-two destinations. The link inputs of the scheduler are free and its threshold unit is
-cut. In the proof the VOQ manager's init walk is left out, because only the cut
-threshold RAMs need it.
+two destinations. In the proof the VOQ manager's init walk is left out, and the report
+builder (``chb_credit_report``) is cut, so the lane takes a report of any VOQ in any
+cycle the engine's read would let it. That covers every order in which reports can meet
+the other ops, and leaves out the message building, which does not touch credit. In the
+simulation the report builder is whole.
 
-The unit is built as the top level builds it. In the RTL of this run it takes each VOQ
-update as it comes, so an update can overtake the departure of its own dequeue, and the
-bounded proof fails in cycle 17 (case F1). After the split, the unit is built with
-``DepLag`` 2 as the top level now builds it, and the proof is undecided at step 20, the
-first step at which a departure reaches the check, after 900 s. The property is not
-established, and its simulation twin still fires the unit's own assertion.
+The unit is built as the top level builds it. In the RTL of the first run it took each
+VOQ update as it came, so an update could overtake the departure of its own dequeue, and
+the bounded proof failed in cycle 17 (case F1). After the split the unit is built with
+``DepLag`` 2. The harness then chose the charge of the cell behind a departing head
+freely, within the bytes left, and the simulation twin fired the unit's
+``a_credit_never_negative`` (case F3). That choice let bytes move from cells the unit had
+issued no token for to cells it had, which no VOQ does, so the harness was at fault and
+now keeps each cell's charge from enqueue to departure.
+
+On the corrected harness the simulation twin passes in both simulators (``props:credit``,
+and seeds 7 to 13 in Verilator by hand), with about 5,300 departures and 400 to 800
+reports in each run. The bounded proof is still undecided. By our count of the
+pipelines, a departure first reaches the check at step 16 (grant, enqueue, update after
+``DepLag``, token, dequeue and answer). abc bmc3 reached step 16 in 5 s and had not
+finished it after 5 minutes. Yices and Bitwuzla (smtbmc, at word level without
+``techmap``) stopped at the same step, also on trial copies with the unit's two
+background pickers cut and reset held off after the first cycle, the longest after 13
+minutes on that step. So the property is not established by the proof. It needs either an invariant that
+relates the credit in the lane's pipeline to the charges of the tokened cells, for an
+inductive proof, or a smaller arithmetic, which the proof build does not have.
 
 Cases found
 -----------
@@ -347,6 +369,25 @@ Cases found
        After the dequeue tokens landed the proof fails again: flow 1 (destination 0,
        class 1) waits from cycle 108 to 182 while the other seven flows are dequeued.
        That trace was not analysed further.
+   * - F3
+     - Credit harness, simulation twin, seed 7. VOQ 6 (destination 3, class 0) holds 313
+       bytes of credit and tokens for its 4 cells of 101, 74, 49 and 89 bytes. A cell of
+       52 bytes joins. After the 74 and 49-byte cells leave, the harness gives the head as
+       94 bytes and the cell behind it as 47.
+     - the head is the 89-byte cell, and its departure meets at least 89 bytes of credit
+     - the 94-byte head meets 89 bytes, and ``a_credit_never_negative`` fires near cycle
+       241. The harness is at fault, since the charges of queued cells cannot change.
+   * - F4
+     - Progress harness, on the round-robin pointer per link. Flow 1 (destination 0,
+       class 1) is queued and credited and only plane 3 is live to it from cycle 130.
+       Class 0 flows of destinations 1 and 2 hold tokens, but no VOQ update has shown
+       them queued.
+     - the flow is dequeued within 73 cycles, counting only cycles in which no higher
+       class competes
+     - the class 0 flows win link 3 in cycles 136, 184 and 200, and class 1 flows of
+       destinations 2 and 3 in cycles 152 and 168. The harness counted all 74 cycles as
+       waiting. The scheduler requests on tokens alone, so the harness is at fault and
+       now counts a higher class as competing while it holds a token.
 
 Simulation
 ----------
@@ -362,10 +403,17 @@ the init walk, and the threshold unit is whole.
 in a copy of its unit and checks in Verilator that the named property fires. All five
 are caught.
 
-Run ``spray_progress_s1`` fails in the event-driven simulator by case F2, with a wait of
-106 cycles, and passes in Verilator, whose random stimulus differs. Run ``credit`` fails
-in both simulators on the request and credit unit's own assertion
-``a_credit_never_negative``, as in case F1. Both are known issues in the README.
+Every run of ``dv/unit/props`` passes in both simulators on the current RTL and
+harnesses (``make test TESTS=dv/unit/props JOBS=1``, 16 runs). Run ``spray_progress_s1``
+failed in the event-driven simulator by case F2 before the round-robin pointer per link,
+and run ``credit`` fired ``a_credit_never_negative`` by case F3 before the harness kept
+each cell's charge.
+
+The planted fault of the credit harness now sets the need of the first token to zero in
+the credit lane, since the spray scheduler's flags that the old fault changed are gone.
+The faults of the resequencer and progress harnesses were moved to the current text of
+their RTL lines (the resequencer's advance of next expected, and the request mask of the
+spray scheduler). ``make props-faults`` was not run again after these changes.
 
 Running
 -------
@@ -383,8 +431,8 @@ What was not run
 * A proof that every stored cell of the hashed resequencer leaves within a bound.
 * Unbounded proofs of the resequencer and of plane balance after the merge.
 * An unbounded proof of the VOQ manager, which needs invariants over the link RAM.
-* An unbounded proof of the credit property. The bounded proof fails before it would
-  matter (case F1).
+* A decided proof of the credit property, bounded or unbounded. The bounded proof stops
+  at the first departure (step 16).
 * The progress bound is derived by hand for round robin per link, not proved, because
-  the proof fails on the shared pointer (case F2).
+  abc pdr did not decide it within 2,400 s.
 * ``make props-faults`` is not part of CI.
