@@ -117,6 +117,8 @@ module tb_reseq;
   longint last_progress;
   longint no_handle_losses;
   longint lost_cells;
+  int straddle_lost;  // cells lost on purpose around the wrap
+  bit wrap_sent;
   int resets_done;
   int waited_init;  // arrivals taken in the first cycle after init
   logic [31:0] driven_cum;
@@ -183,6 +185,15 @@ module tb_reseq;
     fabric_cell.cum = send_cum[c];
     send_seq[c] = seq_add(send_seq[c], 1);
     p = next_plane(c);
+    // The wrap run loses the last sequence number before the wrap and the first after it.
+    if (test_name == "wrap" && (fabric_cell.seq == SeqMod - 1 || (fabric_cell.seq == 0 && wrap_sent))) begin
+      wrap_sent = 1'b1;
+      straddle_lost++;
+      lost_cells++;
+      last_lost[c] = fabric_cell.seq;
+      lost_any[c] = 1'b1;
+      return;
+    end
     if (rnd(999) < loss_pm) begin
       lost_cells++;
       last_lost[c] = fabric_cell.seq;
@@ -820,6 +831,8 @@ module tb_reseq;
     resets_done = 0;
     no_handle_losses = 0;
     lost_cells = 0;
+    straddle_lost = 0;
+    wrap_sent = 1'b0;
     takes = 0;
     rels = 0;
     plane_rr = 0;
@@ -847,11 +860,15 @@ module tb_reseq;
         pct_send = 90;
       end
       "wrap": begin
-        num_ctx = 2;
+        // One context with a wider send window, so its sequence wraps in about 17,000
+        // arrivals, with a gap of one number each side of the wrap.
+        num_ctx = 1;
+        send_window = 32;
+        skew_max = 10;
         pct_send = 95;
         loss_pm = 5;
-        arrivals_target = 44000;
-        max_cycles = 200000;
+        arrivals_target = SeqMod + 600;
+        max_cycles = 100000;
       end
       "dup": begin
         dup_pct = 25;
@@ -963,7 +980,9 @@ module tb_reseq;
         fail("a drop cause or skips never exercised");
       end
     end
-    if (test_name == "wrap" && model.wraps < 2) fail("sequence wrap not exercised");
+    if (test_name == "wrap" && (model.wraps < 1 || straddle_lost != 2)) begin
+      fail("sequence wrap or the gap straddling it not exercised");
+    end
     // A gap whose later cells all arrived before next expected reached it still needs
     // its timer, so timeouts are not ruled out here.
     if (test_name == "inference" && model.skip_kind_count[SkipInference] == inferred_before_drop) begin
