@@ -867,7 +867,7 @@ module tb_reseq;
         skew_max = 10;
         pct_send = 95;
         loss_pm = 5;
-        arrivals_target = SeqMod + 600;
+        arrivals_target = SeqMod + 2000;
         max_cycles = 100000;
       end
       "dup": begin

@@ -121,7 +121,6 @@ A run that is listed but passes is reported as a pass.
 | `segmenter:latency` | Start of a 1,500-byte packet in to its first cell out takes 14 cycles in the segmenter against the plan's 8-cycle share of the 48-cycle budget; most of it is the admission round trip, and the cell buffer's RAM read adds one. |
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. Reaching 2 needs about 2.7 granule reads a cycle and chunks that carry more than two granules a cycle to the egress scheduler; no design change has been tried yet. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
-| `reseq:wrap` | Did not finish within the 900 s run limit in either simulator on a shared machine (load average above 25). Run alone without the limit in Verilator, it passed 35,000 of its roughly 70,000 cycles with no model error before it was stopped, so the run is slow rather than known to fail; it needs a shorter stimulus or a longer limit. |
 | `sys_ci:a2a_64` | All-to-all at 64 bytes delivers about 96 % of the offered 1,600 Gb/s (1,529 to 1,534 Gb/s) over its short window, against the target of 99 %, with every packet byte-exact and in order. In the event-driven simulator adapter 2 also counted one receive overrun with no fault injected, which became a gap (`gap_skip` 1) and cost four packets. |
 | `sys_ci:a2a_1500` | All-to-all at 1,500 bytes delivers 1,479 Gb/s of the 1,600 offered (92.5 %, target 99 %) over its short window, with no loss and exact counters. |
 | `sys_ci:a2a_imix` | All-to-all IMIX delivers about 96 % of the offered 1,600 Gb/s (1,529 to 1,534 Gb/s) over its short window, against the target of 99 %, with every packet byte-exact and in order. |
