@@ -164,9 +164,12 @@ rows. Of the eight survivors, five have since been dealt with, each run alone wi
 A row listed in ``dv/mutants/equivalent`` is not simulated. ``make mutants`` instead
 reads the product and the mutant at the proof sizes with Yosys, matches them by name
 and proves every matched signal equal by induction (``equiv_simple``, ``equiv_induct``),
-and the row fails unless that passes. The check keeps registers apart by their reset
-values, so it cannot show rows 17 and 19, which differ only in a reset value, and those
-two are waived with their reasons. Rows 27, 31 and 32, in segmenter files that are being
+and the row fails unless that passes. Row 20 was shown so in 10.5 minutes on a loaded
+machine. The check keeps registers apart by their reset values, so it cannot show rows
+17 and 19, which differ only in a reset value, and those two are waived with their
+reasons. It also leaves memories unmapped, which its induction step cannot read: on row
+17 it stops at the report RAM of ``chb_egress_credit``, and with memories mapped to flops
+it leaves exactly ``m2_bad`` unproven. Rows 27, 31 and 32, in segmenter files that are being
 rewritten, still survive and are listed in the README's known issues.
 
 Three rows left the table when the VOQ admission and egress credit changes took their
