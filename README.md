@@ -103,7 +103,7 @@ The top-level targets (400 Gb/s at zero loss, the 3 us delay target and recovery
 | one flow, 1,500-byte packets, 8 planes | 400.2 Gb/s delivered of 400 offered, no loss | 400 Gb/s | same (`single`) |
 | RTL line coverage, Verilator runs of `make test` | 98.8 % | 90 % | `make coverage` |
 | RTL branch coverage, same runs | 92.0 % | 90 % | same |
-| mutants killed | 22 of 30 | 30, at most 2 waived | `make mutants` |
+| mutants killed | 24 of 30, 1 shown equivalent, 2 waived | 30, at most 2 waived | `make mutants` (the last whole run, and `mutants.py run --ids` for rows 11, 18 and 20 after their change) |
 | credit message model | 1,079,720 states, no error | | `make model` |
 | resequencer pipeline model | 1,149,713 states, no error | | `make model` |
 | resequencer, in-order and swapped-pair arrivals and releases | 1.000 per cycle | 1 per cycle (burst) | `make test TESTS=dv/unit/reseq` (`tput`) |
@@ -121,7 +121,6 @@ A run that is listed but passes is reported as a pass.
 | `segmenter:latency` | Start of a 1,500-byte packet in to its first cell out takes 14 cycles in the segmenter against the plan's 8-cycle share of the 48-cycle budget; most of it is the admission round trip, and the cell buffer's RAM read adds one. |
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. Reaching 2 needs about 2.7 granule reads a cycle and chunks that carry more than two granules a cycle to the egress scheduler; no design change has been tried yet. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
-| `reseq:wrap` | Did not finish within the 900 s run limit in either simulator on a shared machine (load average above 25). Run alone without the limit in Verilator, it passed 35,000 of its roughly 70,000 cycles with no model error before it was stopped, so the run is slow rather than known to fail; it needs a shorter stimulus or a longer limit. |
 | `sys_ci:a2a_64` | All-to-all at 64 bytes delivers about 96 % of the offered 1,600 Gb/s (1,529 to 1,534 Gb/s) over its short window, against the target of 99 %, with every packet byte-exact and in order. In the event-driven simulator adapter 2 also counted one receive overrun with no fault injected, which became a gap (`gap_skip` 1) and cost four packets. |
 | `sys_ci:a2a_1500` | All-to-all at 1,500 bytes delivers 1,479 Gb/s of the 1,600 offered (92.5 %, target 99 %) over its short window, with no loss and exact counters. |
 | `sys_ci:a2a_imix` | All-to-all IMIX delivers about 96 % of the offered 1,600 Gb/s (1,529 to 1,534 Gb/s) over its short window, against the target of 99 %, with every packet byte-exact and in order. |
@@ -158,18 +157,11 @@ A run that is listed but passes is reported as a pass.
 | `sys:overload` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:pack_edge_228` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:pack_edge_110` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
-| `formal:credit-bmc` | Before the credit unit was split, credit went negative (proof case F1 in `doc/formal.rst`: a report read between a dequeue's VOQ update and its departure gave back the credit the departure still needed). With `DepLag` 2 and dequeue tokens the bounded proof is undecided at step 20 after 900 s, so the property is not established. |
+| `formal:credit-bmc` | Undecided. The simulation twin's failure (case F3 in `doc/formal.rst`) was the harness's: it let the charges of queued cells change. The corrected harness, which takes departures from any scheduler that keeps the token rule, passes in simulation, but the bounded proof stops at step 16, the first step at which a departure reaches the check: abc bmc3, Yices and Bitwuzla did not finish that step (the longest run 13 minutes on that step), so the property is not established by proof. |
 | `formal:credit-cover` | The cover task took 1,208 s alone on a shared machine, over the 600 s limit. |
 | `formal:reseq-cover` | The cover task of the hashed resequencer's harness did not reach all its covers within the 600 s limit on a shared machine (depth 16), so the events the proof speaks of are not shown reachable at that depth. |
-| `formal:spray_progress-prove` | A credited head cell with a live plane can wait without bound (proof case F2): the round-robin pointer of a class is shared by all links, so wins on other links can put the flow last at every decision of its own plane. It failed again with dequeue tokens (a 74-cycle wait). The spray scheduler now keeps a round-robin pointer per link and class, and `spray:pinned_wait` shows the F2 pattern served within its bound, and the proof still fails on that change (in 125 s); its new counterexample has not been analysed, so it is not known whether the RTL or the 73-cycle bound of the harness is at fault. |
-| `props:spray_progress_s1` | The simulation twin of the progress proof sees the same wait as case F2 in the event-driven simulator, 106 cycles against the bound of 73, on the RTL before the round-robin pointer per link; not run since. |
-| `props:credit` | The simulation twin of the credit proof fires the request and credit unit's own assertion `a_credit_never_negative` (case F1 before the credit unit was split; with `DepLag` 2 and dequeue tokens it still fires early in the run of seed 7, cause not yet analysed). |
+| `formal:spray_progress-prove` | Undecided: abc pdr reached the 2,400 s limit without a proof or a counterexample. Its last counterexample (case F4 in `doc/formal.rst`) was the harness's fault, which counted cycles in which a higher class holding tokens won the flow's plane as waiting; the harness now counts such a class as competing. The simulation twin `props:spray_progress_s1` passes in both simulators. |
 | `coverage:cover` | 6 of 52 cover points not hit in the last run (`c_dep_takes_flush`, `c_full_cell`, `c_spare_sets_next`, `c_five_results`, `c_sw_two_waiting`, `c_enq_drop`), listed in `doc/coverage.rst`. Lines (98.8 %) and branches (92.0 %) meet the 90 % target. |
-| `mutant:11` | Row 11 (`chb_reasm_writer.sv`, the receive-buffer round-robin pointer set to grant - 1 instead of grant + 1) survives the reassembler tests: one busy link can then take every pick while the busy link above it starves, and no test keeps two receive buffers busy long enough to see it. It needs a reassembler test that does. |
-| `mutant:17` | Row 17 (`chb_egress_credit.sv`, a report's bad flag held set) survives `dv/unit/ctrl`; not analysed yet. |
-| `mutant:18` | Row 18 (`chb_ctrl_grant_sched.sv`, the candidate found flag cleared) survives `dv/unit/ctrl`; not analysed yet. |
-| `mutant:19` | Row 19 (`chb_voq_mgr.sv`, a pending-enqueue flag set instead of cleared) survives the VOQ manager tests; not analysed yet. |
-| `mutant:20` | Row 20 (`chb_voq_mgr.sv`, the default of the link write enable set instead of cleared) survives the VOQ manager tests; not analysed yet. |
 | `mutant:27` | Row 27 (`chb_seg_pool.sv`, an inverted condition on the active flag of an open cell) survives the segmenter tests; not analysed yet. |
 | `mutant:32` | Row 32 (`chb_seg_parse.sv`, a stop flag of the parse loop cleared instead of set) survives the segmenter tests; not analysed yet. |
 | `mutant:31` | Row 31 (`chb_seg_crc.sv`, the payload bound of the CRC chunk loosened by one bit) survives the segmenter tests. The extra bit lies past the payload, so the mutant may be equivalent; this has not been shown with an equivalence check. |
@@ -189,5 +181,5 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | egress length bound | The egress scheduler charges a requested packet at the longest packet its queue has held since it was last empty, until the packet's length arrives. A queue that mixes short and long packets and never empties gets fewer packets in flight (110 bytes per cycle in the unit's `imix` run, against 120 with the earlier running estimate, which did not hold the pause bound). |
 | system testbench | Written from the specification and run against the RTL by `make test` (short set) and `make test-system`. The short set was run on the current RTL except for the round-robin pointer per link of the spray scheduler; the full-length runs were not. The top-level targets of throughput at 99 % of offered load, the 3 us delay target and recovery within 20 us are not met or not measured. The specification exposes no register for reservations or outstanding credit, so the flush test cannot check that they return to their idle values (design review R7), only that the flushed VOQ keeps being granted. |
 | system build time | The Verilator build of the four-adapter top generates 131 MB of C++ in 124 files. The largest models (the system top, the spray and VOQ manager testbenches) compile their C++ at `-O0` through `verilator.flags`, because at `-Os` the VOQ manager testbench alone took over 20 minutes to compile and the system top 13 minutes. |
-| coverage, formal, mutants | `make coverage`, `make formal` and `make mutants` run in CI. Coverage was measured on the merged RTL of this landing (`doc/coverage.rst`). The proof results in `doc/formal.rst` were taken before the round-robin pointer per link of the spray scheduler. Rows 19 to 35 of the mutation table were first run in this landing. |
+| coverage, formal, mutants | `make coverage`, `make formal` and `make mutants` run in CI. Coverage was measured on the merged RTL of this landing (`doc/coverage.rst`). The proof results in `doc/formal.rst` were taken before the round-robin pointer per link of the spray scheduler, except the progress and credit proofs, which were run again on it. Rows 19 to 35 of the mutation table were first run in this landing. |
 | layout | Not run. |
