@@ -92,6 +92,33 @@ resequencer has counted the drop.
 A release or drop frees the cell's handle at once. The pieces stay linked through a piece link RAM
 indexed by each piece's first granule, which is why a handle can be reused before the packet leaves.
 
+The results of a cell (queued packets and discards) leave two a cycle, in order. Rebuild holds the
+results of two cells, and the second result of a cycle may be the first of the next cell. A cell of
+three results therefore costs one and a half cycles, not two. With packing, a cell of 64-byte packets
+gives 3.3 results on average and four at most, so rebuild keeps up with about 0.6 cells a cycle.
+
+Receive rate
+------------
+
+The link receive buffers cannot hold the fabric back. A data cell that waits longer than two cell
+times (32 cycles) in a link's buffer can cost the next cell on that link its slot, and that cell is
+then lost as an overrun (see ``doc/link.rst``). The unit must therefore never refuse cells for long,
+and it does not:
+
+- The writer takes one cell a cycle in round robin over the links, so while the write stage moves, a
+  waiting cell is taken within eight cycles.
+- Behind the writer every stage sustains more than the 0.5 cells a cycle that eight links deliver.
+  The write stage writes a cell a cycle while six banks are usable, the resequencer takes an
+  arrival a cycle while its output has room, and rebuild keeps up with about 0.6 cells a cycle
+  with packed 64-byte packets and one a cycle with longer packets.
+- Nothing behind the writer waits on the egress side. Packet queues grow in the buffer without
+  limit, and the buffer itself is bounded by the egress credit scheduler, which grants only against
+  free granules, so a cell is never refused for lack of buffer while the credit loop works.
+
+Before this rate, rebuild emitted a cell of three or four results in two whole cycles. That capped
+it at 0.5 cells a cycle, exactly the link rate, and aligned cells from all eight planes then held a
+link's buffer past its second cell (seen in ``sys_ci:a2a_64``).
+
 Packet queues
 -------------
 

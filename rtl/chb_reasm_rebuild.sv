@@ -100,15 +100,22 @@ module chb_reasm_rebuild
   group_t group;
 
   // EMISSION
+  group_t [1:0] group_q;  // entry 0 is being emitted
+  logic [1:0] group_valid_q;
+  group_t [1:0] group_d;
+  logic [1:0] group_valid_d;
   logic group_ready;
-  logic head_valid;
-  group_t head;
+  logic group_push;
   logic [2:0] idx_q;
+  logic [2:0] idx_d;
+  logic [2:0] head_left;
+  logic from_next;
   logic [1:0] offer;
   result_t [1:0] lane;
   logic [1:0] take;
+  logic [2:0] head_taken;
   logic head_done;
-  logic [1:0] group_count;
+  logic next_done;
 
   // STAGE 1 CONTROL
   assign writes_ctx = (s1_op_q.kind != RsqDrop);
@@ -288,29 +295,28 @@ module chb_reasm_rebuild
     end
   end
 
-  chb_fifo #(
-    .T    (group_t),
-    .Depth(2)
-  ) u_groups (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (advance && (group.count != '0)),
-    .in_ready_o (group_ready),
-    .in_data_i  (group),
-    .out_valid_o(head_valid),
-    .out_ready_i(head_done),
-    .out_data_o (head),
-    .count_o    (group_count)
-  );
+  // Two groups are held, and lane 1 may take the first result of the second group, so a
+  // group of three results does not cost two whole cycles.
+  assign group_ready = !group_valid_q[1];
+  assign group_push = advance && (group.count != '0);
 
   // EMISSION, TWO RESULTS A CYCLE IN ORDER
+  assign head_left = group_q[0].count - idx_q;
+  assign from_next = (head_left == 3'd1);
+
+  logic [2:0] idx_second;
+
+  assign idx_second = idx_q + 3'd1;
+
   always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      logic [2:0] at;
-      at = idx_q + 3'(k);
-      offer[k] = head_valid && (at < head.count);
-      lane[k] = head.list[(at < 3'(NumPieces)) ? at : 3'd0];
+    offer[0] = group_valid_q[0];
+    lane[0] = group_q[0].list[(idx_q < 3'(NumPieces)) ? idx_q : 3'd0];
+    if (from_next) begin
+      offer[1] = group_valid_q[0] && group_valid_q[1];
+      lane[1] = group_q[1].list[0];
+    end else begin
+      offer[1] = group_valid_q[0];
+      lane[1] = group_q[0].list[(idx_second < 3'(NumPieces)) ? idx_second : 3'd0];
     end
   end
 
@@ -321,19 +327,58 @@ module chb_reasm_rebuild
   assign enq_push_o = take & ~{lane[1].discard, lane[0].discard};
   assign disc_push_o = take & {lane[1].discard, lane[0].discard};
   assign disc_o = lane;
-  assign head_done = head_valid && (idx_q + 3'(take[0]) + 3'(take[1]) == head.count);
+
+  assign head_taken = 3'(take[0]) + 3'(take[1] && !from_next);
+  assign head_done = group_valid_q[0] && (head_taken == head_left);
+  assign next_done = take[1] && from_next && (group_q[1].count == 3'd1);
+
+  // Survivors move to the front, then the new group is appended
+  always_comb begin
+    logic [1:0] n;
+    n = '0;
+    group_d = group_q;
+    group_valid_d = '0;
+    idx_d = '0;
+    if (group_valid_q[0] && !head_done) begin
+      group_d[0] = group_q[0];
+      group_valid_d[0] = 1'b1;
+      idx_d = idx_q + head_taken;
+      n = 2'd1;
+    end
+    if (group_valid_q[1] && !next_done) begin
+      group_d[n[0]] = group_q[1];
+      group_valid_d[n[0]] = 1'b1;
+      if (n == '0) idx_d = 3'(take[1] && from_next);
+      n = n + 2'd1;
+    end
+    if (group_push) begin
+      group_d[n[0]] = group;
+      group_valid_d[n[0]] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) idx_q <= '0;
-    else if (head_done) idx_q <= '0;
-    else idx_q <= idx_q + 3'(take[0]) + 3'(take[1]);
+    if (!rst_ni) begin
+      group_valid_q <= '0;
+      idx_q <= '0;
+    end else begin
+      group_valid_q <= group_valid_d;
+      idx_q <= idx_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    group_q <= group_d;
   end
 
   `CHB_ASSERT(a_rsq_hold, rsq_valid_i && !rsq_ready_o |=> rsq_valid_i && $stable(rsq_i))
   `CHB_ASSERT(a_take_order, take[1] |-> take[0])
   `CHB_ASSERT(a_drop_has_no_ctx_write, advance && s1_op_q.kind == RsqDrop |-> !link_we_o)
   `CHB_ASSERT(a_known_kind, s1_valid_q |-> s1_op_q.kind != 2'd3)
-  `CHB_ASSERT(a_group_count, group_count <= 2'd2)
+  `CHB_ASSERT(a_group_order, group_valid_q[1] |-> group_valid_q[0])
+  `CHB_ASSERT(a_group_room, group_push |-> !group_valid_q[1])
+  `CHB_ASSERT(a_idx_range, group_valid_q[0] |-> idx_q < group_q[0].count)
+  `CHB_COVER(c_take_across, take[1] && from_next)
   `CHB_COVER(c_forward, s1_valid_q && s1_fwd_q)
   `CHB_COVER(c_stall_reread, s1_valid_q && !advance && s1_op_q.kind == RsqRelease)
   `CHB_COVER(c_two_results, &take)
