@@ -222,7 +222,7 @@ counted on its link by exactly one cause, in this order of precedence:
 #. for data and control cells, source not below ``adapter_count``;
 #. payload CRC-32C.
 
-A received cell that finds the two-cell receive buffer full is dropped and counted as
+A received cell that finds the three-cell receive buffer full is dropped and counted as
 an overrun. Every error other than an overrun is also reported to plane health,
 because an overrun says nothing about the plane.
 

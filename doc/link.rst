@@ -153,11 +153,29 @@ the plane.
 Receive buffer
 ~~~~~~~~~~~~~~
 
-The buffer has two cell slots. A cell takes a free slot at its first beat and keeps it
+The buffer has three cell slots. A cell takes a free slot at its first beat and keeps it
 while it is checked. A good data or control cell keeps its slot until it leaves on
 ``data_*`` or ``ctrl_*``. Each of the two outputs presents its cells in arrival order,
 and a data cell waiting for ``data_ready_i`` does not hold back a control cell. A slot
 freed by a handshake or a verdict can take a cell starting in the same cycle.
+
+The fabric cannot be held back on the receive side, so the buffer loses no good cell
+only while its two consumers keep up. Two cells can wait while a third is received, so a
+waiting cell has two cell times (32 cycles) to leave before a later cell finds no slot.
+We rely on the following rates:
+
+* The reassembler takes a data cell every cycle from the eight links in round robin,
+  and the path behind it (writer, resequencer, rebuild) sustains more than the 0.5 cells
+  a cycle that eight links deliver, also for packed 64-byte packets (see
+  ``doc/reassembler.rst``). A data cell waits for the other links' cells, a few cycles.
+* The control-cell engine takes one control cell at a time and spends one cycle plus one
+  a message on it (``doc/credit.rst``). Eight control cells of two messages arriving
+  together, one on every link, take 24 cycles. That happens when data stops toward a
+  paused destination and control takes the idle slots. With two slots such a cell had
+  only one cell time, and the engine spent a cycle more on each cell, so ``sys_ci:pause``
+  counted overruns.
+
+An overrun with no fault injected is therefore a consumer that fell behind these rates.
 
 A good data, control or fabric cell that found no free slot at its first beat is
 dropped and counted on ``overrun_o``. Idle and keepalive cells need no slot and are

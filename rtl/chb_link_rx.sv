@@ -33,7 +33,8 @@ module chb_link_rx
 );
   `include "chb_assert.svh"
 
-  localparam int unsigned Slots = 2;
+  localparam int unsigned Slots = 3;
+  localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned LastBeat = CellBeats - 1;
   localparam int unsigned BeatBytes = BeatBits / 8;
   localparam int unsigned TailBytes = PayloadBytes - (CellBeats - 2) * BeatBytes;
@@ -158,32 +159,55 @@ module chb_link_rx
   assign needs_slot = (ctype_q == CellData) || (ctype_q == CellControl) || (ctype_q == CellFabric);
 
   // RECEIVE BUFFER
+  // Three slots, so a waiting cell has two cell times to leave before a third arrival needs
+  // its slot. Two were not enough when the control-cell engine met control cells on every
+  // link at once.
   slot_e [Slots-1:0] slot_q;
   slot_e [Slots-1:0] slot_d;
-  logic older_q;  // slot allocated first among those held
-  logic older_d;
-  logic cur_slot_q;
+  logic [Slots-1:0][Slots-1:0] before_q;  // [i][j]: slot i was taken before slot j
+  logic [Slots-1:0][Slots-1:0] before_d;
+  logic [SlotW-1:0] cur_slot_q;
   logic stored_q;  // current cell has a slot
-  logic new_slot;
+  logic [SlotW-1:0] new_slot;
   logic store;
-  logic data_sel;
-  logic ctrl_sel;
+  logic [SlotW-1:0] data_sel;
+  logic [SlotW-1:0] ctrl_sel;
+  logic [Slots-1:0] is_data;
+  logic [Slots-1:0] is_ctrl;
   cell_hdr_t slot_hdr_q[Slots];
   logic [PayloadBits-1:0] slot_pay_q[Slots];
 
   assign overrun = good && needs_slot && !stored_q;
 
-  assign data_sel = (slot_q[older_q] == SlotData) ? older_q : !older_q;
-  assign ctrl_sel = (slot_q[older_q] == SlotCtrl) ? older_q : !older_q;
-  assign data_valid_o = (slot_q[0] == SlotData) || (slot_q[1] == SlotData);
-  assign ctrl_valid_o = (slot_q[0] == SlotCtrl) || (slot_q[1] == SlotCtrl);
+  // Oldest waiting cell of each kind
+  always_comb begin
+    data_sel = '0;
+    ctrl_sel = '0;
+    for (int s = 0; s < Slots; s++) begin
+      logic data_first;
+      logic ctrl_first;
+      is_data[s] = (slot_q[s] == SlotData);
+      is_ctrl[s] = (slot_q[s] == SlotCtrl);
+      data_first = 1'b1;
+      ctrl_first = 1'b1;
+      for (int o = 0; o < Slots; o++) begin
+        if (o != s && before_q[o][s] && slot_q[o] == SlotData) data_first = 1'b0;
+        if (o != s && before_q[o][s] && slot_q[o] == SlotCtrl) ctrl_first = 1'b0;
+      end
+      if (is_data[s] && data_first) data_sel = SlotW'(s);
+      if (is_ctrl[s] && ctrl_first) ctrl_sel = SlotW'(s);
+    end
+  end
+
+  assign data_valid_o = (is_data != '0);
+  assign ctrl_valid_o = (is_ctrl != '0);
   assign data_cell_o = '{hdr: slot_hdr_q[data_sel], payload: slot_pay_q[data_sel]};
   assign ctrl_cell_o = '{hdr: slot_hdr_q[ctrl_sel], payload: slot_pay_q[ctrl_sel]};
 
   always_comb begin
     slot_d = slot_q;
-    older_d = older_q;
-    new_slot = 1'b0;
+    before_d = before_q;
+    new_slot = '0;
     store = 1'b0;
 
     // Release first, so a slot freed in this cycle can take the next cell.
@@ -196,18 +220,20 @@ module chb_link_rx
     if (data_valid_o && data_ready_i) slot_d[data_sel] = SlotFree;
     if (ctrl_valid_o && ctrl_ready_i) slot_d[ctrl_sel] = SlotFree;
 
-    // Allocate
+    // Allocate the lowest free slot, younger than every slot held
     if (start_beat && init_done_i) begin
-      if (slot_d[0] == SlotFree) begin
-        store = 1'b1;
-        new_slot = 1'b0;
-      end else if (slot_d[1] == SlotFree) begin
-        store = 1'b1;
-        new_slot = 1'b1;
+      for (int s = Slots - 1; s >= 0; s--) begin
+        if (slot_d[s] == SlotFree) begin
+          store = 1'b1;
+          new_slot = SlotW'(s);
+        end
       end
       if (store) begin
         slot_d[new_slot] = SlotBusy;
-        older_d = (slot_d[!new_slot] == SlotFree) ? new_slot : !new_slot;
+        for (int o = 0; o < Slots; o++) begin
+          before_d[new_slot][o] = 1'b0;
+          before_d[o][new_slot] = (SlotW'(o) != new_slot);
+        end
       end
     end
   end
@@ -215,12 +241,12 @@ module chb_link_rx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_q <= {Slots{SlotFree}};
-      older_q <= 1'b0;
-      cur_slot_q <= 1'b0;
+      before_q <= '0;
+      cur_slot_q <= '0;
       stored_q <= 1'b0;
     end else begin
-      slot_q  <= slot_d;
-      older_q <= older_d;
+      slot_q   <= slot_d;
+      before_q <= before_d;
       if (start_beat) begin
         cur_slot_q <= new_slot;
         stored_q   <= store;
@@ -231,12 +257,12 @@ module chb_link_rx
   logic [Slots-1:0] pay_write;
 
   always_comb begin
-    for (int s = 0; s < Slots; s++) pay_write[s] = cont_beat && stored_q && (cur_slot_q == 1'(s));
+    for (int s = 0; s < Slots; s++) pay_write[s] = cont_beat && stored_q && (cur_slot_q == SlotW'(s));
   end
 
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < Slots; s++) begin
-      if (store && (new_slot == 1'(s))) slot_hdr_q[s] <= cell_hdr_t'(rx_data_i);
+      if (store && (new_slot == SlotW'(s))) slot_hdr_q[s] <= cell_hdr_t'(rx_data_i);
       if (pay_write[s]) begin
         for (int k = 1; k < LastBeat; k++) begin
           if (count_q == 4'(k)) slot_pay_q[s][BeatBits*(k-1)+:BeatBits] <= rx_data_i;

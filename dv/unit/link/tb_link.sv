@@ -6,6 +6,7 @@ module tb_link;
   localparam int unsigned ReportLatency = 4;  // cycles from the deciding beat to its pulse
   localparam int unsigned WireLimit = 48;  // channel beats before the PCS stalls transmit
   localparam int unsigned MaxShift = 3;
+  localparam int unsigned RxSlots = 3;  // cells the receive buffer holds
 
   typedef logic [CellBeats-1:0][BeatBits-1:0] beats_t;
 
@@ -1285,7 +1286,7 @@ module tb_link;
   endtask
 
   task automatic test_overrun();
-    // Only data cells need the buffer, so a held port keeps exactly two.
+    // Only data cells need the buffer, so a held port keeps exactly RxSlots.
     int unsigned held_base;
     data_pm = 1000;
     cycles(200);
@@ -1295,13 +1296,13 @@ module tb_link;
     data_pm = 0;
     cycles(200);
     if (exp_data_q.size() < 10) fail("too few data cells arrived while held");
-    if (obs_overrun != exp_data_q.size() - 2) begin
-      fail($sformatf("%0d overruns with %0d cells waiting, two held", obs_overrun,
-                     exp_data_q.size()));
+    if (obs_overrun != exp_data_q.size() - RxSlots) begin
+      fail($sformatf("%0d overruns with %0d cells waiting, %0d held", obs_overrun,
+                     exp_data_q.size(), RxSlots));
     end
     rx_hold = 1'b0;
     cycles(20);
-    if (n_rx_data != held_base + 2) fail("held cells not delivered first");
+    if (n_rx_data != held_base + RxSlots) fail("held cells not delivered first");
     drain();
     require(obs_overrun > 10, "overruns");
   endtask
