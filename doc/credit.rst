@@ -378,7 +378,9 @@ dropped and counted in ``msg_malformed`` when:
 A cell with ``msg_count`` 0 or above 14 is dropped and counted as one malformed message.
 The good messages are delivered in slot order, one a cycle: grants to the request and
 credit unit, reports to the egress scheduler. Two grants are never delivered in
-adjacent cycles. Slots at or above ``msg_count`` are not read.
+adjacent cycles. Slots at or above ``msg_count`` are not read. The next cell is taken
+in the cycle the last good message of the current one is delivered, so a cell costs one
+cycle for its checks and one a message.
 
 Configuration and counters
 --------------------------

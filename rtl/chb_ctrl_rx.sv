@@ -72,9 +72,15 @@ module chb_ctrl_rx
     .index_o(link_pick)
   );
 
+  // The next cell is taken in the cycle the last message of the current one leaves.
+  logic take_cell;
+  logic last_deliver;
+
+  assign take_cell = link_found && ((state_q == Empty) || last_deliver);
+
   always_comb begin
     rx_ready_o = '0;
-    if (state_q == Empty && link_found) rx_ready_o[link_pick] = 1'b1;
+    if (take_cell) rx_ready_o[link_pick] = 1'b1;
     for (int i = 0; i < MaxMsgs; i++) begin
       pick_msgs[i] = rx_cell_i[link_pick].payload[MsgBytes*8*i+:MsgBytes*8];
     end
@@ -114,6 +120,8 @@ module chb_ctrl_rx
     deliver = (state_q == Deliver) && !(slot_is_grant && grant_sent_q);
   end
 
+  assign last_deliver = deliver && $onehot(good_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= Empty;
@@ -133,14 +141,7 @@ module chb_ctrl_rx
       malformed_o <= '0;
       grant_sent_q <= 1'b0;
       unique case (state_q)
-        Empty: begin
-          if (link_found) begin
-            state_q <= Check;
-            link_last_q <= link_pick;
-            src_q <= rx_cell_i[link_pick].hdr.src;
-            count_q <= rx_cell_i[link_pick].hdr.msg_count;
-          end
-        end
+        Empty: ;
         Check: begin
           malformed_o <= bad_count;
           good_q <= good;
@@ -157,17 +158,23 @@ module chb_ctrl_rx
               report_valid_o <= 1'b1;
               report_msg_o   <= slot_msg;
             end
-            if ((good_q & ~(MaxMsgs'(1) << slot)) == '0) state_q <= Empty;
+            if (last_deliver) state_q <= Empty;
           end
         end
         default: state_q <= Empty;
       endcase
+      if (take_cell) begin
+        state_q <= Check;
+        link_last_q <= link_pick;
+        src_q <= rx_cell_i[link_pick].hdr.src;
+        count_q <= rx_cell_i[link_pick].hdr.msg_count;
+      end
     end
   end
 
   // Message storage needs no reset, since good_q covers it.
   always_ff @(posedge clk_i) begin
-    if (state_q == Empty && link_found) msgs_q <= pick_msgs;
+    if (take_cell) msgs_q <= pick_msgs;
   end
 
   `CHB_ASSERT(a_one_ready, $onehot0(rx_ready_o))
