@@ -120,11 +120,11 @@ drop counter output, which the specification places in the classify cycle.
      - ``u_out.sop_valid_q[1]/QN``
      - ``u_arb.deficit_q[1639]/D``
    * - ``chb_link_rx``
-     - 18,964
+     - 25,104
      - 0
-     - 2,712
-     - 41
-     - ``rx_data_i[127]``
+     - 3,837
+     - 40
+     - ``rx_data_i[126]``
      - ``hcrc_bad_q/D``
    * - ``chb_link_tx``
      - 22,699
@@ -223,6 +223,10 @@ arrays of over 4,096 bits are kept in flops:
      - ``u_tx.link_cell_q``
      - 14,432
      - one control cell per link, all read at once
+   * - ``chb_link_rx``
+     - ``slot_pay_q``
+     - 5,664
+     - three cell payloads, written a beat at a time and read whole
    * - ``chb_reasm``
      - ``u_writer.p_q``
      - 8,145
@@ -240,8 +244,10 @@ arrays of over 4,096 bits are kept in flops:
      - 6,144
      - dequeue tokens per VOQ, all read at once
 
-None of them is read by index as a memory is. They are read in parallel or are
-pipeline stages, and belong in flops.
+None of them is read by index as a memory is. They are read in parallel, are
+pipeline stages or hold a few whole cells that leave in one cycle, and belong in flops.
+A RAM would need a column per beat to give a whole cell in one cycle, which holds the
+same bits.
 
 Segmenter storage
 -----------------
