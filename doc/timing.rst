@@ -141,12 +141,12 @@ drop counter output, which the specification places in the classify cycle.
      - ``window_q[5]/QN``
      - ``hold_q[142]/D``
    * - ``chb_reasm``
-     - 345,808
+     - 350,462
      - 202
-     - 182,936
-     - 27
-     - ``rsq_i[10]``
-     - ``u_rebuild.s1_state_q[1]/D``
+     - 183,267
+     - 38
+     - ``cell_valid_i[4]``
+     - ``cell_ready_o[7]``
    * - ``chb_regs``
      - 25,234
      - 0
