@@ -122,7 +122,7 @@ A run that is listed but passes is reported as a pass.
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. Reaching 2 needs about 2.7 granule reads a cycle and chunks that carry more than two granules a cycle to the egress scheduler; no design change has been tried yet. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
 | `reseq:wrap` | Did not finish within the 900 s run limit in either simulator on a shared machine (load average above 25). Run alone without the limit in Verilator, it passed 35,000 of its roughly 70,000 cycles with no model error before it was stopped, so the run is slow rather than known to fail; it needs a shorter stimulus or a longer limit. |
-| `sys_ci:a2a_64` | All-to-all at 64 bytes delivers about 96 % of the offered 1,600 Gb/s (1,529 to 1,534 Gb/s) over its short window, against the target of 99 %, with every packet byte-exact and in order. In the event-driven simulator adapter 2 also counted one receive overrun with no fault injected, which became a gap (`gap_skip` 1) and cost four packets. |
+| `sys_ci:a2a_64` | All-to-all at 64 bytes delivers 1,503 Gb/s of the offered 1,600 (94 %) over its short window, against the target of 99 %, with every packet byte-exact and in order and no overrun. At full load every link carries about one control cell in nine (one message a cell, against the plan's 1 in 32) and runs at 96 % busy. Control cells wait behind data for their owed slot, about 100 cycles on average, which lengthens the credit loop, and from about 4,000 cycles after the sources start the egress credit scheduler is held by its buffer check (66 granules reserved per 2 KB grant against the 2,048 granules of the pnr build, so at most 31 grants outstanding). With control given every slot it asks for (`ctrl_share` 1) the same run delivers 1,564 Gb/s (97.8 %). |
 | `sys_ci:a2a_1500` | All-to-all at 1,500 bytes delivers 1,479 Gb/s of the 1,600 offered (92.5 %, target 99 %) over its short window, with no loss and exact counters. |
 | `sys_ci:a2a_imix` | All-to-all IMIX delivers about 96 % of the offered 1,600 Gb/s (1,529 to 1,534 Gb/s) over its short window, against the target of 99 %, with every packet byte-exact and in order. |
 | `sys_ci:host_errors` | Passes in the event-driven simulator. In Verilator, adapter 0 counted one receive overrun with no fault injected, which became a gap (`gap_skip` 1) and lost the two packets it touched. |
@@ -182,7 +182,7 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | loss of a flow's last cells | The resequencer takes a report's next send sequence on its own input and starts the gap timer from it (design review P2), but nothing drives that input at the top level yet, so a flow's lost last cells are skipped only when a later cell arrives. |
 | resequencer lookup lane | One cascade runs at a time. A context whose next expected cell is stored waits while another context cascades, up to 4,096 cycles behind a skip across the whole window, and under heavy reordering the lane, not the table, limits the sustained arrival rate. Found by reasoning and a directed run in the proof build, not by a committed test. |
 | resequencer flush | The flush input (the skip cascade of pair resync, design review R9) is built and tied off at the top level, because pair resync is not built. |
-| receive overrun | In the short system set a link receiver now and then counts a receive overrun with no fault injected (`sys_ci:a2a_64`, `host_errors`, `xoff`, `pause`): the two-cell receive buffer fills because the reassembler's cell writer does not take its cells in time, and the lost cell becomes a gap. Not analysed further. |
+| receive rate | The link receive buffers cannot hold the fabric back, so a cell is safe only while the reassembler and the control-cell engine keep up (rule in `doc/link.rst`). The reassembler keeps up by rate, not by a bound: a cell whose granules find few usable banks (free granules left in only one or two banks) is written over several cycles, and more than about ten control cells arriving within two cell times still overrun a link. Found by reasoning, not by a committed test. |
 | low-buffer watermark | Not built (design review R2 and P4). |
 | timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in the segmenter alone, by 11.1 ns: its pool places three operations in series in one cycle. The RAM storage and the free list of this landing did not move that path, and the pipelined pool is not built. `doc/timing.rst` has the path. `make synth` of the whole block was not run again in this landing; its last attempt needed more than 15 GB and did not complete. |
 | resequencer loss inference | Evidence bits clear whenever next expected moves, so a gap whose later cells all arrived before next expected reached it, from a source whose window is then full, is skipped only by its gap timeout. An exploratory run with an 8-context, 12-cell source window saw this for 3 of 375 lost cells; `reseq:inference` (4 contexts, 16-cell window) needed no timeout. |
