@@ -79,7 +79,7 @@ Results by unit
 
 The figures below are from ``make synth-units``. Area is in square microns and
 includes the macros. Slack is the worst setup slack in ps. The rows of the link units,
-the reassembler, the egress scheduler, ``chb_voq_mgr``, ``chb_egress_credit``,
+the reassembler, the control-cell engine, the egress scheduler, ``chb_voq_mgr``, ``chb_egress_credit``,
 ``chb_plane_health``, ``chb_req_credit``, ``chb_spray`` and ``chb_reseq`` come from runs of
 those units alone with the same script, file list and settings, made after their last
 changes. The worst path of ``chb_spray`` is the departure strobe, which passes the
@@ -99,12 +99,12 @@ drop counter output, which the specification places in the classify cycle.
      - worst path from
      - to
    * - ``chb_ctrl_engine``
-     - 100,861
+     - 100,052
      - 0
-     - 15,307
-     - 2
-     - ``spray_mask_i[6]``
-     - ``u_tx.norm_q[23]/D``
+     - 15,302
+     - 1
+     - ``u_tx.urg_rd_q[3]/QN``
+     - ``u_tx.urg_count_q[4]/D``
    * - ``chb_egress_credit``
      - 101,727
      - 80
