@@ -381,7 +381,7 @@ We check against models in the testbench, each with its own table-driven CRCs:
    * - ``plane_down``
      - ``plane_live_i`` toggled under load
    * - ``overrun``
-     - the data output held, exactly two cells kept and the rest counted
+     - the data output held, exactly three cells kept and the rest counted
    * - ``reset``
      - twelve resets in mid-traffic, offers in the first cycle after each
    * - ``init``
