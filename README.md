@@ -126,9 +126,9 @@ A run that is listed but passes is reported as a pass.
 | `sys_ci:a2a_64` | All-to-all at 64 bytes delivers 1,503 Gb/s of the offered 1,600 (94 %) over its short window, against the target of 99 %, with every packet byte-exact and in order and no overrun. At full load every link carries about one control cell in nine (one message a cell, against the plan's 1 in 32) and runs at 96 % busy. Control cells wait behind data for their owed slot, about 100 cycles on average, which lengthens the credit loop, and from about 4,000 cycles after the sources start the egress credit scheduler is held by its buffer check (66 granules reserved per 2 KB grant against the 2,048 granules of the pnr build, so at most 31 grants outstanding). With control given every slot it asks for (`ctrl_share` 1) the same run delivers 1,564 Gb/s (97.8 %). |
 | `sys_ci:a2a_1500` | All-to-all at 1,500 bytes delivers 1,479 Gb/s of the 1,600 offered (92.5 %, target 99 %) over its short window, with no loss and exact counters. |
 | `sys_ci:a2a_imix` | All-to-all IMIX delivers about 96 % of the offered 1,600 Gb/s (1,529 to 1,534 Gb/s) over its short window, against the target of 99 %, with every packet byte-exact and in order. |
-| `sys_ci:host_errors` | Passes in the event-driven simulator. In Verilator, adapter 0 counted one receive overrun with no fault injected, which became a gap (`gap_skip` 1) and lost the two packets it touched. |
-| `sys_ci:xoff` | Passes in the event-driven simulator. In Verilator, adapter 0 counted one receive overrun with no fault injected. |
-| `sys_ci:pause` | In the event-driven simulator the paused destination (adapter 2) counted four receive overruns with no fault injected, which became two gaps and lost the packets they touched. |
+| `sys_ci:host_errors` | In Verilator, adapter 0 counted one receive overrun with no fault injected, which became a gap and lost two packets. The overrun is fixed (rebuild rate and a third receive slot, see `doc/link.rst`), and the run passes in the event-driven simulator on this RTL. The Verilator run has not been repeated, because the four-adapter Verilator build did not complete on the loaded machine. |
+| `sys_ci:xoff` | In Verilator, adapter 0 counted one receive overrun with no fault injected. The overrun is fixed as for `host_errors`, and the run passes in the event-driven simulator on this RTL. The Verilator run has not been repeated. |
+| `sys_ci:pause` | The paused destination counted receive overruns with no fault injected, because control cells arriving on five links at once waited for the control-cell engine longer than one cell time. The overrun is fixed (third receive slot, faster control-cell intake), and the run passes in the event-driven simulator on this RTL. The Verilator run has not been repeated. |
 | `sys_ci:reset_one` | Pair resync is not built, so traffic to and from the reset adapter does not resume. |
 | `sys_ci:rand_init` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
 | `sys_ci:flush` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
