@@ -448,9 +448,12 @@ Loss and errors
      - the next cell's ``credit_cum`` releases its bytes, and for a flow's last cell the
        report with a larger ``next_seq`` does, once the resequencer has skipped it
 
-Pair resync and the low-buffer watermark are not built yet. Until the resequencer uses
-a report's ``next_seq`` to start a gap timeout, a flow's lost last cell is skipped only
-when a later cell arrives, and the reservation of its bytes is held until then.
+Every kept report leaves the scheduler on ``kept_valid_o`` and ``kept_o`` (context and
+``next_seq``) two cycles after it was delivered, and the top passes it to the
+resequencer, where a ``next_seq`` ahead of every cell seen starts the gap timeout. A
+flow's lost last cell is therefore skipped within the timeout of the first report that
+shows it, and the report's ``credit_cum`` then releases its reservation. Stale and bad
+reports are not passed on. Pair resync is not built yet.
 
 Hot pair latency
 ----------------
@@ -472,8 +475,9 @@ egress buffer model, in the proof build. Reference models check every stamp, eve
 (``backlog`` plus the credit kept equals the VOQ's bytes, ``report_seq``, ``next_seq``),
 the grant and report counters, that no grant goes beyond the demand of a kept report,
 that the reservation of each context covers its cells in flight, that no source passes
-its cap, and that after the traffic every cell is delivered and every credit and
-reservation returns to zero. ``dv/unit/ctrl_engine`` runs the engine alone in the full
+its cap, that exactly the kept reports are passed on to the resequencer, in order, and
+that after the traffic every cell is delivered and every credit and reservation returns
+to zero. ``dv/unit/ctrl_engine`` runs the engine alone in the full
 build for the hot pair bound and for malformed messages of every kind. The ``ctrl`` runs
 use ``DepLag`` 0, with each departure in the same cycle as the update of its dequeue or
 before it. The ``loop`` runs of ``dv/unit/spray`` join the unit,

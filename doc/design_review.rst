@@ -136,8 +136,9 @@ yet.
      - The next send sequence in refresh reports starts the gap timeout. A source
        whose reports stop for a set time has its open packets discarded and its
        reservations released.
-     - ``reseq:report`` in the unit; the report path to the resequencer and the source
-       timeout are not built yet
+     - ``reseq:report`` and ``reseq:report_burst`` in the unit, ``ctrl:*`` check that
+       every kept report is passed on; the top-level test of a flow whose last cells are
+       dropped is not run yet, and the source timeout is not built
    * - P3
      - A unicast packet starts in the beat that ends a multicast packet and is mixed
        into the replayed copies' VOQ stream, or overtakes them.

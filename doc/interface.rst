@@ -403,14 +403,15 @@ a report carries the bytes used or returned so far and the next send sequence. T
 destination releases reservations by the difference between successive cumulative
 values, in sequence order, so a skipped cell is covered by the next value it sees.
 
-The following rules hold. The resequencer's share of the first and third is built, and
-the rest, with the path that brings report next send sequences to the resequencer, is
+The following rules hold. The source timeout of the first rule and the second rule are
 not built yet:
 
 * A report's next send sequence starts the gap timeout of a context whose last cells
   were lost, so the open packet is discarded and its reservation released even when no
-  later cell arrives. A source whose reports stop for a configured time has its open
-  packets discarded and its reservations released.
+  later cell arrives. Every report that the egress credit scheduler keeps is passed to
+  the resequencer, and reports kept during the resequencer's init walk are not. A source
+  whose reports stop for a configured time has its open packets discarded and its
+  reservations released.
 * Below the low-buffer watermark only the context of the oldest open packet is granted,
   up to that packet's remaining bytes plus one cell payload, rounded up to whole grants.
   The watermark covers the worst-case buffer use of that amount.

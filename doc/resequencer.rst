@@ -6,7 +6,9 @@ order and recovers from lost cells. A context is a source adapter and class,
 ``{src, cls}``, so there are ``NumContexts`` of them (2,048 in the full build). The
 reassembler hands over one cell handle per arrival, and the resequencer answers with
 release, drop and gap items in an order the reassembler can rebuild packets from. The
-egress credit scheduler gets one notice per sequence number, released or skipped.
+egress credit scheduler gets one notice per sequence number, released or skipped. The
+hashed table (``chb_reseq_table``), the timer and start queues (``chb_reseq_queue``) and
+the output queue with its release notice (``chb_reseq_out``) are submodules.
 
 Cells that arrive ahead of their turn are stored in a hashed table with a small stash.
 Each release looks up the following sequence number, so stored cells leave in a cascade
@@ -31,7 +33,8 @@ Ports
      - move a context to sequence ``seq`` through the skip cascade
    * - ``rpt_valid_i``, ``rpt_ready_o``, ``rpt_i``
      - ``rsq_report_t``
-     - a report's next send sequence ``next_seq`` for a context
+     - a report's next send sequence ``next_seq`` for a context, taken in every cycle
+       after the init walk
    * - ``out_valid_o``, ``out_ready_i``, ``out_o``
      - ``rsq_out_t``
      - release, drop or gap item
@@ -52,9 +55,10 @@ Ports
      - receive-live mask from plane health
 
 The three inputs are valid/ready. Once ``valid`` is high it stays high with stable data
-until ``ready``. ``out_valid_o`` obeys the same rule. At the top level the flush input
-is tied off, because pair resync is not built, and so is the report input until the
-control path delivers report next send sequences.
+until ``ready``. ``out_valid_o`` obeys the same rule. ``rpt_ready_o`` is high in every
+cycle after the init walk, so a report never has to wait. At the top level the report
+input takes every report that the egress credit scheduler keeps (``kept_o``), and the
+flush input is tied off, because pair resync is not built.
 
 Classification
 --------------
@@ -220,16 +224,20 @@ Timing
 
 An arrival taken in cycle ``t`` is classified in ``t + 2``. Its drop or release item
 enters the output queue at the end of ``t + 2`` and is offered from ``t + 3``. A lookup
-issued in ``u`` releases in ``u + 1``, offered from ``u + 2``. Flushes and reports take
-the arrival slot and are classified two cycles after they are taken.
+issued in ``u`` releases in ``u + 1``, offered from ``u + 2``. A flush is classified two
+cycles after it is taken, and a report three cycles after it is taken.
 
-The arrival lane takes one operation per cycle, chosen in the order: due timer, queued
-cascade start, flush, report, arrival. A flush or report is first noted in a register,
-so it is taken one cycle after it is presented at the earliest, and from then on it
-holds off arrivals until it is taken. All three readies come from registers. The lookup
-lane issues one lookup per cycle. Both lanes stop taking work when the eight-entry
-output queue could overflow with the items in flight, so with ``out_ready_i`` held high
-and no timer, start, flush or report waiting, one arrival is taken every cycle.
+The arrival lane takes one operation per cycle, chosen in the order: report, due timer,
+queued cascade start, flush, arrival. A report is taken into a holding register in the
+cycle it is presented and enters the arrival lane in the next cycle, so reports can come
+every cycle. A report gives no item, so it does not wait for output space, and a run of
+reports holds off the other operations for as long as it lasts. A flush is first noted
+in a register, so it is taken one cycle after it is presented at the earliest, and from
+then on it holds off arrivals until it is taken. All three readies come from registers.
+The lookup lane issues one lookup per cycle. Both lanes stop taking other work when the
+eight-entry output queue could overflow with the items in flight, so with
+``out_ready_i`` held high and no report, timer, start or flush waiting, one arrival is
+taken every cycle.
 
 Every stored cell is released through the lookup lane, so under reordering the
 sustained arrival rate depends on how many arrivals find stored cells behind them and on
@@ -305,5 +313,6 @@ Assertions
 The RTL carries concurrent assertions for: stable inputs and output while waiting,
 releases and skips strictly increasing per context, every arrival ending as exactly one
 item, the stored count of the cascade context never negative, table and stash occupancy
-equal to inserts less removals, and no overflow of the output queue, the timer queue or
-the start queue.
+equal to inserts less removals, every report entering the arrival lane in the cycle
+after it is taken, and no overflow of the output queue, the timer queue or the start
+queue.

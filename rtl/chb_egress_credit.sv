@@ -13,6 +13,8 @@ module chb_egress_credit
   // RESEQUENCER
   input logic done_valid_i,
   input seq_done_t done_i,
+  output logic kept_valid_o,  // next send sequence of a kept report
+  output rsq_report_t kept_o,
 
   // CONTROL-CELL ENGINE
   input logic report_valid_i,
@@ -564,6 +566,8 @@ module chb_egress_credit
   assign report_stale_o = m2_valid && m2_op == OpReport && m2_stale;
   assign report_bad_o = m2_valid && m2_op == OpReport && m2_bad;
   assign release_bad_o = d2_valid && d2_bad;
+  assign kept_valid_o = m2_valid && m2_accept;
+  assign kept_o = '{ctx: m2_ctx, next_seq: m2_rpt.next};
 
   logic unused_bits;
   assign unused_bits = ^{report_msg_i.mtype, report_body.reserved, m1_body.reserved};

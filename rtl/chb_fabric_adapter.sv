@@ -138,6 +138,8 @@ module chb_fabric_adapter
   logic rsq_ready;
   rsq_out_t rsq_out;
   logic done_valid;
+  logic rpt_kept_valid;
+  rsq_report_t rpt_kept;
   seq_done_t done;
   logic [GranuleW:0] free_granules;
   logic [1:0] pkt_enq_valid;
@@ -391,6 +393,8 @@ module chb_fabric_adapter
     .free_granules_i (free_granules),
     .done_valid_i    (done_valid),
     .done_i          (done),
+    .kept_valid_o    (rpt_kept_valid),
+    .kept_o          (rpt_kept),
     .report_valid_i  (report_valid),
     .report_msg_i    (report_msg),
     .gnt_pend_valid_o(gnt_pend_valid),
@@ -418,9 +422,9 @@ module chb_fabric_adapter
     .flush_valid_i(1'b0),
     .flush_ready_o(rsq_flush_ready),
     .flush_i      ('0),
-    .rpt_valid_i  (1'b0),
+    .rpt_valid_i  (rpt_kept_valid && rsq_rpt_ready),
     .rpt_ready_o  (rsq_rpt_ready),
-    .rpt_i        ('0),
+    .rpt_i        (rpt_kept),
     .out_valid_o  (rsq_valid),
     .out_ready_i  (rsq_ready),
     .out_o        (rsq_out),

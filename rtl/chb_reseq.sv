@@ -65,11 +65,6 @@ module chb_reseq
   } op_t;
 
   typedef struct packed {
-    rsq_out_t out;
-    logic [31:0] credit;
-  } item_t;
-
-  typedef struct packed {
     logic [CtxW-1:0]  ctx;
     logic [TimeW-1:0] start;
   } timer_t;
@@ -152,10 +147,10 @@ module chb_reseq
   // OUTPUT SPACE
   // Each operation in flight and each lookup may give one item, so new work is taken only
   // while the queue has room for all of them.
-  logic [OutPtrW:0] out_count_q;
+  logic [OutPtrW:0] out_count;
   logic space_ok;
 
-  assign space_ok = (32'(out_count_q) + 32'(a1_valid_q) + 32'(a2_valid_q) + 32'(lk_valid_q) + 2)
+  assign space_ok = (32'(out_count) + 32'(a1_valid_q) + 32'(a2_valid_q) + 32'(lk_valid_q) + 2)
       <= OutDepth;
 
   // QUEUES
@@ -205,29 +200,35 @@ module chb_reseq
   assign start_go = start_head_valid && !p_own_q && !start_in_flight;
 
   // OPERATION SELECT
-  // A flush or report waits one cycle in these flags so that every ready is taken from
-  // registers.
+  // A flush waits one cycle in a flag so that every ready is taken from registers. A report
+  // is always taken into a holding register and goes first in the next cycle. It gives no
+  // item, so it needs no output space, and the sender never has to hold it.
   logic flush_wait_q;
-  logic rpt_wait_q;
+  logic rpt_hold_q;
+  rsq_report_t rpt_q;
   logic base_ok;
   logic a0_valid;
   op_t  a0;
 
-  assign base_ok = init_done_q && space_ok && !timer_due && !start_go;
+  assign base_ok = init_done_q && space_ok && !timer_due && !start_go && !rpt_hold_q;
   assign flush_ready_o = base_ok && flush_wait_q;
-  assign rpt_ready_o = base_ok && rpt_wait_q && !flush_wait_q;
-  assign arr_ready_o = base_ok && !flush_wait_q && !rpt_wait_q;
-  assign timer_pop = init_done_q && space_ok && timer_due;
-  assign start_pop = init_done_q && space_ok && !timer_due && start_go;
+  assign rpt_ready_o = init_done_q;
+  assign arr_ready_o = base_ok && !flush_wait_q;
+  assign timer_pop = init_done_q && space_ok && timer_due && !rpt_hold_q;
+  assign start_pop = init_done_q && space_ok && !timer_due && start_go && !rpt_hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_wait_q <= 1'b0;
-      rpt_wait_q <= 1'b0;
+      rpt_hold_q <= 1'b0;
     end else begin
       flush_wait_q <= flush_valid_i && !flush_ready_o;
-      rpt_wait_q <= rpt_valid_i && !rpt_ready_o;
+      rpt_hold_q <= rpt_valid_i && rpt_ready_o;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rpt_valid_i && rpt_ready_o) rpt_q <= rpt_i;
   end
 
   always_comb begin
@@ -239,7 +240,13 @@ module chb_reseq
     a0.plane = arr_i.plane;
     a0.credit = arr_i.credit_cum;
     a0_valid = arr_valid_i && arr_ready_o;
-    if (timer_pop) begin
+    if (rpt_hold_q) begin
+      a0 = '0;
+      a0.kind = OpReport;
+      a0.ctx = rpt_q.ctx;
+      a0.seq = rpt_q.next_seq;
+      a0_valid = 1'b1;
+    end else if (timer_pop) begin
       a0 = '0;
       a0.kind = OpTimer;
       a0.ctx = timer_head.ctx;
@@ -254,12 +261,6 @@ module chb_reseq
       a0.kind = OpFlush;
       a0.ctx = flush_i.ctx;
       a0.seq = flush_i.seq;
-      a0_valid = 1'b1;
-    end else if (rpt_valid_i && rpt_ready_o) begin
-      a0 = '0;
-      a0.kind = OpReport;
-      a0.ctx = rpt_i.ctx;
-      a0.seq = rpt_i.next_seq;
       a0_valid = 1'b1;
     end
   end
@@ -361,7 +362,8 @@ module chb_reseq
   logic issue_req;
   logic c_free;
   ctx_state_t c_after_l;
-  item_t l_item;
+  rsq_out_t l_item;
+  logic [31:0] l_credit;
 
   assign a2_arrival = a2_valid_q && (a2_q.kind == OpArrival);
   assign a2_on_c = a2_valid_q && c_own_q && (c_ctx_q == a2_q.ctx);
@@ -382,13 +384,14 @@ module chb_reseq
 
   always_comb begin
     l_item = '0;
-    l_item.out.ctx = c_ctx_q;
+    l_credit = '0;
+    l_item.ctx = c_ctx_q;
     if (l_skip) begin
-      l_item.out.kind = RsqGap;
+      l_item.kind = RsqGap;
     end else begin
-      l_item.out.kind = RsqRelease;
-      l_item.out.handle = l_hit_table ? tbl_handle : a2_q.handle;
-      l_item.credit = l_hit_table ? tbl_credit : a2_q.credit;
+      l_item.kind = RsqRelease;
+      l_item.handle = l_hit_table ? tbl_handle : a2_q.handle;
+      l_credit = l_hit_table ? tbl_credit : a2_q.credit;
     end
   end
 
@@ -414,7 +417,7 @@ module chb_reseq
   logic new_skip;
   logic need_lane;
   logic a_item_valid;
-  item_t a_item;
+  rsq_out_t a_item;
 
   assign a2_on_p = a2_valid_q && p_own_q && (p_ctx_q == a2_q.ctx);
 
@@ -571,57 +574,40 @@ module chb_reseq
 
   always_comb begin
     a_item = '0;
-    a_item.out.kind = do_release ? RsqRelease : RsqDrop;
-    a_item.out.ctx = a2_q.ctx;
-    a_item.out.handle = a2_q.handle;
-    a_item.credit = a2_q.credit;
+    a_item.kind = do_release ? RsqRelease : RsqDrop;
+    a_item.ctx = a2_q.ctx;
+    a_item.handle = a2_q.handle;
   end
 
   assign a_item_valid = a2_arrival && !l_hit_arrival && !do_store;
 
   // OUTPUT QUEUE
-  // Two pushes a cycle, the lookup lane's item first.
-  item_t [OutDepth-1:0] out_mem_q;
-  logic [OutPtrW-1:0] out_wr_q;
-  logic [OutPtrW-1:0] out_rd_q;
   logic l_item_valid;
-  logic out_pop;
-  item_t head;
 
   assign l_item_valid = l_advance;
-  assign head = out_mem_q[out_rd_q];
-  assign out_valid_o = (out_count_q != '0);
-  assign out_o = head.out;
-  assign out_pop = out_valid_o && out_ready_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_wr_q <= '0;
-      out_rd_q <= '0;
-      out_count_q <= '0;
-    end else begin
-      out_wr_q <= out_wr_q + OutPtrW'(l_item_valid) + OutPtrW'(a_item_valid);
-      out_rd_q <= out_rd_q + OutPtrW'(out_pop);
-      out_count_q <= out_count_q + (OutPtrW + 1)'(l_item_valid) + (OutPtrW + 1)'(a_item_valid) -
-          (OutPtrW + 1)'(out_pop);
-    end
-  end
+  chb_reseq_out #(
+    .Depth(OutDepth)
+  ) u_out (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .lane_valid_i (l_item_valid),
+    .lane_item_i  (l_item),
+    .lane_credit_i(l_credit),
+    .arr_valid_i  (a_item_valid),
+    .arr_item_i   (a_item),
+    .arr_credit_i (a2_q.credit),
+    .count_o      (out_count),
+    .out_valid_o  (out_valid_o),
+    .out_ready_i  (out_ready_i),
+    .out_o        (out_o),
+    .done_valid_o (done_valid_o),
+    .done_o       (done_o)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (l_item_valid) out_mem_q[out_wr_q] <= l_item;
-    if (a_item_valid) out_mem_q[out_wr_q+OutPtrW'(l_item_valid)] <= a_item;
-  end
-
-  // RELEASE NOTICE AND COUNTERS
+  // COUNTERS
   rsq_ev_t ev;
   logic skip_count_q;
-
-  assign done_valid_o = out_pop && (head.out.kind != RsqDrop);
-  assign done_o = '{
-          ctx: head.out.ctx,
-          skipped: (head.out.kind == RsqGap),
-          credit_cum: head.credit
-      };
 
   always_comb begin
     ev = '0;
@@ -646,8 +632,7 @@ module chb_reseq
   `CHB_ASSERT(a_arr_hold, arr_valid_i && !arr_ready_o |=> arr_valid_i && $stable(arr_i))
   `CHB_ASSERT(a_flush_hold, flush_valid_i && !flush_ready_o |=> flush_valid_i && $stable(flush_i))
   `CHB_ASSERT(a_rpt_hold, rpt_valid_i && !rpt_ready_o |=> rpt_valid_i && $stable(rpt_i))
-  `CHB_ASSERT(a_out_hold, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o))
-  `CHB_ASSERT(a_out_room, 32'(out_count_q) + 32'(l_item_valid) + 32'(a_item_valid) <= OutDepth)
+  `CHB_ASSERT(a_rpt_taken_at_once, rpt_hold_q |-> a0_valid && a0.kind == OpReport)
   `CHB_ASSERT(a_next_not_lane, p_own_q |-> c_own_q && p_ctx_q != c_ctx_q)
   `CHB_ASSERT(a_lookup_at_next, lk_valid_q |-> c_own_q && lk_seq_q == c_state_q.next)
   `CHB_ASSERT(a_count_positive, l_hit_table |-> c_state_q.count != '0)
@@ -660,8 +645,6 @@ module chb_reseq
                                        is_outside && !l_hit_arrival}))
   `CHB_ASSERT(a_a_item_room, a_item_valid |-> a2_arrival)
   `CHB_ASSERT_KNOWN(a_arr_ready_known, arr_ready_o)
-  `CHB_ASSERT_KNOWN(a_out_valid_known, out_valid_o)
-  `CHB_ASSERT_KNOWN(a_done_valid_known, done_valid_o)
   `CHB_ASSERT_KNOWN(a_a2_known, a2_valid_q ? {a2_q.ctx, a2_q.seq, cur.next, cur.count} : '0)
 
 `ifndef SYNTHESIS

@@ -21,6 +21,7 @@ rtl/chb_link_rx.sv
 rtl/chb_plane_health.sv
 rtl/chb_reseq_queue.sv
 rtl/chb_reseq_table.sv
+rtl/chb_reseq_out.sv
 rtl/chb_reseq.sv
 rtl/chb_reasm_pkg.sv
 rtl/chb_reasm_fifo2.sv

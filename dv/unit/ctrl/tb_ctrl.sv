@@ -43,6 +43,8 @@ module tb_ctrl;
   ctrl_msg_t rpt_msg[Nodes];
   logic report_valid[Nodes];
   ctrl_msg_t report_msg[Nodes];
+  logic kept_valid[Nodes];
+  rsq_report_t kept[Nodes];
   logic gnt_pend_valid[Nodes];
   logic [AdapterW-1:0] gnt_pend_src[Nodes];
   logic gnt_pend_urgent[Nodes];
@@ -143,6 +145,8 @@ module tb_ctrl;
         .free_granules_i  (free_granules[n]),
         .done_valid_i     (done_valid[n]),
         .done_i           (done[n]),
+        .kept_valid_o     (kept_valid[n]),
+        .kept_o           (kept[n]),
         .report_valid_i   (report_valid[n]),
         .report_msg_i     (report_msg[n]),
         .gnt_pend_valid_o (gnt_pend_valid[n]),
@@ -253,6 +257,8 @@ module tb_ctrl;
   int unsigned seen_malformed[Nodes];
   longint unsigned granted_bytes[Nodes];
   bit forged_report[ctrl_msg_t];
+  rsq_report_t kept_exp[Nodes][$];  // reports the scheduler must pass to the resequencer
+  int unsigned kept_seen[Nodes];
   bit forge_done[Nodes];
   int unsigned gnt_rd_src_q[Nodes];
 
@@ -456,6 +462,24 @@ module tb_ctrl;
           end
           // The resequencer model learns of sequence numbers from the report's next_seq.
           if (rb.next_seq > rsq_top[n][ctx]) rsq_top[n][ctx] = rb.next_seq;
+          kept_exp[n].push_back('{ctx: CtxW'(ctx), next_seq: rb.next_seq});
+        end
+      end
+
+      // Kept reports passed on to the resequencer, in order and only those
+      if (kept_valid[n]) begin
+        if (kept_exp[n].size() == 0) begin
+          $error("node %0d: report for ctx %0d passed on but not kept by the model", n,
+                 kept[n].ctx);
+          errors++;
+        end else if (kept[n] != kept_exp[n][0]) begin
+          $error("node %0d: passed report ctx %0d next_seq %0d, model ctx %0d next_seq %0d", n,
+                 kept[n].ctx, kept[n].next_seq, kept_exp[n][0].ctx, kept_exp[n][0].next_seq);
+          errors++;
+          void'(kept_exp[n].pop_front());
+        end else begin
+          void'(kept_exp[n].pop_front());
+          kept_seen[n]++;
         end
       end
       seen_rstale[n] += ev[n].report_stale;
@@ -993,6 +1017,7 @@ module tb_ctrl;
       exp_overcap[n] = seen_overcap[n];
       exp_rstale[n] = seen_rstale[n];
       exp_rbad[n] = seen_rbad[n];
+      kept_exp[n].delete();
     end
     rst_ni <= 1'b1;
   endtask
@@ -1038,6 +1063,8 @@ module tb_ctrl;
       granted_bytes[n] = 0;
       reports_seen[n] = 0;
       gnt_rd_src_q[n] = 0;
+      kept_exp[n].delete();
+      kept_seen[n] = 0;
       forge_done[n] = 0;
       for (int v = 0; v < NumVoqs; v++) returned[n][v] = 0;
     end
@@ -1150,6 +1177,11 @@ module tb_ctrl;
       end
       if (seen_rstale[n] != exp_rstale[n] || seen_rbad[n] != exp_rbad[n]) begin
         $error("node %0d: report event counts differ from the model", n);
+        errors++;
+      end
+      if (kept_exp[n].size() != 0 || kept_seen[n] == 0) begin
+        $error("node %0d: %0d kept reports passed on, %0d never passed on", n, kept_seen[n],
+               kept_exp[n].size());
         errors++;
       end
       if (seen_malformed[n] != 0 || seen_relbad[n] != 0) begin

@@ -18,6 +18,7 @@ rtl/chb_credit_report.sv
 rtl/chb_req_credit.sv
 rtl/chb_reseq_queue.sv
 rtl/chb_reseq_table.sv
+rtl/chb_reseq_out.sv
 rtl/chb_reseq.sv
 formal/chb_formal_reseq.sv
 formal/chb_formal_voq.sv

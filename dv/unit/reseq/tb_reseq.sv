@@ -265,6 +265,7 @@ module tb_reseq;
       if (!init_done && (arr_ready || flush_ready || rpt_ready || out_valid || done_valid)) begin
         fail("a port is active before init has ended");
       end
+      if (init_done && !rpt_ready) fail("report input not ready after init");
 
       if (trace) begin
         if (arr_valid && arr_ready) $display("[%0d] take ctx %0d seq %0d handle %0d plane %0d", cycle, arr.ctx, arr.seq, arr.handle, arr.plane);
@@ -280,7 +281,8 @@ module tb_reseq;
         f = flush_pipe.pop_front();
         model.flush(f.ctx, f.seq);
       end
-      if (rpt_pipe.size() > 0 && rpt_pipe[0].t + 2 == cycle) begin
+      // A report waits a cycle in its holding register before it takes the arrival slot.
+      if (rpt_pipe.size() > 0 && rpt_pipe[0].t + 3 == cycle) begin
         op_t r;
         r = rpt_pipe.pop_front();
         model.report(r.ctx, r.seq);
@@ -419,8 +421,8 @@ module tb_reseq;
 
   ap_one_op :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-    $onehot0({arr_valid && arr_ready, flush_valid && flush_ready, rpt_valid && rpt_ready}))
-  else $error("more than one operation taken in a cycle");
+    $onehot0({arr_valid && arr_ready, flush_valid && flush_ready}))
+  else $error("an arrival and a flush taken in one cycle");
 
   ap_init_quiet :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
@@ -716,6 +718,39 @@ module tb_reseq;
     end
   endtask
 
+  // Reports on consecutive cycles beside arrivals and a blocked output: every report is
+  // taken at once and every lost tail is skipped.
+  task automatic test_report_burst();
+    for (int r = 0; r < 12; r++) begin
+      int m[NumContexts];
+      int n[NumContexts];
+      for (int k = 0; k < num_ctx; k++) begin
+        int c;
+        c = ctx_base + k;
+        m[k] = model.next[c];
+        n[k] = 1 + rnd(4);
+        put(c, m[k], rnd(NumPlanes - 1), cycle + rnd(8));
+      end
+      for (int k = 0; k < MaxMsgs; k++) begin
+        int j;
+        j = k % num_ctx;
+        rpt_q.push_back('{ctx: ctx_base + j, seq: seq_add(m[j], 1 + n[j]), t: cycle + 2});
+      end
+      wait_idle(3 * model.timeout + 4 * Win);
+      for (int k = 0; k < num_ctx; k++) begin
+        int c;
+        c = ctx_base + k;
+        for (int i = 0; i < 3 * model.timeout && model.next[c] != seq_add(m[k], 1 + n[k]); i++) begin
+          @(negedge clk);
+        end
+        if (model.next[c] != seq_add(m[k], 1 + n[k])) begin
+          fail($sformatf("ctx %0d: lost tail not skipped, next %0d expected %0d", c, model.next[c],
+                         seq_add(m[k], 1 + n[k])));
+        end
+      end
+    end
+  endtask
+
   // Throughput: in-order cells, swapped pairs, and a long cascade
   task automatic measure(string what, longint n, longint t0, longint t1, real target);
     real rate;
@@ -886,11 +921,12 @@ module tb_reseq;
         num_ctx = NumContexts < 512 ? NumContexts : 512;
         if (test_name == "timeouts_default") cfg.gap_timeout = 16'd2300;
       end
-      "r1", "dup_next", "edges", "flush", "report", "tput", "stash": begin
+      "r1", "dup_next", "edges", "flush", "report", "tput", "stash", "report_burst": begin
         pct_send = 0;
         pct_ready = 100;
         // The long cascade of the throughput test is stored within one timeout.
         if (test_name == "tput") cfg.gap_timeout = 16'd2300;
+        if (test_name == "report_burst") pct_ready = 40;
       end
       default: fail({"unknown test ", test_name});
     endcase
@@ -932,6 +968,7 @@ module tb_reseq;
       "inference": test_inference();
       "flush": test_flush();
       "report": test_report();
+      "report_burst": test_report_burst();
       "tput": test_tput();
       "stash": test_stash();
       default: run_random();
