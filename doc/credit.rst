@@ -281,6 +281,8 @@ A grant is issued to context ``c`` of source ``s`` when all of these hold.
 * The outstanding grants of ``s``, summed over its classes, are below ``source_cap``.
 * ``free_granules_i`` is at least ``66 * (R + 1)``, where ``R`` is the outstanding
   grants of every context.
+* ``free_granules_i`` less ``low_water`` is at least ``66 * (R + 1)``, or ``c`` is the
+  focus and its grant bytes are short of the focus limit (below).
 * The pacing bucket is not negative.
 * ``s`` is below ``adapter_count``.
 
@@ -297,6 +299,42 @@ in 1/64 byte. Each cycle it gains the sum of ``port_rate`` over ports whose
 ``pause_i`` is low, up to one grant (131,072), and each grant takes 131,072 from it. At
 400 Gb/s that is one grant every 23 cycles. The scheduler has one grant in flight at a
 time and issues at most one every 6 cycles.
+
+Low-buffer watermark
+~~~~~~~~~~~~~~~~~~~~
+
+Many contexts can each hold part of a long packet, and a buffer full of such packets
+would stop granting while no packet can complete. Below the watermark the scheduler
+therefore grants only to the focus, the context of the oldest open packet, and only until
+that packet's last cell is covered.
+
+The reassembler reports every packet that opens (``open_valid_i``, ``open_i`` with
+``open`` set), with the ``credit_cum`` of the cell it opened in and its bytes still to
+come, and every open packet that completes or is discarded (``open`` clear). A packet
+that completes and a new one that opens in the same cell give one report with ``open``
+set. The focus limit of a packet is ``credit_cum + remaining + 236``, so the grants go
+up to the packet's end plus one cell payload, rounded up to whole grants. The extra cell
+payload lets the packed cell that holds the packet's end and the next packet's start
+leave the source. The focus takes a grant while ``issued * 2048`` is behind the limit.
+Below the watermark the scheduler asks for the focus directly, whatever the class order,
+and the focus's grants leave the DWRR deficits unchanged. They are counted in
+``focus_grant``.
+
+Contexts wait for the focus in an age queue. A context joins it when it opens a packet
+while it is not in the queue. At the head it is the focus while its packet is open. It
+leaves the head when it has no open packet or when its open packet changes, and in the
+second case it joins again at the tail. A context whose packet completes and that opens
+another before it reaches the head keeps its place, so the focus is the oldest open
+packet or a later packet of the same context. With no open packet there is no focus and
+nothing is granted below the watermark.
+
+The watermark must cover the worst-case buffer of the focus's grants. The remaining
+bytes of a packet and one cell payload are at most ``9216 + 236`` bytes, which is 5
+grants, so ``low_water`` resets to ``5 * 66`` = 330 granules. A grant to any context
+keeps that much free beyond every reservation, so the focus always finds its grants
+covered, and the buffer reserved for a grant only shrinks as its cells arrive. A smaller
+``low_water`` loses this guarantee, and 0 turns the watermark off. The free count is
+compared one cycle late, which only counts cells written in that cycle twice.
 
 The class is chosen from the candidates of the previous cycle and the source from those
 of the current one. A class that gains its first candidate is therefore seen a cycle
@@ -405,6 +443,8 @@ Configuration and counters
      - outstanding grants per source
    * - ``ecs.sync_interval``
      - cycles between credit sync sweeps, 0 off
+   * - ``ecs.low_water``
+     - low-buffer watermark in granules, 0 off
 
 .. list-table::
    :header-rows: 1
@@ -424,6 +464,8 @@ Configuration and counters
      - report acknowledging grants or bytes never issued
    * - ``release_bad``
      - data cell ``credit_cum`` beyond the grant bytes issued
+   * - ``focus_grant``
+     - grant issued below the low-buffer watermark
 
 Loss and errors
 ---------------
@@ -507,6 +549,11 @@ and are described with that unit.
      - hot pair beside 255 pending destinations, planes down for a while, reset
    * - ``ctrl_engine:malformed``
      - 400 cells of random good and malformed messages, reset in mid-run
+   * - ``ecs_water:directed``
+     - the egress credit scheduler alone below the watermark: no grant without an open
+       packet, grants to the focus only and exactly up to its limit, the focus moving
+       in age order and behind the others when its packet changes, all contexts granted
+       above the watermark, and the counter of grants below it
 
 Every run passes in both simulators. The hot pair runs measured a latency of at most
 452 cycles against the bound of 600 (``hold`` 32), with a mean near 190.

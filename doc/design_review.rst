@@ -33,7 +33,8 @@ yet.
      - Below a watermark of one maximum packet plus one grant, grant only to the
        context of the oldest open packet, up to its remaining bytes plus one cell
        payload (see P4).
-     - not run yet (jumbo incast in the pnr build)
+     - ``ecs_water:directed`` in the unit; the top-level jumbo incast in the pnr build is
+       not run yet
    * - R3
      - Credit charged on cell payload bytes lets 64-byte packets spend 72 bytes of
        each grant, so pacing delivers 91 % of the rate.
@@ -153,7 +154,8 @@ yet.
      - high
      - Below the watermark grant the remaining bytes plus one cell payload, rounded up
        to whole grants, and raise the watermark to cover that amount.
-     - not built yet
+     - ``ecs_water:directed`` (each focus granted exactly up to its end plus one cell
+       payload); not run at the top level
    * - P5
      - The source's own link to one plane fails. The destination keeps that plane in
        its receive-live mask, so every gap waits for the timeout one after another,

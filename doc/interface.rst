@@ -403,8 +403,7 @@ a report carries the bytes used or returned so far and the next send sequence. T
 destination releases reservations by the difference between successive cumulative
 values, in sequence order, so a skipped cell is covered by the next value it sees.
 
-The following rules hold. The source timeout of the first rule and the second rule are
-not built yet:
+The following rules hold. The source timeout of the first rule is not built yet:
 
 * A report's next send sequence starts the gap timeout of a context whose last cells
   were lost, so the open packet is discarded and its reservation released even when no
@@ -412,9 +411,11 @@ not built yet:
   the resequencer, and reports kept during the resequencer's init walk are not. A source
   whose reports stop for a configured time has its open packets discarded and its
   reservations released.
-* Below the low-buffer watermark only the context of the oldest open packet is granted,
-  up to that packet's remaining bytes plus one cell payload, rounded up to whole grants.
-  The watermark covers the worst-case buffer use of that amount.
+* Below the low-buffer watermark (``ECS_LOW_WATER`` free granules beyond every
+  reservation) only the context of the oldest open packet is granted, up to that
+  packet's remaining bytes plus one cell payload, rounded up to whole grants. The
+  watermark resets to 330 granules, the worst-case buffer use of that amount (5 grants
+  of 66 granules). The credit note (credit.rst) defines the oldest open packet.
 * When a gap timer starts it records the highest sequence seen. On expiry every sequence
   still missing up to that value is skipped in one cascade, so a source's failed link
   costs one timeout, not one per lost cell.

@@ -175,6 +175,10 @@ address shown plus four times the index.
      - ``EGR_RATE[port]``
      - [13:0] port shaper rate (1/64 byte per cycle)
      - 5565
+   * - 0x0280
+     - ``ECS_LOW_WATER``
+     - [15:0] low-buffer watermark of the egress credit scheduler (granules)
+     - 330
 
 Counters
 --------
@@ -199,9 +203,9 @@ cycle afterwards. Counter ``n`` is at ``0x1000 + 4 * n``.
      - VOQ tail drop per class (packets)
    * - 24
      - cells removed by VOQ flushes
-   * - 32 to 37
+   * - 32 to 38
      - control: malformed messages, stale grants, grants past the cap, stale reports,
-       bad reports, bad releases
+       bad reports, bad releases, grants below the low-buffer watermark
    * - 48 to 54
      - resequencer: duplicate, late, out of window, ahead of next, unsynchronized, stash
        full, gaps skipped
@@ -247,7 +251,7 @@ in one cycle leaves the bit set. ``irq_o`` is high while any enabled status bit 
    * - 2
      - any link error or drop
    * - 3
-     - control message errors
+     - control message errors (counters 32 to 37)
    * - 4
      - resequencer drops and skips
    * - 5

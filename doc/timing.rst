@@ -80,12 +80,12 @@ Results by unit
 The figures below are from ``make synth-units``. Area is in square microns and
 includes the macros. Slack is the worst setup slack in ps. The rows of the link units,
 the reassembler, the egress scheduler, ``chb_voq_mgr``, ``chb_egress_credit``,
-``chb_plane_health``, ``chb_req_credit``, ``chb_spray`` and ``chb_reseq`` come from runs of
-those units alone with the same script, file list and settings, made after their last
-changes. The worst path of ``chb_spray`` is the departure strobe, which passes the
+``chb_plane_health``, ``chb_req_credit``, ``chb_spray``, ``chb_reseq`` and ``chb_regs``
+come from runs of those units alone with the same script, file list and settings, made
+after their last changes. The worst path of ``chb_spray`` is the departure strobe, which passes the
 dequeue answer straight through and so spends both port budgets. The worst path of
-``chb_reseq`` runs from the lookup compare through the arrival classification to the
-drop counter output, which the specification places in the classify cycle.
+``chb_reseq`` runs from the cycle count through the compare of the oldest gap timer and
+the choice of the next operation to the count of the start queue.
 
 .. list-table::
    :header-rows: 1
@@ -106,12 +106,12 @@ drop counter output, which the specification places in the classify cycle.
      - ``spray_mask_i[6]``
      - ``u_tx.norm_q[23]/D``
    * - ``chb_egress_credit``
-     - 101,727
-     - 80
-     - 37,815
-     - 48
-     - ``u_release.settle_cand_q[0]/QN``
-     - ``u_release.d1_rel_valid/D``
+     - 120,860
+     - 112
+     - 49,722
+     - 55
+     - ``u_focus.upd_ctx_q[3]/QN``
+     - ``u_focus.u_age.ram_count_q[11]/D``
    * - ``chb_egress_sched``
      - 146,028
      - 0
@@ -141,19 +141,19 @@ drop counter output, which the specification places in the classify cycle.
      - ``window_q[5]/QN``
      - ``hold_q[142]/D``
    * - ``chb_reasm``
-     - 345,808
+     - 351,402
      - 202
-     - 182,936
-     - 27
-     - ``rsq_i[10]``
-     - ``u_rebuild.s1_state_q[1]/D``
+     - 183,491
+     - 32
+     - ``u_writer.p_q[4533]/QN``
+     - ``u_writer.p_q[6814]/D``
    * - ``chb_regs``
-     - 25,234
+     - 30,507
      - 0
-     - 3,832
-     - 6
-     - ``paddr_i[11]``
-     - ``counter_q[762]/D``
+     - 4,581
+     - 1
+     - ``paddr_i[9]``
+     - ``prdata_o[25]``
    * - ``chb_req_credit``
      - 125,901
      - 112
@@ -162,12 +162,12 @@ drop counter output, which the specification places in the classify cycle.
      - ``u_lane.o2_voq[2]/QN``
      - ``u_lane.o2_seq[27]/D``
    * - ``chb_reseq``
-     - 34,583
+     - 35,473
      - 88
-     - 29,176
-     - 0
-     - ``u_table.l1_key_q[0]/QN``
-     - ``ev_o[4]``
+     - 29,254
+     - 11
+     - ``now_q[3]/QN``
+     - ``u_start_queue.ram_count_q[10]/D``
    * - ``chb_segmenter``
      - 370,134
      - 255

@@ -11,6 +11,9 @@ module chb_ctrl_grant_sched
   input logic [NumVoqs-1:0] wants_i,  // indexed by context {src, cls}
   input logic [NumAdapters-1:0] src_ok_i,
   input logic buffer_ok_i,
+  input logic focus_only_i,  // below the low-buffer watermark
+  input logic focus_valid_i,
+  input logic [CtxW-1:0] focus_ctx_i,
   output logic req_valid_o,
   output logic [CtxW-1:0] req_ctx_o,
   input logic req_take_i,  // request enters the scheduler lane
@@ -102,6 +105,7 @@ module chb_ctrl_grant_sched
   logic pick_found;
   logic [ClassW-1:0] pick_cls;
   logic pick_new_round;
+  logic pick_strict;
 
   assign strict_any = class_any & class_strict_i;
   assign shared_any = class_any & ~class_strict_i;
@@ -127,13 +131,21 @@ module chb_ctrl_grant_sched
     .index_o(next_cls)
   );
 
+  // Below the watermark the focus alone is asked for, and its grants leave the DWRR
+  // deficits alone.
   always_comb begin
     pick_found = 1'b0;
     pick_cls = '0;
     pick_new_round = 1'b0;
-    if (strict_found) begin
-      pick_found = 1'b1;
-      pick_cls   = strict_cls;
+    pick_strict = 1'b0;
+    if (focus_only_i) begin
+      pick_found  = focus_valid_i;
+      pick_cls    = focus_ctx_i[ClassW-1:0];
+      pick_strict = 1'b1;
+    end else if (strict_found) begin
+      pick_found  = 1'b1;
+      pick_cls    = strict_cls;
+      pick_strict = 1'b1;
     end else if (shared_any[dwrr_cur_q] && deficit_q[dwrr_cur_q] != '0) begin
       pick_found = 1'b1;
       pick_cls   = dwrr_cur_q;
@@ -148,11 +160,15 @@ module chb_ctrl_grant_sched
   logic [NumClasses-1:0][AdapterW-1:0] rr_q;
   logic src_found;
   logic [AdapterW-1:0] src_pick;
+  logic [NumAdapters-1:0] src_req;
+
+  assign src_req = focus_only_i ?
+      (grantable[pick_cls] & (NumAdapters'(1) << focus_ctx_i[CtxW-1:ClassW])) : grantable[pick_cls];
 
   chb_ctrl_pick #(
     .Width(NumAdapters)
   ) u_src_pick (
-    .req_i  (grantable[pick_cls]),
+    .req_i  (src_req),
     .start_i(rr_q[pick_cls] + 1'b1),
     .valid_o(src_found),
     .index_o(src_pick)
@@ -183,7 +199,7 @@ module chb_ctrl_grant_sched
             req_cls_q <= pick_cls;
             req_src_q <= src_pick;
             req_new_round_q <= pick_new_round;
-            req_strict_q <= strict_found;
+            req_strict_q <= pick_strict;
           end
         end
         Asking: begin

@@ -9,6 +9,8 @@ module chb_egress_credit
   input logic [AdapterIdW-1:0] self_id_i,
   input logic [NumPorts-1:0] pause_i,
   input logic [GranuleW:0] free_granules_i,
+  input logic open_valid_i,  // open packets of the reassembler
+  input open_upd_t open_i,
 
   // RESEQUENCER
   input logic done_valid_i,
@@ -31,16 +33,13 @@ module chb_egress_credit
   // EVENTS
   output logic report_stale_o,
   output logic report_bad_o,
-  output logic release_bad_o
+  output logic release_bad_o,
+  output logic focus_grant_o
 );
   `include "chb_assert.svh"
 
   localparam int unsigned GrantShift = $clog2(GrantBytes);
   localparam int unsigned IssuedW = 32 - GrantShift;  // grant bytes wrap with credit_cum
-  // Worst-case buffer of one grant: whole packets take one 128-byte granule per 32 packet
-  // bytes at most (a 64-byte packet split over two cells), and the two packets cut by the
-  // ends of the grant's byte range add one granule each.
-  localparam int unsigned GrantGranules = GrantBytes / 32 + 2;
   localparam int unsigned SrcOutW = 9;
   localparam int unsigned TotalW = AdapterW + SrcOutW;
   localparam int unsigned TimeW = 16;
@@ -96,6 +95,27 @@ module chb_egress_credit
 
   assign need_granules = (TotalW + 8)'(total_out_q + 1'b1) * (TotalW + 8)'(GrantGranules);
 
+  // LOW-BUFFER WATERMARK
+  // Grants to any context keep the watermark free beyond every reservation. Below it only
+  // the focus, the context of the oldest open packet, is granted, and only until its grant
+  // bytes reach the packet's end plus one cell payload. The free count is taken a cycle
+  // late here, which only counts cells written in that cycle twice.
+  logic signed [TotalW+8:0] free_low_q;
+  logic normal_ok_q;
+  logic focus_valid;
+  logic [CtxW-1:0] focus_ctx;
+  logic [31:0] focus_limit;
+
+  chb_egress_focus u_focus (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .open_valid_i (open_valid_i),
+    .open_i       (open_i),
+    .focus_valid_o(focus_valid),
+    .focus_ctx_o  (focus_ctx),
+    .focus_limit_o(focus_limit)
+  );
+
   // SCHEDULER
   logic sched_req_valid;
   logic [CtxW-1:0] sched_req_ctx;
@@ -113,6 +133,9 @@ module chb_egress_credit
     .wants_i       (wants_q),
     .src_ok_i      (src_ok_q),
     .buffer_ok_i   (buffer_ok_q),
+    .focus_only_i  (!normal_ok_q),
+    .focus_valid_i (focus_valid),
+    .focus_ctx_i   (focus_ctx),
     .req_valid_o   (sched_req_valid),
     .req_ctx_o     (sched_req_ctx),
     .req_take_i    (sched_take),
@@ -210,6 +233,8 @@ module chb_egress_credit
   logic m1_stale;
   logic m1_bad;
   logic m1_granted;
+  logic m1_focus_hit;
+  logic [31:0] focus_left;
   logic [15:0] seq_diff;
   logic report_newer;
   logic report_ok;
@@ -229,6 +254,8 @@ module chb_egress_credit
     report_newer = (seq_diff != '0) && !seq_diff[15];
     report_ok = ($signed(rpt_fwd.issued[15:0] - m1_body.grant_cum) >= 0) &&
       within_granted(m1_body.credit_cum, rpt_fwd.issued);
+    focus_left = focus_limit - {rpt_fwd.issued, GrantShift'(0)};
+    m1_focus_hit = focus_valid && (focus_ctx == m1_ctx) && (focus_left != '0) && !focus_left[31];
     unique case (m1_op)
       OpReport: begin
         m1_stale = !report_newer;
@@ -244,7 +271,7 @@ module chb_egress_credit
       OpIssue: begin
         // The demand and the buffer are checked again with the latest state.
         m1_granted = wants_more(rpt_fwd.backlog, rpt_fwd.issued[15:0], rpt_fwd.acked) &&
-          buffer_ok_q;
+            buffer_ok_q && (normal_ok_q || m1_focus_hit);
         if (m1_granted) rpt_new.issued = rpt_fwd.issued + 1'b1;
       end
       default: ;
@@ -255,6 +282,7 @@ module chb_egress_credit
   logic m2_stale;
   logic m2_bad;
   logic m2_granted;
+  logic m2_focus;
   logic m2_accept;
   logic m2_sync;
   logic m2_last;
@@ -275,6 +303,7 @@ module chb_egress_credit
       m2_stale <= 1'b0;
       m2_bad <= 1'b0;
       m2_granted <= 1'b0;
+      m2_focus <= 1'b0;
       m2_accept <= 1'b0;
       m2_sync <= 1'b0;
       m2_last <= 1'b0;
@@ -296,6 +325,7 @@ module chb_egress_credit
       m2_stale <= m1_stale;
       m2_bad <= m1_bad;
       m2_granted <= m1_granted;
+      m2_focus <= m1_granted && !normal_ok_q;
       m2_accept <= (m1_op == OpReport) && !m1_stale && !m1_bad;
       m2_sync <= m1_sync;
       m2_last <= m1_last;
@@ -387,6 +417,8 @@ module chb_egress_credit
       total_out_q <= '0;
       src_ok_q <= '0;
       buffer_ok_q <= 1'b0;
+      free_low_q <= '0;
+      normal_ok_q <= 1'b0;
     end else begin
       for (int s = 0; s < NumAdapters; s++) begin
         src_out_q[s] <= src_out_q[s]
@@ -397,6 +429,8 @@ module chb_egress_credit
       end
       total_out_q <= total_out_q + TotalW'(issue_commit) - TotalW'(release_grants);
       buffer_ok_q <= (TotalW + 8)'(free_granules_i) >= need_granules;
+      free_low_q <= (TotalW + 9)'(free_granules_i) - (TotalW + 9)'(cfg_i.low_water);
+      normal_ok_q <= (free_low_q >= 0) && ((TotalW + 8)'(free_low_q) >= need_granules);
     end
   end
 
@@ -566,6 +600,7 @@ module chb_egress_credit
   assign report_stale_o = m2_valid && m2_op == OpReport && m2_stale;
   assign report_bad_o = m2_valid && m2_op == OpReport && m2_bad;
   assign release_bad_o = d2_valid && d2_bad;
+  assign focus_grant_o = issue_commit && m2_focus;
   assign kept_valid_o = m2_valid && m2_accept;
   assign kept_o = '{ctx: m2_ctx, next_seq: m2_rpt.next};
 
@@ -582,6 +617,7 @@ module chb_egress_credit
   logic [SrcOutW:0] src_avail;
   logic m1_read;
   logic m2_read;
+  logic issue_s1_focus_full;
 
   assign issue_s1 = m1_valid && m1_op == OpIssue && m1_granted;
   assign src_under_cap = src_out_q[AdapterW'(m1_ctx>>ClassW)] < SrcOutW'(cfg_i.source_cap);
@@ -592,6 +628,8 @@ module chb_egress_credit
   assign src_avail = (SrcOutW + 1)'(src_out_q[d2_src]) + (SrcOutW + 1)'(same_src);
   assign m1_read = m1_valid && m1_op == OpRead;
   assign m2_read = m2_valid && m2_op == OpRead;
+  assign issue_s1_focus_full = m1_valid && m1_op == OpIssue && !normal_ok_q && focus_valid &&
+      focus_ctx == m1_ctx && !m1_focus_hit;
 
   // A grant leaves stage 1 only if the buffer seen one cycle earlier covers every
   // reservation plus this one, and its source is under the cap.
@@ -610,5 +648,7 @@ module chb_egress_credit
   `CHB_COVER(c_grant, issue_commit)
   `CHB_COVER(c_grant_cancel, m2_valid && m2_op == OpIssue && !m2_granted)
   `CHB_COVER(c_stale_report, report_stale_o)
+  `CHB_COVER(c_focus_grant, focus_grant_o)
+  `CHB_COVER(c_focus_full, issue_s1_focus_full)
 
 endmodule

@@ -140,6 +140,8 @@ module chb_fabric_adapter
   logic done_valid;
   logic rpt_kept_valid;
   rsq_report_t rpt_kept;
+  logic open_valid;
+  open_upd_t open_upd;
   seq_done_t done;
   logic [GranuleW:0] free_granules;
   logic [1:0] pkt_enq_valid;
@@ -391,6 +393,8 @@ module chb_fabric_adapter
     .self_id_i       (adapter_id_i),
     .pause_i         (host_tx_pause_i),
     .free_granules_i (free_granules),
+    .open_valid_i    (open_valid),
+    .open_i          (open_upd),
     .done_valid_i    (done_valid),
     .done_i          (done),
     .kept_valid_o    (rpt_kept_valid),
@@ -407,7 +411,8 @@ module chb_fabric_adapter
     .gnt_msg_o       (gnt_msg),
     .report_stale_o  (ctrl_ev.report_stale),
     .report_bad_o    (ctrl_ev.report_bad),
-    .release_bad_o   (ctrl_ev.release_bad)
+    .release_bad_o   (ctrl_ev.release_bad),
+    .focus_grant_o   (ctrl_ev.focus_grant)
   );
 
   // RESEQUENCER
@@ -447,6 +452,8 @@ module chb_fabric_adapter
     .rsq_valid_i      (rsq_valid),
     .rsq_ready_o      (rsq_ready),
     .rsq_i            (rsq_out),
+    .open_valid_o     (open_valid),
+    .open_o           (open_upd),
     .pkt_enq_valid_o  (pkt_enq_valid),
     .pkt_enq_queue_o  (pkt_enq_queue),
     .pkt_lanes_max_o  (pkt_lanes_max),

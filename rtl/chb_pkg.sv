@@ -93,6 +93,13 @@ package chb_pkg;
   localparam int unsigned GrantBytes = 2048;
   localparam int unsigned GranuleBytes = 128;
   localparam int unsigned GranuleBits = GranuleBytes * 8;
+  // Worst-case buffer of one grant: whole packets take one 128-byte granule per 32 packet
+  // bytes at most (a 64-byte packet split over two cells), and the two packets cut by the
+  // ends of the grant's byte range add one granule each.
+  localparam int unsigned GrantGranules = GrantBytes / 32 + 2;
+  // The oldest open packet's remaining bytes and one cell payload, in whole grants
+  localparam int unsigned LowWaterGranules =
+      ((MaxPktBytes + PayloadBytes + GrantBytes - 1) / GrantBytes) * GrantGranules;
 
   // CRC
   localparam logic [15:0] Crc16Poly = 16'h1021;
@@ -315,6 +322,7 @@ package chb_pkg;
     rsq_kind_e kind;
     logic [CtxW-1:0] ctx;
     logic [HandleW-1:0] handle;
+    logic [31:0] credit_cum;  // the cell's count, with a release
   } rsq_out_t;
 
   typedef struct packed {
@@ -332,6 +340,14 @@ package chb_pkg;
     logic skipped;
     logic [31:0] credit_cum;  // valid when not skipped
   } seq_done_t;
+
+  // OPEN PACKET OF A CONTEXT, REASSEMBLER TO EGRESS CREDIT SCHEDULER
+  typedef struct packed {
+    logic [CtxW-1:0] ctx;
+    logic open;  // a new packet opened, else the open one ended
+    logic [31:0] credit_cum;  // count of the cell it opened in
+    logic [LenW-1:0] remaining;  // its bytes after that cell
+  } open_upd_t;
 
   // REASSEMBLER TO EGRESS SCHEDULER
   typedef struct packed {
@@ -387,6 +403,7 @@ package chb_pkg;
     logic [NumPorts-1:0][13:0] port_rate;  // 1/64 byte per cycle
     logic [7:0] source_cap;  // outstanding grants per source
     logic [15:0] sync_interval;
+    logic [15:0] low_water;  // granules
   } ecs_cfg_t;
 
   typedef struct packed {logic [15:0] gap_timeout;} rsq_cfg_t;
@@ -458,6 +475,7 @@ package chb_pkg;
     logic report_stale;  // report not newer than the last one kept
     logic report_bad;  // report acknowledges grants or bytes never issued
     logic release_bad;  // data cell credit_cum beyond the bytes granted
+    logic focus_grant;  // grant issued below the low-buffer watermark
   } ctrl_ev_t;
 
   typedef struct packed {

@@ -19,6 +19,10 @@ module chb_reasm
   output logic rsq_ready_o,
   input rsq_out_t rsq_i,
 
+  // EGRESS CREDIT SCHEDULER
+  output logic open_valid_o,
+  output open_upd_t open_o,
+
   // EGRESS SCHEDULER
   output logic [1:0] pkt_enq_valid_o,
   output logic [1:0][QueueW-1:0] pkt_enq_queue_o,
@@ -169,7 +173,9 @@ module chb_reasm
     .enq_o           (enq),
     .disc_can_i      (disc_can),
     .disc_push_o     (disc_push),
-    .disc_o          (disc)
+    .disc_o          (disc),
+    .open_valid_o    (open_valid_o),
+    .open_o          (open_o)
   );
 
   // PIECE LINKS

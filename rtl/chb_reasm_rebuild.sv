@@ -32,7 +32,11 @@ module chb_reasm_rebuild
   // CHAINS TO FREE
   input logic [1:0] disc_can_i,
   output logic [1:0] disc_push_o,
-  output result_t [1:0] disc_o
+  output result_t [1:0] disc_o,
+
+  // OPEN PACKETS
+  output logic open_valid_o,
+  output open_upd_t open_o
 );
   `include "chb_assert.svh"
 
@@ -97,6 +101,7 @@ module chb_reasm_rebuild
   result_t [NumPieces-1:0] res;
   logic [NumPieces-1:0] res_valid;
   logic link_we;
+  logic last_open;  // the cell's last packet start stays open
   group_t group;
 
   // EMISSION
@@ -175,7 +180,6 @@ module chb_reasm_rebuild
     piece_t first;
     logic [LenW:0] total;
     logic [7:0] cont_bytes;
-    logic last_open;
 
     src = AdapterIdW'(s1_op_q.ctx[CtxW-1:ClassW]);
     cont = desc_i.cont;
@@ -276,6 +280,28 @@ module chb_reasm_rebuild
   assign link_piece_o = desc_i.cont;
   assign handle_free_o = advance && (s1_op_q.kind != RsqGap);
   assign handle_free_id_o = s1_op_q.handle;
+
+  // OPEN PACKET NOTICE
+  // The egress credit scheduler follows which packets are open, and the end of each.
+  logic open_valid_q;
+  open_upd_t open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_valid_q <= 1'b0;
+      open_q <= '0;
+    end else begin
+      open_valid_q <= advance && writes_ctx && (last_open || (s1_state_q == StOpen &&
+                                                              state_new != StOpen));
+      open_q.ctx <= s1_op_q.ctx;
+      open_q.open <= last_open;
+      open_q.credit_cum <= s1_op_q.credit_cum;
+      open_q.remaining <= open_new.len - open_new.received;
+    end
+  end
+
+  assign open_valid_o = open_valid_q;
+  assign open_o = open_q;
 
   // RESULT GROUPS
   always_comb begin

@@ -78,6 +78,7 @@ module chb_regs
   localparam logic [15:0] AddrEgrWeight = 16'h01C0;  // one word per class
   localparam logic [15:0] AddrEcsRate = 16'h0200;  // one word per port
   localparam logic [15:0] AddrEgrRate = 16'h0240;  // one word per port
+  localparam logic [15:0] AddrEcsLowWater = 16'h0280;
   localparam logic [15:0] AddrCounters = 16'h1000;
   localparam logic [31:0] IdValue = 32'h4348_4201;
 
@@ -85,7 +86,7 @@ module chb_regs
   localparam int unsigned SlotSeg = 0;  // 9 counters
   localparam int unsigned SlotTailDrop = 16;  // one per class
   localparam int unsigned SlotFlushCells = 24;
-  localparam int unsigned SlotCtrl = 32;  // 6 counters
+  localparam int unsigned SlotCtrl = 32;  // 7 counters
   localparam int unsigned SlotRsq = 48;  // 7 counters
   localparam int unsigned SlotReasm = 64;  // 4 counters
   localparam int unsigned SlotPlaneDown = 80;  // one per plane
@@ -161,6 +162,7 @@ module chb_regs
     end
     cfg_reset.ecs.source_cap = 8'd16;
     cfg_reset.ecs.sync_interval = 16'd8192;
+    cfg_reset.ecs.low_water = 16'(LowWaterGranules);
     cfg_reset.rsq.gap_timeout = 16'd2300;
     cfg_reset.egr.class_strict = NumClasses'(1);
     cfg_reset.ph.plane_enable = '1;
@@ -244,6 +246,7 @@ module chb_regs
         AddrPhFlap: cfg_q.ph.flap_hold <= word[19:0];
         AddrPhAge: cfg_q.ph.reach_age <= word[19:0];
         AddrPhUnreach: cfg_q.ph.unreach_flush_time <= word[15:0];
+        AddrEcsLowWater: cfg_q.ecs.low_water <= word[15:0];
         default: begin
           for (int c = 0; c < NumClasses; c++) begin
             if (paddr_i == AddrVoqReserve + 16'(4 * c)) begin
@@ -329,7 +332,8 @@ module chb_regs
     increment[SlotCtrl+3] = 16'(ctrl_ev_i.report_stale);
     increment[SlotCtrl+4] = 16'(ctrl_ev_i.report_bad);
     increment[SlotCtrl+5] = 16'(ctrl_ev_i.release_bad);
-    for (int i = 0; i < 6; i++) slot_used[SlotCtrl+i] = 1'b1;
+    increment[SlotCtrl+6] = 16'(ctrl_ev_i.focus_grant);
+    for (int i = 0; i < 7; i++) slot_used[SlotCtrl+i] = 1'b1;
     increment[SlotRsq+0] = 16'(rsq_ev_i.duplicate);
     increment[SlotRsq+1] = 16'(rsq_ev_i.late);
     increment[SlotRsq+2] = 16'(rsq_ev_i.out_of_window);
@@ -390,7 +394,9 @@ module chb_regs
     irq_set[IrqHost] = |{seg_ev_i.runt, seg_ev_i.bad_dest, seg_ev_i.len_mismatch,
                          seg_ev_i.missing_eop, seg_ev_i.host_err, seg_ev_i.mc_empty};
     irq_set[IrqVoq] = (|voq_ev_i.tail_drop) || (|voq_ev_i.flush_cells) || (|seg_ev_i.flush_cut);
-    irq_set[IrqCtrl] = |ctrl_ev_i;
+    // Grants below the low-buffer watermark are counted but raise no interrupt.
+    irq_set[IrqCtrl] = |{ctrl_ev_i.msg_malformed, ctrl_ev_i.grant_stale, ctrl_ev_i.grant_over_cap,
+                         ctrl_ev_i.report_stale, ctrl_ev_i.report_bad, ctrl_ev_i.release_bad};
     irq_set[IrqRsq] = |rsq_ev_i;
     irq_set[IrqReasm] = |reasm_ev_i;
     irq_set[IrqPlane] = |ph_ev_i;
@@ -476,6 +482,7 @@ module chb_regs
       AddrPhFlap: rdata[19:0] = cfg_q.ph.flap_hold;
       AddrPhAge: rdata[19:0] = cfg_q.ph.reach_age;
       AddrPhUnreach: rdata[15:0] = cfg_q.ph.unreach_flush_time;
+      AddrEcsLowWater: rdata[15:0] = cfg_q.ecs.low_water;
       default: begin
         mapped = 1'b0;
         for (int c = 0; c < NumClasses; c++) begin

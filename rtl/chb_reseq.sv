@@ -363,7 +363,6 @@ module chb_reseq
   logic c_free;
   ctx_state_t c_after_l;
   rsq_out_t l_item;
-  logic [31:0] l_credit;
 
   assign a2_arrival = a2_valid_q && (a2_q.kind == OpArrival);
   assign a2_on_c = a2_valid_q && c_own_q && (c_ctx_q == a2_q.ctx);
@@ -384,14 +383,13 @@ module chb_reseq
 
   always_comb begin
     l_item = '0;
-    l_credit = '0;
     l_item.ctx = c_ctx_q;
     if (l_skip) begin
       l_item.kind = RsqGap;
     end else begin
       l_item.kind = RsqRelease;
       l_item.handle = l_hit_table ? tbl_handle : a2_q.handle;
-      l_credit = l_hit_table ? tbl_credit : a2_q.credit;
+      l_item.credit_cum = l_hit_table ? tbl_credit : a2_q.credit;
     end
   end
 
@@ -577,6 +575,7 @@ module chb_reseq
     a_item.kind = do_release ? RsqRelease : RsqDrop;
     a_item.ctx = a2_q.ctx;
     a_item.handle = a2_q.handle;
+    a_item.credit_cum = a2_q.credit;
   end
 
   assign a_item_valid = a2_arrival && !l_hit_arrival && !do_store;
@@ -591,18 +590,16 @@ module chb_reseq
   ) u_out (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .lane_valid_i (l_item_valid),
-    .lane_item_i  (l_item),
-    .lane_credit_i(l_credit),
-    .arr_valid_i  (a_item_valid),
-    .arr_item_i   (a_item),
-    .arr_credit_i (a2_q.credit),
-    .count_o      (out_count),
-    .out_valid_o  (out_valid_o),
-    .out_ready_i  (out_ready_i),
-    .out_o        (out_o),
-    .done_valid_o (done_valid_o),
-    .done_o       (done_o)
+    .lane_valid_i(l_item_valid),
+    .lane_item_i (l_item),
+    .arr_valid_i (a_item_valid),
+    .arr_item_i  (a_item),
+    .count_o     (out_count),
+    .out_valid_o (out_valid_o),
+    .out_ready_i (out_ready_i),
+    .out_o       (out_o),
+    .done_valid_o(done_valid_o),
+    .done_o      (done_o)
   );
 
   // COUNTERS

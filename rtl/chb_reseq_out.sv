@@ -11,10 +11,8 @@ module chb_reseq_out
   // PUSHES, THE LOOKUP LANE FIRST
   input logic lane_valid_i,
   input rsq_out_t lane_item_i,
-  input logic [31:0] lane_credit_i,
   input logic arr_valid_i,
   input rsq_out_t arr_item_i,
-  input logic [31:0] arr_credit_i,
   output logic [PtrW:0] count_o,
 
   // OUTPUT
@@ -26,21 +24,16 @@ module chb_reseq_out
 );
   `include "chb_assert.svh"
 
-  typedef struct packed {
-    rsq_out_t out;
-    logic [31:0] credit;
-  } item_t;
-
-  item_t [Depth-1:0] mem_q;
+  rsq_out_t [Depth-1:0] mem_q;
   logic [PtrW-1:0] wr_q;
   logic [PtrW-1:0] rd_q;
   logic [PtrW:0] count_q;
   logic pop;
-  item_t head;
+  rsq_out_t head;
 
   assign head = mem_q[rd_q];
   assign out_valid_o = (count_q != '0);
-  assign out_o = head.out;
+  assign out_o = head;
   assign pop = out_valid_o && out_ready_i;
   assign count_o = count_q;
 
@@ -57,17 +50,13 @@ module chb_reseq_out
   end
 
   always_ff @(posedge clk_i) begin
-    if (lane_valid_i) mem_q[wr_q] <= '{out: lane_item_i, credit: lane_credit_i};
-    if (arr_valid_i) mem_q[wr_q+PtrW'(lane_valid_i)] <= '{out: arr_item_i, credit: arr_credit_i};
+    if (lane_valid_i) mem_q[wr_q] <= lane_item_i;
+    if (arr_valid_i) mem_q[wr_q+PtrW'(lane_valid_i)] <= arr_item_i;
   end
 
   // RELEASE NOTICE
-  assign done_valid_o = pop && (head.out.kind != RsqDrop);
-  assign done_o = '{
-          ctx: head.out.ctx,
-          skipped: (head.out.kind == RsqGap),
-          credit_cum: head.credit
-      };
+  assign done_valid_o = pop && (head.kind != RsqDrop);
+  assign done_o = '{ctx: head.ctx, skipped: (head.kind == RsqGap), credit_cum: head.credit_cum};
 
   `CHB_ASSERT(a_out_hold, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o))
   `CHB_ASSERT(a_no_overflow, 32'(count_q) + 32'(lane_valid_i) + 32'(arr_valid_i) <= Depth)

@@ -47,6 +47,7 @@ rtl/chb_credit_lane.sv
 rtl/chb_credit_report.sv
 rtl/chb_req_credit.sv
 rtl/chb_egress_release.sv
+rtl/chb_egress_focus.sv
 rtl/chb_egress_credit.sv
 rtl/chb_ctrl_engine.sv
 rtl/chb_regs.sv

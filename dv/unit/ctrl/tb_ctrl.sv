@@ -143,6 +143,8 @@ module tb_ctrl;
         .self_id_i        (AdapterIdW'(n)),
         .pause_i          ('0),
         .free_granules_i  (free_granules[n]),
+        .open_valid_i     (1'b0),
+        .open_i           ('0),
         .done_valid_i     (done_valid[n]),
         .done_i           (done[n]),
         .kept_valid_o     (kept_valid[n]),
@@ -159,7 +161,8 @@ module tb_ctrl;
         .gnt_msg_o        (gnt_msg[n]),
         .report_stale_o   (ev[n].report_stale),
         .report_bad_o     (ev[n].report_bad),
-        .release_bad_o    (ev[n].release_bad)
+        .release_bad_o    (ev[n].release_bad),
+        .focus_grant_o    (ev[n].focus_grant)
     );
   end
 
@@ -255,6 +258,7 @@ module tb_ctrl;
   int unsigned seen_rbad[Nodes];
   int unsigned seen_relbad[Nodes];
   int unsigned seen_malformed[Nodes];
+  int unsigned exp_malformed[Nodes];
   longint unsigned granted_bytes[Nodes];
   bit forged_report[ctrl_msg_t];
   rsq_report_t kept_exp[Nodes][$];  // reports the scheduler must pass to the resequencer
@@ -652,8 +656,28 @@ module tb_ctrl;
     m.body = rb;
     forged_report[m] = 1'b1;
     e.rx.payload[255:128] = m;
+    // A report whose backlog is past what an ingress buffer can hold
+    rb.report_seq = 16'(ecs_seq[n][voq_of(peer, m.cls)] + 2);
+    rb.grant_cum = 16'(issued_seen[n][voq_of(peer, m.cls)]);
+    rb.backlog = 24'(IngressCells * PayloadBytes + 1 + $urandom_range(0, 5000));
+    m.body = rb;
+    e.rx.payload[383:256] = m;
+    e.rx.hdr.msg_count = 4'd3;
+    exp_malformed[n]++;
     e.arrive = now + 1;
     if (e.arrive <= chan_last[n][0]) e.arrive = chan_last[n][0] + 1;
+    chan_last[n][0] = e.arrive;
+    chan[n][0].push_back(e);
+    // A report from a source out of range, in a cell from that source
+    e.rx.hdr.src = AdapterIdW'(NumAdapters + $urandom_range(0, 3));
+    e.rx.hdr.msg_count = 4'd1;
+    m.sender = e.rx.hdr.src;
+    rb.backlog = 24'(PayloadBytes);
+    m.body = rb;
+    e.rx.payload = '0;
+    e.rx.payload[127:0] = m;
+    exp_malformed[n]++;
+    e.arrive = chan_last[n][0] + 1;
     chan_last[n][0] = e.arrive;
     chan[n][0].push_back(e);
   endtask
@@ -1060,6 +1084,7 @@ module tb_ctrl;
       seen_rbad[n] = 0;
       seen_relbad[n] = 0;
       seen_malformed[n] = 0;
+      exp_malformed[n] = 0;
       granted_bytes[n] = 0;
       reports_seen[n] = 0;
       gnt_rd_src_q[n] = 0;
@@ -1184,8 +1209,9 @@ module tb_ctrl;
                kept_exp[n].size());
         errors++;
       end
-      if (seen_malformed[n] != 0 || seen_relbad[n] != 0) begin
-        $error("node %0d: %0d malformed, %0d bad releases", n, seen_malformed[n], seen_relbad[n]);
+      if (seen_malformed[n] != exp_malformed[n] || seen_relbad[n] != 0) begin
+        $error("node %0d: %0d malformed (%0d expected), %0d bad releases", n, seen_malformed[n],
+               exp_malformed[n], seen_relbad[n]);
         errors++;
       end
       if (test == "forged" && exp_rbad[n] == 0) begin

@@ -78,8 +78,36 @@ module tb_reasm;
     .chunk_ready_i  (chunk_ready),
     .free_granules_o(free_granules),
     .init_done_o    (init_done),
+    .open_valid_o   (open_valid),
+    .open_o         (open_upd),
     .ev_o           (ev)
   );
+
+  // OPEN PACKET NOTICES
+  // Every packet that stays open at the end of a released cell, and every open packet
+  // that ends, in the order of the model; the length left counts from that cell.
+  logic open_valid;
+  open_upd_t open_upd;
+  open_upd_t open_exp[$];
+  int open_seen = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && open_valid) begin
+      if (open_exp.size() == 0) begin
+        fail($sformatf("open notice for ctx %0d not expected", open_upd.ctx));
+      end else begin
+        open_upd_t e;
+        e = open_exp.pop_front();
+        if (open_upd.ctx != e.ctx || open_upd.open != e.open ||
+            (e.open && (open_upd.credit_cum != e.credit_cum || open_upd.remaining != e.remaining))) begin
+          fail($sformatf("open notice ctx %0d open %0d cum %0d left %0d, model ctx %0d open %0d cum %0d left %0d",
+                         open_upd.ctx, open_upd.open, open_upd.credit_cum, open_upd.remaining,
+                         e.ctx, e.open, e.credit_cum, e.remaining));
+        end
+        open_seen++;
+      end
+    end
+  end
 
   // CONFIGURATION
   string test_name;
@@ -608,6 +636,7 @@ module tb_reasm;
           op.kind = c.stored ? RsqRelease : RsqGap;
           op.ctx = CtxW'(f_src[f] * NumClasses + f_cls[f]);
           op.handle = c.stored ? HandleW'(c.handle) : '0;
+          op.credit_cum = c.credit_cum;
           rsq_rr = f + 1;
           return 1'b1;
         end
@@ -642,6 +671,8 @@ module tb_reasm;
     if (m_state[f] == StOpen) begin
       pkt_c p;
       cell_c first;
+      open_exp.push_back('{ctx: CtxW'(f_src[f] * NumClasses + f_cls[f]), open: 1'b0,
+                           credit_cum: '0, remaining: '0});
       p = pkts[m_open[f]];
       first = cells[p.cells[0]];
       if (first.piece_bytes[first.piece_bytes.size()-1] == 0 && p.cells.size() > 1 &&
@@ -655,7 +686,14 @@ module tb_reasm;
 
   function automatic void model_release(int f, cell_c c);
     bit boundary;
+    bit was_open;
+    bit opened;
+    open_upd_t notice;
     boundary = (c.first_offset != OffsetNone);
+    was_open = (m_state[f] == StOpen);
+    opened = 1'b0;
+    notice = '{ctx: CtxW'(f_src[f] * NumClasses + f_cls[f]), open: 1'b0, credit_cum: '0,
+               remaining: '0};
     case (m_state[f])
       StOpen: begin
         pkt_c p;
@@ -703,8 +741,13 @@ module tb_reasm;
       end else begin
         m_state[f] = StOpen;
         m_open[f] = p.id;
+        opened = 1'b1;
+        notice.open = 1'b1;
+        notice.credit_cum = 32'(c.credit_cum);
+        notice.remaining = LenW'(p.len - c.piece_bytes[c.piece_bytes.size()-1]);
       end
     end
+    if (opened || (was_open && m_state[f] != StOpen)) open_exp.push_back(notice);
   endfunction
 
   function automatic void apply_rsq(rsq_out_t op);
@@ -948,6 +991,7 @@ module tb_reasm;
     f_credit.delete();
     m_state.delete();
     m_open.delete();
+    open_exp.delete();
     flow_of_ctx.delete();
     cell_at.delete();
     keys.delete();
@@ -1499,6 +1543,8 @@ module tb_reasm;
       "coverage: lost %0d, late %0d, duplicate %0d, resets %0d, two chunks %0d, two requests same queue %0d, gap after header alone %0d",
       cov_lost, cov_late, cov_dup, cov_resets, cov_two_chunks, cov_two_requests_same,
       cov_gap_header_only);
+    $display("open notices %0d, %0d expected and not seen", open_seen, open_exp.size());
+    if (open_exp.size() != 0) fail("open notices expected and never seen");
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");
     $finish;

@@ -94,6 +94,7 @@ module tb_regs;
       regs.push_back('{16'h0200 + 16'(4 * p), 32'h0000_3FFF, 32'd5565});
       regs.push_back('{16'h0240 + 16'(4 * p), 32'h0000_3FFF, 32'd5565});
     end
+    regs.push_back('{16'h0280, 32'h0000_FFFF, 32'd330});
   endtask
 
   // APB MASTER
@@ -180,7 +181,7 @@ module tb_regs;
     for (int i = 0; i < 9; i++) events.push_back('{EvSeg, i, i, seg_group[i]});
     for (int c = 0; c < NumClasses; c++) events.push_back('{EvTail, c, 16 + c, 1});
     events.push_back('{EvFlush, 0, 24, 1});
-    for (int i = 0; i < 6; i++) events.push_back('{EvCtrl, i, 32 + i, 3});
+    for (int i = 0; i < 7; i++) events.push_back('{EvCtrl, i, 32 + i, (i < 6) ? 3 : -1});
     for (int i = 0; i < 7; i++) events.push_back('{EvRsq, i, 48 + i, 4});
     for (int i = 0; i < 4; i++) events.push_back('{EvReasm, i, 64 + i, 5});
     for (int p = 0; p < NumPlanes; p++) begin
@@ -216,7 +217,8 @@ module tb_regs;
         2: ctrl_ev_i.grant_over_cap = 1'(amount);
         3: ctrl_ev_i.report_stale = 1'(amount);
         4: ctrl_ev_i.report_bad = 1'(amount);
-        default: ctrl_ev_i.release_bad = 1'(amount);
+        5: ctrl_ev_i.release_bad = 1'(amount);
+        default: ctrl_ev_i.focus_grant = 1'(amount);
       endcase
       EvRsq:
       case (e.index)
@@ -387,6 +389,7 @@ module tb_regs;
       c.ecs.port_rate[k] = model_word[16'h0200+16'(4*k)][13:0];
       c.egr.port_rate[k] = model_word[16'h0240+16'(4*k)][13:0];
     end
+    c.ecs.low_water = model_word[16'h0280][15:0];
     return c;
   endfunction
 

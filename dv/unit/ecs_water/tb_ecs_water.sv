@@ -1,0 +1,315 @@
+// Egress credit scheduler below the low-buffer watermark, directed cases.
+module tb_ecs_water;
+  import chb_pkg::*;
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  localparam int unsigned Backlog = 1000000;  // bytes reported by every context
+  localparam int unsigned ReleaseDelay = 24;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  glb_cfg_t glb;
+  ecs_cfg_t cfg;
+  logic [GranuleW:0] free_granules;
+  logic open_valid = 1'b0;
+  open_upd_t open_upd = '0;
+  logic done_valid = 1'b0;
+  seq_done_t done = '0;
+  logic report_valid = 1'b0;
+  ctrl_msg_t report_msg = '0;
+  logic pend_valid;
+  logic [AdapterW-1:0] pend_src;
+  logic pend_urgent;
+  logic rd_valid = 1'b0;
+  logic [AdapterW-1:0] rd_src = '0;
+  logic msg_valid;
+  logic msg_last;
+  ctrl_msg_t msg;
+  logic kept_valid;
+  rsq_report_t kept;
+  logic report_stale;
+  logic report_bad;
+  logic release_bad;
+  logic focus_grant;
+
+  int errors = 0;
+  longint cycle = 0;
+
+  always #1 clk_i = ~clk_i;
+  always @(posedge clk_i) cycle++;
+
+  // WATCHDOG
+  initial begin
+    wait (cycle == 200000);
+    $fatal(1, "watchdog: test hung");
+  end
+
+  chb_egress_credit u_dut (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .glb_i           (glb),
+    .cfg_i           (cfg),
+    .self_id_i       ('0),
+    .pause_i         ('0),
+    .free_granules_i (free_granules),
+    .open_valid_i    (open_valid),
+    .open_i          (open_upd),
+    .done_valid_i    (done_valid),
+    .done_i          (done),
+    .kept_valid_o    (kept_valid),
+    .kept_o          (kept),
+    .report_valid_i  (report_valid),
+    .report_msg_i    (report_msg),
+    .gnt_pend_valid_o(pend_valid),
+    .gnt_pend_src_o  (pend_src),
+    .gnt_pend_urgent_o(pend_urgent),
+    .gnt_rd_valid_i  (rd_valid),
+    .gnt_rd_src_i    (rd_src),
+    .gnt_msg_valid_o (msg_valid),
+    .gnt_msg_last_o  (msg_last),
+    .gnt_msg_o       (msg),
+    .report_stale_o  (report_stale),
+    .report_bad_o    (report_bad),
+    .release_bad_o   (release_bad),
+    .focus_grant_o   (focus_grant)
+  );
+
+  // GRANTS SEEN AND RELEASES
+  // Grant messages are read for every source flagged pending, and each grant comes back as
+  // one cell of 2,048 bytes after a delay, which releases it.
+  int unsigned issued[NumVoqs];
+  int unsigned released[NumVoqs];
+  longint last_release[NumVoqs];
+  bit pending[NumAdapters];
+  bit reading = 1'b0;
+  int unsigned focus_count = 0;
+  int unsigned rr = 0;
+
+  always @(posedge clk_i) begin
+    rd_valid <= 1'b0;
+    done_valid <= 1'b0;
+    if (!rst_ni) begin
+      reading <= 1'b0;
+      foreach (pending[s]) pending[s] = 1'b0;
+    end else begin
+      if (pend_valid) pending[pend_src] = 1'b1;
+      if (msg_valid) begin
+        if (msg.mtype == MsgGrant) begin
+          grant_body_t body;
+          int unsigned ctx;
+          body = grant_body_t'(msg.body);
+          ctx = int'(rd_src) * NumClasses + int'(msg.cls);
+          if (int'(body.grant_cum) < issued[ctx]) begin
+            $error("ctx %0d: grant count went back to %0d", ctx, body.grant_cum);
+            errors++;
+          end
+          issued[ctx] = body.grant_cum;
+        end
+        if (msg_last) reading <= 1'b0;
+      end
+      if (!reading && !rd_valid) begin
+        for (int s = 0; s < NumAdapters; s++) begin
+          if (pending[s] && !rd_valid) begin
+            pending[s] = 1'b0;
+            rd_valid <= 1'b1;
+            rd_src <= AdapterW'(s);
+            reading <= 1'b1;
+            break;
+          end
+        end
+      end
+      if (focus_grant) focus_count++;
+      for (int k = 0; k < NumVoqs; k++) begin
+        int unsigned c;
+        c = (rr + k) % NumVoqs;
+        if (released[c] < issued[c] && cycle - last_release[c] > ReleaseDelay) begin
+          released[c]++;
+          last_release[c] = cycle;
+          done_valid <= 1'b1;
+          done <= '{ctx: CtxW'(c), skipped: 1'b0, credit_cum: 32'(released[c] * GrantBytes)};
+          rr = c + 1;
+          break;
+        end
+      end
+    end
+  end
+
+  // STIMULUS
+  function automatic int unsigned ctx_of(input int unsigned src, input int unsigned cls);
+    return src * NumClasses + cls;
+  endfunction
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk_i);
+  endtask
+
+  task automatic report(input int unsigned ctx);
+    report_body_t body;
+    body = '0;
+    body.backlog = 24'(Backlog);
+    body.report_seq = 16'd1;
+    @(negedge clk_i);
+    report_msg = '0;
+    report_msg.mtype = MsgReport;
+    report_msg.sender = AdapterIdW'(ctx / NumClasses);
+    report_msg.cls = ClassIdW'(ctx % NumClasses);
+    report_msg.body = body;
+    report_valid = 1'b1;
+    @(negedge clk_i);
+    report_valid = 1'b0;
+  endtask
+
+  task automatic open_packet(input int unsigned ctx, input bit open, input int unsigned cum,
+                             input int unsigned remaining);
+    @(negedge clk_i);
+    open_upd = '{ctx: CtxW'(ctx), open: open, credit_cum: 32'(cum), remaining: LenW'(remaining)};
+    open_valid = 1'b1;
+    @(negedge clk_i);
+    open_valid = 1'b0;
+  endtask
+
+  // Grants that bring a packet's end plus one cell payload within the grant bytes
+  function automatic int unsigned grants_for(input int unsigned cum, input int unsigned remaining);
+    return (cum + remaining + PayloadBytes + GrantBytes - 1) / GrantBytes;
+  endfunction
+
+  task automatic expect_issued(input int unsigned ctx, input int unsigned grants, input string what);
+    if (issued[ctx] != grants) begin
+      $error("%s: ctx %0d has %0d grants, expected %0d", what, ctx, issued[ctx], grants);
+      errors++;
+    end
+  endtask
+
+  int unsigned ctx_a;
+  int unsigned ctx_b;
+  int unsigned ctx_c;
+  int unsigned grants_a;
+  int unsigned earlier[NumVoqs];
+
+  initial begin
+    glb = '{enable: 1'b1, adapter_count: 9'(NumAdapters)};
+    cfg = '0;
+    for (int c = 0; c < NumClasses; c++) cfg.class_weight[c] = 8'd1;
+    for (int p = 0; p < NumPorts; p++) cfg.port_rate[p] = 14'h3FFF;
+    cfg.source_cap = 8'd8;
+    cfg.low_water = 16'((1 << (GranuleW + 1)) - 1);  // always below the watermark
+    free_granules = (GranuleW + 1)'((1 << (GranuleW + 1)) - 1);
+    for (int c = 0; c < NumVoqs; c++) begin
+      issued[c] = 0;
+      released[c] = 0;
+      last_release[c] = 0;
+    end
+    ctx_a = ctx_of(1, 0);
+    ctx_b = ctx_of(2, 1);
+    ctx_c = ctx_of(3, 0);
+    wait_cycles(4);
+    @(negedge clk_i);
+    rst_ni = 1'b1;
+    wait_cycles(4);
+
+    // Below the watermark with no open packet nothing is granted.
+    report(ctx_a);
+    report(ctx_b);
+    report(ctx_c);
+    wait_cycles(400);
+    for (int c = 0; c < NumVoqs; c++) expect_issued(c, 0, "no open packet");
+
+    // A jumbo packet opens on B: B alone is granted, exactly up to its end and one cell.
+    open_packet(ctx_b, 1'b1, 0, 9000);
+    wait_cycles(1500);
+    expect_issued(ctx_b, grants_for(0, 9000), "focus on B");
+    expect_issued(ctx_a, 0, "focus on B");
+    expect_issued(ctx_c, 0, "focus on B");
+
+    // A and then C open while B is still open, so nothing moves.
+    open_packet(ctx_a, 1'b1, 0, 3000);
+    wait_cycles(20);
+    open_packet(ctx_c, 1'b1, 0, 1000);
+    wait_cycles(600);
+    expect_issued(ctx_a, 0, "B still open");
+    expect_issued(ctx_c, 0, "B still open");
+
+    // B ends, so A, the next oldest, is served.
+    open_packet(ctx_b, 1'b0, 0, 0);
+    wait_cycles(1000);
+    expect_issued(ctx_a, grants_for(0, 3000), "focus on A");
+    expect_issued(ctx_c, 0, "focus on A");
+    expect_issued(ctx_b, grants_for(0, 9000), "focus on A");
+
+    // A's packet ends and the next opens in the same cell: A goes behind C.
+    grants_a = issued[ctx_a];
+    open_packet(ctx_a, 1'b1, grants_a * GrantBytes - 100, 5000);
+    wait_cycles(1000);
+    expect_issued(ctx_c, grants_for(0, 1000), "focus on C");
+    expect_issued(ctx_a, grants_a, "focus on C");
+
+    // C ends, so A is served again up to its new packet.
+    open_packet(ctx_c, 1'b0, 0, 0);
+    wait_cycles(1500);
+    expect_issued(ctx_a, grants_for(grants_a * GrantBytes - 100, 5000), "focus on A again");
+    expect_issued(ctx_c, grants_for(0, 1000), "focus on A again");
+    if (focus_count != issued[ctx_a] + issued[ctx_b] + issued[ctx_c]) begin
+      $error("%0d grants counted below the watermark, %0d issued", focus_count,
+             issued[ctx_a] + issued[ctx_b] + issued[ctx_c]);
+      errors++;
+    end
+
+    // Above the watermark every context with demand is granted, and nothing is counted.
+    foreach (issued[c]) earlier[c] = issued[c];
+    focus_count = 0;
+    cfg.low_water = 16'd0;
+    wait_cycles(1500);
+    foreach (issued[c]) begin
+      if (c == ctx_a || c == ctx_b || c == ctx_c) begin
+        if (issued[c] <= earlier[c]) begin
+          $error("ctx %0d not granted above the watermark", c);
+          errors++;
+        end
+      end else begin
+        expect_issued(c, 0, "no demand");
+      end
+    end
+    if (focus_count != 0) begin
+      $error("%0d grants counted below the watermark while above it", focus_count);
+      errors++;
+    end
+
+    // The watermark comes back with A's packet open: A alone goes on.
+    cfg.low_water = 16'((1 << (GranuleW + 1)) - 1);
+    foreach (issued[c]) earlier[c] = issued[c];
+    open_packet(ctx_a, 1'b1, earlier[ctx_a] * GrantBytes, 4000);
+    wait_cycles(1500);
+    expect_issued(ctx_a, grants_for(earlier[ctx_a] * GrantBytes, 4000), "watermark again");
+    expect_issued(ctx_b, earlier[ctx_b], "watermark again");
+    expect_issued(ctx_c, earlier[ctx_c], "watermark again");
+
+    // Above the watermark a strict class takes every grant while it has a candidate.
+    cfg.low_water = 16'd0;
+    cfg.class_strict = NumClasses'(1) << (ctx_b % NumClasses);
+    wait_cycles(300);
+    foreach (issued[c]) earlier[c] = issued[c];
+    wait_cycles(1500);
+    if (issued[ctx_b] <= earlier[ctx_b]) begin
+      $error("strict class of ctx %0d not granted", ctx_b);
+      errors++;
+    end
+    $display("strict phase: A %0d->%0d B %0d->%0d C %0d->%0d", earlier[ctx_a], issued[ctx_a], earlier[ctx_b], issued[ctx_b], earlier[ctx_c], issued[ctx_c]);
+    expect_issued(ctx_a, earlier[ctx_a], "strict class first");
+    expect_issued(ctx_c, earlier[ctx_c], "strict class first");
+
+    if (report_stale || report_bad || release_bad) errors++;
+    $display("grants: A %0d, B %0d, C %0d", issued[ctx_a], issued[ctx_b], issued[ctx_c]);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && release_bad) begin
+      $error("release beyond the grants issued");
+      errors++;
+    end
+  end
+
+endmodule

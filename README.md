@@ -165,8 +165,7 @@ A run that is listed but passes is reported as a pass.
 | `props:credit` | The simulation twin of the credit proof fires the request and credit unit's own assertion `a_credit_never_negative` (case F1 before the credit unit was split; with `DepLag` 2 and dequeue tokens it still fires early in the run of seed 7, cause not yet analysed). |
 | `coverage:cover` | 6 of 52 cover points not hit in the last run (`c_dep_takes_flush`, `c_full_cell`, `c_spare_sets_next`, `c_five_results`, `c_sw_two_waiting`, `c_enq_drop`), listed in `doc/coverage.rst`. Lines (98.8 %) and branches (92.0 %) meet the 90 % target. |
 | `mutant:11` | Row 11 (`chb_reasm_writer.sv`, the receive-buffer round-robin pointer set to grant - 1 instead of grant + 1) survives the reassembler tests: one busy link can then take every pick while the busy link above it starves, and no test keeps two receive buffers busy long enough to see it. It needs a reassembler test that does. |
-| `mutant:17` | Row 17 (`chb_egress_credit.sv`, a report's bad flag held set) survives `dv/unit/ctrl`; not analysed yet. |
-| `mutant:18` | Row 18 (`chb_ctrl_grant_sched.sv`, the candidate found flag cleared) survives `dv/unit/ctrl`; not analysed yet. |
+| `mutant:17` | Row 17 (`chb_egress_credit.sv`, the reset value of a report's bad flag set) survives `dv/unit/ctrl`. The flag reaches the counter output only together with the stage's valid bit, which is low in reset and in the first cycle after it, so the mutant is equivalent by reasoning; this has not been shown with an equivalence check. |
 | `mutant:19` | Row 19 (`chb_voq_mgr.sv`, a pending-enqueue flag set instead of cleared) survives the VOQ manager tests; not analysed yet. |
 | `mutant:20` | Row 20 (`chb_voq_mgr.sv`, the default of the link write enable set instead of cleared) survives the VOQ manager tests; not analysed yet. |
 | `mutant:27` | Row 27 (`chb_seg_pool.sv`, an inverted condition on the active flag of an open cell) survives the segmenter tests; not analysed yet. |
@@ -182,7 +181,7 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | report path | Every report kept by the egress credit scheduler goes to the resequencer, at up to one a cycle, and takes the arrival lane ahead of timers, cascade starts, flushes and arrivals, so a run of reports delays them by its length. Reports kept during the resequencer's init walk are not passed on. The top-level case of a flow whose last cells are dropped and skipped by the gap timeout has not been run yet. |
 | resequencer flush | The flush input (the skip cascade of pair resync, design review R9) is built and tied off at the top level, because pair resync is not built. |
 | receive overrun | In the short system set a link receiver now and then counts a receive overrun with no fault injected (`sys_ci:a2a_64`, `host_errors`, `xoff`, `pause`): the two-cell receive buffer fills because the reassembler's cell writer does not take its cells in time, and the lost cell becomes a gap. Not analysed further. |
-| low-buffer watermark | Not built (design review R2 and P4). |
+| low-buffer watermark | Built in the egress credit scheduler (design review R2 and P4) and tested there alone with directed cases (`ecs_water:directed`). The reassembler's notices of open packets, which name the focus, are not checked by the reassembler's testbench, and the jumbo incast of R2 has not been run at the top level. A context whose packet completes and that opens another while it waits in the age queue keeps its place, so the focus can be a later packet of an old context rather than the oldest open packet. |
 | timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in the segmenter alone, by 11.1 ns: its pool places three operations in series in one cycle. The RAM storage and the free list of this landing did not move that path, and the pipelined pool is not built. `doc/timing.rst` has the path. `make synth` of the whole block was not run again in this landing; its last attempt needed more than 15 GB and did not complete. |
 | resequencer loss inference | Evidence bits clear whenever next expected moves, so a gap whose later cells all arrived before next expected reached it, from a source whose window is then full, is skipped only by its gap timeout. An exploratory run with an 8-context, 12-cell source window saw this for 3 of 375 lost cells; `reseq:inference` (4 contexts, 16-cell window) needed no timeout. |
 | egress length bound | The egress scheduler charges a requested packet at the longest packet its queue has held since it was last empty, until the packet's length arrives. A queue that mixes short and long packets and never empties gets fewer packets in flight (110 bytes per cycle in the unit's `imix` run, against 120 with the earlier running estimate, which did not hold the pause bound). |
