@@ -543,7 +543,8 @@ and are described with that unit.
    * - ``ctrl:reset``
      - both adapters reset in mid-traffic, then more bursts
    * - ``ctrl:forged``
-     - grants past the cap, reports acknowledging grants never issued, a data cell count
+     - grants past the cap, reports acknowledging grants never issued, reports with a
+       backlog past the ingress buffer and from a source out of range, a data cell count
        beyond the grants
    * - ``ctrl_engine:hot_pair``
      - hot pair beside 255 pending destinations, planes down for a while, reset

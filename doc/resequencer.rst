@@ -278,6 +278,8 @@ Where requests meet
        way and missing ones skipped
    * - a timer expiring while the context is cascading
      - same as a flush to the timer's target
+   * - a report and an arrival taken in one cycle
+     - the arrival is classified first, the report one cycle later
 
 Counters
 --------
