@@ -33,7 +33,8 @@ yet.
      - Below a watermark of one maximum packet plus one grant, grant only to the
        context of the oldest open packet, up to its remaining bytes plus one cell
        payload (see P4).
-     - not run yet (jumbo incast in the pnr build)
+     - ``ecs_water:directed`` in the unit; the top-level jumbo incast in the pnr build is
+       not run yet
    * - R3
      - Credit charged on cell payload bytes lets 64-byte packets spend 72 bytes of
        each grant, so pacing delivers 91 % of the rate.
@@ -136,8 +137,9 @@ yet.
      - The next send sequence in refresh reports starts the gap timeout. A source
        whose reports stop for a set time has its open packets discarded and its
        reservations released.
-     - ``reseq:report`` in the unit; the report path to the resequencer and the source
-       timeout are not built yet
+     - ``reseq:report`` and ``reseq:report_burst`` in the unit, ``ctrl:*`` check that
+       every kept report is passed on; the top-level test of a flow whose last cells are
+       dropped is not run yet, and the source timeout is not built
    * - P3
      - A unicast packet starts in the beat that ends a multicast packet and is mixed
        into the replayed copies' VOQ stream, or overtakes them.
@@ -152,7 +154,8 @@ yet.
      - high
      - Below the watermark grant the remaining bytes plus one cell payload, rounded up
        to whole grants, and raise the watermark to cover that amount.
-     - not built yet
+     - ``ecs_water:directed`` (each focus granted exactly up to its end plus one cell
+       payload); not run at the top level
    * - P5
      - The source's own link to one plane fails. The destination keeps that plane in
        its receive-live mask, so every gap waits for the timeout one after another,

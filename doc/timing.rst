@@ -80,12 +80,13 @@ Results by unit
 The figures below are from ``make synth-units``. Area is in square microns and
 includes the macros. Slack is the worst setup slack in ps. The rows of the link units,
 the reassembler, the control-cell engine, the egress scheduler, ``chb_voq_mgr``, ``chb_egress_credit``,
-``chb_plane_health``, ``chb_req_credit``, ``chb_spray`` and ``chb_reseq`` come from runs of
-those units alone with the same script, file list and settings, made after their last
-changes. The worst path of ``chb_spray`` is the departure strobe, which passes the
+``chb_plane_health``, ``chb_req_credit``, ``chb_spray``, ``chb_reseq`` and ``chb_regs``
+come from runs of those units alone with the same script, file list and settings, made
+after their last changes. The reassembler row was taken before its open-packet notices
+were added (a run with them alone gave 351,402 cells and 32 ps). The worst path of ``chb_spray`` is the departure strobe, which passes the
 dequeue answer straight through and so spends both port budgets. The worst path of
-``chb_reseq`` runs from the lookup compare through the arrival classification to the
-drop counter output, which the specification places in the classify cycle.
+``chb_reseq`` runs from the cycle count through the compare of the oldest gap timer and
+the choice of the next operation to the count of the start queue.
 
 .. list-table::
    :header-rows: 1
@@ -106,12 +107,12 @@ drop counter output, which the specification places in the classify cycle.
      - ``u_tx.urg_rd_q[3]/QN``
      - ``u_tx.urg_count_q[4]/D``
    * - ``chb_egress_credit``
-     - 101,727
-     - 80
-     - 37,815
-     - 48
-     - ``u_release.settle_cand_q[0]/QN``
-     - ``u_release.d1_rel_valid/D``
+     - 120,860
+     - 112
+     - 49,722
+     - 55
+     - ``u_focus.upd_ctx_q[3]/QN``
+     - ``u_focus.u_age.ram_count_q[11]/D``
    * - ``chb_egress_sched``
      - 146,028
      - 0
@@ -148,12 +149,12 @@ drop counter output, which the specification places in the classify cycle.
      - ``cell_valid_i[4]``
      - ``cell_ready_o[7]``
    * - ``chb_regs``
-     - 25,234
+     - 30,507
      - 0
-     - 3,832
-     - 6
-     - ``paddr_i[11]``
-     - ``counter_q[762]/D``
+     - 4,581
+     - 1
+     - ``paddr_i[9]``
+     - ``prdata_o[25]``
    * - ``chb_req_credit``
      - 125,901
      - 112
@@ -162,12 +163,12 @@ drop counter output, which the specification places in the classify cycle.
      - ``u_lane.o2_voq[2]/QN``
      - ``u_lane.o2_seq[27]/D``
    * - ``chb_reseq``
-     - 34,583
+     - 35,473
      - 88
-     - 29,176
-     - 0
-     - ``u_table.l1_key_q[0]/QN``
-     - ``ev_o[4]``
+     - 29,254
+     - 11
+     - ``now_q[3]/QN``
+     - ``u_start_queue.ram_count_q[10]/D``
    * - ``chb_segmenter``
      - 370,134
      - 255

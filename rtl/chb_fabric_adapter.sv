@@ -138,6 +138,10 @@ module chb_fabric_adapter
   logic rsq_ready;
   rsq_out_t rsq_out;
   logic done_valid;
+  logic rpt_kept_valid;
+  rsq_report_t rpt_kept;
+  logic open_valid;
+  open_upd_t open_upd;
   seq_done_t done;
   logic [GranuleW:0] free_granules;
   logic [1:0] pkt_enq_valid;
@@ -389,8 +393,12 @@ module chb_fabric_adapter
     .self_id_i       (adapter_id_i),
     .pause_i         (host_tx_pause_i),
     .free_granules_i (free_granules),
+    .open_valid_i    (open_valid),
+    .open_i          (open_upd),
     .done_valid_i    (done_valid),
     .done_i          (done),
+    .kept_valid_o    (rpt_kept_valid),
+    .kept_o          (rpt_kept),
     .report_valid_i  (report_valid),
     .report_msg_i    (report_msg),
     .gnt_pend_valid_o(gnt_pend_valid),
@@ -403,7 +411,8 @@ module chb_fabric_adapter
     .gnt_msg_o       (gnt_msg),
     .report_stale_o  (ctrl_ev.report_stale),
     .report_bad_o    (ctrl_ev.report_bad),
-    .release_bad_o   (ctrl_ev.release_bad)
+    .release_bad_o   (ctrl_ev.release_bad),
+    .focus_grant_o   (ctrl_ev.focus_grant)
   );
 
   // RESEQUENCER
@@ -418,9 +427,9 @@ module chb_fabric_adapter
     .flush_valid_i(1'b0),
     .flush_ready_o(rsq_flush_ready),
     .flush_i      ('0),
-    .rpt_valid_i  (1'b0),
+    .rpt_valid_i  (rpt_kept_valid && rsq_rpt_ready),
     .rpt_ready_o  (rsq_rpt_ready),
-    .rpt_i        ('0),
+    .rpt_i        (rpt_kept),
     .out_valid_o  (rsq_valid),
     .out_ready_i  (rsq_ready),
     .out_o        (rsq_out),
@@ -443,6 +452,8 @@ module chb_fabric_adapter
     .rsq_valid_i      (rsq_valid),
     .rsq_ready_o      (rsq_ready),
     .rsq_i            (rsq_out),
+    .open_valid_o     (open_valid),
+    .open_o           (open_upd),
     .pkt_enq_valid_o  (pkt_enq_valid),
     .pkt_enq_queue_o  (pkt_enq_queue),
     .pkt_lanes_max_o  (pkt_lanes_max),

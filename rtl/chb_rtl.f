@@ -21,6 +21,7 @@ rtl/chb_link_rx.sv
 rtl/chb_plane_health.sv
 rtl/chb_reseq_queue.sv
 rtl/chb_reseq_table.sv
+rtl/chb_reseq_out.sv
 rtl/chb_reseq.sv
 rtl/chb_reasm_pkg.sv
 rtl/chb_reasm_fifo2.sv
@@ -46,6 +47,7 @@ rtl/chb_credit_lane.sv
 rtl/chb_credit_report.sv
 rtl/chb_req_credit.sv
 rtl/chb_egress_release.sv
+rtl/chb_egress_focus.sv
 rtl/chb_egress_credit.sv
 rtl/chb_ctrl_engine.sv
 rtl/chb_regs.sv

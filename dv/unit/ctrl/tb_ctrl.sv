@@ -43,6 +43,8 @@ module tb_ctrl;
   ctrl_msg_t rpt_msg[Nodes];
   logic report_valid[Nodes];
   ctrl_msg_t report_msg[Nodes];
+  logic kept_valid[Nodes];
+  rsq_report_t kept[Nodes];
   logic gnt_pend_valid[Nodes];
   logic [AdapterW-1:0] gnt_pend_src[Nodes];
   logic gnt_pend_urgent[Nodes];
@@ -141,8 +143,12 @@ module tb_ctrl;
         .self_id_i        (AdapterIdW'(n)),
         .pause_i          ('0),
         .free_granules_i  (free_granules[n]),
+        .open_valid_i     (1'b0),
+        .open_i           ('0),
         .done_valid_i     (done_valid[n]),
         .done_i           (done[n]),
+        .kept_valid_o     (kept_valid[n]),
+        .kept_o           (kept[n]),
         .report_valid_i   (report_valid[n]),
         .report_msg_i     (report_msg[n]),
         .gnt_pend_valid_o (gnt_pend_valid[n]),
@@ -155,7 +161,8 @@ module tb_ctrl;
         .gnt_msg_o        (gnt_msg[n]),
         .report_stale_o   (ev[n].report_stale),
         .report_bad_o     (ev[n].report_bad),
-        .release_bad_o    (ev[n].release_bad)
+        .release_bad_o    (ev[n].release_bad),
+        .focus_grant_o    (ev[n].focus_grant)
     );
   end
 
@@ -251,8 +258,11 @@ module tb_ctrl;
   int unsigned seen_rbad[Nodes];
   int unsigned seen_relbad[Nodes];
   int unsigned seen_malformed[Nodes];
+  int unsigned exp_malformed[Nodes];
   longint unsigned granted_bytes[Nodes];
   bit forged_report[ctrl_msg_t];
+  rsq_report_t kept_exp[Nodes][$];  // reports the scheduler must pass to the resequencer
+  int unsigned kept_seen[Nodes];
   bit forge_done[Nodes];
   int unsigned gnt_rd_src_q[Nodes];
 
@@ -456,6 +466,24 @@ module tb_ctrl;
           end
           // The resequencer model learns of sequence numbers from the report's next_seq.
           if (rb.next_seq > rsq_top[n][ctx]) rsq_top[n][ctx] = rb.next_seq;
+          kept_exp[n].push_back('{ctx: CtxW'(ctx), next_seq: rb.next_seq});
+        end
+      end
+
+      // Kept reports passed on to the resequencer, in order and only those
+      if (kept_valid[n]) begin
+        if (kept_exp[n].size() == 0) begin
+          $error("node %0d: report for ctx %0d passed on but not kept by the model", n,
+                 kept[n].ctx);
+          errors++;
+        end else if (kept[n] != kept_exp[n][0]) begin
+          $error("node %0d: passed report ctx %0d next_seq %0d, model ctx %0d next_seq %0d", n,
+                 kept[n].ctx, kept[n].next_seq, kept_exp[n][0].ctx, kept_exp[n][0].next_seq);
+          errors++;
+          void'(kept_exp[n].pop_front());
+        end else begin
+          void'(kept_exp[n].pop_front());
+          kept_seen[n]++;
         end
       end
       seen_rstale[n] += ev[n].report_stale;
@@ -628,8 +656,28 @@ module tb_ctrl;
     m.body = rb;
     forged_report[m] = 1'b1;
     e.rx.payload[255:128] = m;
+    // A report whose backlog is past what an ingress buffer can hold
+    rb.report_seq = 16'(ecs_seq[n][voq_of(peer, m.cls)] + 2);
+    rb.grant_cum = 16'(issued_seen[n][voq_of(peer, m.cls)]);
+    rb.backlog = 24'(IngressCells * PayloadBytes + 1 + $urandom_range(0, 5000));
+    m.body = rb;
+    e.rx.payload[383:256] = m;
+    e.rx.hdr.msg_count = 4'd3;
+    exp_malformed[n]++;
     e.arrive = now + 1;
     if (e.arrive <= chan_last[n][0]) e.arrive = chan_last[n][0] + 1;
+    chan_last[n][0] = e.arrive;
+    chan[n][0].push_back(e);
+    // A report from a source out of range, in a cell from that source
+    e.rx.hdr.src = AdapterIdW'(NumAdapters + $urandom_range(0, 3));
+    e.rx.hdr.msg_count = 4'd1;
+    m.sender = e.rx.hdr.src;
+    rb.backlog = 24'(PayloadBytes);
+    m.body = rb;
+    e.rx.payload = '0;
+    e.rx.payload[127:0] = m;
+    exp_malformed[n]++;
+    e.arrive = chan_last[n][0] + 1;
     chan_last[n][0] = e.arrive;
     chan[n][0].push_back(e);
   endtask
@@ -993,6 +1041,7 @@ module tb_ctrl;
       exp_overcap[n] = seen_overcap[n];
       exp_rstale[n] = seen_rstale[n];
       exp_rbad[n] = seen_rbad[n];
+      kept_exp[n].delete();
     end
     rst_ni <= 1'b1;
   endtask
@@ -1035,9 +1084,12 @@ module tb_ctrl;
       seen_rbad[n] = 0;
       seen_relbad[n] = 0;
       seen_malformed[n] = 0;
+      exp_malformed[n] = 0;
       granted_bytes[n] = 0;
       reports_seen[n] = 0;
       gnt_rd_src_q[n] = 0;
+      kept_exp[n].delete();
+      kept_seen[n] = 0;
       forge_done[n] = 0;
       for (int v = 0; v < NumVoqs; v++) returned[n][v] = 0;
     end
@@ -1157,8 +1209,14 @@ module tb_ctrl;
         $error("node %0d: report event counts differ from the model", n);
         errors++;
       end
-      if (seen_malformed[n] != 0 || seen_relbad[n] != 0) begin
-        $error("node %0d: %0d malformed, %0d bad releases", n, seen_malformed[n], seen_relbad[n]);
+      if (kept_exp[n].size() != 0 || kept_seen[n] == 0) begin
+        $error("node %0d: %0d kept reports passed on, %0d never passed on", n, kept_seen[n],
+               kept_exp[n].size());
+        errors++;
+      end
+      if (seen_malformed[n] != exp_malformed[n] || seen_relbad[n] != 0) begin
+        $error("node %0d: %0d malformed (%0d expected), %0d bad releases", n, seen_malformed[n],
+               exp_malformed[n], seen_relbad[n]);
         errors++;
       end
       if (test == "forged" && exp_rbad[n] == 0) begin
