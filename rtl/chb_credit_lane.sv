@@ -17,6 +17,7 @@ module chb_credit_lane
     input logic [15:0] op_count_i,
     input logic op_sync_i,
     input logic op_last_i,
+    input rsy_credit_op_t op_rsy_i,
     input logic [NumVoqs-1:0] flush_owed_i,
 
     // VOQ UPDATES AND FLUSHES
@@ -43,6 +44,7 @@ module chb_credit_lane
     output logic o2_force_o,
     output logic o2_last_o,
     output credit_eval_t o2_eval_o,
+    output logic o2_busy_o,
     output logic u2_valid_o,
     output logic [VoqW-1:0] u2_voq_o,
     output credit_state_t u2_cred_o,
@@ -149,6 +151,7 @@ module chb_credit_lane
   logic [15:0] o1_count;
   logic o1_sync;
   logic o1_last;
+  rsy_credit_op_t o1_rsy;
   logic o1_credit_valid;
   logic o1_mirror_valid;
 
@@ -184,6 +187,7 @@ module chb_credit_lane
   logic residual;
   logic [NeedW-1:0] need1_new;
   logic [NeedW-1:0] need2_new;
+  logic busy_new;
 
   assign o1_void = void_q[o1_voq] && !(o2_valid && o2_voq == o1_voq && o2_void);
   assign o1_take = (o1_op == OpDep) && flush_owed_i[o1_voq];
@@ -215,6 +219,7 @@ module chb_credit_lane
     stamp_seq_new = seq_fwd.seq;
     stale_new = 1'b0;
     overcap_new = 1'b0;
+    busy_new = 1'b0;
     grant_delta = o1_count - seq_fwd.applied;
     grant_ahead = (grant_delta != '0) && !grant_delta[15];
     grant_sum = (CreditW + 5)'(cred_fwd.credit) + ((CreditW + 5)'(grant_delta) << GrantShift);
@@ -255,6 +260,21 @@ module chb_credit_lane
             demand_of(cred_fwd.credit, mir_fwd.backlog);
         cred_new.rep_time = now_i;
         seq_new.report_seq = seq_fwd.report_seq + 16'd1;
+      end
+      OpResync: begin
+        // Credit may be cleared only with no token out, since a token's cell still departs.
+        busy_new = (o1_rsy.op != RsyRead) && (cred_fwd.tokens != '0);
+        if (!busy_new && o1_rsy.op == RsyServe) begin
+          cred_new.credit = '0;
+          seq_new.cum = seq_fwd.cum + 32'(cred_fwd.credit);
+        end
+        if (!busy_new && o1_rsy.op == RsyAdopt) begin
+          cred_new.credit = '0;
+          seq_new.applied = o1_rsy.grant_cum[15:0];
+          seq_new.cum = {o1_rsy.grant_cum, GrantShift'(0)};
+          seq_new.seq = o1_rsy.seq;
+          seq_new.report_seq = o1_rsy.report_seq;
+        end
       end
       default: ;
     endcase
@@ -299,6 +319,7 @@ module chb_credit_lane
   logic o2_overcap;
   logic o2_force;
   logic o2_last;
+  logic o2_busy;
   logic all_covered;
   logic can1;
   logic can2;
@@ -349,6 +370,7 @@ module chb_credit_lane
       o1_count <= '0;
       o1_sync <= 1'b0;
       o1_last <= 1'b0;
+      o1_rsy <= '0;
       o1_credit_valid <= 1'b0;
       o1_mirror_valid <= 1'b0;
       o2_valid <= 1'b0;
@@ -365,6 +387,7 @@ module chb_credit_lane
       o2_overcap <= 1'b0;
       o2_force <= 1'b0;
       o2_last <= 1'b0;
+      o2_busy <= 1'b0;
       o3_valid <= 1'b0;
       o3_voq <= '0;
       o3_seq <= '0;
@@ -386,6 +409,7 @@ module chb_credit_lane
       o1_count <= op_count_i;
       o1_sync <= op_sync_i;
       o1_last <= op_last_i;
+      o1_rsy <= op_rsy_i;
       // Read beside the RAMs. An entry written since is forwarded at stage 1.
       o1_credit_valid <= credit_valid_q[op_voq_i];
       o1_mirror_valid <= mirror_valid_q[op_voq_i];
@@ -401,8 +425,10 @@ module chb_credit_lane
       o2_stamp_seq <= stamp_seq_new;
       o2_stale <= stale_new;
       o2_overcap <= overcap_new;
-      o2_force <= (o1_op == OpGrant) && o1_sync;
+      o2_force <= ((o1_op == OpGrant) && o1_sync) ||
+          ((o1_op == OpResync) && (o1_rsy.op != RsyRead) && !busy_new);
       o2_last <= o1_last;
+      o2_busy <= busy_new;
       o3_valid <= o2_valid;
       o3_voq <= o2_voq;
       o3_seq <= o2_seq;
@@ -464,6 +490,7 @@ module chb_credit_lane
   assign o2_overcap_o = o2_overcap;
   assign o2_force_o = o2_force;
   assign o2_last_o = o2_last;
+  assign o2_busy_o = o2_busy;
   assign o2_eval_o = evaluate(
       o2_cred.credit, o2_cred.rep_demand, o2_cred.rep_time, o2_mir, now_i, cfg_i.report_gap
   );
@@ -482,7 +509,7 @@ module chb_credit_lane
   assign tok_count_o = tok_count;
 
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_i.hold, cfg_i.refresh};
+  assign unused_cfg = ^{cfg_i.hold, cfg_i.refresh, cfg_i.resync_quiet, cfg_i.silent_time, o1_rsy.voq};
 
   // ASSERTIONS
   // Credit never goes negative: every departure finds its charge in credit.

@@ -14,7 +14,8 @@ package chb_credit_pkg;
     OpGrant = 3'd2,
     OpFlush = 3'd3,
     OpReport = 3'd4,
-    OpEval = 3'd5
+    OpEval = 3'd5,
+    OpResync = 3'd6
   } credit_op_e;
 
   // Sequence side of a VOQ

@@ -42,8 +42,21 @@ module chb_ctrl_engine
   input logic gnt_msg_last_i,
   input ctrl_msg_t gnt_msg_i,
 
+  // PAIR RESYNC
+  input logic [NumAdapters-1:0] pair_synced_i,
+  output logic rsy_valid_o,
+  output ctrl_msg_t rsy_msg_o,
+  input logic rsy_pend_valid_i,
+  input logic [AdapterW-1:0] rsy_pend_dest_i,
+  output logic rsy_rd_valid_o,
+  output logic [AdapterW-1:0] rsy_rd_dest_o,
+  input logic rsy_msg_valid_i,
+  input logic rsy_msg_last_i,
+  input ctrl_msg_t rsy_msg_i,
+
   // EVENTS
-  output logic [3:0] msg_malformed_o
+  output logic [3:0] msg_malformed_o,
+  output logic msg_ignored_o
 );
   `include "chb_assert.svh"
 
@@ -71,7 +84,15 @@ chb_ctrl_tx u_tx (
     .gnt_rd_src_o     (gnt_rd_src_o),
     .gnt_msg_valid_i  (gnt_msg_valid_i),
     .gnt_msg_last_i   (gnt_msg_last_i),
-    .gnt_msg_i        (gnt_msg_i)
+    .gnt_msg_i        (gnt_msg_i),
+    .pair_synced_i    (pair_synced_i),
+    .rsy_pend_valid_i (rsy_pend_valid_i),
+    .rsy_pend_dest_i  (rsy_pend_dest_i),
+    .rsy_rd_valid_o   (rsy_rd_valid_o),
+    .rsy_rd_dest_o    (rsy_rd_dest_o),
+    .rsy_msg_valid_i  (rsy_msg_valid_i),
+    .rsy_msg_last_i   (rsy_msg_last_i),
+    .rsy_msg_i        (rsy_msg_i)
   );
 
   chb_ctrl_rx u_rx (
@@ -84,7 +105,11 @@ chb_ctrl_tx u_tx (
     .grant_msg_o   (grant_msg_o),
     .report_valid_o(report_valid_o),
     .report_msg_o  (report_msg_o),
-    .malformed_o   (msg_malformed_o)
+    .pair_synced_i (pair_synced_i),
+    .rsy_valid_o   (rsy_valid_o),
+    .rsy_msg_o     (rsy_msg_o),
+    .malformed_o   (msg_malformed_o),
+    .ignored_o     (msg_ignored_o)
   );
 
   // Outgoing messages are built by the credit units and must carry this adapter as sender.
@@ -92,8 +117,18 @@ chb_ctrl_tx u_tx (
               rpt_msg_valid_i && rpt_msg_i.mtype != MsgNone |-> rpt_msg_i.sender == self_id_i)
   `CHB_ASSERT(a_grant_sender,
               gnt_msg_valid_i && gnt_msg_i.mtype != MsgNone |-> gnt_msg_i.sender == self_id_i)
+  `CHB_ASSERT(a_resync_sender,
+              rsy_msg_valid_i && rsy_msg_i.mtype != MsgNone |-> rsy_msg_i.sender == self_id_i)
 
   logic unused_bits;
-  assign unused_bits = ^{glb_i, cfg_i.refresh, cfg_i.report_gap, cfg_i.grant_cap, self_id_i};
+  assign unused_bits = ^{
+    glb_i,
+    cfg_i.refresh,
+    cfg_i.report_gap,
+    cfg_i.grant_cap,
+    cfg_i.resync_quiet,
+    cfg_i.silent_time,
+    self_id_i
+  };
 
 endmodule

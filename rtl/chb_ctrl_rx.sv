@@ -16,8 +16,14 @@ module chb_ctrl_rx
   output logic report_valid_o,
   output ctrl_msg_t report_msg_o,
 
+  // PAIR RESYNC
+  input logic [NumAdapters-1:0] pair_synced_i,
+  output logic rsy_valid_o,
+  output ctrl_msg_t rsy_msg_o,
+
   // EVENTS
-  output logic [3:0] malformed_o
+  output logic [3:0] malformed_o,
+  output logic ignored_o  // credit message from a pair in resync
 );
   `include "chb_assert.svh"
 
@@ -36,15 +42,22 @@ module chb_ctrl_rx
     /* verilator lint_off UNUSEDSIGNAL */
     report_body_t report;
     grant_body_t grant;
+    resync_body_t request;
+    resync_answer_t answer;
     /* verilator lint_on UNUSEDSIGNAL */
     logic body_ok;
     report = report_body_t'(m.body);
-    grant  = grant_body_t'(m.body);
-    // Resync messages are refused until pair resync is built.
+    grant = grant_body_t'(m.body);
+    request = resync_body_t'(m.body);
+    answer = resync_answer_t'(m.body);
     unique case (m.mtype)
       MsgReport: body_ok = (report.reserved == '0) && (report.backlog <= MaxBacklog);
-      MsgGrant:  body_ok = (grant.reserved == '0);
-      default:   body_ok = 1'b0;
+      MsgGrant: body_ok = (grant.reserved == '0);
+      MsgResyncReq:
+      body_ok = (request.reserved == '0) && (request.step != StepNone) && (m.cls == '0) &&
+          !(request.step != StepHello && request.fresh);
+      MsgResyncAck: body_ok = (answer.reserved == '0);
+      default: body_ok = 1'b0;
     endcase
     return body_ok && (32'(m.cls) < NumClasses) && (m.sender == src)
         && (32'(m.sender) < NumAdapters);
@@ -101,6 +114,8 @@ module chb_ctrl_rx
   logic [SlotW-1:0] slot;
   ctrl_msg_t slot_msg;
   logic slot_is_grant;
+  logic slot_is_resync;
+  logic slot_synced;
   logic deliver;
 
   always_comb begin
@@ -110,6 +125,8 @@ module chb_ctrl_rx
     end
     slot_msg = (32'(slot) < MaxMsgs) ? msgs_q[slot] : '0;
     slot_is_grant = (slot_msg.mtype == MsgGrant);
+    slot_is_resync = (slot_msg.mtype == MsgResyncReq) || (slot_msg.mtype == MsgResyncAck);
+    slot_synced = pair_synced_i[AdapterW'(slot_msg.sender)];
     // Grants are spaced by a cycle to leave the credit lane room for departures.
     deliver = (state_q == Deliver) && !(slot_is_grant && grant_sent_q);
   end
@@ -126,11 +143,16 @@ module chb_ctrl_rx
       grant_msg_o <= '0;
       report_valid_o <= 1'b0;
       report_msg_o <= '0;
+      rsy_valid_o <= 1'b0;
+      rsy_msg_o <= '0;
       malformed_o <= '0;
+      ignored_o <= 1'b0;
     end else begin
       grant_valid_o <= 1'b0;
       report_valid_o <= 1'b0;
+      rsy_valid_o <= 1'b0;
       malformed_o <= '0;
+      ignored_o <= 1'b0;
       grant_sent_q <= 1'b0;
       unique case (state_q)
         Empty: begin
@@ -149,7 +171,12 @@ module chb_ctrl_rx
         Deliver: begin
           if (deliver) begin
             good_q[slot] <= 1'b0;
-            if (slot_is_grant) begin
+            if (slot_is_resync) begin
+              rsy_valid_o <= 1'b1;
+              rsy_msg_o   <= slot_msg;
+            end else if (!slot_synced) begin
+              ignored_o <= 1'b1;
+            end else if (slot_is_grant) begin
               grant_valid_o <= 1'b1;
               grant_msg_o   <= slot_msg;
               grant_sent_q  <= 1'b1;
@@ -173,7 +200,7 @@ module chb_ctrl_rx
   `CHB_ASSERT(a_one_ready, $onehot0(rx_ready_o))
   `CHB_ASSERT(a_ready_with_valid, (rx_ready_o & ~rx_valid_i) == '0)
   `CHB_ASSERT(a_grant_spacing, grant_valid_o |=> !grant_valid_o)
-  `CHB_ASSERT(a_one_message, !(grant_valid_o && report_valid_o))
+  `CHB_ASSERT(a_one_message, $onehot0({grant_valid_o, report_valid_o, rsy_valid_o}))
   `CHB_ASSERT_KNOWN(a_rx_valid_known, rx_valid_i)
   `CHB_COVER(c_malformed, malformed_o != '0)
   `CHB_COVER(c_full_cell, state_q == Check && count_q == 4'(MaxMsgs) && good == '1)

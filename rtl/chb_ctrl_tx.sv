@@ -31,12 +31,24 @@ module chb_ctrl_tx
   output logic [AdapterW-1:0] gnt_rd_src_o,
   input logic gnt_msg_valid_i,
   input logic gnt_msg_last_i,
-  input ctrl_msg_t gnt_msg_i
+  input ctrl_msg_t gnt_msg_i,
+
+  // PAIR RESYNC
+  input logic [NumAdapters-1:0] pair_synced_i,
+  input logic rsy_pend_valid_i,
+  input logic [AdapterW-1:0] rsy_pend_dest_i,
+  output logic rsy_rd_valid_o,
+  output logic [AdapterW-1:0] rsy_rd_dest_o,
+  input logic rsy_msg_valid_i,
+  input logic rsy_msg_last_i,
+  input ctrl_msg_t rsy_msg_i
 );
   `include "chb_assert.svh"
 
   localparam int unsigned TimeW = 16;
-  localparam int unsigned BufSlots = 2 * NumClasses;
+  // Reports and grants of every class, and up to three resync requests and an answer per
+  // class, which still fit in two cells.
+  localparam int unsigned BufSlots = 3 * NumClasses + 3;
   localparam int unsigned CountW = $clog2(BufSlots + 1);
   localparam int unsigned LinkW = (NumPlanes > 1) ? $clog2(NumPlanes) : 1;
 
@@ -122,16 +134,21 @@ module chb_ctrl_tx
   logic [CountW-1:0] count_q;
   logic rpt_done_q;
   logic gnt_done_q;
+  logic rsy_done_q;
   logic second_q;
+  logic [NumAdapters-1:0] synced_q;
+  logic start_synced;
 
   logic start_urgent;
   logic start_normal;
   logic demote;
   logic rpt_take;
   logic gnt_take;
+  logic rsy_take;
   logic [CountW-1:0] count_next;
   logic rpt_done_next;
   logic gnt_done_next;
+  logic rsy_done_next;
 
   // An urgent head that is ripe blocks normal service until a link is free for it.
   // A normal build may need two cells, so it starts only with three live buffers free and
@@ -143,9 +160,13 @@ module chb_ctrl_tx
 
   assign rpt_take = rpt_msg_valid_i && rpt_msg_i.mtype != MsgNone;
   assign gnt_take = gnt_msg_valid_i && gnt_msg_i.mtype != MsgNone;
-  assign count_next = count_q + CountW'(rpt_take) + CountW'(gnt_take);
+  assign rsy_take = rsy_msg_valid_i && rsy_msg_i.mtype != MsgNone;
+  assign count_next = count_q + CountW'(rpt_take) + CountW'(gnt_take) + CountW'(rsy_take);
   assign rpt_done_next = rpt_done_q || (rpt_msg_valid_i && rpt_msg_last_i);
   assign gnt_done_next = gnt_done_q || (gnt_msg_valid_i && gnt_msg_last_i);
+  assign rsy_done_next = rsy_done_q || (rsy_msg_valid_i && rsy_msg_last_i);
+  // Credit messages of a pair in resync are not read, so they wait for the pair.
+  assign start_synced = pair_synced_i[start_urgent ? head : norm_pick];
 
   // PLACEMENT
   logic [NumPlanes-1:0] build_live;
@@ -197,16 +218,22 @@ module chb_ctrl_tx
       count_q <= '0;
       rpt_done_q <= 1'b0;
       gnt_done_q <= 1'b0;
+      rsy_done_q <= 1'b0;
       second_q <= 1'b0;
+      synced_q <= '0;
       link_valid_q <= '0;
       link_last_q <= '0;
       rpt_rd_valid_o <= 1'b0;
       rpt_rd_dest_o <= '0;
       gnt_rd_valid_o <= 1'b0;
       gnt_rd_src_o <= '0;
+      rsy_rd_valid_o <= 1'b0;
+      rsy_rd_dest_o <= '0;
     end else begin
       rpt_rd_valid_o <= 1'b0;
       gnt_rd_valid_o <= 1'b0;
+      rsy_rd_valid_o <= 1'b0;
+      synced_q <= pair_synced_i;
 
       // Pending flags
       if (push_rpt) begin
@@ -230,6 +257,11 @@ module chb_ctrl_tx
       if (rpt_pend_valid_i && !rpt_pend_urgent_i) norm_q[rpt_pend_dest_i] <= 1'b1;
       if (gnt_pend_valid_i && !gnt_pend_urgent_i) norm_q[gnt_pend_src_i] <= 1'b1;
       if (demote) norm_q[head] <= 1'b1;
+      if (rsy_pend_valid_i) norm_q[rsy_pend_dest_i] <= 1'b1;
+      // A pair that finishes its resync is visited for the credit messages it held back.
+      for (int d = 0; d < NumAdapters; d++) begin
+        if (pair_synced_i[d] && !synced_q[d]) norm_q[d] <= 1'b1;
+      end
 
       // Build
       unique case (state_q)
@@ -237,13 +269,16 @@ module chb_ctrl_tx
           if (start_urgent || start_normal) begin
             state_q <= Collect;
             build_dest_q <= start_urgent ? head : norm_pick;
-            rpt_rd_valid_o <= 1'b1;
+            rpt_rd_valid_o <= start_synced;
             rpt_rd_dest_o <= start_urgent ? head : norm_pick;
-            gnt_rd_valid_o <= 1'b1;
+            gnt_rd_valid_o <= start_synced;
             gnt_rd_src_o <= start_urgent ? head : norm_pick;
+            rsy_rd_valid_o <= 1'b1;
+            rsy_rd_dest_o <= start_urgent ? head : norm_pick;
             count_q <= '0;
-            rpt_done_q <= 1'b0;
-            gnt_done_q <= 1'b0;
+            rpt_done_q <= !start_synced;
+            gnt_done_q <= !start_synced;
+            rsy_done_q <= 1'b0;
             second_q <= 1'b0;
             if (start_normal) begin
               norm_last_q <= norm_pick;
@@ -255,7 +290,8 @@ module chb_ctrl_tx
           count_q <= count_next;
           rpt_done_q <= rpt_done_next;
           gnt_done_q <= gnt_done_next;
-          if (rpt_done_next && gnt_done_next) state_q <= (count_next == '0) ? Idle : Place;
+          rsy_done_q <= rsy_done_next;
+          if (rpt_done_next && gnt_done_next && rsy_done_next) state_q <= (count_next == '0) ? Idle : Place;
         end
         Place: begin
           if (build_live == '0) begin
@@ -282,6 +318,9 @@ module chb_ctrl_tx
   always_ff @(posedge clk_i) begin
     if (state_q == Collect && rpt_take) buf_q[count_q] <= rpt_msg_i;
     if (state_q == Collect && gnt_take) buf_q[count_q+CountW'(rpt_take)] <= gnt_msg_i;
+    if (state_q == Collect && rsy_take) begin
+      buf_q[count_q+CountW'(rpt_take)+CountW'(gnt_take)] <= rsy_msg_i;
+    end
     if (state_q == Place && build_live != '0 && link_found) link_cell_q[link_pick] <= new_cell;
   end
 
@@ -294,7 +333,8 @@ module chb_ctrl_tx
                 link_valid_q[l] && !tx_ready_i[l] |=> link_valid_q[l] && $stable(link_cell_q[l]))
   end
   `CHB_ASSERT(a_urgent_bounded, urg_count_q <= (AdapterW + 1)'(NumAdapters))
-  `CHB_ASSERT(a_streams_in_build, rpt_msg_valid_i || gnt_msg_valid_i |-> state_q == Collect)
+  `CHB_ASSERT(a_streams_in_build,
+              rpt_msg_valid_i || gnt_msg_valid_i || rsy_msg_valid_i |-> state_q == Collect)
   `CHB_ASSERT(a_buffer_room, state_q == Collect |-> count_next <= CountW'(BufSlots))
   `CHB_ASSERT(a_place_in_live, state_q == Place && link_found |-> build_live[link_pick])
   `CHB_ASSERT_KNOWN(a_rpt_pend_known, rpt_pend_valid_i)

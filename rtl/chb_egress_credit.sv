@@ -26,6 +26,18 @@ module chb_egress_credit
   output logic gnt_msg_last_o,
   output ctrl_msg_t gnt_msg_o,
 
+  // PAIR RESYNC
+  input logic rsy_op_valid_i,
+  output logic rsy_op_ready_o,
+  input rsy_egress_op_t rsy_op_i,
+  output logic rsy_res_valid_o,
+  output rsy_egress_res_t rsy_res_o,
+  input logic rsy_rel_valid_i,
+  output logic rsy_rel_ready_o,
+  input rsy_release_op_t rsy_rel_i,
+  output logic rsy_rel_res_valid_o,
+  output logic [SeqW-1:0] rsy_rel_done_next_o,
+
   // EVENTS
   output logic report_stale_o,
   output logic report_bad_o,
@@ -44,11 +56,12 @@ module chb_egress_credit
   localparam int unsigned TimeW = 16;
   localparam int unsigned RelW = 32 + SeqW;  // release position and next done sequence
 
-  typedef enum logic [1:0] {
-    OpNone   = 2'd0,
-    OpReport = 2'd1,
-    OpRead   = 2'd2,
-    OpIssue  = 2'd3
+  typedef enum logic [2:0] {
+    OpNone   = 3'd0,
+    OpReport = 3'd1,
+    OpRead   = 3'd2,
+    OpIssue  = 3'd3,
+    OpResync = 3'd4
   } mop_e;
 
   // Last report and grants issued, owned by the message lane
@@ -157,6 +170,9 @@ module chb_egress_credit
     if (report_valid_i) begin
       m0_op  = OpReport;
       m0_ctx = {report_msg_i.sender[AdapterW-1:0], report_msg_i.cls[ClassW-1:0]};
+    end else if (rsy_op_valid_i) begin
+      m0_op  = OpResync;
+      m0_ctx = rsy_op_i.ctx;
     end else if (rd_active_q) begin
       m0_op   = OpRead;
       m0_ctx  = {rd_src_q, rd_cls};
@@ -199,6 +215,7 @@ module chb_egress_credit
   logic m1_last;
   logic m1_rpt_valid;
   report_body_t m1_body;
+  rsy_egress_op_t m1_rsy;
   logic m3_valid;
   logic [CtxW-1:0] m3_ctx;
   rpt_state_t m3_rpt;
@@ -239,6 +256,23 @@ module chb_egress_credit
           rpt_new.cum = m1_body.credit_cum;
         end
       end
+      // Serving clears the pair's reservation through the release lane, once every
+      // sequence number below the kept report's next_seq is done. Adopting takes the
+      // peer's counts, with the release position set beside it.
+      OpResync: begin
+        if (m1_rsy.op == RsyServe) begin
+          rpt_new.backlog = '0;
+          rpt_new.acked = rpt_fwd.issued[15:0];
+          rpt_new.cum = {rpt_fwd.issued, GrantShift'(0)};
+        end else if (m1_rsy.op == RsyAdopt) begin
+          rpt_new.backlog = '0;
+          rpt_new.acked = m1_rsy.issued[15:0];
+          rpt_new.report_seq = m1_rsy.report_seq;
+          rpt_new.next = m1_rsy.next;
+          rpt_new.cum = {m1_rsy.issued, GrantShift'(0)};
+          rpt_new.issued = m1_rsy.issued;
+        end
+      end
       OpIssue: begin
         // The demand and the buffer are checked again with the latest state.
         m1_granted = wants_more(rpt_fwd.backlog, rpt_fwd.issued[15:0], rpt_fwd.acked) &&
@@ -256,6 +290,7 @@ module chb_egress_credit
   logic m2_accept;
   logic m2_sync;
   logic m2_last;
+  logic m2_adopt;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -266,6 +301,7 @@ module chb_egress_credit
       m1_last <= 1'b0;
       m1_rpt_valid <= 1'b0;
       m1_body <= '0;
+      m1_rsy <= '0;
       m2_valid <= 1'b0;
       m2_op <= OpNone;
       m2_ctx <= '0;
@@ -276,6 +312,7 @@ module chb_egress_credit
       m2_accept <= 1'b0;
       m2_sync <= 1'b0;
       m2_last <= 1'b0;
+      m2_adopt <= 1'b0;
       m3_valid <= 1'b0;
       m3_ctx <= '0;
       m3_rpt <= '0;
@@ -287,6 +324,7 @@ module chb_egress_credit
       m1_last <= m0_last;
       m1_rpt_valid <= rpt_valid_q[m0_ctx];
       m1_body <= report_body;
+      m1_rsy <= rsy_op_i;
       m2_valid <= m1_valid;
       m2_op <= m1_op;
       m2_ctx <= m1_ctx;
@@ -294,9 +332,11 @@ module chb_egress_credit
       m2_stale <= m1_stale;
       m2_bad <= m1_bad;
       m2_granted <= m1_granted;
-      m2_accept <= (m1_op == OpReport) && !m1_stale && !m1_bad;
+      m2_accept <= ((m1_op == OpReport) && !m1_stale && !m1_bad) ||
+          ((m1_op == OpResync) && m1_rsy.op != RsyRead);
       m2_sync <= m1_sync;
       m2_last <= m1_last;
+      m2_adopt <= (m1_op == OpResync) && m1_rsy.op == RsyAdopt;
       m3_valid <= m2_valid;
       m3_ctx <= m2_ctx;
       m3_rpt <= m2_rpt;
@@ -335,6 +375,11 @@ module chb_egress_credit
     .copy_next_i        (m2_rpt.next),
     .copy_cum_i         (m2_rpt.cum),
     .copy_issued_i      (m2_rpt.issued),
+    .rsy_valid_i        (rsy_rel_valid_i),
+    .rsy_ready_o        (rsy_rel_ready_o),
+    .rsy_i              (rsy_rel_i),
+    .rsy_res_valid_o    (rsy_rel_res_valid_o),
+    .rsy_done_next_o    (rsy_rel_done_next_o),
     .settle_clear_o     (settle_clear),
     .settle_clear_ctx_o (settle_clear_ctx),
     .valid_o            (d2_valid),
@@ -460,8 +505,8 @@ module chb_egress_credit
     if (sync_step) gnt_sync_d[sync_ptr_q] = gnt_sync_d[sync_ptr_q] | sync_mask;
 
     // Done lane results
+    if (rel_wr) rel_valid_d[rel_wr_ctx] = 1'b1;
     if (d2_valid) begin
-      rel_valid_d[d2_ctx] = 1'b1;
       if (outstanding_after == '0) held_d[d2_src][d2_cls] = 1'b0;
     end
 
@@ -477,6 +522,9 @@ module chb_egress_credit
         if (m2_rpt.backlog == '0) held_d[m2_src][m2_cls] = 1'b1;
       end
       if (issue_commit) gnt_new_d[m2_src][m2_cls] = 1'b1;
+      // An adopted context sends its count with the sync flag, and the source answers with
+      // a report.
+      if (m2_op == OpResync && m2_accept && m2_adopt) gnt_sync_d[m2_src][m2_cls] = 1'b1;
     end
   end
 
@@ -561,12 +609,17 @@ module chb_egress_credit
   assign gnt_msg_valid_o = gnt_msg_valid_q;
   assign gnt_msg_last_o = gnt_msg_last_q;
   assign gnt_msg_o = gnt_msg_q;
+  assign rsy_op_ready_o = m0_op == OpResync;
+  assign rsy_res_valid_o = m2_valid && m2_op == OpResync;
+  assign rsy_res_o.issued = m2_rpt.issued;
+  assign rsy_res_o.report_seq = m2_rpt.report_seq;
+  assign rsy_res_o.next = m2_rpt.next;
   assign report_stale_o = m2_valid && m2_op == OpReport && m2_stale;
   assign report_bad_o = m2_valid && m2_op == OpReport && m2_bad;
   assign release_bad_o = d2_valid && d2_bad;
 
   logic unused_bits;
-  assign unused_bits = ^{report_msg_i.mtype, report_body.reserved, m1_body.reserved};
+  assign unused_bits = ^{report_msg_i.mtype, report_body.reserved, m1_body.reserved, m1_rsy.ctx};
 
   // ASSERTIONS
   logic issue_s1;

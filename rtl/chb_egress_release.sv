@@ -18,6 +18,11 @@ module chb_egress_release
   input logic [SeqW-1:0] copy_next_i,
   input logic [31:0] copy_cum_i,
   input logic [IssuedW-1:0] copy_issued_i,
+  input logic rsy_valid_i,
+  output logic rsy_ready_o,
+  input rsy_release_op_t rsy_i,
+  output logic rsy_res_valid_o,
+  output logic [SeqW-1:0] rsy_done_next_o,
   output logic settle_clear_o,
   output logic [CtxW-1:0] settle_clear_ctx_o,
   output logic valid_o,
@@ -38,7 +43,8 @@ module chb_egress_release
   typedef enum logic [1:0] {
     DopNone   = 2'd0,
     DopDone   = 2'd1,
-    DopSettle = 2'd2
+    DopSettle = 2'd2,
+    DopResync = 2'd3
   } dop_e;
 
   // Copy of the release inputs kept by the message lane
@@ -97,6 +103,9 @@ module chb_egress_release
     if (done_valid_i) begin
       d0_op  = DopDone;
       d0_ctx = done_i.ctx;
+    end else if (rsy_valid_i) begin
+      d0_op  = DopResync;
+      d0_ctx = rsy_i.ctx;
     end else if (settle_cand_valid_q && settle_i[settle_cand_q]) begin
       d0_op  = DopSettle;
       d0_ctx = settle_cand_q;
@@ -139,6 +148,7 @@ module chb_egress_release
   dop_e d1_op;
   logic [CtxW-1:0] d1_ctx;
   logic d1_skipped;
+  logic d1_set;
   logic [31:0] d1_cum;
   logic d1_rel_valid;
   logic d1_copy_valid;
@@ -186,6 +196,12 @@ module chb_egress_release
     rel_new.done_next = next_after;
     if (use_report) rel_new.released = copy_in.cum;
     else if (use_cell) rel_new.released = d1_cum;
+    // A resync probe releases nothing. An adoption moves the release position without a
+    // release, since the grants it covers were never counted here.
+    if (d1_op == DopResync) begin
+      rel_new = rel_fwd;
+      if (d1_set) rel_new.released = d1_cum;
+    end
   end
 
   // STAGE 2 REGISTERS
@@ -199,6 +215,7 @@ module chb_egress_release
       d1_op <= DopNone;
       d1_ctx <= '0;
       d1_skipped <= 1'b0;
+      d1_set <= 1'b0;
       d1_cum <= '0;
       d1_rel_valid <= 1'b0;
       d1_copy_valid <= 1'b0;
@@ -217,14 +234,16 @@ module chb_egress_release
       d1_op <= d0_op;
       d1_ctx <= d0_ctx;
       d1_skipped <= done_i.skipped;
-      d1_cum <= done_i.credit_cum;
+      d1_set <= (d0_op == DopResync) && rsy_i.set;
+      d1_cum <= (d0_op == DopResync) ? rsy_i.released : done_i.credit_cum;
       d1_rel_valid <= rel_valid_i[d0_ctx];
       d1_copy_valid <= rpt_valid_i[d0_ctx];
       d2_valid <= d1_valid;
       d2_op <= d1_op;
       d2_ctx <= d1_ctx;
       d2_rel <= rel_new;
-      d2_old_released <= rel_fwd.released[31:GrantShift];
+      d2_old_released <= rel_new.released[31:GrantShift];
+      if (d1_op != DopResync) d2_old_released <= rel_fwd.released[31:GrantShift];
       d2_issued <= copy_in.issued;
       d2_bad <= d1_bad;
       d3_valid <= d2_valid;
@@ -236,10 +255,13 @@ module chb_egress_release
   assign copy_wr_data = '{next: copy_next_i, cum: copy_cum_i, issued: copy_issued_i};
   assign settle_clear_o = d0_op == DopSettle;
   assign settle_clear_ctx_o = settle_cand_q;
-  assign valid_o = d2_valid;
+  assign valid_o = d2_valid && d2_op != DopResync;
+  assign rsy_ready_o = d0_op == DopResync;
+  assign rsy_res_valid_o = d2_valid && d2_op == DopResync;
+  assign rsy_done_next_o = d2_rel.done_next;
   assign settle_o = d2_op == DopSettle;
   assign ctx_o = d2_ctx;
-  assign release_grants_o = d2_valid ? d2_rel.released[31:GrantShift] - d2_old_released : '0;
+  assign release_grants_o = valid_o ? d2_rel.released[31:GrantShift] - d2_old_released : '0;
   assign outstanding_after_o = d2_issued - d2_rel.released[31:GrantShift];
   assign bad_o = d2_bad;
 

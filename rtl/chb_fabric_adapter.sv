@@ -55,9 +55,9 @@ module chb_fabric_adapter
   logic init_done;
   logic voq_init_done;
   logic rsq_init_done;
-  // Flush and report inputs of the resequencer wait for pair resync and the report path.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic rsq_flush_ready;
+  // The report input of the resequencer waits for the report path.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic rsq_rpt_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   logic reasm_init_done;
@@ -126,6 +126,41 @@ module chb_fabric_adapter
   logic gnt_msg_valid;
   logic gnt_msg_last;
   ctrl_msg_t gnt_msg;
+
+  // PAIR RESYNC
+  logic [NumAdapters-1:0] pair_synced;
+  logic rsy_rx_valid;
+  ctrl_msg_t rsy_rx_msg;
+  logic rsy_pend_valid;
+  logic [AdapterW-1:0] rsy_pend_dest;
+  logic rsy_rd_valid;
+  logic [AdapterW-1:0] rsy_rd_dest;
+  logic rsy_msg_valid;
+  logic rsy_msg_last;
+  ctrl_msg_t rsy_msg;
+  logic rsy_rc_valid;
+  logic rsy_rc_ready;
+  rsy_credit_op_t rsy_rc_op;
+  logic rsy_rc_res_valid;
+  rsy_credit_res_t rsy_rc_res;
+  logic rsy_ec_valid;
+  logic rsy_ec_ready;
+  rsy_egress_op_t rsy_ec_op;
+  logic rsy_ec_res_valid;
+  rsy_egress_res_t rsy_ec_res;
+  logic rsy_rl_valid;
+  logic rsy_rl_ready;
+  rsy_release_op_t rsy_rl_op;
+  logic rsy_rl_res_valid;
+  logic [SeqW-1:0] rsy_rl_done_next;
+  logic rsy_fl_valid;
+  rsq_flush_t rsy_fl;
+  rsq_ev_t rsq_core_ev;
+  logic [NumPlanes-1:0] unsynced_drop;
+  logic [NumPlanes-1:0] reasm_cell_valid;
+  logic [NumPlanes-1:0] reasm_cell_ready;
+  logic rsy_msg_ignored;
+  logic rsy_ignored;
 
   // EGRESS
   logic [NumPlanes-1:0] rx_data_valid;
@@ -253,6 +288,11 @@ module chb_fabric_adapter
     .rpt_msg_valid_o (rpt_msg_valid),
     .rpt_msg_last_o  (rpt_msg_last),
     .rpt_msg_o       (rpt_msg),
+    .rsy_op_valid_i  (rsy_rc_valid),
+    .rsy_op_ready_o  (rsy_rc_ready),
+    .rsy_op_i        (rsy_rc_op),
+    .rsy_res_valid_o (rsy_rc_res_valid),
+    .rsy_res_o       (rsy_rc_res),
     .grant_stale_o   (ctrl_ev.grant_stale),
     .grant_over_cap_o(ctrl_ev.grant_over_cap)
   );
@@ -377,8 +417,75 @@ module chb_fabric_adapter
     .gnt_msg_valid_i (gnt_msg_valid),
     .gnt_msg_last_i  (gnt_msg_last),
     .gnt_msg_i       (gnt_msg),
-    .msg_malformed_o (ctrl_ev.msg_malformed)
+    .pair_synced_i   (pair_synced),
+    .rsy_valid_o     (rsy_rx_valid),
+    .rsy_msg_o       (rsy_rx_msg),
+    .rsy_pend_valid_i(rsy_pend_valid),
+    .rsy_pend_dest_i (rsy_pend_dest),
+    .rsy_rd_valid_o  (rsy_rd_valid),
+    .rsy_rd_dest_o   (rsy_rd_dest),
+    .rsy_msg_valid_i (rsy_msg_valid),
+    .rsy_msg_last_i  (rsy_msg_last),
+    .rsy_msg_i       (rsy_msg),
+    .msg_malformed_o (ctrl_ev.msg_malformed),
+    .msg_ignored_o   (rsy_msg_ignored)
   );
+
+  // PAIR RESYNC
+  chb_ctrl_resync u_resync (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .glb_i         (cfg.glb),
+    .quiet_i       (cfg.ctrl.resync_quiet),
+    .self_id_i     (adapter_id_i),
+    .rx_valid_i    (rsy_rx_valid),
+    .rx_msg_i      (rsy_rx_msg),
+    .pend_valid_o  (rsy_pend_valid),
+    .pend_dest_o   (rsy_pend_dest),
+    .rd_valid_i    (rsy_rd_valid),
+    .rd_dest_i     (rsy_rd_dest),
+    .msg_valid_o   (rsy_msg_valid),
+    .msg_last_o    (rsy_msg_last),
+    .msg_o         (rsy_msg),
+    .pair_synced_o (pair_synced),
+    .rc_valid_o    (rsy_rc_valid),
+    .rc_ready_i    (rsy_rc_ready),
+    .rc_op_o       (rsy_rc_op),
+    .rc_res_valid_i(rsy_rc_res_valid),
+    .rc_res_i      (rsy_rc_res),
+    .ec_valid_o    (rsy_ec_valid),
+    .ec_ready_i    (rsy_ec_ready),
+    .ec_op_o       (rsy_ec_op),
+    .ec_res_valid_i(rsy_ec_res_valid),
+    .ec_res_i      (rsy_ec_res),
+    .rl_valid_o    (rsy_rl_valid),
+    .rl_ready_i    (rsy_rl_ready),
+    .rl_op_o       (rsy_rl_op),
+    .rl_res_valid_i(rsy_rl_res_valid),
+    .rl_done_next_i(rsy_rl_done_next),
+    .fl_valid_o    (rsy_fl_valid),
+    .fl_ready_i    (rsq_flush_ready),
+    .fl_o          (rsy_fl),
+    .served_o      (ctrl_ev.resync_served),
+    .adopted_o     (ctrl_ev.resync_adopted),
+    .ignored_o     (rsy_ignored)
+  );
+
+  assign ctrl_ev.resync_ignored = rsy_ignored | rsy_msg_ignored;
+  assign ctrl_ev.silent_source = 1'b0;
+
+  // Data cells of a pair in resync are dropped before they take buffer or a handle.
+  always_comb begin
+    rsq_ev = rsq_core_ev;
+    rsq_ev.unsynced = '0;
+    for (int l = 0; l < NumPlanes; l++) begin
+      unsynced_drop[l] = rx_data_valid[l] &&
+          !pair_synced[AdapterW'(rx_data_cell[l].hdr.src)];
+      rsq_ev.unsynced = rsq_ev.unsynced + 4'(unsynced_drop[l]);
+    end
+    reasm_cell_valid = rx_data_valid & ~unsynced_drop;
+    rx_data_ready = reasm_cell_ready | unsynced_drop;
+  end
 
   // EGRESS CREDIT SCHEDULER
   chb_egress_credit u_egress_credit (
@@ -401,6 +508,16 @@ module chb_fabric_adapter
     .gnt_msg_valid_o (gnt_msg_valid),
     .gnt_msg_last_o  (gnt_msg_last),
     .gnt_msg_o       (gnt_msg),
+    .rsy_op_valid_i  (rsy_ec_valid),
+    .rsy_op_ready_o  (rsy_ec_ready),
+    .rsy_op_i        (rsy_ec_op),
+    .rsy_res_valid_o (rsy_ec_res_valid),
+    .rsy_res_o       (rsy_ec_res),
+    .rsy_rel_valid_i (rsy_rl_valid),
+    .rsy_rel_ready_o (rsy_rl_ready),
+    .rsy_rel_i       (rsy_rl_op),
+    .rsy_rel_res_valid_o(rsy_rl_res_valid),
+    .rsy_rel_done_next_o(rsy_rl_done_next),
     .report_stale_o  (ctrl_ev.report_stale),
     .report_bad_o    (ctrl_ev.report_bad),
     .release_bad_o   (ctrl_ev.release_bad)
@@ -415,9 +532,9 @@ module chb_fabric_adapter
     .arr_valid_i  (arr_valid),
     .arr_ready_o  (arr_ready),
     .arr_i        (arr),
-    .flush_valid_i(1'b0),
+    .flush_valid_i(rsy_fl_valid),
     .flush_ready_o(rsq_flush_ready),
-    .flush_i      ('0),
+    .flush_i      (rsy_fl),
     .rpt_valid_i  (1'b0),
     .rpt_ready_o  (rsq_rpt_ready),
     .rpt_i        ('0),
@@ -427,15 +544,15 @@ module chb_fabric_adapter
     .done_valid_o (done_valid),
     .done_o       (done),
     .init_done_o  (rsq_init_done),
-    .ev_o         (rsq_ev)
+    .ev_o         (rsq_core_ev)
   );
 
   // REASSEMBLER
   chb_reasm u_reasm (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .cell_valid_i     (rx_data_valid),
-    .cell_ready_o     (rx_data_ready),
+    .cell_valid_i     (reasm_cell_valid),
+    .cell_ready_o     (reasm_cell_ready),
     .cell_i           (rx_data_cell),
     .arr_valid_o      (arr_valid),
     .arr_ready_i      (arr_ready),

@@ -157,15 +157,35 @@ package chb_pkg;
     logic [95:0] reserved;
   } grant_body_t;
 
+  // Pair resync. Hello, offer and commit share type 3 and differ in their step, so no
+  // answer (type 4) can be read as an offer.
+  localparam int unsigned EpochW = 4;
+  localparam int unsigned GrantCumW = 21;  // grant counts that wrap with credit_cum
+
+  typedef enum logic [1:0] {
+    StepNone = 2'd0,
+    StepHello = 2'd1,
+    StepOffer = 2'd2,
+    StepCommit = 2'd3
+  } resync_step_e;
+
   typedef struct packed {
-    logic [15:0] epoch;
-    logic [SeqW-1:0] rx_next;  // next expected from the peer
-    logic [SeqW-1:0] tx_next;  // own next send sequence
-    logic [15:0] grant_cum;  // grants issued to the peer
-    logic [15:0] applied_cum;  // peer grants applied here
-    logic [31:0] credit_cum;
-    logic [4:0] reserved;
+    resync_step_e step;
+    logic fresh;  // hello: the sender's contexts for the receiver are unsynchronized
+    logic [EpochW-1:0] epoch;  // offer and commit
+    logic [105:0] reserved;
   } resync_body_t;
+
+  typedef struct packed {
+    logic [EpochW-1:0] epoch;
+    logic [SeqW-1:0] rx_next;  // next expected from the requester
+    logic [SeqW-1:0] tx_next;  // own next send sequence to the requester
+    logic [GrantCumW-1:0] grant_cum;  // grants issued to the requester
+    logic [GrantCumW-1:0] applied_cum;  // requester grants applied here, credit_cum / 2048
+    logic [15:0] report_seq_kept;  // the requester's last report kept here
+    logic [15:0] report_seq;  // own last report to the requester
+    logic [6:0] reserved;
+  } resync_answer_t;
 
   typedef struct packed {
     msg_type_e mtype;
@@ -333,6 +353,48 @@ package chb_pkg;
     logic [31:0] credit_cum;  // valid when not skipped
   } seq_done_t;
 
+  // PAIR RESYNC OPERATIONS ON THE CREDIT UNITS
+  typedef enum logic [1:0] {
+    RsyRead = 2'd0,  // answer again from the current state
+    RsyServe = 2'd1,  // return the credit or clear the reservation of the pair
+    RsyAdopt = 2'd2  // take the counts of an answer
+  } rsy_op_e;
+
+  typedef struct packed {
+    rsy_op_e op;
+    logic [VoqW-1:0] voq;
+    logic [GrantCumW-1:0] grant_cum;  // adopt: grants issued by the peer
+    logic [SeqW-1:0] seq;  // adopt: next send sequence
+    logic [15:0] report_seq;  // adopt: last report kept by the peer
+  } rsy_credit_op_t;
+
+  typedef struct packed {
+    logic busy;  // dequeue tokens still out, nothing done
+    logic [SeqW-1:0] seq;
+    logic [31:0] credit_cum;
+    logic [15:0] report_seq;
+  } rsy_credit_res_t;
+
+  typedef struct packed {
+    rsy_op_e op;
+    logic [CtxW-1:0] ctx;
+    logic [GrantCumW-1:0] issued;  // adopt: grants applied by the peer
+    logic [SeqW-1:0] next;  // adopt: the peer's next send sequence
+    logic [15:0] report_seq;  // adopt: the peer's last report
+  } rsy_egress_op_t;
+
+  typedef struct packed {
+    logic [GrantCumW-1:0] issued;
+    logic [15:0] report_seq;
+    logic [SeqW-1:0] next;  // next_seq of the kept report
+  } rsy_egress_res_t;
+
+  typedef struct packed {
+    logic set;  // write released, else only read the release position
+    logic [CtxW-1:0] ctx;
+    logic [31:0] released;
+  } rsy_release_op_t;
+
   // REASSEMBLER TO EGRESS SCHEDULER
   typedef struct packed {
     logic sop;
@@ -379,6 +441,8 @@ package chb_pkg;
     logic [15:0] refresh;
     logic [7:0] report_gap;
     logic [7:0] grant_cap;
+    logic [15:0] resync_quiet;  // cycles, also the resync retry period
+    logic [19:0] silent_time;  // cycles without a report before a source is silent, 0 off
   } ctrl_cfg_t;
 
   typedef struct packed {
@@ -458,6 +522,10 @@ package chb_pkg;
     logic report_stale;  // report not newer than the last one kept
     logic report_bad;  // report acknowledges grants or bytes never issued
     logic release_bad;  // data cell credit_cum beyond the bytes granted
+    logic resync_served;  // resync commits served, once per class
+    logic resync_adopted;  // resync answers adopted, once per class
+    logic resync_ignored;  // resync message not expected, or credit message during resync
+    logic silent_source;  // pairs whose source fell silent
   } ctrl_ev_t;
 
   typedef struct packed {
@@ -465,7 +533,7 @@ package chb_pkg;
     logic late;
     logic out_of_window;
     logic ahead_drop;  // in window but ahead of next, in-order form only
-    logic unsynced;
+    logic [3:0] unsynced;  // data cells of unsynchronized pairs, up to one per link
     logic stash_full;
     logic gap_skip;
   } rsq_ev_t;

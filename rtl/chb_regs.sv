@@ -73,6 +73,8 @@ module chb_regs
   localparam logic [15:0] AddrPhFlap = 16'h0140;
   localparam logic [15:0] AddrPhAge = 16'h0144;
   localparam logic [15:0] AddrPhUnreach = 16'h0148;
+  localparam logic [15:0] AddrResync = 16'h014C;
+  localparam logic [15:0] AddrSilent = 16'h0150;
   localparam logic [15:0] AddrVoqReserve = 16'h0180;  // one word per class
   localparam logic [15:0] AddrEcsWeight = 16'h01A0;  // one word per class
   localparam logic [15:0] AddrEgrWeight = 16'h01C0;  // one word per class
@@ -85,7 +87,7 @@ module chb_regs
   localparam int unsigned SlotSeg = 0;  // 9 counters
   localparam int unsigned SlotTailDrop = 16;  // one per class
   localparam int unsigned SlotFlushCells = 24;
-  localparam int unsigned SlotCtrl = 32;  // 6 counters
+  localparam int unsigned SlotCtrl = 32;  // 10 counters
   localparam int unsigned SlotRsq = 48;  // 7 counters
   localparam int unsigned SlotReasm = 64;  // 4 counters
   localparam int unsigned SlotPlaneDown = 80;  // one per plane
@@ -154,6 +156,7 @@ module chb_regs
     cfg_reset.ctrl.refresh = 16'd4096;
     cfg_reset.ctrl.report_gap = 8'd16;
     cfg_reset.ctrl.grant_cap = 8'd16;
+    cfg_reset.ctrl.resync_quiet = 16'd4600;
     cfg_reset.ecs.class_strict = NumClasses'(1);
     for (int p = 0; p < NumPorts; p++) begin
       cfg_reset.ecs.port_rate[p] = 14'd5565;
@@ -244,6 +247,8 @@ module chb_regs
         AddrPhFlap: cfg_q.ph.flap_hold <= word[19:0];
         AddrPhAge: cfg_q.ph.reach_age <= word[19:0];
         AddrPhUnreach: cfg_q.ph.unreach_flush_time <= word[15:0];
+        AddrResync: cfg_q.ctrl.resync_quiet <= word[15:0];
+        AddrSilent: cfg_q.ctrl.silent_time <= word[19:0];
         default: begin
           for (int c = 0; c < NumClasses; c++) begin
             if (paddr_i == AddrVoqReserve + 16'(4 * c)) begin
@@ -329,7 +334,11 @@ module chb_regs
     increment[SlotCtrl+3] = 16'(ctrl_ev_i.report_stale);
     increment[SlotCtrl+4] = 16'(ctrl_ev_i.report_bad);
     increment[SlotCtrl+5] = 16'(ctrl_ev_i.release_bad);
-    for (int i = 0; i < 6; i++) slot_used[SlotCtrl+i] = 1'b1;
+    increment[SlotCtrl+6] = 16'(ctrl_ev_i.resync_served);
+    increment[SlotCtrl+7] = 16'(ctrl_ev_i.resync_adopted);
+    increment[SlotCtrl+8] = 16'(ctrl_ev_i.resync_ignored);
+    increment[SlotCtrl+9] = 16'(ctrl_ev_i.silent_source);
+    for (int i = 0; i < 10; i++) slot_used[SlotCtrl+i] = 1'b1;
     increment[SlotRsq+0] = 16'(rsq_ev_i.duplicate);
     increment[SlotRsq+1] = 16'(rsq_ev_i.late);
     increment[SlotRsq+2] = 16'(rsq_ev_i.out_of_window);
@@ -476,6 +485,8 @@ module chb_regs
       AddrPhFlap: rdata[19:0] = cfg_q.ph.flap_hold;
       AddrPhAge: rdata[19:0] = cfg_q.ph.reach_age;
       AddrPhUnreach: rdata[15:0] = cfg_q.ph.unreach_flush_time;
+      AddrResync: rdata[15:0] = cfg_q.ctrl.resync_quiet;
+      AddrSilent: rdata[19:0] = cfg_q.ctrl.silent_time;
       default: begin
         mapped = 1'b0;
         for (int c = 0; c < NumClasses; c++) begin

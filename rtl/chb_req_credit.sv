@@ -39,6 +39,13 @@ module chb_req_credit
     output logic rpt_msg_last_o,
     output ctrl_msg_t rpt_msg_o,
 
+    // PAIR RESYNC
+    input logic rsy_op_valid_i,
+    output logic rsy_op_ready_o,
+    input rsy_credit_op_t rsy_op_i,
+    output logic rsy_res_valid_o,
+    output rsy_credit_res_t rsy_res_o,
+
     // EVENTS
     output logic grant_stale_o,
     output logic grant_over_cap_o
@@ -231,6 +238,9 @@ module chb_req_credit
       o0_op   = OpReport;
       o0_voq  = rd_voq;
       o0_last = rd_last;
+    end else if (rsy_op_valid_i) begin
+      o0_op  = OpResync;
+      o0_voq = rsy_op_i.voq;
     end else if (eval_ready) begin
       o0_op  = OpEval;
       o0_voq = eval_cand_q;
@@ -254,6 +264,7 @@ module chb_req_credit
   logic [1:0] tok_count;
   logic o2_more;
   logic u2_more;
+  logic o2_busy;
 
   chb_credit_lane #(
       .DepLag(DepLag)
@@ -268,6 +279,7 @@ module chb_req_credit
       .op_count_i    (o0_count),
       .op_sync_i     (o0_sync),
       .op_last_i     (o0_last),
+      .op_rsy_i      (rsy_op_i),
       .flush_owed_i  (flush_q),
       .upd_valid_i   (upd_valid),
       .upd_i         (upd),
@@ -290,6 +302,7 @@ module chb_req_credit
       .o2_force_o    (o2_force),
       .o2_last_o     (o2_last),
       .o2_eval_o     (o2_eval),
+      .o2_busy_o     (o2_busy),
       .u2_valid_o    (u2_valid),
       .u2_voq_o      (u2_voq),
       .u2_cred_o     (u2_cred),
@@ -382,6 +395,12 @@ module chb_req_credit
   assign elig_valid_o = elig_valid_q;
   assign elig_o = elig_q;
   assign credit_idle_o = idle_q;
+  assign rsy_op_ready_o = o0_op == OpResync;
+  assign rsy_res_valid_o = o2_valid && o2_op == OpResync;
+  assign rsy_res_o.busy = o2_busy;
+  assign rsy_res_o.seq = o2_seq.seq;
+  assign rsy_res_o.credit_cum = o2_seq.cum;
+  assign rsy_res_o.report_seq = o2_seq.report_seq;
   assign grant_stale_o = o2_valid && o2_op == OpGrant && o2_stale;
   assign grant_over_cap_o = o2_valid && o2_op == OpGrant && o2_overcap;
 

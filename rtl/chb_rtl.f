@@ -48,6 +48,7 @@ rtl/chb_req_credit.sv
 rtl/chb_egress_release.sv
 rtl/chb_egress_credit.sv
 rtl/chb_ctrl_engine.sv
+rtl/chb_ctrl_resync.sv
 rtl/chb_regs.sv
 rtl/chb_voq_flush.sv
 rtl/chb_voq_cells.sv

@@ -1,0 +1,673 @@
+// Pair resync: handshake per peer adapter and adoption of the peer's counts.
+module chb_ctrl_resync
+  import chb_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+  input glb_cfg_t glb_i,
+  input logic [15:0] quiet_i,
+  input logic [AdapterIdW-1:0] self_id_i,
+
+  // CONTROL-CELL ENGINE
+  input logic rx_valid_i,
+  input ctrl_msg_t rx_msg_i,
+  output logic pend_valid_o,
+  output logic [AdapterW-1:0] pend_dest_o,
+  input logic rd_valid_i,
+  input logic [AdapterW-1:0] rd_dest_i,
+  output logic msg_valid_o,
+  output logic msg_last_o,
+  output ctrl_msg_t msg_o,
+  output logic [NumAdapters-1:0] pair_synced_o,
+
+  // REQUEST AND CREDIT UNIT
+  output logic rc_valid_o,
+  input logic rc_ready_i,
+  output rsy_credit_op_t rc_op_o,
+  input logic rc_res_valid_i,
+  input rsy_credit_res_t rc_res_i,
+
+  // EGRESS CREDIT SCHEDULER
+  output logic ec_valid_o,
+  input logic ec_ready_i,
+  output rsy_egress_op_t ec_op_o,
+  input logic ec_res_valid_i,
+  input rsy_egress_res_t ec_res_i,
+  output logic rl_valid_o,
+  input logic rl_ready_i,
+  output rsy_release_op_t rl_op_o,
+  input logic rl_res_valid_i,
+  input logic [SeqW-1:0] rl_done_next_i,
+
+  // RESEQUENCER
+  output logic fl_valid_o,
+  input logic fl_ready_i,
+  output rsq_flush_t fl_o,
+
+  // EVENTS
+  output logic served_o,
+  output logic adopted_o,
+  output logic ignored_o
+);
+  `include "chb_assert.svh"
+
+  localparam int unsigned GrantShift = $clog2(GrantBytes);
+  localparam int unsigned WaitW = 4;  // cycles between probes of a running cascade
+  localparam logic [SeqW-1:0] Window = SeqW'(SeqWindow);
+  localparam int unsigned AnswerDepth = 2 * NumClasses;
+
+  typedef enum logic [1:0] {
+    PhSynced,
+    PhQuiet,
+    PhHello,
+    PhCommit
+  } phase_e;
+
+  typedef enum logic [3:0] {
+    JobIdle,
+    JobAdoptCredit,
+    JobAdoptRelease,
+    JobAdoptEgress,
+    JobAdoptProbe,
+    JobAdoptFlush,
+    JobServeEgress,
+    JobServeFlush,
+    JobServeProbe,
+    JobServeCredit,
+    JobServeSend,
+    JobWait
+  } job_e;
+
+  typedef struct packed {
+    logic [AdapterW-1:0] peer;
+    logic [ClassW-1:0] cls;
+    resync_answer_t body;
+  } adopt_t;
+
+  // Sequence a is ahead of b by 1 to W.
+  function automatic logic ahead(logic [SeqW-1:0] a, logic [SeqW-1:0] b);
+    logic [SeqW-1:0] offset;
+    offset = a - b;
+    return (offset != '0) && (offset <= Window);
+  endfunction
+
+  function automatic logic [EpochW-1:0] next_epoch(logic [EpochW-1:0] e);
+    return (e == '1) ? EpochW'(1) : e + 1'b1;
+  endfunction
+
+  logic [AdapterW:0] peer_count;
+  logic [AdapterW-1:0] self;
+
+  assign peer_count = (glb_i.adapter_count == '0 || glb_i.adapter_count > 9'(NumAdapters))
+                    ? (AdapterW + 1)'(NumAdapters) : (AdapterW + 1)'(glb_i.adapter_count);
+  assign self = AdapterW'(self_id_i);
+
+  // PER-PEER STATE
+  phase_e [NumAdapters-1:0] phase_q;
+  logic [NumAdapters-1:0] fresh_q;  // own contexts for the peer never synchronized
+  logic [NumAdapters-1:0][EpochW-1:0] commit_epoch_q;
+  logic [NumAdapters-1:0] sent_q;  // hello or commit sent in this retry period
+  logic [NumAdapters-1:0][NumClasses-1:0] taken_q;  // answers taken per class
+  logic [NumAdapters-1:0][NumClasses-1:0] finished_q;  // adoptions finished per class
+  logic [NumAdapters-1:0][EpochW-1:0] offer_epoch_q;
+  logic [NumAdapters-1:0] open_q;  // offer epoch not served yet
+  logic [NumAdapters-1:0] tx_hello_q;
+  logic [NumAdapters-1:0] tx_offer_q;
+  logic [NumAdapters-1:0] tx_commit_q;
+  logic [NumAdapters-1:0] serve_q;
+  logic [NumAdapters-1:0] reanswer_q;
+  logic [NumAdapters-1:0] pend_q;
+
+  for (genvar p = 0; p < NumAdapters; p++) begin : g_synced
+    assign pair_synced_o[p] = (phase_q[p] == PhSynced) || (AdapterW'(p) == self);
+  end
+
+  // QUIET AND RETRY TIMER
+  // The quiet time runs from reset. The same period then paces retries, and an attempt is
+  // retried only after a whole period in which it sent nothing, so none of its messages
+  // can still be in flight.
+  logic [15:0] timer_q;
+  logic tick;
+
+  assign tick = (timer_q >= quiet_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) timer_q <= '0;
+    else timer_q <= tick ? '0 : timer_q + 1'b1;
+  end
+
+  // MESSAGE DECODE
+  logic [AdapterW-1:0] rx_peer;
+  logic [ClassW-1:0] rx_cls;
+  resync_body_t rx_req;
+  resync_answer_t rx_ans;
+  logic is_hello;
+  logic is_offer;
+  logic is_commit;
+  logic is_answer;
+  logic peer_in_resync;
+  logic hello_ok;
+  logic offer_ok;
+  logic commit_serve;
+  logic commit_again;
+  logic answer_room;
+  logic answer_ok;
+  logic rx_ignored;
+
+  assign rx_peer = AdapterW'(rx_msg_i.sender);
+  assign rx_cls = ClassW'(rx_msg_i.cls);
+  assign rx_req = resync_body_t'(rx_msg_i.body);
+  assign rx_ans = resync_answer_t'(rx_msg_i.body);
+  assign is_hello = rx_valid_i && rx_msg_i.mtype == MsgResyncReq && rx_req.step == StepHello;
+  assign is_offer = rx_valid_i && rx_msg_i.mtype == MsgResyncReq && rx_req.step == StepOffer;
+  assign is_commit = rx_valid_i && rx_msg_i.mtype == MsgResyncReq && rx_req.step == StepCommit;
+  assign is_answer = rx_valid_i && rx_msg_i.mtype == MsgResyncAck;
+  assign peer_in_resync = phase_q[rx_peer] != PhSynced;
+
+  // When both ends resync at once, the end that kept its state answers, or the higher
+  // adapter number when both are alike.
+  assign hello_ok = is_hello && rx_peer != self &&
+      (!peer_in_resync || (!fresh_q[rx_peer] && rx_req.fresh) ||
+       (fresh_q[rx_peer] == rx_req.fresh && self > rx_peer));
+  assign offer_ok = is_offer && phase_q[rx_peer] == PhHello && rx_req.epoch != '0;
+  assign commit_serve = is_commit && open_q[rx_peer] && rx_req.epoch == offer_epoch_q[rx_peer];
+  assign commit_again = is_commit && !open_q[rx_peer] && rx_req.epoch != '0 &&
+      rx_req.epoch == offer_epoch_q[rx_peer];
+  assign answer_ok = is_answer && phase_q[rx_peer] == PhCommit &&
+      rx_ans.epoch == commit_epoch_q[rx_peer] && !taken_q[rx_peer][rx_cls] && answer_room;
+  assign rx_ignored = rx_valid_i && !hello_ok && !offer_ok && !commit_serve && !commit_again &&
+      !answer_ok;
+
+  // ANSWERS TO ADOPT
+  logic adopt_valid;
+  logic adopt_pop;
+  adopt_t adopt_in;
+  adopt_t adopt_head;
+  logic [$clog2(AnswerDepth):0] unused_adopt_count;
+
+  assign adopt_in = '{peer: rx_peer, cls: rx_cls, body: rx_ans};
+
+  chb_fifo #(
+    .T    (adopt_t),
+    .Depth(AnswerDepth)
+  ) u_adopt_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (answer_ok),
+    .in_ready_o (answer_room),
+    .in_data_i  (adopt_in),
+    .out_valid_o(adopt_valid),
+    .out_ready_i(adopt_pop),
+    .out_data_o (adopt_head),
+    .count_o    (unused_adopt_count)
+  );
+
+  // SERVE PICK
+  logic serve_any;
+  logic [AdapterW-1:0] serve_pick;
+  logic serve_cand_valid_q;
+  logic [AdapterW-1:0] serve_cand_q;
+
+  chb_ctrl_pick #(
+    .Width(NumAdapters)
+  ) u_serve_pick (
+    .req_i  (serve_q | reanswer_q),
+    .start_i('0),
+    .valid_o(serve_any),
+    .index_o(serve_pick)
+  );
+
+  // PEND PICK
+  logic pend_any;
+  logic [AdapterW-1:0] pend_pick;
+  logic pend_cand_valid_q;
+  logic [AdapterW-1:0] pend_cand_q;
+
+  chb_ctrl_pick #(
+    .Width(NumAdapters)
+  ) u_pend_pick (
+    .req_i  (pend_q),
+    .start_i('0),
+    .valid_o(pend_any),
+    .index_o(pend_pick)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      serve_cand_valid_q <= 1'b0;
+      serve_cand_q <= '0;
+      pend_cand_valid_q <= 1'b0;
+      pend_cand_q <= '0;
+    end else begin
+      serve_cand_valid_q <= serve_any;
+      serve_cand_q <= serve_pick;
+      pend_cand_valid_q <= pend_any;
+      pend_cand_q <= pend_pick;
+    end
+  end
+
+  assign pend_valid_o = pend_cand_valid_q && pend_q[pend_cand_q];
+  assign pend_dest_o = pend_cand_q;
+
+  // JOB ENGINE
+  // One adoption of a class, or one serve of a peer over all its classes, at a time.
+  job_e job_q;
+  logic [AdapterW-1:0] job_peer_q;
+  logic [ClassW-1:0] job_cls_q;
+  logic job_serve_q;  // serve, else answer again from the current state
+  logic [EpochW-1:0] job_epoch_q;
+  resync_answer_t job_ans_q;  // adoption: the answer taken
+  logic [SeqW-1:0] job_target_q;
+  logic [WaitW-1:0] wait_q;
+  job_e resume_q;
+  logic issued_q;  // the current operation was taken
+  resync_answer_t [NumClasses-1:0] answers_q;
+  logic answers_valid_q;
+  logic [AdapterW-1:0] answers_peer_q;
+  logic job_start_serve;
+  logic job_start_adopt;
+  logic adopt_finish;
+  logic serve_finish;
+  logic [SeqW-1:0] flush_target;
+  logic stream_answers;
+
+  assign job_start_adopt = (job_q == JobIdle) && adopt_valid;
+  assign job_start_serve = (job_q == JobIdle) && !adopt_valid && !answers_valid_q &&
+      serve_cand_valid_q && (serve_q[serve_cand_q] || reanswer_q[serve_cand_q]);
+  assign adopt_pop = job_start_adopt;
+  assign adopt_finish = (job_q == JobAdoptProbe) && rl_res_valid_i &&
+      (rl_done_next_i == job_ans_q.tx_next);
+  assign serve_finish = (job_q == JobServeSend);
+  assign flush_target = ahead(job_ans_q.tx_next, rl_done_next_i) ? job_ans_q.tx_next
+                      : rl_done_next_i + Window;
+
+  always_comb begin
+    rc_valid_o = !issued_q && (job_q == JobAdoptCredit || job_q == JobServeCredit);
+    rc_op_o = '0;
+    rc_op_o.voq = {job_peer_q, job_cls_q};
+    if (job_q == JobAdoptCredit) begin
+      rc_op_o.op = RsyAdopt;
+      rc_op_o.grant_cum = job_ans_q.grant_cum;
+      rc_op_o.seq = job_ans_q.rx_next;
+      rc_op_o.report_seq = job_ans_q.report_seq_kept;
+    end else begin
+      rc_op_o.op = job_serve_q ? RsyServe : RsyRead;
+    end
+
+    ec_valid_o = !issued_q && (job_q == JobAdoptEgress || job_q == JobServeEgress);
+    ec_op_o = '0;
+    ec_op_o.ctx = {job_peer_q, job_cls_q};
+    if (job_q == JobAdoptEgress) begin
+      ec_op_o.op = RsyAdopt;
+      ec_op_o.issued = job_ans_q.applied_cum;
+      ec_op_o.next = job_ans_q.tx_next;
+      ec_op_o.report_seq = job_ans_q.report_seq;
+    end else begin
+      ec_op_o.op = job_serve_q ? RsyServe : RsyRead;
+    end
+
+    rl_valid_o = !issued_q &&
+        (job_q == JobAdoptRelease || job_q == JobAdoptProbe || job_q == JobServeProbe);
+    rl_op_o.set = (job_q == JobAdoptRelease);
+    rl_op_o.ctx = {job_peer_q, job_cls_q};
+    rl_op_o.released = {job_ans_q.applied_cum, GrantShift'(0)};
+
+    fl_valid_o = (job_q == JobAdoptFlush || job_q == JobServeFlush);
+    fl_o.ctx = {job_peer_q, job_cls_q};
+    fl_o.seq = job_target_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_q <= JobIdle;
+      job_peer_q <= '0;
+      job_cls_q <= '0;
+      job_serve_q <= 1'b0;
+      job_epoch_q <= '0;
+      job_ans_q <= '0;
+      job_target_q <= '0;
+      wait_q <= '0;
+      resume_q <= JobIdle;
+      issued_q <= 1'b0;
+      answers_q <= '0;
+      answers_valid_q <= 1'b0;
+      answers_peer_q <= '0;
+    end else begin
+      if ((rc_valid_o && rc_ready_i) || (ec_valid_o && ec_ready_i) || (rl_valid_o && rl_ready_i))
+        issued_q <= 1'b1;
+
+      unique case (job_q)
+        JobIdle: begin
+          issued_q <= 1'b0;
+          if (job_start_adopt) begin
+            job_q <= JobAdoptCredit;
+            job_peer_q <= adopt_head.peer;
+            job_cls_q <= adopt_head.cls;
+            job_ans_q <= adopt_head.body;
+          end else if (job_start_serve) begin
+            job_q <= JobServeEgress;
+            job_peer_q <= serve_cand_q;
+            job_cls_q <= '0;
+            job_serve_q <= serve_q[serve_cand_q];
+            job_epoch_q <= offer_epoch_q[serve_cand_q];
+          end
+        end
+
+        // Adoption of one class
+        JobAdoptCredit: begin
+          if (rc_res_valid_i) begin
+            issued_q <= 1'b0;
+            // Tokens still out: try again once they have departed.
+            job_q <= rc_res_i.busy ? JobWait : JobAdoptRelease;
+            resume_q <= JobAdoptCredit;
+          end
+        end
+        JobAdoptRelease: begin
+          if (rl_res_valid_i) begin
+            issued_q <= 1'b0;
+            job_q <= JobAdoptEgress;
+          end
+        end
+        JobAdoptEgress: begin
+          if (ec_res_valid_i) begin
+            issued_q <= 1'b0;
+            job_q <= JobAdoptProbe;
+          end
+        end
+        JobAdoptProbe: begin
+          if (rl_res_valid_i) begin
+            issued_q <= 1'b0;
+            if (adopt_finish) begin
+              job_q <= JobIdle;
+            end else begin
+              job_q <= JobAdoptFlush;
+              job_target_q <= flush_target;
+            end
+          end
+        end
+        JobAdoptFlush: begin
+          if (fl_ready_i) begin
+            job_q <= JobWait;
+            resume_q <= JobAdoptProbe;
+          end
+        end
+
+        // Serve or answer again, class by class
+        JobServeEgress: begin
+          if (ec_res_valid_i) begin
+            issued_q <= 1'b0;
+            job_target_q <= ec_res_i.next;
+            answers_q[job_cls_q].epoch <= job_epoch_q;
+            answers_q[job_cls_q].grant_cum <= ec_res_i.issued;
+            answers_q[job_cls_q].report_seq_kept <= ec_res_i.report_seq;
+            answers_q[job_cls_q].reserved <= '0;
+            job_q <= job_serve_q ? JobServeFlush : JobServeProbe;
+          end
+        end
+        JobServeFlush: begin
+          if (fl_ready_i) begin
+            job_q <= JobWait;
+            resume_q <= JobServeProbe;
+          end
+        end
+        JobServeProbe: begin
+          if (rl_res_valid_i) begin
+            issued_q <= 1'b0;
+            // The flush moves the context up to the last report's next_seq. Cells of the
+            // requester above that are released or skipped by their own gap timers within
+            // the quiet time.
+            if (job_serve_q && ahead(job_target_q, rl_done_next_i)) begin
+              job_q <= JobWait;
+              resume_q <= JobServeProbe;
+            end else begin
+              answers_q[job_cls_q].rx_next <= rl_done_next_i;
+              job_q <= JobServeCredit;
+            end
+          end
+        end
+        JobServeCredit: begin
+          if (rc_res_valid_i) begin
+            issued_q <= 1'b0;
+            if (rc_res_i.busy) begin
+              job_q <= JobWait;
+              resume_q <= JobServeCredit;
+            end else begin
+              answers_q[job_cls_q].tx_next <= rc_res_i.seq;
+              answers_q[job_cls_q].applied_cum <= rc_res_i.credit_cum[31:GrantShift];
+              answers_q[job_cls_q].report_seq <= rc_res_i.report_seq;
+              if (32'(job_cls_q) == NumClasses - 1) begin
+                job_q <= JobServeSend;
+              end else begin
+                job_cls_q <= job_cls_q + 1'b1;
+                job_q <= JobServeEgress;
+              end
+            end
+          end
+        end
+        JobServeSend: begin
+          answers_valid_q <= 1'b1;
+          answers_peer_q <= job_peer_q;
+          job_q <= JobIdle;
+        end
+
+        JobWait: begin
+          wait_q <= wait_q + 1'b1;
+          if (wait_q == '1) job_q <= resume_q;
+        end
+        default: job_q <= JobIdle;
+      endcase
+
+      if (stream_answers) answers_valid_q <= 1'b0;
+    end
+  end
+
+  // TRANSMIT STREAM
+  // A read of a peer takes its hello, offer, commit and answers, one message a cycle.
+  logic [NumClasses+2:0] out_mask_q;  // commit, offer, hello, then answers by class
+  logic [AdapterW-1:0] out_peer_q;
+  logic out_active_q;
+  logic [NumClasses+2:0] out_mask_new;
+  int unsigned out_index;
+  ctrl_msg_t out_msg;
+  resync_body_t out_req;
+
+  assign stream_answers = rd_valid_i && answers_valid_q && answers_peer_q == rd_dest_i;
+
+  always_comb begin
+    out_mask_new = '0;
+    out_mask_new[0] = tx_hello_q[rd_dest_i];
+    out_mask_new[1] = tx_offer_q[rd_dest_i];
+    out_mask_new[2] = tx_commit_q[rd_dest_i];
+    if (stream_answers) out_mask_new[NumClasses+2:3] = '1;
+  end
+
+  always_comb begin
+    out_index = 0;
+    for (int i = NumClasses + 2; i >= 0; i--) begin
+      if (out_mask_q[i]) out_index = i;
+    end
+    out_req = '0;
+    out_msg = '0;
+    out_msg.sender = self_id_i;
+    if (out_index < 3) begin
+      out_msg.mtype = MsgResyncReq;
+      unique case (out_index)
+        0: begin
+          out_req.step  = StepHello;
+          out_req.fresh = fresh_q[out_peer_q];
+        end
+        1: begin
+          out_req.step  = StepOffer;
+          out_req.epoch = offer_epoch_q[out_peer_q];
+        end
+        default: begin
+          out_req.step  = StepCommit;
+          out_req.epoch = commit_epoch_q[out_peer_q];
+        end
+      endcase
+      out_msg.body = out_req;
+    end else begin
+      out_msg.mtype = MsgResyncAck;
+      out_msg.cls = ClassIdW'(out_index - 3);
+      out_msg.body = answers_q[ClassW'(out_index-3)];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_mask_q <= '0;
+      out_peer_q <= '0;
+      out_active_q <= 1'b0;
+      msg_valid_o <= 1'b0;
+      msg_last_o <= 1'b0;
+      msg_o <= '0;
+    end else begin
+      msg_valid_o <= 1'b0;
+      msg_last_o <= 1'b0;
+      if (rd_valid_i) begin
+        out_peer_q <= rd_dest_i;
+        out_mask_q <= out_mask_new;
+        out_active_q <= (out_mask_new != '0);
+        // An empty read is answered by one null message that closes the stream.
+        if (out_mask_new == '0) begin
+          msg_valid_o <= 1'b1;
+          msg_last_o <= 1'b1;
+          msg_o <= '0;
+        end
+      end else if (out_active_q) begin
+        out_mask_q[out_index] <= 1'b0;
+        msg_valid_o <= 1'b1;
+        msg_last_o <= (out_mask_q & ~((NumClasses + 3)'(1) << out_index)) == '0;
+        msg_o <= out_msg;
+        if ((out_mask_q & ~((NumClasses + 3)'(1) << out_index)) == '0) out_active_q <= 1'b0;
+      end
+    end
+  end
+
+  // PER-PEER UPDATES
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= {NumAdapters{PhQuiet}};
+      fresh_q <= '1;
+      commit_epoch_q <= '0;
+      sent_q <= '0;
+      taken_q <= '0;
+      finished_q <= '0;
+      offer_epoch_q <= '0;
+      open_q <= '0;
+      tx_hello_q <= '0;
+      tx_offer_q <= '0;
+      tx_commit_q <= '0;
+      serve_q <= '0;
+      reanswer_q <= '0;
+      pend_q <= '0;
+    end else begin
+      // Retry timer: quiet peers start, stalled attempts start again.
+      if (tick) begin
+        for (int p = 0; p < NumAdapters; p++) begin
+          if ((AdapterW + 1)'(p) < peer_count && AdapterW'(p) != self &&
+              (phase_q[p] == PhQuiet ||
+               ((phase_q[p] == PhHello || phase_q[p] == PhCommit) && !sent_q[p] &&
+                taken_q[p] == finished_q[p]))) begin
+            phase_q[p] <= PhHello;
+            tx_hello_q[p] <= 1'b1;
+            pend_q[p] <= 1'b1;
+            taken_q[p] <= '0;
+            finished_q[p] <= '0;
+          end
+        end
+        sent_q <= '0;
+      end
+
+      // Messages of the transmit stream leave their flags.
+      if (rd_valid_i) begin
+        tx_hello_q[rd_dest_i] <= 1'b0;
+        tx_offer_q[rd_dest_i] <= 1'b0;
+        tx_commit_q[rd_dest_i] <= 1'b0;
+        if (tx_hello_q[rd_dest_i] || tx_commit_q[rd_dest_i]) sent_q[rd_dest_i] <= 1'b1;
+      end
+      if (pend_valid_o) pend_q[pend_cand_q] <= 1'b0;
+
+      // Received messages
+      if (hello_ok) begin
+        if (!open_q[rx_peer]) begin
+          offer_epoch_q[rx_peer] <= next_epoch(offer_epoch_q[rx_peer]);
+          open_q[rx_peer] <= 1'b1;
+        end
+        tx_offer_q[rx_peer] <= 1'b1;
+        pend_q[rx_peer] <= 1'b1;
+      end
+      if (offer_ok) begin
+        commit_epoch_q[rx_peer] <= rx_req.epoch;
+        phase_q[rx_peer] <= PhCommit;
+        tx_commit_q[rx_peer] <= 1'b1;
+        sent_q[rx_peer] <= 1'b1;
+        pend_q[rx_peer] <= 1'b1;
+      end
+      if (commit_serve) begin
+        serve_q[rx_peer] <= 1'b1;
+        open_q[rx_peer]  <= 1'b0;
+      end
+      if (commit_again) reanswer_q[rx_peer] <= 1'b1;
+      if (answer_ok) begin
+        taken_q[rx_peer][rx_cls] <= 1'b1;
+        sent_q[rx_peer] <= 1'b1;
+      end
+
+      // Jobs
+      if (job_start_serve) begin
+        serve_q[serve_cand_q] <= 1'b0;
+        reanswer_q[serve_cand_q] <= 1'b0;
+      end
+      if (serve_finish) begin
+        pend_q[job_peer_q] <= 1'b1;
+        // A served peer that was in its own resync with this adapter counts as
+        // synchronized, since the other end adopts this adapter's counts.
+        if (job_serve_q && phase_q[job_peer_q] != PhSynced) begin
+          phase_q[job_peer_q] <= PhSynced;
+          fresh_q[job_peer_q] <= 1'b0;
+          taken_q[job_peer_q] <= '0;
+          finished_q[job_peer_q] <= '0;
+        end
+      end
+      if (adopt_finish) begin
+        finished_q[job_peer_q][job_cls_q] <= 1'b1;
+        if ((finished_q[job_peer_q] | (NumClasses'(1) << job_cls_q)) == '1 &&
+            phase_q[job_peer_q] == PhCommit) begin
+          phase_q[job_peer_q] <= PhSynced;
+          fresh_q[job_peer_q] <= 1'b0;
+          taken_q[job_peer_q] <= '0;
+          finished_q[job_peer_q] <= '0;
+        end
+      end
+    end
+  end
+
+  assign served_o = (job_q == JobServeCredit) && rc_res_valid_i && !rc_res_i.busy && job_serve_q;
+  assign adopted_o = adopt_finish;
+  assign ignored_o = rx_ignored;
+
+  logic unused_bits;
+  assign unused_bits = ^{
+    glb_i.enable,
+    rx_req.reserved,
+    rx_ans.reserved,
+    unused_adopt_count,
+    job_ans_q.epoch,
+    job_ans_q.reserved
+  };
+
+  // ASSERTIONS
+  `CHB_ASSERT(a_one_job_op, $onehot0({rc_valid_o, ec_valid_o, rl_valid_o, fl_valid_o}))
+  `CHB_ASSERT(a_flush_hold, fl_valid_o && !fl_ready_i |=> fl_valid_o && $stable(fl_o))
+  `CHB_ASSERT(a_read_between_streams, rd_valid_i |-> !out_active_q)
+  `CHB_ASSERT(a_synced_not_taking, phase_q[rx_peer] == PhSynced |-> !answer_ok)
+  `CHB_ASSERT_KNOWN(a_rx_valid_known, rx_valid_i)
+  `CHB_ASSERT_KNOWN(a_rd_valid_known, rd_valid_i)
+  `CHB_COVER(c_collision_answered, hello_ok && peer_in_resync)
+  `CHB_COVER(c_answer_again, commit_again)
+  `CHB_COVER(c_adopt_flush, job_q == JobAdoptFlush && fl_ready_i)
+  `CHB_COVER(c_serve_busy, job_q == JobServeCredit && rc_res_valid_i && rc_res_i.busy)
+
+endmodule
