@@ -299,6 +299,11 @@ module chb_formal_credit
     .rpt_msg_last_o   (rpt_msg_last),
     .rpt_msg_o        (rpt_msg),
     .grant_stale_o    (grant_stale),
+    .rsy_op_valid_i   (1'b0),
+    .rsy_op_ready_o   (),
+    .rsy_op_i         ('0),
+    .rsy_res_valid_o  (),
+    .rsy_res_o        (),
     .grant_over_cap_o (grant_over_cap)
   );
 

@@ -472,6 +472,21 @@ module chb_fabric_adapter
   );
 
   assign ctrl_ev.resync_ignored = rsy_ignored | rsy_msg_ignored;
+
+  // Status: every pair below the adapter count synchronized
+  logic pairs_synced;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pairs_synced <= 1'b0;
+    end else begin
+      pairs_synced <= 1'b1;
+      for (int p = 0; p < NumAdapters; p++) begin
+        if ((p < 32'(cfg.glb.adapter_count) || cfg.glb.adapter_count == '0) && !pair_synced[p])
+          pairs_synced <= 1'b0;
+      end
+    end
+  end
   assign ctrl_ev.silent_source = 1'b0;
 
   // Data cells of a pair in resync are dropped before they take buffer or a handle.
@@ -637,6 +652,7 @@ module chb_fabric_adapter
     .mcg_rsp_valid_i(mcg_rsp_valid),
     .mcg_rsp_rdata_i(mcg_rsp_rdata),
     .init_done_i    (init_done),
+    .pairs_synced_i (pairs_synced),
     .spray_mask_i   (spray_mask),
     .rx_live_i      (rx_live),
     .link_up_i      (link_up_i),

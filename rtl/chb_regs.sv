@@ -29,6 +29,7 @@ module chb_regs
 
   // STATUS
   input logic init_done_i,
+  input logic pairs_synced_i,
   input logic [NumPlanes-1:0] spray_mask_i,
   input logic [NumPlanes-1:0] rx_live_i,
   input logic [NumPlanes-1:0] link_up_i,
@@ -432,6 +433,7 @@ module chb_regs
       end
       AddrStatus: begin
         rdata[0] = init_done_i;
+        rdata[1] = pairs_synced_i;
         rdata[8+:NumPlanes] = spray_mask_i;
         rdata[16+:NumPlanes] = rx_live_i;
         rdata[24+:NumPlanes] = link_up_i;

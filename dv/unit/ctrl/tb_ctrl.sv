@@ -61,6 +61,8 @@ module tb_ctrl;
   seq_done_t done[Nodes];
   logic [GranuleW:0] free_granules[Nodes];
   ctrl_ev_t ev[Nodes];
+  logic rsy_rd_valid[Nodes];
+  logic rsy_msg_valid[Nodes];
   logic [NumPlanes-1:0] spray_mask;
   logic [NumAdapters-1:0][NumPlanes-1:0] reach;
 
@@ -92,6 +94,11 @@ module tb_ctrl;
         .rpt_msg_valid_o  (rpt_msg_valid[n]),
         .rpt_msg_last_o   (rpt_msg_last[n]),
         .rpt_msg_o        (rpt_msg[n]),
+        .rsy_op_valid_i   (1'b0),
+        .rsy_op_ready_o   (),
+        .rsy_op_i         ('0),
+        .rsy_res_valid_o  (),
+        .rsy_res_o        (),
         .grant_stale_o    (ev[n].grant_stale),
         .grant_over_cap_o (ev[n].grant_over_cap)
     );
@@ -130,8 +137,25 @@ module tb_ctrl;
         .gnt_msg_valid_i  (gnt_msg_valid[n]),
         .gnt_msg_last_i   (gnt_msg_last[n]),
         .gnt_msg_i        (gnt_msg[n]),
-        .msg_malformed_o  (ev[n].msg_malformed)
+        .pair_synced_i    ('1),
+        .rsy_valid_o      (),
+        .rsy_msg_o        (),
+        .rsy_pend_valid_i (1'b0),
+        .rsy_pend_dest_i  ('0),
+        .rsy_rd_valid_o   (rsy_rd_valid[n]),
+        .rsy_rd_dest_o    (),
+        .rsy_msg_valid_i  (rsy_msg_valid[n]),
+        .rsy_msg_last_i   (rsy_msg_valid[n]),
+        .rsy_msg_i        ('0),
+        .msg_malformed_o  (ev[n].msg_malformed),
+        .msg_ignored_o    ()
     );
+
+    // No resync messages: every read is closed by one null message.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) rsy_msg_valid[n] <= 1'b0;
+      else rsy_msg_valid[n] <= rsy_rd_valid[n];
+    end
 
     chb_egress_credit u_ec (
         .clk_i            (clk_i),
@@ -153,6 +177,16 @@ module tb_ctrl;
         .gnt_msg_valid_o  (gnt_msg_valid[n]),
         .gnt_msg_last_o   (gnt_msg_last[n]),
         .gnt_msg_o        (gnt_msg[n]),
+        .rsy_op_valid_i   (1'b0),
+        .rsy_op_ready_o   (),
+        .rsy_op_i         ('0),
+        .rsy_res_valid_o  (),
+        .rsy_res_o        (),
+        .rsy_rel_valid_i  (1'b0),
+        .rsy_rel_ready_o  (),
+        .rsy_rel_i        ('0),
+        .rsy_rel_res_valid_o(),
+        .rsy_rel_done_next_o(),
         .report_stale_o   (ev[n].report_stale),
         .report_bad_o     (ev[n].report_bad),
         .release_bad_o    (ev[n].release_bad)

@@ -50,6 +50,8 @@ module tb_ctrl_engine;
   logic gnt_msg_last;
   ctrl_msg_t gnt_msg;
   logic [3:0] malformed;
+  logic rsy_rd_valid;
+  logic rsy_msg_valid;
 
   chb_ctrl_engine u_dut (
     .clk_i            (clk_i),
@@ -85,8 +87,25 @@ module tb_ctrl_engine;
     .gnt_msg_valid_i  (gnt_msg_valid),
     .gnt_msg_last_i   (gnt_msg_last),
     .gnt_msg_i        (gnt_msg),
-    .msg_malformed_o  (malformed)
+    .pair_synced_i    ('1),
+    .rsy_valid_o      (),
+    .rsy_msg_o        (),
+    .rsy_pend_valid_i (1'b0),
+    .rsy_pend_dest_i  ('0),
+    .rsy_rd_valid_o   (rsy_rd_valid),
+    .rsy_rd_dest_o    (),
+    .rsy_msg_valid_i  (rsy_msg_valid),
+    .rsy_msg_last_i   (rsy_msg_valid),
+    .rsy_msg_i        ('0),
+    .msg_malformed_o  (malformed),
+    .msg_ignored_o    ()
   );
+
+  // No resync messages: every read is closed by one null message.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rsy_msg_valid <= 1'b0;
+    else rsy_msg_valid <= rsy_rd_valid;
+  end
 
   // MESSAGE SOURCE MODEL
   // Each destination owes some report and grant messages. A message is identified by its
@@ -415,7 +434,10 @@ module tb_ctrl_engine;
       end
       KindNone: m.mtype = MsgNone;
       KindResyncReq: m.mtype = MsgResyncReq;
-      KindResyncAck: m.mtype = MsgResyncAck;
+      KindResyncAck: begin
+        m.mtype = MsgResyncAck;
+        m.body = 113'(1) << $urandom_range(0, 6);
+      end
       KindUnknownType: begin
         m.mtype = msg_type_e'($urandom_range(5, 15));
         m.body = gb;

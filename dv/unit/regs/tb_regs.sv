@@ -25,6 +25,7 @@ module tb_regs;
   logic mcg_rsp_valid_i = 1'b0;
   logic [31:0] mcg_rsp_rdata_i = '0;
   logic init_done_i = 1'b0;
+  logic pairs_synced_i = 1'b0;
   logic [NumPlanes-1:0] spray_mask_i = '0;
   logic [NumPlanes-1:0] rx_live_i = '0;
   logic [NumPlanes-1:0] link_up_i = '0;
@@ -85,6 +86,8 @@ module tb_regs;
     regs.push_back('{16'h0140, 32'h000F_FFFF, 32'd262144});
     regs.push_back('{16'h0144, 32'h000F_FFFF, 32'd65536});
     regs.push_back('{16'h0148, 32'h0000_FFFF, 32'd16384});
+    regs.push_back('{16'h014C, 32'h0000_FFFF, 32'd4600});
+    regs.push_back('{16'h0150, 32'h000F_FFFF, 32'd0});
     for (int c = 0; c < NumClasses; c++) begin
       regs.push_back('{16'h0180 + 16'(4 * c), bits(cell_w), IngressCells / 32});
       regs.push_back('{16'h01A0 + 16'(4 * c), 32'h0000_00FF, 32'd1});
@@ -180,7 +183,7 @@ module tb_regs;
     for (int i = 0; i < 9; i++) events.push_back('{EvSeg, i, i, seg_group[i]});
     for (int c = 0; c < NumClasses; c++) events.push_back('{EvTail, c, 16 + c, 1});
     events.push_back('{EvFlush, 0, 24, 1});
-    for (int i = 0; i < 6; i++) events.push_back('{EvCtrl, i, 32 + i, 3});
+    for (int i = 0; i < 10; i++) events.push_back('{EvCtrl, i, 32 + i, 3});
     for (int i = 0; i < 7; i++) events.push_back('{EvRsq, i, 48 + i, 4});
     for (int i = 0; i < 4; i++) events.push_back('{EvReasm, i, 64 + i, 5});
     for (int p = 0; p < NumPlanes; p++) begin
@@ -216,7 +219,11 @@ module tb_regs;
         2: ctrl_ev_i.grant_over_cap = 1'(amount);
         3: ctrl_ev_i.report_stale = 1'(amount);
         4: ctrl_ev_i.report_bad = 1'(amount);
-        default: ctrl_ev_i.release_bad = 1'(amount);
+        5: ctrl_ev_i.release_bad = 1'(amount);
+        6: ctrl_ev_i.resync_served = 1'(amount);
+        7: ctrl_ev_i.resync_adopted = 1'(amount);
+        8: ctrl_ev_i.resync_ignored = 1'(amount);
+        default: ctrl_ev_i.silent_source = 1'(amount);
       endcase
       EvRsq:
       case (e.index)
@@ -224,7 +231,7 @@ module tb_regs;
         1: rsq_ev_i.late = 1'(amount);
         2: rsq_ev_i.out_of_window = 1'(amount);
         3: rsq_ev_i.ahead_drop = 1'(amount);
-        4: rsq_ev_i.unsynced = 1'(amount);
+        4: rsq_ev_i.unsynced = 4'(amount);
         5: rsq_ev_i.stash_full = 1'(amount);
         default: rsq_ev_i.gap_skip = 1'(amount);
       endcase
@@ -365,6 +372,8 @@ module tb_regs;
     c.ctrl.report_gap = model_word[16'h0118][15:8];
     c.ctrl.grant_cap = model_word[16'h0118][23:16];
     c.ctrl.refresh = model_word[16'h011C][15:0];
+    c.ctrl.resync_quiet = model_word[16'h014C][15:0];
+    c.ctrl.silent_time = model_word[16'h0150][19:0];
     c.ecs.class_strict = model_word[16'h0120][NumClasses-1:0];
     c.ecs.source_cap = model_word[16'h0120][15:8];
     c.ecs.sync_interval = model_word[16'h0124][15:0];
@@ -480,7 +489,7 @@ module tb_regs;
     end
 
     // an unmapped write errors and changes nothing
-    apb(1'b1, 16'h0150, 32'hFFFF_FFFF, 4'hF, data, slverr);
+    apb(1'b1, 16'h0158, 32'hFFFF_FFFF, 4'hF, data, slverr);
     if (!slverr) begin
       errors++;
       $error("no pslverr on an unmapped write");

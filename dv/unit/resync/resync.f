@@ -1,0 +1,7 @@
++incdir+rtl
++define+CHB_PROOF
+rtl/chb_pkg.sv
+rtl/chb_fifo.sv
+rtl/chb_ctrl_pick.sv
+rtl/chb_ctrl_resync.sv
+dv/unit/resync/tb_resync.sv

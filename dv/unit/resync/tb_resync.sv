@@ -1,0 +1,589 @@
+module tb_resync;
+  import chb_pkg::*;
+
+  localparam int unsigned Nodes = 2;
+  localparam int unsigned Quiet = 400;
+  localparam int unsigned GrantShift = 11;
+  localparam int unsigned OpLatency = 2;
+
+  logic clk_i = 1'b0;
+  logic [Nodes-1:0] rst_n = '0;
+  always #5 clk_i = ~clk_i;
+
+  glb_cfg_t glb;
+  assign glb = '{enable: 1'b1, adapter_count: 9'(Nodes)};
+
+  // DUT PORTS
+  logic rx_valid[Nodes];
+  ctrl_msg_t rx_msg[Nodes];
+  logic pend_valid[Nodes];
+  logic [AdapterW-1:0] pend_dest[Nodes];
+  logic rd_valid[Nodes];
+  logic [AdapterW-1:0] rd_dest[Nodes];
+  logic msg_valid[Nodes];
+  logic msg_last[Nodes];
+  ctrl_msg_t msg[Nodes];
+  logic [NumAdapters-1:0] synced[Nodes];
+  logic rc_valid[Nodes];
+  logic rc_ready[Nodes];
+  rsy_credit_op_t rc_op[Nodes];
+  logic rc_res_valid[Nodes];
+  rsy_credit_res_t rc_res[Nodes];
+  logic ec_valid[Nodes];
+  logic ec_ready[Nodes];
+  rsy_egress_op_t ec_op[Nodes];
+  logic ec_res_valid[Nodes];
+  rsy_egress_res_t ec_res[Nodes];
+  logic rl_valid[Nodes];
+  logic rl_ready[Nodes];
+  rsy_release_op_t rl_op[Nodes];
+  logic rl_res_valid[Nodes];
+  logic [SeqW-1:0] rl_done_next[Nodes];
+  logic fl_valid[Nodes];
+  logic fl_ready[Nodes];
+  rsq_flush_t fl[Nodes];
+  logic served[Nodes];
+  logic adopted[Nodes];
+  logic ignored[Nodes];
+
+  for (genvar n = 0; n < Nodes; n++) begin : g_node
+    chb_ctrl_resync u_dut (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n[n]),
+      .glb_i         (glb),
+      .quiet_i       (16'(Quiet)),
+      .self_id_i     (AdapterIdW'(n)),
+      .rx_valid_i    (rx_valid[n]),
+      .rx_msg_i      (rx_msg[n]),
+      .pend_valid_o  (pend_valid[n]),
+      .pend_dest_o   (pend_dest[n]),
+      .rd_valid_i    (rd_valid[n]),
+      .rd_dest_i     (rd_dest[n]),
+      .msg_valid_o   (msg_valid[n]),
+      .msg_last_o    (msg_last[n]),
+      .msg_o         (msg[n]),
+      .pair_synced_o (synced[n]),
+      .rc_valid_o    (rc_valid[n]),
+      .rc_ready_i    (rc_ready[n]),
+      .rc_op_o       (rc_op[n]),
+      .rc_res_valid_i(rc_res_valid[n]),
+      .rc_res_i      (rc_res[n]),
+      .ec_valid_o    (ec_valid[n]),
+      .ec_ready_i    (ec_ready[n]),
+      .ec_op_o       (ec_op[n]),
+      .ec_res_valid_i(ec_res_valid[n]),
+      .ec_res_i      (ec_res[n]),
+      .rl_valid_o    (rl_valid[n]),
+      .rl_ready_i    (rl_ready[n]),
+      .rl_op_o       (rl_op[n]),
+      .rl_res_valid_i(rl_res_valid[n]),
+      .rl_done_next_i(rl_done_next[n]),
+      .fl_valid_o    (fl_valid[n]),
+      .fl_ready_i    (fl_ready[n]),
+      .fl_o          (fl[n]),
+      .served_o      (served[n]),
+      .adopted_o     (adopted[n]),
+      .ignored_o     (ignored[n])
+    );
+  end
+
+  // MODEL OF THE CREDIT UNITS AND THE RESEQUENCER CONTEXTS
+  // Counts of node n toward its peer, per class. The ingress side holds credit and the
+  // counts of the VOQ to the peer, the egress side the counts of the context from it.
+  typedef struct {
+    longint unsigned seq;  // next send sequence, 14 bits
+    longint unsigned applied;  // grants applied, 21 bits
+    longint unsigned cum;  // credit_cum, 32 bits
+    longint unsigned credit;
+    longint unsigned report_seq;
+    int unsigned tokens;
+    longint unsigned issued;  // grants issued to the peer, 21 bits
+    longint unsigned kept_seq;  // report_seq of the last report kept
+    longint unsigned kept_next;  // next_seq of the last report kept
+    longint unsigned kept_cum;  // credit_cum of the last report kept
+    longint unsigned released;
+    longint unsigned done_next;  // resequencer next expected
+    longint unsigned skip_to;
+    bit skipping;
+    bit settle;  // kept report not yet released
+  } side_t;
+
+  side_t side[Nodes][NumClasses];
+  int unsigned errors = 0;
+  longint unsigned now = 0;
+
+  function automatic bit ahead(longint unsigned a, longint unsigned b);
+    longint unsigned d;
+    d = (a - b) & 16'h3FFF;
+    return d != 0 && d <= SeqWindow;
+  endfunction
+
+  function automatic side_t fresh_side();
+    side_t s;
+    s = '{default: 0};
+    return s;
+  endfunction
+
+  task automatic model_reset(input int unsigned n);
+    for (int c = 0; c < NumClasses; c++) side[n][c] = fresh_side();
+  endtask
+
+  // Operation results come back OpLatency cycles after the op is taken.
+  typedef struct {
+    longint unsigned due;
+    int unsigned kind;  // 0 credit, 1 egress, 2 release
+    rsy_credit_res_t rc;
+    rsy_egress_res_t ec;
+    logic [SeqW-1:0] done_next;
+  } result_t;
+
+  result_t results[Nodes][$];
+  int unsigned op_ready_permille = 700;
+  int unsigned flush_ready_permille = 500;
+
+  function automatic int unsigned cls_of(input logic [VoqW-1:0] v);
+    return int'(v[ClassW-1:0]);
+  endfunction
+
+  // CONTROL CHANNEL
+  // Each message travels alone, with its own delay, and may be lost or duplicated.
+  typedef struct {
+    longint unsigned due;
+    int unsigned dest;
+    ctrl_msg_t m;
+  } flight_t;
+
+  flight_t flight[$];
+  int unsigned loss_permille = 0;
+  int unsigned dup_permille = 0;
+  int unsigned delay_min = 5;
+  int unsigned delay_max = 60;
+  int unsigned drop_next_answer = 0;  // directed loss of answers
+  int unsigned hold_commits = 0;  // commits held back for a late delivery
+  flight_t held[$];
+  int unsigned sent_msgs = 0;
+  bit verbose = 0;
+
+  function automatic void launch(input int unsigned dest, input ctrl_msg_t m);
+    flight_t f;
+    int unsigned copies;
+    resync_body_t b;
+    b = resync_body_t'(m.body);
+    copies = ($urandom_range(0, 999) < dup_permille) ? 2 : 1;
+    if (m.mtype == MsgResyncAck && drop_next_answer != 0) begin
+      drop_next_answer--;
+      return;
+    end
+    for (int k = 0; k < int'(copies); k++) begin
+      if ($urandom_range(0, 999) < loss_permille) continue;
+      f.due = now + longint'($urandom_range(delay_min, delay_max));
+      f.dest = dest;
+      f.m = m;
+      if (m.mtype == MsgResyncReq && b.step == StepCommit && hold_commits != 0 && k == 0 &&
+          copies == 1) begin
+        hold_commits--;
+        held.push_back(f);
+        flight.push_back(f);
+        continue;
+      end
+      flight.push_back(f);
+    end
+  endfunction
+
+  // TRANSMIT SIDE OF EACH NODE
+  bit pend_set[Nodes][NumAdapters];
+  bit streaming[Nodes];
+
+  // CYCLE WORK
+  task automatic edge_work();
+    now++;
+    for (int n = 0; n < Nodes; n++) begin
+      // pends and reads
+      if (pend_valid[n]) pend_set[n][pend_dest[n]] = 1'b1;
+      if (msg_valid[n] && msg[n].mtype != MsgNone) begin
+        sent_msgs++;
+        if (int'(msg[n].sender) != n) begin
+          errors++;
+          $error("node %0d sent a message with sender %0d", n, msg[n].sender);
+        end
+        launch(1 - n, msg[n]);
+      end
+      if (msg_valid[n] && msg_last[n]) streaming[n] = 1'b0;
+      rd_valid[n] <= 1'b0;
+      if (!streaming[n] && !rd_valid[n]) begin
+        for (int d = 0; d < NumAdapters; d++) begin
+          if (pend_set[n][d]) begin
+            pend_set[n][d] = 1'b0;
+            rd_valid[n] <= 1'b1;
+            rd_dest[n] <= AdapterW'(d);
+            streaming[n] = 1'b1;
+            break;
+          end
+        end
+      end
+
+      // operations taken this cycle
+      if (rc_valid[n] && rc_ready[n]) begin
+        result_t r;
+        side_t s;
+        int unsigned c;
+        c = cls_of(rc_op[n].voq);
+        s = side[n][c];
+        r = '{default: 0};
+        r.due = now + OpLatency;
+        r.kind = 0;
+        r.rc.busy = (rc_op[n].op != RsyRead) && s.tokens != 0;
+        if (!r.rc.busy && rc_op[n].op == RsyServe) begin
+          s.cum = (s.cum + s.credit) & 32'hFFFF_FFFF;
+          s.credit = 0;
+        end
+        if (!r.rc.busy && rc_op[n].op == RsyAdopt) begin
+          s.credit = 0;
+          s.applied = rc_op[n].grant_cum;
+          s.cum = (longint'(rc_op[n].grant_cum) << GrantShift) & 32'hFFFF_FFFF;
+          s.seq = rc_op[n].seq;
+          s.report_seq = rc_op[n].report_seq;
+        end
+        side[n][c] = s;
+        r.rc.seq = SeqW'(s.seq);
+        r.rc.credit_cum = 32'(s.cum);
+        r.rc.report_seq = 16'(s.report_seq);
+        results[n].push_back(r);
+      end
+      if (ec_valid[n] && ec_ready[n]) begin
+        result_t r;
+        side_t s;
+        int unsigned c;
+        c = cls_of(ec_op[n].ctx);
+        s = side[n][c];
+        r = '{default: 0};
+        r.due = now + OpLatency;
+        r.kind = 1;
+        if (ec_op[n].op != RsyRead) s.settle = 1'b1;
+        if (ec_op[n].op == RsyServe) s.kept_cum = (s.issued << GrantShift) & 32'hFFFF_FFFF;
+        if (ec_op[n].op == RsyAdopt) begin
+          s.issued = ec_op[n].issued;
+          s.kept_seq = ec_op[n].report_seq;
+          s.kept_next = ec_op[n].next;
+          s.kept_cum = (longint'(ec_op[n].issued) << GrantShift) & 32'hFFFF_FFFF;
+        end
+        side[n][c] = s;
+        if (verbose) $display("%0d node %0d egress op %0d ctx %0d issued %0h", now, n, ec_op[n].op, ec_op[n].ctx, s.issued);
+        r.ec.issued = GrantCumW'(s.issued);
+        r.ec.report_seq = 16'(s.kept_seq);
+        r.ec.next = SeqW'(s.kept_next);
+        results[n].push_back(r);
+      end
+      if (rl_valid[n] && rl_ready[n]) begin
+        result_t r;
+        int unsigned c;
+        c = cls_of(rl_op[n].ctx);
+        r = '{default: 0};
+        r.due = now + OpLatency;
+        r.kind = 2;
+        if (rl_op[n].set) side[n][c].released = rl_op[n].released;
+        if (verbose) $display("%0d node %0d release op set %0d ctx %0d released %0h", now, n, rl_op[n].set, rl_op[n].ctx, rl_op[n].released);
+        r.done_next = SeqW'(side[n][c].done_next);
+        results[n].push_back(r);
+      end
+      if (fl_valid[n] && fl_ready[n]) begin
+        int unsigned c;
+        c = cls_of(fl[n].ctx);
+        if (AdapterW'(fl[n].ctx >> ClassW) != AdapterW'(1 - n)) begin
+          errors++;
+          $error("node %0d flushed a context of adapter %0d", n, fl[n].ctx >> ClassW);
+        end
+        if (ahead(fl[n].seq, side[n][c].done_next)) begin
+          if (!side[n][c].skipping || ahead(fl[n].seq, side[n][c].skip_to)) begin
+            side[n][c].skip_to = fl[n].seq;
+          end
+          side[n][c].skipping = 1'b1;
+        end
+      end
+
+      // results due
+      rc_res_valid[n] <= 1'b0;
+      ec_res_valid[n] <= 1'b0;
+      rl_res_valid[n] <= 1'b0;
+      if (results[n].size() != 0 && results[n][0].due <= now) begin
+        result_t r;
+        r = results[n].pop_front();
+        unique case (r.kind)
+          0: begin
+            rc_res_valid[n] <= 1'b1;
+            rc_res[n] <= r.rc;
+          end
+          1: begin
+            ec_res_valid[n] <= 1'b1;
+            ec_res[n] <= r.ec;
+          end
+          default: begin
+            rl_res_valid[n] <= 1'b1;
+            rl_done_next[n] <= r.done_next;
+          end
+        endcase
+      end
+      rc_ready[n] <= $urandom_range(0, 999) < op_ready_permille;
+      ec_ready[n] <= $urandom_range(0, 999) < op_ready_permille;
+      rl_ready[n] <= $urandom_range(0, 999) < op_ready_permille;
+      fl_ready[n] <= $urandom_range(0, 999) < flush_ready_permille;
+
+      // the skip cascade moves one sequence number a cycle; a served reservation is
+      // released once the context reaches the kept report
+      for (int c = 0; c < NumClasses; c++) begin
+        if (side[n][c].skipping) begin
+          side[n][c].done_next = (side[n][c].done_next + 1) & 16'h3FFF;
+          if (side[n][c].done_next == side[n][c].skip_to) side[n][c].skipping = 1'b0;
+        end
+        if (side[n][c].settle && !ahead(side[n][c].kept_next, side[n][c].done_next) &&
+            ((side[n][c].kept_cum - side[n][c].released) & 32'hFFFF_FFFF) != 0 &&
+            ((side[n][c].kept_cum - side[n][c].released) & 32'hFFFF_FFFF) < 32'h8000_0000)
+        begin
+          side[n][c].released = side[n][c].kept_cum;
+          if (verbose) $display("%0d node %0d class %0d released %0h", now, n, c, side[n][c].kept_cum);
+        end
+        if (side[n][c].settle && !ahead(side[n][c].kept_next, side[n][c].done_next))
+          side[n][c].settle = 1'b0;
+        // dequeue tokens depart now and then
+        if (side[n][c].tokens != 0 && $urandom_range(0, 99) == 0) side[n][c].tokens--;
+      end
+    end
+
+    // deliveries, one message per node and cycle
+    for (int n = 0; n < Nodes; n++) begin
+      int idx;
+      rx_valid[n] <= 1'b0;
+      idx = -1;
+      foreach (flight[i]) begin
+        if (flight[i].dest == n && flight[i].due <= now) begin
+          idx = i;
+          break;
+        end
+      end
+      if (idx >= 0) begin
+        rx_valid[n] <= rst_n[n];
+        rx_msg[n] <= flight[idx].m;
+        flight.delete(idx);
+      end
+    end
+  endtask
+
+  // A serve of a pair whose requester has finished its resync would reset a finished pair.
+  always @(posedge clk_i) begin
+    for (int n = 0; n < Nodes; n++) begin
+      if (rst_n[n] && rst_n[1-n] && served[n] && synced[1-n][n] && now > 2) begin
+        errors++;
+        $error("node %0d served a commit of node %0d, which had finished its resync", n, 1 - n);
+      end
+    end
+  end
+
+  always @(posedge clk_i) edge_work();
+
+  // WATCHDOG
+  int unsigned max_cycles = 1500000;
+  always @(posedge clk_i) if (now > max_cycles) $fatal(1, "watchdog: test did not finish");
+
+  function automatic bit both_synced();
+    return synced[0][1] && synced[1][0];
+  endfunction
+
+  task automatic wait_synced(input int unsigned limit, input string what);
+    longint unsigned start;
+    start = now;
+    while (!both_synced() && now - start < limit) @(posedge clk_i);
+    if (!both_synced()) begin
+      errors++;
+      $error("%s: pair not synchronized after %0d cycles", what, limit);
+    end else begin
+      $display("RESULT %s synchronized after %0d cycles", what, now - start);
+    end
+    // wait for every job to finish and the channel to settle
+    repeat (3 * Quiet) @(posedge clk_i);
+  endtask
+
+  // Reference relations of a synchronized pair, per direction and class.
+  task automatic check_pair(input string what);
+    for (int src = 0; src < Nodes; src++) begin
+      int dst;
+      dst = 1 - src;
+      for (int c = 0; c < NumClasses; c++) begin
+        side_t s, d;
+        s = side[src][c];
+        d = side[dst][c];
+        if (s.seq != d.done_next) begin
+          errors++;
+          $error("%s: %0d->%0d class %0d next send %0d, destination expects %0d", what, src, dst, c,
+                 s.seq, d.done_next);
+        end
+        if (s.applied != d.issued) begin
+          errors++;
+          $error("%s: %0d->%0d class %0d applied %0d, issued %0d", what, src, dst, c, s.applied,
+                 d.issued);
+        end
+        if (((s.credit + s.cum) & 32'hFFFF_FFFF) != ((s.applied << GrantShift) & 32'hFFFF_FFFF)) begin
+          errors++;
+          $error("%s: %0d class %0d credit %0d plus credit_cum %0h is not the applied grants %0d",
+                 what, src, c, s.credit, s.cum, s.applied);
+        end
+        if (((d.issued << GrantShift) - d.released - s.credit) & 32'hFFFF_FFFF) begin
+          errors++;
+          $error("%s: %0d class %0d reservation %0d does not cover the source credit %0d", what,
+                 dst, c, ((d.issued << GrantShift) - d.released) & 32'hFFFF_FFFF, s.credit);
+        end
+        if (s.report_seq != d.kept_seq) begin
+          errors++;
+          $error("%s: %0d->%0d class %0d report_seq %0d, kept %0d", what, src, dst, c,
+                 s.report_seq, d.kept_seq);
+        end
+      end
+    end
+  endtask
+
+  // History of a pair that has carried traffic: counts consistent in both directions, with
+  // credit held, cells lost in flight and tokens out.
+  task automatic make_history();
+    for (int src = 0; src < Nodes; src++) begin
+      int dst;
+      dst = 1 - src;
+      for (int c = 0; c < NumClasses; c++) begin
+        longint unsigned grants, lost;
+        grants = $urandom_range(1, 2000000);
+        lost = $urandom_range(0, 3);
+        side[src][c].seq = $urandom_range(0, 16383);
+        side[src][c].applied = grants;
+        side[src][c].credit = $urandom_range(0, 4096);
+        side[src][c].cum = ((grants << GrantShift) - side[src][c].credit) & 32'hFFFF_FFFF;
+        side[src][c].report_seq = $urandom_range(0, 65535);
+        side[src][c].tokens = $urandom_range(0, 2);
+        side[dst][c].issued = grants + $urandom_range(0, 2);
+        side[dst][c].kept_seq = side[src][c].report_seq;
+        side[dst][c].kept_next = side[src][c].seq;
+        side[dst][c].kept_cum = (side[src][c].cum - 300) & 32'hFFFF_FFFF;
+        side[dst][c].released = (side[dst][c].kept_cum - 500) & 32'hFFFF_FFFF;
+        side[dst][c].done_next = (side[src][c].seq - lost) & 16'h3FFF;
+      end
+    end
+  endtask
+
+  task automatic reset_node(input int unsigned n);
+    rst_n[n] = 1'b0;
+    model_reset(n);
+    results[n].delete();
+    for (int d = 0; d < NumAdapters; d++) pend_set[n][d] = 1'b0;
+    streaming[n] = 1'b0;
+    repeat (3) @(posedge clk_i);
+    rst_n[n] = 1'b1;
+  endtask
+
+  // TESTS
+  string test;
+  int unsigned served_count[Nodes];
+
+  always @(posedge clk_i) for (int n = 0; n < Nodes; n++) if (served[n]) served_count[n]++;
+
+  initial begin
+    if (!$value$plusargs("test=%s", test)) test = "basic";
+    verbose = $test$plusargs("verbose");
+    for (int n = 0; n < Nodes; n++) begin
+      model_reset(n);
+      rx_valid[n] = 1'b0;
+      rd_valid[n] = 1'b0;
+      rc_ready[n] = 1'b0;
+      ec_ready[n] = 1'b0;
+      rl_ready[n] = 1'b0;
+      fl_ready[n] = 1'b0;
+      rc_res_valid[n] = 1'b0;
+      ec_res_valid[n] = 1'b0;
+      rl_res_valid[n] = 1'b0;
+      streaming[n] = 1'b0;
+      served_count[n] = 0;
+    end
+    repeat (5) @(posedge clk_i);
+    rst_n = '1;
+
+    // Both adapters leave reset together and resync with each other.
+    wait_synced(20 * Quiet, "start");
+    check_pair("start");
+
+    unique case (test)
+      "basic": begin
+        for (int k = 0; k < 4; k++) begin
+          make_history();
+          reset_node(k % 2);
+          wait_synced(40000, $sformatf("reset of node %0d", k % 2));
+          check_pair($sformatf("reset of node %0d", k % 2));
+        end
+      end
+      "lossy": begin
+        loss_permille = 200;
+        dup_permille = 200;
+        delay_max = 150;
+        for (int k = 0; k < 10; k++) begin
+          int unsigned n;
+          n = $urandom_range(0, 1);
+          make_history();
+          reset_node(n);
+          wait_synced(50000, $sformatf("lossy reset %0d of node %0d", k, n));
+          check_pair($sformatf("lossy reset %0d", k));
+        end
+      end
+      // C1: the responder resets right after it answers, with a duplicated offer and a late
+      // commit in flight.
+      "c1": begin
+        dup_permille = 1000;
+        delay_max = 2 * Quiet / 5;
+        make_history();
+        reset_node(0);
+        while (!(msg_valid[1] && msg[1].mtype == MsgResyncAck)) @(posedge clk_i);
+        repeat (NumClasses) @(posedge clk_i);
+        reset_node(1);
+        wait_synced(50000, "c1");
+        check_pair("c1");
+      end
+      // C2: an answer is lost, the offer duplicated, and an old commit delivered after the
+      // pair has finished. The pair must not be served again.
+      "c2": begin
+        dup_permille = 300;
+        make_history();
+        drop_next_answer = 1;
+        hold_commits = 1;
+        reset_node(0);
+        wait_synced(50000, "c2");
+        check_pair("c2");
+        foreach (held[i]) begin
+          flight_t f;
+          f = held[i];
+          f.due = now + 5;
+          flight.push_back(f);
+        end
+        repeat (4 * Quiet) @(posedge clk_i);
+        check_pair("c2 after the late commit");
+      end
+      // C3: both reset, one of them right after it has offered.
+      "c3": begin
+        make_history();
+        rst_n = '0;
+        model_reset(0);
+        model_reset(1);
+        repeat (3) @(posedge clk_i);
+        rst_n = '1;
+        while (!(msg_valid[1] && msg[1].mtype == MsgResyncReq &&
+                 resync_body_t'(msg[1].body).step == StepOffer)) @(posedge clk_i);
+        reset_node(1);
+        wait_synced(50000, "c3");
+        check_pair("c3");
+      end
+      default: begin
+        errors++;
+        $error("unknown test %s", test);
+      end
+    endcase
+
+    $display("RESULT messages %0d, served %0d and %0d", sent_msgs, served_count[0], served_count[1]);
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "%0d errors", errors);
+    $finish;
+  end
+
+endmodule
