@@ -6,7 +6,13 @@ module chb_ctrl_resync
   input logic rst_ni,
   input glb_cfg_t glb_i,
   input logic [15:0] quiet_i,
+  input logic [19:0] silent_time_i,
   input logic [AdapterIdW-1:0] self_id_i,
+
+  // SILENT SOURCES
+  input logic heard_valid_i,  // a control message from this source was taken
+  input logic [AdapterW-1:0] heard_src_i,
+  input logic [NumAdapters-1:0] src_busy_i,  // grants of the source still reserved
 
   // CONTROL-CELL ENGINE
   input logic rx_valid_i,
@@ -47,7 +53,8 @@ module chb_ctrl_resync
   // EVENTS
   output logic served_o,
   output logic adopted_o,
-  output logic ignored_o
+  output logic ignored_o,
+  output logic silent_o
 );
   `include "chb_assert.svh"
 
@@ -75,8 +82,16 @@ module chb_ctrl_resync
     JobServeProbe,
     JobServeCredit,
     JobServeSend,
+    JobSilentProbe,
+    JobSilentDone,
     JobWait
   } job_e;
+
+  typedef enum logic [1:0] {
+    KindRead,  // answer a repeated commit again
+    KindServe,
+    KindSilent  // discard the open packets and reservations of a silent source
+  } kind_e;
 
   typedef struct packed {
     logic [AdapterW-1:0] peer;
@@ -116,6 +131,8 @@ module chb_ctrl_resync
   logic [NumAdapters-1:0] tx_commit_q;
   logic [NumAdapters-1:0] serve_q;
   logic [NumAdapters-1:0] reanswer_q;
+  logic [NumAdapters-1:0] silent_q;
+  logic [NumAdapters-1:0][1:0] age_q;  // silent periods since the source was last heard
   logic [NumAdapters-1:0] pend_q;
 
   for (genvar p = 0; p < NumAdapters; p++) begin : g_synced
@@ -134,6 +151,19 @@ module chb_ctrl_resync
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) timer_q <= '0;
     else timer_q <= tick ? '0 : timer_q + 1'b1;
+  end
+
+  // SILENT SOURCE TIMER
+  // A synchronized source unheard for two whole periods while it holds reservations is
+  // silent. Its pair then resyncs as if this adapter had asked for it.
+  logic [19:0] silent_cnt_q;
+  logic silent_tick;
+
+  assign silent_tick = (silent_time_i != '0) && (silent_cnt_q >= silent_time_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) silent_cnt_q <= '0;
+    else silent_cnt_q <= (silent_tick || silent_time_i == '0) ? '0 : silent_cnt_q + 1'b1;
   end
 
   // MESSAGE DECODE
@@ -212,7 +242,7 @@ module chb_ctrl_resync
   chb_ctrl_pick #(
     .Width(NumAdapters)
   ) u_serve_pick (
-    .req_i  (serve_q | reanswer_q),
+    .req_i  (serve_q | reanswer_q | silent_q),
     .start_i('0),
     .valid_o(serve_any),
     .index_o(serve_pick)
@@ -255,7 +285,7 @@ module chb_ctrl_resync
   job_e job_q;
   logic [AdapterW-1:0] job_peer_q;
   logic [ClassW-1:0] job_cls_q;
-  logic job_serve_q;  // serve, else answer again from the current state
+  kind_e job_kind_q;
   logic [EpochW-1:0] job_epoch_q;
   resync_answer_t job_ans_q;  // adoption: the answer taken
   logic [SeqW-1:0] job_target_q;
@@ -274,11 +304,17 @@ module chb_ctrl_resync
 
   assign job_start_adopt = (job_q == JobIdle) && adopt_valid;
   assign job_start_serve = (job_q == JobIdle) && !adopt_valid && !answers_valid_q &&
-      serve_cand_valid_q && (serve_q[serve_cand_q] || reanswer_q[serve_cand_q]);
+      serve_cand_valid_q &&
+      (serve_q[serve_cand_q] || reanswer_q[serve_cand_q] || silent_q[serve_cand_q]);
   assign adopt_pop = job_start_adopt;
+  // A context that was synchronized before is at most a window behind the peer's next send,
+  // or past it after a silent source skipped a sequence number, in which case the peer's
+  // first cell is dropped as late. A fresh context may be anywhere and is moved forward.
   assign adopt_finish = (job_q == JobAdoptProbe) && rl_res_valid_i &&
-      (rl_done_next_i == job_ans_q.tx_next);
+      ((rl_done_next_i == job_ans_q.tx_next) ||
+       (!fresh_q[job_peer_q] && !ahead(job_ans_q.tx_next, rl_done_next_i)));
   assign serve_finish = (job_q == JobServeSend);
+  assign silent_o = (job_q == JobSilentDone);
   assign flush_target = ahead(job_ans_q.tx_next, rl_done_next_i) ? job_ans_q.tx_next
                       : rl_done_next_i + Window;
 
@@ -292,7 +328,7 @@ module chb_ctrl_resync
       rc_op_o.seq = job_ans_q.rx_next;
       rc_op_o.report_seq = job_ans_q.report_seq_kept;
     end else begin
-      rc_op_o.op = job_serve_q ? RsyServe : RsyRead;
+      rc_op_o.op = (job_kind_q == KindServe) ? RsyServe : RsyRead;
     end
 
     ec_valid_o = !issued_q && (job_q == JobAdoptEgress || job_q == JobServeEgress);
@@ -304,11 +340,11 @@ module chb_ctrl_resync
       ec_op_o.next = job_ans_q.tx_next;
       ec_op_o.report_seq = job_ans_q.report_seq;
     end else begin
-      ec_op_o.op = job_serve_q ? RsyServe : RsyRead;
+      ec_op_o.op = (job_kind_q == KindRead) ? RsyRead : RsyServe;
     end
 
-    rl_valid_o = !issued_q &&
-        (job_q == JobAdoptRelease || job_q == JobAdoptProbe || job_q == JobServeProbe);
+    rl_valid_o = !issued_q && (job_q == JobAdoptRelease || job_q == JobAdoptProbe ||
+                               job_q == JobServeProbe || job_q == JobSilentProbe);
     rl_op_o.set = (job_q == JobAdoptRelease);
     rl_op_o.ctx = {job_peer_q, job_cls_q};
     rl_op_o.released = {job_ans_q.applied_cum, GrantShift'(0)};
@@ -323,7 +359,7 @@ module chb_ctrl_resync
       job_q <= JobIdle;
       job_peer_q <= '0;
       job_cls_q <= '0;
-      job_serve_q <= 1'b0;
+      job_kind_q <= KindRead;
       job_epoch_q <= '0;
       job_ans_q <= '0;
       job_target_q <= '0;
@@ -349,7 +385,8 @@ module chb_ctrl_resync
             job_q <= JobServeEgress;
             job_peer_q <= serve_cand_q;
             job_cls_q <= '0;
-            job_serve_q <= serve_q[serve_cand_q];
+            job_kind_q <= serve_q[serve_cand_q] ? KindServe :
+                silent_q[serve_cand_q] ? KindSilent : KindRead;
             job_epoch_q <= offer_epoch_q[serve_cand_q];
           end
         end
@@ -402,7 +439,11 @@ module chb_ctrl_resync
             answers_q[job_cls_q].grant_cum <= ec_res_i.issued;
             answers_q[job_cls_q].report_seq_kept <= ec_res_i.report_seq;
             answers_q[job_cls_q].reserved <= '0;
-            job_q <= job_serve_q ? JobServeFlush : JobServeProbe;
+            unique case (job_kind_q)
+              KindServe: job_q <= JobServeFlush;
+              KindSilent: job_q <= JobSilentProbe;
+              default: job_q <= JobServeProbe;
+            endcase
           end
         end
         JobServeFlush: begin
@@ -417,9 +458,12 @@ module chb_ctrl_resync
             // The flush moves the context up to the last report's next_seq. Cells of the
             // requester above that are released or skipped by their own gap timers within
             // the quiet time.
-            if (job_serve_q && ahead(job_target_q, rl_done_next_i)) begin
+            if (job_kind_q != KindRead && ahead(job_target_q, rl_done_next_i)) begin
               job_q <= JobWait;
               resume_q <= JobServeProbe;
+            end else if (job_kind_q == KindSilent) begin
+              job_cls_q <= job_cls_q + 1'b1;
+              job_q <= (32'(job_cls_q) == NumClasses - 1) ? JobSilentDone : JobServeEgress;
             end else begin
               answers_q[job_cls_q].rx_next <= rl_done_next_i;
               job_q <= JobServeCredit;
@@ -450,6 +494,17 @@ module chb_ctrl_resync
           answers_peer_q <= job_peer_q;
           job_q <= JobIdle;
         end
+
+        // Silent source: the context skips at least one sequence number past the last
+        // report, which closes the open packet with a gap.
+        JobSilentProbe: begin
+          if (rl_res_valid_i) begin
+            issued_q <= 1'b0;
+            if (!ahead(job_target_q, rl_done_next_i)) job_target_q <= rl_done_next_i + 1'b1;
+            job_q <= JobServeFlush;
+          end
+        end
+        JobSilentDone: job_q <= JobIdle;
 
         JobWait: begin
           wait_q <= wait_q + 1'b1;
@@ -561,8 +616,21 @@ module chb_ctrl_resync
       tx_commit_q <= '0;
       serve_q <= '0;
       reanswer_q <= '0;
+      silent_q <= '0;
+      age_q <= '0;
       pend_q <= '0;
     end else begin
+      // Silent sources
+      for (int p = 0; p < NumAdapters; p++) begin
+        if (silent_tick && age_q[p] != 2'd2) age_q[p] <= age_q[p] + 1'b1;
+        if (age_q[p] == 2'd2 && src_busy_i[p] && phase_q[p] == PhSynced &&
+            (AdapterW + 1)'(p) < peer_count && AdapterW'(p) != self) begin
+          silent_q[p] <= 1'b1;
+          age_q[p] <= '0;
+        end
+      end
+      if (heard_valid_i) age_q[heard_src_i] <= '0;
+
       // Retry timer: quiet peers start, stalled attempts start again.
       if (tick) begin
         for (int p = 0; p < NumAdapters; p++) begin
@@ -619,12 +687,19 @@ module chb_ctrl_resync
       if (job_start_serve) begin
         serve_q[serve_cand_q] <= 1'b0;
         reanswer_q[serve_cand_q] <= 1'b0;
+        silent_q[serve_cand_q] <= 1'b0;
+      end
+      if (silent_o) begin
+        phase_q[job_peer_q] <= PhHello;
+        tx_hello_q[job_peer_q] <= 1'b1;
+        sent_q[job_peer_q] <= 1'b1;
+        pend_q[job_peer_q] <= 1'b1;
       end
       if (serve_finish) begin
         pend_q[job_peer_q] <= 1'b1;
         // A served peer that was in its own resync with this adapter counts as
         // synchronized, since the other end adopts this adapter's counts.
-        if (job_serve_q && phase_q[job_peer_q] != PhSynced) begin
+        if (job_kind_q == KindServe && phase_q[job_peer_q] != PhSynced) begin
           phase_q[job_peer_q] <= PhSynced;
           fresh_q[job_peer_q] <= 1'b0;
           taken_q[job_peer_q] <= '0;
@@ -644,7 +719,8 @@ module chb_ctrl_resync
     end
   end
 
-  assign served_o = (job_q == JobServeCredit) && rc_res_valid_i && !rc_res_i.busy && job_serve_q;
+  assign served_o = (job_q == JobServeCredit) && rc_res_valid_i && !rc_res_i.busy &&
+      (job_kind_q == KindServe);
   assign adopted_o = adopt_finish;
   assign ignored_o = rx_ignored;
 

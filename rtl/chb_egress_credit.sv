@@ -37,6 +37,7 @@ module chb_egress_credit
   input rsy_release_op_t rsy_rel_i,
   output logic rsy_rel_res_valid_o,
   output logic [SeqW-1:0] rsy_rel_done_next_o,
+  output logic [NumAdapters-1:0] src_busy_o,  // grants of the source still reserved
 
   // EVENTS
   output logic report_stale_o,
@@ -610,6 +611,9 @@ module chb_egress_credit
   assign gnt_msg_last_o = gnt_msg_last_q;
   assign gnt_msg_o = gnt_msg_q;
   assign rsy_op_ready_o = m0_op == OpResync;
+  for (genvar s = 0; s < NumAdapters; s++) begin : g_src_busy
+    assign src_busy_o[s] = src_out_q[s] != '0;
+  end
   assign rsy_res_valid_o = m2_valid && m2_op == OpResync;
   assign rsy_res_o.issued = m2_rpt.issued;
   assign rsy_res_o.report_seq = m2_rpt.report_seq;

@@ -161,6 +161,9 @@ module chb_fabric_adapter
   logic [NumPlanes-1:0] reasm_cell_ready;
   logic rsy_msg_ignored;
   logic rsy_ignored;
+  logic [NumAdapters-1:0] src_busy;
+  logic heard_valid;
+  logic [AdapterW-1:0] heard_src;
 
   // EGRESS
   logic [NumPlanes-1:0] rx_data_valid;
@@ -437,7 +440,11 @@ module chb_fabric_adapter
     .rst_ni        (rst_ni),
     .glb_i         (cfg.glb),
     .quiet_i       (cfg.ctrl.resync_quiet),
+    .silent_time_i (cfg.ctrl.silent_time),
     .self_id_i     (adapter_id_i),
+    .heard_valid_i (heard_valid),
+    .heard_src_i   (heard_src),
+    .src_busy_i    (src_busy),
     .rx_valid_i    (rsy_rx_valid),
     .rx_msg_i      (rsy_rx_msg),
     .pend_valid_o  (rsy_pend_valid),
@@ -468,8 +475,14 @@ module chb_fabric_adapter
     .fl_o          (rsy_fl),
     .served_o      (ctrl_ev.resync_served),
     .adopted_o     (ctrl_ev.resync_adopted),
-    .ignored_o     (rsy_ignored)
+    .ignored_o     (rsy_ignored),
+    .silent_o      (ctrl_ev.silent_source)
   );
+
+  // The engine delivers one message a cycle, so at most one of these is valid.
+  assign heard_valid = report_valid || grant_valid || rsy_rx_valid;
+  assign heard_src = AdapterW'(report_valid ? report_msg.sender :
+                               grant_valid ? grant_msg.sender : rsy_rx_msg.sender);
 
   assign ctrl_ev.resync_ignored = rsy_ignored | rsy_msg_ignored;
 
@@ -487,7 +500,6 @@ module chb_fabric_adapter
       end
     end
   end
-  assign ctrl_ev.silent_source = 1'b0;
 
   // Data cells of a pair in resync are dropped before they take buffer or a handle.
   always_comb begin
@@ -533,6 +545,7 @@ module chb_fabric_adapter
     .rsy_rel_i       (rsy_rl_op),
     .rsy_rel_res_valid_o(rsy_rl_res_valid),
     .rsy_rel_done_next_o(rsy_rl_done_next),
+    .src_busy_o      (src_busy),
     .report_stale_o  (ctrl_ev.report_stale),
     .report_bad_o    (ctrl_ev.report_bad),
     .release_bad_o   (ctrl_ev.release_bad)

@@ -251,6 +251,11 @@ module tb_sys;
         reg_read(a, RegStatus, status);
       end while ((status[0] !== 1'b1 || status[8+:NumPlanes] !== '1 || status[16+:NumPlanes] !== '1) &&
                  env.now < limit);
+      // Data moves between two adapters only once their pair has resynced after reset.
+      while (status[1] !== 1'b1 && env.now < limit) begin
+        repeat (64) @(posedge clk);
+        reg_read(a, RegStatus, status);
+      end
       $display("RESULT status adapter=%0d value=%08h cycle=%0d", a, status, env.now);
       if (status[0] !== 1'b1 || status[8+:NumPlanes] !== '1 || status[16+:NumPlanes] !== '1)
         env.fail($sformatf("adapter %0d STATUS %08h: not every plane joined", a, status));

@@ -187,6 +187,7 @@ module tb_ctrl;
         .rsy_rel_i        ('0),
         .rsy_rel_res_valid_o(),
         .rsy_rel_done_next_o(),
+        .src_busy_o       (),
         .report_stale_o   (ev[n].report_stale),
         .report_bad_o     (ev[n].report_bad),
         .release_bad_o    (ev[n].release_bad)

@@ -45,6 +45,9 @@ module tb_resync;
   logic served[Nodes];
   logic adopted[Nodes];
   logic ignored[Nodes];
+  logic silent[Nodes];
+  logic [NumAdapters-1:0] src_busy[Nodes];
+  int unsigned silent_time = 0;
 
   for (genvar n = 0; n < Nodes; n++) begin : g_node
     chb_ctrl_resync u_dut (
@@ -52,7 +55,11 @@ module tb_resync;
       .rst_ni        (rst_n[n]),
       .glb_i         (glb),
       .quiet_i       (16'(Quiet)),
+      .silent_time_i (20'(silent_time)),
       .self_id_i     (AdapterIdW'(n)),
+      .heard_valid_i (rx_valid[n]),
+      .heard_src_i   (AdapterW'(rx_msg[n].sender)),
+      .src_busy_i    (src_busy[n]),
       .rx_valid_i    (rx_valid[n]),
       .rx_msg_i      (rx_msg[n]),
       .pend_valid_o  (pend_valid[n]),
@@ -83,7 +90,8 @@ module tb_resync;
       .fl_o          (fl[n]),
       .served_o      (served[n]),
       .adopted_o     (adopted[n]),
-      .ignored_o     (ignored[n])
+      .ignored_o     (ignored[n]),
+      .silent_o      (silent[n])
     );
   end
 
@@ -403,6 +411,8 @@ module tb_resync;
   endtask
 
   // Reference relations of a synchronized pair, per direction and class.
+  bit allow_past = 1'b0;  // a silent source may leave its context one sequence number past
+
   task automatic check_pair(input string what);
     for (int src = 0; src < Nodes; src++) begin
       int dst;
@@ -411,7 +421,7 @@ module tb_resync;
         side_t s, d;
         s = side[src][c];
         d = side[dst][c];
-        if (s.seq != d.done_next) begin
+        if (s.seq != d.done_next && !(allow_past && ((s.seq + 1) & 16'h3FFF) == d.done_next)) begin
           errors++;
           $error("%s: %0d->%0d class %0d next send %0d, destination expects %0d", what, src, dst, c,
                  s.seq, d.done_next);
@@ -498,6 +508,7 @@ module tb_resync;
       rl_res_valid[n] = 1'b0;
       streaming[n] = 1'b0;
       served_count[n] = 0;
+      src_busy[n] = '0;
     end
     repeat (5) @(posedge clk_i);
     rst_n = '1;
@@ -573,6 +584,45 @@ module tb_resync;
         reset_node(1);
         wait_synced(50000, "c3");
         check_pair("c3");
+      end
+      // A source whose messages stop while it holds reservations: its reservations are
+      // released, its contexts skip past the last report, and the pair resyncs.
+      "silent": begin
+        int unsigned silent_seen;
+        longint unsigned start;
+        make_history();
+        for (int c = 0; c < NumClasses; c++) side[0][c].done_next = side[1][c].seq;
+        silent_time = 300;
+        src_busy[0] = NumAdapters'(2);
+        silent_seen = 0;
+        start = now;
+        while (!synced[0][1] || silent_seen == 0) begin
+          @(posedge clk_i);
+          if (silent[0]) begin
+            silent_seen++;
+            src_busy[0] = '0;
+            $display("RESULT silent source after %0d cycles", now - start);
+          end
+          if (now - start > 60000) break;
+        end
+        if (silent_seen != 1) begin
+          errors++;
+          $error("silent source seen %0d times", silent_seen);
+        end
+        for (int c = 0; c < NumClasses; c++) begin
+          if (side[0][c].done_next != ((side[1][c].seq + 1) & 16'h3FFF)) begin
+            errors++;
+            $error("class %0d context at %0d, expected one past the last report at %0d", c,
+                   side[0][c].done_next, side[1][c].seq);
+          end
+        end
+        wait_synced(50000, "silent");
+        allow_past = 1'b1;
+        check_pair("silent");
+        if (silent[0] || silent[1]) begin
+          errors++;
+          $error("silent source raised again");
+        end
       end
       default: begin
         errors++;
