@@ -98,8 +98,65 @@ grant travels from the destination to the source and concerns the VOQ
      - 96
      - zero
 
-Resync messages (types 3 and 4) belong to pair resync, which is not built yet. Until
-then the engine drops them as malformed.
+Pair resync uses two types. A resync request (type 3, ``resync_body_t``) is a hello,
+an offer or a commit, told apart by its step, with ``cls`` 0. A resync answer (type 4,
+``resync_answer_t``) carries the responder's counts for one class. Keeping the answer a
+type of its own means that a stale answer is never read as an offer.
+
+.. list-table:: Resync request body (``resync_body_t``), type 3
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - field
+     - bits
+     - value when built
+   * - ``step``
+     - 2
+     - 1 hello, 2 offer, 3 commit (0 is malformed)
+   * - ``fresh``
+     - 1
+     - hello: the sender's contexts for the receiver have not been synchronized since
+       reset, else 0
+   * - ``epoch``
+     - 4
+     - offer: the responder's epoch for the requester, commit: the epoch committed to,
+       hello: 0
+   * - ``reserved``
+     - 106
+     - zero
+
+.. list-table:: Resync answer body (``resync_answer_t``), type 4
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - field
+     - bits
+     - value when built
+   * - ``epoch``
+     - 4
+     - the epoch served
+   * - ``rx_next``
+     - 14
+     - next expected of the responder's context for the requester and ``cls``
+   * - ``tx_next``
+     - 14
+     - ``seq`` of the responder's VOQ toward the requester
+   * - ``grant_cum``
+     - 21
+     - grants issued by the responder to the requester's VOQ
+   * - ``applied_cum``
+     - 21
+     - ``credit_cum / 2048`` of the responder's VOQ after it returned its credit, which
+       is its applied grant count
+   * - ``report_seq_kept``
+     - 16
+     - ``report_seq`` of the requester's last report kept by the responder
+   * - ``report_seq``
+     - 16
+     - ``report_seq`` of the responder's last report to the requester
+   * - ``reserved``
+     - 7
+     - zero
 
 Request and credit unit
 -----------------------
@@ -368,8 +425,8 @@ The engine takes one control cell at a time from the eight link receivers, round
 It checks every message slot below ``msg_count`` in one cycle. A message is malformed,
 dropped and counted in ``msg_malformed`` when:
 
-* Its type is not report or grant. Resync types are included until pair resync is
-  built.
+* Its type is not report, grant, resync request or resync answer, or a resync request
+  has step 0, a class other than 0, or the fresh flag set outside a hello.
 * ``cls`` is not below ``NumClasses``.
 * ``sender`` differs from the cell's source or is not below ``NumAdapters``.
 * A reserved bit of its body is set.
@@ -377,8 +434,99 @@ dropped and counted in ``msg_malformed`` when:
 
 A cell with ``msg_count`` 0 or above 14 is dropped and counted as one malformed message.
 The good messages are delivered in slot order, one a cycle: grants to the request and
-credit unit, reports to the egress scheduler. Two grants are never delivered in
+credit unit, reports to the egress scheduler and resync messages to pair resync. A
+grant or report of a pair in resync is dropped there. Two grants are never delivered in
 adjacent cycles. Slots at or above ``msg_count`` are not read.
+
+Pair resync
+-----------
+
+Pair resync (``chb_ctrl_resync``) follows the handshake that the credit message model
+checked (Protocol models, section Pair resync handshake). The requester may have lost
+all its state, so the responder chooses the epoch. Per peer the unit keeps the
+requester phase (synced, quiet, hello, commit), the fresh flag, the committed epoch, the
+answers taken and finished per class, and on the responder side the offer epoch and
+whether it is still open. All of it is in flops and reset.
+
+A pair is synchronized when its requester phase is synced. Only then does the engine
+read reports and grants for it, deliver its reports and grants (others are counted in
+``resync_ignored``), and pass its data cells to the reassembler (others are dropped
+before they take buffer and counted as ``unsynced``).
+
+Requester:
+
+#. After reset every peer is in the quiet phase. When the quiet timer
+   (``RESYNC.quiet``) expires, each peer below ``adapter_count`` gets a hello with the
+   fresh flag.
+#. An offer in the hello phase is committed to at once, whatever its epoch.
+#. An answer for the committed epoch is taken once per class and queued for adoption.
+   Adoption of class ``c`` sets, in this order:
+
+   * in the request and credit unit, applied to ``grant_cum``, credit to 0,
+     ``credit_cum`` to ``grant_cum * 2048``, ``seq`` to ``rx_next`` and ``report_seq``
+     to ``report_seq_kept``, with a report owed;
+   * in the egress credit scheduler, ``released`` to ``applied_cum * 2048``, then
+     issued to ``applied_cum`` and the kept report to no backlog, ``grant_cum``
+     acknowledged, ``report_seq`` and ``next_seq`` of the answer, with a sync grant
+     owed so that the peer reports;
+   * the resequencer context, moved to ``tx_next`` by flushes of at most one window
+     each. A context that was synchronized before and is at or past ``tx_next`` stays.
+
+#. The pair is synchronized once every class has finished. Each retry period
+   (``RESYNC.quiet``) a peer in the hello or commit phase that sent nothing during the
+   whole last period, and has no adoption under way, starts again with a hello.
+
+Responder:
+
+* A hello opens a new epoch unless the last one is still open, and an offer with the
+  open epoch is sent. During its own resync with the same peer an adapter answers a
+  hello only if it is not fresh and the peer is, or both are alike and its adapter
+  number is higher.
+* A commit for the open epoch is served once, and the epoch is closed. A commit for the
+  closed epoch is answered again from the current state, without serving. Any other
+  commit is ignored.
+* Serving class ``c``: the egress credit scheduler keeps a report of no backlog with
+  every grant acknowledged and ``credit_cum`` at the grants issued, so the pair's
+  reservation is released once the context reaches the kept report's ``next_seq``. The
+  context is flushed to that ``next_seq``, and the answer waits until it is reached.
+  The request and credit unit returns all credit (``credit_cum`` grows by it). Then the
+  answer takes ``rx_next`` from the release position and the other fields from the two
+  units.
+* A responder that was in its own resync with the requester counts as synchronized once
+  it has served.
+
+Credit is cleared only while no dequeue token of the VOQ is out, because a token's cell
+still departs. An operation that finds tokens out leaves the state alone and is tried
+again 16 cycles later. One adoption or serve runs at a time. The answers of a serve are
+kept until the engine has read them toward the requester.
+
+A serve moves the context only up to the last report. Cells of the requester above it
+were either lost or are stored behind a gap, whose timer skips it within twice
+``RSQ.gap_timeout``. The quiet time must cover that, or a new cell of the requester could
+meet an old stored cell with its sequence number.
+
+Silent source: ``SILENT.time`` paces a sweep. A source unheard for two whole periods
+while ``src_busy_o`` shows grants of it reserved is served as above with the context
+flushed past the kept report's ``next_seq`` by at least one sequence number, then put in
+the hello phase as a requester that is not fresh. Its open packets are discarded by the
+gap.
+
+.. list-table:: Resync operations on the credit units
+   :header-rows: 1
+   :widths: 26 74
+
+   * - port
+     - use
+   * - ``rsy_op_*`` of ``chb_req_credit``
+     - read, serve or adopt one VOQ in the credit lane, lowest priority after report
+       reads. The result two cycles after the op is taken gives ``busy`` and the
+       VOQ's ``seq``, ``credit_cum`` and ``report_seq`` after the op.
+   * - ``rsy_op_*`` of ``chb_egress_credit``
+     - read, serve or adopt one context in the message lane, after reports. The result
+       gives the grants issued and the kept report's ``report_seq`` and ``next_seq``.
+   * - ``rsy_rel_*`` of ``chb_egress_credit``
+     - probe the release position, or set ``released`` without a release, in the
+       release lane after done pulses. The result gives ``done_next``.
 
 Configuration and counters
 --------------------------
@@ -405,6 +553,10 @@ Configuration and counters
      - outstanding grants per source
    * - ``ecs.sync_interval``
      - cycles between credit sync sweeps, 0 off
+   * - ``ctrl.resync_quiet``
+     - quiet time and retry period of pair resync (cycles)
+   * - ``ctrl.silent_time``
+     - silent source period (cycles), 0 off
 
 .. list-table::
    :header-rows: 1
@@ -424,6 +576,15 @@ Configuration and counters
      - report acknowledging grants or bytes never issued
    * - ``release_bad``
      - data cell ``credit_cum`` beyond the grant bytes issued
+   * - ``resync_served``
+     - resync serve of one class finished
+   * - ``resync_adopted``
+     - resync adoption of one class finished
+   * - ``resync_ignored``
+     - resync message not expected in the pair's state, or report or grant of a pair in
+       resync
+   * - ``silent_source``
+     - source found silent
 
 Loss and errors
 ---------------
@@ -447,8 +608,12 @@ Loss and errors
    * - data cell lost
      - the next cell's ``credit_cum`` releases its bytes, and for a flow's last cell the
        report with a larger ``next_seq`` does, once the resequencer has skipped it
+   * - peer adapter reset
+     - pair resync, with the cells and messages in flight lost and counted
+   * - source silent while it holds reservations
+     - its open packets discarded by a gap, its reservations released, pair resync
 
-Pair resync and the low-buffer watermark are not built yet. Until the resequencer uses
+The low-buffer watermark is not built yet. Until the resequencer uses
 a report's ``next_seq`` to start a gap timeout, a flow's lost last cell is skipped only
 when a later cell arrives, and the reservation of its bytes is held until then.
 
@@ -504,7 +669,43 @@ and are described with that unit.
    * - ``ctrl_engine:malformed``
      - 400 cells of random good and malformed messages, reset in mid-run
 
-Every run passes in both simulators. The hot pair runs measured a latency of at most
+The ``ctrl`` and ``ctrl_engine`` runs hold every pair synchronized. ``dv/unit/resync``
+joins two pair resync units through a message channel with delay, loss and
+duplication, and replaces the credit units and the resequencer contexts by a reference
+model of the operations above, written from this note. After each resync it checks,
+per direction and class, that the source's next send sequence is the destination's
+next expected, that applied grants equal the grants issued, that credit plus
+``credit_cum`` is the applied grant bytes, that the reservation equals the source's
+credit, and that the report sequence numbers agree. It also fails if a serve meets a
+requester that has finished its resync.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - run
+     - stimulus
+   * - ``resync:basic``
+     - both reset together, then each reset in turn after a history of random counts,
+       credit held, cells lost in flight and tokens out
+   * - ``resync:lossy``, ``lossy_s5``
+     - ten resets of either adapter with 20 % loss and 20 % duplication of every
+       message and delays of 5 to 150 cycles
+   * - ``resync:c1``
+     - model case C1: every message duplicated, the responder reset right after its
+       answers leave
+   * - ``resync:c2``
+     - model case C2: the first answer lost, offers duplicated, and the first commit
+       delivered again after the pair has finished
+   * - ``resync:c3``
+     - model case C3: both reset, and the higher adapter reset again right after it
+       offered
+   * - ``resync:silent``
+     - a source that holds reservations stops sending: one silent source, its contexts
+       one past its last report, the reservation released and the pair resynced
+
+Model cases C4 and C5 concern the resequencer's report input and its late range, and
+are covered by its own tests. Every run passes in both simulators. The hot pair runs measured a latency of at most
 452 cycles against the bound of 600 (``hold`` 32), with a mean near 190.
 
 These were not measured here: the control share of link slots at full load, which needs

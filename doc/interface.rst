@@ -30,9 +30,13 @@ phase until the status bit ``init_done`` is set. During reset and init:
   may be written during init.
 
 When one adapter of a system is reset, the other adapters lose the cells in flight to
-and from it. Pair resync, which recovers the credit and sequence state of such a pair,
-is not built yet. Until then every resequencer context leaves reset expecting
-sequence 0, so a system is reset as a whole.
+and from it, and pair resync (below) brings the credit and sequence state of each pair
+back. After reset every pair of this adapter with another is unsynchronized. Data
+cells of an unsynchronized pair are dropped and counted, and no report or grant is
+exchanged with it. ``STATUS.pairs_synced`` is set once every pair below
+``adapter_count`` has resynced, which takes at least the quiet time
+(``RESYNC.quiet``) after reset, so a system reset as a whole carries traffic from
+then on.
 
 Ports
 -----
@@ -419,6 +423,37 @@ not built yet:
   costs one timeout, not one per lost cell.
 * A cell must reach its destination within 12,288 sequence numbers of its flow (three
   quarters of the sequence space). A cell delayed longer may be taken for a new one.
+
+Pair resync
+-----------
+
+An adapter resyncs with every other adapter below ``adapter_count`` after reset, and
+with a source that has fallen silent. It first waits ``RESYNC.quiet`` cycles, so that
+its own cells and messages still in the fabric are gone, then runs the handshake of the
+credit note (credit.rst, section Pair resync) with each peer. The peer answers with its
+counts, and both ends take the other's counts rather than zeroing their own. So no
+grant, report or cell sent before the resync can give credit or data that the other
+end does not expect. A resequencer context moves to its new next expected sequence
+only through the skip cascade, so no stored cell is stranded.
+
+* ``RESYNC.quiet`` must be at least the fabric's round trip and at least twice
+  ``RSQ.gap_timeout``. The reset default (4,600 cycles, 8 us) meets this for the
+  default gap timeout and a round trip up to the margin of the later handshake.
+* A resync attempt that is not answered is started again after a whole quiet time in
+  which it sent nothing.
+* A repeated or delayed resync message never resets a pair that has finished its
+  resync.
+* A data cell of the peer that arrives in the first cycles after the pair has
+  resynced may have a sequence number behind the new next expected and is then dropped
+  as late.
+
+A source is silent when it holds reservations at this adapter and no control message
+has come from it for two whole periods of ``SILENT.time`` (0 turns this off). Its
+contexts skip past the next send sequence of its last report, and at least one
+sequence number, so its open packets are discarded with a gap. Its reservations are
+released and the pair resyncs. ``SILENT.time`` must exceed the report refresh period
+(``ctrl.refresh`` times ``adapter_count``), since a source that holds credit reports
+at least once a period.
 
 Latency
 -------

@@ -31,8 +31,8 @@ Control and status
    * - 0x0004
      - ``STATUS``
      - RO
-     - [0] init done, [8 +: planes] spray mask, [16 +: planes] receive live,
-       [24 +: planes] link up
+     - [0] init done, [1] every pair below the adapter count resynced,
+       [8 +: planes] spray mask, [16 +: planes] receive live, [24 +: planes] link up
    * - 0x0008
      - ``IRQ_STATUS``
      - RW1C
@@ -155,6 +155,14 @@ address shown plus four times the index.
      - ``PH_UNREACH``
      - [15:0] unreachable time before a flush (cycles)
      - 16384
+   * - 0x014C
+     - ``RESYNC``
+     - [15:0] quiet time of pair resync, also its retry period (cycles)
+     - 4600
+   * - 0x0150
+     - ``SILENT``
+     - [19:0] silent source period (cycles), 0 off
+     - 0
    * - 0x0180
      - ``VOQ_RESERVE[class]``
      - reservation per class (cells)
@@ -181,8 +189,8 @@ Counters
 
 Every counter is 32 bits, counts events of its cause and saturates at all ones. A write
 of any value clears it, whatever its strobes. Multi-bit event fields add their value
-(up to 2 per cycle for the segmenter and tail drops, up to 15 malformed messages, and
-the cell count of a VOQ flush). When a write and an event meet in one cycle, the counter is
+(up to 2 per cycle for the segmenter and tail drops, up to 15 malformed messages, up to
+one unsynchronized data cell per link, and the cell count of a VOQ flush). When a write and an event meet in one cycle, the counter is
 cleared and the event is counted, so the counter reads the number of events of that
 cycle afterwards. Counter ``n`` is at ``0x1000 + 4 * n``.
 
@@ -199,9 +207,11 @@ cycle afterwards. Counter ``n`` is at ``0x1000 + 4 * n``.
      - VOQ tail drop per class (packets)
    * - 24
      - cells removed by VOQ flushes
-   * - 32 to 37
+   * - 32 to 41
      - control: malformed messages, stale grants, grants past the cap, stale reports,
-       bad reports, bad releases
+       bad reports, bad releases, resync commits served (per class), resync answers
+       adopted (per class), resync messages not expected and credit messages of a pair
+       in resync, silent sources
    * - 48 to 54
      - resequencer: duplicate, late, out of window, ahead of next, unsynchronized, stash
        full, gaps skipped

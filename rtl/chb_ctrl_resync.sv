@@ -167,6 +167,9 @@ module chb_ctrl_resync
   end
 
   // MESSAGE DECODE
+  // A received message is registered first, so that its decode starts from flops.
+  logic rx_valid_q;
+  ctrl_msg_t rx_msg_q;
   logic [AdapterW-1:0] rx_peer;
   logic [ClassW-1:0] rx_cls;
   resync_body_t rx_req;
@@ -184,14 +187,24 @@ module chb_ctrl_resync
   logic answer_ok;
   logic rx_ignored;
 
-  assign rx_peer = AdapterW'(rx_msg_i.sender);
-  assign rx_cls = ClassW'(rx_msg_i.cls);
-  assign rx_req = resync_body_t'(rx_msg_i.body);
-  assign rx_ans = resync_answer_t'(rx_msg_i.body);
-  assign is_hello = rx_valid_i && rx_msg_i.mtype == MsgResyncReq && rx_req.step == StepHello;
-  assign is_offer = rx_valid_i && rx_msg_i.mtype == MsgResyncReq && rx_req.step == StepOffer;
-  assign is_commit = rx_valid_i && rx_msg_i.mtype == MsgResyncReq && rx_req.step == StepCommit;
-  assign is_answer = rx_valid_i && rx_msg_i.mtype == MsgResyncAck;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_valid_q <= 1'b0;
+      rx_msg_q <= '0;
+    end else begin
+      rx_valid_q <= rx_valid_i;
+      if (rx_valid_i) rx_msg_q <= rx_msg_i;
+    end
+  end
+
+  assign rx_peer = AdapterW'(rx_msg_q.sender);
+  assign rx_cls = ClassW'(rx_msg_q.cls);
+  assign rx_req = resync_body_t'(rx_msg_q.body);
+  assign rx_ans = resync_answer_t'(rx_msg_q.body);
+  assign is_hello = rx_valid_q && rx_msg_q.mtype == MsgResyncReq && rx_req.step == StepHello;
+  assign is_offer = rx_valid_q && rx_msg_q.mtype == MsgResyncReq && rx_req.step == StepOffer;
+  assign is_commit = rx_valid_q && rx_msg_q.mtype == MsgResyncReq && rx_req.step == StepCommit;
+  assign is_answer = rx_valid_q && rx_msg_q.mtype == MsgResyncAck;
   assign peer_in_resync = phase_q[rx_peer] != PhSynced;
 
   // When both ends resync at once, the end that kept its state answers, or the higher
@@ -205,7 +218,7 @@ module chb_ctrl_resync
       rx_req.epoch == offer_epoch_q[rx_peer];
   assign answer_ok = is_answer && phase_q[rx_peer] == PhCommit &&
       rx_ans.epoch == commit_epoch_q[rx_peer] && !taken_q[rx_peer][rx_cls] && answer_room;
-  assign rx_ignored = rx_valid_i && !hello_ok && !offer_ok && !commit_serve && !commit_again &&
+  assign rx_ignored = rx_valid_q && !hello_ok && !offer_ok && !commit_serve && !commit_again &&
       !answer_ok;
 
   // ANSWERS TO ADOPT
@@ -719,10 +732,19 @@ module chb_ctrl_resync
     end
   end
 
-  assign served_o = (job_q == JobServeCredit) && rc_res_valid_i && !rc_res_i.busy &&
-      (job_kind_q == KindServe);
-  assign adopted_o = adopt_finish;
-  assign ignored_o = rx_ignored;
+  // Event outputs are registered, off the result paths of the credit units.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      served_o  <= 1'b0;
+      adopted_o <= 1'b0;
+      ignored_o <= 1'b0;
+    end else begin
+      served_o <= (job_q == JobServeCredit) && rc_res_valid_i && !rc_res_i.busy &&
+          (job_kind_q == KindServe);
+      adopted_o <= adopt_finish;
+      ignored_o <= rx_ignored;
+    end
+  end
 
   logic unused_bits;
   assign unused_bits = ^{
@@ -740,6 +762,7 @@ module chb_ctrl_resync
   `CHB_ASSERT(a_read_between_streams, rd_valid_i |-> !out_active_q)
   `CHB_ASSERT(a_synced_not_taking, phase_q[rx_peer] == PhSynced |-> !answer_ok)
   `CHB_ASSERT_KNOWN(a_rx_valid_known, rx_valid_i)
+  `CHB_ASSERT(a_rx_sender, rx_valid_i |-> 32'(rx_msg_i.sender) < NumAdapters)
   `CHB_ASSERT_KNOWN(a_rd_valid_known, rd_valid_i)
   `CHB_COVER(c_collision_answered, hello_ok && peer_in_resync)
   `CHB_COVER(c_answer_again, commit_again)
