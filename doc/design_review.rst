@@ -89,14 +89,17 @@ yet.
      - Contexts move to a new next expected only through the skip cascade and start
        unsynchronized after reset.
      - resequencer pipeline model; ``reseq:flush`` drives the resequencer's flush
-       through the skip cascade; resync test not run yet
+       through the skip cascade; ``resync:basic`` and ``resync:lossy`` move contexts
+       only by flushes; ``sys_ci:reset_one`` (fails, see the known issues)
    * - R10
      - Resync zeroes cumulative grant counts, so a grant sent before the resync later
        gives credit that no reservation covers.
      - high
      - Counters are never zeroed and each side adopts the other's counts from the
        resync answer.
-     - credit message model; adapter reset test not run yet
+     - credit message model; ``resync:basic``, ``resync:lossy`` and ``resync:c1`` to
+       ``c3`` check the adopted counts; ``sys_ci:reset_one`` (fails, see the known
+       issues)
    * - R11
      - The spray decision loop with credit and pointer updates does not close in the
        2-cycle slot, so a flow either misses timing or reaches only about 60 Gb/s.
@@ -136,8 +139,8 @@ yet.
      - The next send sequence in refresh reports starts the gap timeout. A source
        whose reports stop for a set time has its open packets discarded and its
        reservations released.
-     - ``reseq:report`` in the unit; the report path to the resequencer and the source
-       timeout are not built yet
+     - ``reseq:report`` in the unit; ``resync:silent`` for the silent source; the report
+       path to the resequencer is not built yet
    * - P3
      - A unicast packet starts in the beat that ends a multicast packet and is mixed
        into the replayed copies' VOQ stream, or overtakes them.

@@ -227,16 +227,41 @@ Assumptions the design must keep
   ``rpt_i``, which the top level does not drive yet.
 * The answer needs the responder's grants issued to 21 bits, because the requester sets
   ``credit_cum`` to that count times 2,048 modulo ``2^32``. The hello needs the fresh
-  flag, and the offer must be a message type of its own, since a stale answer read as an
-  offer would be answered again without a flush. ``resync_body_t`` and ``msg_type_e``
-  have neither yet.
+  flag, and the offer must not share a message type with the answer, since a stale
+  answer read as an offer would be answered again without a flush. The built formats
+  (credit note, section Messages) have all three: hello, offer and commit are steps of
+  type 3 and the answer is type 4.
+
+Where the pair resync RTL departs from the model
+-------------------------------------------------
+
+The credit model was changed to send the answer as built, with the responder's applied
+count in place of its ``credit_cum``. The two are the same once the responder has
+returned its credit, and the requester takes ``credit_cum`` as that count times
+``GrantUnits``. The results below are from the changed model. These parts of
+``chb_ctrl_resync`` are not model-checked:
+
+* Report sequence numbers, which the model leaves out, are taken from the answer in both
+  directions (``report_seq_kept`` and ``report_seq``).
+* The responder moves its context only up to the ``next_seq`` of its last kept report,
+  where the model moves it to the highest sequence seen. Cells above it are stored
+  behind a gap whose timer skips it, and the quiet time must cover that.
+* A serve or an adoption is a series of operations on the credit units and the
+  resequencer, one class at a time and one pair at a time. An operation that would
+  clear credit while dequeue tokens are out is retried. The model does each at once.
+* A fresh context is moved to the peer's next send sequence through flushes of at most
+  one window each, not set.
+* The retry waits for a whole quiet time in which the attempt sent no hello or commit,
+  and one with an adoption under way is not retried.
+* The silent source and more than two adapters, with resyncs of several pairs at once.
 
 Results
 -------
 
 Measured by ``make model`` with 2 verifier threads, on a machine shared with other jobs
-(load average 16 on 8 cores), so the times are long. Compiling each verifier takes
-about 30 s more.
+(load average 16 on 8 cores, and about 45 for the credit row, which is from the model
+with the answer as built), so the times are long. Compiling each verifier takes about
+30 s more.
 
 .. list-table::
    :header-rows: 1
@@ -248,9 +273,9 @@ about 30 s more.
      - run time
      - result
    * - credit
-     - 1,079,720
-     - 9,838,988
-     - 185 s
+     - 1,054,184
+     - 9,618,988
+     - 277 s
      - no error
    * - resequencer
      - 1,149,713

@@ -52,9 +52,9 @@ Ports
      - receive-live mask from plane health
 
 The three inputs are valid/ready. Once ``valid`` is high it stays high with stable data
-until ``ready``. ``out_valid_o`` obeys the same rule. At the top level the flush input
-is tied off, because pair resync is not built, and so is the report input until the
-control path delivers report next send sequences.
+until ``ready``. ``out_valid_o`` obeys the same rule. At the top level pair resync
+drives the flush input (credit note, section Pair resync), and the report input is
+tied off until the control path delivers report next send sequences.
 
 Classification
 --------------
@@ -243,8 +243,9 @@ Reset clears the valid bits of the table and stash, both queues, the lookup lane
 the output queue. An init walk then writes every context with next expected 0, highest
 seen ``2^14 - 1``, nothing stored and no timer, which takes ``NumContexts`` cycles.
 ``arr_ready_o``, ``flush_ready_o`` and ``rpt_ready_o`` are low until it ends. Pair
-resync is not built, so every context leaves reset synchronized and expecting
-sequence 0.
+resync keeps the data cells of an unsynchronized pair away from the resequencer, and
+moves each context of the pair to the peer's next send sequence through flushes of at
+most one window each.
 
 Where requests meet
 -------------------

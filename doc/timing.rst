@@ -80,7 +80,8 @@ Results by unit
 The figures below are from ``make synth-units``. Area is in square microns and
 includes the macros. Slack is the worst setup slack in ps. The rows of the link units,
 the reassembler, the egress scheduler, ``chb_voq_mgr``, ``chb_egress_credit``,
-``chb_plane_health``, ``chb_req_credit``, ``chb_spray`` and ``chb_reseq`` come from runs of
+``chb_plane_health``, ``chb_req_credit``, ``chb_spray``, ``chb_reseq``, ``chb_ctrl_engine``,
+``chb_ctrl_resync`` and ``chb_regs`` come from runs of
 those units alone with the same script, file list and settings, made after their last
 changes. The worst path of ``chb_spray`` is the departure strobe, which passes the
 dequeue answer straight through and so spends both port budgets. The worst path of
@@ -99,19 +100,26 @@ drop counter output, which the specification places in the classify cycle.
      - worst path from
      - to
    * - ``chb_ctrl_engine``
-     - 100,861
+     - 108,897
      - 0
-     - 15,307
-     - 2
-     - ``spray_mask_i[6]``
-     - ``u_tx.norm_q[23]/D``
+     - 16,552
+     - 35
+     - ``spray_mask_i[1]``
+     - ``u_tx.gnt_done_q/D``
+   * - ``chb_ctrl_resync``
+     - 66,442
+     - 0
+     - 9,845
+     - 23
+     - ``rd_dest_i[1]``
+     - ``msg_o[107]/D``
    * - ``chb_egress_credit``
-     - 101,727
+     - 106,229
      - 80
-     - 37,815
-     - 48
-     - ``u_release.settle_cand_q[0]/QN``
-     - ``u_release.d1_rel_valid/D``
+     - 38,168
+     - 1
+     - ``cfg_i[315]``
+     - ``u_sched.req_src_q[0]/D``
    * - ``chb_egress_sched``
      - 146,028
      - 0
@@ -148,19 +156,19 @@ drop counter output, which the specification places in the classify cycle.
      - ``rsq_i[10]``
      - ``u_rebuild.s1_state_q[1]/D``
    * - ``chb_regs``
-     - 25,234
+     - 30,784
      - 0
-     - 3,832
-     - 6
-     - ``paddr_i[11]``
-     - ``counter_q[762]/D``
+     - 4,666
+     - 3
+     - ``paddr_i[6]``
+     - ``prdata_o[1]``
    * - ``chb_req_credit``
-     - 125,901
+     - 124,703
      - 112
-     - 48,822
-     - 65
-     - ``u_lane.o2_voq[2]/QN``
-     - ``u_lane.o2_seq[27]/D``
+     - 48,781
+     - 39
+     - ``u_lane.o2_valid/QN``
+     - ``u_lane.o1_credit_valid/D``
    * - ``chb_reseq``
      - 34,583
      - 88

@@ -32,7 +32,7 @@ type
     kind: Kind;
     seq: Seq;            -- data sequence, report next send, answer next send
     rx_next: Seq;        -- answer: responder next expected
-    cum: Cum;            -- data, report and answer credit_cum
+    cum: Cum;            -- data and report credit_cum
     count: Count;        -- grant count, report applied, answer grants issued
     applied: Count;      -- answer: grants applied by the responder
     backlog: Cells;      -- report: uncredited backlog
@@ -248,7 +248,6 @@ begin
   m.seq := node[n].tx_next;
   m.count := node[n].issued;
   m.applied := node[n].applied;
-  m.cum := node[n].cum;
   Post(n, q, m);
 end;
 
@@ -271,8 +270,10 @@ begin
   node[n].credit := 0;
   node[n].cum := m.count * GrantUnits;
   node[n].tx_next := m.rx_next;
+  -- The answer carries no credit_cum: the responder returned all its credit, so its
+  -- credit_cum is its applied count in grant bytes.
   node[n].issued := m.applied;
-  ClearEgress(n, m.cum);
+  ClearEgress(n, m.applied * GrantUnits);
   if node[n].synced then
     Advance(n, m.seq);
   else

@@ -35,6 +35,8 @@ registers (APB4): configuration, counters and interrupts of every unit
   (4,096 groups), each removable at build time.
 - 4 MB ingress cell buffer with 2,048 linked-list VOQs, class reservations and tail drop.
 - End-to-end byte credit with idempotent reports and cumulative grants.
+- Pair resync after the reset of one adapter, with counts adopted from the peer, and
+  recovery from a source that falls silent.
 - Per-flow spraying over the live planes, strict class priority, dynamic threshold and
   round robin.
 - Per-source resequencing, 2 MB egress buffer, reassembly and an egress scheduler with
@@ -104,7 +106,7 @@ The top-level targets (400 Gb/s at zero loss, the 3 us delay target and recovery
 | RTL line coverage, Verilator runs of `make test` | 98.8 % | 90 % | `make coverage` |
 | RTL branch coverage, same runs | 92.0 % | 90 % | same |
 | mutants killed | 22 of 30 | 30, at most 2 waived | `make mutants` |
-| credit message model | 1,079,720 states, no error | | `make model` |
+| credit message model | 1,054,184 states, no error | | `make model` |
 | resequencer pipeline model | 1,149,713 states, no error | | `make model` |
 | resequencer, in-order and swapped-pair arrivals and releases | 1.000 per cycle | 1 per cycle (burst) | `make test TESTS=dv/unit/reseq` (`tput`) |
 | resequencer cascade from the table, full build | 512 releases in 513 cycles | 1 per cycle | `make test TESTS=dv/unit/reseq_full` (`tput`) |
@@ -128,7 +130,7 @@ A run that is listed but passes is reported as a pass.
 | `sys_ci:host_errors` | Passes in the event-driven simulator. In Verilator, adapter 0 counted one receive overrun with no fault injected, which became a gap (`gap_skip` 1) and lost the two packets it touched. |
 | `sys_ci:xoff` | Passes in the event-driven simulator. In Verilator, adapter 0 counted one receive overrun with no fault injected. |
 | `sys_ci:pause` | In the event-driven simulator the paused destination (adapter 2) counted four receive overruns with no fault injected, which became two gaps and lost the packets they touched. |
-| `sys_ci:reset_one` | Pair resync is not built, so traffic to and from the reset adapter does not resume. |
+| `sys_ci:reset_one` | Traffic to and from the reset adapter resumes after pair resync, but in the event-driven simulator the run counted receive overruns on adapters 0 and 3 with no fault injected (the receive overrun weakness below), whose lost packets, three of them before the reset, fail the order check. It also fails the reset adapter's `pkts` counter (1,044 read against 1,945 or more expected), which the testbench expects to include packets accepted before the reset cleared it. |
 | `sys_ci:rand_init` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
 | `sys_ci:flush` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
 | `sys_ci:overload` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
@@ -142,7 +144,7 @@ A run that is listed but passes is reported as a pass.
 | `sys:a2a_imix` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:converge` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:latency` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
-| `sys:reset_one` | Full-length run of `make test-system`. Pair resync is not built, so traffic to and from the reset adapter does not resume. |
+| `sys:reset_one` | Full-length run of `make test-system`. Not run since pair resync was built; the short run fails as listed for `sys_ci:reset_one`. |
 | `sys:rand_init` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:host_errors` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:xoff` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
@@ -178,11 +180,11 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 
 | area | issue |
 |---|---|
-| pair resync | Not built. Contexts leave reset expecting sequence 0, so a system is reset as a whole, and the reset of one adapter is not recovered. The protocol model's counterexamples need a separate offer message type, a fresh flag and a 21-bit grant count in the resync answer, and a quiet time covering a fabric round trip. |
+| pair resync | One serve or adoption runs at a time, class by class, so a reset adapter in a 256-adapter system needs about 255 times 8 operations of some tens of cycles each after the quiet time. A fresh context moves to the peer's next send sequence through skip cascades of up to a window each, up to 16,383 cycles per context, and holds the resequencer's lookup lane meanwhile. A serve moves the context only up to the last report and relies on the quiet time of at least twice the gap timeout for stored cells above it (the specification states the rule). Software-started resync is not built. Found by reasoning; `resync:*` runs exercise the handshake against a reference model of the units, not the units themselves. |
+| silent source | A silent source is found from the reservations it holds (`src_busy_o`), not from open packets, so a source that dies with a packet open and no reservation left keeps that packet's granules until its pair resyncs. |
 | loss of a flow's last cells | The resequencer takes a report's next send sequence on its own input and starts the gap timer from it (design review P2), but nothing drives that input at the top level yet, so a flow's lost last cells are skipped only when a later cell arrives. |
 | resequencer lookup lane | One cascade runs at a time. A context whose next expected cell is stored waits while another context cascades, up to 4,096 cycles behind a skip across the whole window, and under heavy reordering the lane, not the table, limits the sustained arrival rate. Found by reasoning and a directed run in the proof build, not by a committed test. |
-| resequencer flush | The flush input (the skip cascade of pair resync, design review R9) is built and tied off at the top level, because pair resync is not built. |
-| receive overrun | In the short system set a link receiver now and then counts a receive overrun with no fault injected (`sys_ci:a2a_64`, `host_errors`, `xoff`, `pause`): the two-cell receive buffer fills because the reassembler's cell writer does not take its cells in time, and the lost cell becomes a gap. Not analysed further. |
+| receive overrun | In the short system set a link receiver now and then counts a receive overrun with no fault injected (`sys_ci:a2a_64`, `host_errors`, `xoff`, `pause`, `reset_one`): the two-cell receive buffer fills because the reassembler's cell writer does not take its cells in time, and the lost cell becomes a gap. Not analysed further. |
 | low-buffer watermark | Not built (design review R2 and P4). |
 | timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in the segmenter alone, by 11.1 ns: its pool places three operations in series in one cycle. The RAM storage and the free list of this landing did not move that path, and the pipelined pool is not built. `doc/timing.rst` has the path. `make synth` of the whole block was not run again in this landing; its last attempt needed more than 15 GB and did not complete. |
 | resequencer loss inference | Evidence bits clear whenever next expected moves, so a gap whose later cells all arrived before next expected reached it, from a source whose window is then full, is skipped only by its gap timeout. An exploratory run with an 8-context, 12-cell source window saw this for 3 of 375 lost cells; `reseq:inference` (4 contexts, 16-cell window) needed no timeout. |
