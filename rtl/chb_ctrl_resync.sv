@@ -88,7 +88,7 @@ module chb_ctrl_resync
   } job_e;
 
   typedef enum logic [1:0] {
-    KindRead,  // answer a repeated commit again
+    KindRead,   // answer a repeated commit again
     KindServe,
     KindSilent  // discard the open packets and reservations of a silent source
   } kind_e;
@@ -110,7 +110,7 @@ module chb_ctrl_resync
     return (e == '1) ? EpochW'(1) : e + 1'b1;
   endfunction
 
-  logic [AdapterW:0] peer_count;
+  logic [  AdapterW:0] peer_count;
   logic [AdapterW-1:0] self;
 
   assign peer_count = (glb_i.adapter_count == '0 || glb_i.adapter_count > 9'(NumAdapters))
@@ -190,7 +190,7 @@ module chb_ctrl_resync
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rx_valid_q <= 1'b0;
-      rx_msg_q <= '0;
+      rx_msg_q   <= '0;
     end else begin
       rx_valid_q <= rx_valid_i;
       if (rx_valid_i) rx_msg_q <= rx_msg_i;
@@ -291,7 +291,7 @@ module chb_ctrl_resync
   end
 
   assign pend_valid_o = pend_cand_valid_q && pend_q[pend_cand_q];
-  assign pend_dest_o = pend_cand_q;
+  assign pend_dest_o  = pend_cand_q;
 
   // JOB ENGINE
   // One adoption of a class, or one serve of a peer over all its classes, at a time.
@@ -325,11 +325,14 @@ module chb_ctrl_resync
   // first cell is dropped as late. A fresh context may be anywhere and is moved forward.
   assign adopt_finish = (job_q == JobAdoptProbe) && rl_res_valid_i &&
       ((rl_done_next_i == job_ans_q.tx_next) ||
-       (!fresh_q[job_peer_q] && !ahead(job_ans_q.tx_next, rl_done_next_i)));
+       (!fresh_q[job_peer_q] && !ahead(
+      job_ans_q.tx_next, rl_done_next_i
+  )));
   assign serve_finish = (job_q == JobServeSend);
   assign silent_o = (job_q == JobSilentDone);
-  assign flush_target = ahead(job_ans_q.tx_next, rl_done_next_i) ? job_ans_q.tx_next
-                      : rl_done_next_i + Window;
+  assign flush_target = ahead(
+      job_ans_q.tx_next, rl_done_next_i
+  ) ? job_ans_q.tx_next : rl_done_next_i + Window;
 
   always_comb begin
     rc_valid_o = !issued_q && (job_q == JobAdoptCredit || job_q == JobServeCredit);
@@ -577,8 +580,8 @@ module chb_ctrl_resync
       out_msg.body = out_req;
     end else begin
       out_msg.mtype = MsgResyncAck;
-      out_msg.cls = ClassIdW'(out_index - 3);
-      out_msg.body = answers_q[ClassW'(out_index-3)];
+      out_msg.cls   = ClassIdW'(out_index - 3);
+      out_msg.body  = answers_q[ClassW'(out_index-3)];
     end
   end
 
@@ -592,10 +595,10 @@ module chb_ctrl_resync
       msg_o <= '0;
     end else begin
       msg_valid_o <= 1'b0;
-      msg_last_o <= 1'b0;
+      msg_last_o  <= 1'b0;
       if (rd_valid_i) begin
-        out_peer_q <= rd_dest_i;
-        out_mask_q <= out_mask_new;
+        out_peer_q   <= rd_dest_i;
+        out_mask_q   <= out_mask_new;
         out_active_q <= (out_mask_new != '0);
         // An empty read is answered by one null message that closes the stream.
         if (out_mask_new == '0) begin
@@ -663,8 +666,8 @@ module chb_ctrl_resync
 
       // Messages of the transmit stream leave their flags.
       if (rd_valid_i) begin
-        tx_hello_q[rd_dest_i] <= 1'b0;
-        tx_offer_q[rd_dest_i] <= 1'b0;
+        tx_hello_q[rd_dest_i]  <= 1'b0;
+        tx_offer_q[rd_dest_i]  <= 1'b0;
         tx_commit_q[rd_dest_i] <= 1'b0;
         if (tx_hello_q[rd_dest_i] || tx_commit_q[rd_dest_i]) sent_q[rd_dest_i] <= 1'b1;
       end

@@ -46,10 +46,10 @@ module chb_ctrl_rx
     resync_answer_t answer;
     /* verilator lint_on UNUSEDSIGNAL */
     logic body_ok;
-    report = report_body_t'(m.body);
-    grant = grant_body_t'(m.body);
+    report  = report_body_t'(m.body);
+    grant   = grant_body_t'(m.body);
     request = resync_body_t'(m.body);
-    answer = resync_answer_t'(m.body);
+    answer  = resync_answer_t'(m.body);
     unique case (m.mtype)
       MsgReport: body_ok = (report.reserved == '0) && (report.backlog <= MaxBacklog);
       MsgGrant: body_ok = (grant.reserved == '0);

@@ -166,7 +166,7 @@ module chb_ctrl_tx
   assign gnt_done_next = gnt_done_q || (gnt_msg_valid_i && gnt_msg_last_i);
   assign rsy_done_next = rsy_done_q || (rsy_msg_valid_i && rsy_msg_last_i);
   // Credit messages of a pair in resync are not read, so they wait for the pair.
-  assign start_synced = pair_synced_i[start_urgent ? head : norm_pick];
+  assign start_synced = pair_synced_i[start_urgent?head : norm_pick];
 
   // PLACEMENT
   logic [NumPlanes-1:0] build_live;
@@ -291,7 +291,8 @@ module chb_ctrl_tx
           rpt_done_q <= rpt_done_next;
           gnt_done_q <= gnt_done_next;
           rsy_done_q <= rsy_done_next;
-          if (rpt_done_next && gnt_done_next && rsy_done_next) state_q <= (count_next == '0) ? Idle : Place;
+          if (rpt_done_next && gnt_done_next && rsy_done_next)
+            state_q <= (count_next == '0) ? Idle : Place;
         end
         Place: begin
           if (build_live == '0) begin

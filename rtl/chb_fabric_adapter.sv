@@ -506,9 +506,8 @@ module chb_fabric_adapter
     rsq_ev = rsq_core_ev;
     rsq_ev.unsynced = '0;
     for (int l = 0; l < NumPlanes; l++) begin
-      unsynced_drop[l] = rx_data_valid[l] &&
-          !pair_synced[AdapterW'(rx_data_cell[l].hdr.src)];
-      rsq_ev.unsynced = rsq_ev.unsynced + 4'(unsynced_drop[l]);
+      unsynced_drop[l] = rx_data_valid[l] && !pair_synced[AdapterW'(rx_data_cell[l].hdr.src)];
+      rsq_ev.unsynced  = rsq_ev.unsynced + 4'(unsynced_drop[l]);
     end
     reasm_cell_valid = rx_data_valid & ~unsynced_drop;
     rx_data_ready = reasm_cell_ready | unsynced_drop;

@@ -163,9 +163,9 @@ package chb_pkg;
   localparam int unsigned GrantCumW = 21;  // grant counts that wrap with credit_cum
 
   typedef enum logic [1:0] {
-    StepNone = 2'd0,
-    StepHello = 2'd1,
-    StepOffer = 2'd2,
+    StepNone   = 2'd0,
+    StepHello  = 2'd1,
+    StepOffer  = 2'd2,
     StepCommit = 2'd3
   } resync_step_e;
 
@@ -355,9 +355,9 @@ package chb_pkg;
 
   // PAIR RESYNC OPERATIONS ON THE CREDIT UNITS
   typedef enum logic [1:0] {
-    RsyRead = 2'd0,  // answer again from the current state
+    RsyRead  = 2'd0,  // answer again from the current state
     RsyServe = 2'd1,  // return the credit or clear the reservation of the pair
-    RsyAdopt = 2'd2  // take the counts of an answer
+    RsyAdopt = 2'd2   // take the counts of an answer
   } rsy_op_e;
 
   typedef struct packed {
@@ -441,8 +441,8 @@ package chb_pkg;
     logic [15:0] refresh;
     logic [7:0] report_gap;
     logic [7:0] grant_cap;
-    logic [15:0] resync_quiet;  // cycles, also the resync retry period
-    logic [19:0] silent_time;  // cycles without a report before a source is silent, 0 off
+    logic [15:0] resync_quiet;
+    logic [19:0] silent_time;
   } ctrl_cfg_t;
 
   typedef struct packed {
