@@ -206,6 +206,15 @@ module tb_resync;
   task automatic edge_work();
     now++;
     for (int n = 0; n < Nodes; n++) begin
+      // A node in reset is left alone, and its outputs are not read.
+      if (!rst_n[n]) begin
+        rd_valid[n] <= 1'b0;
+        rc_res_valid[n] <= 1'b0;
+        ec_res_valid[n] <= 1'b0;
+        rl_res_valid[n] <= 1'b0;
+        continue;
+      end
+
       // pends and reads
       if (pend_valid[n]) pend_set[n][pend_dest[n]] = 1'b1;
       if (msg_valid[n] && msg[n].mtype != MsgNone) begin
@@ -580,7 +589,7 @@ module tb_resync;
         repeat (3) @(posedge clk_i);
         rst_n = '1;
         while (!(msg_valid[1] && msg[1].mtype == MsgResyncReq &&
-                 resync_body_t'(msg[1].body).step == StepOffer)) @(posedge clk_i);
+                 msg[1].body[112:111] == StepOffer)) @(posedge clk_i);
         reset_node(1);
         wait_synced(50000, "c3");
         check_pair("c3");
