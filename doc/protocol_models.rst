@@ -313,7 +313,11 @@ Counterexamples
 ---------------
 
 Each counterexample below was found by a model run and led to the fix given. Each must
-become a directed test.
+become a directed test. C1 to C3 are the runs ``resync:c1`` to ``resync:c3`` of
+``dv/unit/resync``, against a reference model of the credit units (credit note,
+section Verification). C4 is ``reseq:report`` in the resequencer's unit test, since the
+report path to the resequencer is not built at the top level, and C5 is part of
+``reseq:edges``.
 
 .. list-table::
    :header-rows: 1
