@@ -425,8 +425,10 @@ module chb_credit_lane
       o2_stamp_seq <= stamp_seq_new;
       o2_stale <= stale_new;
       o2_overcap <= overcap_new;
+      // An adoption owes a report, since the peer has forgotten the last one. A serve
+      // does not, because the requester drops reports until it has adopted.
       o2_force <= ((o1_op == OpGrant) && o1_sync) ||
-          ((o1_op == OpResync) && (o1_rsy.op != RsyRead) && !busy_new);
+          ((o1_op == OpResync) && (o1_rsy.op == RsyAdopt) && !busy_new);
       o2_last <= o1_last;
       o2_busy <= busy_new;
       o3_valid <= o2_valid;

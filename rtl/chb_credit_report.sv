@@ -91,8 +91,8 @@ module chb_credit_report
   logic o_need;
 
   assign u_need = u2_valid_i && u2_eval_i.need;
-  assign o_need = o2_valid_i && (o2_op_i == OpGrant || o2_op_i == OpFlush || o2_op_i == OpResync)
-                && (o2_eval_i.need || o2_force_i);
+  assign o_need = o2_valid_i && (((o2_op_i == OpGrant || o2_op_i == OpFlush)
+                && (o2_eval_i.need || o2_force_i)) || (o2_op_i == OpResync && o2_force_i));
 
   // HOLD-OFF QUEUE
   logic hold_push;

@@ -64,6 +64,7 @@ chb_ctrl_tx u_tx (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .hold_i           (cfg_i.hold),
+    .self_id_i        (self_id_i),
     .spray_mask_i     (spray_mask_i),
     .reach_i          (reach_i),
     .tx_valid_o       (tx_valid_o),

@@ -5,6 +5,7 @@ module chb_ctrl_tx
   input logic clk_i,
   input logic rst_ni,
   input logic [7:0] hold_i,
+  input logic [AdapterIdW-1:0] self_id_i,
   input logic [NumPlanes-1:0] spray_mask_i,
   input logic [NumAdapters-1:0][NumPlanes-1:0] reach_i,
 
@@ -176,17 +177,33 @@ module chb_ctrl_tx
   logic [3:0] cell_msgs;
   ctrl_cell_t new_cell;
 
+  // The plane rotation is offset by the adapter number. Adapters reset together would
+  // otherwise pick the same plane in step, and their cells to one destination would queue
+  // on one of its links.
+  logic [LinkW-1:0] link_offset;
+  logic [NumPlanes-1:0] build_avail_rot;
+  logic [LinkW-1:0] link_pick_rel;
+
+  assign link_offset = LinkW'(self_id_i);
   assign build_live  = spray_mask_i & reach_i[build_dest_q];
   assign build_avail = build_live & link_free;
+
+  always_comb begin
+    for (int l = 0; l < NumPlanes; l++) begin
+      build_avail_rot[l] = build_avail[LinkW'(LinkW'(l) + link_offset)];
+    end
+  end
 
   chb_ctrl_pick #(
     .Width(NumPlanes)
   ) u_link_pick (
-    .req_i  (build_avail),
+    .req_i  (build_avail_rot),
     .start_i(link_last_q + 1'b1),
     .valid_o(link_found),
-    .index_o(link_pick)
+    .index_o(link_pick_rel)
   );
+
+  assign link_pick = link_pick_rel + link_offset;
 
   always_comb begin
     if (second_q) cell_msgs = 4'(count_q - CountW'(MaxMsgs));
@@ -301,7 +318,7 @@ module chb_ctrl_tx
             state_q <= Idle;
           end else if (link_found) begin
             link_valid_q[link_pick] <= 1'b1;
-            link_last_q <= link_pick;
+            link_last_q <= link_pick_rel;
             if (!second_q && count_q > CountW'(MaxMsgs)) second_q <= 1'b1;
             else state_q <= Idle;
           end
