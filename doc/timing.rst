@@ -100,11 +100,11 @@ drop counter output, which the specification places in the classify cycle.
      - worst path from
      - to
    * - ``chb_ctrl_engine``
-     - 108,897
+     - 110,306
      - 0
-     - 16,552
-     - 35
-     - ``spray_mask_i[1]``
+     - 16,708
+     - 6
+     - ``u_tx.urg_rd_q[0]/QN``
      - ``u_tx.gnt_done_q/D``
    * - ``chb_ctrl_resync``
      - 66,442
@@ -163,12 +163,12 @@ drop counter output, which the specification places in the classify cycle.
      - ``paddr_i[6]``
      - ``prdata_o[1]``
    * - ``chb_req_credit``
-     - 124,703
+     - 126,311
      - 112
-     - 48,781
-     - 39
+     - 48,934
+     - 36
      - ``u_lane.o2_valid/QN``
-     - ``u_lane.o1_credit_valid/D``
+     - ``u_lane.o2_seq[25]/D``
    * - ``chb_reseq``
      - 34,583
      - 88
