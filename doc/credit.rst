@@ -414,7 +414,9 @@ marked last. At most one read per unit is open. With no messages no cell is sent
 14 messages go in one cell, and a 15th or 16th message goes in a second cell at once.
 
 A cell goes to the next plane after the one used last whose buffer is free and which is
-live to the destination. Link transmit then sends it within the control share. If every
+live to the destination. The rotation of each adapter is offset by its adapter number
+(modulo the planes), so that adapters reset together do not send to one destination on
+the same plane in step. Link transmit then sends it within the control share. If every
 plane to the destination goes down while the cell waits for a buffer, the cell is
 dropped, and the refresh and credit sync send its counts again.
 
