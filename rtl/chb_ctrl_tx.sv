@@ -343,6 +343,10 @@ module chb_ctrl_tx
   end
 
   assign tx_valid_o = link_valid_q;
+
+  // Only the low bits of the adapter number offset the plane rotation.
+  logic unused_id;
+  assign unused_id = ^self_id_i;
   assign tx_cell_o  = link_cell_q;
 
   // ASSERTIONS
