@@ -90,14 +90,17 @@ yet.
      - Contexts move to a new next expected only through the skip cascade and start
        unsynchronized after reset.
      - resequencer pipeline model; ``reseq:flush`` drives the resequencer's flush
-       through the skip cascade; resync test not run yet
+       through the skip cascade; ``resync:basic`` and ``resync:lossy`` move contexts
+       only by flushes; ``sys_ci:reset_one`` (fails, see the known issues)
    * - R10
      - Resync zeroes cumulative grant counts, so a grant sent before the resync later
        gives credit that no reservation covers.
      - high
      - Counters are never zeroed and each side adopts the other's counts from the
        resync answer.
-     - credit message model; adapter reset test not run yet
+     - credit message model; ``resync:basic``, ``resync:lossy`` and ``resync:c1`` to
+       ``c3`` check the adopted counts; ``sys_ci:reset_one`` (fails, see the known
+       issues)
    * - R11
      - The spray decision loop with credit and pointer updates does not close in the
        2-cycle slot, so a flow either misses timing or reaches only about 60 Gb/s.
@@ -138,8 +141,8 @@ yet.
        whose reports stop for a set time has its open packets discarded and its
        reservations released.
      - ``reseq:report`` and ``reseq:report_burst`` in the unit, ``ctrl:*`` check that
-       every kept report is passed on; the top-level test of a flow whose last cells are
-       dropped is not run yet, and the source timeout is not built
+       every kept report is passed on, ``resync:silent`` for the silent source; the
+       top-level test of a flow whose last cells are dropped is not run yet
    * - P3
      - A unicast packet starts in the beat that ends a multicast packet and is mixed
        into the replayed copies' VOQ stream, or overtakes them.

@@ -57,8 +57,8 @@ Ports
 The three inputs are valid/ready. Once ``valid`` is high it stays high with stable data
 until ``ready``. ``out_valid_o`` obeys the same rule. ``rpt_ready_o`` is high in every
 cycle after the init walk, so a report never has to wait. At the top level the report
-input takes every report that the egress credit scheduler keeps (``kept_o``), and the
-flush input is tied off, because pair resync is not built.
+input takes every report that the egress credit scheduler keeps (``kept_o``), and pair
+resync drives the flush input (credit note, section Pair resync).
 
 Classification
 --------------
@@ -251,8 +251,9 @@ Reset clears the valid bits of the table and stash, both queues, the lookup lane
 the output queue. An init walk then writes every context with next expected 0, highest
 seen ``2^14 - 1``, nothing stored and no timer, which takes ``NumContexts`` cycles.
 ``arr_ready_o``, ``flush_ready_o`` and ``rpt_ready_o`` are low until it ends. Pair
-resync is not built, so every context leaves reset synchronized and expecting
-sequence 0.
+resync keeps the data cells of an unsynchronized pair away from the resequencer, and
+moves each context of the pair to the peer's next send sequence through flushes of at
+most one window each.
 
 Where requests meet
 -------------------

@@ -80,10 +80,15 @@ Results by unit
 The figures below are from ``make synth-units``. Area is in square microns and
 includes the macros. Slack is the worst setup slack in ps. The rows of the link units,
 the reassembler, the control-cell engine, the egress scheduler, ``chb_voq_mgr``, ``chb_egress_credit``,
-``chb_plane_health``, ``chb_req_credit``, ``chb_spray``, ``chb_reseq`` and ``chb_regs``
-come from runs of those units alone with the same script, file list and settings, made
-after their last changes. The reassembler row was taken before its open-packet notices
-were added (a run with them alone gave 351,402 cells and 32 ps). The worst path of ``chb_spray`` is the departure strobe, which passes the
+``chb_plane_health``, ``chb_req_credit``, ``chb_spray``, ``chb_reseq``, ``chb_ctrl_resync``
+and ``chb_regs`` come from runs of those units alone with the same script, file list and
+settings, made after their last changes on the branch that changed them. The reassembler,
+the control-cell engine, ``chb_egress_credit`` and ``chb_regs`` were each changed on two
+branches, and their rows were taken on one of them before the merge (the reassembler
+without its open-packet notices, which alone gave 351,402 cells and 32 ps; the
+control-cell engine without its faster receive intake; ``chb_egress_credit`` without the
+resync lane, which alone gave 106,229 cells and 1 ps), so only ``make synth`` below times
+the merged RTL. The worst path of ``chb_spray`` is the departure strobe, which passes the
 dequeue answer straight through and so spends both port budgets. The worst path of
 ``chb_reseq`` runs from the cycle count through the compare of the oldest gap timer and
 the choice of the next operation to the count of the start queue.
@@ -100,12 +105,19 @@ the choice of the next operation to the count of the start queue.
      - worst path from
      - to
    * - ``chb_ctrl_engine``
-     - 100,052
+     - 110,306
      - 0
-     - 15,302
-     - 1
-     - ``u_tx.urg_rd_q[3]/QN``
-     - ``u_tx.urg_count_q[4]/D``
+     - 16,708
+     - 6
+     - ``u_tx.urg_rd_q[0]/QN``
+     - ``u_tx.gnt_done_q/D``
+   * - ``chb_ctrl_resync``
+     - 66,442
+     - 0
+     - 9,845
+     - 23
+     - ``rd_dest_i[1]``
+     - ``msg_o[107]/D``
    * - ``chb_egress_credit``
      - 120,860
      - 112
@@ -149,19 +161,19 @@ the choice of the next operation to the count of the start queue.
      - ``cell_valid_i[4]``
      - ``cell_ready_o[7]``
    * - ``chb_regs``
-     - 30,507
+     - 30,784
      - 0
-     - 4,581
-     - 1
-     - ``paddr_i[9]``
-     - ``prdata_o[25]``
+     - 4,666
+     - 3
+     - ``paddr_i[6]``
+     - ``prdata_o[1]``
    * - ``chb_req_credit``
-     - 125,901
+     - 126,311
      - 112
-     - 48,822
-     - 65
-     - ``u_lane.o2_voq[2]/QN``
-     - ``u_lane.o2_seq[27]/D``
+     - 48,934
+     - 36
+     - ``u_lane.o2_valid/QN``
+     - ``u_lane.o2_seq[25]/D``
    * - ``chb_reseq``
      - 35,473
      - 88

@@ -29,6 +29,7 @@ module chb_regs
 
   // STATUS
   input logic init_done_i,
+  input logic pairs_synced_i,
   input logic [NumPlanes-1:0] spray_mask_i,
   input logic [NumPlanes-1:0] rx_live_i,
   input logic [NumPlanes-1:0] link_up_i,
@@ -73,6 +74,8 @@ module chb_regs
   localparam logic [15:0] AddrPhFlap = 16'h0140;
   localparam logic [15:0] AddrPhAge = 16'h0144;
   localparam logic [15:0] AddrPhUnreach = 16'h0148;
+  localparam logic [15:0] AddrResync = 16'h014C;
+  localparam logic [15:0] AddrSilent = 16'h0150;
   localparam logic [15:0] AddrVoqReserve = 16'h0180;  // one word per class
   localparam logic [15:0] AddrEcsWeight = 16'h01A0;  // one word per class
   localparam logic [15:0] AddrEgrWeight = 16'h01C0;  // one word per class
@@ -86,7 +89,7 @@ module chb_regs
   localparam int unsigned SlotSeg = 0;  // 9 counters
   localparam int unsigned SlotTailDrop = 16;  // one per class
   localparam int unsigned SlotFlushCells = 24;
-  localparam int unsigned SlotCtrl = 32;  // 7 counters
+  localparam int unsigned SlotCtrl = 32;  // 11 counters
   localparam int unsigned SlotRsq = 48;  // 7 counters
   localparam int unsigned SlotReasm = 64;  // 4 counters
   localparam int unsigned SlotPlaneDown = 80;  // one per plane
@@ -155,6 +158,7 @@ module chb_regs
     cfg_reset.ctrl.refresh = 16'd4096;
     cfg_reset.ctrl.report_gap = 8'd16;
     cfg_reset.ctrl.grant_cap = 8'd16;
+    cfg_reset.ctrl.resync_quiet = 16'd4600;
     cfg_reset.ecs.class_strict = NumClasses'(1);
     for (int p = 0; p < NumPorts; p++) begin
       cfg_reset.ecs.port_rate[p] = 14'd5565;
@@ -247,6 +251,8 @@ module chb_regs
         AddrPhAge: cfg_q.ph.reach_age <= word[19:0];
         AddrPhUnreach: cfg_q.ph.unreach_flush_time <= word[15:0];
         AddrEcsLowWater: cfg_q.ecs.low_water <= word[15:0];
+        AddrResync: cfg_q.ctrl.resync_quiet <= word[15:0];
+        AddrSilent: cfg_q.ctrl.silent_time <= word[19:0];
         default: begin
           for (int c = 0; c < NumClasses; c++) begin
             if (paddr_i == AddrVoqReserve + 16'(4 * c)) begin
@@ -333,7 +339,11 @@ module chb_regs
     increment[SlotCtrl+4] = 16'(ctrl_ev_i.report_bad);
     increment[SlotCtrl+5] = 16'(ctrl_ev_i.release_bad);
     increment[SlotCtrl+6] = 16'(ctrl_ev_i.focus_grant);
-    for (int i = 0; i < 7; i++) slot_used[SlotCtrl+i] = 1'b1;
+    increment[SlotCtrl+7] = 16'(ctrl_ev_i.resync_served);
+    increment[SlotCtrl+8] = 16'(ctrl_ev_i.resync_adopted);
+    increment[SlotCtrl+9] = 16'(ctrl_ev_i.resync_ignored);
+    increment[SlotCtrl+10] = 16'(ctrl_ev_i.silent_source);
+    for (int i = 0; i < 11; i++) slot_used[SlotCtrl+i] = 1'b1;
     increment[SlotRsq+0] = 16'(rsq_ev_i.duplicate);
     increment[SlotRsq+1] = 16'(rsq_ev_i.late);
     increment[SlotRsq+2] = 16'(rsq_ev_i.out_of_window);
@@ -429,6 +439,7 @@ module chb_regs
       end
       AddrStatus: begin
         rdata[0] = init_done_i;
+        rdata[1] = pairs_synced_i;
         rdata[8+:NumPlanes] = spray_mask_i;
         rdata[16+:NumPlanes] = rx_live_i;
         rdata[24+:NumPlanes] = link_up_i;
@@ -483,6 +494,8 @@ module chb_regs
       AddrPhAge: rdata[19:0] = cfg_q.ph.reach_age;
       AddrPhUnreach: rdata[15:0] = cfg_q.ph.unreach_flush_time;
       AddrEcsLowWater: rdata[15:0] = cfg_q.ecs.low_water;
+      AddrResync: rdata[15:0] = cfg_q.ctrl.resync_quiet;
+      AddrSilent: rdata[19:0] = cfg_q.ctrl.silent_time;
       default: begin
         mapped = 1'b0;
         for (int c = 0; c < NumClasses; c++) begin

@@ -35,6 +35,8 @@ registers (APB4): configuration, counters and interrupts of every unit
   (4,096 groups), each removable at build time.
 - 4 MB ingress cell buffer with 2,048 linked-list VOQs, class reservations and tail drop.
 - End-to-end byte credit with idempotent reports and cumulative grants.
+- Pair resync after the reset of one adapter, with counts adopted from the peer, and
+  recovery from a source that falls silent.
 - Per-flow spraying over the live planes, strict class priority, dynamic threshold and
   round robin.
 - Per-source resequencing, 2 MB egress buffer, reassembly and an egress scheduler with
@@ -105,7 +107,7 @@ The top-level targets (400 Gb/s at zero loss, the 3 us delay target and recovery
 | RTL line coverage, Verilator runs of `make test` | 98.8 % | 90 % | `make coverage` |
 | RTL branch coverage, same runs | 92.0 % | 90 % | same |
 | mutants killed | 24 of 30, 1 shown equivalent, 2 waived | 30, at most 2 waived | `make mutants` (the last whole run, and `mutants.py run --ids` for rows 11, 18 and 20 after their change) |
-| credit message model | 1,079,720 states, no error | | `make model` |
+| credit message model | 1,054,184 states, no error | | `make model` |
 | resequencer pipeline model | 1,149,713 states, no error | | `make model` |
 | resequencer, in-order and swapped-pair arrivals and releases | 1.000 per cycle | 1 per cycle (burst) | `make test TESTS=dv/unit/reseq` (`tput`) |
 | resequencer cascade from the table, full build | 512 releases in 513 cycles | 1 per cycle | `make test TESTS=dv/unit/reseq_full` (`tput`) |
@@ -128,7 +130,8 @@ A run that is listed but passes is reported as a pass.
 | `sys_ci:host_errors` | In Verilator, adapter 0 counted one receive overrun with no fault injected, which became a gap and lost two packets. The overrun is fixed (rebuild rate and a third receive slot, see `doc/link.rst`), and the run passes in the event-driven simulator on this RTL. The Verilator run has not been repeated, because the four-adapter Verilator build did not complete on the loaded machine. |
 | `sys_ci:xoff` | In Verilator, adapter 0 counted one receive overrun with no fault injected. The overrun is fixed as for `host_errors`, and the run passes in the event-driven simulator on this RTL. The Verilator run has not been repeated. |
 | `sys_ci:pause` | Links counted receive overruns with no fault injected (four at the paused destination in an earlier run, one at adapter 1 in the traced run), because control cells arriving on five links at once waited for the control-cell engine longer than one cell time. The overrun is fixed (third receive slot, faster control-cell intake), and the run passes in the event-driven simulator on this RTL. The Verilator run has not been repeated. |
-| `sys_ci:reset_one` | Pair resync is not built, so traffic to and from the reset adapter does not resume. |
+| `sys_ci:reset_one` | Traffic to and from the reset adapter resumes after pair resync, and no order error involves it after the reset, but both simulators count receive overruns with no fault injected (the receive overrun weakness below: adapters 0 and 3 in Verilator, 2 and 3 in the event-driven simulator on the last change), whose lost packets fail the order check, most of them before the reset. The run also fails the reset adapter's `pkts` counter (1,042 read against 1,962 or more expected in the event-driven simulator, 1,079 against 1,974 in Verilator before the plane rotation offset), which the testbench expects to include packets accepted before the reset cleared the counter. |
+| `sys_ci:single` | With pair resync built, the adapters' resync cells queued on one link at start and Verilator counted a receive overrun (control receive rate, below). After the plane rotation offset the run passes in the event-driven simulator; the Verilator run has not been repeated on that change. |
 | `sys_ci:rand_init` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
 | `sys_ci:flush` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
 | `sys_ci:overload` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
@@ -142,7 +145,7 @@ A run that is listed but passes is reported as a pass.
 | `sys:a2a_imix` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:converge` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:latency` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
-| `sys:reset_one` | Full-length run of `make test-system`. Pair resync is not built, so traffic to and from the reset adapter does not resume. |
+| `sys:reset_one` | Full-length run of `make test-system`. Not run since pair resync was built; the short run fails as listed for `sys_ci:reset_one`. |
 | `sys:rand_init` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:host_errors` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:xoff` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
@@ -171,11 +174,12 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 
 | area | issue |
 |---|---|
-| pair resync | Not built. Contexts leave reset expecting sequence 0, so a system is reset as a whole, and the reset of one adapter is not recovered. The protocol model's counterexamples need a separate offer message type, a fresh flag and a 21-bit grant count in the resync answer, and a quiet time covering a fabric round trip. |
+| pair resync | One serve or adoption runs at a time, class by class, so a reset adapter in a 256-adapter system needs about 255 times 8 operations of some tens of cycles each after the quiet time. A fresh context moves to the peer's next send sequence through skip cascades of up to a window each, up to 16,383 cycles per context, and holds the resequencer's lookup lane meanwhile. A serve moves the context only up to the last report and relies on the quiet time of at least twice the gap timeout for stored cells above it (the specification states the rule). Software-started resync is not built. Found by reasoning; `resync:*` runs exercise the handshake against a reference model of the units, not the units themselves. |
+| control receive rate | The control-cell engine takes one received cell at a time and delivers one message a cycle, so control cells that arrive on one link faster than that fill its receive buffer (three cells since the receive change, two when this was seen) and the next cell is an overrun. After a reset of the whole system the adapters resynced in step and picked the same plane, so three 14-message cells arrived on one link of adapter 0 16 cycles apart and `sys_ci:single` counted an overrun in both simulators. Each adapter's plane rotation is now offset by its number and a serve no longer owes reports; a debug run of `sys_ci:single` in the event-driven simulator then showed no overrun during the resync. The receive rate itself is unchanged, and the Verilator runs of the system set were not repeated after this change. |
+| silent source | A silent source is found from the reservations it holds (`src_busy_o`), not from open packets, so a source that dies with a packet open and no reservation left keeps that packet's granules until its pair resyncs. |
 | resequencer lookup lane | One cascade runs at a time. A context whose next expected cell is stored waits while another context cascades, up to 4,096 cycles behind a skip across the whole window, and under heavy reordering the lane, not the table, limits the sustained arrival rate. Found by reasoning and a directed run in the proof build, not by a committed test. |
 | report path | Every report kept by the egress credit scheduler goes to the resequencer, at up to one a cycle, and takes the arrival lane ahead of timers, cascade starts, flushes and arrivals, so a run of reports delays them by its length. Reports kept during the resequencer's init walk are not passed on. The top-level case of a flow whose last cells are dropped and skipped by the gap timeout has not been run yet. |
 | reports from sources past the adapter count | The link receiver drops cells from a source at or above `adapter_count` (`bad_src`), and the control-cell engine drops messages from a sender at or above the built adapter count. A report from a source below the built count but at or above `adapter_count`, which reaches the egress credit scheduler only when `adapter_count` is lowered with cells in flight, is kept and passed to the resequencer, though that source is never granted. Found by reading, not tested. |
-| resequencer flush | The flush input (the skip cascade of pair resync, design review R9) is built and tied off at the top level, because pair resync is not built. |
 | receive rate | The link receive buffers cannot hold the fabric back, so a cell is safe only while the reassembler and the control-cell engine keep up (rule in `doc/link.rst`). The reassembler keeps up by rate, not by a bound: a cell whose granules find few usable banks (free granules left in only one or two banks) is written over several cycles, and more than about ten control cells arriving within two cell times still overrun a link. Found by reasoning, not by a committed test. |
 | low-buffer watermark | Built in the egress credit scheduler (design review R2 and P4) and tested there alone with directed cases (`ecs_water:directed`). The reassembler's notices of open packets, which name the focus, are not checked by the reassembler's testbench, and the jumbo incast of R2 has not been run at the top level. A context whose packet completes and that opens another while it waits in the age queue keeps its place, so the focus can be a later packet of an old context rather than the oldest open packet. |
 | timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in the segmenter alone, by 11.1 ns: its pool places three operations in series in one cycle. The RAM storage and the free list of this landing did not move that path, and the pipelined pool is not built. `doc/timing.rst` has the path. `make synth` of the whole block was not run again in this landing; its last attempt needed more than 15 GB and did not complete. |
