@@ -34,7 +34,10 @@ Plane model
   to a low mark. The PCS side can drop transmit ready and insert receive bubbles.
   Faults are drawn per cell: header bit flip, payload bit flip, drop, duplicate and
   misroute for data cells, and drop and payload flip for control cells. A pulled plane
-  loses every cell inside it and drops ``link_up_i``.
+  loses every cell inside it and drops ``link_up_i``. When it comes back it discards
+  transmit beats until the next start, and a receive cell it cut short is followed by
+  a new start, which the adapter must count as one framing error. A test can also put
+  forged control cells ahead of a plane's queue, and hold back a grant in its plane.
 
 The plane model also checks every cell that enters it: both CRCs, the plane field,
 zero reserved bits, zero payloads of idle and keepalive cells, data and control header
@@ -111,6 +114,16 @@ with the counters read over APB at the end of a test.
 
 In the reset and plane pull tests each counter must read at least its expected value,
 and in every other test exactly.
+
+The fault tests (``fault_pull``, ``pull_jumbo``, ``flap``, ``forged`` and ``flush_grant``)
+compare exactly, with a pulled plane taken into account. The plane model counts the data
+cells lost inside it and takes back the faults of cells it lost, and the parser counts
+the sequence numbers that never reached a plane, so gaps skipped are exact. Packets
+accepted, transmit drops while a plane is down and, after a flush, tail drops and cells
+removed are lower bounds, and the sequence numbers that never reached a plane must not
+exceed the transmit drops, the cells cut on their way into the plane and the flushes.
+The plane event counters (80 to 95 and 256 to 279) are read before the test and after
+it, and the difference must be exactly the pulls and rejoins the test made.
 
 The delay target uses an ideal first-come first-served output-queued switch fed with
 the same arrivals. Each egress port of each adapter serves at its configured rate, a
@@ -190,6 +203,30 @@ Tests
    * - ``plane_pull``
      - plane 5 pulled at full load; loss allowed for packets in flight, 400 Gb/s back
        within 20 us
+   * - ``fault_pull``
+     - 1e-5 corrupt cells per link, 1e-3 of control cells dropped and 1e-3 corrupted, and
+       plane 5 pulled at full load, 1,500 bytes; exact counters as above, and 400 Gb/s
+       back within 20 us
+   * - ``pull_jumbo``
+     - all-to-all at 300 Gb/s, 9,216 bytes; plane 5 pulled while a packet has a cell
+       inside it and more to come, which must be discarded and counted as discarded by
+       a gap
+   * - ``flap``
+     - plane 3 pulled six times at 300 Gb/s, the second to fifth soon after a rejoin and
+       the sixth after more than ``PH_FLAP``; read in ``STATUS`` of every adapter, the
+       plane must rejoin 1, 2, 4, 8, 8 and 1 times ``PH_CLEAN`` after its link returns,
+       within 200 cycles
+   * - ``forged``
+     - 1e-4 each of duplicated and misrouted data cells, and forged control cells: a
+       source out of range, message counts of 0 and 15, a wrong sender, an illegal type,
+       a reserved bit, an oversized backlog, a grant past the cap, a stale grant and a
+       stale report, a report acknowledging grants never issued, and a grant within the
+       cap beyond any request; exact counters (stale counts at least those forged), and
+       every packet not touched by a faulted cell delivered
+   * - ``flush_grant``
+     - as ``flush``, but a grant for the VOQ is held in its plane until the flush has
+       taken effect; the next report must acknowledge the grant count, and no grant,
+       report or release may be counted as bad
    * - ``skew``
      - plane delays spread from 0 to 1,150 cycles (2 us); zero loss and 99 %
    * - ``load90``

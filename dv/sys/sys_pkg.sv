@@ -32,6 +32,16 @@ package sys_pkg;
   } pkt_kind_e;
   localparam int unsigned NumKinds = 6;
 
+  // Fault a cell carries through a plane
+  typedef enum int {
+    FaultNone,
+    FaultHeader,
+    FaultPayload,
+    FaultDuplicate,
+    FaultMisroute,
+    FaultControl
+  } fault_e;
+
   typedef enum int {
     SizeFixed,
     SizeImix,
@@ -272,6 +282,19 @@ package sys_pkg;
     longint faults_injected[string];
     longint got_cnt[SysAdapters][string];
     bit counters_read[SysAdapters];
+
+    // FAULT AND RECOVERY TESTS
+    longint exp_add[SysAdapters][string];  // expected counts beyond the model's own
+    bit count_floor[SysAdapters][string];  // counters checked as a lower bound only
+    longint src_gap_cells[SysAdapters];  // sequence numbers that never reached a plane, by destination
+    longint pulled_lost[SysAdapters];  // data cells lost inside a pulled plane, by destination
+    longint partial_in;  // data cells cut on their way into a pulled plane
+    cell_t forge_q[NumPlanes][SysAdapters][$];  // cells a plane sends next, ahead of its queue
+    cell_t held_q[NumPlanes][SysAdapters][$];
+    int hold_grant_to = -1, hold_grant_from = -1, hold_grant_cls = -1;
+    logic [15:0] last_grant[int unsigned];  // by stream_key(receiver, sender, class)
+    logic [15:0] last_report[int unsigned];
+    logic [15:0] last_report_grant[int unsigned];
 
     function new();
       foreach (src_gbps[a]) begin
@@ -553,6 +576,7 @@ package sys_pkg;
                        s.cls, s.next_seq, (s.next_seq + bestd - 1) % SeqMod));
       if (s.open && s.pkt != null) lose(s.pkt, "a cell of it never reached a plane");
       if (s.open && s.pkt == null) lost_source_gap++;
+      src_gap_cells[s.dst] += bestd;
       s.open = 1'b0;
       s.pkt = null;
       s.blind = 1'b1;
@@ -771,6 +795,7 @@ package sys_pkg;
     function void rx_cell(int d, int plane, cell_t frame);
       cell_hdr_t h;
       h = frame[127:0];
+      if (h.ctype == CellControl && h.msg_count <= MaxMsgs) track_counts(d, frame);
       if (h.ctype == CellData && track_cells) cell_arrival[cell_key(h.src, h.dest, h.cls, h.seq)] = now + 1;
       if (h.ctype == CellControl && track_cells && h.msg_count <= MaxMsgs) begin
         for (int m = 0; m < h.msg_count; m++) begin
@@ -779,6 +804,67 @@ package sys_pkg;
           if (msg.mtype == MsgGrant) grant_seen[stream_key(d, msg.sender, msg.cls)].push_back(now + 1);
         end
       end
+    endfunction
+
+    function void expect_more(int a, string name, longint n);
+      if (!exp_add[a].exists(name)) exp_add[a][name] = 0;
+      exp_add[a][name] += n;
+    endfunction
+
+    // The newest grant and report counts seen leaving the planes, for forged messages.
+    function void track_counts(int d, cell_t frame);
+      cell_hdr_t h;
+      ctrl_msg_t msg;
+      grant_body_t grant;
+      report_body_t report;
+      int unsigned k;
+      h = frame[127:0];
+      for (int m = 0; m < h.msg_count; m++) begin
+        msg = frame[128+128*m+:128];
+        k = stream_key(d, msg.sender, msg.cls);
+        if (msg.mtype == MsgGrant) begin
+          grant = msg.body;
+          if (!last_grant.exists(k) || count_ahead(grant.grant_cum, last_grant[k])) last_grant[k] = grant.grant_cum;
+        end else if (msg.mtype == MsgReport) begin
+          report = msg.body;
+          if (!last_report.exists(k) || count_ahead(report.report_seq, last_report[k])) begin
+            last_report[k] = report.report_seq;
+            last_report_grant[k] = report.grant_cum;
+          end
+        end
+      end
+    endfunction
+
+    function bit count_ahead(logic [15:0] a, logic [15:0] b);
+      logic [15:0] diff;
+      diff = a - b;
+      return diff != 0 && !diff[15];
+    endfunction
+
+    // A grant the test holds back in its plane, so that it arrives after a flush.
+    function bit hold_grant(int d, cell_t frame);
+      cell_hdr_t h;
+      ctrl_msg_t msg;
+      h = frame[127:0];
+      if (d != hold_grant_to || h.ctype != CellControl || h.msg_count > MaxMsgs) return 1'b0;
+      for (int m = 0; m < h.msg_count; m++) begin
+        msg = frame[128+128*m+:128];
+        if (msg.mtype == MsgGrant && msg.sender == hold_grant_from && msg.cls == hold_grant_cls) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // A cell lost when its plane was pulled is no longer expected at its destination
+    // under the fault it carried.
+    function void pulled_cell(int d, int fault);
+      case (fault)
+        FaultHeader: cell_hdr_bad[d]--;
+        FaultPayload, FaultControl: cell_pay_bad[d]--;
+        FaultDuplicate: cell_dup[d]--;
+        FaultMisroute: cell_misrouted[d]--;
+        FaultNone: pulled_lost[d]++;
+        default: ;
+      endcase
     endfunction
 
     // HOST EGRESS
@@ -889,6 +975,7 @@ package sys_pkg;
     function void expected_counts(ref longint exp[SysAdapters][string]);
       foreach (exp[a]) begin
         longint tail;
+        longint more[string];
         tail = 0;
         for (int c = 0; c < NumClasses; c++) tail += lost_ingress[a][c];
         exp[a]["runt"] = sent_pkts[a][KindRunt];
@@ -904,6 +991,8 @@ package sys_pkg;
         exp[a]["gap_skip"] = cell_lost_data[a];
         exp[a]["bad_discard"] = bad_discard_exp[a];
         foreach (ZeroCounts[k]) exp[a][ZeroCounts[k]] = 0;
+        more = exp_add[a];
+        foreach (more[name]) exp[a][name] += more[name];
       end
     endfunction
 
@@ -923,7 +1012,8 @@ package sys_pkg;
           end else begin
             $display("RESULT counter adapter=%0d name=%s expected=%0d read=%0d", a, name,
                      want[name], got_cnt[a][name]);
-            if (exact ? got_cnt[a][name] != want[name] : got_cnt[a][name] < want[name])
+            if ((exact && !count_floor[a].exists(name)) ? got_cnt[a][name] != want[name] :
+                got_cnt[a][name] < want[name])
               fail($sformatf("adapter %0d counter %s reads %0d, expected %0d%s", a, name,
                              got_cnt[a][name], want[name], exact ? "" : " or more"));
           end

@@ -22,6 +22,7 @@ module sys_plane
     longint ready;
     logic data;
     logic [ClassIdW-1:0] cls;
+    logic [2:0] fault;
   } entry_t;
 
   entry_t queue[SysAdapters][$];  // output queue per adapter
@@ -39,6 +40,10 @@ module sys_plane
   longint ka_next[SysAdapters];
   longint fabric_next[SysAdapters];
   bit was_pulled;
+  entry_t out_entry[SysAdapters];  // queued cell on the receive link
+  bit out_queued[SysAdapters];
+  bit out_cut[SysAdapters];  // a cell was cut short on the receive link by the pull
+  bit await_start[SysAdapters];  // transmit beats are discarded until a start after a pull
 
   // CELL BUILDING
   function automatic cell_t local_cell(cell_type_e ctype, int dest);
@@ -56,12 +61,13 @@ module sys_plane
     return make_cell(h, payload);
   endfunction
 
-  function automatic void enqueue(int dest, cell_t frame, bit data, int cls);
+  function automatic void enqueue(int dest, cell_t frame, bit data, int cls, int fault = FaultNone);
     entry_t e;
     e.frame = frame;
     e.ready = env.now + env.plane_delay[Plane];
     e.data = data;
     e.cls = 3'(cls);
+    e.fault = 3'(fault);
     queue[dest].push_back(e);
   endfunction
 
@@ -79,7 +85,7 @@ module sys_plane
   // $urandom in its index can draw twice and leave the cell unchanged.
   function automatic void switch_cell(int a, cell_t frame, longint t_start);
     cell_hdr_t h;
-    int r, d, other, flip;
+    int r, d, other, flip, kind;
     bit lost;
     h = frame[127:0];
     if (!env.check_tx_cell(a, Plane, frame)) return;
@@ -95,6 +101,8 @@ module sys_plane
         flip = 128 + int'($urandom % (CellBits - 128));
         frame[flip] = !frame[flip];
         env.cell_pay_bad[d]++;
+        enqueue(d, frame, 1'b0, 0, FaultControl);
+        return;
       end
       enqueue(d, frame, 1'b0, 0);
       return;
@@ -105,12 +113,15 @@ module sys_plane
         r < env.hdr_ppb + env.pay_ppb + env.drop_ppb + env.dup_ppb + env.mis_ppb)
       lost = 1'b1;
     env.tx_data_cell(a, Plane, frame, t_start, lost);
+    kind = FaultNone;
     if (r < env.hdr_ppb) begin
+      kind = FaultHeader;
       flip = int'($urandom % 128);
       frame[flip] = !frame[flip];
       env.cell_hdr_bad[d]++;
       env.injected("header");
     end else if (r < env.hdr_ppb + env.pay_ppb) begin
+      kind = FaultPayload;
       flip = 128 + int'($urandom % (CellBits - 128));
       frame[flip] = !frame[flip];
       env.cell_pay_bad[d]++;
@@ -119,7 +130,7 @@ module sys_plane
       env.injected("drop");
       return;
     end else if (r < env.hdr_ppb + env.pay_ppb + env.drop_ppb + env.dup_ppb) begin
-      enqueue(d, frame, 1'b1, h.cls);
+      enqueue(d, frame, 1'b1, h.cls, FaultDuplicate);
       env.cell_dup[d]++;
       env.injected("duplicate");
     end else if (r < env.hdr_ppb + env.pay_ppb + env.drop_ppb + env.dup_ppb + env.mis_ppb) begin
@@ -127,8 +138,9 @@ module sys_plane
       env.cell_misrouted[other]++;
       env.injected("misroute");
       d = other;
+      kind = FaultMisroute;
     end
-    enqueue(d, frame, 1'b1, h.cls);
+    enqueue(d, frame, 1'b1, h.cls, kind);
   endfunction
 
   // INGRESS
@@ -159,6 +171,8 @@ module sys_plane
     end
     start_seen[a] = tx_start_i[a] && !tx_ready_o[a];
     if (!tx_ready_o[a]) return;
+    if (await_start[a] && !tx_start_i[a]) return;
+    await_start[a] = 1'b0;
 
     if (tx_start_i[a]) begin
       if (in_beat[a] != 0)
@@ -185,6 +199,7 @@ module sys_plane
       rx_start_o[d] <= 1'b0;
       return;
     end
+    while (env.forge_q[Plane][d].size() > 0) local_q[d].push_back(env.forge_q[Plane][d].pop_front());
     if (env.now >= ka_next[d]) begin
       if (local_q[d].size() < 4) local_q[d].push_back(local_cell(CellKeepalive, d));
       ka_next[d] = env.now + env.ka_interval;
@@ -198,12 +213,19 @@ module sys_plane
       if (local_q[d].size() > 0) begin
         out_cell[d] = local_q[d].pop_front();
         out_beat[d] = 0;
+        out_queued[d] = 1'b0;
       end else if (matured[d] > 0) begin
         e = queue[d].pop_front();
         matured[d]--;
-        out_cell[d] = e.frame;
-        out_beat[d] = 0;
         if (e.data) depth[d][e.cls]--;
+        if (!e.data && env.hold_grant(d, e.frame)) begin
+          env.held_q[Plane][d].push_back(e.frame);
+        end else begin
+          out_cell[d] = e.frame;
+          out_beat[d] = 0;
+          out_entry[d] = e;
+          out_queued[d] = 1'b1;
+        end
       end else if (env.idle_cells) begin
         out_cell[d] = local_cell(CellIdle, d);
         out_beat[d] = 0;
@@ -244,7 +266,16 @@ module sys_plane
 
   // A pulled plane loses every cell inside it and drops its links.
   function automatic void pull();
+    cell_hdr_t h;
     for (int d = 0; d < SysAdapters; d++) begin
+      for (int i = 0; i < queue[d].size(); i++)
+        if (queue[d][i].data || queue[d][i].fault != FaultNone) env.pulled_cell(d, queue[d][i].fault);
+      out_cut[d] = out_beat[d] > 0 && out_beat[d] < CellBeats;
+      if (out_cut[d] && out_queued[d] && (out_entry[d].data || out_entry[d].fault != FaultNone))
+        env.pulled_cell(d, out_entry[d].fault);
+      h = in_cell[d][127:0];
+      if (in_beat[d] > 0 && h.ctype == CellData) env.partial_in++;
+      await_start[d] = 1'b1;
       queue[d].delete();
       local_q[d].delete();
       out_beat[d] = CellBeats;
@@ -271,6 +302,9 @@ module sys_plane
 
   always @(posedge clk_i) begin
     if (env.pulled[Plane] && !was_pulled) pull();
+    if (!env.pulled[Plane] && was_pulled) begin
+      for (int d = 0; d < SysAdapters; d++) if (out_cut[d]) env.expect_more(d, "framing", 1);
+    end
     was_pulled = env.pulled[Plane];
     for (int a = 0; a < SysAdapters; a++) ingress(a);
     for (int d = 0; d < SysAdapters; d++) egress(d);

@@ -582,6 +582,8 @@ module tb_sys;
       env.fail($sformatf("throughput not back at the offered load within 20 us (%0d cycles)", back));
   endtask
 
+  `include "sys_tests_fault.svh"
+
   task automatic setup_test(ref string size);
     set_all_to_all(400.0, 4, 1);
     case (env.test)
@@ -720,7 +722,7 @@ module tb_sys;
         env.allow_adm_drop = 1'b1;
         size = "imix";
       end
-      default: env.fail({"unknown test ", env.test});
+      default: if (is_fault_test()) fault_setup(size); else env.fail({"unknown test ", env.test});
     endcase
   endtask
 
@@ -787,7 +789,7 @@ module tb_sys;
       "reset_one": test_reset_one();
       "plane_pull": test_plane_pull();
       "flush": test_flush();
-      default: run_window();
+      default: if (is_fault_test()) fault_run(); else run_window();
     endcase
     drain();
     for (int a = 0; a < SysAdapters; a++) read_counters(a);
@@ -816,6 +818,7 @@ module tb_sys;
         env.fail({"packet ", flush_victim.name(), " was delivered although the flush met it in progress"});
     end
     if (env.test == "xoff" && env.xoff_rises == 0) env.fail("the planes never raised xoff");
+    fault_check();
     exact = env.test != "reset_one" && env.test != "plane_pull" && env.test != "flush";
     env.compare_counts(exact);
     if (env.errors > 0) begin

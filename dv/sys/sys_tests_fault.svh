@@ -1,0 +1,569 @@
+  // FAULT, RECOVERY AND FORGERY TESTS
+
+  localparam logic [15:0] RegPh = 16'h0130;
+  localparam logic [15:0] RegPhFlap = 16'h0140;
+  localparam logic [15:0] RegPhKeepalive = 16'h0138;
+  localparam int unsigned PlaneDownCount = 80;
+  localparam int unsigned PlaneUpCount = 88;
+  localparam int unsigned DownErrorsCount = 256;
+  localparam int unsigned DownKeepaliveCount = 264;
+  localparam int unsigned DownLinkCount = 272;
+  localparam int unsigned GrantStaleCount = 33;
+  localparam int unsigned ReportStaleCount = 35;
+  localparam int unsigned GapDiscardCount = 67;
+  localparam int unsigned PulledPlane = 5;
+  localparam int unsigned FlapPlane = 3;
+  localparam int unsigned JoinSlack = 200;  // keepalive arrival, link up and status poll
+
+  typedef enum int {
+    PlaneDown,
+    PlaneUp,
+    PlaneDownErrors,
+    PlaneDownKeepalive,
+    PlaneDownLink
+  } plane_count_e;
+
+  longint plane_cnt[SysAdapters][5][NumPlanes];
+  longint plane_start[SysAdapters][5][NumPlanes];
+  longint forged_stale_grants[SysAdapters];
+  longint forged_stale_reports[SysAdapters];
+  int expected_pulls[NumPlanes];
+  int expected_joins[NumPlanes];
+  sys_pkt pull_victim;
+  int flushes;
+
+  function automatic bit is_fault_test();
+    return env.test inside {"fault_pull", "pull_jumbo", "flap", "forged", "flush_grant"};
+  endfunction
+
+  // PLANE EVENT COUNTERS
+  task automatic read_plane_counts(int a);
+    logic [31:0] value;
+    int unsigned base[5];
+    base = '{PlaneDownCount, PlaneUpCount, DownErrorsCount, DownKeepaliveCount, DownLinkCount};
+    for (int k = 0; k < 5; k++) begin
+      for (int p = 0; p < NumPlanes; p++) begin
+        reg_read(a, RegCounter + 16'(4 * (base[k] + p)), value);
+        plane_cnt[a][k][p] = value;
+      end
+    end
+  endtask
+
+  task automatic snapshot_plane_counts();
+    for (int a = 0; a < SysAdapters; a++) begin
+      read_plane_counts(a);
+      plane_start[a] = plane_cnt[a];
+    end
+  endtask
+
+  // Every plane event since the snapshot must be one the test caused.
+  task automatic check_plane_counts();
+    string names[5];
+    names = '{"down", "up", "down_errors", "down_keepalive", "down_link"};
+    for (int a = 0; a < SysAdapters; a++) begin
+      read_plane_counts(a);
+      for (int p = 0; p < NumPlanes; p++) begin
+        longint want[5];
+        want = '{expected_pulls[p], expected_joins[p], 0, 0, expected_pulls[p]};
+        for (int k = 0; k < 5; k++) begin
+          longint got;
+          got = plane_cnt[a][k][p] - plane_start[a][k][p];
+          if (got != 0 || want[k] != 0)
+            $display("RESULT plane_counter adapter=%0d plane=%0d name=%s expected=%0d read=%0d", a, p,
+                     names[k], want[k], got);
+          if (got != want[k])
+            env.fail($sformatf("adapter %0d plane %0d counted %0d %s events, expected %0d", a, p, got,
+                               names[k], want[k]));
+        end
+      end
+    end
+  endtask
+
+  task automatic read_count(int a, int unsigned n, output longint value);
+    logic [31:0] data;
+    reg_read(a, RegCounter + 16'(4 * n), data);
+    value = data;
+  endtask
+
+  // PULL AND REJOIN
+  task automatic pull_plane(int p);
+    env.pulled[p] = 1'b1;
+    expected_pulls[p]++;
+    env.tolerate(-1, env.now + 500);
+    $display("RESULT pull plane=%0d cycle=%0d", p, env.now);
+  endtask
+
+  // Polls STATUS of every adapter until plane p is back in its spray mask.
+  longint joined[SysAdapters];
+
+  task automatic wait_join(int p, longint limit_cycles);
+    longint limit;
+    limit = env.now + limit_cycles;
+    fork
+      begin
+        for (int a = 0; a < SysAdapters; a++) begin
+          automatic int ad = a;
+          joined[ad] = -1;
+          fork
+            begin
+              logic [31:0] status;
+              bit slverr;
+              while (env.now < limit) begin
+                apb(ad, 1'b0, RegStatus, '0, status, slverr);
+                if (status[8+p] === 1'b1) begin
+                  joined[ad] = env.now;
+                  break;
+                end
+              end
+            end
+          join_none
+        end
+        wait fork;
+      end
+    join
+  endtask
+
+  // SETUP
+  task automatic fault_setup(ref string size);
+    case (env.test)
+      "fault_pull": begin
+        env.hdr_ppb = 5000;
+        env.pay_ppb = 5000;
+        env.ctrl_drop_ppb = 1000000;
+        env.ctrl_bad_ppb = 1000000;
+        env.allow_src_gap = 1'b1;
+        env.spray_check = 1'b0;
+        env.measure = 30000;
+        size = "1500";
+      end
+      "pull_jumbo": begin
+        set_all_to_all(300.0, 4, 1);
+        env.allow_src_gap = 1'b1;
+        env.spray_check = 1'b0;
+        env.measure = 20000;
+        size = "9216";
+      end
+      "flap": begin
+        set_all_to_all(300.0, 4, 1);
+        env.allow_src_gap = 1'b1;
+        env.spray_check = 1'b0;
+        size = "1500";
+      end
+      "forged": begin
+        set_all_to_all(300.0, 4, 2);
+        env.dup_ppb = 100000;
+        env.mis_ppb = 100000;
+        env.spray_check = 1'b0;
+        env.measure = 20000;
+        size = "1500";
+      end
+      "flush_grant": begin
+        set_all_to_all(200.0, 4, 1);
+        for (int a = 1; a < SysAdapters; a++) env.src_ports[a] = {1, 2, 3};
+        env.src_dests[0] = {1};
+        env.src_ports[0] = {0};
+        env.src_gbps[0] = 150.0;
+        env.port_gbps[0] = 100.0;
+        env.allow_src_gap = 1'b1;
+        env.measure = 20000;
+        size = "9216";
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic fault_run();
+    snapshot_plane_counts();
+    case (env.test)
+      "fault_pull": test_fault_pull();
+      "pull_jumbo": test_pull_jumbo();
+      "flap": test_flap();
+      "forged": test_forged();
+      "flush_grant": test_flush_grant();
+      default: ;
+    endcase
+  endtask
+
+  // Recovery to the target and, for reference, to the rate delivered before the event.
+  task automatic report_recovery(longint event_at);
+    longint back, back_prior, pre_cycles;
+    real offered, prior;
+    offered = 0.0;
+    for (int a = 0; a < SysAdapters; a++) offered += env.src_on_rate(a);
+    pre_cycles = event_at - env.win_start;
+    prior = (pre_cycles > 0) ? gbps(env.bytes_between(env.win_start, event_at), pre_cycles) : 0.0;
+    back = env.recovery(event_at, 0.99 * offered, 2048);
+    back_prior = env.recovery(event_at, 0.99 * prior, 2048);
+    $display("RESULT recovery cycles=%0d us=%.2f target_us=20.0 offered_gbps=%.2f", back,
+             real'(back) / CyclesPerUs, offered);
+    $display("RESULT recovery_to_prior_rate cycles=%0d us=%.2f prior_gbps=%.2f", back_prior,
+             real'(back_prior) / CyclesPerUs, prior);
+    if (back < 0 || back > RecoverCycles)
+      env.fail($sformatf("throughput not back at 99 %% of the offered %.2f Gb/s within 20 us (%0d cycles)",
+                         offered, back));
+  endtask
+
+  // 1e-5 corrupt cells per link, control-cell loss, and a plane pulled at full load.
+  task automatic test_fault_pull();
+    longint pull_at;
+    env.win_start = env.now + env.warm;
+    env.win_end = env.win_start + env.measure;
+    sources(1'b1);
+    repeat (env.warm + env.measure / 3) @(posedge clk);
+    pull_at = env.now;
+    pull_plane(PulledPlane);
+    while (env.now < env.win_end) @(posedge clk);
+    sources(1'b0);
+    report_recovery(pull_at);
+  endtask
+
+  // The pull meets a 9,216-byte packet with a cell inside the plane and more to come.
+  function automatic sys_pkt jumbo_in_plane();
+    cell_hdr_t h;
+    int unsigned k;
+    for (int d = 0; d < SysAdapters; d++) begin
+      for (int i = 0; i < g_plane[PulledPlane].u_plane.queue[d].size(); i++) begin
+        if (!g_plane[PulledPlane].u_plane.queue[d][i].data) continue;
+        h = g_plane[PulledPlane].u_plane.queue[d][i].frame[127:0];
+        k = stream_key(h.src, h.dest, h.cls);
+        if (!env.streams.exists(k)) continue;
+        if (env.streams[k].open && env.streams[k].pkt != null && env.streams[k].pkt.decl_len == 9216 &&
+            env.streams[k].left > PayloadBytes && h.seq == (env.streams[k].next_seq + SeqMod - 1) % SeqMod)
+          return env.streams[k].pkt;
+      end
+    end
+    return null;
+  endfunction
+
+  task automatic test_pull_jumbo();
+    longint pull_at, limit;
+    env.win_start = env.now + env.warm;
+    env.win_end = env.win_start + env.measure;
+    sources(1'b1);
+    repeat (env.warm + env.measure / 3) @(posedge clk);
+    limit = env.now + 20000;
+    while (env.now < limit && pull_victim == null) begin
+      @(negedge clk);
+      pull_victim = jumbo_in_plane();
+    end
+    if (pull_victim == null) env.fail("no 9,216-byte packet spanned the plane");
+    else $display("RESULT pull_jumbo packet=%s bytes_left=%0d", pull_victim.name(),
+                  env.streams[stream_key(pull_victim.src, pull_victim.dst, pull_victim.cls)].left);
+    @(posedge clk);
+    pull_at = env.now;
+    pull_plane(PulledPlane);
+    while (env.now < env.win_end) @(posedge clk);
+    sources(1'b0);
+    report_recovery(pull_at);
+  endtask
+
+  // Failures soon after each rejoin double the clean interval up to 8 times, and a
+  // failure after a long run restores it.
+  task automatic test_flap();
+    int unsigned clean, hold, down, up;
+    int factor[6];
+    longint back;
+    clean = 1000;
+    hold = 8000;
+    down = 1500;
+    up = 2000;
+    void'($value$plusargs("clean=%d", clean));
+    void'($value$plusargs("flap_hold=%d", hold));
+    void'($value$plusargs("down=%d", down));
+    void'($value$plusargs("up=%d", up));
+    factor = '{1, 2, 4, 8, 8, 1};
+    for (int a = 0; a < SysAdapters; a++) begin
+      reg_write(a, RegPhClean, clean);
+      reg_write(a, RegPhFlap, hold);
+    end
+    env.win_start = env.now + env.warm;
+    env.win_end = env.win_start + 2 * hold + 25 * clean + 6 * down + 4 * up + 4 * env.warm;
+    sources(1'b1);
+    repeat (hold + env.warm) @(posedge clk);
+    for (int k = 0; k < 6; k++) begin
+      if (k == 5) repeat (hold + 1) @(posedge clk);
+      pull_plane(FlapPlane);
+      repeat (down) @(posedge clk);
+      env.pulled[FlapPlane] = 1'b0;
+      back = env.now;
+      wait_join(FlapPlane, factor[k] * clean + 4 * JoinSlack);
+      expected_joins[FlapPlane]++;
+      for (int a = 0; a < SysAdapters; a++) begin
+        longint took;
+        took = joined[a] - back;
+        $display("RESULT flap number=%0d adapter=%0d clean_cycles=%0d rejoin_cycles=%0d expected_min=%0d",
+                 k + 1, a, clean * factor[k], joined[a] < 0 ? -1 : took, clean * factor[k]);
+        if (joined[a] < 0)
+          env.fail($sformatf("flap %0d: plane %0d not back at adapter %0d within %0d cycles", k + 1,
+                             FlapPlane, a, factor[k] * clean + 4 * JoinSlack));
+        else if (took < clean * factor[k] || took > clean * factor[k] + JoinSlack)
+          env.fail($sformatf("flap %0d: plane %0d rejoined adapter %0d after %0d cycles, expected %0d to %0d",
+                             k + 1, FlapPlane, a, took, clean * factor[k], clean * factor[k] + JoinSlack));
+      end
+      if (k < 4) repeat (up) @(posedge clk);
+    end
+    repeat (env.warm) @(posedge clk);
+    env.win_end = env.now;
+    sources(1'b0);
+  endtask
+
+  // FORGED CONTROL CELLS
+  function automatic cell_t control_cell(int dest, int src, int plane, int count, ctrl_msg_t msgs[$]);
+    cell_hdr_t h;
+    logic [PayloadBits-1:0] payload;
+    h = '0;
+    h.ctype = CellControl;
+    h.dest = 8'(dest);
+    h.src = 8'(src);
+    h.plane = 3'(plane);
+    h.first_offset = OffsetNone;
+    h.msg_count = 4'(count);
+    payload = '0;
+    foreach (msgs[m]) payload[128*m+:128] = msgs[m];
+    return make_cell(h, payload);
+  endfunction
+
+  function automatic ctrl_msg_t grant_msg(int sender, int cls, logic [15:0] count);
+    ctrl_msg_t msg;
+    grant_body_t body;
+    body = '0;
+    body.grant_cum = count;
+    msg = '0;
+    msg.mtype = MsgGrant;
+    msg.sender = 8'(sender);
+    msg.cls = 3'(cls);
+    msg.body = body;
+    return msg;
+  endfunction
+
+  function automatic ctrl_msg_t report_msg(int sender, int cls, logic [15:0] report_seq,
+                                            logic [15:0] grant_cum, logic [23:0] backlog);
+    ctrl_msg_t msg;
+    report_body_t body;
+    body = '0;
+    body.report_seq = report_seq;
+    body.grant_cum = grant_cum;
+    body.backlog = backlog;
+    msg = '0;
+    msg.mtype = MsgReport;
+    msg.sender = 8'(sender);
+    msg.cls = 3'(cls);
+    msg.body = body;
+    return msg;
+  endfunction
+
+  function automatic void forge(int plane, int dest, cell_t frame, string what);
+    env.forge_q[plane][dest].push_back(frame);
+    env.injected({"forged ", what});
+  endfunction
+
+  // A grant from y to x and a report from x to y must have been seen before they are forged.
+  task automatic wait_counts(int x, int y, int cls);
+    longint limit;
+    limit = env.now + 20000;
+    while (env.now < limit && !(env.last_grant.exists(stream_key(x, y, cls)) &&
+                                env.last_report.exists(stream_key(y, x, cls))))
+      @(posedge clk);
+    if (env.now >= limit) env.fail($sformatf("no grant from %0d to %0d or report back seen", y, x));
+  endtask
+
+  task automatic test_forged();
+    ctrl_msg_t msgs[$];
+    ctrl_msg_t msg;
+    report_body_t body;
+    logic [15:0] g, r;
+    env.win_start = env.now + env.warm;
+    env.win_end = env.win_start + env.measure;
+    sources(1'b1);
+    repeat (env.warm + 2000) @(posedge clk);
+
+    // source out of range, dropped by the link
+    msgs = {grant_msg(9, 0, 16'd1)};
+    forge(1, 0, control_cell(0, 9, 1, 1, msgs), "bad source");
+    env.expect_more(0, "bad_src", 1);
+    repeat (300) @(posedge clk);
+
+    // message counts of 0 and 15
+    wait_counts(1, 0, 0);
+    msgs = {grant_msg(0, 0, env.last_grant[stream_key(1, 0, 0)])};
+    forge(2, 1, control_cell(1, 0, 2, 0, msgs), "message count 0");
+    env.expect_more(1, "msg_malformed", 1);
+    repeat (300) @(posedge clk);
+    forge(3, 1, control_cell(1, 0, 3, 15, msgs), "message count 15");
+    env.expect_more(1, "msg_malformed", 1);
+    repeat (300) @(posedge clk);
+
+    // wrong sender, illegal type, reserved body bit and oversized backlog in one cell
+    wait_counts(3, 2, 0);
+    r = env.last_report[stream_key(2, 3, 0)] - 16'd4;
+    msgs.delete();
+    msgs.push_back(grant_msg(1, 0, env.last_grant[stream_key(3, 2, 0)] + 16'd1));
+    msg = grant_msg(2, 0, env.last_grant[stream_key(3, 2, 0)] + 16'd1);
+    msg.mtype = msg_type_e'(4'd7);
+    msgs.push_back(msg);
+    msg = report_msg(3, 0, r, 16'd0, 24'd0);
+    body = msg.body;
+    body.reserved[0] = 1'b1;
+    msg.body = body;
+    msgs.push_back(msg);
+    msgs.push_back(report_msg(3, 0, r, 16'd0, 24'hFF_FFFF));
+    forge(4, 2, control_cell(2, 3, 4, 4, msgs), "malformed slots");
+    env.expect_more(2, "msg_malformed", 4);
+    repeat (300) @(posedge clk);
+
+    // grant past the cap
+    wait_counts(0, 1, 0);
+    g = env.last_grant[stream_key(0, 1, 0)] + 16'd200;
+    msgs = {grant_msg(1, 0, g)};
+    forge(5, 0, control_cell(0, 1, 5, 1, msgs), "grant past the cap");
+    env.expect_more(0, "grant_over_cap", 1);
+    repeat (300) @(posedge clk);
+
+    // stale grant and stale report
+    wait_counts(2, 1, 1);
+    g = env.last_grant[stream_key(2, 1, 1)] - 16'd5;
+    msgs = {grant_msg(1, 1, g)};
+    forge(6, 2, control_cell(2, 1, 6, 1, msgs), "stale grant");
+    forged_stale_grants[2]++;
+    r = env.last_report[stream_key(1, 2, 1)] - 16'd3;
+    msgs = {report_msg(2, 1, r, env.last_report_grant[stream_key(1, 2, 1)], 24'd4096)};
+    forge(7, 1, control_cell(1, 2, 7, 1, msgs), "stale report");
+    forged_stale_reports[1]++;
+    repeat (300) @(posedge clk);
+
+    // report acknowledging grants never issued
+    wait_counts(0, 1, 1);
+    r = env.last_report[stream_key(1, 0, 1)] + 16'd1000;
+    g = env.last_grant[stream_key(0, 1, 1)] + 16'd300;
+    msgs = {report_msg(0, 1, r, g, 24'd4096)};
+    forge(0, 1, control_cell(1, 0, 0, 1, msgs), "report past the grants");
+    env.expect_more(1, "report_bad", 1);
+    repeat (300) @(posedge clk);
+
+    // A grant within the cap but beyond any request is applied. Until the destination
+    // has issued that many grants, the source's reports and cells count beyond them.
+    wait_counts(2, 3, 1);
+    g = env.last_grant[stream_key(2, 3, 1)] + 16'd2;
+    msgs = {grant_msg(3, 1, g)};
+    forge(1, 2, control_cell(2, 3, 1, 1, msgs), "grant beyond requests");
+    env.count_floor[3]["report_bad"] = 1'b1;
+    env.count_floor[3]["release_bad"] = 1'b1;
+
+    while (env.now < env.win_end) @(posedge clk);
+    sources(1'b0);
+  endtask
+
+  // A grant held in its plane arrives just after its VOQ was flushed. It must be
+  // applied, and the next report must acknowledge it.
+  task automatic test_flush_grant();
+    longint limit, flush_at;
+    int unsigned voq;
+    int plane;
+    cell_t held;
+    cell_hdr_t h;
+    ctrl_msg_t msg;
+    grant_body_t body;
+    logic [15:0] g;
+    bit found;
+    env.win_start = env.now + env.warm;
+    env.win_end = env.win_start + env.measure;
+    env.tolerate_stream(0, 1, 0, env.win_end + env.drain);
+    sources(1'b1);
+    repeat (env.warm + env.measure / 3) @(posedge clk);
+    env.hold_grant_from = 1;
+    env.hold_grant_cls = 0;
+    env.hold_grant_to = 0;
+    limit = env.now + 20000;
+    plane = -1;
+    while (env.now < limit && plane < 0) begin
+      @(posedge clk);
+      for (int p = 0; p < NumPlanes; p++) if (env.held_q[p][0].size() > 0) plane = p;
+    end
+    if (plane < 0) begin
+      env.fail("no grant for the VOQ was seen in the planes");
+      env.hold_grant_to = -1;
+    end else begin
+      held = env.held_q[plane][0][0];
+      h = held[127:0];
+      found = 1'b0;
+      for (int m = 0; m < h.msg_count; m++) begin
+        msg = held[128+128*m+:128];
+        if (msg.mtype == MsgGrant && msg.sender == 1 && msg.cls == 0) begin
+          body = msg.body;
+          g = body.grant_cum;
+          found = 1'b1;
+        end
+      end
+      voq = (1 << ClassIdW) | 0;
+      flush_at = env.now;
+      reg_write(0, RegFlush, 32'h8000_0000 | 32'(voq));
+      flushes++;
+      env.tolerate_stream(0, 1, 0, env.now + 64);
+      env.src_gbps[0] = 80.0;
+      repeat (2) @(posedge clk);
+      env.hold_grant_to = -1;
+      for (int p = 0; p < NumPlanes; p++) begin
+        while (env.held_q[p][0].size() > 0) env.forge_q[p][0].push_back(env.held_q[p][0].pop_front());
+      end
+      $display("RESULT flush_grant flush_cycle=%0d grant_released_cycle=%0d grant_cum=%0d", flush_at, env.now, g);
+
+      // the report that follows must acknowledge the grant
+      limit = env.now + 20000;
+      while (env.now < limit && found && !(env.last_report_grant.exists(stream_key(1, 0, 0)) &&
+                                            !env.count_ahead(g, env.last_report_grant[stream_key(1, 0, 0)])))
+        @(posedge clk);
+      if (!found || env.now >= limit)
+        env.fail($sformatf("no report acknowledged grant count %0d sent to the flushed VOQ", g));
+      else $display("RESULT flush_grant acknowledged_after=%0d", env.now - flush_at);
+    end
+    while (env.now < env.win_end) @(posedge clk);
+    sources(1'b0);
+  endtask
+
+  // COUNTS OF THE FAULT TESTS
+  // A lost data cell is skipped once at its destination, whether a plane faulted it, a
+  // pull lost it inside the plane, or it never reached a plane.
+  task automatic fault_check();
+    longint tx_drops, src_gaps, value;
+    if (!is_fault_test()) return;
+    tx_drops = 0;
+    src_gaps = 0;
+    for (int a = 0; a < SysAdapters; a++) begin
+      env.expect_more(a, "gap_skip", env.pulled_lost[a] + env.src_gap_cells[a]);
+      tx_drops += env.got_cnt[a]["tx_down_drop"];
+      src_gaps += env.src_gap_cells[a];
+      env.count_floor[a]["tx_down_drop"] = 1'b1;
+      if (env.test != "forged") env.count_floor[a]["pkts"] = 1'b1;
+      $display("RESULT lost_cells adapter=%0d in_planes=%0d pulled=%0d never_sent=%0d", a,
+               env.cell_lost_data[a], env.pulled_lost[a], env.src_gap_cells[a]);
+    end
+    $display("RESULT cut_entering_plane=%0d transmit_drops=%0d", env.partial_in, tx_drops);
+    if (src_gaps > tx_drops + env.partial_in + flushes)
+      env.fail($sformatf("%0d sequence numbers never reached a plane, but only %0d cells were dropped by links and %0d flushed",
+                         src_gaps, tx_drops + env.partial_in, flushes));
+    if (env.test == "flush_grant") begin
+      env.count_floor[0]["ingress_drop"] = 1'b1;
+      env.count_floor[0]["flush_cells"] = 1'b1;
+      if (env.got_cnt[0]["flush_cells"] == 0) env.fail("the flush removed no cell");
+    end
+    if (env.test == "pull_jumbo" && pull_victim != null) begin
+      if (pull_victim.delivered)
+        env.fail({"packet ", pull_victim.name(), " was delivered although a cell of it was lost in the pulled plane"});
+      read_count(pull_victim.dst, GapDiscardCount, value);
+      $display("RESULT pull_jumbo gap_discards=%0d", value);
+      if (value == 0) env.fail($sformatf("adapter %0d counted no packet discarded by a gap", pull_victim.dst));
+    end
+    if (env.test == "forged") begin
+      for (int a = 0; a < SysAdapters; a++) begin
+        read_count(a, GrantStaleCount, value);
+        $display("RESULT counter adapter=%0d name=grant_stale forged=%0d read=%0d", a, forged_stale_grants[a], value);
+        if (value < forged_stale_grants[a])
+          env.fail($sformatf("adapter %0d counted %0d stale grants, %0d forged", a, value, forged_stale_grants[a]));
+        read_count(a, ReportStaleCount, value);
+        $display("RESULT counter adapter=%0d name=report_stale forged=%0d read=%0d", a, forged_stale_reports[a], value);
+        if (value < forged_stale_reports[a])
+          env.fail($sformatf("adapter %0d counted %0d stale reports, %0d forged", a, value, forged_stale_reports[a]));
+      end
+    end
+    check_plane_counts();
+  endtask
