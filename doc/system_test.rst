@@ -220,9 +220,13 @@ Tests
      - 1e-4 each of duplicated and misrouted data cells, and forged control cells: a
        source out of range, message counts of 0 and 15, a wrong sender, an illegal type,
        a reserved bit, an oversized backlog, a grant past the cap, a stale grant and a
-       stale report, a report acknowledging grants never issued, and a grant within the
-       cap beyond any request; exact counters (stale counts at least those forged), and
-       every packet not touched by a faulted cell delivered
+       stale report, and a report acknowledging grants never issued; exact counters
+       (stale counts at least those forged), and every packet not touched by a faulted
+       cell delivered
+   * - ``grant_beyond``
+     - all-to-all at 300 Gb/s, two classes, and one forged grant from adapter 3 to 2 for
+       class 1, two grants ahead of those issued and within the cap; zero loss, with bad
+       reports and releases at adapter 3 counted as lower bounds
    * - ``flush_grant``
      - as ``flush``, but a grant for the VOQ is held in its plane until the flush has
        taken effect; the next report must acknowledge the grant count, and no grant,

@@ -33,7 +33,7 @@
   int flushes;
 
   function automatic bit is_fault_test();
-    return env.test inside {"fault_pull", "pull_jumbo", "flap", "forged", "flush_grant"};
+    return env.test inside {"fault_pull", "pull_jumbo", "flap", "forged", "grant_beyond", "flush_grant"};
   endfunction
 
   // PLANE EVENT COUNTERS
@@ -157,6 +157,11 @@
         env.measure = 20000;
         size = "1500";
       end
+      "grant_beyond": begin
+        set_all_to_all(300.0, 4, 2);
+        env.measure = 20000;
+        size = "1500";
+      end
       "flush_grant": begin
         set_all_to_all(200.0, 4, 1);
         for (int a = 1; a < SysAdapters; a++) env.src_ports[a] = {1, 2, 3};
@@ -179,6 +184,7 @@
       "pull_jumbo": test_pull_jumbo();
       "flap": test_flap();
       "forged": test_forged();
+      "grant_beyond": test_grant_beyond();
       "flush_grant": test_flush_grant();
       default: ;
     endcase
@@ -440,15 +446,26 @@
     env.expect_more(1, "report_bad", 1);
     repeat (300) @(posedge clk);
 
-    // A grant within the cap but beyond any request is applied. Until the destination
-    // has issued that many grants, the source's reports and cells count beyond them.
+    while (env.now < env.win_end) @(posedge clk);
+    sources(1'b0);
+  endtask
+
+  // A grant within the cap but beyond any request is applied. Until the destination
+  // has issued that many grants, the source's reports and cells count beyond them, so
+  // those counts are lower bounds. The flow must keep its packets flowing.
+  task automatic test_grant_beyond();
+    ctrl_msg_t msgs[$];
+    logic [15:0] g;
+    env.win_start = env.now + env.warm;
+    env.win_end = env.win_start + env.measure;
+    sources(1'b1);
+    repeat (env.warm + 2000) @(posedge clk);
     wait_counts(2, 3, 1);
     g = env.last_grant[stream_key(2, 3, 1)] + 16'd2;
     msgs = {grant_msg(3, 1, g)};
     forge(1, 2, control_cell(2, 3, 1, 1, msgs), "grant beyond requests");
     env.count_floor[3]["report_bad"] = 1'b1;
     env.count_floor[3]["release_bad"] = 1'b1;
-
     while (env.now < env.win_end) @(posedge clk);
     sources(1'b0);
   endtask
