@@ -115,8 +115,8 @@ with the counters read over APB at the end of a test.
 In the reset and plane pull tests each counter must read at least its expected value,
 and in every other test exactly.
 
-The fault tests (``fault_pull``, ``pull_jumbo``, ``flap``, ``forged`` and ``flush_grant``)
-compare exactly, with a pulled plane taken into account. The plane model counts the data
+The fault tests (``fault_pull``, ``pull_jumbo``, ``flap``, ``forged``, ``grant_beyond``
+and ``flush_grant``) compare exactly, with a pulled plane taken into account. The plane model counts the data
 cells lost inside it and takes back the faults of cells it lost, and the parser counts
 the sequence numbers that never reached a plane, so gaps skipped are exact. Packets
 accepted, transmit drops while a plane is down and, after a flush, tail drops and cells

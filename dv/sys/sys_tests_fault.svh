@@ -550,7 +550,7 @@
       tx_drops += env.got_cnt[a]["tx_down_drop"];
       src_gaps += env.src_gap_cells[a];
       env.count_floor[a]["tx_down_drop"] = 1'b1;
-      if (env.test != "forged") env.count_floor[a]["pkts"] = 1'b1;
+      if (!(env.test inside {"forged", "grant_beyond"})) env.count_floor[a]["pkts"] = 1'b1;
       $display("RESULT lost_cells adapter=%0d in_planes=%0d pulled=%0d never_sent=%0d", a,
                env.cell_lost_data[a], env.pulled_lost[a], env.src_gap_cells[a]);
     end
