@@ -156,7 +156,7 @@ A run that is listed but passes is reported as a pass.
 | `sys:faults` | Full-length run of `make test-system`. In the event-driven simulator (seed 14) three receive overruns with no fault injected (two at adapter 0, one at adapter 3) became three gaps and lost five packets, against zero loss; every other counter was exact, and 1,597.6 of 1,600 Gb/s was delivered. The 1e-5 rate injected no corrupt cell in this run's 40,000 cycles. Not run in Verilator (see below). |
 | `sys:fault_mix` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:ctrl_loss` | Full-length run of `make test-system`. In the event-driven simulator (seed 16) the 4 dropped and 7 corrupted control cells were counted exactly, but one receive overrun at adapter 2 with no fault injected became a gap and lost one packet, and 1,558.9 of 1,600 Gb/s was delivered (97.4 %, target 99 %). Not run in Verilator (see below). |
-| `sys:plane_pull` | Full-length run of `make test-system`. Its run in the event-driven simulator (seed 17) was ended by the machine running out of memory at cycle 14,600, before the pull; by then two packets had been lost with no fault injected, as in the receive overrun issue. Not run in Verilator (see below). |
+| `sys:plane_pull` | Full-length run of `make test-system`. Its run in the event-driven simulator (seed 17) was ended by the machine running out of memory at cycle 14,600, before the pull; by then three packets had been lost with no fault injected, and its counters were not read. Not run in Verilator (see below). |
 | `sys:skew` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:load90` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:single` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
