@@ -147,6 +147,11 @@ module sys_plane
   function automatic void ingress(int a);
     cell_hdr_t h;
     longint delta;
+    // Ready still shows high in the cycle of a pull, so a cell starting then is lost.
+    if (rst_ni[a] && env.pulled[Plane] && tx_ready_o[a] && tx_valid_i[a] && tx_start_i[a]) begin
+      h = tx_data_i[a];
+      if (h.ctype == CellData) env.partial_in++;
+    end
     if (!rst_ni[a] || env.pulled[Plane]) begin
       in_beat[a] = 0;
       start_seen[a] = 1'b0;
@@ -229,6 +234,7 @@ module sys_plane
       end else if (env.idle_cells) begin
         out_cell[d] = local_cell(CellIdle, d);
         out_beat[d] = 0;
+        out_queued[d] = 1'b0;
       end
     end
     if (out_beat[d] < CellBeats && ($urandom % 1000) >= env.bubble_permille[Plane]) begin
