@@ -164,7 +164,7 @@ A run that is listed but passes is reported as a pass.
 | `sys:overload` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:pack_edge_228` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:pack_edge_110` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
-| `sys:fault_pull` | New. In a shortened run (event-driven simulator, seed 30, 9,000-cycle window) every counter matched the faults injected and the cells the pull lost (28 lost inside plane 5, 7 never sent, 7 transmit drops), and the plane counters showed one link-down failure of plane 5 at each adapter, but delivery before the pull was 1,488 Gb/s, so 99 % of the 1,600 offered was never reached; the rate before the pull was regained 5,388 cycles (9.4 us) after it. The full-length run was not finished before this landing. |
+| `sys:fault_pull` | New. In the event-driven simulator (seed 25) every loss counter matched the faults injected and the cells the pull lost (gaps skipped 4, 7, 11 and 8 at adapters 0 to 3, all 8 corrupted control cells counted, plane 5 counted down once with its link down at each adapter), but 400 Gb/s was not back within 20 us: delivery reached 99 % of the 1,600 Gb/s offered 14,328 cycles (24.9 us) after the pull. From about 15,000 cycles after the pull the sources refused 61 packets at admission, most of them to adapter 2, against zero loss, each counted. Delivery before the pull was 1,535 Gb/s (96 %), and that rate was back 4,056 cycles (7.1 us) after the pull. No data cell was corrupted at 1e-5 in this run. Not run in Verilator (see below). |
 | `sys:pull_jumbo` | New; not yet run to the end on a shared machine. |
 | `sys:flap` | New; not yet run to the end on a shared machine. |
 | `sys:forged` | New. A shortened run (event-driven simulator, seed 31, 6,000-cycle window), which then also carried the forged grant of `grant_beyond`, counted every forged message exactly (bad source 1, malformed 2 and 4, grant past the cap 1, bad report 1, stale grant and stale report at least 1) and every duplicate and misroute, but three receive overruns with no fault injected (adapters 0 and 3) became gaps and lost packets. The full-length run was not finished before this landing. |
