@@ -78,8 +78,9 @@ is `make test`. The tools that run each step are listed in [tools/README.rst](to
 ## Measured results
 
 Unit-level figures, measured by the unit testbenches at the sizes their file lists set.
-The top-level targets (400 Gb/s at zero loss, the 3 us delay target and recovery within
-20 us) have not been measured yet, because those system runs fail (see known issues).
+The top-level targets of 400 Gb/s at zero loss and the 3 us delay target have not been
+measured yet, because those system runs fail (see known issues). Recovery after a plane
+pull was measured and misses its 20 us target.
 
 | figure | measured | target | measured by |
 |---|---|---|---|
@@ -108,6 +109,11 @@ The top-level targets (400 Gb/s at zero loss, the 3 us delay target and recovery
 | resequencer pipeline model | 1,149,713 states, no error | | `make model` |
 | resequencer, in-order and swapped-pair arrivals and releases | 1.000 per cycle | 1 per cycle (burst) | `make test TESTS=dv/unit/reseq` (`tput`) |
 | resequencer cascade from the table, full build | 512 releases in 513 cycles | 1 per cycle | `make test TESTS=dv/unit/reseq_full` (`tput`) |
+| 99 % of 1,600 Gb/s delivered again after plane 5 is pulled at full load, with 1e-5 corrupt cells and 1e-3 control loss | 14,328 cycles (24.9 us) | 20 us | `make test-system` (`fault_pull`, event-driven simulator) |
+| the rate delivered before that pull (1,535 Gb/s) regained | 4,056 cycles (7.1 us) | | same |
+| cells lost by that pull and skipped at the destinations, all counted | 24 inside the plane, 6 never sent (3 transmit drops, 3 cut entering the plane) | every loss counted | same |
+| plane rejoin after its link returns, `PH_CLEAN` 200, four failures soon after a rejoin and one after a long run | 205, 406, 805, 1,606, 1,606 and 205 cycles at every adapter | 1, 2, 4, 8, 8 and 1 times `PH_CLEAN` | `flap` run of `dv/sys_ci`, event-driven simulator |
+| forged control messages counted, short run | all 10 forged cells counted by their cause, exactly | every one counted | `forged` run of `dv/sys_ci` (seed 31, event-driven simulator) |
 
 ## Known issues
 
