@@ -113,7 +113,7 @@ pull was measured and misses its 20 us target.
 | the rate delivered before that pull (1,535 Gb/s) regained | 4,056 cycles (7.1 us) | | same |
 | cells lost by that pull and skipped at the destinations, all counted | 24 inside the plane, 6 never sent (3 transmit drops, 3 cut entering the plane) | every loss counted | same |
 | plane rejoin after its link returns, `PH_CLEAN` 200, four failures soon after a rejoin and one after a long run | 205, 406, 805, 1,606, 1,606 and 205 cycles at every adapter | 1, 2, 4, 8, 8 and 1 times `PH_CLEAN` | `flap` run of `dv/sys_ci`, event-driven simulator |
-| forged control messages counted, short run | all 10 forged cells counted by their cause, exactly | every one counted | `forged` run of `dv/sys_ci` (seed 31, event-driven simulator) |
+| forged control cells counted | 7 cells (bad source, message counts 0 and 15, four bad slots, grant past the cap, report past the grants) counted exactly by cause, the stale grant and stale report among the stale counts | every one counted | shortened `forged` run (seed 31, 6,000-cycle window, event-driven simulator) |
 
 ## Known issues
 
