@@ -119,8 +119,8 @@ The fault tests (``fault_pull``, ``pull_jumbo``, ``flap``, ``forged``, ``grant_b
 and ``flush_grant``) compare exactly, with a pulled plane taken into account. The plane model counts the data
 cells lost inside it and takes back the faults of cells it lost, and the parser counts
 the sequence numbers that never reached a plane, so gaps skipped are exact. Packets
-accepted, transmit drops while a plane is down and, after a flush, tail drops and cells
-removed are lower bounds, and the sequence numbers that never reached a plane must not
+accepted, tail drops (each drop of a packet not in flight at a pull still fails on its
+own), transmit drops while a plane is down and cells removed by a flush are lower bounds, and the sequence numbers that never reached a plane must not
 exceed the transmit drops, the cells cut on their way into the plane and the flushes.
 The plane event counters (80 to 95 and 256 to 279) are read before the test and after
 it, and the difference must be exactly the pulls and rejoins the test made.

@@ -550,7 +550,12 @@
       tx_drops += env.got_cnt[a]["tx_down_drop"];
       src_gaps += env.src_gap_cells[a];
       env.count_floor[a]["tx_down_drop"] = 1'b1;
-      if (!(env.test inside {"forged", "grant_beyond"})) env.count_floor[a]["pkts"] = 1'b1;
+      // Packets in flight at a pull may be refused at admission too, and each refusal
+      // outside the tolerance fails on its own at fabric entry.
+      if (!(env.test inside {"forged", "grant_beyond"})) begin
+        env.count_floor[a]["pkts"] = 1'b1;
+        env.count_floor[a]["ingress_drop"] = 1'b1;
+      end
       $display("RESULT lost_cells adapter=%0d in_planes=%0d pulled=%0d never_sent=%0d", a,
                env.cell_lost_data[a], env.pulled_lost[a], env.src_gap_cells[a]);
     end
