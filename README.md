@@ -175,7 +175,7 @@ A run that is listed but passes is reported as a pass.
 | `sys:flap` | New; not yet run to the end on a shared machine. |
 | `sys:forged` | New. A shortened run (event-driven simulator, seed 31, 6,000-cycle window), which then also carried the forged grant of `grant_beyond`, counted every forged message exactly (bad source 1, malformed 2 and 4, grant past the cap 1, bad report 1, stale grant and stale report at least 1) and every duplicate and misroute, but three receive overruns with no fault injected (adapters 0 and 3) became gaps and lost packets. The full-length run was not finished before this landing. |
 | `sys:grant_beyond` | New. A forged grant two counts ahead of those issued and within the cap stopped flow 2 to 3 class 1 for good (seen in the shortened run of `forged`, event-driven simulator, seed 31): adapter 3 counted 13 bad reports and 5 bad releases, and 10 packets stayed in the VOQ. See the weaknesses below. |
-| `sys:flush_grant` | New. In a shortened run (event-driven simulator, seed 29, 9,000-cycle window) the grant held in its plane (count 72) reached adapter 0 five cycles after the flush write and was acknowledged by a report 143 cycles after the flush; the run was then ended by the machine running out of memory, so its final counters were not read. |
+| `sys:flush_grant` | New. In a shortened run (event-driven simulator, seed 29, 9,000-cycle window) the grant held in its plane (count 72) was released five cycles after the flush write began and was acknowledged by a report 143 cycles after the flush; the run was then ended by the machine running out of memory, so its final counters were not read. |
 | `formal:credit-bmc` | Before the credit unit was split, credit went negative (proof case F1 in `doc/formal.rst`: a report read between a dequeue's VOQ update and its departure gave back the credit the departure still needed). With `DepLag` 2 and dequeue tokens the bounded proof is undecided at step 20 after 900 s, so the property is not established. |
 | `formal:credit-cover` | The cover task took 1,208 s alone on a shared machine, over the 600 s limit. |
 | `formal:reseq-cover` | The cover task of the hashed resequencer's harness did not reach all its covers within the 600 s limit on a shared machine (depth 16), so the events the proof speaks of are not shown reachable at that depth. |
