@@ -112,6 +112,7 @@ pull was measured and misses its 20 us target.
 | 99 % of 1,600 Gb/s delivered again after plane 5 is pulled at full load, with 1e-5 corrupt cells and 1e-3 control loss | 14,328 cycles (24.9 us) | 20 us | `make test-system` (`fault_pull`, event-driven simulator) |
 | the rate delivered before that pull (1,535 Gb/s) regained | 4,056 cycles (7.1 us) | | same |
 | cells lost by that pull and skipped at the destinations, all counted | 24 inside the plane, 6 never sent (3 transmit drops, 3 cut entering the plane) | every loss counted | same |
+| 99 % of 1,200 Gb/s delivered again after plane 5 is pulled under a 9,216-byte packet | 3,747 cycles (6.5 us) | 20 us | `pull_jumbo` run of `dv/sys_ci` (event-driven simulator) |
 | plane rejoin after its link returns, `PH_CLEAN` 200, four failures soon after a rejoin and one after a long run | 205, 406, 805, 1,606, 1,606 and 205 cycles at every adapter | 1, 2, 4, 8, 8 and 1 times `PH_CLEAN` | `flap` run of `dv/sys_ci`, event-driven simulator |
 | forged control cells counted | 7 cells (bad source, message counts 0 and 15, four bad slots, grant past the cap, report past the grants) counted exactly by cause, the stale grant and stale report among the stale counts | every one counted | shortened `forged` run (seed 31, 6,000-cycle window, event-driven simulator) |
 
@@ -141,7 +142,7 @@ A run that is listed but passes is reported as a pass.
 | `sys_ci:pack_edge_228` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
 | `sys_ci:pack_edge_110` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
 | `sys_ci:fault_pull` | Short form of `sys:fault_pull`. Its 6,000-cycle window ends before delivery reaches 99 % of the offered load, so recovery cannot be shown in it, as in the shortened run above. |
-| `sys_ci:pull_jumbo` | New; not yet run to the end on a shared machine. |
+| `sys_ci:pull_jumbo` | In the event-driven simulator (seed 26) plane 5 was pulled while packet 0 to 0 of 9,216 bytes had a cell inside it and 8,280 bytes still to come. That packet was discarded (adapter 0 counted 6 packets discarded by a gap), the gaps of the pull were counted exactly at adapters 0 and 2, and 99 % of the 1,200 Gb/s offered was back 3,747 cycles (6.5 us) after the pull. But 23 receive overruns with no fault injected (3 at adapter 1, 20 at adapter 3) became extra gaps, and two later 9,216-byte packets (0 to 1 and 0 to 3) were never delivered, with no packet delivered for 20,000 cycles at the end of the run. |
 | `sys_ci:flap` | New; not yet run to the end on a shared machine. |
 | `sys_ci:forged` | Short form of `sys:forged`; receive overruns with no fault injected, as above. |
 | `sys_ci:grant_beyond` | Short form of `sys:grant_beyond`, expected to stop the flow as above. |
@@ -171,7 +172,7 @@ A run that is listed but passes is reported as a pass.
 | `sys:pack_edge_228` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:pack_edge_110` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:fault_pull` | New. In the event-driven simulator (seed 25) every loss counter matched the faults injected and the cells the pull lost (gaps skipped 4, 7, 11 and 8 at adapters 0 to 3, all 8 corrupted control cells counted, plane 5 counted down once with its link down at each adapter), but 400 Gb/s was not back within 20 us: delivery reached 99 % of the 1,600 Gb/s offered 14,328 cycles (24.9 us) after the pull. From about 15,000 cycles after the pull the sources refused 61 packets at admission, most of them to adapter 2, against zero loss, each counted. Delivery before the pull was 1,535 Gb/s (96 %), and that rate was back 4,056 cycles (7.1 us) after the pull. No data cell was corrupted at 1e-5 in this run. Not run in Verilator (see below). |
-| `sys:pull_jumbo` | New; not yet run to the end on a shared machine. |
+| `sys:pull_jumbo` | New; the full-length run was not run. In the shortened run of `sys_ci:pull_jumbo` below the packet that spanned the plane was discarded and counted, as expected. |
 | `sys:flap` | New; not yet run to the end on a shared machine. |
 | `sys:forged` | New. A shortened run (event-driven simulator, seed 31, 6,000-cycle window), which then also carried the forged grant of `grant_beyond`, counted every forged message exactly (bad source 1, malformed 2 and 4, grant past the cap 1, bad report 1, stale grant and stale report at least 1) and every duplicate and misroute, but three receive overruns with no fault injected (adapters 0 and 3) became gaps and lost packets. The full-length run was not finished before this landing. |
 | `sys:grant_beyond` | New. A forged grant two counts ahead of those issued and within the cap stopped flow 2 to 3 class 1 for good (seen in the shortened run of `forged`, event-driven simulator, seed 31): adapter 3 counted 13 bad reports and 5 bad releases, and 10 packets stayed in the VOQ. See the weaknesses below. |
