@@ -146,7 +146,7 @@ A run that is listed but passes is reported as a pass.
 | `sys_ci:flap` | New; not yet run to the end on a shared machine. |
 | `sys_ci:forged` | Short form of `sys:forged`; receive overruns with no fault injected, as above. |
 | `sys_ci:grant_beyond` | Short form of `sys:grant_beyond`, expected to stop the flow as above. |
-| `sys_ci:flush_grant` | New; not yet run to the end on a shared machine. |
+| `sys_ci:flush_grant` | In a run with these settings (event-driven simulator, seed 29) the grant held in its plane (count 72) was released five cycles after the flush write began and was acknowledged by a report 143 cycles after the flush; the run was then ended by the machine running out of memory, so its final counters were not read. |
 | `sys:a2a_64` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:a2a_65` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:a2a_237` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
@@ -159,7 +159,7 @@ A run that is listed but passes is reported as a pass.
 | `sys:rand_init` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:host_errors` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:xoff` | Full-length run of `make test-system`. In the event-driven simulator (seed 12) the planes raised xoff 42 times and no data cell started late, but 136 packets were refused at admission (tail drop, 28 to 37 per source, each counted exactly) against zero loss: with 40 % receive bubbles on planes 0 and 1 the VOQs filled to their limit. Not analysed further. Not run in Verilator (see below). |
-| `sys:pause` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
+| `sys:pause` | Full-length run of `make test-system`. Not run on the current RTL: the fault runs of this landing were run one or two at a time on a shared machine, and this one was not reached. |
 | `sys:faults` | Full-length run of `make test-system`. In the event-driven simulator (seed 14) three receive overruns with no fault injected (two at adapter 0, one at adapter 3) became three gaps and lost five packets, against zero loss; every other counter was exact, and 1,597.6 of 1,600 Gb/s was delivered. The 1e-5 rate injected no corrupt cell in this run's 40,000 cycles. Not run in Verilator (see below). |
 | `sys:fault_mix` | Full-length run of `make test-system`. In the event-driven simulator (seed 15) every one of the 14 faults injected (4 drops, 3 duplicates, 1 header and 4 payload flips, 2 misroutes) was counted exactly, but 8 receive overruns with no fault injected (4 at adapter 0, 1 at adapter 1, 3 at adapter 3) became extra gaps and lost 18 packets against zero loss. Not run in Verilator (see below). |
 | `sys:ctrl_loss` | Full-length run of `make test-system`. In the event-driven simulator (seed 16) the 4 dropped and 7 corrupted control cells were counted exactly, but one receive overrun at adapter 2 with no fault injected became a gap and lost one packet, and 1,558.9 of 1,600 Gb/s was delivered (97.4 %, target 99 %). Not run in Verilator (see below). |
@@ -173,10 +173,10 @@ A run that is listed but passes is reported as a pass.
 | `sys:pack_edge_110` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:fault_pull` | New. In the event-driven simulator (seed 25) every loss counter matched the faults injected and the cells the pull lost (gaps skipped 4, 7, 11 and 8 at adapters 0 to 3, all 8 corrupted control cells counted, plane 5 counted down once with its link down at each adapter), but 400 Gb/s was not back within 20 us: delivery reached 99 % of the 1,600 Gb/s offered 14,328 cycles (24.9 us) after the pull. From about 15,000 cycles after the pull the sources refused 61 packets at admission, most of them to adapter 2, against zero loss, each counted. Delivery before the pull was 1,535 Gb/s (96 %), and that rate was back 4,056 cycles (7.1 us) after the pull. No data cell was corrupted at 1e-5 in this run. Not run in Verilator (see below). |
 | `sys:pull_jumbo` | New; the full-length run was not run. In the shortened run of `sys_ci:pull_jumbo` below the packet that spanned the plane was discarded and counted, as expected. |
-| `sys:flap` | New; not yet run to the end on a shared machine. |
+| `sys:flap` | New; the full-length run was not run. See `sys_ci:flap` for the short run. |
 | `sys:forged` | New. A shortened run (event-driven simulator, seed 31, 6,000-cycle window), which then also carried the forged grant of `grant_beyond`, counted every forged message exactly (bad source 1, malformed 2 and 4, grant past the cap 1, bad report 1, stale grant and stale report at least 1) and every duplicate and misroute, but three receive overruns with no fault injected (adapters 0 and 3) became gaps and lost packets. The full-length run was not finished before this landing. |
 | `sys:grant_beyond` | New. A forged grant two counts ahead of those issued and within the cap stopped flow 2 to 3 class 1 for good (seen in the shortened run of `forged`, event-driven simulator, seed 31): adapter 3 counted 13 bad reports and 5 bad releases, and 10 packets stayed in the VOQ. See the weaknesses below. |
-| `sys:flush_grant` | New. In a shortened run (event-driven simulator, seed 29, 9,000-cycle window) the grant held in its plane (count 72) was released five cycles after the flush write began and was acknowledged by a report 143 cycles after the flush; the run was then ended by the machine running out of memory, so its final counters were not read. |
+| `sys:flush_grant` | New; the full-length run was not run. See `sys_ci:flush_grant` for the shortened run. |
 | `formal:credit-bmc` | Before the credit unit was split, credit went negative (proof case F1 in `doc/formal.rst`: a report read between a dequeue's VOQ update and its departure gave back the credit the departure still needed). With `DepLag` 2 and dequeue tokens the bounded proof is undecided at step 20 after 900 s, so the property is not established. |
 | `formal:credit-cover` | The cover task took 1,208 s alone on a shared machine, over the 600 s limit. |
 | `formal:reseq-cover` | The cover task of the hashed resequencer's harness did not reach all its covers within the 600 s limit on a shared machine (depth 16), so the events the proof speaks of are not shown reachable at that depth. |
