@@ -143,7 +143,7 @@ A run that is listed but passes is reported as a pass.
 | `sys_ci:pack_edge_110` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
 | `sys_ci:fault_pull` | Short form of `sys:fault_pull`. Its 6,000-cycle window ends before delivery reaches 99 % of the offered load, so recovery cannot be shown in it, as in the shortened run above. |
 | `sys_ci:pull_jumbo` | In the event-driven simulator (seed 26) plane 5 was pulled while packet 0 to 0 of 9,216 bytes had a cell inside it and 8,280 bytes still to come. That packet was discarded (adapter 0 counted 6 packets discarded by a gap), the gaps of the pull were counted exactly at adapters 0 and 2, and 99 % of the 1,200 Gb/s offered was back 3,747 cycles (6.5 us) after the pull. But 23 receive overruns with no fault injected (3 at adapter 1, 20 at adapter 3) became extra gaps, and two later 9,216-byte packets (0 to 1 and 0 to 3) were never delivered, with no packet delivered for 20,000 cycles at the end of the run. |
-| `sys_ci:flap` | New; not yet run to the end on a shared machine. |
+| `sys_ci:flap` | Passes in the event-driven simulator (seed 27): every rejoin came 205, 406, 805, 1,606, 1,606 and 205 cycles after the link returned at every adapter, and the gaps (94 cells lost inside the plane, 31 never sent), framing errors and plane counters were exact. Not run in Verilator. |
 | `sys_ci:forged` | Short form of `sys:forged`; receive overruns with no fault injected, as above. |
 | `sys_ci:grant_beyond` | Short form of `sys:grant_beyond`, expected to stop the flow as above. |
 | `sys_ci:flush_grant` | In a run with these settings (event-driven simulator, seed 29) the grant held in its plane (count 72) was released five cycles after the flush write began and was acknowledged by a report 143 cycles after the flush; the run was then ended by the machine running out of memory, so its final counters were not read. |
@@ -157,7 +157,7 @@ A run that is listed but passes is reported as a pass.
 | `sys:latency` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:reset_one` | Full-length run of `make test-system`. Pair resync is not built, so traffic to and from the reset adapter does not resume. In the event-driven simulator (seed 9) the `ID` read and the host start presented in the first cycle after adapter 1's reset were answered and taken (the start once init ended, 2,049 cycles later), and then no packet was delivered for 20,000 cycles while 5,407 were expected; adapter 1 counted 206 bad reports and 36 grants past the cap. Not run in Verilator (see below). |
 | `sys:rand_init` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
-| `sys:host_errors` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
+| `sys:host_errors` | Full-length run of `make test-system`. In the event-driven simulator (seed 11) every host error counter was exact and 636 bad packets were carried and discarded, but one receive overrun at adapter 3 with no fault injected became a gap and lost one packet. Not run in Verilator (see below). |
 | `sys:xoff` | Full-length run of `make test-system`. In the event-driven simulator (seed 12) the planes raised xoff 42 times and no data cell started late, but 136 packets were refused at admission (tail drop, 28 to 37 per source, each counted exactly) against zero loss: with 40 % receive bubbles on planes 0 and 1 the VOQs filled to their limit. Not analysed further. Not run in Verilator (see below). |
 | `sys:pause` | Full-length run of `make test-system`. Not run on the current RTL: the fault runs of this landing were run one or two at a time on a shared machine, and this one was not reached. |
 | `sys:faults` | Full-length run of `make test-system`. In the event-driven simulator (seed 14) three receive overruns with no fault injected (two at adapter 0, one at adapter 3) became three gaps and lost five packets, against zero loss; every other counter was exact, and 1,597.6 of 1,600 Gb/s was delivered. The 1e-5 rate injected no corrupt cell in this run's 40,000 cycles. Not run in Verilator (see below). |
