@@ -209,7 +209,7 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in the segmenter alone, by 11.1 ns: its pool places three operations in series in one cycle. The RAM storage and the free list of this landing did not move that path, and the pipelined pool is not built. `doc/timing.rst` has the path. `make synth` of the whole block was not run again in this landing; its last attempt needed more than 15 GB and did not complete. |
 | resequencer loss inference | Evidence bits clear whenever next expected moves, so a gap whose later cells all arrived before next expected reached it, from a source whose window is then full, is skipped only by its gap timeout. An exploratory run with an 8-context, 12-cell source window saw this for 3 of 375 lost cells; `reseq:inference` (4 contexts, 16-cell window) needed no timeout. |
 | egress length bound | The egress scheduler charges a requested packet at the longest packet its queue has held since it was last empty, until the packet's length arrives. A queue that mixes short and long packets and never empties gets fewer packets in flight (110 bytes per cycle in the unit's `imix` run, against 120 with the earlier running estimate, which did not hold the pause bound). |
-| system testbench | Written from the specification and run against the RTL by `make test` (short set) and `make test-system`. The short set was run on the current RTL except for the round-robin pointer per link of the spray scheduler; the full-length runs were not. The top-level targets of throughput at 99 % of offered load, the 3 us delay target and recovery within 20 us are not met or not measured. The specification exposes no register for reservations or outstanding credit, so the flush test cannot check that they return to their idle values (design review R7), only that the flushed VOQ keeps being granted. |
+| system testbench | Written from the specification and run against the RTL by `make test` (short set) and `make test-system`. The short set was run on the current RTL except for the round-robin pointer per link of the spray scheduler; of the full-length runs only the fault runs listed above were, and only in the event-driven simulator. The top-level targets of throughput at 99 % of offered load, the 3 us delay target and recovery within 20 us are not met or not measured. The specification exposes no register for reservations or outstanding credit, so the flush test cannot check that they return to their idle values (design review R7), only that the flushed VOQ keeps being granted. |
 | system build time | The Verilator build of the four-adapter top generates 131 MB of C++ in 124 files. The largest models (the system top, the spray and VOQ manager testbenches) compile their C++ at `-O0` through `verilator.flags`, because at `-Os` the VOQ manager testbench alone took over 20 minutes to compile and the system top 13 minutes. |
 | coverage, formal, mutants | `make coverage`, `make formal` and `make mutants` run in CI. Coverage was measured on the merged RTL of this landing (`doc/coverage.rst`). The proof results in `doc/formal.rst` were taken before the round-robin pointer per link of the spray scheduler. Rows 19 to 35 of the mutation table were first run in this landing. |
 | layout | Not run. |
