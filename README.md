@@ -172,7 +172,7 @@ A run that is listed but passes is reported as a pass.
 | `sys:pack_edge_228` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:pack_edge_110` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:fault_pull` | New. In the event-driven simulator (seed 25) every loss counter matched the faults injected and the cells the pull lost (gaps skipped 4, 7, 11 and 8 at adapters 0 to 3, all 8 corrupted control cells counted, plane 5 counted down once with its link down at each adapter), but 400 Gb/s was not back within 20 us: delivery reached 99 % of the 1,600 Gb/s offered 14,328 cycles (24.9 us) after the pull. From about 15,000 cycles after the pull the sources refused 61 packets at admission, most of them to adapter 2, against zero loss, each counted. Delivery before the pull was 1,535 Gb/s (96 %), and that rate was back 4,056 cycles (7.1 us) after the pull. No data cell was corrupted at 1e-5 in this run. Not run in Verilator (see below). |
-| `sys:pull_jumbo` | New; the full-length run was not run. In the shortened run of `sys_ci:pull_jumbo` below the packet that spanned the plane was discarded and counted, as expected. |
+| `sys:pull_jumbo` | New; the full-length run was not run. In the short run (`sys_ci:pull_jumbo`) the packet that spanned the plane was discarded and counted. |
 | `sys:flap` | New; the full-length run was not run. See `sys_ci:flap` for the short run. |
 | `sys:forged` | New. A shortened run (event-driven simulator, seed 31, 6,000-cycle window), which then also carried the forged grant of `grant_beyond`, counted every forged message exactly (bad source 1, malformed 2 and 4, grant past the cap 1, bad report 1, stale grant and stale report at least 1) and every duplicate and misroute, but three receive overruns with no fault injected (adapters 0 and 3) became gaps and lost packets. The full-length run was not finished before this landing. |
 | `sys:grant_beyond` | New. A forged grant two counts ahead of those issued and within the cap stopped flow 2 to 3 class 1 for good (seen in the shortened run of `forged`, event-driven simulator, seed 31): adapter 3 counted 13 bad reports and 5 bad releases, and 10 packets stayed in the VOQ. See the weaknesses below. |
