@@ -79,7 +79,7 @@ Results by unit
 
 The figures below are from ``make synth-units``. Area is in square microns and
 includes the macros. Slack is the worst setup slack in ps. The rows of the link units,
-the reassembler, the egress scheduler, ``chb_voq_mgr``, ``chb_egress_credit``,
+the reassembler, the control-cell engine, the egress scheduler, ``chb_voq_mgr``, ``chb_egress_credit``,
 ``chb_plane_health``, ``chb_req_credit``, ``chb_spray`` and ``chb_reseq`` come from runs of
 those units alone with the same script, file list and settings, made after their last
 changes. The worst path of ``chb_spray`` is the departure strobe, which passes the
@@ -99,12 +99,12 @@ drop counter output, which the specification places in the classify cycle.
      - worst path from
      - to
    * - ``chb_ctrl_engine``
-     - 100,861
+     - 100,052
      - 0
-     - 15,307
-     - 2
-     - ``spray_mask_i[6]``
-     - ``u_tx.norm_q[23]/D``
+     - 15,302
+     - 1
+     - ``u_tx.urg_rd_q[3]/QN``
+     - ``u_tx.urg_count_q[4]/D``
    * - ``chb_egress_credit``
      - 101,727
      - 80
@@ -120,11 +120,11 @@ drop counter output, which the specification places in the classify cycle.
      - ``u_out.sop_valid_q[1]/QN``
      - ``u_arb.deficit_q[1639]/D``
    * - ``chb_link_rx``
-     - 18,964
+     - 25,104
      - 0
-     - 2,712
-     - 41
-     - ``rx_data_i[127]``
+     - 3,837
+     - 40
+     - ``rx_data_i[126]``
      - ``hcrc_bad_q/D``
    * - ``chb_link_tx``
      - 22,699
@@ -141,12 +141,12 @@ drop counter output, which the specification places in the classify cycle.
      - ``window_q[5]/QN``
      - ``hold_q[142]/D``
    * - ``chb_reasm``
-     - 345,808
+     - 350,462
      - 202
-     - 182,936
-     - 27
-     - ``rsq_i[10]``
-     - ``u_rebuild.s1_state_q[1]/D``
+     - 183,267
+     - 38
+     - ``cell_valid_i[4]``
+     - ``cell_ready_o[7]``
    * - ``chb_regs``
      - 25,234
      - 0
@@ -223,6 +223,10 @@ arrays of over 4,096 bits are kept in flops:
      - ``u_tx.link_cell_q``
      - 14,432
      - one control cell per link, all read at once
+   * - ``chb_link_rx``
+     - ``slot_pay_q``
+     - 5,664
+     - three cell payloads, written a beat at a time and read whole
    * - ``chb_reasm``
      - ``u_writer.p_q``
      - 8,145
@@ -240,8 +244,10 @@ arrays of over 4,096 bits are kept in flops:
      - 6,144
      - dequeue tokens per VOQ, all read at once
 
-None of them is read by index as a memory is. They are read in parallel or are
-pipeline stages, and belong in flops.
+None of them is read by index as a memory is. They are read in parallel, are
+pipeline stages or hold a few whole cells that leave in one cycle, and belong in flops.
+A RAM would need a column per beat to give a whole cell in one cycle, which holds the
+same bits.
 
 Segmenter storage
 -----------------
