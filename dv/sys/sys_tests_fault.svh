@@ -461,7 +461,8 @@
     sources(1'b1);
     repeat (env.warm + 2000) @(posedge clk);
     wait_counts(2, 3, 1);
-    g = env.last_grant[stream_key(2, 3, 1)] + 16'd2;
+    // Two counts ahead can already be covered by grants in flight, so go further.
+    g = env.last_grant[stream_key(2, 3, 1)] + 16'd12;
     msgs = {grant_msg(3, 1, g)};
     forge(1, 2, control_cell(2, 3, 1, 1, msgs), "grant beyond requests");
     env.count_floor[3]["report_bad"] = 1'b1;
