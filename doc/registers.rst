@@ -261,7 +261,7 @@ in one cycle leaves the bit set. ``irq_o`` is high while any enabled status bit 
    * - 2
      - any link error or drop
    * - 3
-     - control message errors (counters 32 to 37)
+     - control message errors and pair resync events (counters 32 to 37 and 39 to 42)
    * - 4
      - resequencer drops and skips
    * - 5

@@ -406,7 +406,9 @@ module chb_regs
     irq_set[IrqVoq] = (|voq_ev_i.tail_drop) || (|voq_ev_i.flush_cells) || (|seg_ev_i.flush_cut);
     // Grants below the low-buffer watermark are counted but raise no interrupt.
     irq_set[IrqCtrl] = |{ctrl_ev_i.msg_malformed, ctrl_ev_i.grant_stale, ctrl_ev_i.grant_over_cap,
-                         ctrl_ev_i.report_stale, ctrl_ev_i.report_bad, ctrl_ev_i.release_bad};
+                         ctrl_ev_i.report_stale, ctrl_ev_i.report_bad, ctrl_ev_i.release_bad,
+                         ctrl_ev_i.resync_served, ctrl_ev_i.resync_adopted,
+                         ctrl_ev_i.resync_ignored, ctrl_ev_i.silent_source};
     irq_set[IrqRsq] = |rsq_ev_i;
     irq_set[IrqReasm] = |reasm_ev_i;
     irq_set[IrqPlane] = |ph_ev_i;
