@@ -36,6 +36,11 @@ Plane model
   misroute for data cells, and drop and payload flip for control cells. A pulled plane
   loses every cell inside it and drops ``link_up_i``.
 
+A run can also aim two faults at one flow by sequence number: a drop of one chosen
+cell, and a duplicate of another whose copy waits an extra delay in a side queue before
+it joins the output queue. Each is taken once, by the first plane that carries that
+sequence.
+
 The plane model also checks every cell that enters it: both CRCs, the plane field,
 zero reserved bits, zero payloads of idle and keepalive cells, data and control header
 fields, message slots of control cells and the xoff bound.
@@ -130,6 +135,11 @@ Every figure is printed on one line starting with ``RESULT``.
   to first cell figure is taken from the host beat to the cell's first beat on a link.
   The time a grant took to reach the source after the start, seen in the control cells
   that the planes carry, is subtracted to give the figure with credit held.
+* Link slots are counted at every transmit link over the measurement window, one per
+  cell start, by cell type. The fractions of data, control, keepalive and idle cells
+  are printed per link, with the longest run of data and idle cells between two control
+  cells. Keepalive slots are left out of the share, as the link specification counts
+  them.
 * Recovery after a plane pull is the end of the first 2,048-cycle window, wholly after
   the pull, whose delivered rate reaches 99 % of the offered load.
 
@@ -195,6 +205,20 @@ Tests
    * - ``load90``
      - 90 % uniform load, 8 classes, Poisson IMIX, ports at 100 Gb/s; p99 excess at most
        3 us per class
+   * - ``a2a_skew_64`` .. ``a2a_skew_9216``
+     - as ``a2a_64`` .. ``a2a_9216``, with plane delays spread from 0 to 1,150 cycles
+       (``skew`` is the IMIX run of this set); zero loss and 99 %
+   * - ``share``
+     - all-to-all at 580 Gb/s per source, 8 classes, IMIX, ports at 150 Gb/s, so data
+       waits on every link; on every link control gets at least 1 slot in 16 (less one)
+       and at most 15 data or idle cells pass between two control cells, no control cell
+       takes a slot before it is owed while data waits, and no idle cell is sent unless
+       xoff was high within the last 32 cycles; admission drops allowed and counted
+   * - ``seq_wrap``
+     - one flow at 560 Gb/s of 9,216-byte packets past sequence 16,383; the cell with
+       sequence 16,383 is dropped, so the gap straddles the wrap, and a copy of sequence
+       16,370 arrives 2,000 cycles after the original; one gap skipped, one duplicate
+       counted, only the packets the drop touched lost
 
 The flush test cannot check that reservations and outstanding credit return to their
 idle values, because the specification exposes neither in a register. It checks

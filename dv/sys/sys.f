@@ -1,3 +1,4 @@
++incdir+dv/sys
 -f rtl/chb_pnr.f
 dv/sys/sys_pkg.sv
 dv/sys/sys_host_src.sv

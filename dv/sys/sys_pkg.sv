@@ -227,6 +227,8 @@ package sys_pkg;
     bit allow_adm_drop, allow_src_gap;
     bit track_cells;
     bit first_transfer = 1'b1;
+    int target_src, target_dst, target_cls;  // flow of the targeted faults
+    int drop_seq = -1, late_dup_seq = -1, late_dup_extra;
 
     // STATE
     int errors;

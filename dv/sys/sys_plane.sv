@@ -25,6 +25,7 @@ module sys_plane
   } entry_t;
 
   entry_t queue[SysAdapters][$];  // output queue per adapter
+  entry_t late_q[SysAdapters][$];  // late duplicates, joining the output queue when due
   cell_t local_q[SysAdapters][$];  // keepalive and fabric cells
   cell_t in_cell[SysAdapters];
   int in_beat[SysAdapters];
@@ -100,6 +101,28 @@ module sys_plane
       return;
     end
     if (h.ctype != CellData) return;
+
+    // targeted faults of one flow, each taken once across the planes
+    if (h.src == env.target_src && h.dest == env.target_dst && h.cls == env.target_cls) begin
+      if (h.seq == env.drop_seq) begin
+        env.drop_seq = -1;
+        env.tx_data_cell(a, Plane, frame, t_start, 1'b1);
+        env.injected("targeted_drop");
+        return;
+      end
+      if (h.seq == env.late_dup_seq) begin
+        entry_t late;
+        env.late_dup_seq = -1;
+        late.frame = frame;
+        late.ready = env.now + env.plane_delay[Plane] + env.late_dup_extra;
+        late.data = 1'b1;
+        late.cls = h.cls;
+        late_q[d].push_back(late);
+        env.cell_dup[d]++;
+        env.injected("late_duplicate");
+      end
+    end
+
     lost = r < env.hdr_ppb + env.pay_ppb + env.drop_ppb;
     if (r >= env.hdr_ppb + env.pay_ppb + env.drop_ppb + env.dup_ppb &&
         r < env.hdr_ppb + env.pay_ppb + env.drop_ppb + env.dup_ppb + env.mis_ppb)
@@ -193,6 +216,12 @@ module sys_plane
       if (local_q[d].size() < 4) local_q[d].push_back(local_cell(CellFabric, d));
       fabric_next[d] = env.now + env.fabric_interval;
     end
+    while (late_q[d].size() > 0 && late_q[d][0].ready <= env.now) begin
+      entry_t late;
+      late = late_q[d].pop_front();
+      late.ready = env.now;
+      queue[d].push_back(late);
+    end
     mature(d);
     if (out_beat[d] >= CellBeats) begin
       if (local_q[d].size() > 0) begin
@@ -246,6 +275,7 @@ module sys_plane
   function automatic void pull();
     for (int d = 0; d < SysAdapters; d++) begin
       queue[d].delete();
+      late_q[d].delete();
       local_q[d].delete();
       out_beat[d] = CellBeats;
       in_beat[d] = 0;

@@ -583,6 +583,7 @@ module tb_sys;
   endtask
 
   task automatic setup_test(ref string size);
+    bit known;
     set_all_to_all(400.0, 4, 1);
     case (env.test)
       "a2a": ;
@@ -720,7 +721,10 @@ module tb_sys;
         env.allow_adm_drop = 1'b1;
         size = "imix";
       end
-      default: env.fail({"unknown test ", env.test});
+      default: begin
+        perf_setup(size, known);
+        if (!known) env.fail({"unknown test ", env.test});
+      end
     endcase
   endtask
 
@@ -745,7 +749,10 @@ module tb_sys;
     if ($value$plusargs("bubble=%d", v)) foreach (env.bubble_permille[p]) env.bubble_permille[p] = v;
     if ($value$plusargs("tx_stall=%d", v)) env.tx_stall_permille = v;
     if ($value$plusargs("first_transfer=%d", v)) env.first_transfer = v != 0;
+    perf_plusargs();
   endtask
+
+  `include "sys_tests_perf.svh"
 
   // MAIN
   initial begin
@@ -802,6 +809,7 @@ module tb_sys;
         env.test == "ctrl_loss" || env.test == "skew" || env.test == "single")
       env.check_throughput(0.99);
     env.report_losses();
+    perf_checks();
     if (env.test == "pack_edge" && env.edge_ends == 0)
       env.fail("no packet ended on the last payload byte of a cell");
     if (env.test == "overload" && env.got_cnt[0]["ingress_drop"] + env.got_cnt[1]["ingress_drop"] +
