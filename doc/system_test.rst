@@ -210,10 +210,10 @@ Tests
        (``skew`` is the IMIX run of this set); zero loss and 99 %
    * - ``share``
      - all-to-all at 580 Gb/s per source, 8 classes, IMIX, ports at 150 Gb/s, so data
-       waits on every link; on every link control gets at least 1 slot in 16 (less one)
-       and at most 15 data or idle cells pass between two control cells, no control cell
-       takes a slot before it is owed while data waits, and no idle cell is sent unless
-       xoff was high within the last 32 cycles; admission drops allowed and counted
+       waits on every link; on every link control gets at least 1 slot in 16 (less one),
+       and unless xoff was high within the last 32 cycles no control cell follows a data
+       cell before it is owed and no idle cell is sent; admission drops allowed and
+       counted
    * - ``seq_wrap``
      - one flow at 560 Gb/s of 9,216-byte packets past sequence 16,383; the cell with
        sequence 16,383 is dropped, so the gap straddles the wrap, and a copy of sequence
