@@ -139,7 +139,9 @@ Every figure is printed on one line starting with ``RESULT``.
   cell start, by cell type. The fractions of data, control, keepalive and idle cells
   are printed per link, with the longest run of data and idle cells between two control
   cells. Keepalive slots are left out of the share, as the link specification counts
-  them.
+  them. Idle cells sent while no xoff was high, and control cells that follow a data
+  cell before they are owed, are printed too. They are not checked, because the ports
+  do not show whether a credited data cell was waiting at that link.
 * Recovery after a plane pull is the end of the first 2,048-cycle window, wholly after
   the pull, whose delivered rate reaches 99 % of the offered load.
 
@@ -209,11 +211,10 @@ Tests
      - as ``a2a_64`` .. ``a2a_9216``, with plane delays spread from 0 to 1,150 cycles
        (``skew`` is the IMIX run of this set); zero loss and 99 %
    * - ``share``
-     - all-to-all at 580 Gb/s per source, 8 classes, IMIX, ports at 150 Gb/s, so data
-       waits on every link; on every link control gets at least 1 slot in 16 (less one),
-       and unless xoff was high within the last 32 cycles no control cell follows a data
-       cell before it is owed and no idle cell is sent; admission drops allowed and
-       counted
+     - all-to-all at 580 Gb/s per source, 16 ports at 150 Gb/s, 8 classes, IMIX, so
+       control is offered above its share; on every link control gets at least 1 slot
+       in 16 (less one) and at most 15 data or idle cells pass between two control
+       cells; admission drops allowed and counted
    * - ``seq_wrap``
      - one flow at 560 Gb/s of 9,216-byte packets past sequence 16,383; the cell with
        sequence 16,383 is dropped, so the gap straddles the wrap, and a copy of sequence

@@ -49,8 +49,10 @@
     end
   end
 
-  // Prints the share of every link and, when data waits on every link, checks that
-  // control gets its slot and data every other one.
+  // Prints the share of every link. Where control is offered above its share, every
+  // link must give it at least one slot in CtrlShare and never a longer data run.
+  // Whether a credited data cell waited at a link is not seen at the ports, so idle
+  // slots and early control cells are printed and not checked.
   function automatic void report_slots(bit saturated);
     for (int a = 0; a < SysAdapters; a++) begin
       for (int p = 0; p < NumPlanes; p++) begin
@@ -73,12 +75,9 @@
         if (slots[a][p][CellControl] < owed)
           env.fail($sformatf("adapter %0d link %0d sent %0d control cells in %0d slots, fewer than its share of %0d",
                              a, p, slots[a][p][CellControl], counted, owed));
-        if (early_ctrl[a][p] > 0)
-          env.fail($sformatf("adapter %0d link %0d sent %0d control cells before they were owed while data waited",
-                             a, p, early_ctrl[a][p]));
-        if (idle_free[a][p] > 0)
-          env.fail($sformatf("adapter %0d link %0d sent %0d idle cells while data waited and no xoff was high",
-                             a, p, idle_free[a][p]));
+        if (longest_run[a][p] > CtrlShare - 1)
+          env.fail($sformatf("adapter %0d link %0d sent %0d data or idle cells between two control cells",
+                             a, p, longest_run[a][p]));
       end
     end
   endfunction
