@@ -216,7 +216,7 @@ Tests
        in 16 (less one) and at most 15 data or idle cells pass between two control
        cells; admission drops allowed and counted
    * - ``seq_wrap``
-     - one flow at 560 Gb/s of 9,216-byte packets past sequence 16,383; the cell with
+     - one flow at 450 Gb/s of 9,216-byte packets past sequence 16,383; the cell with
        sequence 16,383 is dropped, so the gap straddles the wrap, and a copy of sequence
        16,370 arrives 2,000 cycles after the original; one gap skipped, one duplicate
        counted, only the packets the drop touched lost

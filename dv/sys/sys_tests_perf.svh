@@ -98,8 +98,8 @@
         env.src_dests[0] = {1};
         env.src_ports[0] = {0};
         env.src_classes[0] = {0};
-        env.src_gbps[0] = 560.0;
-        env.port_gbps[0] = 560.0;
+        env.src_gbps[0] = 450.0;
+        env.port_gbps[0] = 450.0;
         env.ready_permille = 1000;
         env.target_src = 0;
         env.target_dst = 1;
@@ -107,7 +107,7 @@
         env.drop_seq = WrapSeq;
         env.late_dup_seq = LateDupSeq;
         env.late_dup_extra = LateDupExtra;
-        env.measure = 40000;
+        env.measure = 45000;
         size = "9216";
       end
       default: known = 1'b0;
