@@ -138,7 +138,7 @@ A run that is listed but passes is reported as a pass.
 | `sys_ci:pause` | In the event-driven simulator the paused destination (adapter 2) counted four receive overruns with no fault injected, which became two gaps and lost the packets they touched. |
 | `sys_ci:reset_one` | Pair resync is not built, so traffic to and from the reset adapter does not resume. |
 | `sys_ci:rand_init` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
-| `sys_ci:flush` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
+| `sys_ci:flush` | Passes in the event-driven simulator on the current RTL (37 cells removed, 1 packet cut). Not run in Verilator on the current RTL, because its runs did not finish on the shared machine. |
 | `sys_ci:overload` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
 | `sys_ci:pack_edge_228` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
 | `sys_ci:pack_edge_110` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
@@ -168,6 +168,14 @@ A run that is listed but passes is reported as a pass.
 | `sys:pack_edge_110` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:share` | Full-length run of `make test-system`. In the event-driven simulator every adapter counted 30 to 50 receive overruns with no fault injected, which became 26 to 41 skipped gaps and lost the packets they touched. The control share checks passed (control 12.8 to 14.2 % of slots on every link, longest data run 15). Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys_ci:share` | In the event-driven simulator every adapter counted 6 to 14 receive overruns with no fault injected, which became 3 to 11 skipped gaps and lost the packets they touched; the packets behind the last lost cells of some flows were never delivered. The control share checks passed. Not run in Verilator. |
+| `sys:a2a_skew_64` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
+| `sys:a2a_skew_65` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
+| `sys:a2a_skew_237` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
+| `sys:a2a_skew_1500` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
+| `sys:a2a_skew_9216` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
+| `sys:seq_wrap` | Full-length run of `make test-system`. In the event-driven simulator the source's 9,216-byte packets at 450 Gb/s to one port rated 450 Gb/s were refused at admission now and then (for example at cycles 8,838 and 11,670), although no loss is allowed. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
+| `sys_ci:a2a_skew_237` | New run; not run yet on the shared machine. |
+| `sys_ci:load90` | New run; not run yet on the shared machine. |
 | `formal:credit-bmc` | Before the credit unit was split, credit went negative (proof case F1 in `doc/formal.rst`: a report read between a dequeue's VOQ update and its departure gave back the credit the departure still needed). With `DepLag` 2 and dequeue tokens the bounded proof is undecided at step 20 after 900 s, so the property is not established. |
 | `formal:credit-cover` | The cover task took 1,208 s alone on a shared machine, over the 600 s limit. |
 | `formal:reseq-cover` | The cover task of the hashed resequencer's harness did not reach all its covers within the 600 s limit on a shared machine (depth 16), so the events the proof speaks of are not shown reachable at that depth. |
@@ -192,12 +200,12 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | loss of a flow's last cells | The resequencer takes a report's next send sequence on its own input and starts the gap timer from it (design review P2), but nothing drives that input at the top level yet, so a flow's lost last cells are skipped only when a later cell arrives. |
 | resequencer lookup lane | One cascade runs at a time. A context whose next expected cell is stored waits while another context cascades, up to 4,096 cycles behind a skip across the whole window, and under heavy reordering the lane, not the table, limits the sustained arrival rate. Found by reasoning and a directed run in the proof build, not by a committed test. |
 | resequencer flush | The flush input (the skip cascade of pair resync, design review R9) is built and tied off at the top level, because pair resync is not built. |
-| receive overrun | In the short system set a link receiver now and then counts a receive overrun with no fault injected (`sys_ci:a2a_64`, `host_errors`, `xoff`, `pause`): the two-cell receive buffer fills because the reassembler's cell writer does not take its cells in time, and the lost cell becomes a gap. Not analysed further. |
+| receive overrun | In the short system set a link receiver now and then counts a receive overrun with no fault injected (`sys_ci:a2a_64`, `host_errors`, `xoff`, `pause`): the two-cell receive buffer fills because the reassembler's cell writer does not take its cells in time, and the lost cell becomes a gap. At full load (`sys:share`) every adapter counts 30 to 50 of them in 15,000 cycles. Not analysed further. |
 | low-buffer watermark | Not built (design review R2 and P4). |
 | timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in the segmenter alone, by 11.1 ns: its pool places three operations in series in one cycle. The RAM storage and the free list of this landing did not move that path, and the pipelined pool is not built. `doc/timing.rst` has the path. `make synth` of the whole block was not run again in this landing; its last attempt needed more than 15 GB and did not complete. |
 | resequencer loss inference | Evidence bits clear whenever next expected moves, so a gap whose later cells all arrived before next expected reached it, from a source whose window is then full, is skipped only by its gap timeout. An exploratory run with an 8-context, 12-cell source window saw this for 3 of 375 lost cells; `reseq:inference` (4 contexts, 16-cell window) needed no timeout. |
 | egress length bound | The egress scheduler charges a requested packet at the longest packet its queue has held since it was last empty, until the packet's length arrives. A queue that mixes short and long packets and never empties gets fewer packets in flight (110 bytes per cycle in the unit's `imix` run, against 120 with the earlier running estimate, which did not hold the pause bound). |
-| system testbench | Written from the specification and run against the RTL by `make test` (short set) and `make test-system`. The short set was run on the current RTL except for the round-robin pointer per link of the spray scheduler; the full-length runs were not. The top-level targets of throughput at 99 % of offered load, the 3 us delay target and recovery within 20 us are not met or not measured. The specification exposes no register for reservations or outstanding credit, so the flush test cannot check that they return to their idle values (design review R7), only that the flushed VOQ keeps being granted. |
+| system testbench | Written from the specification and run against the RTL by `make test` (short set) and `make test-system`. The short set was run on the current RTL except for the round-robin pointer per link of the spray scheduler; of the full-length runs, only some finished, in the event-driven simulator alone (see known issues); the Verilator model of the four-adapter top ran too slowly on the shared machine. The top-level targets of throughput at 99 % of offered load, the 3 us delay target and recovery within 20 us are not met or not measured. The specification exposes no register for reservations or outstanding credit, so the flush test cannot check that they return to their idle values (design review R7), only that the flushed VOQ keeps being granted. |
 | system build time | The Verilator build of the four-adapter top generates 131 MB of C++ in 124 files. The largest models (the system top, the spray and VOQ manager testbenches) compile their C++ at `-O0` through `verilator.flags`, because at `-Os` the VOQ manager testbench alone took over 20 minutes to compile and the system top 13 minutes. |
 | coverage, formal, mutants | `make coverage`, `make formal` and `make mutants` run in CI. Coverage was measured on the merged RTL of this landing (`doc/coverage.rst`). The proof results in `doc/formal.rst` were taken before the round-robin pointer per link of the spray scheduler. Rows 19 to 35 of the mutation table were first run in this landing. |
 | layout | Not run. |
