@@ -201,6 +201,7 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | resequencer lookup lane | One cascade runs at a time. A context whose next expected cell is stored waits while another context cascades, up to 4,096 cycles behind a skip across the whole window, and under heavy reordering the lane, not the table, limits the sustained arrival rate. Found by reasoning and a directed run in the proof build, not by a committed test. |
 | resequencer flush | The flush input (the skip cascade of pair resync, design review R9) is built and tied off at the top level, because pair resync is not built. |
 | receive overrun | In the short system set a link receiver now and then counts a receive overrun with no fault injected (`sys_ci:a2a_64`, `host_errors`, `xoff`, `pause`): the two-cell receive buffer fills because the reassembler's cell writer does not take its cells in time, and the lost cell becomes a gap. At full load (`sys:share`) every adapter counts 30 to 50 of them in 15,000 cycles. Not analysed further. |
+| link slot share | The system testbench checks the control share only in `share`, where control is offered well above 1 slot in 16, by its count per link and the longest data run between control cells. That data takes every slot control leaves unused is not checked at the system level: the ports do not show whether a credited data cell waited at a link, and in `share` 14 to 15 % of slots stay idle while sources are refused at admission, so credit, not the link, limits the data. Idle and early control slots are printed per link. |
 | low-buffer watermark | Not built (design review R2 and P4). |
 | timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in the segmenter alone, by 11.1 ns: its pool places three operations in series in one cycle. The RAM storage and the free list of this landing did not move that path, and the pipelined pool is not built. `doc/timing.rst` has the path. `make synth` of the whole block was not run again in this landing; its last attempt needed more than 15 GB and did not complete. |
 | resequencer loss inference | Evidence bits clear whenever next expected moves, so a gap whose later cells all arrived before next expected reached it, from a source whose window is then full, is skipped only by its gap timeout. An exploratory run with an 8-context, 12-cell source window saw this for 3 of 375 lost cells; `reseq:inference` (4 contexts, 16-cell window) needed no timeout. |
