@@ -82,6 +82,15 @@
     end
   endfunction
 
+  function automatic longint entered_outstanding();
+    longint n;
+    n = 0;
+    foreach (env.deliver_q[f])
+      foreach (env.deliver_q[f].q[i])
+        if (!env.deliver_q[f].q[i].lost && !env.deliver_q[f].q[i].tolerant && env.deliver_q[f].q[i].seen) n++;
+    return n;
+  endfunction
+
   // PERFORMANCE TESTS
   task automatic perf_setup(ref string size, output bit known);
     known = 1'b1;

@@ -425,6 +425,9 @@ module tb_sys;
         last_pkts = env.del_pkts;
         quiet_since = env.now;
       end else if (env.now - quiet_since > HangCycles) begin
+        // Where refusals are allowed, packets that never entered the fabric are refused or
+        // held, and the exact admission drop count tells the two apart.
+        if (env.allow_adm_drop && entered_outstanding() == 0) break;
         env.fail($sformatf("no packet delivered for %0d cycles while %0d are expected", HangCycles,
                            env.outstanding(1'b0)));
         hung = 1'b1;
