@@ -139,9 +139,9 @@ A run that is listed but passes is reported as a pass.
 | `sys_ci:reset_one` | Pair resync is not built, so traffic to and from the reset adapter does not resume. |
 | `sys_ci:rand_init` | Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
 | `sys_ci:flush` | Passes in the event-driven simulator on the current RTL (37 cells removed, 1 packet cut). Not run in Verilator on the current RTL, because its runs did not finish on the shared machine. |
-| `sys_ci:overload` | In the event-driven simulator every refusal was counted exactly (268), and the run failed only because the drain waited for the last refused packets of their flows, which the testbench now leaves to the admission drop count; not rerun since that change. Not run in Verilator on the current RTL. |
+| `sys_ci:overload` | Passes in the event-driven simulator on the current RTL, with every refusal counted exactly (268), since the drain no longer waits for refused packets. Not run in Verilator on the current RTL, because its runs did not finish on the shared machine. |
 | `sys_ci:pack_edge_228` | Passes in the event-driven simulator on the current RTL (5,148 packets ending on the last payload byte of a cell). Not run in Verilator on the current RTL, because its runs did not finish on the shared machine. |
-| `sys_ci:pack_edge_110` | Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
+| `sys_ci:pack_edge_110` | Passes in the event-driven simulator on the current RTL (5,333 packets ending on the last payload byte of a cell). Not run in Verilator on the current RTL, because its runs did not finish on the shared machine. |
 | `sys:a2a_64` | Full-length run of `make test-system`. In the event-driven simulator packets of 2->1 were lost (not delivered, overtaken by later packets of their flow) from cycle 11,125, with no fault injected; the run was then ended by the machine's memory limit before the counters were read. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys:a2a_65` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
 | `sys:a2a_237` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
@@ -171,7 +171,7 @@ A run that is listed but passes is reported as a pass.
 | `sys:a2a_skew_64` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
 | `sys:a2a_skew_65` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
 | `sys:a2a_skew_237` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
-| `sys:a2a_skew_1500` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
+| `sys:a2a_skew_1500` | Full-length run of `make test-system`. In the event-driven simulator, with plane delays spread from 0 to 1,150 cycles, packets were refused at admission from cycle 12,950 (about 6,600 cycles into the traffic) until the run stopped at 1,000 errors, although no loss is allowed at 400 Gb/s. The cause is not analysed; the 1K-cell ingress buffer of the pnr build may be short of the credit round trip at this skew. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys:a2a_skew_9216` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
 | `sys:seq_wrap` | Full-length run of `make test-system`. In the event-driven simulator the source's 9,216-byte packets at 450 Gb/s to one port rated 450 Gb/s were refused at admission now and then (for example at cycles 8,838 and 11,670), although no loss is allowed. It was stopped at cycle 26,726, before the flow reached the wrap (near cycle 46,000), so the wrap gap and the late duplicate were not exercised. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys_ci:a2a_skew_237` | New run; not run yet on the shared machine. |
