@@ -33,7 +33,8 @@ yet.
      - Below a watermark of one maximum packet plus one grant, grant only to the
        context of the oldest open packet, up to its remaining bytes plus one cell
        payload (see P4).
-     - not run yet (jumbo incast in the pnr build)
+     - ``ecs_water:directed`` in the unit; the top-level jumbo incast in the pnr build is
+       not run yet
    * - R3
      - Credit charged on cell payload bytes lets 64-byte packets spend 72 bytes of
        each grant, so pacing delivers 91 % of the rate.
@@ -89,14 +90,17 @@ yet.
      - Contexts move to a new next expected only through the skip cascade and start
        unsynchronized after reset.
      - resequencer pipeline model; ``reseq:flush`` drives the resequencer's flush
-       through the skip cascade; resync test not run yet
+       through the skip cascade; ``resync:basic`` and ``resync:lossy`` move contexts
+       only by flushes; ``sys_ci:reset_one`` (fails, see the known issues)
    * - R10
      - Resync zeroes cumulative grant counts, so a grant sent before the resync later
        gives credit that no reservation covers.
      - high
      - Counters are never zeroed and each side adopts the other's counts from the
        resync answer.
-     - credit message model; adapter reset test not run yet
+     - credit message model; ``resync:basic``, ``resync:lossy`` and ``resync:c1`` to
+       ``c3`` check the adopted counts; ``sys_ci:reset_one`` (fails, see the known
+       issues)
    * - R11
      - The spray decision loop with credit and pointer updates does not close in the
        2-cycle slot, so a flow either misses timing or reaches only about 60 Gb/s.
@@ -136,8 +140,9 @@ yet.
      - The next send sequence in refresh reports starts the gap timeout. A source
        whose reports stop for a set time has its open packets discarded and its
        reservations released.
-     - ``reseq:report`` in the unit; the report path to the resequencer and the source
-       timeout are not built yet
+     - ``reseq:report`` and ``reseq:report_burst`` in the unit, ``ctrl:*`` check that
+       every kept report is passed on, ``resync:silent`` for the silent source; the
+       top-level test of a flow whose last cells are dropped is not run yet
    * - P3
      - A unicast packet starts in the beat that ends a multicast packet and is mixed
        into the replayed copies' VOQ stream, or overtakes them.
@@ -152,7 +157,8 @@ yet.
      - high
      - Below the watermark grant the remaining bytes plus one cell payload, rounded up
        to whole grants, and raise the watermark to cover that amount.
-     - not built yet
+     - ``ecs_water:directed`` (each focus granted exactly up to its end plus one cell
+       payload); not run at the top level
    * - P5
      - The source's own link to one plane fails. The destination keeps that plane in
        its receive-live mask, so every gap waits for the timeout one after another,

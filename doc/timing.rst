@@ -79,13 +79,19 @@ Results by unit
 
 The figures below are from ``make synth-units``. Area is in square microns and
 includes the macros. Slack is the worst setup slack in ps. The rows of the link units,
-the reassembler, the egress scheduler, ``chb_voq_mgr``, ``chb_egress_credit``,
-``chb_plane_health``, ``chb_req_credit``, ``chb_spray`` and ``chb_reseq`` come from runs of
-those units alone with the same script, file list and settings, made after their last
-changes. The worst path of ``chb_spray`` is the departure strobe, which passes the
+the reassembler, the control-cell engine, the egress scheduler, ``chb_voq_mgr``, ``chb_egress_credit``,
+``chb_plane_health``, ``chb_req_credit``, ``chb_spray``, ``chb_reseq``, ``chb_ctrl_resync``
+and ``chb_regs`` come from runs of those units alone with the same script, file list and
+settings, made after their last changes on the branch that changed them. The reassembler,
+the control-cell engine, ``chb_egress_credit`` and ``chb_regs`` were each changed on two
+branches, and their rows were taken on one of them before the merge (the reassembler
+without its open-packet notices, which alone gave 351,402 cells and 32 ps; the
+control-cell engine without its faster receive intake; ``chb_egress_credit`` without the
+resync lane, which alone gave 106,229 cells and 1 ps), so only ``make synth`` below times
+the merged RTL. The worst path of ``chb_spray`` is the departure strobe, which passes the
 dequeue answer straight through and so spends both port budgets. The worst path of
-``chb_reseq`` runs from the lookup compare through the arrival classification to the
-drop counter output, which the specification places in the classify cycle.
+``chb_reseq`` runs from the cycle count through the compare of the oldest gap timer and
+the choice of the next operation to the count of the start queue.
 
 .. list-table::
    :header-rows: 1
@@ -99,19 +105,26 @@ drop counter output, which the specification places in the classify cycle.
      - worst path from
      - to
    * - ``chb_ctrl_engine``
-     - 100,861
+     - 110,306
      - 0
-     - 15,307
-     - 2
-     - ``spray_mask_i[6]``
-     - ``u_tx.norm_q[23]/D``
+     - 16,708
+     - 6
+     - ``u_tx.urg_rd_q[0]/QN``
+     - ``u_tx.gnt_done_q/D``
+   * - ``chb_ctrl_resync``
+     - 66,442
+     - 0
+     - 9,845
+     - 23
+     - ``rd_dest_i[1]``
+     - ``msg_o[107]/D``
    * - ``chb_egress_credit``
-     - 101,727
-     - 80
-     - 37,815
-     - 48
-     - ``u_release.settle_cand_q[0]/QN``
-     - ``u_release.d1_rel_valid/D``
+     - 120,860
+     - 112
+     - 49,722
+     - 55
+     - ``u_focus.upd_ctx_q[3]/QN``
+     - ``u_focus.u_age.ram_count_q[11]/D``
    * - ``chb_egress_sched``
      - 146,028
      - 0
@@ -120,11 +133,11 @@ drop counter output, which the specification places in the classify cycle.
      - ``u_out.sop_valid_q[1]/QN``
      - ``u_arb.deficit_q[1639]/D``
    * - ``chb_link_rx``
-     - 18,964
+     - 25,104
      - 0
-     - 2,712
-     - 41
-     - ``rx_data_i[127]``
+     - 3,837
+     - 40
+     - ``rx_data_i[126]``
      - ``hcrc_bad_q/D``
    * - ``chb_link_tx``
      - 22,699
@@ -141,33 +154,33 @@ drop counter output, which the specification places in the classify cycle.
      - ``window_q[5]/QN``
      - ``hold_q[142]/D``
    * - ``chb_reasm``
-     - 345,808
+     - 350,462
      - 202
-     - 182,936
-     - 27
-     - ``rsq_i[10]``
-     - ``u_rebuild.s1_state_q[1]/D``
+     - 183,267
+     - 38
+     - ``cell_valid_i[4]``
+     - ``cell_ready_o[7]``
    * - ``chb_regs``
-     - 25,234
+     - 30,784
      - 0
-     - 3,832
-     - 6
-     - ``paddr_i[11]``
-     - ``counter_q[762]/D``
+     - 4,666
+     - 3
+     - ``paddr_i[6]``
+     - ``prdata_o[1]``
    * - ``chb_req_credit``
-     - 125,901
+     - 126,311
      - 112
-     - 48,822
-     - 65
-     - ``u_lane.o2_voq[2]/QN``
-     - ``u_lane.o2_seq[27]/D``
+     - 48,934
+     - 36
+     - ``u_lane.o2_valid/QN``
+     - ``u_lane.o2_seq[25]/D``
    * - ``chb_reseq``
-     - 34,583
+     - 35,473
      - 88
-     - 29,176
-     - 0
-     - ``u_table.l1_key_q[0]/QN``
-     - ``ev_o[4]``
+     - 29,254
+     - 11
+     - ``now_q[3]/QN``
+     - ``u_start_queue.ram_count_q[10]/D``
    * - ``chb_segmenter``
      - 370,134
      - 255
@@ -223,6 +236,10 @@ arrays of over 4,096 bits are kept in flops:
      - ``u_tx.link_cell_q``
      - 14,432
      - one control cell per link, all read at once
+   * - ``chb_link_rx``
+     - ``slot_pay_q``
+     - 5,664
+     - three cell payloads, written a beat at a time and read whole
    * - ``chb_reasm``
      - ``u_writer.p_q``
      - 8,145
@@ -240,8 +257,10 @@ arrays of over 4,096 bits are kept in flops:
      - 6,144
      - dequeue tokens per VOQ, all read at once
 
-None of them is read by index as a memory is. They are read in parallel or are
-pipeline stages, and belong in flops.
+None of them is read by index as a memory is. They are read in parallel, are
+pipeline stages or hold a few whole cells that leave in one cycle, and belong in flops.
+A RAM would need a column per beat to give a whole cell in one cycle, which holds the
+same bits.
 
 Segmenter storage
 -----------------

@@ -35,6 +35,8 @@ registers (APB4): configuration, counters and interrupts of every unit
   (4,096 groups), each removable at build time.
 - 4 MB ingress cell buffer with 2,048 linked-list VOQs, class reservations and tail drop.
 - End-to-end byte credit with idempotent reports and cumulative grants.
+- Pair resync after the reset of one adapter, with counts adopted from the peer, and
+  recovery from a source that falls silent.
 - Per-flow spraying over the live planes, strict class priority, dynamic threshold and
   round robin.
 - Per-source resequencing, 2 MB egress buffer, reassembly and an egress scheduler with
@@ -100,19 +102,20 @@ met or not measured, because those system runs fail (see known issues).
 | latest start after pause, behind jumbo packets | 37 cycles | 64 | same (`pause_jumbo`) |
 | control message latency of a hot pair, 255 destinations pending | 452 cycles worst | 600 (stated bound) | `make test TESTS=dv/unit/ctrl_engine` (`hot_pair`) |
 | start of a 1,500-byte packet in to first cell on a link, empty system, credit held | 23 to 39 cycles (8 packets) | 48 | `make test TESTS=dv/sys_ci` (`latency`, both simulators) |
-| last cell in on a link to end of packet out, same packets | 40 cycles | 64 plus the plane skew (0) | same |
+| last cell in on a link to end of packet out, same packets | 40 to 41 cycles (Verilator) | 64 plus the plane skew (0) | same |
+| all-to-all over four adapters, 64-byte packets, 400 Gb/s offered by each | 1,496 Gb/s of 1,600 delivered, no loss, no overrun (event-driven simulator) | 99 % of offered | `make test TESTS=dv/sys_ci` (`a2a_64`) |
 | one flow, 1,500-byte packets, 8 planes | 400.2 Gb/s delivered of 400 offered, no loss | 400 Gb/s | same (`single`) |
-| control cells on every link, all-to-all at 580 Gb/s per source, 8 classes, IMIX | 12.8 to 14.2 % of slots (data 69.5 to 70.7 %, idle 14.0 to 15.5 %), at most 15 data or idle cells between two control cells | at least 1 slot in 16 while control waits | `make test-system` (`share`, event-driven simulator) |
-| control cells on every link, all-to-all at 400 Gb/s, 1,500 bytes | 8.9 to 10.8 % of slots (data 71.3 to 71.8 %) | | `make test-system` (`a2a_1500`, event-driven simulator) |
+| control cells on every link, all-to-all at 580 Gb/s per source, 8 classes, IMIX | 12.8 to 14.2 % of slots (data 69.5 to 70.7 %, idle 14.0 to 15.5 %), at most 15 data or idle cells between two control cells | at least 1 slot in 16 while control waits | `make test-system` (`share`, event-driven simulator, RTL before the third receive slot) |
+| control cells on every link, all-to-all at 400 Gb/s, 1,500 bytes | 8.9 to 10.8 % of slots (data 71.3 to 71.8 %) | | `make test-system` (`a2a_1500`, event-driven simulator, RTL before the third receive slot) |
 | all-to-all at 400 Gb/s per source, 1,500 bytes, equal plane delays | 1,520.7 Gb/s delivered of 1,600 (95.0 %), 3 packets refused at admission | 99 %, zero loss | same |
-| three sources converging on one port at 120 Gb/s each, IMIX | 359.1 Gb/s delivered of 360, no loss; p99 delay above the ideal switch 1.38 us | 99 %, zero loss | `make test-system` (`converge`, event-driven simulator) |
-| start of a 1,500-byte packet in to first cell on a link, credit held, full-length run | 23 to 39 cycles (8 packets) | 48 | `make test-system` (`latency`, event-driven simulator) |
+| three sources converging on one port at 120 Gb/s each, IMIX | 359.1 Gb/s delivered of 360, no loss; p99 delay above the ideal switch 1.38 us | 99 %, zero loss | `make test-system` (`converge`, event-driven simulator, RTL before the third receive slot) |
+| start of a 1,500-byte packet in to first cell on a link, credit held, full-length run | 23 to 39 cycles (8 packets) | 48 | `make test-system` (`latency`, event-driven simulator, RTL before the third receive slot) |
 | last cell in on a link to end of packet out, same packets | 40 cycles | 64 plus the plane skew (0) | same |
-| one flow, 1,500-byte packets, full-length run | 400.1 Gb/s delivered of 400, no loss | 400 Gb/s | `make test-system` (`single`, event-driven simulator) |
+| one flow, 1,500-byte packets, full-length run | 400.1 Gb/s delivered of 400, no loss | 400 Gb/s | `make test-system` (`single`, event-driven simulator, RTL before the third receive slot) |
 | RTL line coverage, Verilator runs of `make test` | 98.8 % | 90 % | `make coverage` |
 | RTL branch coverage, same runs | 92.0 % | 90 % | same |
-| mutants killed | 22 of 30 | 30, at most 2 waived | `make mutants` |
-| credit message model | 1,079,720 states, no error | | `make model` |
+| mutants killed | 24 of 30, 1 shown equivalent, 2 waived | 30, at most 2 waived | `make mutants` (the last whole run, and `mutants.py run --ids` for rows 11, 18 and 20 after their change) |
+| credit message model | 1,054,184 states, no error | | `make model` |
 | resequencer pipeline model | 1,149,713 states, no error | | `make model` |
 | resequencer, in-order and swapped-pair arrivals and releases | 1.000 per cycle | 1 per cycle (burst) | `make test TESTS=dv/unit/reseq` (`tput`) |
 | resequencer cascade from the table, full build | 512 releases in 513 cycles | 1 per cycle | `make test TESTS=dv/unit/reseq_full` (`tput`) |
@@ -129,28 +132,28 @@ A run that is listed but passes is reported as a pass.
 | `segmenter:latency` | Start of a 1,500-byte packet in to its first cell out takes 14 cycles in the segmenter against the plan's 8-cycle share of the 48-cycle budget; most of it is the admission round trip, and the cell buffer's RAM read adds one. |
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. Reaching 2 needs about 2.7 granule reads a cycle and chunks that carry more than two granules a cycle to the egress scheduler; no design change has been tried yet. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
-| `reseq:wrap` | Did not finish within the 900 s run limit in either simulator on a shared machine (load average above 25). Run alone without the limit in Verilator, it passed 35,000 of its roughly 70,000 cycles with no model error before it was stopped, so the run is slow rather than known to fail; it needs a shorter stimulus or a longer limit. |
-| `sys_ci:a2a_64` | All-to-all at 64 bytes delivers about 96 % of the offered 1,600 Gb/s (1,529 to 1,534 Gb/s) over its short window, against the target of 99 %, with every packet byte-exact and in order. In the event-driven simulator adapter 2 also counted one receive overrun with no fault injected, which became a gap (`gap_skip` 1) and cost four packets. |
+| `sys_ci:a2a_64` | All-to-all at 64 bytes delivers 1,496 Gb/s of the offered 1,600 (93.5 %) over its short window, against the target of 99 %, with every packet byte-exact and in order and no overrun. At full load every link carries about one control cell in nine (one message a cell, against the plan's 1 in 32) and runs at 96 % busy. Control cells wait behind data for their owed slot, about 100 cycles on average, which lengthens the credit loop, and from about 4,000 cycles after the sources start the egress credit scheduler is held by its buffer check (66 granules reserved per 2 KB grant against the 2,048 granules of the pnr build, so at most 31 grants outstanding). With control given every slot it asks for (`ctrl_share` 1) the same run delivered 1,564 Gb/s (97.8 %), measured before the faster control-cell intake. |
 | `sys_ci:a2a_1500` | All-to-all at 1,500 bytes delivers 1,479 Gb/s of the 1,600 offered (92.5 %, target 99 %) over its short window, with no loss and exact counters. |
 | `sys_ci:a2a_imix` | All-to-all IMIX delivers about 96 % of the offered 1,600 Gb/s (1,529 to 1,534 Gb/s) over its short window, against the target of 99 %, with every packet byte-exact and in order. |
-| `sys_ci:host_errors` | Passes in the event-driven simulator. In Verilator, adapter 0 counted one receive overrun with no fault injected, which became a gap (`gap_skip` 1) and lost the two packets it touched. |
-| `sys_ci:xoff` | Passes in the event-driven simulator. In Verilator, adapter 0 counted one receive overrun with no fault injected. |
-| `sys_ci:pause` | In the event-driven simulator the paused destination (adapter 2) counted four receive overruns with no fault injected, which became two gaps and lost the packets they touched. |
-| `sys_ci:reset_one` | Pair resync is not built, so traffic to and from the reset adapter does not resume. |
+| `sys_ci:host_errors` | In Verilator, adapter 0 counted one receive overrun with no fault injected, which became a gap and lost two packets. The overrun is fixed (rebuild rate and a third receive slot, see `doc/link.rst`), and the run passes in the event-driven simulator on this RTL. The Verilator run has not been repeated, because the four-adapter Verilator build did not complete on the loaded machine. |
+| `sys_ci:xoff` | In Verilator, adapter 0 counted one receive overrun with no fault injected. The overrun is fixed as for `host_errors`, and the run passes in the event-driven simulator on this RTL. The Verilator run has not been repeated. |
+| `sys_ci:pause` | Links counted receive overruns with no fault injected (four at the paused destination in an earlier run, one at adapter 1 in the traced run), because control cells arriving on five links at once waited for the control-cell engine longer than one cell time. The overrun is fixed (third receive slot, faster control-cell intake), and the run passes in the event-driven simulator on this RTL. The Verilator run has not been repeated. |
+| `sys_ci:reset_one` | Traffic to and from the reset adapter resumes after pair resync, and no order error involves it after the reset, but both simulators count receive overruns with no fault injected (the receive overrun weakness below: adapters 0 and 3 in Verilator, 2 and 3 in the event-driven simulator on the last change), whose lost packets fail the order check, most of them before the reset. The run also fails the reset adapter's `pkts` counter (1,042 read against 1,962 or more expected in the event-driven simulator, 1,079 against 1,974 in Verilator before the plane rotation offset), which the testbench expects to include packets accepted before the reset cleared the counter. |
+| `sys_ci:single` | With pair resync built, the adapters' resync cells queued on one link at start and Verilator counted a receive overrun (control receive rate, below). After the plane rotation offset the run passes in the event-driven simulator; the Verilator run has not been repeated on that change. |
 | `sys_ci:rand_init` | Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
-| `sys_ci:flush` | Passes in the event-driven simulator on the current RTL (37 cells removed, 1 packet cut). Not run in Verilator on the current RTL, because its runs did not finish on the shared machine. |
-| `sys_ci:overload` | Passes in the event-driven simulator on the current RTL, with every refusal counted exactly (268), since the drain no longer waits for refused packets. Not run in Verilator on the current RTL, because its runs did not finish on the shared machine. |
-| `sys_ci:pack_edge_228` | Passes in the event-driven simulator on the current RTL (5,148 packets ending on the last payload byte of a cell). Not run in Verilator on the current RTL, because its runs did not finish on the shared machine. |
-| `sys_ci:pack_edge_110` | Passes in the event-driven simulator on the current RTL (5,333 packets ending on the last payload byte of a cell). Not run in Verilator on the current RTL, because its runs did not finish on the shared machine. |
-| `sys:a2a_64` | Full-length run of `make test-system`. In the event-driven simulator packets of 2->1 were lost (not delivered, overtaken by later packets of their flow) from cycle 11,125, with no fault injected; the run was then ended by the machine's memory limit before the counters were read. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
+| `sys_ci:flush` | These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Passes in the event-driven simulator (37 cells removed, 1 packet cut). Not run in Verilator on the current RTL, because its runs did not finish on the shared machine. |
+| `sys_ci:overload` | These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Passes in the event-driven simulator, with every refusal counted exactly (268), since the drain no longer waits for refused packets. Not run in Verilator on the current RTL, because its runs did not finish on the shared machine. |
+| `sys_ci:pack_edge_228` | These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Passes in the event-driven simulator (5,148 packets ending on the last payload byte of a cell). Not run in Verilator on the current RTL, because its runs did not finish on the shared machine. |
+| `sys_ci:pack_edge_110` | These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Passes in the event-driven simulator (5,333 packets ending on the last payload byte of a cell). Not run in Verilator on the current RTL, because its runs did not finish on the shared machine. |
+| `sys:a2a_64` | Full-length run of `make test-system`. In the event-driven simulator packets of 2->1 were lost (not delivered, overtaken by later packets of their flow) from cycle 11,125, with no fault injected; the run was then ended by the machine's memory limit before the counters were read. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys:a2a_65` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
 | `sys:a2a_237` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
-| `sys:a2a_1500` | Full-length run of `make test-system`. In the event-driven simulator it delivers 1,520.7 Gb/s of the 1,600 offered (95.0 %, target 99 %), and 3 packets were refused at admission (counted) although no loss is allowed at 400 Gb/s per source. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
+| `sys:a2a_1500` | Full-length run of `make test-system`. In the event-driven simulator it delivers 1,520.7 Gb/s of the 1,600 offered (95.0 %, target 99 %), and 3 packets were refused at admission (counted) although no loss is allowed at 400 Gb/s per source. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys:a2a_9216` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
 | `sys:a2a_imix` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
-| `sys:converge` | Full-length run of `make test-system`. Passes in the event-driven simulator (359.1 Gb/s delivered of 360, no loss). Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
-| `sys:latency` | Full-length run of `make test-system`. Passes in the event-driven simulator. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
-| `sys:reset_one` | Full-length run of `make test-system`. Pair resync is not built, so traffic to and from the reset adapter does not resume. |
+| `sys:converge` | Full-length run of `make test-system`. Passes in the event-driven simulator (359.1 Gb/s delivered of 360, no loss). These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
+| `sys:latency` | Full-length run of `make test-system`. Passes in the event-driven simulator. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
+| `sys:reset_one` | Full-length run of `make test-system`. Not run since pair resync was built; the short run fails as listed for `sys_ci:reset_one`. |
 | `sys:rand_init` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
 | `sys:host_errors` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:xoff` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
@@ -160,34 +163,27 @@ A run that is listed but passes is reported as a pass.
 | `sys:ctrl_loss` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:plane_pull` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:skew` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
-| `sys:load90` | Full-length run of `make test-system`. In the event-driven simulator packets were lost (not delivered, overtaken by later packets of their flow) from cycle 8,331 with no fault injected, 40 by cycle 13,311; the run was then ended by the machine's memory limit (4.3 GB) before the delay figures were printed. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
-| `sys:single` | Full-length run of `make test-system`. Passes in the event-driven simulator (400.1 Gb/s delivered of 400). Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
+| `sys:load90` | Full-length run of `make test-system`. In the event-driven simulator packets were lost (not delivered, overtaken by later packets of their flow) from cycle 8,331 with no fault injected, 40 by cycle 13,311; the run was then ended by the machine's memory limit (4.3 GB) before the delay figures were printed. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
+| `sys:single` | Full-length run of `make test-system`. Passes in the event-driven simulator (400.1 Gb/s delivered of 400). These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys:flush` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
 | `sys:overload` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
 | `sys:pack_edge_228` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
 | `sys:pack_edge_110` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
-| `sys:share` | Full-length run of `make test-system`. In the event-driven simulator every adapter counted 30 to 50 receive overruns with no fault injected, which became 26 to 41 skipped gaps and lost the packets they touched. The control share checks passed (control 12.8 to 14.2 % of slots on every link, longest data run 15). Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
-| `sys_ci:share` | In the event-driven simulator every adapter counted 6 to 14 receive overruns with no fault injected, which became 3 to 11 skipped gaps and lost the packets they touched; the packets behind the last lost cells of some flows were never delivered. The control share checks passed. Not run in Verilator. |
+| `sys:share` | Full-length run of `make test-system`. In the event-driven simulator every adapter counted 30 to 50 receive overruns with no fault injected, which became 26 to 41 skipped gaps and lost the packets they touched. The control share checks passed (control 12.8 to 14.2 % of slots on every link, longest data run 15). These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
+| `sys_ci:share` | These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. In the event-driven simulator every adapter counted 6 to 14 receive overruns with no fault injected, which became 3 to 11 skipped gaps and lost the packets they touched; the packets behind the last lost cells of some flows were never delivered. The control share checks passed. Not run in Verilator. |
 | `sys:a2a_skew_64` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
 | `sys:a2a_skew_65` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
 | `sys:a2a_skew_237` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
-| `sys:a2a_skew_1500` | Full-length run of `make test-system`. In the event-driven simulator, with plane delays spread from 0 to 1,150 cycles, packets were refused at admission from cycle 12,950 (about 6,600 cycles into the traffic) until the run stopped at 1,000 errors, although no loss is allowed at 400 Gb/s. The cause is not analysed; the 1K-cell ingress buffer of the pnr build may be short of the credit round trip at this skew. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
+| `sys:a2a_skew_1500` | Full-length run of `make test-system`. In the event-driven simulator, with plane delays spread from 0 to 1,150 cycles, packets were refused at admission from cycle 12,950 (about 6,600 cycles into the traffic) until the run stopped at 1,000 errors, although no loss is allowed at 400 Gb/s. The cause is not analysed; the 1K-cell ingress buffer of the pnr build may be short of the credit round trip at this skew. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys:a2a_skew_9216` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
-| `sys:seq_wrap` | Full-length run of `make test-system`. In the event-driven simulator the source's 9,216-byte packets at 450 Gb/s to one port rated 450 Gb/s were refused at admission now and then (for example at cycles 8,838 and 11,670), although no loss is allowed. It was stopped at cycle 26,726, before the flow reached the wrap (near cycle 46,000), so the wrap gap and the late duplicate were not exercised. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
+| `sys:seq_wrap` | Full-length run of `make test-system`. In the event-driven simulator the source's 9,216-byte packets at 450 Gb/s to one port rated 450 Gb/s were refused at admission now and then (for example at cycles 8,838 and 11,670), although no loss is allowed. It was stopped at cycle 26,726, before the flow reached the wrap (near cycle 46,000), so the wrap gap and the late duplicate were not exercised. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys_ci:a2a_skew_237` | New run; not run yet on the shared machine. |
 | `sys_ci:load90` | New run; not run yet on the shared machine. |
-| `formal:credit-bmc` | Before the credit unit was split, credit went negative (proof case F1 in `doc/formal.rst`: a report read between a dequeue's VOQ update and its departure gave back the credit the departure still needed). With `DepLag` 2 and dequeue tokens the bounded proof is undecided at step 20 after 900 s, so the property is not established. |
+| `formal:credit-bmc` | Undecided. The simulation twin's failure (case F3 in `doc/formal.rst`) was the harness's: it let the charges of queued cells change. The corrected harness, which takes departures from any scheduler that keeps the token rule, passes in simulation, but the bounded proof stops at step 16, the first step at which a departure reaches the check: abc bmc3, Yices and Bitwuzla did not finish that step (the longest run 13 minutes on that step), so the property is not established by proof. |
 | `formal:credit-cover` | The cover task took 1,208 s alone on a shared machine, over the 600 s limit. |
 | `formal:reseq-cover` | The cover task of the hashed resequencer's harness did not reach all its covers within the 600 s limit on a shared machine (depth 16), so the events the proof speaks of are not shown reachable at that depth. |
-| `formal:spray_progress-prove` | A credited head cell with a live plane can wait without bound (proof case F2): the round-robin pointer of a class is shared by all links, so wins on other links can put the flow last at every decision of its own plane. It failed again with dequeue tokens (a 74-cycle wait). The spray scheduler now keeps a round-robin pointer per link and class, and `spray:pinned_wait` shows the F2 pattern served within its bound, and the proof still fails on that change (in 125 s); its new counterexample has not been analysed, so it is not known whether the RTL or the 73-cycle bound of the harness is at fault. |
-| `props:spray_progress_s1` | The simulation twin of the progress proof sees the same wait as case F2 in the event-driven simulator, 106 cycles against the bound of 73, on the RTL before the round-robin pointer per link; not run since. |
-| `props:credit` | The simulation twin of the credit proof fires the request and credit unit's own assertion `a_credit_never_negative` (case F1 before the credit unit was split; with `DepLag` 2 and dequeue tokens it still fires early in the run of seed 7, cause not yet analysed). |
+| `formal:spray_progress-prove` | Undecided: abc pdr reached the 2,400 s limit without a proof or a counterexample. Its last counterexample (case F4 in `doc/formal.rst`) was the harness's fault, which counted cycles in which a higher class holding tokens won the flow's plane as waiting; the harness now counts such a class as competing. The simulation twin `props:spray_progress_s1` passes in both simulators. |
 | `coverage:cover` | 6 of 52 cover points not hit in the last run (`c_dep_takes_flush`, `c_full_cell`, `c_spare_sets_next`, `c_five_results`, `c_sw_two_waiting`, `c_enq_drop`), listed in `doc/coverage.rst`. Lines (98.8 %) and branches (92.0 %) meet the 90 % target. |
-| `mutant:11` | Row 11 (`chb_reasm_writer.sv`, the receive-buffer round-robin pointer set to grant - 1 instead of grant + 1) survives the reassembler tests: one busy link can then take every pick while the busy link above it starves, and no test keeps two receive buffers busy long enough to see it. It needs a reassembler test that does. |
-| `mutant:17` | Row 17 (`chb_egress_credit.sv`, a report's bad flag held set) survives `dv/unit/ctrl`; not analysed yet. |
-| `mutant:18` | Row 18 (`chb_ctrl_grant_sched.sv`, the candidate found flag cleared) survives `dv/unit/ctrl`; not analysed yet. |
-| `mutant:19` | Row 19 (`chb_voq_mgr.sv`, a pending-enqueue flag set instead of cleared) survives the VOQ manager tests; not analysed yet. |
-| `mutant:20` | Row 20 (`chb_voq_mgr.sv`, the default of the link write enable set instead of cleared) survives the VOQ manager tests; not analysed yet. |
 | `mutant:27` | Row 27 (`chb_seg_pool.sv`, an inverted condition on the active flag of an open cell) survives the segmenter tests; not analysed yet. |
 | `mutant:32` | Row 32 (`chb_seg_parse.sv`, a stop flag of the parse loop cleared instead of set) survives the segmenter tests; not analysed yet. |
 | `mutant:31` | Row 31 (`chb_seg_crc.sv`, the payload bound of the CRC chunk loosened by one bit) survives the segmenter tests. The extra bit lies past the payload, so the mutant may be equivalent; this has not been shown with an equivalence check. |
@@ -196,17 +192,19 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 
 | area | issue |
 |---|---|
-| pair resync | Not built. Contexts leave reset expecting sequence 0, so a system is reset as a whole, and the reset of one adapter is not recovered. The protocol model's counterexamples need a separate offer message type, a fresh flag and a 21-bit grant count in the resync answer, and a quiet time covering a fabric round trip. |
-| loss of a flow's last cells | The resequencer takes a report's next send sequence on its own input and starts the gap timer from it (design review P2), but nothing drives that input at the top level yet, so a flow's lost last cells are skipped only when a later cell arrives. |
+| pair resync | One serve or adoption runs at a time, class by class, so a reset adapter in a 256-adapter system needs about 255 times 8 operations of some tens of cycles each after the quiet time. A fresh context moves to the peer's next send sequence through skip cascades of up to a window each, up to 16,383 cycles per context, and holds the resequencer's lookup lane meanwhile. A serve moves the context only up to the last report and relies on the quiet time of at least twice the gap timeout for stored cells above it (the specification states the rule). Software-started resync is not built. Found by reasoning; `resync:*` runs exercise the handshake against a reference model of the units, not the units themselves. |
+| control receive rate | The control-cell engine takes one received cell at a time and delivers one message a cycle, so control cells that arrive on one link faster than that fill its receive buffer (three cells since the receive change, two when this was seen) and the next cell is an overrun. After a reset of the whole system the adapters resynced in step and picked the same plane, so three 14-message cells arrived on one link of adapter 0 16 cycles apart and `sys_ci:single` counted an overrun in both simulators. Each adapter's plane rotation is now offset by its number and a serve no longer owes reports; a debug run of `sys_ci:single` in the event-driven simulator then showed no overrun during the resync. The receive rate itself is unchanged, and the Verilator runs of the system set were not repeated after this change. |
+| silent source | A silent source is found from the reservations it holds (`src_busy_o`), not from open packets, so a source that dies with a packet open and no reservation left keeps that packet's granules until its pair resyncs. |
 | resequencer lookup lane | One cascade runs at a time. A context whose next expected cell is stored waits while another context cascades, up to 4,096 cycles behind a skip across the whole window, and under heavy reordering the lane, not the table, limits the sustained arrival rate. Found by reasoning and a directed run in the proof build, not by a committed test. |
-| resequencer flush | The flush input (the skip cascade of pair resync, design review R9) is built and tied off at the top level, because pair resync is not built. |
-| receive overrun | In the short system set a link receiver now and then counts a receive overrun with no fault injected (`sys_ci:a2a_64`, `host_errors`, `xoff`, `pause`): the two-cell receive buffer fills because the reassembler's cell writer does not take its cells in time, and the lost cell becomes a gap. At full load (`sys:share`) every adapter counts 30 to 50 of them in 15,000 cycles. Not analysed further. |
-| link slot share | The system testbench checks the control share only in `share`, where control is offered well above 1 slot in 16, by its count per link and the longest data run between control cells. That data takes every slot control leaves unused is not checked at the system level: the ports do not show whether a credited data cell waited at a link, and in `share` 14 to 15 % of slots stay idle while sources are refused at admission, so credit, not the link, limits the data. Idle and early control slots are printed per link. |
-| low-buffer watermark | Not built (design review R2 and P4). |
+| report path | Every report kept by the egress credit scheduler goes to the resequencer, at up to one a cycle, and takes the arrival lane ahead of timers, cascade starts, flushes and arrivals, so a run of reports delays them by its length. Reports kept during the resequencer's init walk are not passed on. The top-level case of a flow whose last cells are dropped and skipped by the gap timeout has not been run yet. |
+| reports from sources past the adapter count | The link receiver drops cells from a source at or above `adapter_count` (`bad_src`), and the control-cell engine drops messages from a sender at or above the built adapter count. A report from a source below the built count but at or above `adapter_count`, which reaches the egress credit scheduler only when `adapter_count` is lowered with cells in flight, is kept and passed to the resequencer, though that source is never granted. Found by reading, not tested. |
+| receive rate | The link receive buffers cannot hold the fabric back, so a cell is safe only while the reassembler and the control-cell engine keep up (rule in `doc/link.rst`). The reassembler keeps up by rate, not by a bound: a cell whose granules find few usable banks (free granules left in only one or two banks) is written over several cycles, and more than about ten control cells arriving within two cell times still overrun a link. Found by reasoning, not by a committed test. |
+| link slot share | The system testbench checks the control share only in `share`, where control is offered well above 1 slot in 16, by its count per link and the longest data run between control cells. That data takes every slot control leaves unused is not checked at the system level: the ports do not show whether a credited data cell waited at a link, and in `share` 14 to 15 % of slots stayed idle while sources were refused at admission, so credit, not the link, limited the data. Idle and early control slots are printed per link. |
+| low-buffer watermark | Built in the egress credit scheduler (design review R2 and P4) and tested there alone with directed cases (`ecs_water:directed`). The reassembler's notices of open packets, which name the focus, are not checked by the reassembler's testbench, and the jumbo incast of R2 has not been run at the top level. A context whose packet completes and that opens another while it waits in the age queue keeps its place, so the focus can be a later packet of an old context rather than the oldest open packet. |
 | timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in the segmenter alone, by 11.1 ns: its pool places three operations in series in one cycle. The RAM storage and the free list of this landing did not move that path, and the pipelined pool is not built. `doc/timing.rst` has the path. `make synth` of the whole block was not run again in this landing; its last attempt needed more than 15 GB and did not complete. |
 | resequencer loss inference | Evidence bits clear whenever next expected moves, so a gap whose later cells all arrived before next expected reached it, from a source whose window is then full, is skipped only by its gap timeout. An exploratory run with an 8-context, 12-cell source window saw this for 3 of 375 lost cells; `reseq:inference` (4 contexts, 16-cell window) needed no timeout. |
 | egress length bound | The egress scheduler charges a requested packet at the longest packet its queue has held since it was last empty, until the packet's length arrives. A queue that mixes short and long packets and never empties gets fewer packets in flight (110 bytes per cycle in the unit's `imix` run, against 120 with the earlier running estimate, which did not hold the pause bound). |
-| system testbench | Written from the specification and run against the RTL by `make test` (short set) and `make test-system`. The short set was run on the current RTL except for the round-robin pointer per link of the spray scheduler; of the full-length runs, only some finished, in the event-driven simulator alone (see known issues); the Verilator model of the four-adapter top ran too slowly on the shared machine. The top-level targets of throughput at 99 % of offered load, the 3 us delay target and recovery within 20 us are not met or not measured. The specification exposes no register for reservations or outstanding credit, so the flush test cannot check that they return to their idle values (design review R7), only that the flushed VOQ keeps being granted. |
+| system testbench | Written from the specification and run against the RTL by `make test` (short set) and `make test-system`. The short set was run on the current RTL except for the round-robin pointer per link of the spray scheduler; the full-length runs were not. The top-level targets of throughput at 99 % of offered load, the 3 us delay target and recovery within 20 us are not met or not measured. The specification exposes no register for reservations or outstanding credit, so the flush test cannot check that they return to their idle values (design review R7), only that the flushed VOQ keeps being granted. |
 | system build time | The Verilator build of the four-adapter top generates 131 MB of C++ in 124 files. The largest models (the system top, the spray and VOQ manager testbenches) compile their C++ at `-O0` through `verilator.flags`, because at `-Os` the VOQ manager testbench alone took over 20 minutes to compile and the system top 13 minutes. |
-| coverage, formal, mutants | `make coverage`, `make formal` and `make mutants` run in CI. Coverage was measured on the merged RTL of this landing (`doc/coverage.rst`). The proof results in `doc/formal.rst` were taken before the round-robin pointer per link of the spray scheduler. Rows 19 to 35 of the mutation table were first run in this landing. |
+| coverage, formal, mutants | `make coverage`, `make formal` and `make mutants` run in CI. Coverage was measured on the merged RTL of this landing (`doc/coverage.rst`). The proof results in `doc/formal.rst` were taken before the round-robin pointer per link of the spray scheduler, except the progress and credit proofs, which were run again on it. Rows 19 to 35 of the mutation table were first run in this landing. |
 | layout | Not run. |
