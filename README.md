@@ -140,7 +140,7 @@ A run that is listed but passes is reported as a pass.
 | `sys_ci:pause` | Links counted receive overruns with no fault injected (four at the paused destination in an earlier run, one at adapter 1 in the traced run), because control cells arriving on five links at once waited for the control-cell engine longer than one cell time. The overrun is fixed (third receive slot, faster control-cell intake), and the run passes in the event-driven simulator on this RTL. The Verilator run has not been repeated. |
 | `sys_ci:reset_one` | Traffic to and from the reset adapter resumes after pair resync, and no order error involves it after the reset, but both simulators count receive overruns with no fault injected (the receive overrun weakness below: adapters 0 and 3 in Verilator, 2 and 3 in the event-driven simulator on the last change), whose lost packets fail the order check, most of them before the reset. The run also fails the reset adapter's `pkts` counter (1,042 read against 1,962 or more expected in the event-driven simulator, 1,079 against 1,974 in Verilator before the plane rotation offset), which the testbench expects to include packets accepted before the reset cleared the counter. |
 | `sys_ci:single` | With pair resync built, the adapters' resync cells queued on one link at start and Verilator counted a receive overrun (control receive rate, below). After the plane rotation offset the run passes in the event-driven simulator; the Verilator run has not been repeated on that change. |
-| `sys_ci:rand_init` | Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
+| `sys_ci:rand_init` | These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Passes in the event-driven simulator. Not run in Verilator on the current RTL, because its runs did not finish on the shared machine. |
 | `sys_ci:flush` | These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Passes in the event-driven simulator (37 cells removed, 1 packet cut). Not run in Verilator on the current RTL, because its runs did not finish on the shared machine. |
 | `sys_ci:overload` | These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Passes in the event-driven simulator, with every refusal counted exactly (268), since the drain no longer waits for refused packets. Not run in Verilator on the current RTL, because its runs did not finish on the shared machine. |
 | `sys_ci:pack_edge_228` | These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Passes in the event-driven simulator (5,148 packets ending on the last payload byte of a cell). Not run in Verilator on the current RTL, because its runs did not finish on the shared machine. |
@@ -162,7 +162,7 @@ A run that is listed but passes is reported as a pass.
 | `sys:fault_mix` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:ctrl_loss` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:plane_pull` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
-| `sys:skew` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
+| `sys:skew` | Full-length run of `make test-system`. In the event-driven simulator packets were refused at admission from cycle 13,958 until the run stopped at 1,000 errors, although no loss is allowed at 400 Gb/s (as `sys:a2a_skew_1500`). These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys:load90` | Full-length run of `make test-system`. In the event-driven simulator packets were lost (not delivered, overtaken by later packets of their flow) from cycle 8,331 with no fault injected, 40 by cycle 13,311; the run was then ended by the machine's memory limit (4.3 GB) before the delay figures were printed. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys:single` | Full-length run of `make test-system`. Passes in the event-driven simulator (400.1 Gb/s delivered of 400). These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys:flush` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
@@ -177,8 +177,8 @@ A run that is listed but passes is reported as a pass.
 | `sys:a2a_skew_1500` | Full-length run of `make test-system`. In the event-driven simulator, with plane delays spread from 0 to 1,150 cycles, packets were refused at admission from cycle 12,950 (about 6,600 cycles into the traffic) until the run stopped at 1,000 errors, although no loss is allowed at 400 Gb/s. The cause is not analysed; the 1K-cell ingress buffer of the pnr build may be short of the credit round trip at this skew. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys:a2a_skew_9216` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
 | `sys:seq_wrap` | Full-length run of `make test-system`. In the event-driven simulator the source's 9,216-byte packets at 450 Gb/s to one port rated 450 Gb/s were refused at admission now and then (for example at cycles 8,838 and 11,670), although no loss is allowed. It was stopped at cycle 26,726, before the flow reached the wrap (near cycle 46,000), so the wrap gap and the late duplicate were not exercised. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
-| `sys_ci:a2a_skew_237` | New run; not run yet on the shared machine. |
-| `sys_ci:load90` | New run; not run yet on the shared machine. |
+| `sys_ci:a2a_skew_237` | These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. In the event-driven simulator packets were refused at admission from cycle 13,782 until the run stopped at 1,000 errors, although no loss is allowed (as `sys:a2a_skew_1500`). Not run in Verilator. |
+| `sys_ci:load90` | These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. In the event-driven simulator packets were lost from cycle 8,331 (not delivered, overtaken by later packets of their flow) with no fault injected, and the p99 delay above the ideal switch was 2.00 to 6.66 us by class, over 3 us in classes 1, 2, 4, 5 and 7. Not run in Verilator. |
 | `formal:credit-bmc` | Undecided. The simulation twin's failure (case F3 in `doc/formal.rst`) was the harness's: it let the charges of queued cells change. The corrected harness, which takes departures from any scheduler that keeps the token rule, passes in simulation, but the bounded proof stops at step 16, the first step at which a departure reaches the check: abc bmc3, Yices and Bitwuzla did not finish that step (the longest run 13 minutes on that step), so the property is not established by proof. |
 | `formal:credit-cover` | The cover task took 1,208 s alone on a shared machine, over the 600 s limit. |
 | `formal:reseq-cover` | The cover task of the hashed resequencer's harness did not reach all its covers within the 600 s limit on a shared machine (depth 16), so the events the proof speaks of are not shown reachable at that depth. |
