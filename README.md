@@ -177,7 +177,7 @@ A run that is listed but passes is reported as a pass.
 | `sys:a2a_skew_1500` | Full-length run of `make test-system`. In the event-driven simulator, with plane delays spread from 0 to 1,150 cycles, packets were refused at admission from cycle 12,950 (about 6,600 cycles into the traffic) until the run stopped at 1,000 errors, although no loss is allowed at 400 Gb/s. The cause is not analysed; the 1K-cell ingress buffer of the pnr build may be short of the credit round trip at this skew. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys:a2a_skew_9216` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
 | `sys:seq_wrap` | Full-length run of `make test-system`. In the event-driven simulator the source's 9,216-byte packets at 450 Gb/s to one port rated 450 Gb/s were refused at admission now and then (for example at cycles 8,838 and 11,670), although no loss is allowed. It was stopped at cycle 26,726, before the flow reached the wrap (near cycle 46,000), so the wrap gap and the late duplicate were not exercised. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
-| `sys_ci:a2a_skew_237` | These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. In the event-driven simulator packets were refused at admission from cycle 13,782 until the run stopped at 1,000 errors, although no loss is allowed (as `sys:a2a_skew_1500`). Not run in Verilator. |
+| `sys_ci:a2a_skew_237` | On the current RTL, in the event-driven simulator, with plane delays spread from 0 to 1,150 cycles, packets were refused at admission from cycle 19,302 (about 7,800 cycles into the traffic) until the run stopped at 1,000 errors, although no loss is allowed at 400 Gb/s. The cause is not analysed; the 1K-cell ingress buffer of the pnr build may be short of the credit round trip at this skew. Not run in Verilator. |
 | `sys_ci:load90` | These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. In the event-driven simulator packets were lost from cycle 8,331 (not delivered, overtaken by later packets of their flow) with no fault injected, and the p99 delay above the ideal switch was 2.00 to 6.66 us by class, over 3 us in classes 1, 2, 4, 5 and 7. Not run in Verilator. |
 | `formal:credit-bmc` | Undecided. The simulation twin's failure (case F3 in `doc/formal.rst`) was the harness's: it let the charges of queued cells change. The corrected harness, which takes departures from any scheduler that keeps the token rule, passes in simulation, but the bounded proof stops at step 16, the first step at which a departure reaches the check: abc bmc3, Yices and Bitwuzla did not finish that step (the longest run 13 minutes on that step), so the property is not established by proof. |
 | `formal:credit-cover` | The cover task took 1,208 s alone on a shared machine, over the 600 s limit. |
