@@ -106,6 +106,7 @@ met or not measured, because those system runs fail (see known issues).
 | all-to-all over four adapters, 64-byte packets, 400 Gb/s offered by each | 1,496 Gb/s of 1,600 delivered, no loss, no overrun (event-driven simulator) | 99 % of offered | `make test TESTS=dv/sys_ci` (`a2a_64`) |
 | one flow, 1,500-byte packets, 8 planes | 400.2 Gb/s delivered of 400 offered, no loss | 400 Gb/s | same (`single`) |
 | control cells on every link, all-to-all at 580 Gb/s per source, 8 classes, IMIX | 12.8 to 14.2 % of slots (data 69.5 to 70.7 %, idle 14.0 to 15.5 %), at most 15 data or idle cells between two control cells | at least 1 slot in 16 while control waits | `make test-system` (`share`, event-driven simulator, RTL before the third receive slot) |
+| control cells on every link, the same load over a 3,000-cycle window | 12.3 to 16.0 % of slots (data 60.4 to 70.6 %, idle 13.9 to 24.1 %), at most 15 data or idle cells between two control cells, no loss | at least 1 slot in 16 while control waits | `make test TESTS=dv/sys_ci` (`share`, event-driven simulator) |
 | control cells on every link, all-to-all at 400 Gb/s, 1,500 bytes | 8.9 to 10.8 % of slots (data 71.3 to 71.8 %) | | `make test-system` (`a2a_1500`, event-driven simulator, RTL before the third receive slot) |
 | all-to-all at 400 Gb/s per source, 1,500 bytes, equal plane delays | 1,520.7 Gb/s delivered of 1,600 (95.0 %), 3 packets refused at admission | 99 %, zero loss | same |
 | three sources converging on one port at 120 Gb/s each, IMIX | 359.1 Gb/s delivered of 360, no loss; p99 delay above the ideal switch 1.38 us | 99 %, zero loss | `make test-system` (`converge`, event-driven simulator, RTL before the third receive slot) |
@@ -170,7 +171,7 @@ A run that is listed but passes is reported as a pass.
 | `sys:pack_edge_228` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
 | `sys:pack_edge_110` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
 | `sys:share` | Full-length run of `make test-system`. In the event-driven simulator every adapter counted 30 to 50 receive overruns with no fault injected, which became 26 to 41 skipped gaps and lost the packets they touched. The control share checks passed (control 12.8 to 14.2 % of slots on every link, longest data run 15). These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
-| `sys_ci:share` | These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. In the event-driven simulator every adapter counted 6 to 14 receive overruns with no fault injected, which became 3 to 11 skipped gaps and lost the packets they touched; the packets behind the last lost cells of some flows were never delivered. The control share checks passed. Not run in Verilator. |
+| `sys_ci:share` | Passes in the event-driven simulator on the current RTL (control 12.3 to 16.0 % of slots on every link, longest data run 15). On the RTL before the third receive slot it lost packets to receive overruns. Not run in Verilator, because the four-adapter Verilator runs did not finish on the shared machine. |
 | `sys:a2a_skew_64` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
 | `sys:a2a_skew_65` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
 | `sys:a2a_skew_237` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
