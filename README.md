@@ -108,7 +108,8 @@ met or not measured, because those system runs fail (see known issues).
 | control cells on every link, all-to-all at 580 Gb/s per source, 8 classes, IMIX | 12.8 to 14.2 % of slots (data 69.5 to 70.7 %, idle 14.0 to 15.5 %), at most 15 data or idle cells between two control cells | at least 1 slot in 16 while control waits | `make test-system` (`share`, event-driven simulator, RTL before the third receive slot) |
 | control cells on every link, the same load over a 3,000-cycle window | 12.3 to 16.0 % of slots (data 60.4 to 70.6 %, idle 13.9 to 24.1 %), at most 15 data or idle cells between two control cells, no loss | at least 1 slot in 16 while control waits | `make test TESTS=dv/sys_ci` (`share`, event-driven simulator) |
 | control cells on every link, all-to-all at 400 Gb/s, 1,500 bytes | 8.9 to 10.8 % of slots (data 71.3 to 71.8 %) | | `make test-system` (`a2a_1500`, event-driven simulator, RTL before the third receive slot) |
-| all-to-all at 400 Gb/s per source, 1,500 bytes, equal plane delays | 1,520.7 Gb/s delivered of 1,600 (95.0 %), 3 packets refused at admission | 99 %, zero loss | same |
+| all-to-all at 400 Gb/s per source, 1,500 bytes, equal plane delays | 1,509.3 Gb/s delivered of 1,600 (94.3 %), 32 packets refused at admission | 99 %, zero loss | `make test-system` (`a2a_1500`, event-driven simulator) |
+| p99 delay above the ideal first-come first-served switch, 90 % uniform load, 8 classes, Poisson IMIX, 4,000-cycle window | 1.94 to 4.70 us by class (class 0 1.94, classes 1 to 7 3.28 to 4.70), no loss | 3 us per class | `make test TESTS=dv/sys_ci` (`load90`, event-driven simulator) |
 | three sources converging on one port at 120 Gb/s each, IMIX | 359.1 Gb/s delivered of 360, no loss; p99 delay above the ideal switch 1.38 us | 99 %, zero loss | `make test-system` (`converge`, event-driven simulator, RTL before the third receive slot) |
 | start of a 1,500-byte packet in to first cell on a link, credit held, full-length run | 23 to 39 cycles (8 packets) | 48 | `make test-system` (`latency`, event-driven simulator, RTL before the third receive slot) |
 | last cell in on a link to end of packet out, same packets | 40 cycles | 64 plus the plane skew (0) | same |
@@ -149,7 +150,7 @@ A run that is listed but passes is reported as a pass.
 | `sys:a2a_64` | Full-length run of `make test-system`. In the event-driven simulator packets of 2->1 were lost (not delivered, overtaken by later packets of their flow) from cycle 11,125, with no fault injected; the run was then ended by the machine's memory limit before the counters were read. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys:a2a_65` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
 | `sys:a2a_237` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
-| `sys:a2a_1500` | Full-length run of `make test-system`. In the event-driven simulator it delivers 1,520.7 Gb/s of the 1,600 offered (95.0 %, target 99 %), and 3 packets were refused at admission (counted) although no loss is allowed at 400 Gb/s per source. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
+| `sys:a2a_1500` | Full-length run of `make test-system`. On the current RTL, in the event-driven simulator, it delivers 1,509.3 Gb/s of the 1,600 offered (94.3 %, target 99 %), and 32 packets were refused at admission (counted exactly) although no loss is allowed at 400 Gb/s per source. Not run in Verilator, because the four-adapter Verilator runs did not finish on the shared machine. |
 | `sys:a2a_9216` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
 | `sys:a2a_imix` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
 | `sys:converge` | Full-length run of `make test-system`. Passes in the event-driven simulator (359.1 Gb/s delivered of 360, no loss). These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
@@ -179,7 +180,7 @@ A run that is listed but passes is reported as a pass.
 | `sys:a2a_skew_9216` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
 | `sys:seq_wrap` | Full-length run of `make test-system`. In the event-driven simulator the source's 9,216-byte packets at 450 Gb/s to one port rated 450 Gb/s were refused at admission now and then (for example at cycles 8,838 and 11,670), although no loss is allowed. It was stopped at cycle 26,726, before the flow reached the wrap (near cycle 46,000), so the wrap gap and the late duplicate were not exercised. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys_ci:a2a_skew_237` | On the current RTL, in the event-driven simulator, with plane delays spread from 0 to 1,150 cycles, packets were refused at admission from cycle 19,302 (about 7,800 cycles into the traffic) until the run stopped at 1,000 errors, although no loss is allowed at 400 Gb/s. The cause is not analysed; the 1K-cell ingress buffer of the pnr build may be short of the credit round trip at this skew. Not run in Verilator. |
-| `sys_ci:load90` | These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. In the event-driven simulator packets were lost from cycle 8,331 (not delivered, overtaken by later packets of their flow) with no fault injected, and the p99 delay above the ideal switch was 2.00 to 6.66 us by class, over 3 us in classes 1, 2, 4, 5 and 7. Not run in Verilator. |
+| `sys_ci:load90` | On the current RTL, in the event-driven simulator, no packet was lost, but the p99 delay above the ideal switch was 1.94 to 4.70 us by class over the 4,000-cycle window, over 3 us in classes 1 to 7. Not run in Verilator. |
 | `formal:credit-bmc` | Undecided. The simulation twin's failure (case F3 in `doc/formal.rst`) was the harness's: it let the charges of queued cells change. The corrected harness, which takes departures from any scheduler that keeps the token rule, passes in simulation, but the bounded proof stops at step 16, the first step at which a departure reaches the check: abc bmc3, Yices and Bitwuzla did not finish that step (the longest run 13 minutes on that step), so the property is not established by proof. |
 | `formal:credit-cover` | The cover task took 1,208 s alone on a shared machine, over the 600 s limit. |
 | `formal:reseq-cover` | The cover task of the hashed resequencer's harness did not reach all its covers within the 600 s limit on a shared machine (depth 16), so the events the proof speaks of are not shown reachable at that depth. |
