@@ -430,6 +430,9 @@ module tb_sys;
         last_pkts = env.del_pkts;
         quiet_since = env.now;
       end else if (env.now - quiet_since > HangCycles) begin
+        // Where refusals are allowed, packets that never entered the fabric are refused or
+        // held, and the exact admission drop count tells the two apart.
+        if (env.allow_adm_drop && entered_outstanding() == 0) break;
         env.fail($sformatf("no packet delivered for %0d cycles while %0d are expected", HangCycles,
                            env.outstanding(1'b0)));
         hung = 1'b1;
@@ -590,6 +593,7 @@ module tb_sys;
   `include "sys_tests_fault.svh"
 
   task automatic setup_test(ref string size);
+    bit known;
     set_all_to_all(400.0, 4, 1);
     case (env.test)
       "a2a": ;
@@ -727,7 +731,13 @@ module tb_sys;
         env.allow_adm_drop = 1'b1;
         size = "imix";
       end
-      default: if (is_fault_test()) fault_setup(size); else env.fail({"unknown test ", env.test});
+      default: begin
+        if (is_fault_test()) fault_setup(size);
+        else begin
+          perf_setup(size, known);
+          if (!known) env.fail({"unknown test ", env.test});
+        end
+      end
     endcase
   endtask
 
@@ -752,7 +762,10 @@ module tb_sys;
     if ($value$plusargs("bubble=%d", v)) foreach (env.bubble_permille[p]) env.bubble_permille[p] = v;
     if ($value$plusargs("tx_stall=%d", v)) env.tx_stall_permille = v;
     if ($value$plusargs("first_transfer=%d", v)) env.first_transfer = v != 0;
+    perf_plusargs();
   endtask
+
+  `include "sys_tests_perf.svh"
 
   // MAIN
   initial begin
@@ -809,6 +822,7 @@ module tb_sys;
         env.test == "ctrl_loss" || env.test == "skew" || env.test == "single")
       env.check_throughput(0.99);
     env.report_losses();
+    perf_checks();
     if (env.test == "pack_edge" && env.edge_ends == 0)
       env.fail("no packet ended on the last payload byte of a cell");
     if (env.test == "overload" && env.got_cnt[0]["ingress_drop"] + env.got_cnt[1]["ingress_drop"] +
