@@ -10,8 +10,8 @@ module chb_seg_cellbuf
   input logic [HostBits-1:0] data_i,
   input seg_wr_t [2:0] wr_i,
   input seg_patch_t [2:0] patch_i,
-  input logic [1:0] close_valid_i,
-  input seg_close_t [1:0] close_i,
+  input logic [CloseSlots-1:0] close_valid_i,
+  input seg_close_t [CloseSlots-1:0] close_i,
   output logic done_valid_o,
   output logic [BufW-1:0] done_buf_o,
 
@@ -38,8 +38,8 @@ module chb_seg_cellbuf
   logic [Slots-1:0][FrameBits-1:0] rot_q;
   seg_wr_t [Slots-1:0] w_q;
   seg_patch_t [Slots-1:0] p_q;
-  logic [1:0] c_valid_q;
-  seg_close_t [1:0] c_q;
+  logic [CloseSlots-1:0] c_valid_q;
+  seg_close_t [CloseSlots-1:0] c_q;
 
   // LANE STATE
   // The partly written lane of each entry's open cell, and for every lane of every
@@ -226,7 +226,7 @@ module chb_seg_cellbuf
       logic [  CqW:0] cnt;
       wr  = q_wr_q;
       cnt = q_cnt_q - (CqW + 1)'(pop);
-      for (int c = 0; c < 2; c++) begin
+      for (int c = 0; c < CloseSlots; c++) begin
         if (c_valid_q[c]) begin
           queue_q[wr] <= c_q[c];
           wr  = wr + 1'b1;

@@ -25,6 +25,7 @@ package chb_seg_pkg;
   // Two cells keep the output queue under the size that must be a RAM, and they cover
   // the read-out loop at the VOQ manager's rate of a cell every other cycle.
   localparam int unsigned OutDepth = 2;
+  localparam int unsigned CloseSlots = 4;  // closes per cycle, two from allocation and two from placement
   localparam int unsigned ReplBeats = MaxPktBytes / HostBytes + 1;
   localparam int unsigned ReplW = $clog2(ReplBeats + 1);
   localparam int unsigned McBanks = (NumAdapters + 31) / 32;
@@ -62,6 +63,15 @@ package chb_seg_pkg;
     seg_op_t [2:0] op;
     logic [HostBits-1:0] data;
   } seg_group_t;
+
+  // Ops that passed allocation, each start with its pool entry and admission answer
+  typedef struct packed {
+    logic [2:0] valid;
+    seg_op_t [2:0] op;
+    logic [2:0] ok;
+    logic [2:0][EntryW-1:0] entry;
+    logic [HostBits-1:0] data;
+  } seg_alloc_t;
 
   typedef struct packed {
     logic valid;

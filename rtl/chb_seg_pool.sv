@@ -1,4 +1,4 @@
-// Segmenter placement: packets into open cells, cell closing and the pool of open cells.
+// Segmenter pool of open cells: allocation, then placement one cycle or more later.
 module chb_seg_pool
   import chb_pkg::*;
   import chb_seg_pkg::*;
@@ -18,8 +18,7 @@ module chb_seg_pool
   input logic [TableSize-1:0] tbl_valid_i,
   input logic [TableSize-1:0][VoqW-1:0] tbl_voq_i,
   input logic [TableSize-1:0] tbl_flushed_i,
-  input logic [1:0] now_valid_i,
-  input logic [1:0][VoqW-1:0] now_voq_i,
+  input logic [NumEntries-1:0] pin_i,
   output logic [2:0] rel_valid_o,
   output logic [2:0][TableW-1:0] rel_tbl_o,
   output logic [NumEntries-1:0] pool_valid_o,
@@ -37,8 +36,8 @@ module chb_seg_pool
   output logic [HostBits-1:0] data_o,
   output seg_wr_t [2:0] wr_o,
   output seg_patch_t [2:0] patch_o,
-  output logic [1:0] close_valid_o,
-  output seg_close_t [1:0] close_o,
+  output logic [CloseSlots-1:0] close_valid_o,
+  output seg_close_t [CloseSlots-1:0] close_o,
 
   // UNUSED ADMITTED CELLS
   input logic ret_room_i,
@@ -54,517 +53,150 @@ module chb_seg_pool
 );
   `include "chb_assert.svh"
 
-  localparam logic [7:0] CellEnd = 8'(PayloadBytes);
-  localparam int unsigned RspW = $clog2(RspDepth);
   localparam int unsigned CloseW = $clog2(CloseDepth + 1);
 
-  typedef struct packed {
-    logic active;
-    logic dropped;
-    logic [EntryW-1:0] entry;
-    logic [VoqW-1:0] voq;
-    logic [TableW-1:0] tbl;
-    logic ich_open;  // the cell holding the in-cell header is still open
-    logic [BufW-1:0] ich_buf;
-    logic [7:0] ich_pos;
-    logic last;
-    logic endev;
-    logic mark_cb;
-    logic [6:0] left;  // admitted cells not opened yet
-  } open_t;
-
-  // POOL STATE
-  logic [NumEntries-1:0] ent_valid_q, ent_valid_d;
-  logic [NumEntries-1:0][VoqW-1:0] ent_voq_q, ent_voq_d;
-  logic [NumEntries-1:0][BufW-1:0] ent_buf_q, ent_buf_d;
-  logic [NumEntries-1:0][7:0] ent_fill_q, ent_fill_d;  // 0 when no cell is open
-  cell_acc_t [NumEntries-1:0] ent_acc_q, ent_acc_d;
-  logic [NumEntries-1:0] touched;
-  logic [NumEntries-1:0] fresh;  // took a new cell
-  logic [NumEntries-1:0] expired;
-  logic [NumEntries-1:0] open_cells;
-  logic [NumEntries-1:0][NumEntries-1:0] lru_q, lru_d;  // [i][j]: i used after j
-
-  // FREE BUFFERS
-  // Free buffer numbers wait in a list, so a placement takes the next ones in order
-  // instead of searching for them.
-  localparam int unsigned FreeW = $clog2(NumBufs + 1);
-  logic [FreeW-1:0] free_cnt;
-  logic [2:0][BufW-1:0] free_next;
-  logic [1:0] taken;  // buffers taken this cycle
-  logic [1:0] freed_valid;  // read out, dropped by a flush
-  logic [1:0][BufW-1:0] freed;
-  open_t open_q, open_d;
-  logic [1:0] idx_q, idx_d;
-
-  // RESPONSES AND CLOSE CREDIT
-  logic [RspDepth-1:0] rsp_ok_q;
-  logic [RspW-1:0] rsp_wr_q, rsp_rd_q;
-  logic [RspW:0] rsp_cnt_q;
-  logic [1:0] rsp_used;
+  // CLOSE CREDIT
+  // Placement takes up to two closes of the credit left, and allocation what remains
+  // beyond those two, so both work from the count at the start of the cycle.
   logic [CloseW-1:0] cq_used_q;
-  logic [1:0] nclose;
+  logic [1:0] alloc_room, place_room;
+  logic [1:0] alloc_nclose, place_nclose;
 
-  // OUTPUTS
-  logic [HostBits-1:0] data_q;
-  seg_wr_t [2:0] wr_q, wr_d;
-  seg_patch_t [2:0] patch_q, patch_d;
-  logic [1:0] close_valid_q, close_valid_d;
-  seg_close_t [1:0] close_q, close_d;
-  logic [1:0] ret_valid_q, ret_valid_d;
-  adm_ret_t [1:0] ret_q, ret_d;
-  logic used_left;
-  logic [2:0] rel_valid_q, rel_valid_d;
-  logic [2:0][TableW-1:0] rel_tbl_q, rel_tbl_d;
-  logic [1:0] adm_n, len_n, missing_n, host_n;
-  logic [2:0] cut_n;
-
-  // PLACEMENT
   always_comb begin
-    logic [NumEntries-1:0] busy;
-    logic [NumEntries-1:0] cand;
-    logic [1:0] budget;
-    logic stop;
-    logic [1:0] idx;
-    logic [1:0] slot;
-    seg_op_t op;
-    logic ok;
-    logic place;
-    logic hit;
-    logic found;
-    logic oldest;
-    logic victim_close;
-    logic mismatch;
-    logic [EntryW-1:0] e;
-    logic [7:0] f;
-    logic [7:0] n;
-    logic [BufW-1:0] cur;
-    logic [BufW-1:0] nxt;
-    logic need_buf;
-    logic spill;
-    logic full;
-    logic complete;
-    logic end_close;
-    logic [7:0] fill_after;
-    logic [1:0] need;
-    logic feasible;
-    logic [6:0] cells;
-    logic [7:0] unused_left;
-    logic [63:0] ich;
-    logic [7:0] head_bytes;
-    logic timed;
-    logic [3:0] valid4;
-    seg_op_t [3:0] ops4;
+    int unsigned room;
+    room = CloseDepth - 32'(cq_used_q);
+    place_room = (room >= 2) ? 2'd2 : 2'(room);
+    alloc_room = (room >= 4) ? 2'd2 : (room == 3) ? 2'd1 : 2'd0;
+  end
 
-    ent_valid_d = ent_valid_q;
-    ent_voq_d = ent_voq_q;
-    ent_buf_d = ent_buf_q;
-    ent_fill_d = ent_fill_q;
-    ent_acc_d = ent_acc_q;
-    lru_d = lru_q;
-    taken = '0;
-    freed_valid = '0;
-    freed = '0;
-    open_d = open_q;
-    wr_d = '0;
-    patch_d = '0;
-    close_valid_d = '0;
-    close_d = '0;
-    nclose = '0;
-    rsp_used = '0;
-    adm_n = '0;
-    len_n = '0;
-    missing_n = '0;
-    host_n = '0;
-    cut_n = '0;
-    rel_valid_d = '0;
-    rel_tbl_d = '0;
-    ret_valid_d = '0;
-    ret_d = '0;
-    used_left = 1'b0;
-    touched = '0;
-    fresh = '0;
-    stop = 1'b0;
-    idx = idx_q;
-    slot = '0;
-    op = '0;
-    ok = 1'b0;
-    place = 1'b0;
-    hit = 1'b0;
-    found = 1'b0;
-    oldest = 1'b0;
-    cand = '0;
-    victim_close = 1'b0;
-    mismatch = 1'b0;
-    e = '0;
-    f = '0;
-    n = '0;
-    cur = '0;
-    nxt = '0;
-    need_buf = 1'b0;
-    spill = 1'b0;
-    full = 1'b0;
-    complete = 1'b0;
-    end_close = 1'b0;
-    fill_after = '0;
-    need = '0;
-    feasible = 1'b0;
-    cells = '0;
-    unused_left = '0;
-    ich = '0;
-    head_bytes = '0;
-    timed = 1'b0;
-    valid4 = {1'b0, grp_i.valid};
-    ops4 = {seg_op_t'('0), grp_i.op};
-    budget = (32'(cq_used_q) + 2 <= CloseDepth) ? 2'd2 :
-             (32'(cq_used_q) + 1 <= CloseDepth) ? 2'd1 : 2'd0;
-
-
-    // BUSY ENTRIES
-    // An entry whose VOQ has packets requested or open keeps its cell, because the
-    // requested cell counts were worked out from that cell's fill.
-    for (int i = 0; i < NumEntries; i++) begin
-      busy[i] = open_q.active && open_q.entry == EntryW'(i);
-      for (int t = 0; t < TableSize; t++) begin
-        if (tbl_valid_i[t] && tbl_voq_i[t] == ent_voq_q[i] && ent_valid_q[i]) busy[i] = 1'b1;
-      end
-      for (int k = 0; k < 2; k++) begin
-        if (now_valid_i[k] && now_voq_i[k] == ent_voq_q[i] && ent_valid_q[i]) busy[i] = 1'b1;
-      end
-    end
-
-    // FLUSH
-    // The open cell of a flushed VOQ is dropped on the spot. Its writes still in flight
-    // land in a buffer that a later cell fully rewrites before it is read. The dropped
-    // cell and the cells the packet in progress has not opened yet go back to the VOQ
-    // manager, which keeps their reservation across the flush.
-    if (flush_valid_i) begin
-      ret_d[1].voq = flush_voq_i;
-      if (open_d.active && !open_d.dropped && open_d.voq == flush_voq_i) begin
-        open_d.dropped = 1'b1;
-        ret_d[1].cells = open_d.left;
-        cut_n = cut_n + 3'd1;
-      end
-      for (int i = 0; i < NumEntries; i++) begin
-        if (ent_valid_d[i] && ent_voq_d[i] == flush_voq_i) begin
-          if (ent_fill_d[i] != '0) begin
-            cut_n = cut_n + ent_acc_d[i].ends;
-            freed_valid[1] = 1'b1;
-            freed[1] = ent_buf_d[i];
-            ret_d[1].cells = ret_d[1].cells + 7'd1;
-          end
-          ent_fill_d[i]  = '0;
-          ent_acc_d[i]   = acc_empty();
-          ent_valid_d[i] = 1'b0;
-        end
-      end
-    end
-
-    // OPS
-    for (int it = 0; it < 3; it++) begin
-      if (!stop && grp_valid_i && valid4[idx]) begin
-        op = ops4[idx];
-        ok = 1'b1;
-        place = 1'b0;
-        hit = 1'b0;
-        victim_close = 1'b0;
-        mismatch = 1'b0;
-        e = open_d.entry;
-        f = '0;
-        spill = 1'b0;
-        full = 1'b0;
-        need = '0;
-        need_buf = 1'b0;
-        feasible = 1'b1;
-        n = op.bytes + (op.sop ? 8'(IchBytes) : 8'd0);
-
-        // admission outcome and entry of a start
-        if (op.sop) begin
-          if ((RspW + 1)'(rsp_used) >= rsp_cnt_q) feasible = 1'b0;
-          else ok = rsp_ok_q[rsp_rd_q+RspW'(rsp_used)];
-          if (feasible && ok) begin
-            found = 1'b0;
-            if (Packing) begin
-              for (int i = 0; i < NumEntries; i++) begin
-                if (ent_valid_d[i] && ent_voq_d[i] == op.voq) begin
-                  hit = 1'b1;
-                  e   = EntryW'(i);
-                end
-              end
-              if (!hit) begin
-                for (int i = 0; i < NumEntries; i++) cand[i] = !touched[i] && !busy[i];
-                for (int i = NumEntries - 1; i >= 0; i--) begin
-                  if (cand[i] && !ent_valid_d[i]) begin
-                    found = 1'b1;
-                    e = EntryW'(i);
-                  end
-                end
-                if (!found) begin
-                  // least recently used: no other candidate is older
-                  for (int i = NumEntries - 1; i >= 0; i--) begin
-                    oldest = cand[i];
-                    for (int j = 0; j < NumEntries; j++) begin
-                      if (j != i && cand[j] && lru_d[i][j]) oldest = 1'b0;
-                    end
-                    if (oldest) begin
-                      found = 1'b1;
-                      e = EntryW'(i);
-                    end
-                  end
-                end
-                if (!found) feasible = 1'b0;
-                victim_close = ent_valid_d[e] && ent_fill_d[e] != '0;
-              end
-              f = hit ? ent_fill_d[e] : 8'd0;
-              {cells, unused_left} = cell_count(f, op.quot, op.rem);
-              mismatch = (cells != op.cells);
-            end else begin
-              for (int i = NumEntries - 1; i >= 0; i--) begin
-                if (ent_fill_d[i] == '0 && !touched[i] &&
-                    !(open_d.active && open_d.entry == EntryW'(i))) begin
-                  found = 1'b1;
-                  e = EntryW'(i);
-                end
-              end
-              if (!found) feasible = 1'b0;
-            end
-            place = !mismatch;
-          end
-        end else begin
-          place = open_d.active && !open_d.dropped;
-          e = open_d.entry;
-          f = ent_fill_d[e];
-        end
-
-        // buffers and close credit the op needs
-        if (feasible && op.sop && ok && mismatch && op.cells != '0 &&
-            (ret_valid_d[0] || !ret_room_i)) begin
-          feasible = 1'b0;
-        end
-        if (feasible && place) begin
-          if (victim_close) need = need + 2'd1;
-          spill = (9'(f) + 9'(n) > 9'(CellEnd));
-          full = !spill && n != '0 && (f + n == CellEnd) && !op.last;
-          need_buf = (f == '0) || spill;
-          if (spill || full) need = need + 2'd1;
-          fill_after = spill ? 8'(9'(f) + 9'(n) - 9'(CellEnd)) : (full ? 8'd0 : f + n);
-          complete = op.sop ? (op.last && op.endev) :
-                     ((open_d.last || op.last) && (open_d.endev || op.endev));
-          end_close = complete &&
-                      (!Packing || fill_after == CellEnd || fill_after > 8'(IchLastPos));
-          if (end_close) need = need + 2'd1;
-          if (need_buf) begin
-            nxt = free_next[taken];
-            if (FreeW'(taken) >= free_cnt) feasible = 1'b0;
-          end
-        end
-        if (32'(nclose) + 32'(need) > 32'(budget)) feasible = 1'b0;
-
-        if (!feasible) begin
-          stop = 1'b1;
-        end else begin
-          if (op.sop) rsp_used = rsp_used + 2'd1;
-
-          // a start that cannot be placed
-          if (op.sop && (!ok || mismatch)) begin
-            if (!ok || !(tbl_flushed_i[op.tbl] || (flush_valid_i && flush_voq_i == op.voq))) begin
-              adm_n = adm_n + 2'd1;
-            end else begin
-              cut_n = cut_n + 3'd1;
-            end
-            if (ok && op.cells != '0) begin
-              ret_valid_d[0] = 1'b1;
-              ret_d[0].voq   = op.voq;
-              ret_d[0].cells = op.cells;
-            end
-            open_d = '0;
-            open_d.active = 1'b1;
-            open_d.dropped = 1'b1;
-            open_d.voq = op.voq;
-            open_d.tbl = op.tbl;
-          end
-
-          if (place) begin
-            // evicted cell
-            if (victim_close) begin
-              close_valid_d[nclose[0]] = 1'b1;
-              close_d[nclose[0]] =
-                  send_close(ent_buf_d[e], ent_voq_d[e], ent_fill_d[e], ent_acc_d[e]);
-              nclose = nclose + 2'd1;
-              ent_fill_d[e] = '0;
-            end
-            if (op.sop) begin
-              ent_valid_d[e] = 1'b1;
-              ent_voq_d[e]   = op.voq;
-            end
-
-            // a fresh cell takes a buffer, a spill takes one for the next cell
-            cur = ent_buf_d[e];
-            if (f == '0) begin
-              cur = nxt;
-              taken = taken + 2'd1;
-              ent_buf_d[e] = nxt;
-              ent_acc_d[e] = acc_empty();
-              fresh[e] = 1'b1;
-            end else if (spill) begin
-              taken = taken + 2'd1;
-            end
-
-            // in-cell header, marked bad at once when the whole packet is here
-            ich = '0;
-            ich[LenW-1:0] = op.len;
-            ich[LenW+:PortW] = op.port;
-            ich[LenW+PortW+:ClassIdW] = op.cls;
-            if (op.sop && op.endev && op.cause != CauseNone && !spill && !full) begin
-              ich[LenW+PortW+ClassIdW] = 1'b1;
-            end
-
-            wr_d[slot].valid = 1'b1;
-            wr_d[slot].entry = e;
-            wr_d[slot].buffer = cur;
-            wr_d[slot].spill = nxt;
-            wr_d[slot].pos = f;
-            wr_d[slot].total = n;
-            wr_d[slot].ich_en = op.sop;
-            wr_d[slot].ich = ich;
-            wr_d[slot].src = op.src;
-            wr_d[slot].zero = op.zero;
-
-            // cell accounting
-            if (op.sop && ent_acc_d[e].first_offset == OffsetNone) begin
-              ent_acc_d[e].first_offset = f;
-            end
-            head_bytes = spill ? CellEnd - f : n;
-            ent_acc_d[e].charge = ent_acc_d[e].charge + head_bytes - (op.sop ? 8'(IchBytes) : 8'd0);
-            if (op.sop) begin
-              open_d = '0;
-              open_d.active = 1'b1;
-              open_d.left = op.cells;
-              open_d.entry = e;
-              open_d.voq = op.voq;
-              open_d.tbl = op.tbl;
-              open_d.ich_open = 1'b1;
-              open_d.ich_buf = cur;
-              open_d.ich_pos = f;
-            end
-            if (spill || full) begin
-              close_valid_d[nclose[0]] = 1'b1;
-              close_d[nclose[0]] = send_close(cur, ent_voq_d[e], CellEnd, ent_acc_d[e]);
-              nclose = nclose + 2'd1;
-              if (open_d.ich_buf == cur) open_d.ich_open = 1'b0;
-              ent_acc_d[e] = acc_empty();
-              ent_acc_d[e].charge = fill_after;
-              ent_buf_d[e] = nxt;
-              fresh[e] = 1'b1;
-            end
-            if (need_buf) open_d.left = open_d.left - 7'd1;
-            ent_fill_d[e] = fill_after;
-            touched[e] = 1'b1;
-            for (int j = 0; j < NumEntries; j++) begin
-              lru_d[e][j] = (j != int'(e));
-              lru_d[j][e] = 1'b0;
-            end
-          end
-
-          // end of the packet on the host bus
-          if (op.endev && open_d.active && !open_d.dropped) begin
-            case (op.cause)
-              CauseLength: len_n = len_n + 2'd1;
-              CauseHostErr: host_n = host_n + 2'd1;
-              CauseMissingEop: missing_n = missing_n + 2'd1;
-              default: ;
-            endcase
-            if (op.cause != CauseNone && !(op.sop && !spill && !full)) begin
-              if (open_d.ich_open) begin
-                patch_d[slot].valid = 1'b1;
-                patch_d[slot].buffer = open_d.ich_buf;
-                patch_d[slot].pos = open_d.ich_pos;
-              end else begin
-                open_d.mark_cb = 1'b1;
-              end
-            end
-          end
-
-          // completion: the last byte is placed and the end was seen
-          if (open_d.active) begin
-            if (op.last) open_d.last = 1'b1;
-            if (op.endev) open_d.endev = 1'b1;
-            if (open_d.last && open_d.endev) begin
-              if (!open_d.dropped) begin
-                if (open_d.left != '0) used_left = 1'b1;
-                ent_acc_d[open_d.entry].ends = ent_acc_d[open_d.entry].ends + 3'd1;
-                if (open_d.mark_cb) ent_acc_d[open_d.entry].cont_bad = 1'b1;
-                if (end_close) begin
-                  close_valid_d[nclose[0]] = 1'b1;
-                  close_d[nclose[0]] = send_close(
-                    ent_buf_d[open_d.entry],
-                    ent_voq_d[open_d.entry],
-                    ent_fill_d[open_d.entry],
-                    ent_acc_d[open_d.entry]
-                  );
-                  nclose = nclose + 2'd1;
-                  ent_fill_d[open_d.entry] = '0;
-                  ent_acc_d[open_d.entry] = acc_empty();
-                end
-              end
-              if (Packing) begin
-                rel_valid_d[slot] = 1'b1;
-                rel_tbl_d[slot]   = open_d.tbl;
-              end
-              open_d.active = 1'b0;
-            end
-          end
-
-          idx  = idx + 2'd1;
-          slot = slot + 2'd1;
-        end
-      end
-    end
-
-    // CLOSES ON TIME
-    if (Packing) begin
-      timed = 1'b0;
-      for (int i = 0; i < NumEntries; i++) begin
-        if (!timed && expired[i] && ent_valid_d[i] && ent_fill_d[i] != '0 && !busy[i] &&
-            !touched[i] && 32'(nclose) < 32'(budget)) begin
-          timed = 1'b1;
-          close_valid_d[nclose[0]] = 1'b1;
-          close_d[nclose[0]] = send_close(ent_buf_d[i], ent_voq_d[i], ent_fill_d[i], ent_acc_d[i]);
-          nclose = nclose + 2'd1;
-          ent_fill_d[i] = '0;
-          ent_acc_d[i] = acc_empty();
-        end
-      end
-    end
-
-    ret_valid_d[1] = flush_valid_i && ret_d[1].cells != '0;
-
-    // BUFFERS READ OUT
-    freed_valid[0] = done_valid_i;
-    freed[0] = done_buf_i;
-
-    if (grp_valid_i && !valid4[idx]) begin
-      grp_pop_o = 1'b1;
-      idx_d = '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cq_used_q <= '0;
     end else begin
-      grp_pop_o = 1'b0;
-      idx_d = idx;
+      cq_used_q <= cq_used_q + CloseW'(alloc_nclose) + CloseW'(place_nclose) -
+                   CloseW'(done_valid_i);
     end
   end
 
-  chb_seg_free u_free (
+  // ALLOCATION
+  logic [NumEntries-1:0] ent_valid;
+  logic [NumEntries-1:0][VoqW-1:0] ent_voq;
+  logic [NumEntries-1:0][7:0] ent_fill;
+  logic [NumEntries-1:0][BufW-1:0] ent_buf;
+  cell_acc_t [NumEntries-1:0] ent_acc;
+  logic [NumEntries-1:0] clear;
+  logic [NumEntries-1:0] released;
+  logic [NumEntries-1:0] expired;
+  logic [NumEntries-1:0] touched;
+  logic [NumEntries-1:0] fresh;
+  logic open_valid;
+  logic [EntryW-1:0] open_entry;
+  logic alloc_valid;
+  logic alloc_room_out;
+  seg_alloc_t alloc_out;
+
+  chb_seg_alloc u_alloc (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .grp_valid_i    (grp_valid_i),
+    .grp_i          (grp_i),
+    .grp_pop_o      (grp_pop_o),
+    .adm_rsp_valid_i(adm_rsp_valid_i),
+    .adm_rsp_ok_i   (adm_rsp_ok_i),
+    .tbl_valid_i    (tbl_valid_i),
+    .tbl_voq_i      (tbl_voq_i),
+    .pin_i          (pin_i),
+    .open_valid_i   (open_valid),
+    .open_entry_i   (open_entry),
+    .flush_valid_i  (flush_valid_i),
+    .flush_voq_i    (flush_voq_i),
+    .expired_i      (expired),
+    .release_i      (released),
+    .ent_fill_i     (ent_fill),
+    .ent_buf_i      (ent_buf),
+    .ent_acc_i      (ent_acc),
+    .close_room_i   (alloc_room),
+    .clear_o        (clear),
+    .nclose_o       (alloc_nclose),
+    .close_valid_o  (close_valid_o[1:0]),
+    .close_o        (close_o[1:0]),
+    .out_room_i     (alloc_room_out),
+    .out_valid_o    (alloc_valid),
+    .out_o          (alloc_out),
+    .ent_valid_o    (ent_valid),
+    .ent_voq_o      (ent_voq)
+  );
+
+  // Two groups between the stages let allocation go on while placement takes the
+  // group ahead, with a ready that comes from the count alone.
+  logic place_valid;
+  logic place_pop;
+  seg_alloc_t place_in;
+  logic [1:0] alloc_count;
+
+  chb_fifo #(
+    .T    (seg_alloc_t),
+    .Depth(2)
+  ) u_stage (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .next_o     (free_next),
-    .count_o    (free_cnt),
-    .take_i     (taken),
-    .put_valid_i(freed_valid),
-    .put_i      (freed)
+    .flush_i    (1'b0),
+    .in_valid_i (alloc_valid),
+    .in_ready_o (alloc_room_out),
+    .in_data_i  (alloc_out),
+    .out_valid_o(place_valid),
+    .out_ready_i(place_pop),
+    .out_data_o (place_in),
+    .count_o    (alloc_count)
+  );
+
+  // PLACEMENT
+  chb_seg_place u_place (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .in_valid_i    (place_valid),
+    .in_i          (place_in),
+    .in_pop_o      (place_pop),
+    .ent_valid_i   (ent_valid),
+    .ent_voq_i     (ent_voq),
+    .clear_i       (clear),
+    .tbl_flushed_i (tbl_flushed_i),
+    .rel_valid_o   (rel_valid_o),
+    .rel_tbl_o     (rel_tbl_o),
+    .release_o     (released),
+    .flush_valid_i (flush_valid_i),
+    .flush_voq_i   (flush_voq_i),
+    .ent_fill_o    (ent_fill),
+    .ent_buf_o     (ent_buf),
+    .ent_acc_o     (ent_acc),
+    .open_valid_o  (open_valid),
+    .open_entry_o  (open_entry),
+    .touched_o     (touched),
+    .fresh_o       (fresh),
+    .close_room_i  (place_room),
+    .nclose_o      (place_nclose),
+    .done_valid_i  (done_valid_i),
+    .done_buf_i    (done_buf_i),
+    .data_o        (data_o),
+    .wr_o          (wr_o),
+    .patch_o       (patch_o),
+    .close_valid_o (close_valid_o[3:2]),
+    .close_o       (close_o[3:2]),
+    .ret_room_i    (ret_room_i),
+    .ret_valid_o   (ret_valid_o),
+    .ret_o         (ret_o),
+    .ev_adm_drop_o (ev_adm_drop_o),
+    .ev_len_o      (ev_len_o),
+    .ev_missing_o  (ev_missing_o),
+    .ev_host_err_o (ev_host_err_o),
+    .ev_flush_cut_o(ev_flush_cut_o)
   );
 
   // TIMERS
+  logic [NumEntries-1:0] open_cells;
+
   always_comb begin
-    for (int i = 0; i < NumEntries; i++) open_cells[i] = (ent_fill_q[i] != '0);
+    for (int i = 0; i < NumEntries; i++) open_cells[i] = (ent_fill[i] != '0);
   end
 
   chb_seg_timers u_timers (
@@ -574,105 +206,20 @@ module chb_seg_pool
     .open_i       (open_cells),
     .touch_i      (touched),
     .fresh_i      (fresh),
-    .voq_i        (ent_voq_d),
+    .voq_i        (ent_voq),
     .credit_idle_i(credit_idle_i),
     .expired_o    (expired)
   );
 
-  // STATE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ent_valid_q <= '0;
-      ent_voq_q   <= '0;
-      ent_buf_q   <= '0;
-      ent_fill_q  <= '0;
-      for (int i = 0; i < NumEntries; i++) ent_acc_q[i] <= acc_empty();
-      lru_q <= '0;
-      open_q <= '0;
-      idx_q <= '0;
-      rsp_ok_q <= '0;
-      rsp_wr_q <= '0;
-      rsp_rd_q <= '0;
-      rsp_cnt_q <= '0;
-      cq_used_q <= '0;
-      data_q <= '0;
-      wr_q <= '0;
-      patch_q <= '0;
-      close_valid_q <= '0;
-      close_q <= '0;
-      rel_valid_q <= '0;
-      rel_tbl_q <= '0;
-      ret_valid_q <= '0;
-      ret_q <= '0;
-    end else begin
-      logic [RspW-1:0] wr;
-      logic [  RspW:0] cnt;
-      ent_valid_q <= ent_valid_d;
-      ent_voq_q <= ent_voq_d;
-      ent_buf_q <= ent_buf_d;
-      ent_fill_q <= ent_fill_d;
-      ent_acc_q <= ent_acc_d;
-      lru_q <= lru_d;
-      open_q <= open_d;
-      idx_q <= idx_d;
+  assign pool_valid_o = ent_valid;
+  assign pool_voq_o = ent_voq;
+  assign pool_fill_o = ent_fill;
 
-      // responses in request order, port 0 first
-      wr  = rsp_wr_q;
-      cnt = rsp_cnt_q - (RspW + 1)'(rsp_used);
-      for (int p = 0; p < 2; p++) begin
-        if (adm_rsp_valid_i[p]) begin
-          rsp_ok_q[wr] <= adm_rsp_ok_i[p];
-          wr  = wr + 1'b1;
-          cnt = cnt + 1'b1;
-        end
-      end
-      rsp_wr_q <= wr;
-      rsp_rd_q <= rsp_rd_q + RspW'(rsp_used);
-      rsp_cnt_q <= cnt;
-      cq_used_q <= cq_used_q + CloseW'(nclose) - CloseW'(done_valid_i);
-
-      data_q <= grp_i.data;
-      wr_q <= wr_d;
-      patch_q <= patch_d;
-      close_valid_q <= close_valid_d;
-      close_q <= close_d;
-      rel_valid_q <= rel_valid_d;
-      rel_tbl_q <= rel_tbl_d;
-      ret_valid_q <= ret_valid_d;
-      ret_q <= ret_d;
-    end
-  end
-
-  assign data_o = data_q;
-  assign wr_o = wr_q;
-  assign patch_o = patch_q;
-  assign close_valid_o = close_valid_q;
-  assign close_o = close_q;
-  assign rel_valid_o = rel_valid_q;
-  assign ret_valid_o = ret_valid_q;
-  assign ret_o = ret_q;
-  assign rel_tbl_o = rel_tbl_q;
-  assign pool_valid_o = ent_valid_q;
-  assign pool_voq_o = ent_voq_q;
-  assign pool_fill_o = ent_fill_q;
-  assign ev_adm_drop_o = adm_n;
-  assign ev_len_o = len_n;
-  assign ev_missing_o = missing_n;
-  assign ev_host_err_o = host_n;
-  assign ev_flush_cut_o = cut_n;
-
-  `CHB_ASSERT(a_rsp_room, rsp_cnt_q <= (RspW + 1)'(RspDepth))
   `CHB_ASSERT(a_close_credit, 32'(cq_used_q) <= CloseDepth)
-  `CHB_ASSERT(
-      a_cont_has_open,
-      grp_valid_i && idx_q != 2'd3 && grp_i.valid[idx_q] && !grp_i.op[idx_q].sop |-> open_q.active)
-  // A packet that completes has opened exactly the cells it was admitted for.
-  `CHB_ASSERT(a_cells_used, !used_left)
+  `CHB_ASSERT(a_stage_count, alloc_count <= 2'd2)
   // Buffers in use are the open cells plus the closes not yet read out, so a buffer is
   // always free when close credit is.
-  `CHB_ASSERT(a_buffers_counted, NumBufs - 32'(free_cnt) <= $countones(open_cells) + 32'(cq_used_q))
-  for (genvar i = 0; i < NumEntries; i++) begin : g_entry_check
-    `CHB_ASSERT(a_fill_range, ent_fill_q[i] <= CellEnd)
-  end
+  `CHB_ASSERT(a_buffers_counted, NumBufs - 32'(u_place.free_cnt) <= $countones(open_cells) +
+                                                                    32'(cq_used_q))
 
 endmodule

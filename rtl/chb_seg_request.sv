@@ -31,8 +31,7 @@ module chb_seg_request
   output logic [TableSize-1:0] tbl_valid_o,
   output logic [TableSize-1:0][VoqW-1:0] tbl_voq_o,
   output logic [TableSize-1:0] tbl_flushed_o,
-  output logic [1:0] now_valid_o,
-  output logic [1:0][VoqW-1:0] now_voq_o
+  output logic [NumEntries-1:0] pin_o
 );
   `include "chb_assert.svh"
 
@@ -99,8 +98,6 @@ module chb_seg_request
     req_valid_d = '0;
     req_d = '0;
     req_tbl_d = '0;
-    now_valid_o = '0;
-    now_voq_o = '0;
 
     for (int i = 0; i < 3; i++) begin
       if (in_valid_i && in_group_i.valid[i] && 2'(i) >= r_idx_q && !stall) begin
@@ -109,8 +106,6 @@ module chb_seg_request
           voq = op.voq;
           quot = op.quot;
           rem = op.rem;
-          now_valid_o[port[0]] = 1'b1;
-          now_voq_o[port[0]] = voq;
           fill_at = '0;
           hit = 1'b0;
           idx = '0;
@@ -209,6 +204,21 @@ module chb_seg_request
             tbl_poison_d[t]  = 1'b1;
             tbl_flushed_d[t] = 1'b1;
           end
+        end
+      end
+    end
+  end
+
+  // POOL ENTRIES READ
+  // Every start waiting here pins its VOQ's pool entry, whether or not it is requested in
+  // this cycle, so the pin comes from registers alone.
+  always_comb begin
+    pin_o = '0;
+    for (int e = 0; e < NumEntries; e++) begin
+      for (int i = 0; i < 3; i++) begin
+        if (Packing && in_valid_i && in_group_i.valid[i] && in_group_i.op[i].sop &&
+            pool_valid_i[e] && pool_voq_i[e] == in_group_i.op[i].voq) begin
+          pin_o[e] = 1'b1;
         end
       end
     end

@@ -138,8 +138,7 @@ module chb_segmenter
   logic [TableSize-1:0] tbl_valid;
   logic [TableSize-1:0][VoqW-1:0] tbl_voq;
   logic [TableSize-1:0] tbl_flushed;
-  logic [1:0] now_valid;
-  logic [1:0][VoqW-1:0] now_voq;
+  logic [NumEntries-1:0] pin;
 
   chb_seg_request u_request (
     .clk_i          (clk_i),
@@ -164,8 +163,7 @@ module chb_segmenter
     .tbl_valid_o    (tbl_valid),
     .tbl_voq_o      (tbl_voq),
     .tbl_flushed_o  (tbl_flushed),
-    .now_valid_o    (now_valid),
-    .now_voq_o      (now_voq)
+    .pin_o          (pin)
   );
 
   // Groups wait here for their admission answers.
@@ -195,8 +193,8 @@ module chb_segmenter
   logic [HostBits-1:0] wr_data;
   seg_wr_t [2:0] wr;
   seg_patch_t [2:0] patch;
-  logic [1:0] close_valid;
-  seg_close_t [1:0] close;
+  logic [CloseSlots-1:0] close_valid;
+  seg_close_t [CloseSlots-1:0] close;
   logic [1:0] ev_adm_drop, ev_len, ev_missing, ev_host_err;
   logic [2:0] ev_cut;
   logic ret_room;
@@ -215,8 +213,7 @@ module chb_segmenter
     .tbl_valid_i    (tbl_valid),
     .tbl_voq_i      (tbl_voq),
     .tbl_flushed_i  (tbl_flushed),
-    .now_valid_i    (now_valid),
-    .now_voq_i      (now_voq),
+    .pin_i          (pin),
     .rel_valid_o    (rel_valid),
     .rel_tbl_o      (rel_tbl),
     .pool_valid_o   (pool_valid),

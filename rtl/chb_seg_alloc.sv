@@ -1,0 +1,380 @@
+// Segmenter allocation: the pool entry of each start, evictions and closes on time.
+module chb_seg_alloc
+  import chb_pkg::*;
+  import chb_seg_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // GROUPS IN
+  input logic grp_valid_i,
+  input seg_group_t grp_i,
+  output logic grp_pop_o,
+
+  // ADMISSION ANSWERS
+  input logic [1:0] adm_rsp_valid_i,
+  input logic [1:0] adm_rsp_ok_i,
+
+  // ENTRIES IN USE
+  input logic [TableSize-1:0] tbl_valid_i,
+  input logic [TableSize-1:0][VoqW-1:0] tbl_voq_i,
+  input logic [NumEntries-1:0] pin_i,  // fill read by the request stage this cycle
+  input logic open_valid_i,
+  input logic [EntryW-1:0] open_entry_i,
+  input logic flush_valid_i,
+  input logic [VoqW-1:0] flush_voq_i,
+  input logic [NumEntries-1:0] expired_i,
+  input logic [NumEntries-1:0] release_i,  // freed by placement, without packing
+
+  // OPEN CELLS
+  input logic [NumEntries-1:0][7:0] ent_fill_i,
+  input logic [NumEntries-1:0][BufW-1:0] ent_buf_i,
+  input cell_acc_t [NumEntries-1:0] ent_acc_i,
+  input logic [1:0] close_room_i,
+  output logic [NumEntries-1:0] clear_o,
+  output logic [1:0] nclose_o,
+  output logic [1:0] close_valid_o,
+  output seg_close_t [1:0] close_o,
+
+  // GROUPS OUT
+  input logic out_room_i,
+  output logic out_valid_o,
+  output seg_alloc_t out_o,
+
+  output logic [NumEntries-1:0] ent_valid_o,
+  output logic [NumEntries-1:0][VoqW-1:0] ent_voq_o
+);
+  `include "chb_assert.svh"
+
+  localparam int unsigned RspW = $clog2(RspDepth);
+
+  // ENTRIES
+  logic [NumEntries-1:0] valid_q, valid_d;
+  logic [NumEntries-1:0][VoqW-1:0] voq_q, voq_d;
+  logic [NumEntries-1:0][NumEntries-1:0] lru_q, lru_d;  // [i][j]: i used after j
+  logic open_q, open_d;
+  logic [EntryW-1:0] open_entry_q, open_entry_d;
+  logic [1:0] idx_q, idx_d;
+
+  // RESPONSES
+  logic [RspDepth-1:0] rsp_ok_q;
+  logic [RspW-1:0] rsp_wr_q, rsp_rd_q;
+  logic [RspW:0] rsp_cnt_q;
+  logic [1:0] rsp_used;
+
+  // CLOSES
+  logic [1:0] close_valid_q, close_valid_d;
+  seg_close_t [1:0] close_q, close_d;
+  logic [1:0] nclose;
+
+  // Any bit and at least two bits of a vector, by a tree.
+  function automatic logic [1:0] any_two(input logic [NumEntries-1:0] vector);
+    logic [NumEntries-1:0] any;
+    logic [NumEntries-1:0] two;
+    any = vector;
+    two = '0;
+    for (int step = 1; step < NumEntries; step = step * 2) begin
+      for (int i = 0; i + step < NumEntries; i = i + 2 * step) begin
+        two[i] = two[i] | two[i+step] | (any[i] & any[i+step]);
+        any[i] = any[i] | any[i+step];
+      end
+    end
+    return {two[0], any[0]};
+  endfunction
+
+  function automatic logic [EntryW-1:0] encode(input logic [NumEntries-1:0] onehot);
+    logic [EntryW-1:0] index;
+    index = '0;
+    for (int i = 0; i < NumEntries; i++) begin
+      if (onehot[i]) index = index | EntryW'(i);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [NumEntries-1:0] lowest(input logic [NumEntries-1:0] vector);
+    logic [NumEntries-1:0] below;
+    logic [NumEntries-1:0] result;
+    below = '0;
+    for (int i = 1; i < NumEntries; i++) below[i] = below[i-1] | vector[i-1];
+    result = vector & ~below;
+    return result;
+  endfunction
+
+  // BUSY ENTRIES
+  // An entry whose VOQ has packets requested or in progress keeps its cell, because the
+  // requested cell counts were worked out from that cell's fill. The request stage pins
+  // the entries it reads in this cycle, so no cell closes under a count being made.
+  logic [NumEntries-1:0] busy;
+
+  always_comb begin
+    for (int i = 0; i < NumEntries; i++) begin
+      busy[i] = pin_i[i] || (open_valid_i && open_entry_i == EntryW'(i)) ||
+                (flush_valid_i && voq_q[i] == flush_voq_i);
+      for (int t = 0; t < TableSize; t++) begin
+        if (tbl_valid_i[t] && tbl_voq_i[t] == voq_q[i]) busy[i] = 1'b1;
+      end
+    end
+  end
+
+  // CANDIDATES
+  // Two entries are chosen ahead of the ops from the state at the start of the cycle:
+  // free entries first, lowest first, then the least recently used idle entries. A
+  // start that misses takes the next one.
+  logic [1:0][EntryW-1:0] cand;
+  logic [1:0] cand_ok;
+
+  always_comb begin
+    logic [NumEntries-1:0] free;
+    logic [NumEntries-1:0] first_free;
+    logic [NumEntries-1:0] idle;
+    logic [NumEntries-1:0] oldest;
+    logic [NumEntries-1:0] second;
+    logic [1:0] free_count;
+    logic [1:0] older;
+
+    free = ~valid_q;
+    first_free = lowest(free);
+    free_count = any_two(free);
+    idle = valid_q & ~busy;
+    for (int i = 0; i < NumEntries; i++) begin
+      older = any_two(idle & lru_q[i]);
+      oldest[i] = idle[i] && !older[0];
+      second[i] = idle[i] && older[0] && !older[1];
+    end
+    if (!Packing) begin
+      oldest = '0;
+      second = '0;
+    end
+
+    cand[0] = free_count[0] ? encode(first_free) : encode(oldest);
+    cand_ok[0] = free_count[0] || oldest != '0;
+    if (free_count[1]) cand[1] = encode(lowest(free & ~first_free));
+    else if (free_count[0]) cand[1] = encode(oldest);
+    else cand[1] = encode(second);
+    cand_ok[1] = free_count[1] || (free_count[0] && oldest != '0) || second != '0;
+  end
+
+  // LOOKUP
+  logic [2:0] hit;
+  logic [2:0][EntryW-1:0] hit_entry;
+
+  always_comb begin
+    hit = '0;
+    hit_entry = '0;
+    for (int k = 0; k < 3; k++) begin
+      for (int i = 0; i < NumEntries; i++) begin
+        if (Packing && valid_q[i] && voq_q[i] == grp_i.op[k].voq) begin
+          hit[k] = 1'b1;
+          hit_entry[k] = hit_entry[k] | EntryW'(i);
+        end
+      end
+    end
+  end
+
+  // OPS
+  always_comb begin
+    logic [3:0] valid4;
+    seg_op_t [3:0] ops4;
+    logic [1:0] idx;
+    logic [1:0] slot;
+    logic [1:0] nalloc;
+    logic stop;
+    logic feasible;
+    logic ok;
+    logic found;
+    logic alloc;
+    logic evict;
+    logic timed;
+    logic [EntryW-1:0] e;
+    seg_op_t op;
+    logic [2:0] placed_sop;
+    logic [2:0][EntryW-1:0] placed_entry;
+    logic [2:0][VoqW-1:0] placed_voq;
+
+    valid4 = {1'b0, grp_i.valid};
+    ops4 = {seg_op_t'('0), grp_i.op};
+    op = '0;
+    feasible = 1'b0;
+    ok = 1'b0;
+    found = 1'b0;
+    alloc = 1'b0;
+    evict = 1'b0;
+    timed = 1'b0;
+    e = '0;
+    out_valid_o = 1'b0;
+    grp_pop_o = 1'b0;
+    idx_d = '0;
+    valid_d = Packing ? valid_q : (valid_q & ~release_i);
+    voq_d = voq_q;
+    lru_d = lru_q;
+    open_d = open_q;
+    open_entry_d = open_entry_q;
+    close_valid_d = '0;
+    close_d = '0;
+    clear_o = '0;
+    nclose = '0;
+    rsp_used = '0;
+    nalloc = '0;
+    idx = idx_q;
+    slot = '0;
+    stop = !out_room_i;
+    placed_sop = '0;
+    placed_entry = '0;
+    placed_voq = '0;
+    out_o = '0;
+    out_o.data = grp_i.data;
+
+    for (int it = 0; it < 3; it++) begin
+      if (!stop && grp_valid_i && valid4[idx]) begin
+        op = ops4[idx];
+        feasible = 1'b1;
+        ok = 1'b1;
+        alloc = 1'b0;
+        evict = 1'b0;
+        e = open_entry_d;
+
+        if (op.sop) begin
+          if ((RspW + 1)'(rsp_used) >= rsp_cnt_q) feasible = 1'b0;
+          else ok = rsp_ok_q[rsp_rd_q+RspW'(rsp_used)];
+          if (feasible && ok) begin
+            // a start of this cycle for the same VOQ has the entry already
+            found = Packing && hit[idx];
+            e = hit_entry[idx];
+            for (int k = 0; k < it; k++) begin
+              if (Packing && placed_sop[k] && placed_voq[k] == op.voq) begin
+                found = 1'b1;
+                e = placed_entry[k];
+              end
+            end
+            if (!found) begin
+              if (nalloc == 2'd2 || !cand_ok[nalloc[0]]) begin
+                feasible = 1'b0;
+              end else begin
+                e = cand[nalloc[0]];
+                alloc = 1'b1;
+                evict = valid_q[e] && ent_fill_i[e] != '0;
+                if (evict && nclose >= close_room_i) feasible = 1'b0;
+              end
+            end
+          end
+        end
+
+        if (!feasible) begin
+          stop = 1'b1;
+        end else begin
+          if (op.sop) begin
+            rsp_used = rsp_used + 2'd1;
+            open_d = ok;
+            open_entry_d = e;
+          end
+          if (alloc) begin
+            valid_d[e] = 1'b1;
+            voq_d[e] = op.voq;
+            nalloc = nalloc + 2'd1;
+          end
+          if (evict) begin
+            close_valid_d[nclose[0]] = 1'b1;
+            close_d[nclose[0]] = send_close(ent_buf_i[e], voq_q[e], ent_fill_i[e], ent_acc_i[e]);
+            clear_o[e] = 1'b1;
+            nclose = nclose + 2'd1;
+          end
+          if (Packing && (op.sop ? ok : open_d)) begin
+            for (int j = 0; j < NumEntries; j++) begin
+              lru_d[e][j] = (j != int'(e));
+              lru_d[j][e] = 1'b0;
+            end
+          end
+          placed_sop[it] = op.sop && ok;
+          placed_entry[it] = e;
+          placed_voq[it] = op.voq;
+          out_o.valid[slot] = 1'b1;
+          out_o.op[slot] = op;
+          out_o.ok[slot] = ok;
+          out_o.entry[slot] = e;
+          slot = slot + 2'd1;
+          idx = idx + 2'd1;
+        end
+      end
+    end
+
+    // CLOSES ON TIME
+    // Only in a cycle without a new entry, so the closed cell is never also a victim.
+    if (Packing && nalloc == '0) begin
+      for (int i = 0; i < NumEntries; i++) begin
+        if (!timed && expired_i[i] && valid_q[i] && ent_fill_i[i] != '0 && !busy[i] &&
+            nclose < close_room_i) begin
+          timed = 1'b1;
+          close_valid_d[nclose[0]] = 1'b1;
+          close_d[nclose[0]] = send_close(ent_buf_i[i], voq_q[i], ent_fill_i[i], ent_acc_i[i]);
+          clear_o[i] = 1'b1;
+          nclose = nclose + 2'd1;
+        end
+      end
+    end
+
+    out_valid_o = slot != '0;
+    if (grp_valid_i && !valid4[idx]) begin
+      grp_pop_o = 1'b1;
+      idx_d = '0;
+    end else begin
+      grp_pop_o = 1'b0;
+      idx_d = idx;
+    end
+  end
+
+  // STATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      voq_q <= '0;
+      lru_q <= '0;
+      open_q <= 1'b0;
+      open_entry_q <= '0;
+      idx_q <= '0;
+      rsp_ok_q <= '0;
+      rsp_wr_q <= '0;
+      rsp_rd_q <= '0;
+      rsp_cnt_q <= '0;
+      close_valid_q <= '0;
+      close_q <= '0;
+    end else begin
+      logic [RspW-1:0] wr;
+      logic [  RspW:0] cnt;
+      valid_q <= valid_d;
+      voq_q <= voq_d;
+      lru_q <= lru_d;
+      open_q <= open_d;
+      open_entry_q <= open_entry_d;
+      idx_q <= idx_d;
+      close_valid_q <= close_valid_d;
+      close_q <= close_d;
+
+      // answers in request order, port 0 first
+      wr  = rsp_wr_q;
+      cnt = rsp_cnt_q - (RspW + 1)'(rsp_used);
+      for (int p = 0; p < 2; p++) begin
+        if (adm_rsp_valid_i[p]) begin
+          rsp_ok_q[wr] <= adm_rsp_ok_i[p];
+          wr  = wr + 1'b1;
+          cnt = cnt + 1'b1;
+        end
+      end
+      rsp_wr_q  <= wr;
+      rsp_rd_q  <= rsp_rd_q + RspW'(rsp_used);
+      rsp_cnt_q <= cnt;
+    end
+  end
+
+  assign nclose_o = nclose;
+  assign close_valid_o = close_valid_q;
+  assign close_o = close_q;
+  assign ent_valid_o = valid_q;
+  assign ent_voq_o = voq_q;
+
+  `CHB_ASSERT(a_rsp_room, rsp_cnt_q <= (RspW + 1)'(RspDepth))
+  `CHB_ASSERT(a_close_room, nclose <= close_room_i)
+  // A victim is never an entry that an op in flight writes.
+  `CHB_ASSERT(a_clear_idle, (clear_o & busy) == '0)
+  `CHB_ASSERT(a_release_used, (release_i & ~valid_q) == '0)
+
+endmodule

@@ -1,0 +1,525 @@
+// Segmenter placement: packet bytes into the open cells of their entries, and cell closing.
+module chb_seg_place
+  import chb_pkg::*;
+  import chb_seg_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // OPS FROM ALLOCATION
+  input logic in_valid_i,
+  input seg_alloc_t in_i,
+  output logic in_pop_o,
+  input logic [NumEntries-1:0] ent_valid_i,
+  input logic [NumEntries-1:0][VoqW-1:0] ent_voq_i,
+  input logic [NumEntries-1:0] clear_i,  // closed by allocation this cycle
+
+  // REQUEST TRACKING
+  input logic [TableSize-1:0] tbl_flushed_i,
+  output logic [2:0] rel_valid_o,
+  output logic [2:0][TableW-1:0] rel_tbl_o,
+  output logic [NumEntries-1:0] release_o,
+
+  // FLUSH
+  input logic flush_valid_i,
+  input logic [VoqW-1:0] flush_voq_i,
+
+  // OPEN CELLS
+  output logic [NumEntries-1:0][7:0] ent_fill_o,
+  output logic [NumEntries-1:0][BufW-1:0] ent_buf_o,
+  output cell_acc_t [NumEntries-1:0] ent_acc_o,
+  output logic open_valid_o,
+  output logic [EntryW-1:0] open_entry_o,
+  output logic [NumEntries-1:0] touched_o,
+  output logic [NumEntries-1:0] fresh_o,
+
+  // CELL BUFFER
+  input logic [1:0] close_room_i,
+  output logic [1:0] nclose_o,
+  input logic done_valid_i,
+  input logic [BufW-1:0] done_buf_i,
+  output logic [HostBits-1:0] data_o,
+  output seg_wr_t [2:0] wr_o,
+  output seg_patch_t [2:0] patch_o,
+  output logic [1:0] close_valid_o,
+  output seg_close_t [1:0] close_o,
+
+  // UNUSED ADMITTED CELLS
+  input logic ret_room_i,
+  output logic [1:0] ret_valid_o,
+  output adm_ret_t [1:0] ret_o,
+
+  // EVENTS
+  output logic [1:0] ev_adm_drop_o,
+  output logic [1:0] ev_len_o,
+  output logic [1:0] ev_missing_o,
+  output logic [1:0] ev_host_err_o,
+  output logic [2:0] ev_flush_cut_o
+);
+  `include "chb_assert.svh"
+
+  localparam logic [7:0] CellEnd = 8'(PayloadBytes);
+
+  typedef struct packed {
+    logic active;
+    logic dropped;
+    logic owns;  // holds its entry, without packing
+    logic [EntryW-1:0] entry;
+    logic [VoqW-1:0] voq;
+    logic [TableW-1:0] tbl;
+    logic ich_open;  // the cell holding the in-cell header is still open
+    logic [BufW-1:0] ich_buf;
+    logic [7:0] ich_pos;
+    logic last;
+    logic endev;
+    logic mark_cb;
+    logic [6:0] left;  // admitted cells not opened yet
+  } open_t;
+
+  // OPEN CELLS
+  logic [NumEntries-1:0][BufW-1:0] ent_buf_q, ent_buf_d;
+  logic [NumEntries-1:0][7:0] ent_fill_q, ent_fill_d;  // 0 when no cell is open
+  cell_acc_t [NumEntries-1:0] ent_acc_q, ent_acc_d;
+  logic [NumEntries-1:0] touched;
+  logic [NumEntries-1:0] fresh;  // took a new cell
+  logic [NumEntries-1:0] released;
+  open_t open_q, open_d;
+  logic [1:0] idx_q, idx_d;
+
+  // FREE BUFFERS
+  // Free buffer numbers wait in a list, so a placement takes the next ones in order
+  // instead of searching for them.
+  localparam int unsigned FreeW = $clog2(NumBufs + 1);
+  logic [FreeW-1:0] free_cnt;
+  logic [2:0][BufW-1:0] free_next;
+  logic [1:0] taken;  // buffers taken this cycle
+  logic [1:0] freed_valid;  // read out, dropped by a flush
+  logic [1:0][BufW-1:0] freed;
+
+  // OUTPUTS
+  logic [HostBits-1:0] data_q;
+  seg_wr_t [2:0] wr_q, wr_d;
+  seg_patch_t [2:0] patch_q, patch_d;
+  logic [1:0] close_valid_q, close_valid_d;
+  seg_close_t [1:0] close_q, close_d;
+  logic [1:0] ret_valid_q, ret_valid_d;
+  adm_ret_t [1:0] ret_q, ret_d;
+  logic used_left;
+  logic [2:0] rel_valid_q, rel_valid_d;
+  logic [2:0][TableW-1:0] rel_tbl_q, rel_tbl_d;
+  logic [1:0] adm_n, len_n, missing_n, host_n;
+  logic [2:0] cut_n;
+  logic [1:0] nclose;
+
+  // PLACEMENT
+  always_comb begin
+    logic stop;
+    logic [1:0] idx;
+    logic [1:0] slot;
+    seg_op_t op;
+    logic ok;
+    logic place;
+    logic mismatch;
+    logic feasible;
+    logic [EntryW-1:0] e;
+    logic [7:0] f;
+    logic [7:0] n;
+    logic [BufW-1:0] cur;
+    logic [BufW-1:0] nxt;
+    logic need_buf;
+    logic spill;
+    logic full;
+    logic complete;
+    logic end_close;
+    logic [7:0] fill_after;
+    logic [1:0] need;
+    logic [6:0] cells;
+    logic [7:0] unused_left;
+    logic [63:0] ich;
+    logic [7:0] head_bytes;
+    logic [3:0] valid4;
+    seg_op_t [3:0] ops4;
+
+    ent_buf_d = ent_buf_q;
+    ent_fill_d = ent_fill_q;
+    ent_acc_d = ent_acc_q;
+    taken = '0;
+    freed_valid = '0;
+    freed = '0;
+    open_d = open_q;
+    wr_d = '0;
+    patch_d = '0;
+    close_valid_d = '0;
+    close_d = '0;
+    nclose = '0;
+    adm_n = '0;
+    len_n = '0;
+    missing_n = '0;
+    host_n = '0;
+    cut_n = '0;
+    rel_valid_d = '0;
+    rel_tbl_d = '0;
+    ret_valid_d = '0;
+    ret_d = '0;
+    used_left = 1'b0;
+    touched = '0;
+    fresh = '0;
+    released = '0;
+    stop = 1'b0;
+    idx = idx_q;
+    slot = '0;
+    op = '0;
+    ok = 1'b0;
+    place = 1'b0;
+    mismatch = 1'b0;
+    feasible = 1'b0;
+    e = '0;
+    f = '0;
+    n = '0;
+    cur = '0;
+    nxt = '0;
+    need_buf = 1'b0;
+    spill = 1'b0;
+    full = 1'b0;
+    complete = 1'b0;
+    end_close = 1'b0;
+    fill_after = '0;
+    need = '0;
+    cells = '0;
+    unused_left = '0;
+    ich = '0;
+    head_bytes = '0;
+    valid4 = {1'b0, in_i.valid};
+    ops4 = {seg_op_t'('0), in_i.op};
+
+    // CLOSED BY ALLOCATION
+    // Allocation closes only idle entries, which no op of this cycle writes.
+    for (int i = 0; i < NumEntries; i++) begin
+      if (clear_i[i]) begin
+        ent_fill_d[i] = '0;
+        ent_acc_d[i]  = acc_empty();
+      end
+    end
+
+    // FLUSH
+    // The open cell of a flushed VOQ is dropped on the spot. Its writes still in flight
+    // land in a buffer that a later cell fully rewrites before it is read. The dropped
+    // cell and the cells the packet in progress has not opened yet go back to the VOQ
+    // manager, which keeps their reservation across the flush. The entry stays with the
+    // VOQ, empty.
+    if (flush_valid_i) begin
+      ret_d[1].voq = flush_voq_i;
+      if (open_d.active && !open_d.dropped && open_d.voq == flush_voq_i) begin
+        open_d.dropped = 1'b1;
+        ret_d[1].cells = open_d.left;
+        cut_n = cut_n + 3'd1;
+      end
+      for (int i = 0; i < NumEntries; i++) begin
+        if (ent_valid_i[i] && ent_voq_i[i] == flush_voq_i && ent_fill_d[i] != '0) begin
+          cut_n = cut_n + ent_acc_d[i].ends;
+          freed_valid[1] = 1'b1;
+          freed[1] = ent_buf_d[i];
+          ret_d[1].cells = ret_d[1].cells + 7'd1;
+          ent_fill_d[i] = '0;
+          ent_acc_d[i] = acc_empty();
+        end
+      end
+    end
+
+    // OPS
+    for (int it = 0; it < 3; it++) begin
+      if (!stop && in_valid_i && valid4[idx]) begin
+        op = ops4[idx];
+        ok = in_i.ok[idx];
+        place = 1'b0;
+        mismatch = 1'b0;
+        e = open_d.entry;
+        f = '0;
+        spill = 1'b0;
+        full = 1'b0;
+        need = '0;
+        need_buf = 1'b0;
+        feasible = 1'b1;
+        n = op.bytes + (op.sop ? 8'(IchBytes) : 8'd0);
+
+        // fill at the start, and the count the request stage worked out from it
+        if (op.sop) begin
+          if (ok) begin
+            e = in_i.entry[idx];
+            if (Packing) begin
+              f = ent_fill_d[e];
+              {cells, unused_left} = cell_count(f, op.quot, op.rem);
+              mismatch = (cells != op.cells);
+            end
+            place = !mismatch;
+          end
+        end else begin
+          place = open_d.active && !open_d.dropped;
+          f = ent_fill_d[e];
+        end
+
+        // buffers and close credit the op needs
+        if (op.sop && ok && mismatch && op.cells != '0 && (ret_valid_d[0] || !ret_room_i)) begin
+          feasible = 1'b0;
+        end
+        if (feasible && place) begin
+          spill = (9'(f) + 9'(n) > 9'(CellEnd));
+          full = !spill && n != '0 && (f + n == CellEnd) && !op.last;
+          need_buf = (f == '0) || spill;
+          if (spill || full) need = need + 2'd1;
+          fill_after = spill ? 8'(9'(f) + 9'(n) - 9'(CellEnd)) : (full ? 8'd0 : f + n);
+          complete = op.sop ? (op.last && op.endev) :
+                     ((open_d.last || op.last) && (open_d.endev || op.endev));
+          end_close = complete &&
+                      (!Packing || fill_after == CellEnd || fill_after > 8'(IchLastPos));
+          if (end_close) need = need + 2'd1;
+          if (need_buf) begin
+            nxt = free_next[taken];
+            if (FreeW'(taken) >= free_cnt) feasible = 1'b0;
+          end
+        end
+        if (nclose + need > close_room_i) feasible = 1'b0;
+
+        if (!feasible) begin
+          stop = 1'b1;
+        end else begin
+          // a start that cannot be placed
+          if (op.sop && (!ok || mismatch)) begin
+            if (!ok || !(tbl_flushed_i[op.tbl] || (flush_valid_i && flush_voq_i == op.voq))) begin
+              adm_n = adm_n + 2'd1;
+            end else begin
+              cut_n = cut_n + 3'd1;
+            end
+            if (ok && op.cells != '0) begin
+              ret_valid_d[0] = 1'b1;
+              ret_d[0].voq   = op.voq;
+              ret_d[0].cells = op.cells;
+            end
+            if (!Packing && ok) released[e] = 1'b1;
+            open_d = '0;
+            open_d.active = 1'b1;
+            open_d.dropped = 1'b1;
+            open_d.voq = op.voq;
+            open_d.tbl = op.tbl;
+          end
+
+          if (place) begin
+            // a fresh cell takes a buffer, a spill takes one for the next cell
+            cur = ent_buf_d[e];
+            if (f == '0) begin
+              cur = nxt;
+              taken = taken + 2'd1;
+              ent_buf_d[e] = nxt;
+              ent_acc_d[e] = acc_empty();
+              fresh[e] = 1'b1;
+            end else if (spill) begin
+              taken = taken + 2'd1;
+            end
+
+            // in-cell header, marked bad at once when the whole packet is here
+            ich = '0;
+            ich[LenW-1:0] = op.len;
+            ich[LenW+:PortW] = op.port;
+            ich[LenW+PortW+:ClassIdW] = op.cls;
+            if (op.sop && op.endev && op.cause != CauseNone && !spill && !full) begin
+              ich[LenW+PortW+ClassIdW] = 1'b1;
+            end
+
+            wr_d[slot].valid = 1'b1;
+            wr_d[slot].entry = e;
+            wr_d[slot].buffer = cur;
+            wr_d[slot].spill = nxt;
+            wr_d[slot].pos = f;
+            wr_d[slot].total = n;
+            wr_d[slot].ich_en = op.sop;
+            wr_d[slot].ich = ich;
+            wr_d[slot].src = op.src;
+            wr_d[slot].zero = op.zero;
+
+            // cell accounting
+            if (op.sop && ent_acc_d[e].first_offset == OffsetNone) begin
+              ent_acc_d[e].first_offset = f;
+            end
+            head_bytes = spill ? CellEnd - f : n;
+            ent_acc_d[e].charge = ent_acc_d[e].charge + head_bytes - (op.sop ? 8'(IchBytes) : 8'd0);
+            if (op.sop) begin
+              open_d = '0;
+              open_d.active = 1'b1;
+              open_d.owns = !Packing;
+              open_d.left = op.cells;
+              open_d.entry = e;
+              open_d.voq = op.voq;
+              open_d.tbl = op.tbl;
+              open_d.ich_open = 1'b1;
+              open_d.ich_buf = cur;
+              open_d.ich_pos = f;
+            end
+            if (spill || full) begin
+              close_valid_d[nclose[0]] = 1'b1;
+              close_d[nclose[0]] = send_close(cur, ent_voq_i[e], CellEnd, ent_acc_d[e]);
+              nclose = nclose + 2'd1;
+              if (open_d.ich_buf == cur) open_d.ich_open = 1'b0;
+              ent_acc_d[e] = acc_empty();
+              ent_acc_d[e].charge = fill_after;
+              ent_buf_d[e] = nxt;
+              fresh[e] = 1'b1;
+            end
+            if (need_buf) open_d.left = open_d.left - 7'd1;
+            ent_fill_d[e] = fill_after;
+            touched[e] = 1'b1;
+          end
+
+          // end of the packet on the host bus
+          if (op.endev && open_d.active && !open_d.dropped) begin
+            case (op.cause)
+              CauseLength: len_n = len_n + 2'd1;
+              CauseHostErr: host_n = host_n + 2'd1;
+              CauseMissingEop: missing_n = missing_n + 2'd1;
+              default: ;
+            endcase
+            if (op.cause != CauseNone && !(op.sop && !spill && !full)) begin
+              if (open_d.ich_open) begin
+                patch_d[slot].valid = 1'b1;
+                patch_d[slot].buffer = open_d.ich_buf;
+                patch_d[slot].pos = open_d.ich_pos;
+              end else begin
+                open_d.mark_cb = 1'b1;
+              end
+            end
+          end
+
+          // completion: the last byte is placed and the end was seen
+          if (open_d.active) begin
+            if (op.last) open_d.last = 1'b1;
+            if (op.endev) open_d.endev = 1'b1;
+            if (open_d.last && open_d.endev) begin
+              if (!open_d.dropped) begin
+                if (open_d.left != '0) used_left = 1'b1;
+                ent_acc_d[open_d.entry].ends = ent_acc_d[open_d.entry].ends + 3'd1;
+                if (open_d.mark_cb) ent_acc_d[open_d.entry].cont_bad = 1'b1;
+                if (end_close) begin
+                  close_valid_d[nclose[0]] = 1'b1;
+                  close_d[nclose[0]] = send_close(
+                    ent_buf_d[open_d.entry],
+                    ent_voq_i[open_d.entry],
+                    ent_fill_d[open_d.entry],
+                    ent_acc_d[open_d.entry]
+                  );
+                  nclose = nclose + 2'd1;
+                  ent_fill_d[open_d.entry] = '0;
+                  ent_acc_d[open_d.entry] = acc_empty();
+                end
+              end
+              if (open_d.owns) released[open_d.entry] = 1'b1;
+              if (Packing) begin
+                rel_valid_d[slot] = 1'b1;
+                rel_tbl_d[slot]   = open_d.tbl;
+              end
+              open_d.active = 1'b0;
+            end
+          end
+
+          idx  = idx + 2'd1;
+          slot = slot + 2'd1;
+        end
+      end
+    end
+
+    ret_valid_d[1] = flush_valid_i && ret_d[1].cells != '0;
+
+    // BUFFERS READ OUT
+    freed_valid[0] = done_valid_i;
+    freed[0] = done_buf_i;
+
+    if (in_valid_i && !valid4[idx]) begin
+      in_pop_o = 1'b1;
+      idx_d = '0;
+    end else begin
+      in_pop_o = 1'b0;
+      idx_d = idx;
+    end
+  end
+
+  chb_seg_free u_free (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .next_o     (free_next),
+    .count_o    (free_cnt),
+    .take_i     (taken),
+    .put_valid_i(freed_valid),
+    .put_i      (freed)
+  );
+
+  // STATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ent_buf_q  <= '0;
+      ent_fill_q <= '0;
+      for (int i = 0; i < NumEntries; i++) ent_acc_q[i] <= acc_empty();
+      open_q <= '0;
+      idx_q <= '0;
+      data_q <= '0;
+      wr_q <= '0;
+      patch_q <= '0;
+      close_valid_q <= '0;
+      close_q <= '0;
+      rel_valid_q <= '0;
+      rel_tbl_q <= '0;
+      ret_valid_q <= '0;
+      ret_q <= '0;
+    end else begin
+      ent_buf_q <= ent_buf_d;
+      ent_fill_q <= ent_fill_d;
+      ent_acc_q <= ent_acc_d;
+      open_q <= open_d;
+      idx_q <= idx_d;
+      data_q <= in_i.data;
+      wr_q <= wr_d;
+      patch_q <= patch_d;
+      close_valid_q <= close_valid_d;
+      close_q <= close_d;
+      rel_valid_q <= rel_valid_d;
+      rel_tbl_q <= rel_tbl_d;
+      ret_valid_q <= ret_valid_d;
+      ret_q <= ret_d;
+    end
+  end
+
+  assign data_o = data_q;
+  assign wr_o = wr_q;
+  assign patch_o = patch_q;
+  assign close_valid_o = close_valid_q;
+  assign close_o = close_q;
+  assign nclose_o = nclose;
+  assign rel_valid_o = rel_valid_q;
+  assign rel_tbl_o = rel_tbl_q;
+  assign release_o = released;
+  assign ret_valid_o = ret_valid_q;
+  assign ret_o = ret_q;
+  assign ent_fill_o = ent_fill_q;
+  assign ent_buf_o = ent_buf_q;
+  assign ent_acc_o = ent_acc_q;
+  assign open_valid_o = open_q.active;
+  assign open_entry_o = open_q.entry;
+  assign touched_o = touched;
+  assign fresh_o = fresh;
+  assign ev_adm_drop_o = adm_n;
+  assign ev_len_o = len_n;
+  assign ev_missing_o = missing_n;
+  assign ev_host_err_o = host_n;
+  assign ev_flush_cut_o = cut_n;
+
+  `CHB_ASSERT(
+      a_cont_has_open,
+      in_valid_i && idx_q != 2'd3 && in_i.valid[idx_q] && !in_i.op[idx_q].sop |-> open_q.active)
+  // A packet that completes has opened exactly the cells it was admitted for.
+  `CHB_ASSERT(a_cells_used, !used_left)
+  `CHB_ASSERT(a_close_room, nclose <= close_room_i)
+  `CHB_ASSERT(a_clear_apart, (clear_i & touched) == '0)
+  `CHB_ASSERT(a_start_entry, in_valid_i && idx_q != 2'd3 && in_i.valid[idx_q] &&
+                             in_i.op[idx_q].sop && in_i.ok[idx_q] |-> ent_valid_i[in_i.entry[idx_q]])
+  for (genvar i = 0; i < NumEntries; i++) begin : g_entry_check
+    `CHB_ASSERT(a_fill_range, ent_fill_q[i] <= CellEnd)
+  end
+
+endmodule
