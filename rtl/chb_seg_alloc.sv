@@ -175,7 +175,10 @@ module chb_seg_alloc
   always_comb begin
     logic [3:0] valid4;
     seg_op_t [3:0] ops4;
+    logic [3:0] hit4;
+    logic [3:0][EntryW-1:0] hit_entry4;
     logic [1:0] idx;
+    logic [2:0] at;
     logic [1:0] slot;
     logic [1:0] nalloc;
     logic stop;
@@ -193,6 +196,8 @@ module chb_seg_alloc
 
     valid4 = {1'b0, grp_i.valid};
     ops4 = {seg_op_t'('0), grp_i.op};
+    hit4 = {1'b0, hit};
+    hit_entry4 = {EntryW'(0), hit_entry};
     op = '0;
     feasible = 1'b0;
     ok = 1'b0;
@@ -216,6 +221,7 @@ module chb_seg_alloc
     rsp_used = '0;
     nalloc = '0;
     idx = idx_q;
+    at = '0;
     slot = '0;
     stop = !out_room_i;
     placed_sop = '0;
@@ -225,8 +231,10 @@ module chb_seg_alloc
     out_o.data = grp_i.data;
 
     for (int it = 0; it < 3; it++) begin
-      if (!stop && grp_valid_i && valid4[idx]) begin
-        op = ops4[idx];
+      // Op it sits at idx_q + it, because the ops before it in this cycle all went on.
+      at = 3'(idx_q) + 3'(it);
+      if (!stop && grp_valid_i && at < 3'd3 && valid4[at[1:0]]) begin
+        op = ops4[at[1:0]];
         feasible = 1'b1;
         ok = 1'b1;
         alloc = 1'b0;
@@ -238,8 +246,8 @@ module chb_seg_alloc
           else ok = rsp_ok_q[rsp_rd_q+RspW'(rsp_used)];
           if (feasible && ok) begin
             // a start of this cycle for the same VOQ has the entry already
-            found = Packing && hit[idx];
-            e = hit_entry[idx];
+            found = Packing && hit4[at[1:0]];
+            e = hit_entry4[at[1:0]];
             for (int k = 0; k < it; k++) begin
               if (Packing && placed_sop[k] && placed_voq[k] == op.voq) begin
                 found = 1'b1;
@@ -287,10 +295,10 @@ module chb_seg_alloc
           placed_sop[it] = op.sop && ok;
           placed_entry[it] = e;
           placed_voq[it] = op.voq;
-          out_o.valid[slot] = 1'b1;
-          out_o.op[slot] = op;
-          out_o.ok[slot] = ok;
-          out_o.entry[slot] = e;
+          out_o.valid[it] = 1'b1;
+          out_o.op[it] = op;
+          out_o.ok[it] = ok;
+          out_o.entry[it] = e;
           slot = slot + 2'd1;
           idx = idx + 2'd1;
         end

@@ -115,7 +115,7 @@ module chb_seg_place
   always_comb begin
     logic stop;
     logic [1:0] idx;
-    logic [1:0] slot;
+    logic [2:0] at;
     seg_op_t op;
     logic ok;
     logic place;
@@ -139,6 +139,8 @@ module chb_seg_place
     logic [7:0] head_bytes;
     logic [3:0] valid4;
     seg_op_t [3:0] ops4;
+    logic [3:0] ok4;
+    logic [3:0][EntryW-1:0] entry4;
 
     ent_buf_d = ent_buf_q;
     ent_fill_d = ent_fill_q;
@@ -167,7 +169,7 @@ module chb_seg_place
     released = '0;
     stop = 1'b0;
     idx = idx_q;
-    slot = '0;
+    at = '0;
     op = '0;
     ok = 1'b0;
     place = 1'b0;
@@ -191,15 +193,8 @@ module chb_seg_place
     head_bytes = '0;
     valid4 = {1'b0, in_i.valid};
     ops4 = {seg_op_t'('0), in_i.op};
-
-    // CLOSED BY ALLOCATION
-    // Allocation closes only idle entries, which no op of this cycle writes.
-    for (int i = 0; i < NumEntries; i++) begin
-      if (clear_i[i]) begin
-        ent_fill_d[i] = '0;
-        ent_acc_d[i]  = acc_empty();
-      end
-    end
+    ok4 = {1'b0, in_i.ok};
+    entry4 = {EntryW'(0), in_i.entry};
 
     // FLUSH
     // The open cell of a flushed VOQ is dropped on the spot. Its writes still in flight
@@ -228,9 +223,11 @@ module chb_seg_place
 
     // OPS
     for (int it = 0; it < 3; it++) begin
-      if (!stop && in_valid_i && valid4[idx]) begin
-        op = ops4[idx];
-        ok = in_i.ok[idx];
+      // Op it sits at idx_q + it, because the ops before it in this cycle all went on.
+      at = 3'(idx_q) + 3'(it);
+      if (!stop && in_valid_i && at < 3'd3 && valid4[at[1:0]]) begin
+        op = ops4[at[1:0]];
+        ok = ok4[at[1:0]];
         place = 1'b0;
         mismatch = 1'b0;
         e = open_d.entry;
@@ -245,7 +242,7 @@ module chb_seg_place
         // fill at the start, and the count the request stage worked out from it
         if (op.sop) begin
           if (ok) begin
-            e = in_i.entry[idx];
+            e = entry4[at[1:0]];
             if (Packing) begin
               f = ent_fill_d[e];
               {cells, unused_left} = cell_count(f, op.quot, op.rem);
@@ -325,16 +322,16 @@ module chb_seg_place
               ich[LenW+PortW+ClassIdW] = 1'b1;
             end
 
-            wr_d[slot].valid = 1'b1;
-            wr_d[slot].entry = e;
-            wr_d[slot].buffer = cur;
-            wr_d[slot].spill = nxt;
-            wr_d[slot].pos = f;
-            wr_d[slot].total = n;
-            wr_d[slot].ich_en = op.sop;
-            wr_d[slot].ich = ich;
-            wr_d[slot].src = op.src;
-            wr_d[slot].zero = op.zero;
+            wr_d[it].valid = 1'b1;
+            wr_d[it].entry = e;
+            wr_d[it].buffer = cur;
+            wr_d[it].spill = nxt;
+            wr_d[it].pos = f;
+            wr_d[it].total = n;
+            wr_d[it].ich_en = op.sop;
+            wr_d[it].ich = ich;
+            wr_d[it].src = op.src;
+            wr_d[it].zero = op.zero;
 
             // cell accounting
             if (op.sop && ent_acc_d[e].first_offset == OffsetNone) begin
@@ -379,9 +376,9 @@ module chb_seg_place
             endcase
             if (op.cause != CauseNone && !(op.sop && !spill && !full)) begin
               if (open_d.ich_open) begin
-                patch_d[slot].valid = 1'b1;
-                patch_d[slot].buffer = open_d.ich_buf;
-                patch_d[slot].pos = open_d.ich_pos;
+                patch_d[it].valid = 1'b1;
+                patch_d[it].buffer = open_d.ich_buf;
+                patch_d[it].pos = open_d.ich_pos;
               end else begin
                 open_d.mark_cb = 1'b1;
               end
@@ -412,16 +409,25 @@ module chb_seg_place
               end
               if (open_d.owns) released[open_d.entry] = 1'b1;
               if (Packing) begin
-                rel_valid_d[slot] = 1'b1;
-                rel_tbl_d[slot]   = open_d.tbl;
+                rel_valid_d[it] = 1'b1;
+                rel_tbl_d[it]   = open_d.tbl;
               end
               open_d.active = 1'b0;
             end
           end
 
-          idx  = idx + 2'd1;
-          slot = slot + 2'd1;
+          idx = idx + 2'd1;
         end
+      end
+    end
+
+    // CLOSED BY ALLOCATION
+    // Allocation closes only idle entries, which no op of this cycle writes, so its
+    // clears go last and the ops do not wait for them.
+    for (int i = 0; i < NumEntries; i++) begin
+      if (clear_i[i]) begin
+        ent_fill_d[i] = '0;
+        ent_acc_d[i]  = acc_empty();
       end
     end
 
