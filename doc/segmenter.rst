@@ -20,16 +20,20 @@ A host beat goes through these stages in order:
   the number of cells it will open;
 * a queue of eight groups in a RAM (``chb_seg_queue``), where work waits for its
   admission answers;
-* placement (``chb_seg_pool``), which places header and data bytes in open cells,
-  opens and closes cells, keeps the pool of open cells and its timers
-  (``chb_seg_timers``), takes buffers from a free list (``chb_seg_free``), and gives
-  back admitted cells it will not use (``chb_seg_ret``);
+* allocation (``chb_seg_alloc``), which takes each start's admission answer, finds the
+  entry of its VOQ in the pool of open cells or takes a new one, closes the cell of an
+  entry it takes over, and closes cells on their timers (``chb_seg_timers``);
+* a queue of two groups, so that allocation sees a ready from a register;
+* placement (``chb_seg_place``), which places header and data bytes in the open cells of
+  their entries, opens and closes cells, takes buffers from a free list
+  (``chb_seg_free``), and gives back admitted cells it will not use (``chb_seg_ret``);
 * cell storage (``chb_seg_cellbuf``), where the bytes are turned to their offset and
   written into lane RAMs, and closed cells wait to be read out;
 * the CRC stage (``chb_seg_crc``) and an output queue of two cells.
 
 Each cycle one group of up to three pieces moves between stages, so the unit takes two
-packet starts and 128 bytes per cycle.
+packet starts and 128 bytes per cycle. ``chb_seg_pool`` holds allocation, the queue,
+placement and the timers, and shares the close credit between the two stages.
 
 Ports
 -----
@@ -177,7 +181,16 @@ packet is appended at its VOQ's fill. A cell closes:
 * when no byte has been added for ``pack_idle`` cycles.
 
 An entry whose VOQ has packets requested or in progress is never taken and never closes
-on a timer, because the requested cell counts were worked out from its fill.
+on a timer, because the requested cell counts were worked out from its fill. The request
+stage reads the pool's fills, so it pins the entry of every start waiting in it, whether
+or not that start is requested in the cycle. Allocation leaves a pinned entry alone.
+
+Allocation chooses two candidates a cycle from the state at the start of the cycle:
+free entries first, lowest first, then the least recently used entries that are neither
+pinned nor busy. A start whose VOQ has no entry takes the next candidate, so at most two
+starts a cycle take new entries, and a closed cell on time is taken only in a cycle
+without one. Placement then finds the entry ready, with the evicted cell already gone.
+A flush empties the VOQ's cell but leaves its entry with the VOQ.
 
 The pool keeps full packing rate while no more than ``PoolEntries`` VOQs receive small
 packets at once. Beyond that, cells are closed early to free entries. We measured the
@@ -280,7 +293,7 @@ Performance
    * - measured in the unit test
      - result
    * - start of a 1,500-byte packet in to its first cell out, empty unit
-     - 14 cycles
+     - 15 cycles
    * - 64-byte packets without packing
      - 147 Gb/s, one cell every 2 cycles
    * - 65-byte packets with packing, 8 VOQs
@@ -297,12 +310,12 @@ every other cycle, so every large-packet figure is the cell rate of the VOQ mana
 range gives the figures of the two simulators, whose random choices differ.
 
 The segmenter's share of the 48-cycle bound from a packet's start to its first cell on
-a link is 8 cycles, and the 14 measured miss it. They are the input buffer, parse,
-request, 2 cycles to the admission answer and 1 to take it in, placement, rotation,
-write, the RAM read and lane select, the CRC stage and the output queue, and the first
-cell also waits a cycle for the packet's second beat. The admission round trip is most
-of the excess, because no cell can leave before its packet is admitted. The lane RAMs
-added the read cycle.
+a link is 8 cycles, and the 15 measured miss it. They are the input buffer, parse,
+request, 2 cycles to the admission answer and 1 to take it in, allocation, placement,
+rotation, write, the RAM read and lane select, the CRC stage and the output queue, and
+the first cell also waits a cycle for the packet's second beat. The admission round trip
+is most of the excess, because no cell can leave before its packet is admitted. The lane
+RAMs added the read cycle, and the allocation stage one more.
 
 Storage
 -------
@@ -314,6 +327,13 @@ wait for read-out, and that credit bounds the closed cells, so a placement never
 for a buffer. We made the queue 16 deep with packing because many cells can fill within
 a few cycles when VOQs are served in turn, and with 8 the 32-VOQ rate in strict turn
 fell to 376 Gb/s.
+
+Up to four closes a cycle enter the queue, two from allocation (evictions and timers)
+and two from placement. Both stages work from the credit at the start of the cycle.
+Placement may take two closes of it, and allocation only what is left beyond those two.
+Without packing, an entry is held from the allocation of its packet's start to the
+packet's end at placement, and the four entries bound the starts in flight between the
+two stages.
 
 The buffers are held in RAMs that take no byte mask, so a cell is split into 15 lanes
 of 16 bytes and every write covers whole lanes. Each of the three write slots of a

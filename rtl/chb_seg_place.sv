@@ -112,9 +112,11 @@ module chb_seg_place
   logic [1:0] nclose;
 
   // PLACEMENT
+  // Every op is worked out as if the ops before it in the cycle went on, which they must
+  // for it to go on at all. The chain from op to op so carries no feasibility, and the
+  // ops that went on are picked at the end.
   always_comb begin
-    logic stop;
-    logic [1:0] idx;
+    logic go;
     logic [2:0] at;
     seg_op_t op;
     logic ok;
@@ -141,6 +143,20 @@ module chb_seg_place
     seg_op_t [3:0] ops4;
     logic [3:0] ok4;
     logic [3:0][EntryW-1:0] entry4;
+    logic [7:0] cell_fill;
+    logic [BufW-1:0] cell_buf;
+    cell_acc_t cell_acc;
+    open_t open_run;
+    logic [1:0] taken_run;
+    logic [1:0] nclose_run;
+    logic ret_run;
+    seg_close_t close_cell;
+    logic [2:0] res_valid;
+    logic [2:0] res_done;
+    logic [2:0][EntryW-1:0] res_entry;
+    logic [2:0][7:0] res_fill;
+    logic [2:0][BufW-1:0] res_buf;
+    cell_acc_t [2:0] res_acc;
 
     ent_buf_d = ent_buf_q;
     ent_fill_d = ent_fill_q;
@@ -167,8 +183,8 @@ module chb_seg_place
     touched = '0;
     fresh = '0;
     released = '0;
-    stop = 1'b0;
-    idx = idx_q;
+    go = in_valid_i;
+    idx_d = idx_q;
     at = '0;
     op = '0;
     ok = 1'b0;
@@ -191,6 +207,16 @@ module chb_seg_place
     unused_left = '0;
     ich = '0;
     head_bytes = '0;
+    cell_fill = '0;
+    cell_buf = '0;
+    cell_acc = '0;
+    close_cell = '0;
+    res_valid = '0;
+    res_done = '0;
+    res_entry = '0;
+    res_fill = '0;
+    res_buf = '0;
+    res_acc = '0;
     valid4 = {1'b0, in_i.valid};
     ops4 = {seg_op_t'('0), in_i.op};
     ok4 = {1'b0, in_i.ok};
@@ -221,67 +247,84 @@ module chb_seg_place
       end
     end
 
+    open_run = open_d;
+    taken_run = '0;
+    nclose_run = '0;
+    ret_run = 1'b0;
+
     // OPS
     for (int it = 0; it < 3; it++) begin
       // Op it sits at idx_q + it, because the ops before it in this cycle all went on.
       at = 3'(idx_q) + 3'(it);
-      if (!stop && in_valid_i && at < 3'd3 && valid4[at[1:0]]) begin
+      if (at < 3'd3 && valid4[at[1:0]]) begin
         op = ops4[at[1:0]];
         ok = ok4[at[1:0]];
         place = 1'b0;
         mismatch = 1'b0;
-        e = open_d.entry;
         f = '0;
-        spill = 1'b0;
-        full = 1'b0;
         need = '0;
-        need_buf = 1'b0;
         feasible = 1'b1;
         n = op.bytes + (op.sop ? 8'(IchBytes) : 8'd0);
+
+        // the op's entry, from allocation for a start, else that of the last start
+        if (op.sop) begin
+          e = entry4[at[1:0]];
+        end else begin
+          e = open_q.entry;
+          for (int k = 0; k < it; k++) begin
+            if (ops4[2'(idx_q)+2'(k)].sop) e = entry4[2'(idx_q)+2'(k)];
+          end
+        end
+
+        // its open cell, as the ops before left it
+        cell_fill = ent_fill_d[e];
+        cell_buf = ent_buf_d[e];
+        cell_acc = ent_acc_d[e];
+        for (int k = 0; k < it; k++) begin
+          if (res_valid[k] && res_entry[k] == e) begin
+            cell_fill = res_fill[k];
+            cell_buf  = res_buf[k];
+            cell_acc  = res_acc[k];
+          end
+        end
 
         // fill at the start, and the count the request stage worked out from it
         if (op.sop) begin
           if (ok) begin
-            e = entry4[at[1:0]];
             if (Packing) begin
-              f = ent_fill_d[e];
+              f = cell_fill;
               {cells, unused_left} = cell_count(f, op.quot, op.rem);
               mismatch = (cells != op.cells);
             end
             place = !mismatch;
           end
         end else begin
-          place = open_d.active && !open_d.dropped;
-          f = ent_fill_d[e];
+          place = open_run.active && !open_run.dropped;
+          f = cell_fill;
         end
+
+        spill = (9'(f) + 9'(n) > 9'(CellEnd));
+        full = !spill && n != '0 && (f + n == CellEnd) && !op.last;
+        need_buf = place && ((f == '0) || spill);
+        fill_after = spill ? 8'(9'(f) + 9'(n) - 9'(CellEnd)) : (full ? 8'd0 : f + n);
+        complete = op.sop ? (op.last && op.endev) :
+                   ((open_run.last || op.last) && (open_run.endev || op.endev));
+        end_close = complete && (!Packing || fill_after == CellEnd || fill_after > 8'(IchLastPos));
+        nxt = free_next[taken_run];
 
         // buffers and close credit the op needs
-        if (op.sop && ok && mismatch && op.cells != '0 && (ret_valid_d[0] || !ret_room_i)) begin
+        if (op.sop && ok && mismatch && op.cells != '0 && (ret_run || !ret_room_i)) begin
           feasible = 1'b0;
         end
-        if (feasible && place) begin
-          spill = (9'(f) + 9'(n) > 9'(CellEnd));
-          full = !spill && n != '0 && (f + n == CellEnd) && !op.last;
-          need_buf = (f == '0) || spill;
-          if (spill || full) need = need + 2'd1;
-          fill_after = spill ? 8'(9'(f) + 9'(n) - 9'(CellEnd)) : (full ? 8'd0 : f + n);
-          complete = op.sop ? (op.last && op.endev) :
-                     ((open_d.last || op.last) && (open_d.endev || op.endev));
-          end_close = complete &&
-                      (!Packing || fill_after == CellEnd || fill_after > 8'(IchLastPos));
-          if (end_close) need = need + 2'd1;
-          if (need_buf) begin
-            nxt = free_next[taken];
-            if (FreeW'(taken) >= free_cnt) feasible = 1'b0;
-          end
-        end
-        if (nclose + need > close_room_i) feasible = 1'b0;
+        if (place && (spill || full)) need = need + 2'd1;
+        if (place && end_close) need = need + 2'd1;
+        if (need_buf && FreeW'(taken_run) >= free_cnt) feasible = 1'b0;
+        if (nclose_run + need > close_room_i) feasible = 1'b0;
+        go = go && feasible;
 
-        if (!feasible) begin
-          stop = 1'b1;
-        end else begin
-          // a start that cannot be placed
-          if (op.sop && (!ok || mismatch)) begin
+        // a start that cannot be placed
+        if (op.sop && (!ok || mismatch)) begin
+          if (go) begin
             if (!ok || !(tbl_flushed_i[op.tbl] || (flush_valid_i && flush_voq_i == op.voq))) begin
               adm_n = adm_n + 2'd1;
             end else begin
@@ -293,35 +336,36 @@ module chb_seg_place
               ret_d[0].cells = op.cells;
             end
             if (!Packing && ok) released[e] = 1'b1;
-            open_d = '0;
-            open_d.active = 1'b1;
-            open_d.dropped = 1'b1;
-            open_d.voq = op.voq;
-            open_d.tbl = op.tbl;
+          end
+          if (ok && op.cells != '0) ret_run = 1'b1;
+          open_run = '0;
+          open_run.active = 1'b1;
+          open_run.dropped = 1'b1;
+          open_run.voq = op.voq;
+          open_run.tbl = op.tbl;
+        end
+
+        if (place) begin
+          // a fresh cell takes a buffer, a spill takes one for the next cell
+          cur = cell_buf;
+          if (f == '0) begin
+            cur = nxt;
+            cell_buf = nxt;
+            cell_acc = acc_empty();
+          end
+          if (go && (f == '0 || spill || full)) fresh[e] = 1'b1;
+          if (go) touched[e] = 1'b1;
+
+          // in-cell header, marked bad at once when the whole packet is here
+          ich = '0;
+          ich[LenW-1:0] = op.len;
+          ich[LenW+:PortW] = op.port;
+          ich[LenW+PortW+:ClassIdW] = op.cls;
+          if (op.sop && op.endev && op.cause != CauseNone && !spill && !full) begin
+            ich[LenW+PortW+ClassIdW] = 1'b1;
           end
 
-          if (place) begin
-            // a fresh cell takes a buffer, a spill takes one for the next cell
-            cur = ent_buf_d[e];
-            if (f == '0) begin
-              cur = nxt;
-              taken = taken + 2'd1;
-              ent_buf_d[e] = nxt;
-              ent_acc_d[e] = acc_empty();
-              fresh[e] = 1'b1;
-            end else if (spill) begin
-              taken = taken + 2'd1;
-            end
-
-            // in-cell header, marked bad at once when the whole packet is here
-            ich = '0;
-            ich[LenW-1:0] = op.len;
-            ich[LenW+:PortW] = op.port;
-            ich[LenW+PortW+:ClassIdW] = op.cls;
-            if (op.sop && op.endev && op.cause != CauseNone && !spill && !full) begin
-              ich[LenW+PortW+ClassIdW] = 1'b1;
-            end
-
+          if (go) begin
             wr_d[it].valid = 1'b1;
             wr_d[it].entry = e;
             wr_d[it].buffer = cur;
@@ -332,92 +376,117 @@ module chb_seg_place
             wr_d[it].ich = ich;
             wr_d[it].src = op.src;
             wr_d[it].zero = op.zero;
-
-            // cell accounting
-            if (op.sop && ent_acc_d[e].first_offset == OffsetNone) begin
-              ent_acc_d[e].first_offset = f;
-            end
-            head_bytes = spill ? CellEnd - f : n;
-            ent_acc_d[e].charge = ent_acc_d[e].charge + head_bytes - (op.sop ? 8'(IchBytes) : 8'd0);
-            if (op.sop) begin
-              open_d = '0;
-              open_d.active = 1'b1;
-              open_d.owns = !Packing;
-              open_d.left = op.cells;
-              open_d.entry = e;
-              open_d.voq = op.voq;
-              open_d.tbl = op.tbl;
-              open_d.ich_open = 1'b1;
-              open_d.ich_buf = cur;
-              open_d.ich_pos = f;
-            end
-            if (spill || full) begin
-              close_valid_d[nclose[0]] = 1'b1;
-              close_d[nclose[0]] = send_close(cur, ent_voq_i[e], CellEnd, ent_acc_d[e]);
-              nclose = nclose + 2'd1;
-              if (open_d.ich_buf == cur) open_d.ich_open = 1'b0;
-              ent_acc_d[e] = acc_empty();
-              ent_acc_d[e].charge = fill_after;
-              ent_buf_d[e] = nxt;
-              fresh[e] = 1'b1;
-            end
-            if (need_buf) open_d.left = open_d.left - 7'd1;
-            ent_fill_d[e] = fill_after;
-            touched[e] = 1'b1;
           end
 
-          // end of the packet on the host bus
-          if (op.endev && open_d.active && !open_d.dropped) begin
+          // cell accounting
+          if (op.sop && cell_acc.first_offset == OffsetNone) cell_acc.first_offset = f;
+          head_bytes = spill ? CellEnd - f : n;
+          cell_acc.charge = cell_acc.charge + head_bytes - (op.sop ? 8'(IchBytes) : 8'd0);
+          if (op.sop) begin
+            open_run = '0;
+            open_run.active = 1'b1;
+            open_run.owns = !Packing;
+            open_run.left = op.cells;
+            open_run.entry = e;
+            open_run.voq = op.voq;
+            open_run.tbl = op.tbl;
+            open_run.ich_open = 1'b1;
+            open_run.ich_buf = cur;
+            open_run.ich_pos = f;
+          end
+          if (spill || full) begin
+            close_cell = send_close(cur, ent_voq_i[e], CellEnd, cell_acc);
+            if (go) begin
+              close_valid_d[nclose_run[0]] = 1'b1;
+              close_d[nclose_run[0]] = close_cell;
+            end
+            nclose_run = nclose_run + 2'd1;
+            if (open_run.ich_buf == cur) open_run.ich_open = 1'b0;
+            cell_acc = acc_empty();
+            cell_acc.charge = fill_after;
+            cell_buf = nxt;
+          end
+          if (need_buf) begin
+            open_run.left = open_run.left - 7'd1;
+            taken_run = taken_run + 2'd1;
+          end
+          cell_fill = fill_after;
+        end
+
+        // end of the packet on the host bus
+        if (op.endev && open_run.active && !open_run.dropped) begin
+          if (go) begin
             case (op.cause)
               CauseLength: len_n = len_n + 2'd1;
               CauseHostErr: host_n = host_n + 2'd1;
               CauseMissingEop: missing_n = missing_n + 2'd1;
               default: ;
             endcase
-            if (op.cause != CauseNone && !(op.sop && !spill && !full)) begin
-              if (open_d.ich_open) begin
+          end
+          if (op.cause != CauseNone && !(op.sop && !spill && !full)) begin
+            if (open_run.ich_open) begin
+              if (go) begin
                 patch_d[it].valid = 1'b1;
-                patch_d[it].buffer = open_d.ich_buf;
-                patch_d[it].pos = open_d.ich_pos;
-              end else begin
-                open_d.mark_cb = 1'b1;
+                patch_d[it].buffer = open_run.ich_buf;
+                patch_d[it].pos = open_run.ich_pos;
               end
+            end else begin
+              open_run.mark_cb = 1'b1;
             end
           end
-
-          // completion: the last byte is placed and the end was seen
-          if (open_d.active) begin
-            if (op.last) open_d.last = 1'b1;
-            if (op.endev) open_d.endev = 1'b1;
-            if (open_d.last && open_d.endev) begin
-              if (!open_d.dropped) begin
-                if (open_d.left != '0) used_left = 1'b1;
-                ent_acc_d[open_d.entry].ends = ent_acc_d[open_d.entry].ends + 3'd1;
-                if (open_d.mark_cb) ent_acc_d[open_d.entry].cont_bad = 1'b1;
-                if (end_close) begin
-                  close_valid_d[nclose[0]] = 1'b1;
-                  close_d[nclose[0]] = send_close(
-                    ent_buf_d[open_d.entry],
-                    ent_voq_i[open_d.entry],
-                    ent_fill_d[open_d.entry],
-                    ent_acc_d[open_d.entry]
-                  );
-                  nclose = nclose + 2'd1;
-                  ent_fill_d[open_d.entry] = '0;
-                  ent_acc_d[open_d.entry] = acc_empty();
-                end
-              end
-              if (open_d.owns) released[open_d.entry] = 1'b1;
-              if (Packing) begin
-                rel_valid_d[it] = 1'b1;
-                rel_tbl_d[it]   = open_d.tbl;
-              end
-              open_d.active = 1'b0;
-            end
-          end
-
-          idx = idx + 2'd1;
         end
+
+        // completion: the last byte is placed and the end was seen. A packet not
+        // dropped completes in the cell of this op's entry.
+        if (open_run.active) begin
+          if (op.last) open_run.last = 1'b1;
+          if (op.endev) open_run.endev = 1'b1;
+          if (open_run.last && open_run.endev) begin
+            if (!open_run.dropped) begin
+              if (go && open_run.left != '0) used_left = 1'b1;
+              cell_acc.ends = cell_acc.ends + 3'd1;
+              if (open_run.mark_cb) cell_acc.cont_bad = 1'b1;
+              if (end_close) begin
+                close_cell = send_close(cell_buf, ent_voq_i[e], cell_fill, cell_acc);
+                if (go) begin
+                  close_valid_d[nclose_run[0]] = 1'b1;
+                  close_d[nclose_run[0]] = close_cell;
+                end
+                nclose_run = nclose_run + 2'd1;
+                cell_fill = '0;
+                cell_acc = acc_empty();
+              end
+            end
+            if (go && open_run.owns) released[open_run.entry] = 1'b1;
+            if (go && Packing) begin
+              rel_valid_d[it] = 1'b1;
+              rel_tbl_d[it]   = open_run.tbl;
+            end
+            open_run.active = 1'b0;
+          end
+        end
+
+        res_valid[it] = place;
+        res_entry[it] = e;
+        res_fill[it] = cell_fill;
+        res_buf[it] = cell_buf;
+        res_acc[it] = cell_acc;
+        if (go) begin
+          res_done[it] = 1'b1;
+          open_d = open_run;
+          taken = taken_run;
+          nclose = nclose_run;
+          idx_d = 2'(at + 3'd1);
+        end
+      end
+    end
+
+    // COMMIT
+    for (int k = 0; k < 3; k++) begin
+      if (res_done[k] && res_valid[k]) begin
+        ent_fill_d[res_entry[k]] = res_fill[k];
+        ent_buf_d[res_entry[k]]  = res_buf[k];
+        ent_acc_d[res_entry[k]]  = res_acc[k];
       end
     end
 
@@ -437,12 +506,11 @@ module chb_seg_place
     freed_valid[0] = done_valid_i;
     freed[0] = done_buf_i;
 
-    if (in_valid_i && !valid4[idx]) begin
+    // the group is done when no valid op is left after the last one that went on
+    in_pop_o = 1'b0;
+    if (in_valid_i && (idx_d == 2'd3 || !valid4[idx_d])) begin
       in_pop_o = 1'b1;
       idx_d = '0;
-    end else begin
-      in_pop_o = 1'b0;
-      idx_d = idx;
     end
   end
 

@@ -89,7 +89,7 @@ The top-level targets (400 Gb/s at zero loss, the 3 us delay target and recovery
 | latest data cell start after xoff | 26 cycles | 64 | same (`xoff`) |
 | packing of 64-byte packets, up to 32 active VOQs | 467 to 483 Gb/s | | `make test TESTS=dv/unit/segmenter` (`rate`) |
 | packing of 64-byte packets, 64 active VOQs | 293 to 298 Gb/s | | same |
-| segmenter, start of packet in to first cell out | 14 cycles | 8 (plan share) | same (`latency`) |
+| segmenter, start of packet in to first cell out | 15 cycles | 8 (plan share) | same (`latency`) |
 | reassembler, 64-byte packets, sustained | 1.46 packets per cycle | 1.36 | `make test TESTS=dv/unit/reasm` (`perf64`) |
 | reassembler, 64-byte packets, burst | 1.44 packets per cycle | 2 | same (`perf64_burst`) |
 | reassembler, 1,500-byte packets | 214 bytes per cycle | 128 | same (`perf1500`) |
@@ -118,7 +118,7 @@ A run that is listed but passes is reported as a pass.
 
 | test | reason |
 |---|---|
-| `segmenter:latency` | Start of a 1,500-byte packet in to its first cell out takes 14 cycles in the segmenter against the plan's 8-cycle share of the 48-cycle budget; most of it is the admission round trip, and the cell buffer's RAM read adds one. |
+| `segmenter:latency` | Start of a 1,500-byte packet in to its first cell out takes 15 cycles in the segmenter against the plan's 8-cycle share of the 48-cycle budget; most of it is the admission round trip, and the cell buffer's RAM read and the pool's allocation stage add one each. |
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. Reaching 2 needs about 2.7 granule reads a cycle and chunks that carry more than two granules a cycle to the egress scheduler; no design change has been tried yet. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
 | `reseq:wrap` | Did not finish within the 900 s run limit in either simulator on a shared machine (load average above 25). Run alone without the limit in Verilator, it passed 35,000 of its roughly 70,000 cycles with no model error before it was stopped, so the run is slow rather than known to fail; it needs a shorter stimulus or a longer limit. |
