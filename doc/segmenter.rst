@@ -188,9 +188,9 @@ or not that start is requested in the cycle. Allocation leaves a pinned entry al
 Allocation chooses two candidates a cycle from the state at the start of the cycle:
 free entries first, lowest first, then the least recently used entries that are neither
 pinned nor busy. A start whose VOQ has no entry takes the next candidate, so at most two
-starts a cycle take new entries, and a closed cell on time is taken only in a cycle
-without one. Placement then finds the entry ready, with the evicted cell already gone.
-A flush empties the VOQ's cell but leaves its entry with the VOQ.
+starts a cycle take new entries. A cell closes on its timers only in a cycle in which no
+start takes a new entry. Placement then finds the entry ready, with the evicted cell
+already closed. A flush empties the VOQ's cell but leaves its entry with the VOQ.
 
 The pool keeps full packing rate while no more than ``PoolEntries`` VOQs receive small
 packets at once. Beyond that, cells are closed early to free entries. We measured the

@@ -209,7 +209,7 @@ module chb_seg_alloc
     out_valid_o = 1'b0;
     grp_pop_o = 1'b0;
     idx_d = '0;
-    valid_d = Packing ? valid_q : (valid_q & ~release_i);
+    valid_d = valid_q;
     voq_d = voq_q;
     lru_d = lru_q;
     open_d = open_q;
@@ -348,7 +348,8 @@ module chb_seg_alloc
     end else begin
       logic [RspW-1:0] wr;
       logic [  RspW:0] cnt;
-      valid_q <= valid_d;
+      // Placement frees entries only without packing, never one taken in this cycle.
+      valid_q <= Packing ? valid_d : (valid_d & ~release_i);
       voq_q <= voq_d;
       lru_q <= lru_d;
       open_q <= open_d;
