@@ -406,8 +406,12 @@ Timing
 ------
 
 Timing at 575 MHz has not been closed. Synthesis of the whole unit at the slow corner
-(the segmenter's run of ``make synth-units``) misses the 1,739 ps clock by 11.1 ns, on a
-path from the parse register through the request stage into the pool's close register.
+(the segmenter's run of ``make synth-units``) misses the 1,739 ps clock by 9.7 ns, on the
+multicast destination search in parse. Before the pool was split, its placement missed
+by 11.1 ns and hid that path. The pool synthesized alone now misses by 1.4 ns to a
+register and by 1.8 ns between its ports. Both stages still handle their ops of a cycle
+in series: allocation after the lookup of the busy entries against the request table,
+and placement through three fills of one entry, each with its cell count and its closes.
 Earlier runs of each stage alone gave these longest paths:
 
 .. list-table::
@@ -417,20 +421,17 @@ Earlier runs of each stage alone gave these longest paths:
    * - stage
      - path
      - over
-   * - placement with packing
+   * - placement with packing, before the split
      - 13.4 ns
      - 11.7 ns
-   * - placement without packing
+   * - placement without packing, before the split
      - 3.0 ns
      - 1.3 ns
    * - request
      - 3.5 ns
      - 1.8 ns
 
-The placement stage handles its three ops one after another within the cycle, and each
-one adds about 3 ns with packing: the pool lookup, the choice of a victim, the cell count
-and the choice of a buffer all wait for the op before. Closing the clock needs the entry
-lookup and eviction in a stage of their own ahead of placement, a compare of the fill
-the request stage assumed in place of the cell count, buffers taken from a free list
-instead of searched, and the request stage split in two with forwarding between its
-halves.
+Closing the clock still needs the multicast destination search in parse in stages of
+its own, the busy entries registered apart from the allocation that uses them, the
+fill of placement worked out a stage ahead of its closes and buffers, and the request
+stage split in two with forwarding between its halves.

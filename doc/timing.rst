@@ -169,12 +169,12 @@ drop counter output, which the specification places in the classify cycle.
      - ``u_table.l1_key_q[0]/QN``
      - ``ev_o[4]``
    * - ``chb_segmenter``
-     - 370,134
+     - 353,911
      - 255
-     - 438,085
-     - -11,131
-     - ``u_parse.out_group_q[1080]/QN``
-     - ``u_pool.close_q[4]/D``
+     - 436,971
+     - -9,746
+     - ``glb_i[4]``
+     - ``u_parse.mc_dests_q[236]/D``
    * - ``chb_spray``
      - 166,082
      - 32
@@ -196,10 +196,12 @@ Paths that miss the clock
 Each of these must be fixed in the RTL of its unit. The logic named is what lies on
 the worst path.
 
-* ``chb_segmenter``: the pool takes a parsed group and closes cells in the same
-  cycle, over 300 levels of logic from ``u_parse.out_group_q`` to ``u_pool.close_q``.
-  The path enters the pool through the request stage's view of the starts it is
-  requesting, which marks pool entries busy.
+* ``chb_segmenter``: parse works out the next destination of a multicast packet from
+  its group's bitmap, ``adapter_count`` and the lanes of the beat in one cycle, from
+  ``glb_i.adapter_count`` to ``u_parse.mc_dests_q``. In the same run the pool's worst
+  path, from the read pointer of the queue between allocation and placement through the
+  three placement ops to the free list's count, misses by 8.9 ns. The pool synthesized
+  alone misses by 1.4 ns to a register (see Segmenter pool).
 
 Registers held in flops
 -----------------------
@@ -276,6 +278,49 @@ The run took 16 minutes on a heavily loaded machine and 1.4 GB, against 10 minut
 11.6 GB before. The placement stage still misses the clock by about as much as before,
 because it has not been pipelined. Taking buffers from a free list instead of a search
 did not move the worst path, which enters the pool from the request stage.
+
+Segmenter pool
+--------------
+
+The pool placed up to three ops a cycle, each through the VOQ lookup, the choice of a
+victim by age, the cell count and the choice of a buffer, with the busy entries taken
+from the request stage in the same cycle. It is now two stages with a queue of two groups
+between them. Allocation finds or takes each start's entry from a lookup of the state at
+the start of the cycle and two candidates chosen from it, and closes the evicted cells.
+Placement works out each op as if the ops before it went on and picks those that did at
+the end, so its chain from op to op carries the fill and no feasibility. The request
+stage pins the entries its waiting starts read, from registers alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - ``chb_segmenter``
+     - cells
+     - macros
+     - area
+     - slack
+   * - before
+     - 370,134
+     - 255
+     - 438,085
+     - -11,131
+   * - after
+     - 353,911
+     - 255
+     - 436,971
+     - -9,746
+
+Both are runs of the segmenter alone through ``tools/synth.sh`` as ``make synth-units``
+makes them, with 2 threads, which took 15 minutes and 1.3 GB. The worst path moved to
+parse (above), which the pool's path had hidden. With parse missing by that much,
+synthesis does not aim at the clock for the rest of the unit, so the pool's paths in
+that run (8.9 ns over) are not at their best. A run of ``chb_seg_pool`` alone, with the
+same script, file list and settings, gives 124,821 cells, an area of 16,077 and a slack
+of -1,777 ps, from ``flush_voq_i`` through the three placement ops to
+``ev_missing_o``, which spends both port budgets. Its worst path to a register misses
+by 1,419 ps, from ``tbl_voq_i`` through the busy entries, the candidates and the
+evictions to ``u_alloc.close_q``.
 
 Whole block
 -----------
