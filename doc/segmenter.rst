@@ -205,7 +205,7 @@ back to back, and the unit test checks them.
      - rate
      - checked against
    * - 1 to 32 active VOQs, random order
-     - 467 to 483 Gb/s
+     - 475 to 483 Gb/s
      - 400 Gb/s
    * - 32 active VOQs in strict turn
      - 438 Gb/s
@@ -299,11 +299,11 @@ Performance
    * - 65-byte packets with packing, 8 VOQs
      - 478 Gb/s
    * - 1,500-byte packets, without and with packing
-     - 493 and 537 Gb/s
+     - 493 and 541 Gb/s
    * - 9,216-byte packets, without and with packing
-     - 530 and 545 Gb/s
+     - 530 and 546 Gb/s
    * - IMIX (7:4:1 of 64, 576 and 1,500 bytes) with packing
-     - 508 to 518 Gb/s
+     - 527 to 533 Gb/s
 
 The rates are taken with the host sending back to back and the VOQ manager taking a cell
 every other cycle, so every large-packet figure is the cell rate of the VOQ manager. A

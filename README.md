@@ -87,7 +87,7 @@ The top-level targets (400 Gb/s at zero loss, the 3 us delay target and recovery
 | the same with 7 planes | 0.4375 cells per cycle (475 Gb/s) | | same |
 | 24 flows through the spray scheduler and the real credit unit | 0.499 decisions per cycle | 0.5 | same (`many_flows`) |
 | latest data cell start after xoff | 26 cycles | 64 | same (`xoff`) |
-| packing of 64-byte packets, up to 32 active VOQs | 467 to 483 Gb/s | | `make test TESTS=dv/unit/segmenter` (`rate`) |
+| packing of 64-byte packets, up to 32 active VOQs | 475 to 483 Gb/s | | `make test TESTS=dv/unit/segmenter` (`rate`) |
 | packing of 64-byte packets, 64 active VOQs | 293 to 298 Gb/s | | same |
 | segmenter, start of packet in to first cell out | 15 cycles | 8 (plan share) | same (`latency`) |
 | reassembler, 64-byte packets, sustained | 1.46 packets per cycle | 1.36 | `make test TESTS=dv/unit/reasm` (`perf64`) |
