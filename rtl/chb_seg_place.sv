@@ -278,8 +278,8 @@ module chb_seg_place
 
         // its open cell, as the ops before left it
         cell_fill = ent_fill_d[e];
-        cell_buf = ent_buf_d[e];
-        cell_acc = ent_acc_d[e];
+        cell_buf  = ent_buf_d[e];
+        cell_acc  = ent_acc_d[e];
         for (int k = 0; k < it; k++) begin
           if (res_valid[k] && res_entry[k] == e) begin
             cell_fill = res_fill[k];
@@ -453,8 +453,8 @@ module chb_seg_place
                   close_d[nclose_run[0]] = close_cell;
                 end
                 nclose_run = nclose_run + 2'd1;
-                cell_fill = '0;
-                cell_acc = acc_empty();
+                cell_fill  = '0;
+                cell_acc   = acc_empty();
               end
             end
             if (go && open_run.owns) released[open_run.entry] = 1'b1;
@@ -468,9 +468,9 @@ module chb_seg_place
 
         res_valid[it] = place;
         res_entry[it] = e;
-        res_fill[it] = cell_fill;
-        res_buf[it] = cell_buf;
-        res_acc[it] = cell_acc;
+        res_fill[it]  = cell_fill;
+        res_buf[it]   = cell_buf;
+        res_acc[it]   = cell_acc;
         if (go) begin
           res_done[it] = 1'b1;
           open_d = open_run;
@@ -590,8 +590,9 @@ module chb_seg_place
   `CHB_ASSERT(a_cells_used, !used_left)
   `CHB_ASSERT(a_close_room, nclose <= close_room_i)
   `CHB_ASSERT(a_clear_apart, (clear_i & touched) == '0)
-  `CHB_ASSERT(a_start_entry, in_valid_i && idx_q != 2'd3 && in_i.valid[idx_q] &&
-                             in_i.op[idx_q].sop && in_i.ok[idx_q] |-> ent_valid_i[in_i.entry[idx_q]])
+  `CHB_ASSERT(
+      a_start_entry,
+      in_valid_i && idx_q != 2'd3 && in_i.valid[idx_q] && in_i.op[idx_q].sop && in_i.ok[idx_q] |-> ent_valid_i[in_i.entry[idx_q]])
   for (genvar i = 0; i < NumEntries; i++) begin : g_entry_check
     `CHB_ASSERT(a_fill_range, ent_fill_q[i] <= CellEnd)
   end

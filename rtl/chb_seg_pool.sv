@@ -135,8 +135,8 @@ module chb_seg_pool
   logic [1:0] alloc_count;
 
   chb_fifo #(
-    .T    (seg_alloc_t),
-    .Depth(2)
+      .T    (seg_alloc_t),
+      .Depth(2)
   ) u_stage (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -212,14 +212,14 @@ module chb_seg_pool
   );
 
   assign pool_valid_o = ent_valid;
-  assign pool_voq_o = ent_voq;
-  assign pool_fill_o = ent_fill;
+  assign pool_voq_o   = ent_voq;
+  assign pool_fill_o  = ent_fill;
 
   `CHB_ASSERT(a_close_credit, 32'(cq_used_q) <= CloseDepth)
   `CHB_ASSERT(a_stage_count, alloc_count <= 2'd2)
   // Buffers in use are the open cells plus the closes not yet read out, so a buffer is
   // always free when close credit is.
-  `CHB_ASSERT(a_buffers_counted, NumBufs - 32'(u_place.free_cnt) <= $countones(open_cells) +
-                                                                    32'(cq_used_q))
+  `CHB_ASSERT(a_buffers_counted, NumBufs - 32'(u_place.free_cnt) <= $countones(open_cells)
+              + 32'(cq_used_q))
 
 endmodule
