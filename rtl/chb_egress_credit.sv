@@ -9,10 +9,14 @@ module chb_egress_credit
   input logic [AdapterIdW-1:0] self_id_i,
   input logic [NumPorts-1:0] pause_i,
   input logic [GranuleW:0] free_granules_i,
+  input logic open_valid_i,  // open packets of the reassembler
+  input open_upd_t open_i,
 
   // RESEQUENCER
   input logic done_valid_i,
   input seq_done_t done_i,
+  output logic kept_valid_o,  // next send sequence of a kept report
+  output rsq_report_t kept_o,
 
   // CONTROL-CELL ENGINE
   input logic report_valid_i,
@@ -26,29 +30,40 @@ module chb_egress_credit
   output logic gnt_msg_last_o,
   output ctrl_msg_t gnt_msg_o,
 
+  // PAIR RESYNC
+  input logic rsy_op_valid_i,
+  output logic rsy_op_ready_o,
+  input rsy_egress_op_t rsy_op_i,
+  output logic rsy_res_valid_o,
+  output rsy_egress_res_t rsy_res_o,
+  input logic rsy_rel_valid_i,
+  output logic rsy_rel_ready_o,
+  input rsy_release_op_t rsy_rel_i,
+  output logic rsy_rel_res_valid_o,
+  output logic [SeqW-1:0] rsy_rel_done_next_o,
+  output logic [NumAdapters-1:0] src_busy_o,  // grants of the source still reserved
+
   // EVENTS
   output logic report_stale_o,
   output logic report_bad_o,
-  output logic release_bad_o
+  output logic release_bad_o,
+  output logic focus_grant_o
 );
   `include "chb_assert.svh"
 
   localparam int unsigned GrantShift = $clog2(GrantBytes);
   localparam int unsigned IssuedW = 32 - GrantShift;  // grant bytes wrap with credit_cum
-  // Worst-case buffer of one grant: whole packets take one 128-byte granule per 32 packet
-  // bytes at most (a 64-byte packet split over two cells), and the two packets cut by the
-  // ends of the grant's byte range add one granule each.
-  localparam int unsigned GrantGranules = GrantBytes / 32 + 2;
   localparam int unsigned SrcOutW = 9;
   localparam int unsigned TotalW = AdapterW + SrcOutW;
   localparam int unsigned TimeW = 16;
   localparam int unsigned RelW = 32 + SeqW;  // release position and next done sequence
 
-  typedef enum logic [1:0] {
-    OpNone   = 2'd0,
-    OpReport = 2'd1,
-    OpRead   = 2'd2,
-    OpIssue  = 2'd3
+  typedef enum logic [2:0] {
+    OpNone   = 3'd0,
+    OpReport = 3'd1,
+    OpRead   = 3'd2,
+    OpIssue  = 3'd3,
+    OpResync = 3'd4
   } mop_e;
 
   // Last report and grants issued, owned by the message lane
@@ -94,6 +109,27 @@ module chb_egress_credit
 
   assign need_granules = (TotalW + 8)'(total_out_q + 1'b1) * (TotalW + 8)'(GrantGranules);
 
+  // LOW-BUFFER WATERMARK
+  // Grants to any context keep the watermark free beyond every reservation. Below it only
+  // the focus, the context of the oldest open packet, is granted, and only until its grant
+  // bytes reach the packet's end plus one cell payload. The free count is taken a cycle
+  // late here, which only counts cells written in that cycle twice.
+  logic signed [TotalW+8:0] free_low_q;
+  logic normal_ok_q;
+  logic focus_valid;
+  logic [CtxW-1:0] focus_ctx;
+  logic [31:0] focus_limit;
+
+  chb_egress_focus u_focus (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .open_valid_i (open_valid_i),
+    .open_i       (open_i),
+    .focus_valid_o(focus_valid),
+    .focus_ctx_o  (focus_ctx),
+    .focus_limit_o(focus_limit)
+  );
+
   // SCHEDULER
   logic sched_req_valid;
   logic [CtxW-1:0] sched_req_ctx;
@@ -111,6 +147,9 @@ module chb_egress_credit
     .wants_i       (wants_q),
     .src_ok_i      (src_ok_q),
     .buffer_ok_i   (buffer_ok_q),
+    .focus_only_i  (!normal_ok_q),
+    .focus_valid_i (focus_valid),
+    .focus_ctx_i   (focus_ctx),
     .req_valid_o   (sched_req_valid),
     .req_ctx_o     (sched_req_ctx),
     .req_take_i    (sched_take),
@@ -157,6 +196,9 @@ module chb_egress_credit
     if (report_valid_i) begin
       m0_op  = OpReport;
       m0_ctx = {report_msg_i.sender[AdapterW-1:0], report_msg_i.cls[ClassW-1:0]};
+    end else if (rsy_op_valid_i) begin
+      m0_op  = OpResync;
+      m0_ctx = rsy_op_i.ctx;
     end else if (rd_active_q) begin
       m0_op   = OpRead;
       m0_ctx  = {rd_src_q, rd_cls};
@@ -199,6 +241,7 @@ module chb_egress_credit
   logic m1_last;
   logic m1_rpt_valid;
   report_body_t m1_body;
+  rsy_egress_op_t m1_rsy;
   logic m3_valid;
   logic [CtxW-1:0] m3_ctx;
   rpt_state_t m3_rpt;
@@ -208,6 +251,8 @@ module chb_egress_credit
   logic m1_stale;
   logic m1_bad;
   logic m1_granted;
+  logic m1_focus_hit;
+  logic [31:0] focus_left;
   logic [15:0] seq_diff;
   logic report_newer;
   logic report_ok;
@@ -227,6 +272,8 @@ module chb_egress_credit
     report_newer = (seq_diff != '0) && !seq_diff[15];
     report_ok = ($signed(rpt_fwd.issued[15:0] - m1_body.grant_cum) >= 0) &&
       within_granted(m1_body.credit_cum, rpt_fwd.issued);
+    focus_left = focus_limit - {rpt_fwd.issued, GrantShift'(0)};
+    m1_focus_hit = focus_valid && (focus_ctx == m1_ctx) && (focus_left != '0) && !focus_left[31];
     unique case (m1_op)
       OpReport: begin
         m1_stale = !report_newer;
@@ -239,10 +286,27 @@ module chb_egress_credit
           rpt_new.cum = m1_body.credit_cum;
         end
       end
+      // Serving clears the pair's reservation through the release lane, once every
+      // sequence number below the kept report's next_seq is done. Adopting takes the
+      // peer's counts, with the release position set beside it.
+      OpResync: begin
+        if (m1_rsy.op == RsyServe) begin
+          rpt_new.backlog = '0;
+          rpt_new.acked = rpt_fwd.issued[15:0];
+          rpt_new.cum = {rpt_fwd.issued, GrantShift'(0)};
+        end else if (m1_rsy.op == RsyAdopt) begin
+          rpt_new.backlog = '0;
+          rpt_new.acked = m1_rsy.issued[15:0];
+          rpt_new.report_seq = m1_rsy.report_seq;
+          rpt_new.next = m1_rsy.next;
+          rpt_new.cum = {m1_rsy.issued, GrantShift'(0)};
+          rpt_new.issued = m1_rsy.issued;
+        end
+      end
       OpIssue: begin
         // The demand and the buffer are checked again with the latest state.
         m1_granted = wants_more(rpt_fwd.backlog, rpt_fwd.issued[15:0], rpt_fwd.acked) &&
-          buffer_ok_q;
+            buffer_ok_q && (normal_ok_q || m1_focus_hit);
         if (m1_granted) rpt_new.issued = rpt_fwd.issued + 1'b1;
       end
       default: ;
@@ -253,9 +317,11 @@ module chb_egress_credit
   logic m2_stale;
   logic m2_bad;
   logic m2_granted;
+  logic m2_focus;
   logic m2_accept;
   logic m2_sync;
   logic m2_last;
+  logic m2_adopt;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -266,6 +332,7 @@ module chb_egress_credit
       m1_last <= 1'b0;
       m1_rpt_valid <= 1'b0;
       m1_body <= '0;
+      m1_rsy <= '0;
       m2_valid <= 1'b0;
       m2_op <= OpNone;
       m2_ctx <= '0;
@@ -273,9 +340,11 @@ module chb_egress_credit
       m2_stale <= 1'b0;
       m2_bad <= 1'b0;
       m2_granted <= 1'b0;
+      m2_focus <= 1'b0;
       m2_accept <= 1'b0;
       m2_sync <= 1'b0;
       m2_last <= 1'b0;
+      m2_adopt <= 1'b0;
       m3_valid <= 1'b0;
       m3_ctx <= '0;
       m3_rpt <= '0;
@@ -287,6 +356,7 @@ module chb_egress_credit
       m1_last <= m0_last;
       m1_rpt_valid <= rpt_valid_q[m0_ctx];
       m1_body <= report_body;
+      m1_rsy <= rsy_op_i;
       m2_valid <= m1_valid;
       m2_op <= m1_op;
       m2_ctx <= m1_ctx;
@@ -294,9 +364,12 @@ module chb_egress_credit
       m2_stale <= m1_stale;
       m2_bad <= m1_bad;
       m2_granted <= m1_granted;
-      m2_accept <= (m1_op == OpReport) && !m1_stale && !m1_bad;
+      m2_focus <= m1_granted && !normal_ok_q;
+      m2_accept <= ((m1_op == OpReport) && !m1_stale && !m1_bad) ||
+          ((m1_op == OpResync) && m1_rsy.op != RsyRead);
       m2_sync <= m1_sync;
       m2_last <= m1_last;
+      m2_adopt <= (m1_op == OpResync) && m1_rsy.op == RsyAdopt;
       m3_valid <= m2_valid;
       m3_ctx <= m2_ctx;
       m3_rpt <= m2_rpt;
@@ -335,6 +408,11 @@ module chb_egress_credit
     .copy_next_i        (m2_rpt.next),
     .copy_cum_i         (m2_rpt.cum),
     .copy_issued_i      (m2_rpt.issued),
+    .rsy_valid_i        (rsy_rel_valid_i),
+    .rsy_ready_o        (rsy_rel_ready_o),
+    .rsy_i              (rsy_rel_i),
+    .rsy_res_valid_o    (rsy_rel_res_valid_o),
+    .rsy_done_next_o    (rsy_rel_done_next_o),
     .settle_clear_o     (settle_clear),
     .settle_clear_ctx_o (settle_clear_ctx),
     .valid_o            (d2_valid),
@@ -385,6 +463,8 @@ module chb_egress_credit
       total_out_q <= '0;
       src_ok_q <= '0;
       buffer_ok_q <= 1'b0;
+      free_low_q <= '0;
+      normal_ok_q <= 1'b0;
     end else begin
       for (int s = 0; s < NumAdapters; s++) begin
         src_out_q[s] <= src_out_q[s]
@@ -395,6 +475,8 @@ module chb_egress_credit
       end
       total_out_q <= total_out_q + TotalW'(issue_commit) - TotalW'(release_grants);
       buffer_ok_q <= (TotalW + 8)'(free_granules_i) >= need_granules;
+      free_low_q <= (TotalW + 9)'(free_granules_i) - (TotalW + 9)'(cfg_i.low_water);
+      normal_ok_q <= (free_low_q >= 0) && ((TotalW + 8)'(free_low_q) >= need_granules);
     end
   end
 
@@ -460,8 +542,8 @@ module chb_egress_credit
     if (sync_step) gnt_sync_d[sync_ptr_q] = gnt_sync_d[sync_ptr_q] | sync_mask;
 
     // Done lane results
+    if (rel_wr) rel_valid_d[rel_wr_ctx] = 1'b1;
     if (d2_valid) begin
-      rel_valid_d[d2_ctx] = 1'b1;
       if (outstanding_after == '0) held_d[d2_src][d2_cls] = 1'b0;
     end
 
@@ -477,6 +559,9 @@ module chb_egress_credit
         if (m2_rpt.backlog == '0) held_d[m2_src][m2_cls] = 1'b1;
       end
       if (issue_commit) gnt_new_d[m2_src][m2_cls] = 1'b1;
+      // An adopted context sends its count with the sync flag, and the source answers with
+      // a report.
+      if (m2_op == OpResync && m2_accept && m2_adopt) gnt_sync_d[m2_src][m2_cls] = 1'b1;
     end
   end
 
@@ -561,12 +646,23 @@ module chb_egress_credit
   assign gnt_msg_valid_o = gnt_msg_valid_q;
   assign gnt_msg_last_o = gnt_msg_last_q;
   assign gnt_msg_o = gnt_msg_q;
+  assign rsy_op_ready_o = m0_op == OpResync;
+  for (genvar s = 0; s < NumAdapters; s++) begin : g_src_busy
+    assign src_busy_o[s] = src_out_q[s] != '0;
+  end
+  assign rsy_res_valid_o = m2_valid && m2_op == OpResync;
+  assign rsy_res_o.issued = m2_rpt.issued;
+  assign rsy_res_o.report_seq = m2_rpt.report_seq;
+  assign rsy_res_o.next = m2_rpt.next;
   assign report_stale_o = m2_valid && m2_op == OpReport && m2_stale;
   assign report_bad_o = m2_valid && m2_op == OpReport && m2_bad;
   assign release_bad_o = d2_valid && d2_bad;
+  assign focus_grant_o = issue_commit && m2_focus;
+  assign kept_valid_o = m2_valid && m2_accept;
+  assign kept_o = '{ctx: m2_ctx, next_seq: m2_rpt.next};
 
   logic unused_bits;
-  assign unused_bits = ^{report_msg_i.mtype, report_body.reserved, m1_body.reserved};
+  assign unused_bits = ^{report_msg_i.mtype, report_body.reserved, m1_body.reserved, m1_rsy.ctx};
 
   // ASSERTIONS
   logic issue_s1;
@@ -578,6 +674,7 @@ module chb_egress_credit
   logic [SrcOutW:0] src_avail;
   logic m1_read;
   logic m2_read;
+  logic issue_s1_focus_full;
 
   assign issue_s1 = m1_valid && m1_op == OpIssue && m1_granted;
   assign src_under_cap = src_out_q[AdapterW'(m1_ctx>>ClassW)] < SrcOutW'(cfg_i.source_cap);
@@ -588,6 +685,8 @@ module chb_egress_credit
   assign src_avail = (SrcOutW + 1)'(src_out_q[d2_src]) + (SrcOutW + 1)'(same_src);
   assign m1_read = m1_valid && m1_op == OpRead;
   assign m2_read = m2_valid && m2_op == OpRead;
+  assign issue_s1_focus_full = m1_valid && m1_op == OpIssue && !normal_ok_q && focus_valid &&
+      focus_ctx == m1_ctx && !m1_focus_hit;
 
   // A grant leaves stage 1 only if the buffer seen one cycle earlier covers every
   // reservation plus this one, and its source is under the cap.
@@ -606,5 +705,7 @@ module chb_egress_credit
   `CHB_COVER(c_grant, issue_commit)
   `CHB_COVER(c_grant_cancel, m2_valid && m2_op == OpIssue && !m2_granted)
   `CHB_COVER(c_stale_report, report_stale_o)
+  `CHB_COVER(c_focus_grant, focus_grant_o)
+  `CHB_COVER(c_focus_full, issue_s1_focus_full)
 
 endmodule

@@ -55,11 +55,8 @@ module chb_fabric_adapter
   logic init_done;
   logic voq_init_done;
   logic rsq_init_done;
-  // Flush and report inputs of the resequencer wait for pair resync and the report path.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic rsq_flush_ready;
   logic rsq_rpt_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic reasm_init_done;
 
   seg_ev_t seg_ev;
@@ -127,6 +124,44 @@ module chb_fabric_adapter
   logic gnt_msg_last;
   ctrl_msg_t gnt_msg;
 
+  // PAIR RESYNC
+  logic [NumAdapters-1:0] pair_synced;
+  logic rsy_rx_valid;
+  ctrl_msg_t rsy_rx_msg;
+  logic rsy_pend_valid;
+  logic [AdapterW-1:0] rsy_pend_dest;
+  logic rsy_rd_valid;
+  logic [AdapterW-1:0] rsy_rd_dest;
+  logic rsy_msg_valid;
+  logic rsy_msg_last;
+  ctrl_msg_t rsy_msg;
+  logic rsy_rc_valid;
+  logic rsy_rc_ready;
+  rsy_credit_op_t rsy_rc_op;
+  logic rsy_rc_res_valid;
+  rsy_credit_res_t rsy_rc_res;
+  logic rsy_ec_valid;
+  logic rsy_ec_ready;
+  rsy_egress_op_t rsy_ec_op;
+  logic rsy_ec_res_valid;
+  rsy_egress_res_t rsy_ec_res;
+  logic rsy_rl_valid;
+  logic rsy_rl_ready;
+  rsy_release_op_t rsy_rl_op;
+  logic rsy_rl_res_valid;
+  logic [SeqW-1:0] rsy_rl_done_next;
+  logic rsy_fl_valid;
+  rsq_flush_t rsy_fl;
+  rsq_ev_t rsq_core_ev;
+  logic [NumPlanes-1:0] unsynced_drop;
+  logic [NumPlanes-1:0] reasm_cell_valid;
+  logic [NumPlanes-1:0] reasm_cell_ready;
+  logic rsy_msg_ignored;
+  logic rsy_ignored;
+  logic [NumAdapters-1:0] src_busy;
+  logic heard_valid;
+  logic [AdapterW-1:0] heard_src;
+
   // EGRESS
   logic [NumPlanes-1:0] rx_data_valid;
   logic [NumPlanes-1:0] rx_data_ready;
@@ -138,6 +173,10 @@ module chb_fabric_adapter
   logic rsq_ready;
   rsq_out_t rsq_out;
   logic done_valid;
+  logic rpt_kept_valid;
+  rsq_report_t rpt_kept;
+  logic open_valid;
+  open_upd_t open_upd;
   seq_done_t done;
   logic [GranuleW:0] free_granules;
   logic [1:0] pkt_enq_valid;
@@ -253,6 +292,11 @@ module chb_fabric_adapter
     .rpt_msg_valid_o (rpt_msg_valid),
     .rpt_msg_last_o  (rpt_msg_last),
     .rpt_msg_o       (rpt_msg),
+    .rsy_op_valid_i  (rsy_rc_valid),
+    .rsy_op_ready_o  (rsy_rc_ready),
+    .rsy_op_i        (rsy_rc_op),
+    .rsy_res_valid_o (rsy_rc_res_valid),
+    .rsy_res_o       (rsy_rc_res),
     .grant_stale_o   (ctrl_ev.grant_stale),
     .grant_over_cap_o(ctrl_ev.grant_over_cap)
   );
@@ -377,8 +421,98 @@ module chb_fabric_adapter
     .gnt_msg_valid_i (gnt_msg_valid),
     .gnt_msg_last_i  (gnt_msg_last),
     .gnt_msg_i       (gnt_msg),
-    .msg_malformed_o (ctrl_ev.msg_malformed)
+    .pair_synced_i   (pair_synced),
+    .rsy_valid_o     (rsy_rx_valid),
+    .rsy_msg_o       (rsy_rx_msg),
+    .rsy_pend_valid_i(rsy_pend_valid),
+    .rsy_pend_dest_i (rsy_pend_dest),
+    .rsy_rd_valid_o  (rsy_rd_valid),
+    .rsy_rd_dest_o   (rsy_rd_dest),
+    .rsy_msg_valid_i (rsy_msg_valid),
+    .rsy_msg_last_i  (rsy_msg_last),
+    .rsy_msg_i       (rsy_msg),
+    .msg_malformed_o (ctrl_ev.msg_malformed),
+    .msg_ignored_o   (rsy_msg_ignored)
   );
+
+  // PAIR RESYNC
+  chb_ctrl_resync u_resync (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .glb_i         (cfg.glb),
+    .quiet_i       (cfg.ctrl.resync_quiet),
+    .silent_time_i (cfg.ctrl.silent_time),
+    .self_id_i     (adapter_id_i),
+    .heard_valid_i (heard_valid),
+    .heard_src_i   (heard_src),
+    .src_busy_i    (src_busy),
+    .rx_valid_i    (rsy_rx_valid),
+    .rx_msg_i      (rsy_rx_msg),
+    .pend_valid_o  (rsy_pend_valid),
+    .pend_dest_o   (rsy_pend_dest),
+    .rd_valid_i    (rsy_rd_valid),
+    .rd_dest_i     (rsy_rd_dest),
+    .msg_valid_o   (rsy_msg_valid),
+    .msg_last_o    (rsy_msg_last),
+    .msg_o         (rsy_msg),
+    .pair_synced_o (pair_synced),
+    .rc_valid_o    (rsy_rc_valid),
+    .rc_ready_i    (rsy_rc_ready),
+    .rc_op_o       (rsy_rc_op),
+    .rc_res_valid_i(rsy_rc_res_valid),
+    .rc_res_i      (rsy_rc_res),
+    .ec_valid_o    (rsy_ec_valid),
+    .ec_ready_i    (rsy_ec_ready),
+    .ec_op_o       (rsy_ec_op),
+    .ec_res_valid_i(rsy_ec_res_valid),
+    .ec_res_i      (rsy_ec_res),
+    .rl_valid_o    (rsy_rl_valid),
+    .rl_ready_i    (rsy_rl_ready),
+    .rl_op_o       (rsy_rl_op),
+    .rl_res_valid_i(rsy_rl_res_valid),
+    .rl_done_next_i(rsy_rl_done_next),
+    .fl_valid_o    (rsy_fl_valid),
+    .fl_ready_i    (rsq_flush_ready),
+    .fl_o          (rsy_fl),
+    .served_o      (ctrl_ev.resync_served),
+    .adopted_o     (ctrl_ev.resync_adopted),
+    .ignored_o     (rsy_ignored),
+    .silent_o      (ctrl_ev.silent_source)
+  );
+
+  // The engine delivers one message a cycle, so at most one of these is valid.
+  assign heard_valid = report_valid || grant_valid || rsy_rx_valid;
+  assign heard_src = AdapterW'(report_valid ? report_msg.sender :
+                               grant_valid ? grant_msg.sender : rsy_rx_msg.sender);
+
+  assign ctrl_ev.resync_ignored = rsy_ignored | rsy_msg_ignored;
+
+  // Status: every pair below the adapter count synchronized
+  logic pairs_synced;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pairs_synced <= 1'b0;
+    end else begin
+      pairs_synced <= 1'b1;
+      for (int p = 0; p < NumAdapters; p++) begin
+        if ((p < 32'(cfg.glb.adapter_count) || cfg.glb.adapter_count == '0) && !pair_synced[p])
+          pairs_synced <= 1'b0;
+      end
+    end
+  end
+
+  // Data cells of a pair in resync are dropped before they take buffer or a handle.
+  always_comb begin
+    rsq_ev = rsq_core_ev;
+    rsq_ev.unsynced = '0;
+    for (int l = 0; l < NumPlanes; l++) begin
+      unsynced_drop[l] = rx_data_valid[l] && !pair_synced[AdapterW'(rx_data_cell[l].hdr.src)];
+      rsq_ev.unsynced  = rsq_ev.unsynced + 4'(unsynced_drop[l]);
+    end
+    reasm_cell_valid = rx_data_valid & ~unsynced_drop;
+    rx_data_ready = reasm_cell_ready | unsynced_drop;
+  end
 
   // EGRESS CREDIT SCHEDULER
   chb_egress_credit u_egress_credit (
@@ -389,8 +523,12 @@ module chb_fabric_adapter
     .self_id_i       (adapter_id_i),
     .pause_i         (host_tx_pause_i),
     .free_granules_i (free_granules),
+    .open_valid_i    (open_valid),
+    .open_i          (open_upd),
     .done_valid_i    (done_valid),
     .done_i          (done),
+    .kept_valid_o    (rpt_kept_valid),
+    .kept_o          (rpt_kept),
     .report_valid_i  (report_valid),
     .report_msg_i    (report_msg),
     .gnt_pend_valid_o(gnt_pend_valid),
@@ -401,9 +539,21 @@ module chb_fabric_adapter
     .gnt_msg_valid_o (gnt_msg_valid),
     .gnt_msg_last_o  (gnt_msg_last),
     .gnt_msg_o       (gnt_msg),
+    .rsy_op_valid_i  (rsy_ec_valid),
+    .rsy_op_ready_o  (rsy_ec_ready),
+    .rsy_op_i        (rsy_ec_op),
+    .rsy_res_valid_o (rsy_ec_res_valid),
+    .rsy_res_o       (rsy_ec_res),
+    .rsy_rel_valid_i (rsy_rl_valid),
+    .rsy_rel_ready_o (rsy_rl_ready),
+    .rsy_rel_i       (rsy_rl_op),
+    .rsy_rel_res_valid_o(rsy_rl_res_valid),
+    .rsy_rel_done_next_o(rsy_rl_done_next),
+    .src_busy_o      (src_busy),
     .report_stale_o  (ctrl_ev.report_stale),
     .report_bad_o    (ctrl_ev.report_bad),
-    .release_bad_o   (ctrl_ev.release_bad)
+    .release_bad_o   (ctrl_ev.release_bad),
+    .focus_grant_o   (ctrl_ev.focus_grant)
   );
 
   // RESEQUENCER
@@ -415,27 +565,27 @@ module chb_fabric_adapter
     .arr_valid_i  (arr_valid),
     .arr_ready_o  (arr_ready),
     .arr_i        (arr),
-    .flush_valid_i(1'b0),
+    .flush_valid_i(rsy_fl_valid),
     .flush_ready_o(rsq_flush_ready),
-    .flush_i      ('0),
-    .rpt_valid_i  (1'b0),
+    .flush_i      (rsy_fl),
+    .rpt_valid_i  (rpt_kept_valid && rsq_rpt_ready),
     .rpt_ready_o  (rsq_rpt_ready),
-    .rpt_i        ('0),
+    .rpt_i        (rpt_kept),
     .out_valid_o  (rsq_valid),
     .out_ready_i  (rsq_ready),
     .out_o        (rsq_out),
     .done_valid_o (done_valid),
     .done_o       (done),
     .init_done_o  (rsq_init_done),
-    .ev_o         (rsq_ev)
+    .ev_o         (rsq_core_ev)
   );
 
   // REASSEMBLER
   chb_reasm u_reasm (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .cell_valid_i     (rx_data_valid),
-    .cell_ready_o     (rx_data_ready),
+    .cell_valid_i     (reasm_cell_valid),
+    .cell_ready_o     (reasm_cell_ready),
     .cell_i           (rx_data_cell),
     .arr_valid_o      (arr_valid),
     .arr_ready_i      (arr_ready),
@@ -443,6 +593,8 @@ module chb_fabric_adapter
     .rsq_valid_i      (rsq_valid),
     .rsq_ready_o      (rsq_ready),
     .rsq_i            (rsq_out),
+    .open_valid_o     (open_valid),
+    .open_o           (open_upd),
     .pkt_enq_valid_o  (pkt_enq_valid),
     .pkt_enq_queue_o  (pkt_enq_queue),
     .pkt_lanes_max_o  (pkt_lanes_max),
@@ -520,6 +672,7 @@ module chb_fabric_adapter
     .mcg_rsp_valid_i(mcg_rsp_valid),
     .mcg_rsp_rdata_i(mcg_rsp_rdata),
     .init_done_i    (init_done),
+    .pairs_synced_i (pairs_synced),
     .spray_mask_i   (spray_mask),
     .rx_live_i      (rx_live),
     .link_up_i      (link_up_i),

@@ -93,6 +93,13 @@ package chb_pkg;
   localparam int unsigned GrantBytes = 2048;
   localparam int unsigned GranuleBytes = 128;
   localparam int unsigned GranuleBits = GranuleBytes * 8;
+  // Worst-case buffer of one grant: whole packets take one 128-byte granule per 32 packet
+  // bytes at most (a 64-byte packet split over two cells), and the two packets cut by the
+  // ends of the grant's byte range add one granule each.
+  localparam int unsigned GrantGranules = GrantBytes / 32 + 2;
+  // The oldest open packet's remaining bytes and one cell payload, in whole grants
+  localparam int unsigned LowWaterGranules =
+      ((MaxPktBytes + PayloadBytes + GrantBytes - 1) / GrantBytes) * GrantGranules;
 
   // CRC
   localparam logic [15:0] Crc16Poly = 16'h1021;
@@ -157,15 +164,35 @@ package chb_pkg;
     logic [95:0] reserved;
   } grant_body_t;
 
+  // Pair resync. Hello, offer and commit share type 3 and differ in their step, so no
+  // answer (type 4) can be read as an offer.
+  localparam int unsigned EpochW = 4;
+  localparam int unsigned GrantCumW = 21;  // grant counts that wrap with credit_cum
+
+  typedef enum logic [1:0] {
+    StepNone   = 2'd0,
+    StepHello  = 2'd1,
+    StepOffer  = 2'd2,
+    StepCommit = 2'd3
+  } resync_step_e;
+
   typedef struct packed {
-    logic [15:0] epoch;
-    logic [SeqW-1:0] rx_next;  // next expected from the peer
-    logic [SeqW-1:0] tx_next;  // own next send sequence
-    logic [15:0] grant_cum;  // grants issued to the peer
-    logic [15:0] applied_cum;  // peer grants applied here
-    logic [31:0] credit_cum;
-    logic [4:0] reserved;
+    resync_step_e step;
+    logic fresh;  // hello: the sender's contexts for the receiver are unsynchronized
+    logic [EpochW-1:0] epoch;  // offer and commit
+    logic [105:0] reserved;
   } resync_body_t;
+
+  typedef struct packed {
+    logic [EpochW-1:0] epoch;
+    logic [SeqW-1:0] rx_next;  // next expected from the requester
+    logic [SeqW-1:0] tx_next;  // own next send sequence to the requester
+    logic [GrantCumW-1:0] grant_cum;  // grants issued to the requester
+    logic [GrantCumW-1:0] applied_cum;  // requester grants applied here, credit_cum / 2048
+    logic [15:0] report_seq_kept;  // the requester's last report kept here
+    logic [15:0] report_seq;  // own last report to the requester
+    logic [6:0] reserved;
+  } resync_answer_t;
 
   typedef struct packed {
     msg_type_e mtype;
@@ -315,6 +342,7 @@ package chb_pkg;
     rsq_kind_e kind;
     logic [CtxW-1:0] ctx;
     logic [HandleW-1:0] handle;
+    logic [31:0] credit_cum;  // the cell's count, with a release
   } rsq_out_t;
 
   typedef struct packed {
@@ -332,6 +360,56 @@ package chb_pkg;
     logic skipped;
     logic [31:0] credit_cum;  // valid when not skipped
   } seq_done_t;
+
+  // OPEN PACKET OF A CONTEXT, REASSEMBLER TO EGRESS CREDIT SCHEDULER
+  typedef struct packed {
+    logic [CtxW-1:0] ctx;
+    logic open;  // a new packet opened, else the open one ended
+    logic [31:0] credit_cum;  // count of the cell it opened in
+    logic [LenW-1:0] remaining;  // its bytes after that cell
+  } open_upd_t;
+
+  // PAIR RESYNC OPERATIONS ON THE CREDIT UNITS
+  typedef enum logic [1:0] {
+    RsyRead  = 2'd0,  // answer again from the current state
+    RsyServe = 2'd1,  // return the credit or clear the reservation of the pair
+    RsyAdopt = 2'd2   // take the counts of an answer
+  } rsy_op_e;
+
+  typedef struct packed {
+    rsy_op_e op;
+    logic [VoqW-1:0] voq;
+    logic [GrantCumW-1:0] grant_cum;  // adopt: grants issued by the peer
+    logic [SeqW-1:0] seq;  // adopt: next send sequence
+    logic [15:0] report_seq;  // adopt: last report kept by the peer
+  } rsy_credit_op_t;
+
+  typedef struct packed {
+    logic busy;  // dequeue tokens still out, nothing done
+    logic [SeqW-1:0] seq;
+    logic [31:0] credit_cum;
+    logic [15:0] report_seq;
+  } rsy_credit_res_t;
+
+  typedef struct packed {
+    rsy_op_e op;
+    logic [CtxW-1:0] ctx;
+    logic [GrantCumW-1:0] issued;  // adopt: grants applied by the peer
+    logic [SeqW-1:0] next;  // adopt: the peer's next send sequence
+    logic [15:0] report_seq;  // adopt: the peer's last report
+  } rsy_egress_op_t;
+
+  typedef struct packed {
+    logic [GrantCumW-1:0] issued;
+    logic [15:0] report_seq;
+    logic [SeqW-1:0] next;  // next_seq of the kept report
+  } rsy_egress_res_t;
+
+  typedef struct packed {
+    logic set;  // write released, else only read the release position
+    logic [CtxW-1:0] ctx;
+    logic [31:0] released;
+  } rsy_release_op_t;
 
   // REASSEMBLER TO EGRESS SCHEDULER
   typedef struct packed {
@@ -379,6 +457,8 @@ package chb_pkg;
     logic [15:0] refresh;
     logic [7:0] report_gap;
     logic [7:0] grant_cap;
+    logic [15:0] resync_quiet;
+    logic [19:0] silent_time;
   } ctrl_cfg_t;
 
   typedef struct packed {
@@ -387,6 +467,7 @@ package chb_pkg;
     logic [NumPorts-1:0][13:0] port_rate;  // 1/64 byte per cycle
     logic [7:0] source_cap;  // outstanding grants per source
     logic [15:0] sync_interval;
+    logic [15:0] low_water;  // granules
   } ecs_cfg_t;
 
   typedef struct packed {logic [15:0] gap_timeout;} rsq_cfg_t;
@@ -458,6 +539,11 @@ package chb_pkg;
     logic report_stale;  // report not newer than the last one kept
     logic report_bad;  // report acknowledges grants or bytes never issued
     logic release_bad;  // data cell credit_cum beyond the bytes granted
+    logic focus_grant;  // grant issued below the low-buffer watermark
+    logic resync_served;  // resync commits served, once per class
+    logic resync_adopted;  // resync answers adopted, once per class
+    logic resync_ignored;  // resync message not expected, or credit message during resync
+    logic silent_source;  // pairs whose source fell silent
   } ctrl_ev_t;
 
   typedef struct packed {
@@ -465,7 +551,7 @@ package chb_pkg;
     logic late;
     logic out_of_window;
     logic ahead_drop;  // in window but ahead of next, in-order form only
-    logic unsynced;
+    logic [3:0] unsynced;  // data cells of unsynchronized pairs, up to one per link
     logic stash_full;
     logic gap_skip;
   } rsq_ev_t;

@@ -117,6 +117,8 @@ module tb_reseq;
   longint last_progress;
   longint no_handle_losses;
   longint lost_cells;
+  int straddle_lost;  // cells lost on purpose around the wrap
+  bit wrap_sent;
   int resets_done;
   int waited_init;  // arrivals taken in the first cycle after init
   logic [31:0] driven_cum;
@@ -183,6 +185,15 @@ module tb_reseq;
     fabric_cell.cum = send_cum[c];
     send_seq[c] = seq_add(send_seq[c], 1);
     p = next_plane(c);
+    // The wrap run loses the last sequence number before the wrap and the first after it.
+    if (test_name == "wrap" && (fabric_cell.seq == SeqMod - 1 || (fabric_cell.seq == 0 && wrap_sent))) begin
+      wrap_sent = 1'b1;
+      straddle_lost++;
+      lost_cells++;
+      last_lost[c] = fabric_cell.seq;
+      lost_any[c] = 1'b1;
+      return;
+    end
     if (rnd(999) < loss_pm) begin
       lost_cells++;
       last_lost[c] = fabric_cell.seq;
@@ -265,6 +276,7 @@ module tb_reseq;
       if (!init_done && (arr_ready || flush_ready || rpt_ready || out_valid || done_valid)) begin
         fail("a port is active before init has ended");
       end
+      if (init_done && !rpt_ready) fail("report input not ready after init");
 
       if (trace) begin
         if (arr_valid && arr_ready) $display("[%0d] take ctx %0d seq %0d handle %0d plane %0d", cycle, arr.ctx, arr.seq, arr.handle, arr.plane);
@@ -280,7 +292,8 @@ module tb_reseq;
         f = flush_pipe.pop_front();
         model.flush(f.ctx, f.seq);
       end
-      if (rpt_pipe.size() > 0 && rpt_pipe[0].t + 2 == cycle) begin
+      // A report waits a cycle in its holding register before it takes the arrival slot.
+      if (rpt_pipe.size() > 0 && rpt_pipe[0].t + 3 == cycle) begin
         op_t r;
         r = rpt_pipe.pop_front();
         model.report(r.ctx, r.seq);
@@ -419,8 +432,8 @@ module tb_reseq;
 
   ap_one_op :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-    $onehot0({arr_valid && arr_ready, flush_valid && flush_ready, rpt_valid && rpt_ready}))
-  else $error("more than one operation taken in a cycle");
+    $onehot0({arr_valid && arr_ready, flush_valid && flush_ready}))
+  else $error("an arrival and a flush taken in one cycle");
 
   ap_init_quiet :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
@@ -716,6 +729,39 @@ module tb_reseq;
     end
   endtask
 
+  // Reports on consecutive cycles beside arrivals and a blocked output: every report is
+  // taken at once and every lost tail is skipped.
+  task automatic test_report_burst();
+    for (int r = 0; r < 12; r++) begin
+      int m[NumContexts];
+      int n[NumContexts];
+      for (int k = 0; k < num_ctx; k++) begin
+        int c;
+        c = ctx_base + k;
+        m[k] = model.next[c];
+        n[k] = 1 + rnd(4);
+        put(c, m[k], rnd(NumPlanes - 1), cycle + rnd(8));
+      end
+      for (int k = 0; k < MaxMsgs; k++) begin
+        int j;
+        j = k % num_ctx;
+        rpt_q.push_back('{ctx: ctx_base + j, seq: seq_add(m[j], 1 + n[j]), t: cycle + 2});
+      end
+      wait_idle(3 * model.timeout + 4 * Win);
+      for (int k = 0; k < num_ctx; k++) begin
+        int c;
+        c = ctx_base + k;
+        for (int i = 0; i < 3 * model.timeout && model.next[c] != seq_add(m[k], 1 + n[k]); i++) begin
+          @(negedge clk);
+        end
+        if (model.next[c] != seq_add(m[k], 1 + n[k])) begin
+          fail($sformatf("ctx %0d: lost tail not skipped, next %0d expected %0d", c, model.next[c],
+                         seq_add(m[k], 1 + n[k])));
+        end
+      end
+    end
+  endtask
+
   // Throughput: in-order cells, swapped pairs, and a long cascade
   task automatic measure(string what, longint n, longint t0, longint t1, real target);
     real rate;
@@ -820,6 +866,8 @@ module tb_reseq;
     resets_done = 0;
     no_handle_losses = 0;
     lost_cells = 0;
+    straddle_lost = 0;
+    wrap_sent = 1'b0;
     takes = 0;
     rels = 0;
     plane_rr = 0;
@@ -847,11 +895,15 @@ module tb_reseq;
         pct_send = 90;
       end
       "wrap": begin
-        num_ctx = 2;
+        // One context with a wider send window, so its sequence wraps in about 17,000
+        // arrivals, with a gap of one number each side of the wrap.
+        num_ctx = 1;
+        send_window = 32;
+        skew_max = 10;
         pct_send = 95;
         loss_pm = 5;
-        arrivals_target = 44000;
-        max_cycles = 200000;
+        arrivals_target = SeqMod + 2000;
+        max_cycles = 100000;
       end
       "dup": begin
         dup_pct = 25;
@@ -886,11 +938,12 @@ module tb_reseq;
         num_ctx = NumContexts < 512 ? NumContexts : 512;
         if (test_name == "timeouts_default") cfg.gap_timeout = 16'd2300;
       end
-      "r1", "dup_next", "edges", "flush", "report", "tput", "stash": begin
+      "r1", "dup_next", "edges", "flush", "report", "tput", "stash", "report_burst": begin
         pct_send = 0;
         pct_ready = 100;
         // The long cascade of the throughput test is stored within one timeout.
         if (test_name == "tput") cfg.gap_timeout = 16'd2300;
+        if (test_name == "report_burst") pct_ready = 40;
       end
       default: fail({"unknown test ", test_name});
     endcase
@@ -932,6 +985,7 @@ module tb_reseq;
       "inference": test_inference();
       "flush": test_flush();
       "report": test_report();
+      "report_burst": test_report_burst();
       "tput": test_tput();
       "stash": test_stash();
       default: run_random();
@@ -963,7 +1017,9 @@ module tb_reseq;
         fail("a drop cause or skips never exercised");
       end
     end
-    if (test_name == "wrap" && model.wraps < 2) fail("sequence wrap not exercised");
+    if (test_name == "wrap" && (model.wraps < 1 || straddle_lost != 2)) begin
+      fail("sequence wrap or the gap straddling it not exercised");
+    end
     // A gap whose later cells all arrived before next expected reached it still needs
     // its timer, so timeouts are not ruled out here.
     if (test_name == "inference" && model.skip_kind_count[SkipInference] == inferred_before_drop) begin

@@ -35,6 +35,8 @@ registers (APB4): configuration, counters and interrupts of every unit
   (4,096 groups), each removable at build time.
 - 4 MB ingress cell buffer with 2,048 linked-list VOQs, class reservations and tail drop.
 - End-to-end byte credit with idempotent reports and cumulative grants.
+- Pair resync after the reset of one adapter, with counts adopted from the peer, and
+  recovery from a source that falls silent.
 - Per-flow spraying over the live planes, strict class priority, dynamic threshold and
   round robin.
 - Per-source resequencing, 2 MB egress buffer, reassembly and an egress scheduler with
@@ -78,8 +80,9 @@ is `make test`. The tools that run each step are listed in [tools/README.rst](to
 ## Measured results
 
 Unit-level figures, measured by the unit testbenches at the sizes their file lists set.
-The top-level targets (400 Gb/s at zero loss, the 3 us delay target and recovery within
-20 us) have not been measured yet, because those system runs fail (see known issues).
+The top-level targets of 400 Gb/s at zero loss and the 3 us delay target have not been
+measured yet, because those system runs fail (see known issues). Recovery after a plane
+pull was measured and misses its 20 us target.
 
 | figure | measured | target | measured by |
 |---|---|---|---|
@@ -99,15 +102,22 @@ The top-level targets (400 Gb/s at zero loss, the 3 us delay target and recovery
 | latest start after pause, behind jumbo packets | 37 cycles | 64 | same (`pause_jumbo`) |
 | control message latency of a hot pair, 255 destinations pending | 452 cycles worst | 600 (stated bound) | `make test TESTS=dv/unit/ctrl_engine` (`hot_pair`) |
 | start of a 1,500-byte packet in to first cell on a link, empty system, credit held | 23 to 39 cycles (8 packets) | 48 | `make test TESTS=dv/sys_ci` (`latency`, both simulators) |
-| last cell in on a link to end of packet out, same packets | 40 cycles | 64 plus the plane skew (0) | same |
+| last cell in on a link to end of packet out, same packets | 40 to 41 cycles (Verilator) | 64 plus the plane skew (0) | same |
+| all-to-all over four adapters, 64-byte packets, 400 Gb/s offered by each | 1,496 Gb/s of 1,600 delivered, no loss, no overrun (event-driven simulator) | 99 % of offered | `make test TESTS=dv/sys_ci` (`a2a_64`) |
 | one flow, 1,500-byte packets, 8 planes | 400.2 Gb/s delivered of 400 offered, no loss | 400 Gb/s | same (`single`) |
 | RTL line coverage, Verilator runs of `make test` | 98.8 % | 90 % | `make coverage` |
 | RTL branch coverage, same runs | 92.0 % | 90 % | same |
-| mutants killed | 22 of 30 | 30, at most 2 waived | `make mutants` |
-| credit message model | 1,079,720 states, no error | | `make model` |
+| mutants killed | 24 of 30, 1 shown equivalent, 2 waived | 30, at most 2 waived | `make mutants` (the last whole run, and `mutants.py run --ids` for rows 11, 18 and 20 after their change) |
+| credit message model | 1,054,184 states, no error | | `make model` |
 | resequencer pipeline model | 1,149,713 states, no error | | `make model` |
 | resequencer, in-order and swapped-pair arrivals and releases | 1.000 per cycle | 1 per cycle (burst) | `make test TESTS=dv/unit/reseq` (`tput`) |
 | resequencer cascade from the table, full build | 512 releases in 513 cycles | 1 per cycle | `make test TESTS=dv/unit/reseq_full` (`tput`) |
+| 99 % of 1,600 Gb/s delivered again after plane 5 is pulled at full load, with 1e-5 corrupt cells and 1e-3 control loss | 14,328 cycles (24.9 us) | 20 us | `make test-system` (`fault_pull`, event-driven simulator) |
+| the rate delivered before that pull (1,535 Gb/s) regained | 4,056 cycles (7.1 us) | | same |
+| cells lost by that pull and skipped at the destinations, all counted | 24 inside the plane, 6 never sent (3 transmit drops, 3 cut entering the plane) | every loss counted | same |
+| 99 % of 1,200 Gb/s delivered again after plane 5 is pulled under a 9,216-byte packet | 3,747 cycles (6.5 us) | 20 us | `pull_jumbo` run of `dv/sys_ci` (event-driven simulator) |
+| plane rejoin after its link returns, `PH_CLEAN` 200, four failures soon after a rejoin and one after a long run | 205, 406, 805, 1,606, 1,606 and 205 cycles at every adapter | 1, 2, 4, 8, 8 and 1 times `PH_CLEAN` | `flap` run of `dv/sys_ci`, event-driven simulator |
+| forged control cells counted | 7 cells (bad source, message counts 0 and 15, four bad slots, grant past the cap, report past the grants) counted exactly by cause, the stale grant and stale report among the stale counts | every one counted | shortened `forged` run (seed 31, 6,000-cycle window, event-driven simulator) |
 
 ## Known issues
 
@@ -122,19 +132,25 @@ A run that is listed but passes is reported as a pass.
 | `sys_ci:converge` | In the event-driven simulator, converging traffic delivers 352.9 of the 360 Gb/s offered (98 %) with the segmenter's pool split into allocation and placement, where the same run passed before the split. The Verilator run passes. Not analysed yet. |
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. Reaching 2 needs about 2.7 granule reads a cycle and chunks that carry more than two granules a cycle to the egress scheduler; no design change has been tried yet. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
-| `reseq:wrap` | Did not finish within the 900 s run limit in either simulator on a shared machine (load average above 25). Run alone without the limit in Verilator, it passed 35,000 of its roughly 70,000 cycles with no model error before it was stopped, so the run is slow rather than known to fail; it needs a shorter stimulus or a longer limit. |
-| `sys_ci:a2a_64` | All-to-all at 64 bytes delivers about 96 % of the offered 1,600 Gb/s (1,529 to 1,534 Gb/s) over its short window, against the target of 99 %, with every packet byte-exact and in order. In the event-driven simulator adapter 2 also counted one receive overrun with no fault injected, which became a gap (`gap_skip` 1) and cost four packets. |
+| `sys_ci:a2a_64` | All-to-all at 64 bytes delivers 1,496 Gb/s of the offered 1,600 (93.5 %) over its short window, against the target of 99 %, with every packet byte-exact and in order and no overrun. At full load every link carries about one control cell in nine (one message a cell, against the plan's 1 in 32) and runs at 96 % busy. Control cells wait behind data for their owed slot, about 100 cycles on average, which lengthens the credit loop, and from about 4,000 cycles after the sources start the egress credit scheduler is held by its buffer check (66 granules reserved per 2 KB grant against the 2,048 granules of the pnr build, so at most 31 grants outstanding). With control given every slot it asks for (`ctrl_share` 1) the same run delivered 1,564 Gb/s (97.8 %), measured before the faster control-cell intake. |
 | `sys_ci:a2a_1500` | All-to-all at 1,500 bytes delivers 1,479 Gb/s of the 1,600 offered (92.5 %, target 99 %) over its short window, with no loss and exact counters. |
 | `sys_ci:a2a_imix` | All-to-all IMIX delivers about 96 % of the offered 1,600 Gb/s (1,529 to 1,534 Gb/s) over its short window, against the target of 99 %, with every packet byte-exact and in order. |
-| `sys_ci:host_errors` | Passes in the event-driven simulator. In Verilator, adapter 0 counted one receive overrun with no fault injected, which became a gap (`gap_skip` 1) and lost the two packets it touched. |
-| `sys_ci:xoff` | Passes in the event-driven simulator. In Verilator, adapter 0 counted one receive overrun with no fault injected. |
-| `sys_ci:pause` | In the event-driven simulator the paused destination (adapter 2) counted four receive overruns with no fault injected, which became two gaps and lost the packets they touched. |
-| `sys_ci:reset_one` | Pair resync is not built, so traffic to and from the reset adapter does not resume. |
+| `sys_ci:host_errors` | In Verilator, adapter 0 counted one receive overrun with no fault injected, which became a gap and lost two packets. The overrun is fixed (rebuild rate and a third receive slot, see `doc/link.rst`), and the run passes in the event-driven simulator on this RTL. The Verilator run has not been repeated, because the four-adapter Verilator build did not complete on the loaded machine. |
+| `sys_ci:xoff` | In Verilator, adapter 0 counted one receive overrun with no fault injected. The overrun is fixed as for `host_errors`, and the run passes in the event-driven simulator on this RTL. The Verilator run has not been repeated. |
+| `sys_ci:pause` | Links counted receive overruns with no fault injected (four at the paused destination in an earlier run, one at adapter 1 in the traced run), because control cells arriving on five links at once waited for the control-cell engine longer than one cell time. The overrun is fixed (third receive slot, faster control-cell intake), and the run passes in the event-driven simulator on this RTL. The Verilator run has not been repeated. |
+| `sys_ci:reset_one` | Traffic to and from the reset adapter resumes after pair resync, and no order error involves it after the reset, but both simulators count receive overruns with no fault injected (the receive overrun weakness below: adapters 0 and 3 in Verilator, 2 and 3 in the event-driven simulator on the last change), whose lost packets fail the order check, most of them before the reset. The run also fails the reset adapter's `pkts` counter (1,042 read against 1,962 or more expected in the event-driven simulator, 1,079 against 1,974 in Verilator before the plane rotation offset), which the testbench expects to include packets accepted before the reset cleared the counter. |
+| `sys_ci:single` | With pair resync built, the adapters' resync cells queued on one link at start and Verilator counted a receive overrun (control receive rate, below). After the plane rotation offset the run passes in the event-driven simulator; the Verilator run has not been repeated on that change. |
 | `sys_ci:rand_init` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
 | `sys_ci:flush` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
 | `sys_ci:overload` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
 | `sys_ci:pack_edge_228` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
 | `sys_ci:pack_edge_110` | Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. The result on the current RTL is not yet recorded. |
+| `sys_ci:fault_pull` | Short form of `sys:fault_pull`. Its 6,000-cycle window ends before delivery reaches 99 % of the offered load, so recovery cannot be shown in it, as in the shortened run above. |
+| `sys_ci:pull_jumbo` | In the event-driven simulator (seed 26) plane 5 was pulled while packet 0 to 0 of 9,216 bytes had a cell inside it and 8,280 bytes still to come. That packet was discarded (adapter 0 counted 6 packets discarded by a gap), the gaps of the pull were counted exactly at adapters 0 and 2, and 99 % of the 1,200 Gb/s offered was back 3,747 cycles (6.5 us) after the pull. But 23 receive overruns with no fault injected (3 at adapter 1, 20 at adapter 3) became extra gaps, and two later 9,216-byte packets (0 to 1 and 0 to 3) were never delivered, with no packet delivered for 20,000 cycles at the end of the run. |
+| `sys_ci:flap` | Passes in the event-driven simulator (seed 27): every rejoin came 205, 406, 805, 1,606, 1,606 and 205 cycles after the link returned at every adapter, and the gaps (94 cells lost inside the plane, 31 never sent), framing errors and plane counters were exact. Not run in Verilator. |
+| `sys_ci:forged` | In the event-driven simulator (seed 28) every forged cell was counted exactly by its cause (bad source 1, malformed 2 and 4, grant past the cap 1, report past the grants 1, and the stale grant and stale report among the stale counts), with no bad report or release elsewhere, but receive overruns with no fault injected at adapters 0 and 1 became gaps and lost three packets. An earlier run (seed 31) that also carried the forged grant of `grant_beyond` counted the same. |
+| `sys_ci:grant_beyond` | With a forged grant two counts ahead of the last one seen, the run of seed 31 (then part of `forged`) stopped flow 2 to 3 class 1 for good, with 13 bad reports and 5 bad releases at adapter 3 and 10 packets left in the VOQ, while the run of seed 32 saw no bad report at all, so grants in flight had covered the forged count. The forged grant now goes 12 counts ahead, which has not been run. The seed 32 run also lost two packets to receive overruns with no fault injected. |
+| `sys_ci:flush_grant` | In a run with these settings (event-driven simulator, seed 29) the grant held in its plane (count 72) was released five cycles after the flush write began and was acknowledged by a report 143 cycles after the flush; the run was then ended by the machine running out of memory, so its final counters were not read. |
 | `sys:a2a_64` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:a2a_65` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:a2a_237` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
@@ -143,15 +159,15 @@ A run that is listed but passes is reported as a pass.
 | `sys:a2a_imix` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:converge` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:latency` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
-| `sys:reset_one` | Full-length run of `make test-system`. Pair resync is not built, so traffic to and from the reset adapter does not resume. |
+| `sys:reset_one` | Full-length run of `make test-system`. Not run since pair resync was built; the short run fails as listed for `sys_ci:reset_one`. Before pair resync, in the event-driven simulator (seed 9), the `ID` read and the host start presented in the first cycle after adapter 1's reset were answered and taken (the start once init ended, 2,049 cycles later), and then no packet was delivered for 20,000 cycles; adapter 1 counted 206 bad reports and 36 grants past the cap. |
 | `sys:rand_init` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
-| `sys:host_errors` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
-| `sys:xoff` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
-| `sys:pause` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
-| `sys:faults` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
-| `sys:fault_mix` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
-| `sys:ctrl_loss` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
-| `sys:plane_pull` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
+| `sys:host_errors` | Full-length run of `make test-system`. In the event-driven simulator (seed 11) every host error counter was exact and 636 bad packets were carried and discarded, but one receive overrun at adapter 3 with no fault injected became a gap and lost one packet. Not run in Verilator (see below). |
+| `sys:xoff` | Full-length run of `make test-system`. In the event-driven simulator (seed 12) the planes raised xoff 42 times and no data cell started late, but 136 packets were refused at admission (tail drop, 28 to 37 per source, each counted exactly) against zero loss: with 40 % receive bubbles on planes 0 and 1 the VOQs filled to their limit. Not analysed further. Not run in Verilator (see below). |
+| `sys:pause` | Full-length run of `make test-system`. Not run on the current RTL: the fault runs of this landing were run one or two at a time on a shared machine, and this one was not reached. |
+| `sys:faults` | Full-length run of `make test-system`. In the event-driven simulator (seed 14) three receive overruns with no fault injected (two at adapter 0, one at adapter 3) became three gaps and lost five packets, against zero loss; every other counter was exact, and 1,597.6 of 1,600 Gb/s was delivered. The 1e-5 rate injected no corrupt cell in this run's 40,000 cycles. Not run in Verilator (see below). |
+| `sys:fault_mix` | Full-length run of `make test-system`. In the event-driven simulator (seed 15) every one of the 14 faults injected (4 drops, 3 duplicates, 1 header and 4 payload flips, 2 misroutes) was counted exactly, but 8 receive overruns with no fault injected (4 at adapter 0, 1 at adapter 1, 3 at adapter 3) became extra gaps and lost 18 packets against zero loss. Not run in Verilator (see below). |
+| `sys:ctrl_loss` | Full-length run of `make test-system`. In the event-driven simulator (seed 16) the 4 dropped and 7 corrupted control cells were counted exactly, but one receive overrun at adapter 2 with no fault injected became a gap and lost one packet, and 1,558.9 of 1,600 Gb/s was delivered (97.4 %, target 99 %). Not run in Verilator (see below). |
+| `sys:plane_pull` | Full-length run of `make test-system`. Its run in the event-driven simulator (seed 17) was ended by the machine running out of memory at cycle 14,600, before the pull; by then three packets had been lost with no fault injected, and its counters were not read. Not run in Verilator (see below). |
 | `sys:skew` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:load90` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:single` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
@@ -159,18 +175,17 @@ A run that is listed but passes is reported as a pass.
 | `sys:overload` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:pack_edge_228` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
 | `sys:pack_edge_110` | Full-length run of `make test-system`. Not run on the current RTL; its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering when the in-order resequencer dropped cells that arrived ahead of their turn. |
-| `formal:credit-bmc` | Before the credit unit was split, credit went negative (proof case F1 in `doc/formal.rst`: a report read between a dequeue's VOQ update and its departure gave back the credit the departure still needed). With `DepLag` 2 and dequeue tokens the bounded proof is undecided at step 20 after 900 s, so the property is not established. |
+| `sys:fault_pull` | New. In the event-driven simulator (seed 25) every loss counter matched the faults injected and the cells the pull lost (gaps skipped 4, 7, 11 and 8 at adapters 0 to 3, all 8 corrupted control cells counted, plane 5 counted down once with its link down at each adapter), but 400 Gb/s was not back within 20 us: delivery reached 99 % of the 1,600 Gb/s offered 14,328 cycles (24.9 us) after the pull. From about 15,000 cycles after the pull the sources refused 61 packets at admission, most of them to adapter 2, against zero loss, each counted. Delivery before the pull was 1,535 Gb/s (96 %), and that rate was back 4,056 cycles (7.1 us) after the pull. No data cell was corrupted at 1e-5 in this run. Not run in Verilator (see below). |
+| `sys:pull_jumbo` | New; the full-length run was not run. In the short run (`sys_ci:pull_jumbo`) the packet that spanned the plane was discarded and counted. |
+| `sys:flap` | New; the full-length run was not run. See `sys_ci:flap` for the short run. |
+| `sys:forged` | New; the full-length run was not run. See `sys_ci:forged`. |
+| `sys:grant_beyond` | New; the full-length run was not run. See `sys_ci:grant_beyond`. |
+| `sys:flush_grant` | New; the full-length run was not run. See `sys_ci:flush_grant` for the shortened run. |
+| `formal:credit-bmc` | Undecided. The simulation twin's failure (case F3 in `doc/formal.rst`) was the harness's: it let the charges of queued cells change. The corrected harness, which takes departures from any scheduler that keeps the token rule, passes in simulation, but the bounded proof stops at step 16, the first step at which a departure reaches the check: abc bmc3, Yices and Bitwuzla did not finish that step (the longest run 13 minutes on that step), so the property is not established by proof. |
 | `formal:credit-cover` | The cover task took 1,208 s alone on a shared machine, over the 600 s limit. |
 | `formal:reseq-cover` | The cover task of the hashed resequencer's harness did not reach all its covers within the 600 s limit on a shared machine (depth 16), so the events the proof speaks of are not shown reachable at that depth. |
-| `formal:spray_progress-prove` | A credited head cell with a live plane can wait without bound (proof case F2): the round-robin pointer of a class is shared by all links, so wins on other links can put the flow last at every decision of its own plane. It failed again with dequeue tokens (a 74-cycle wait). The spray scheduler now keeps a round-robin pointer per link and class, and `spray:pinned_wait` shows the F2 pattern served within its bound, and the proof still fails on that change (in 125 s); its new counterexample has not been analysed, so it is not known whether the RTL or the 73-cycle bound of the harness is at fault. |
-| `props:spray_progress_s1` | The simulation twin of the progress proof sees the same wait as case F2 in the event-driven simulator, 106 cycles against the bound of 73, on the RTL before the round-robin pointer per link; not run since. |
-| `props:credit` | The simulation twin of the credit proof fires the request and credit unit's own assertion `a_credit_never_negative` (case F1 before the credit unit was split; with `DepLag` 2 and dequeue tokens it still fires early in the run of seed 7, cause not yet analysed). |
+| `formal:spray_progress-prove` | Undecided: abc pdr reached the 2,400 s limit without a proof or a counterexample. Its last counterexample (case F4 in `doc/formal.rst`) was the harness's fault, which counted cycles in which a higher class holding tokens won the flow's plane as waiting; the harness now counts such a class as competing. The simulation twin `props:spray_progress_s1` passes in both simulators. |
 | `coverage:cover` | 6 of 52 cover points not hit in the last run (`c_dep_takes_flush`, `c_full_cell`, `c_spare_sets_next`, `c_five_results`, `c_sw_two_waiting`, `c_enq_drop`), listed in `doc/coverage.rst`. Lines (98.8 %) and branches (92.0 %) meet the 90 % target. |
-| `mutant:11` | Row 11 (`chb_reasm_writer.sv`, the receive-buffer round-robin pointer set to grant - 1 instead of grant + 1) survives the reassembler tests: one busy link can then take every pick while the busy link above it starves, and no test keeps two receive buffers busy long enough to see it. It needs a reassembler test that does. |
-| `mutant:17` | Row 17 (`chb_egress_credit.sv`, a report's bad flag held set) survives `dv/unit/ctrl`; not analysed yet. |
-| `mutant:18` | Row 18 (`chb_ctrl_grant_sched.sv`, the candidate found flag cleared) survives `dv/unit/ctrl`; not analysed yet. |
-| `mutant:19` | Row 19 (`chb_voq_mgr.sv`, a pending-enqueue flag set instead of cleared) survives the VOQ manager tests; not analysed yet. |
-| `mutant:20` | Row 20 (`chb_voq_mgr.sv`, the default of the link write enable set instead of cleared) survives the VOQ manager tests; not analysed yet. |
 | `mutant:27` | Row 27 (`chb_seg_pool.sv`, an inverted condition on the active flag of an open cell) survives the segmenter tests; not analysed yet. |
 | `mutant:32` | Row 32 (`chb_seg_parse.sv`, a stop flag of the parse loop cleared instead of set) survives the segmenter tests; not analysed yet. |
 | `mutant:31` | Row 31 (`chb_seg_crc.sv`, the payload bound of the CRC chunk loosened by one bit) survives the segmenter tests. The extra bit lies past the payload, so the mutant may be equivalent; this has not been shown with an equivalence check. |
@@ -179,16 +194,21 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 
 | area | issue |
 |---|---|
-| pair resync | Not built. Contexts leave reset expecting sequence 0, so a system is reset as a whole, and the reset of one adapter is not recovered. The protocol model's counterexamples need a separate offer message type, a fresh flag and a 21-bit grant count in the resync answer, and a quiet time covering a fabric round trip. |
-| loss of a flow's last cells | The resequencer takes a report's next send sequence on its own input and starts the gap timer from it (design review P2), but nothing drives that input at the top level yet, so a flow's lost last cells are skipped only when a later cell arrives. |
+| pair resync | One serve or adoption runs at a time, class by class, so a reset adapter in a 256-adapter system needs about 255 times 8 operations of some tens of cycles each after the quiet time. A fresh context moves to the peer's next send sequence through skip cascades of up to a window each, up to 16,383 cycles per context, and holds the resequencer's lookup lane meanwhile. A serve moves the context only up to the last report and relies on the quiet time of at least twice the gap timeout for stored cells above it (the specification states the rule). Software-started resync is not built. Found by reasoning; `resync:*` runs exercise the handshake against a reference model of the units, not the units themselves. |
+| control receive rate | The control-cell engine takes one received cell at a time and delivers one message a cycle, so control cells that arrive on one link faster than that fill its receive buffer (three cells since the receive change, two when this was seen) and the next cell is an overrun. After a reset of the whole system the adapters resynced in step and picked the same plane, so three 14-message cells arrived on one link of adapter 0 16 cycles apart and `sys_ci:single` counted an overrun in both simulators. Each adapter's plane rotation is now offset by its number and a serve no longer owes reports; a debug run of `sys_ci:single` in the event-driven simulator then showed no overrun during the resync. The receive rate itself is unchanged, and the Verilator runs of the system set were not repeated after this change. |
+| silent source | A silent source is found from the reservations it holds (`src_busy_o`), not from open packets, so a source that dies with a packet open and no reservation left keeps that packet's granules until its pair resyncs. |
 | resequencer lookup lane | One cascade runs at a time. A context whose next expected cell is stored waits while another context cascades, up to 4,096 cycles behind a skip across the whole window, and under heavy reordering the lane, not the table, limits the sustained arrival rate. Found by reasoning and a directed run in the proof build, not by a committed test. |
-| resequencer flush | The flush input (the skip cascade of pair resync, design review R9) is built and tied off at the top level, because pair resync is not built. |
-| receive overrun | In the short system set a link receiver now and then counts a receive overrun with no fault injected (`sys_ci:a2a_64`, `host_errors`, `xoff`, `pause`): the two-cell receive buffer fills because the reassembler's cell writer does not take its cells in time, and the lost cell becomes a gap. Not analysed further. |
-| low-buffer watermark | Not built (design review R2 and P4). |
+| report path | Every report kept by the egress credit scheduler goes to the resequencer, at up to one a cycle, and takes the arrival lane ahead of timers, cascade starts, flushes and arrivals, so a run of reports delays them by its length. Reports kept during the resequencer's init walk are not passed on. The top-level case of a flow whose last cells are dropped and skipped by the gap timeout has not been run yet. |
+| reports from sources past the adapter count | The link receiver drops cells from a source at or above `adapter_count` (`bad_src`), and the control-cell engine drops messages from a sender at or above the built adapter count. A report from a source below the built count but at or above `adapter_count`, which reaches the egress credit scheduler only when `adapter_count` is lowered with cells in flight, is kept and passed to the resequencer, though that source is never granted. Found by reading, not tested. |
+| receive rate | The link receive buffers cannot hold the fabric back, so a cell is safe only while the reassembler and the control-cell engine keep up (rule in `doc/link.rst`). The reassembler keeps up by rate, not by a bound: a cell whose granules find few usable banks (free granules left in only one or two banks) is written over several cycles, and more than about ten control cells arriving within two cell times still overrun a link. Found by reasoning, not by a committed test. |
+| low-buffer watermark | Built in the egress credit scheduler (design review R2 and P4) and tested there alone with directed cases (`ecs_water:directed`). The reassembler's notices of open packets, which name the focus, are not checked by the reassembler's testbench, and the jumbo incast of R2 has not been run at the top level. A context whose packet completes and that opens another while it waits in the age queue keeps its place, so the focus can be a later packet of an old context rather than the oldest open packet. |
+| forged grant within the cap | A grant ahead of the grants issued but within `grant_cap` is applied at the source, as the credit note says. From then on the source's reports acknowledge more grants than the destination issued and its cells carry `credit_cum` beyond the grant bytes, so the destination drops every report of that VOQ as bad and counts bad releases. Demand can stop reaching it, and the VOQ is then never granted again (seen once, in a run of seed 31, see `sys_ci:grant_beyond`). The specification has no way back for a count that is ahead at the source, so a forged or corrupted grant that passes the message checks stops its flow for good. |
+| fault rate of the system runs | At 1e-5 corrupt cells per link a full-length run sees about one corrupt cell (none in `sys:faults`, seed 14), so exact counting of corrupt cells rests mostly on `fault_mix` (1e-4 of each kind) and on the forged and pulled cells of the fault tests. |
+| system runs in Verilator | The Verilator build of the system top was started for the fault runs and stopped after 25 minutes at 9 of its 155 C++ files, on a machine with a load above 40, so the full-length fault runs and the new short runs were run in the event-driven simulator only. They ran on the RTL before the merge that brought the changes of the link receive rate, and were not run again after it. |
 | timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in the segmenter alone, by 9.7 ns, on the multicast destination search in parse, which the pool's path had hidden. The pool is now split into allocation and placement stages and misses by 1.4 ns to a register when synthesized alone (1.8 ns between its ports); both stages still take their ops of a cycle in series. `doc/timing.rst` has the paths. `make synth` of the whole block was not run again in this landing; its last attempt needed more than 15 GB and did not complete. |
 | resequencer loss inference | Evidence bits clear whenever next expected moves, so a gap whose later cells all arrived before next expected reached it, from a source whose window is then full, is skipped only by its gap timeout. An exploratory run with an 8-context, 12-cell source window saw this for 3 of 375 lost cells; `reseq:inference` (4 contexts, 16-cell window) needed no timeout. |
 | egress length bound | The egress scheduler charges a requested packet at the longest packet its queue has held since it was last empty, until the packet's length arrives. A queue that mixes short and long packets and never empties gets fewer packets in flight (110 bytes per cycle in the unit's `imix` run, against 120 with the earlier running estimate, which did not hold the pause bound). |
-| system testbench | Written from the specification and run against the RTL by `make test` (short set) and `make test-system`. The short set was run on the current RTL except for the round-robin pointer per link of the spray scheduler; the full-length runs were not. The top-level targets of throughput at 99 % of offered load, the 3 us delay target and recovery within 20 us are not met or not measured. The specification exposes no register for reservations or outstanding credit, so the flush test cannot check that they return to their idle values (design review R7), only that the flushed VOQ keeps being granted. |
+| system testbench | Written from the specification and run against the RTL by `make test` (short set) and `make test-system`. The short set was run on the current RTL except for the round-robin pointer per link of the spray scheduler; of the full-length runs only the fault runs listed above were, and only in the event-driven simulator. The top-level targets of throughput at 99 % of offered load, the 3 us delay target and recovery within 20 us are not met or not measured. The specification exposes no register for reservations or outstanding credit, so the flush test cannot check that they return to their idle values (design review R7), only that the flushed VOQ keeps being granted. |
 | system build time | The Verilator build of the four-adapter top generates 131 MB of C++ in 124 files. The largest models (the system top, the spray and VOQ manager testbenches) compile their C++ at `-O0` through `verilator.flags`, because at `-Os` the VOQ manager testbench alone took over 20 minutes to compile and the system top 13 minutes. |
-| coverage, formal, mutants | `make coverage`, `make formal` and `make mutants` run in CI. Coverage was measured on the merged RTL of this landing (`doc/coverage.rst`). The proof results in `doc/formal.rst` were taken before the round-robin pointer per link of the spray scheduler. Rows 19 to 35 of the mutation table were first run in this landing. |
+| coverage, formal, mutants | `make coverage`, `make formal` and `make mutants` run in CI. Coverage was measured on the merged RTL of this landing (`doc/coverage.rst`). The proof results in `doc/formal.rst` were taken before the round-robin pointer per link of the spray scheduler, except the progress and credit proofs, which were run again on it. Rows 19 to 35 of the mutation table were first run in this landing. |
 | layout | Not run. |
