@@ -20,16 +20,20 @@ A host beat goes through these stages in order:
   the number of cells it will open;
 * a queue of eight groups in a RAM (``chb_seg_queue``), where work waits for its
   admission answers;
-* placement (``chb_seg_pool``), which places header and data bytes in open cells,
-  opens and closes cells, keeps the pool of open cells and its timers
-  (``chb_seg_timers``), takes buffers from a free list (``chb_seg_free``), and gives
-  back admitted cells it will not use (``chb_seg_ret``);
+* allocation (``chb_seg_alloc``), which takes each start's admission answer, finds the
+  entry of its VOQ in the pool of open cells or takes a new one, closes the cell of an
+  entry it takes over, and closes cells on their timers (``chb_seg_timers``);
+* a queue of two groups, so that allocation sees a ready from a register;
+* placement (``chb_seg_place``), which places header and data bytes in the open cells of
+  their entries, opens and closes cells, takes buffers from a free list
+  (``chb_seg_free``), and gives back admitted cells it will not use (``chb_seg_ret``);
 * cell storage (``chb_seg_cellbuf``), where the bytes are turned to their offset and
   written into lane RAMs, and closed cells wait to be read out;
 * the CRC stage (``chb_seg_crc``) and an output queue of two cells.
 
 Each cycle one group of up to three pieces moves between stages, so the unit takes two
-packet starts and 128 bytes per cycle.
+packet starts and 128 bytes per cycle. ``chb_seg_pool`` holds allocation, the queue,
+placement and the timers, and shares the close credit between the two stages.
 
 Ports
 -----
@@ -177,7 +181,16 @@ packet is appended at its VOQ's fill. A cell closes:
 * when no byte has been added for ``pack_idle`` cycles.
 
 An entry whose VOQ has packets requested or in progress is never taken and never closes
-on a timer, because the requested cell counts were worked out from its fill.
+on a timer, because the requested cell counts were worked out from its fill. The request
+stage reads the pool's fills, so it pins the entry of every start waiting in it, whether
+or not that start is requested in the cycle. Allocation leaves a pinned entry alone.
+
+Allocation chooses two candidates a cycle from the state at the start of the cycle:
+free entries first, lowest first, then the least recently used entries that are neither
+pinned nor busy. A start whose VOQ has no entry takes the next candidate, so at most two
+starts a cycle take new entries. A cell closes on its timers only in a cycle in which no
+start takes a new entry. Placement then finds the entry ready, with the evicted cell
+already closed. A flush empties the VOQ's cell but leaves its entry with the VOQ.
 
 The pool keeps full packing rate while no more than ``PoolEntries`` VOQs receive small
 packets at once. Beyond that, cells are closed early to free entries. We measured the
@@ -192,7 +205,7 @@ back to back, and the unit test checks them.
      - rate
      - checked against
    * - 1 to 32 active VOQs, random order
-     - 467 to 483 Gb/s
+     - 475 to 483 Gb/s
      - 400 Gb/s
    * - 32 active VOQs in strict turn
      - 438 Gb/s
@@ -280,29 +293,29 @@ Performance
    * - measured in the unit test
      - result
    * - start of a 1,500-byte packet in to its first cell out, empty unit
-     - 14 cycles
+     - 15 cycles
    * - 64-byte packets without packing
      - 147 Gb/s, one cell every 2 cycles
    * - 65-byte packets with packing, 8 VOQs
      - 478 Gb/s
    * - 1,500-byte packets, without and with packing
-     - 493 and 537 Gb/s
+     - 493 and 541 Gb/s
    * - 9,216-byte packets, without and with packing
-     - 530 and 545 Gb/s
+     - 530 and 546 Gb/s
    * - IMIX (7:4:1 of 64, 576 and 1,500 bytes) with packing
-     - 508 to 518 Gb/s
+     - 527 to 533 Gb/s
 
 The rates are taken with the host sending back to back and the VOQ manager taking a cell
 every other cycle, so every large-packet figure is the cell rate of the VOQ manager. A
 range gives the figures of the two simulators, whose random choices differ.
 
 The segmenter's share of the 48-cycle bound from a packet's start to its first cell on
-a link is 8 cycles, and the 14 measured miss it. They are the input buffer, parse,
-request, 2 cycles to the admission answer and 1 to take it in, placement, rotation,
-write, the RAM read and lane select, the CRC stage and the output queue, and the first
-cell also waits a cycle for the packet's second beat. The admission round trip is most
-of the excess, because no cell can leave before its packet is admitted. The lane RAMs
-added the read cycle.
+a link is 8 cycles, and the 15 measured miss it. They are the input buffer, parse,
+request, 2 cycles to the admission answer and 1 to take it in, allocation, placement,
+rotation, write, the RAM read and lane select, the CRC stage and the output queue, and
+the first cell also waits a cycle for the packet's second beat. The admission round trip
+is most of the excess, because no cell can leave before its packet is admitted. The lane
+RAMs added the read cycle, and the allocation stage one more.
 
 Storage
 -------
@@ -314,6 +327,13 @@ wait for read-out, and that credit bounds the closed cells, so a placement never
 for a buffer. We made the queue 16 deep with packing because many cells can fill within
 a few cycles when VOQs are served in turn, and with 8 the 32-VOQ rate in strict turn
 fell to 376 Gb/s.
+
+Up to four closes a cycle enter the queue, two from allocation (evictions and timers)
+and two from placement. Both stages work from the credit at the start of the cycle.
+Placement may take two closes of it, and allocation only what is left beyond those two.
+Without packing, an entry is held from the allocation of its packet's start to the
+packet's end at placement, and the four entries bound the starts in flight between the
+two stages.
 
 The buffers are held in RAMs that take no byte mask, so a cell is split into 15 lanes
 of 16 bytes and every write covers whole lanes. Each of the three write slots of a
@@ -386,8 +406,12 @@ Timing
 ------
 
 Timing at 575 MHz has not been closed. Synthesis of the whole unit at the slow corner
-(the segmenter's run of ``make synth-units``) misses the 1,739 ps clock by 11.1 ns, on a
-path from the parse register through the request stage into the pool's close register.
+(the segmenter's run of ``make synth-units``) misses the 1,739 ps clock by 9.7 ns, on the
+multicast destination search in parse. Before the pool was split, its placement missed
+by 11.1 ns and hid that path. The pool synthesized alone now misses by 1.4 ns to a
+register and by 1.8 ns between its ports. Both stages still handle their ops of a cycle
+in series: allocation after the lookup of the busy entries against the request table,
+and placement through three fills of one entry, each with its cell count and its closes.
 Earlier runs of each stage alone gave these longest paths:
 
 .. list-table::
@@ -397,20 +421,17 @@ Earlier runs of each stage alone gave these longest paths:
    * - stage
      - path
      - over
-   * - placement with packing
+   * - placement with packing, before the split
      - 13.4 ns
      - 11.7 ns
-   * - placement without packing
+   * - placement without packing, before the split
      - 3.0 ns
      - 1.3 ns
    * - request
      - 3.5 ns
      - 1.8 ns
 
-The placement stage handles its three ops one after another within the cycle, and each
-one adds about 3 ns with packing: the pool lookup, the choice of a victim, the cell count
-and the choice of a buffer all wait for the op before. Closing the clock needs the entry
-lookup and eviction in a stage of their own ahead of placement, a compare of the fill
-the request stage assumed in place of the cell count, buffers taken from a free list
-instead of searched, and the request stage split in two with forwarding between its
-halves.
+Closing the clock still needs the multicast destination search in parse in stages of
+its own, the busy entries registered apart from the allocation that uses them, the
+fill of placement worked out a stage ahead of its closes and buffers, and the request
+stage split in two with forwarding between its halves.

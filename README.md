@@ -93,9 +93,9 @@ met or not measured, because those system runs fail (see known issues).
 | the same with 7 planes | 0.4375 cells per cycle (475 Gb/s) | | same |
 | 24 flows through the spray scheduler and the real credit unit | 0.499 decisions per cycle | 0.5 | same (`many_flows`) |
 | latest data cell start after xoff | 26 cycles | 64 | same (`xoff`) |
-| packing of 64-byte packets, up to 32 active VOQs | 467 to 483 Gb/s | | `make test TESTS=dv/unit/segmenter` (`rate`) |
+| packing of 64-byte packets, up to 32 active VOQs | 475 to 483 Gb/s | | `make test TESTS=dv/unit/segmenter` (`rate`) |
 | packing of 64-byte packets, 64 active VOQs | 293 to 298 Gb/s | | same |
-| segmenter, start of packet in to first cell out | 14 cycles | 8 (plan share) | same (`latency`) |
+| segmenter, start of packet in to first cell out | 15 cycles | 8 (plan share) | same (`latency`) |
 | reassembler, 64-byte packets, sustained | 1.46 packets per cycle | 1.36 | `make test TESTS=dv/unit/reasm` (`perf64`) |
 | reassembler, 64-byte packets, burst | 1.44 packets per cycle | 2 | same (`perf64_burst`) |
 | reassembler, 1,500-byte packets | 214 bytes per cycle | 128 | same (`perf1500`) |
@@ -140,7 +140,8 @@ A run that is listed but passes is reported as a pass.
 
 | test | reason |
 |---|---|
-| `segmenter:latency` | Start of a 1,500-byte packet in to its first cell out takes 14 cycles in the segmenter against the plan's 8-cycle share of the 48-cycle budget; most of it is the admission round trip, and the cell buffer's RAM read adds one. |
+| `segmenter:latency` | Start of a 1,500-byte packet in to its first cell out takes 15 cycles in the segmenter against the plan's 8-cycle share of the 48-cycle budget; most of it is the admission round trip, and the cell buffer's RAM read and the pool's allocation stage add one each. |
+| `sys_ci:converge` | In the event-driven simulator, converging traffic delivers 352.9 of the 360 Gb/s offered (98 %) with the segmenter's pool split into allocation and placement, where the same run passed before the split. The Verilator run passes. Not analysed yet. |
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. Reaching 2 needs about 2.7 granule reads a cycle and chunks that carry more than two granules a cycle to the egress scheduler; no design change has been tried yet. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
 | `sys_ci:a2a_64` | All-to-all at 64 bytes delivers 1,496 Gb/s of the offered 1,600 (93.5 %) over its short window, against the target of 99 %, with every packet byte-exact and in order and no overrun. At full load every link carries about one control cell in nine (one message a cell, against the plan's 1 in 32) and runs at 96 % busy. Control cells wait behind data for their owed slot, about 100 cycles on average, which lengthens the credit loop, and from about 4,000 cycles after the sources start the egress credit scheduler is held by its buffer check (66 granules reserved per 2 KB grant against the 2,048 granules of the pnr build, so at most 31 grants outstanding). With control given every slot it asks for (`ctrl_share` 1) the same run delivered 1,564 Gb/s (97.8 %), measured before the faster control-cell intake. |
@@ -227,7 +228,7 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | forged grant within the cap | A grant ahead of the grants issued but within `grant_cap` is applied at the source, as the credit note says. From then on the source's reports acknowledge more grants than the destination issued and its cells carry `credit_cum` beyond the grant bytes, so the destination drops every report of that VOQ as bad and counts bad releases. Demand can stop reaching it, and the VOQ is then never granted again (seen once, in a run of seed 31, see `sys_ci:grant_beyond`). The specification has no way back for a count that is ahead at the source, so a forged or corrupted grant that passes the message checks stops its flow for good. |
 | fault rate of the system runs | At 1e-5 corrupt cells per link a full-length run sees about one corrupt cell (none in `sys:faults`, seed 14), so exact counting of corrupt cells rests mostly on `fault_mix` (1e-4 of each kind) and on the forged and pulled cells of the fault tests. |
 | system runs in Verilator | The Verilator build of the system top was started for the fault runs and stopped after 25 minutes at 9 of its 155 C++ files, on a machine with a load above 40, so the full-length fault runs and the new short runs were run in the event-driven simulator only. They ran on the RTL before the merge that brought the changes of the link receive rate, and were not run again after it. |
-| timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in the segmenter alone, by 11.1 ns: its pool places three operations in series in one cycle. The RAM storage and the free list of this landing did not move that path, and the pipelined pool is not built. `doc/timing.rst` has the path. `make synth` of the whole block was not run again in this landing; its last attempt needed more than 15 GB and did not complete. |
+| timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in the segmenter alone, by 9.7 ns, on the multicast destination search in parse, which the pool's path had hidden. The pool is now split into allocation and placement stages and misses by 1.4 ns to a register when synthesized alone (1.8 ns between its ports); both stages still take their ops of a cycle in series. `doc/timing.rst` has the paths. `make synth` of the whole block was not run again in this landing; its last attempt needed more than 15 GB and did not complete. |
 | resequencer loss inference | Evidence bits clear whenever next expected moves, so a gap whose later cells all arrived before next expected reached it, from a source whose window is then full, is skipped only by its gap timeout. An exploratory run with an 8-context, 12-cell source window saw this for 3 of 375 lost cells; `reseq:inference` (4 contexts, 16-cell window) needed no timeout. |
 | egress length bound | The egress scheduler charges a requested packet at the longest packet its queue has held since it was last empty, until the packet's length arrives. A queue that mixes short and long packets and never empties gets fewer packets in flight (110 bytes per cycle in the unit's `imix` run, against 120 with the earlier running estimate, which did not hold the pause bound). |
 | system testbench | Written from the specification and run against the RTL by `make test` (short set) and `make test-system`. The short set was run on the current RTL except for the round-robin pointer per link of the spray scheduler; of the full-length runs only the fault runs listed above were, and only in the event-driven simulator. The top-level targets of throughput at 99 % of offered load, the 3 us delay target and recovery within 20 us are not met or not measured. The specification exposes no register for reservations or outstanding credit, so the flush test cannot check that they return to their idle values (design review R7), only that the flushed VOQ keeps being granted. |
