@@ -141,7 +141,6 @@ A run that is listed but passes is reported as a pass.
 | test | reason |
 |---|---|
 | `segmenter:latency` | Start of a 1,500-byte packet in to its first cell out takes 15 cycles in the segmenter against the plan's 8-cycle share of the 48-cycle budget; most of it is the admission round trip, and the cell buffer's RAM read and the pool's allocation stage add one each. |
-| `sys_ci:converge` | In the event-driven simulator, converging traffic delivers 352.9 of the 360 Gb/s offered (98 %) with the segmenter's pool split into allocation and placement, where the same run passed before the split. The Verilator run passes. Not analysed yet. |
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. Reaching 2 needs about 2.7 granule reads a cycle and chunks that carry more than two granules a cycle to the egress scheduler; no design change has been tried yet. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
 | `sys_ci:a2a_64` | All-to-all at 64 bytes delivers 1,496 Gb/s of the offered 1,600 (93.5 %) over its short window, against the target of 99 %, with every packet byte-exact and in order and no overrun. At full load every link carries about one control cell in nine (one message a cell, against the plan's 1 in 32) and runs at 96 % busy. Control cells wait behind data for their owed slot, about 100 cycles on average, which lengthens the credit loop, and from about 4,000 cycles after the sources start the egress credit scheduler is held by its buffer check (66 granules reserved per 2 KB grant against the 2,048 granules of the pnr build, so at most 31 grants outstanding). With control given every slot it asks for (`ctrl_share` 1) the same run delivered 1,564 Gb/s (97.8 %), measured before the faster control-cell intake. |
