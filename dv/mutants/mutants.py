@@ -64,6 +64,7 @@ TEST_OF_PREFIX = [
     ("chb_egress_out", "dv/unit/egress_sched"),
     ("chb_req_credit", "dv/unit/ctrl"),
     ("chb_egress_credit", "dv/unit/ctrl"),
+    ("chb_ctrl_resync", "dv/unit/resync"),
     ("chb_ctrl", "dv/unit/ctrl"),
     ("chb_regs", "dv/unit/regs"),
 ]
