@@ -2,34 +2,34 @@
 module chb_link_rx
   import chb_pkg::*;
 #(
-  parameter int unsigned LinkId = 0
+    parameter int unsigned LinkId = 0
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input glb_cfg_t glb_i,
-  input logic [AdapterIdW-1:0] self_id_i,
-  input logic init_done_i,
-  input logic rx_valid_i,
-  input logic rx_start_i,
-  input logic [BeatBits-1:0] rx_data_i,
-  output logic data_valid_o,
-  input logic data_ready_i,
-  output rxcell_t data_cell_o,
-  output logic ctrl_valid_o,
-  input logic ctrl_ready_i,
-  output rxcell_t ctrl_cell_o,
-  output logic reach_valid_o,
-  output reach_upd_t reach_o,
-  output logic keepalive_o,
-  output logic error_o,
-  output logic framing_o,
-  output logic hdr_crc_o,
-  output logic pay_crc_o,
-  output logic bad_type_o,
-  output logic not_self_o,
-  output logic bad_src_o,
-  output logic bad_plane_o,
-  output logic overrun_o
+    input logic clk_i,
+    input logic rst_ni,
+    input glb_cfg_t glb_i,
+    input logic [AdapterIdW-1:0] self_id_i,
+    input logic init_done_i,
+    input logic rx_valid_i,
+    input logic rx_start_i,
+    input logic [BeatBits-1:0] rx_data_i,
+    output logic data_valid_o,
+    input logic data_ready_i,
+    output rxcell_t data_cell_o,
+    output logic ctrl_valid_o,
+    input logic ctrl_ready_i,
+    output rxcell_t ctrl_cell_o,
+    output logic reach_valid_o,
+    output reach_upd_t reach_o,
+    output logic keepalive_o,
+    output logic error_o,
+    output logic framing_o,
+    output logic hdr_crc_o,
+    output logic pay_crc_o,
+    output logic bad_type_o,
+    output logic not_self_o,
+    output logic bad_src_o,
+    output logic bad_plane_o,
+    output logic overrun_o
 );
   `include "chb_assert.svh"
 
@@ -126,10 +126,10 @@ module chb_link_rx
   logic [31:0] tail_step;
 
   chb_link_crc u_crc (
-    .crc_i (crc_q),
-    .data_i(rx_data_i),
-    .full_o(beat_crc),
-    .tail_o(tail_step)
+      .crc_i (crc_q),
+      .data_i(rx_data_i),
+      .full_o(beat_crc),
+      .tail_o(tail_step)
   );
 
   assign tail_crc = ~tail_step;
@@ -201,8 +201,13 @@ module chb_link_rx
 
   assign data_valid_o = (is_data != '0);
   assign ctrl_valid_o = (is_ctrl != '0);
-  assign data_cell_o = '{hdr: slot_hdr_q[data_sel], payload: slot_pay_q[data_sel]};
-  assign ctrl_cell_o = '{hdr: slot_hdr_q[ctrl_sel], payload: slot_pay_q[ctrl_sel]};
+  // Three slots leave one select value unused, so the reads are guarded.
+  assign data_cell_o = (32'(data_sel) < Slots) ? rxcell_t
+'{hdr: slot_hdr_q[data_sel], payload: slot_pay_q[data_sel]}
+      : '0;
+  assign ctrl_cell_o = (32'(ctrl_sel) < Slots) ? rxcell_t
+'{hdr: slot_hdr_q[ctrl_sel], payload: slot_pay_q[ctrl_sel]}
+      : '0;
 
   always_comb begin
     slot_d = slot_q;
@@ -257,7 +262,8 @@ module chb_link_rx
   logic [Slots-1:0] pay_write;
 
   always_comb begin
-    for (int s = 0; s < Slots; s++) pay_write[s] = cont_beat && stored_q && (cur_slot_q == SlotW'(s));
+    for (int s = 0; s < Slots; s++)
+    pay_write[s] = cont_beat && stored_q && (cur_slot_q == SlotW'(s));
   end
 
   always_ff @(posedge clk_i) begin
@@ -314,7 +320,7 @@ module chb_link_rx
 
   always_ff @(posedge clk_i) begin
     reach_o.plane <= PlaneW'(LinkId);
-    reach_o.reach <= slot_pay_q[cur_slot_q][NumAdapters-1:0];
+    if (32'(cur_slot_q) < Slots) reach_o.reach <= slot_pay_q[cur_slot_q][NumAdapters-1:0];
   end
 
   // Only the adapter count of the global settings is used here.
@@ -328,6 +334,8 @@ module chb_link_rx
 
   assign causes = {hdr_crc_o, pay_crc_o, bad_type_o, not_self_o, bad_src_o, bad_plane_o};
 
+  `CHB_ASSERT(a_sel_range,
+              32'(data_sel) < Slots && 32'(ctrl_sel) < Slots && 32'(cur_slot_q) < Slots)
   `CHB_ASSERT_KNOWN(a_data_valid_known, data_valid_o)
   `CHB_ASSERT_KNOWN(a_ctrl_valid_known, ctrl_valid_o)
   `CHB_ASSERT_KNOWN(a_reach_valid_known, reach_valid_o)
