@@ -346,16 +346,37 @@ Whole block
 
 ``make synth`` synthesizes the whole block at full size (16K ingress cells, 16K egress
 granules, 8K resequencer entries) with the macros, at the same corner and with the
-same constraints. It has not completed yet. On a shared machine of 23 GB it was
-stopped after 22 minutes with 4 threads, at 15.5 GB resident, when free memory fell
-under 1.5 GB, so a full run needs more memory free than that.
+same constraints. It completes on the project's machine (23 GB).
 
-An earlier full-size run, made before the register block existed and with two FIFOs
-over the memory limit cut to one word, took 28 minutes and 11.7 GB. It had 2.96
-million cells (2,525 macros) and missed the clock by 9.9 ns, with the worst paths in
-``chb_req_credit`` and ``chb_segmenter``. Once one path misses by that much,
-synthesis aims at what it can reach for the whole block, so that run says little
-about the paths of the other units.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 14 14 14
+
+   * - RTL
+     - cells
+     - macros
+     - area
+     - slack
+     - run
+   * - before the pipelined segmenter pool
+     - 1,905,194
+     - 2,907
+     - 3,292,262
+     - -10,568
+     - 19 min, 6.2 GB, 2 threads
+   * - this landing
+     - 2,057,605
+     - 2,939
+     - 3,325,277
+     - -9,703
+     - 16 min, 8.2 GB, 4 threads
+
+In both runs the worst path runs in the segmenter from ``u_beats.rd_ptr_q`` to the
+multicast destination list of parse (``u_parse.mc_dests_q``), and the 20 worst
+endpoints of the second run are the closes of the pool's allocation stage
+(``u_pool.u_alloc.close_q``). Once one path misses by that much, synthesis aims at what
+it can reach for the whole block, so these runs say little about the paths of the other
+units, which meet the clock alone (``make synth-units``).
 
 Design read
 -----------
