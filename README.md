@@ -107,7 +107,7 @@ met or not measured, because those system runs fail (see known issues).
 | control message latency of a hot pair, 255 destinations pending | 452 cycles worst | 600 (stated bound) | `make test TESTS=dv/unit/ctrl_engine` (`hot_pair`) |
 | start of a 1,500-byte packet in to first cell on a link, empty system, credit held | 23 to 39 cycles (8 packets) | 48 | `make test TESTS=dv/sys_ci` (`latency`, both simulators) |
 | last cell in on a link to end of packet out, same packets | 40 to 41 cycles (Verilator) | 64 plus the plane skew (0) | same |
-| all-to-all over four adapters, 64-byte packets, 400 Gb/s offered by each | 1,496 Gb/s of 1,600 delivered, no loss, no overrun (event-driven simulator) | 99 % of offered | `make test TESTS=dv/sys_ci` (`a2a_64`) |
+| all-to-all over four adapters, 64-byte packets, 400 Gb/s offered by each | 1,501 Gb/s (event-driven simulator) and 1,476 Gb/s (Verilator) of 1,600 delivered, no loss, no overrun | 99 % of offered | `make test TESTS=dv/sys_ci` (`a2a_64`) |
 | one flow, 1,500-byte packets, 8 planes | 400.2 Gb/s delivered of 400 offered, no loss | 400 Gb/s | same (`single`) |
 | control cells on every link, all-to-all at 580 Gb/s per source, 8 classes, IMIX | 12.8 to 14.2 % of slots (data 69.5 to 70.7 %, idle 14.0 to 15.5 %), at most 15 data or idle cells between two control cells | at least 1 slot in 16 while control waits | `make test-system` (`share`, event-driven simulator, RTL before the third receive slot) |
 | control cells on every link, the same load over a 3,000-cycle window | 12.3 to 16.0 % of slots (data 60.4 to 70.6 %, idle 13.9 to 24.1 %), at most 15 data or idle cells between two control cells, no loss | at least 1 slot in 16 while control waits | `make test TESTS=dv/sys_ci` (`share`, event-driven simulator) |
@@ -119,7 +119,7 @@ met or not measured, because those system runs fail (see known issues).
 | last cell in on a link to end of packet out, same packets | 40 cycles | 64 plus the plane skew (0) | same |
 | one flow, 1,500-byte packets, full-length run | 400.1 Gb/s delivered of 400, no loss | 400 Gb/s | `make test-system` (`single`, event-driven simulator, RTL before the third receive slot) |
 | RTL line coverage, Verilator runs of `make test` | 98.8 % | 90 % | `make coverage` |
-| RTL branch coverage, same runs | 92.0 % | 90 % | same |
+| RTL branch coverage, same runs | 94.1 % | 90 % | same |
 | mutants killed | 24 of 30, 1 shown equivalent, 2 waived | 30, at most 2 waived | `make mutants` (the last whole run, and `mutants.py run --ids` for rows 11, 18 and 20 after their change) |
 | credit message model | 1,054,184 states, no error | | `make model` |
 | resequencer pipeline model | 1,149,713 states, no error | | `make model` |
@@ -128,8 +128,8 @@ met or not measured, because those system runs fail (see known issues).
 | 99 % of 1,600 Gb/s delivered again after plane 5 is pulled at full load, with 1e-5 corrupt cells and 1e-3 control loss | 14,328 cycles (24.9 us) | 20 us | `make test-system` (`fault_pull`, event-driven simulator) |
 | the rate delivered before that pull (1,535 Gb/s) regained | 4,056 cycles (7.1 us) | | same |
 | cells lost by that pull and skipped at the destinations, all counted | 24 inside the plane, 6 never sent (3 transmit drops, 3 cut entering the plane) | every loss counted | same |
-| 99 % of 1,200 Gb/s delivered again after plane 5 is pulled under a 9,216-byte packet | 3,747 cycles (6.5 us) | 20 us | `pull_jumbo` run of `dv/sys_ci` (event-driven simulator) |
-| plane rejoin after its link returns, `PH_CLEAN` 200, four failures soon after a rejoin and one after a long run | 205, 406, 805, 1,606, 1,606 and 205 cycles at every adapter | 1, 2, 4, 8, 8 and 1 times `PH_CLEAN` | `flap` run of `dv/sys_ci`, event-driven simulator |
+| 99 % of 1,200 Gb/s delivered again after plane 5 is pulled under a 9,216-byte packet | 3,113 cycles (5.4 us) in the event-driven simulator, not within 20 us in Verilator | 20 us | `make test TESTS=dv/sys_ci` (`pull_jumbo`) |
+| plane rejoin after its link returns, `PH_CLEAN` 200, four failures soon after a rejoin and one after a long run | 205, 406, 805, 1,606, 1,606 and 205 cycles at every adapter | 1, 2, 4, 8, 8 and 1 times `PH_CLEAN` | `flap` run of `dv/sys_ci`, event-driven simulator, RTL before the merges of this landing (the Verilator run of this landing passes with 204 and 402 cycles for the first two) |
 | forged control cells counted | 7 cells (bad source, message counts 0 and 15, four bad slots, grant past the cap, report past the grants) counted exactly by cause, the stale grant and stale report among the stale counts | every one counted | shortened `forged` run (seed 31, 6,000-cycle window, event-driven simulator) |
 
 ## Known issues
@@ -144,25 +144,14 @@ A run that is listed but passes is reported as a pass.
 | `segmenter:latency` | Start of a 1,500-byte packet in to its first cell out takes 15 cycles in the segmenter against the plan's 8-cycle share of the 48-cycle budget; most of it is the admission round trip, and the cell buffer's RAM read and the pool's allocation stage add one each. |
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. Reaching 2 needs about 2.7 granule reads a cycle and chunks that carry more than two granules a cycle to the egress scheduler; no design change has been tried yet. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
-| `sys_ci:a2a_64` | All-to-all at 64 bytes delivers 1,496 Gb/s of the offered 1,600 (93.5 %) over its short window, against the target of 99 %, with every packet byte-exact and in order and no overrun. At full load every link carries about one control cell in nine (one message a cell, against the plan's 1 in 32) and runs at 96 % busy. Control cells wait behind data for their owed slot, about 100 cycles on average, which lengthens the credit loop, and from about 4,000 cycles after the sources start the egress credit scheduler is held by its buffer check (66 granules reserved per 2 KB grant against the 2,048 granules of the pnr build, so at most 31 grants outstanding). With control given every slot it asks for (`ctrl_share` 1) the same run delivered 1,564 Gb/s (97.8 %), measured before the faster control-cell intake. The same run built at full size (16K-cell buffers, `rtl/chb_full.f` in place of the pnr list, event-driven simulator, RTL with the third receive slot) delivered 1,503 Gb/s against 1,496 in the pnr build, so the size of the egress buffer is not the main limit. |
-| `sys_ci:a2a_1500` | All-to-all at 1,500 bytes delivers 1,479 Gb/s of the 1,600 offered (92.5 %, target 99 %) over its short window, with no loss and exact counters. |
-| `sys_ci:a2a_imix` | All-to-all IMIX delivers about 96 % of the offered 1,600 Gb/s (1,529 to 1,534 Gb/s) over its short window, against the target of 99 %, with every packet byte-exact and in order. |
-| `sys_ci:host_errors` | In Verilator, adapter 0 counted one receive overrun with no fault injected, which became a gap and lost two packets. The overrun is fixed (rebuild rate and a third receive slot, see `doc/link.rst`), and the run passes in the event-driven simulator on this RTL. The Verilator run has not been repeated, because the four-adapter Verilator build did not complete on the loaded machine. |
-| `sys_ci:xoff` | In Verilator, adapter 0 counted one receive overrun with no fault injected. The overrun is fixed as for `host_errors`, and the run passes in the event-driven simulator on this RTL. The Verilator run has not been repeated. |
-| `sys_ci:pause` | Links counted receive overruns with no fault injected (four at the paused destination in an earlier run, one at adapter 1 in the traced run), because control cells arriving on five links at once waited for the control-cell engine longer than one cell time. The overrun is fixed (third receive slot, faster control-cell intake), and the run passes in the event-driven simulator on this RTL. The Verilator run has not been repeated. |
-| `sys_ci:reset_one` | Traffic to and from the reset adapter resumes after pair resync, and no order error involves it after the reset, but both simulators count receive overruns with no fault injected (the receive overrun weakness below: adapters 0 and 3 in Verilator, 2 and 3 in the event-driven simulator on the last change), whose lost packets fail the order check, most of them before the reset. The run also fails the reset adapter's `pkts` counter (1,042 read against 1,962 or more expected in the event-driven simulator, 1,079 against 1,974 in Verilator before the plane rotation offset), which the testbench expects to include packets accepted before the reset cleared the counter. |
-| `sys_ci:single` | With pair resync built, the adapters' resync cells queued on one link at start and Verilator counted a receive overrun (control receive rate, below). After the plane rotation offset the run passes in the event-driven simulator; the Verilator run has not been repeated on that change. |
-| `sys_ci:rand_init` | These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Passes in the event-driven simulator. Not run in Verilator on the current RTL, because its runs did not finish on the shared machine. |
-| `sys_ci:flush` | These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Passes in the event-driven simulator (37 cells removed, 1 packet cut). Not run in Verilator on the current RTL, because its runs did not finish on the shared machine. |
-| `sys_ci:overload` | These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Passes in the event-driven simulator, with every refusal counted exactly (268), since the drain no longer waits for refused packets. Not run in Verilator on the current RTL, because its runs did not finish on the shared machine. |
-| `sys_ci:pack_edge_228` | These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Passes in the event-driven simulator (5,148 packets ending on the last payload byte of a cell). Not run in Verilator on the current RTL, because its runs did not finish on the shared machine. |
-| `sys_ci:pack_edge_110` | These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Passes in the event-driven simulator (5,333 packets ending on the last payload byte of a cell). Not run in Verilator on the current RTL, because its runs did not finish on the shared machine. |
-| `sys_ci:fault_pull` | Short form of `sys:fault_pull`. Its 6,000-cycle window ends before delivery reaches 99 % of the offered load, so recovery cannot be shown in it, as in the shortened run above. |
-| `sys_ci:pull_jumbo` | In the event-driven simulator (seed 26) plane 5 was pulled while packet 0 to 0 of 9,216 bytes had a cell inside it and 8,280 bytes still to come. That packet was discarded (adapter 0 counted 6 packets discarded by a gap), the gaps of the pull were counted exactly at adapters 0 and 2, and 99 % of the 1,200 Gb/s offered was back 3,747 cycles (6.5 us) after the pull. But 23 receive overruns with no fault injected (3 at adapter 1, 20 at adapter 3) became extra gaps, and two later 9,216-byte packets (0 to 1 and 0 to 3) were never delivered, with no packet delivered for 20,000 cycles at the end of the run. |
-| `sys_ci:flap` | Passes in the event-driven simulator (seed 27): every rejoin came 205, 406, 805, 1,606, 1,606 and 205 cycles after the link returned at every adapter, and the gaps (94 cells lost inside the plane, 31 never sent), framing errors and plane counters were exact. Not run in Verilator. |
-| `sys_ci:forged` | In the event-driven simulator (seed 28) every forged cell was counted exactly by its cause (bad source 1, malformed 2 and 4, grant past the cap 1, report past the grants 1, and the stale grant and stale report among the stale counts), with no bad report or release elsewhere, but receive overruns with no fault injected at adapters 0 and 1 became gaps and lost three packets. An earlier run (seed 31) that also carried the forged grant of `grant_beyond` counted the same. |
-| `sys_ci:grant_beyond` | With a forged grant two counts ahead of the last one seen, the run of seed 31 (then part of `forged`) stopped flow 2 to 3 class 1 for good, with 13 bad reports and 5 bad releases at adapter 3 and 10 packets left in the VOQ, while the run of seed 32 saw no bad report at all, so grants in flight had covered the forged count. The forged grant now goes 12 counts ahead, which has not been run. The seed 32 run also lost two packets to receive overruns with no fault injected. |
-| `sys_ci:flush_grant` | In a run with these settings (event-driven simulator, seed 29) the grant held in its plane (count 72) was released five cycles after the flush write began and was acknowledged by a report 143 cycles after the flush; the run was then ended by the machine running out of memory, so its final counters were not read. |
+| `sys_ci:a2a_64` | All-to-all at 64 bytes delivers 1,501 Gb/s (event-driven simulator) and 1,476 Gb/s (Verilator) of the offered 1,600 (92 to 94 %, target 99 %) over its short window, with every packet byte-exact and in order and no receive overrun (`make test`, this landing). At full load every link carries about one control cell in nine (one message a cell, against the plan's 1 in 32) and control cells wait about 100 cycles for their owed slot, which lengthens the credit loop. The same run built at full size (16K-cell buffers, event-driven simulator) delivered 1,503 Gb/s against 1,496 in the pnr build on the same RTL, so the size of the egress buffer is not the main limit. |
+| `sys_ci:a2a_1500` | All-to-all at 1,500 bytes delivers 1,435 Gb/s (event-driven simulator) and 1,534 Gb/s (Verilator) of the 1,600 offered (90 to 96 %, target 99 %) over its short window, with no loss (`make test`, this landing). |
+| `sys_ci:a2a_imix` | All-to-all IMIX delivers 1,535 Gb/s (event-driven simulator) and 1,554 Gb/s (Verilator) of the offered 1,600 (96 to 97 %, target 99 %) over its short window, with every packet byte-exact and in order (`make test`, this landing). |
+| `sys_ci:reset_one` | Traffic to and from the reset adapter resumes after pair resync, but the reset adapter's `pkts` counter reads 1,037 (event-driven simulator) and 1,087 (Verilator) where the testbench expects every packet its source sent in the whole run (about 1,950); the counter restarts at the reset, so the expectation of the testbench is in doubt. In the event-driven simulator a packet of adapter 1 that the testbench recorded as dropped at ingress around the reset was delivered. Not analysed further. |
+| `sys_ci:fault_pull` | With 1e-5 corrupt cells, control-cell loss and plane 5 pulled at full load, every loss counter is exact, but throughput is not back at 99 % of the offered 1,600 Gb/s within 20 us in either simulator; the rate before the pull (1,403 and 1,526 Gb/s) is itself under 99 %. The event-driven simulator saw the rate before the pull back after 2,901 cycles (5.0 us). |
+| `sys_ci:pull_jumbo` | The spanning 9,216-byte packet is discarded and counted. In the event-driven simulator adapter 1 counted 12 receive overruns with no fault injected beyond the pull, which became 11 extra gaps, and the rate came back after 3,113 cycles (5.4 us); in Verilator the rate did not come back to 99 % of the offered 1,200 Gb/s within 20 us. |
+| `sys_ci:flap` | Passes in Verilator (rejoin after 1, 2, 4, 8, 8 and 1 times the clean interval). In the event-driven simulator three packets were lost after the flaps (not delivered, overtaken by later packets of their flow) and one was never delivered. Not analysed. |
+| `sys_ci:grant_beyond` | A forged grant within `grant_cap`, ahead of the grants issued, stops flow 2->3 class 1 for good in both simulators (no packet delivered for 20,000 cycles, packets held in the VOQ), as described under forged grant within the cap below. |
 | `sys:a2a_64` | Full-length run of `make test-system`. In the event-driven simulator packets of 2->1 were lost (not delivered, overtaken by later packets of their flow) from cycle 11,125, with no fault injected; the run was then ended by the machine's memory limit before the counters were read. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys:a2a_65` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
 | `sys:a2a_237` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
@@ -194,15 +183,14 @@ A run that is listed but passes is reported as a pass.
 | `sys:grant_beyond` | New; the full-length run was not run. See `sys_ci:grant_beyond`. |
 | `sys:flush_grant` | New; the full-length run was not run. See `sys_ci:flush_grant` for the shortened run. |
 | `sys:share` | Full-length run of `make test-system`. In the event-driven simulator every adapter counted 30 to 50 receive overruns with no fault injected, which became 26 to 41 skipped gaps and lost the packets they touched. The control share checks passed (control 12.8 to 14.2 % of slots on every link, longest data run 15). These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
-| `sys_ci:share` | Passes in the event-driven simulator on the current RTL (control 12.3 to 16.0 % of slots on every link, longest data run 15). On the RTL before the third receive slot it lost packets to receive overruns. Not run in Verilator, because the four-adapter Verilator runs did not finish on the shared machine. |
 | `sys:a2a_skew_64` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
 | `sys:a2a_skew_65` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
 | `sys:a2a_skew_237` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
 | `sys:a2a_skew_1500` | Full-length run of `make test-system`. In the event-driven simulator, with plane delays spread from 0 to 1,150 cycles, packets were refused at admission from cycle 12,950 (about 6,600 cycles into the traffic) until the run stopped at 1,000 errors, although no loss is allowed at 400 Gb/s. The cause is not analysed; the 1K-cell ingress buffer of the pnr build may be short of the credit round trip at this skew. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys:a2a_skew_9216` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
 | `sys:seq_wrap` | Full-length run of `make test-system`. In the event-driven simulator the source's 9,216-byte packets at 450 Gb/s to one port rated 450 Gb/s were refused at admission now and then (for example at cycles 8,838 and 11,670), although no loss is allowed. It was stopped at cycle 26,726, before the flow reached the wrap (near cycle 46,000), so the wrap gap and the late duplicate were not exercised. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
-| `sys_ci:a2a_skew_237` | On the current RTL, in the event-driven simulator, with plane delays spread from 0 to 1,150 cycles, packets were refused at admission from cycle 19,302 (about 7,800 cycles into the traffic) until the run stopped at 1,000 errors, although no loss is allowed at 400 Gb/s. The cause is not analysed; the 1K-cell ingress buffer of the pnr build may be short of the credit round trip at this skew. Not run in Verilator. |
-| `sys_ci:load90` | On the current RTL, in the event-driven simulator, no packet was lost, but the p99 delay above the ideal switch was 1.94 to 4.70 us by class over the 4,000-cycle window, over 3 us in classes 1 to 7. Not run in Verilator. |
+| `sys_ci:a2a_skew_237` | With plane delays spread from 0 to 1,150 cycles (2 us), packets are refused at admission from cycle 19,398 (Verilator) and 20,166 (event-driven simulator), about 8,000 cycles into traffic, until the run stops at 40 errors (`make test`, this landing). A possible cause is the pnr build's 1K-cell ingress buffer against the credit round trip at this skew; not analysed. |
+| `sys_ci:load90` | No packet is lost, but the p99 delay above the ideal switch over the 4,000-cycle window is over 3 us in classes 1 to 7 in both simulators (up to 4.7 us in the event-driven simulator and 4.3 us in Verilator; class 0 is at 1.8 us in the event-driven simulator and below the reference in Verilator). |
 | `formal:credit-bmc` | Undecided. The simulation twin's failure (case F3 in `doc/formal.rst`) was the harness's: it let the charges of queued cells change. The corrected harness, which takes departures from any scheduler that keeps the token rule, passes in simulation, but the bounded proof stops at step 16, the first step at which a departure reaches the check: abc bmc3, Yices and Bitwuzla did not finish that step (the longest run 13 minutes on that step), so the property is not established by proof. |
 | `formal:credit-cover` | The cover task took 1,208 s alone on a shared machine, over the 600 s limit. |
 | `formal:reseq-cover` | The cover task of the hashed resequencer's harness did not reach all its covers within the 600 s limit on a shared machine (depth 16), so the events the proof speaks of are not shown reachable at that depth. |
