@@ -54,9 +54,9 @@ Results
 -------
 
 The figures below come from the Verilator runs of one run of ``make test`` on the merged
-RTL of this landing (203 runs with data), before the VOQ manager's proof harness tied off
-the return input and before the round-robin pointer per link of the spray scheduler.
-``dv/coverage/report.sh`` merged them as ``make coverage`` does.
+RTL of this landing (227 runs with data, the short system set included), taken by the
+CI script on a clean clone. ``dv/coverage/report.sh`` merged them as ``make coverage``
+does.
 
 .. list-table::
    :header-rows: 1
@@ -67,16 +67,16 @@ the return input and before the round-robin pointer per link of the spray schedu
      - target
      - measured by
    * - lines (Verilator line points)
-     - 98.8% (2,313 of 2,340)
+     - 98.8% (2,622 of 2,653)
      - 90%
      - ``make coverage`` after ``make test``
    * - branches
-     - 92.0% (12,855 of 13,980)
+     - 94.1% (15,159 of 16,101)
      - 90%
      - same
    * - cover points hit
-     - 46 of 52
-     - 52
+     - 54 of 61
+     - 61
      - same
    * - RTL files with no test
      - none
@@ -84,17 +84,14 @@ the return input and before the round-robin pointer per link of the spray schedu
      - same
 
 The cover points not hit were ``c_dep_takes_flush`` (``chb_credit_lane``),
-``c_full_cell`` (``chb_ctrl_rx``), ``c_spare_sets_next`` (``chb_reasm_queues``),
-``c_five_results`` (``chb_reasm_rebuild``), ``c_sw_two_waiting`` (``chb_voq_flush``) and
-``c_enq_drop`` (``chb_voq_mgr``).
+``c_serve_busy`` (``chb_ctrl_resync``), ``c_spare_sets_next`` (``chb_reasm_queues``),
+``c_five_results`` (``chb_reasm_rebuild``), ``c_split_write`` (``chb_reasm_writer``),
+``c_sw_two_waiting`` (``chb_voq_flush``) and ``c_enq_drop`` (``chb_voq_mgr``).
 
 What was not run
 ----------------
 
-* The system testbench (``dv/sys``) was not part of ``make test`` when the figures were
-  taken, so the top level (``chb_fabric_adapter``) has no coverage data. Its short set
-  is now part of ``make test`` and will be counted.
-* The event-driven half of ``make test`` was not finished for the figures above.
+* The full-length system runs (``make test-system``) are not counted.
 * Toggle and expression coverage were not measured.
 * The figures are those of the build each testbench compiles. The proof build is used
   by most unit tests, and the segmenter runs in all four option builds.
