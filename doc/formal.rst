@@ -131,6 +131,13 @@ that change and on a shared machine, gave PASS for ``reseq-bmc`` (45 s), ``voq-b
 ``spray_progress-prove`` (71 s, case F2), and TIMEOUT at the 600 s limit for
 ``credit-bmc`` and for ``reseq-cover``, the cover task of the hashed resequencer.
 
+The run of ``make formal`` inside the CI script on this landing, on a clean clone of an
+idle machine with two proofs at a time, gave PASS for ``reseq-bmc`` (depth 14, 33 s),
+``reseq-cover`` (373 s), ``voq-bmc`` (79 s), ``voq-cover`` (78 s),
+``spray_balance-bmc`` (22 s), ``spray_balance-cover`` (60 s), ``spray_progress-cover``
+(49 s) and ``credit-cover`` (243 s), and TIMEOUT at the 600 s limit for ``credit-bmc``
+(depth 21) and ``spray_progress-prove``.
+
 Each ``.sby`` also has a cover task that reaches the events the properties speak of
 (releases after releases, drops of each kind, free-list and recycled allocations, a
 flush of several cells, full rounds over the live planes, departures, reports, flushes
