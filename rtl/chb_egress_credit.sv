@@ -7,6 +7,7 @@ module chb_egress_credit
   input glb_cfg_t glb_i,
   input ecs_cfg_t cfg_i,
   input logic [AdapterIdW-1:0] self_id_i,
+  input logic [7:0] grant_cap_i,  // largest grant step a source applies
   input logic [NumPorts-1:0] pause_i,
   input logic [GranuleW:0] free_granules_i,
   input logic open_valid_i,  // open packets of the reassembler
@@ -179,13 +180,16 @@ module chb_egress_credit
   end
 
   // MESSAGE LANE, STAGE 0
+  localparam int unsigned SpanW = 16 + GrantShift;
   report_body_t report_body;
+  logic [SpanW-1:0] body_span;
   mop_e m0_op;
   logic [CtxW-1:0] m0_ctx;
   logic m0_sync;
   logic m0_last;
 
   assign report_body = report_body_t'(report_msg_i.body);
+  assign body_span = {report_body.grant_cum, GrantShift'(0)} - report_body.credit_cum[SpanW-1:0];
 
   always_comb begin
     m0_op = OpNone;
@@ -241,6 +245,7 @@ module chb_egress_credit
   logic m1_last;
   logic m1_rpt_valid;
   report_body_t m1_body;
+  logic m1_body_in_range;  // credit_cum within the report's own grant bytes
   rsy_egress_op_t m1_rsy;
   logic m3_valid;
   logic [CtxW-1:0] m3_ctx;
@@ -250,6 +255,10 @@ module chb_egress_credit
   rpt_state_t rpt_new;
   logic m1_stale;
   logic m1_bad;
+  logic m1_catch;
+  logic [15:0] catch_gap;
+  logic catch_borrow;
+  logic catch_ok;
   logic m1_granted;
   logic m1_focus_hit;
   logic [31:0] focus_left;
@@ -267,18 +276,32 @@ module chb_egress_credit
     rpt_new = rpt_fwd;
     m1_stale = 1'b0;
     m1_bad = 1'b0;
+    m1_catch = 1'b0;
     m1_granted = 1'b0;
     seq_diff = m1_body.report_seq - rpt_fwd.report_seq;
     report_newer = (seq_diff != '0) && !seq_diff[15];
     report_ok = ($signed(rpt_fwd.issued[15:0] - m1_body.grant_cum) >= 0) &&
       within_granted(m1_body.credit_cum, rpt_fwd.issued);
+    // Catch-up: a report that acknowledges up to grant_cap grants never issued here, with
+    // its bytes inside its own count, shows a grant applied at the source that this side
+    // never issued (forged or corrupted on the way). The grants issued move up to the
+    // report's count and are reserved, so both ends agree again without a resync.
+    {catch_borrow, catch_gap} = {1'b0, m1_body.grant_cum} - {1'b0, rpt_fwd.issued[15:0]};
+    catch_ok = m1_body_in_range && src_ok_q[AdapterW'(m1_ctx >> ClassW)];
     focus_left = focus_limit - {rpt_fwd.issued, GrantShift'(0)};
     m1_focus_hit = focus_valid && (focus_ctx == m1_ctx) && (focus_left != '0) && !focus_left[31];
     unique case (m1_op)
       OpReport: begin
         m1_stale = !report_newer;
         m1_bad   = report_newer && !report_ok;
-        if (report_newer && report_ok) begin
+        m1_catch = m1_bad && (catch_gap != '0) && !catch_gap[15] &&
+            (catch_gap <= 16'(grant_cap_i)) && catch_ok;
+        if (m1_catch) begin
+          rpt_new.issued = {
+              rpt_fwd.issued[IssuedW-1:16] + (IssuedW - 16)'(catch_borrow), m1_body.grant_cum
+          };
+        end
+        if (report_newer && (report_ok || m1_catch)) begin
           rpt_new.backlog = m1_body.backlog;
           rpt_new.acked = m1_body.grant_cum;
           rpt_new.report_seq = m1_body.report_seq;
@@ -322,6 +345,8 @@ module chb_egress_credit
   logic m2_sync;
   logic m2_last;
   logic m2_adopt;
+  logic m2_catch;
+  logic [7:0] m2_catch_gap;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -332,6 +357,7 @@ module chb_egress_credit
       m1_last <= 1'b0;
       m1_rpt_valid <= 1'b0;
       m1_body <= '0;
+      m1_body_in_range <= 1'b0;
       m1_rsy <= '0;
       m2_valid <= 1'b0;
       m2_op <= OpNone;
@@ -345,6 +371,8 @@ module chb_egress_credit
       m2_sync <= 1'b0;
       m2_last <= 1'b0;
       m2_adopt <= 1'b0;
+      m2_catch <= 1'b0;
+      m2_catch_gap <= '0;
       m3_valid <= 1'b0;
       m3_ctx <= '0;
       m3_rpt <= '0;
@@ -356,6 +384,7 @@ module chb_egress_credit
       m1_last <= m0_last;
       m1_rpt_valid <= rpt_valid_q[m0_ctx];
       m1_body <= report_body;
+      m1_body_in_range <= !body_span[SpanW-1];
       m1_rsy <= rsy_op_i;
       m2_valid <= m1_valid;
       m2_op <= m1_op;
@@ -365,11 +394,13 @@ module chb_egress_credit
       m2_bad <= m1_bad;
       m2_granted <= m1_granted;
       m2_focus <= m1_granted && !normal_ok_q;
-      m2_accept <= ((m1_op == OpReport) && !m1_stale && !m1_bad) ||
+      m2_accept <= ((m1_op == OpReport) && !m1_stale && (!m1_bad || m1_catch)) ||
           ((m1_op == OpResync) && m1_rsy.op != RsyRead);
       m2_sync <= m1_sync;
       m2_last <= m1_last;
       m2_adopt <= (m1_op == OpResync) && m1_rsy.op == RsyAdopt;
+      m2_catch <= (m1_op == OpReport) && m1_catch;
+      m2_catch_gap <= catch_gap[7:0];
       m3_valid <= m2_valid;
       m3_ctx <= m2_ctx;
       m3_rpt <= m2_rpt;
@@ -450,12 +481,15 @@ module chb_egress_credit
   logic [ClassW-1:0] d2_cls;
   logic [ClassW-1:0] m2_cls;
   logic issue_commit;
+  logic [SrcOutW-1:0] reserve_grants;
 
   assign d2_src = AdapterW'(d2_ctx >> ClassW);
   assign m2_src = AdapterW'(m2_ctx >> ClassW);
   assign d2_cls = d2_ctx[ClassW-1:0];
   assign m2_cls = m2_ctx[ClassW-1:0];
   assign issue_commit = m2_valid && m2_op == OpIssue && m2_granted;
+  assign reserve_grants = issue_commit ? SrcOutW'(1) :
+      (m2_valid && m2_catch) ? SrcOutW'(m2_catch_gap) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -468,12 +502,12 @@ module chb_egress_credit
     end else begin
       for (int s = 0; s < NumAdapters; s++) begin
         src_out_q[s] <= src_out_q[s]
-                      + ((issue_commit && m2_src == AdapterW'(s)) ? SrcOutW'(1) : '0)
+                      + ((m2_src == AdapterW'(s)) ? reserve_grants : '0)
                       - ((d2_src == AdapterW'(s)) ? SrcOutW'(release_grants) : '0);
         src_ok_q[s] <= (src_out_q[s] < SrcOutW'(cfg_i.source_cap))
                      && ((AdapterW + 1)'(s) < src_count);
       end
-      total_out_q <= total_out_q + TotalW'(issue_commit) - TotalW'(release_grants);
+      total_out_q <= total_out_q + TotalW'(reserve_grants) - TotalW'(release_grants);
       buffer_ok_q <= (TotalW + 8)'(free_granules_i) >= need_granules;
       free_low_q <= (TotalW + 9)'(free_granules_i) - (TotalW + 9)'(cfg_i.low_water);
       normal_ok_q <= (free_low_q >= 0) && ((TotalW + 8)'(free_low_q) >= need_granules);
@@ -680,9 +714,10 @@ module chb_egress_credit
   assign src_under_cap = src_out_q[AdapterW'(m1_ctx>>ClassW)] < SrcOutW'(cfg_i.source_cap);
   assign free_all = (TotalW + 8)'(free_granules_i);
   assign total_after = total_out_q + 1'b1 - TotalW'(release_grants);
-  assign total_avail = (TotalW + 1)'(total_out_q) + (TotalW + 1)'(issue_commit);
-  assign same_src = issue_commit && m2_src == d2_src;
-  assign src_avail = (SrcOutW + 1)'(src_out_q[d2_src]) + (SrcOutW + 1)'(same_src);
+  assign total_avail = (TotalW + 1)'(total_out_q) + (TotalW + 1)'(reserve_grants);
+  assign same_src = m2_src == d2_src;
+  assign src_avail = (SrcOutW + 1)'(src_out_q[d2_src]) +
+      (same_src ? (SrcOutW + 1)'(reserve_grants) : '0);
   assign m1_read = m1_valid && m1_op == OpRead;
   assign m2_read = m2_valid && m2_op == OpRead;
   assign issue_s1_focus_full = m1_valid && m1_op == OpIssue && !normal_ok_q && focus_valid &&

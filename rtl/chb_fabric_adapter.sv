@@ -521,6 +521,7 @@ module chb_fabric_adapter
     .glb_i           (cfg.glb),
     .cfg_i           (cfg.ecs),
     .self_id_i       (adapter_id_i),
+    .grant_cap_i     (cfg.ctrl.grant_cap),
     .pause_i         (host_tx_pause_i),
     .free_granules_i (free_granules),
     .open_valid_i    (open_valid),

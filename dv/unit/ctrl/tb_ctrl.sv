@@ -165,6 +165,7 @@ module tb_ctrl;
         .glb_i              (glb),
         .cfg_i              (ecs_cfg),
         .self_id_i          (AdapterIdW'(n)),
+        .grant_cap_i        (8'(GrantCap)),
         .pause_i            ('0),
         .free_granules_i    (free_granules[n]),
         .open_valid_i       (1'b0),

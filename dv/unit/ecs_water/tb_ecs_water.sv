@@ -6,6 +6,7 @@ module tb_ecs_water;
 
   localparam int unsigned Backlog = 1000000;  // bytes reported by every context
   localparam int unsigned ReleaseDelay = 24;
+  localparam int unsigned GrantCap = 16;
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -51,6 +52,7 @@ module tb_ecs_water;
     .glb_i           (glb),
     .cfg_i           (cfg),
     .self_id_i       ('0),
+    .grant_cap_i     (8'(GrantCap)),
     .pause_i         ('0),
     .free_granules_i (free_granules),
     .open_valid_i    (open_valid),
@@ -160,6 +162,27 @@ module tb_ecs_water;
     report_valid = 1'b0;
   endtask
 
+  // A report with every field given, for the catch-up cases
+  task automatic report_full(input int unsigned ctx, input int unsigned seq,
+                             input int unsigned grant_cum, input int unsigned credit_cum,
+                             input int unsigned backlog);
+    report_body_t body;
+    body = '0;
+    body.backlog = 24'(backlog);
+    body.report_seq = 16'(seq);
+    body.grant_cum = 16'(grant_cum);
+    body.credit_cum = 32'(credit_cum);
+    @(negedge clk_i);
+    report_msg = '0;
+    report_msg.mtype = MsgReport;
+    report_msg.sender = AdapterIdW'(ctx / NumClasses);
+    report_msg.cls = ClassIdW'(ctx % NumClasses);
+    report_msg.body = body;
+    report_valid = 1'b1;
+    @(negedge clk_i);
+    report_valid = 1'b0;
+  endtask
+
   task automatic open_packet(input int unsigned ctx, input bit open, input int unsigned cum,
                              input int unsigned remaining);
     @(negedge clk_i);
@@ -186,8 +209,102 @@ module tb_ecs_water;
   int unsigned ctx_c;
   int unsigned grants_a;
   int unsigned earlier[NumVoqs];
+  string test;
+  int unsigned stale_seen = 0;
+  int unsigned bad_seen = 0;
+  int unsigned relbad_seen = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      stale_seen += int'(report_stale);
+      bad_seen += int'(report_bad);
+      relbad_seen += int'(release_bad);
+    end
+  end
+
+  task automatic expect_counts(input int unsigned stale, input int unsigned bad, input string what);
+    if (stale_seen != stale || bad_seen != bad) begin
+      $error("%s: %0d stale and %0d bad reports counted, expected %0d and %0d", what, stale_seen,
+             bad_seen, stale, bad);
+      errors++;
+    end
+  endtask
+
+  // Reservations of a source, read from the scheduler and compared with the model's
+  // grants issued less grants released.
+  task automatic expect_reserved(input int unsigned src, input int unsigned grants,
+                                 input string what);
+    if (int'(u_dut.src_out_q[src]) != grants) begin
+      $error("%s: source %0d holds %0d grants, expected %0d", what, src, u_dut.src_out_q[src],
+             grants);
+      errors++;
+    end
+  endtask
+
+  // A source applied grants this side never issued (a forged grant within the cap). Its
+  // reports then count ahead, and the scheduler must move its grants issued up to them,
+  // reserve the difference and keep working with that context.
+  task automatic run_catch_up();
+    int unsigned x;
+    int unsigned src;
+    int unsigned step;
+    x = ctx_of(3, 1);
+    src = 3;
+    cfg.low_water = 16'd0;
+    // Three grants asked for, issued and released
+    report_full(x, 1, 0, 0, 3 * GrantBytes);
+    wait_cycles(400);
+    expect_issued(x, 3, "first demand");
+    expect_reserved(src, 0, "first demand");
+    expect_counts(0, 0, "first demand");
+
+    // Ahead by the cap plus one: dropped, counted, nothing moves
+    report_full(x, 2, 3 + GrantCap + 1, 3 * GrantBytes, 0);
+    wait_cycles(20);
+    expect_counts(0, 1, "ahead past the cap");
+    expect_reserved(src, 0, "ahead past the cap");
+
+    // Ahead within the cap, but bytes beyond its own count: dropped, counted
+    report_full(x, 3, 8, 8 * GrantBytes + 1, 0);
+    wait_cycles(20);
+    expect_counts(0, 2, "bytes past the count");
+    expect_reserved(src, 0, "bytes past the count");
+
+    // Ahead within the cap, with an old report sequence: stale
+    report_full(x, 1, 8, 3 * GrantBytes, 0);
+    wait_cycles(20);
+    expect_counts(1, 2, "stale");
+    expect_reserved(src, 0, "stale");
+
+    // Ahead by 5 within the cap: counted as bad, kept, and 5 grants reserved
+    step = 5;
+    report_full(x, 4, 3 + step, 3 * GrantBytes, 0);
+    wait_cycles(20);
+    expect_counts(1, 3, "caught up");
+    expect_reserved(src, step, "caught up");
+    expect_issued(x, 3, "no grant message for a catch-up");
+
+    // The source sends cells with the credit it holds: each releases, none is bad.
+    issued[x] = 3 + step;
+    wait_cycles(30 * step + 100);
+    expect_reserved(src, 0, "forged credit spent");
+    if (relbad_seen != 0) begin
+      $error("%0d cells counted beyond the grants after the catch-up", relbad_seen);
+      errors++;
+    end
+
+    // The next reports count from the new grants issued and are kept, and demand is
+    // granted on top of them.
+    report_full(x, 5, 3 + step, (3 + step) * GrantBytes, 2 * GrantBytes);
+    wait_cycles(400);
+    expect_counts(1, 3, "after the catch-up");
+    expect_issued(x, 3 + step + 2, "after the catch-up");
+    wait_cycles(200);
+    expect_reserved(src, 0, "after the catch-up");
+  endtask
 
   initial begin
+    if (!$value$plusargs("test=%s", test)) test = "directed";
     glb = '{enable: 1'b1, adapter_count: 9'(NumAdapters)};
     cfg = '0;
     for (int c = 0; c < NumClasses; c++) cfg.class_weight[c] = 8'd1;
@@ -207,6 +324,13 @@ module tb_ecs_water;
     @(negedge clk_i);
     rst_ni = 1'b1;
     wait_cycles(4);
+
+    if (test == "catch_up") begin
+      run_catch_up();
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %0d errors", errors);
+      $finish;
+    end
 
     // Below the watermark with no open packet nothing is granted.
     report(ctx_a);
@@ -306,7 +430,7 @@ module tb_ecs_water;
   end
 
   always @(posedge clk_i) begin
-    if (rst_ni && release_bad) begin
+    if (rst_ni && release_bad && test == "directed") begin
       $error("release beyond the grants issued");
       errors++;
     end

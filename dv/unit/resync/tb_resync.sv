@@ -117,6 +117,8 @@ module tb_resync;
   } side_t;
 
   side_t side[Nodes][NumClasses];
+  int unsigned adopt_open[Nodes];  // adoptions taken by the model and not yet reported
+  int unsigned adopt_events[Nodes];
   int unsigned errors = 0;
   longint unsigned now = 0;
 
@@ -134,6 +136,7 @@ module tb_resync;
 
   task automatic model_reset(input int unsigned n);
     for (int c = 0; c < NumClasses; c++) side[n][c] = fresh_side();
+    adopt_open[n] = 0;
   endtask
 
   // Operation results come back OpLatency cycles after the op is taken.
@@ -279,6 +282,7 @@ module tb_resync;
         if (ec_op[n].op != RsyRead) s.settle = 1'b1;
         if (ec_op[n].op == RsyServe) s.kept_cum = (s.issued << GrantShift) & 32'hFFFF_FFFF;
         if (ec_op[n].op == RsyAdopt) begin
+          adopt_open[n]++;
           s.issued = ec_op[n].issued;
           s.kept_seq = ec_op[n].report_seq;
           s.kept_next = ec_op[n].next;
@@ -385,6 +389,22 @@ module tb_resync;
     end
   endtask
 
+  // Every adoption event ends exactly one adoption that the model took, and comes only
+  // after the model has taken its egress op.
+  always @(posedge clk_i) begin
+    for (int n = 0; n < Nodes; n++) begin
+      if (rst_n[n] && adopted[n]) begin
+        adopt_events[n]++;
+        if (adopt_open[n] == 0) begin
+          errors++;
+          $error("node %0d reported an adoption that the model did not take", n);
+        end else begin
+          adopt_open[n]--;
+        end
+      end
+    end
+  end
+
   // A serve of a pair whose requester has finished its resync would reset a finished pair.
   always @(posedge clk_i) begin
     for (int n = 0; n < Nodes; n++) begin
@@ -423,6 +443,13 @@ module tb_resync;
   bit allow_past = 1'b0;  // a silent source may leave its context one sequence number past
 
   task automatic check_pair(input string what);
+    for (int n = 0; n < Nodes; n++) begin
+      if (adopt_open[n] != 0) begin
+        errors++;
+        $error("%s: node %0d has %0d adoptions taken by the model and not reported", what, n,
+               adopt_open[n]);
+      end
+    end
     for (int src = 0; src < Nodes; src++) begin
       int dst;
       dst = 1 - src;
@@ -517,6 +544,8 @@ module tb_resync;
       rl_res_valid[n] = 1'b0;
       streaming[n] = 1'b0;
       served_count[n] = 0;
+      adopt_open[n] = 0;
+      adopt_events[n] = 0;
       src_busy[n] = '0;
     end
     repeat (5) @(posedge clk_i);
@@ -639,7 +668,8 @@ module tb_resync;
       end
     endcase
 
-    $display("RESULT messages %0d, served %0d and %0d", sent_msgs, served_count[0], served_count[1]);
+    $display("RESULT messages %0d, served %0d and %0d, adopted %0d and %0d", sent_msgs,
+             served_count[0], served_count[1], adopt_events[0], adopt_events[1]);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
     $finish;
