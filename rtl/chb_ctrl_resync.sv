@@ -261,37 +261,15 @@ module chb_ctrl_resync
     .index_o(serve_pick)
   );
 
-  // PEND PICK
-  logic pend_any;
-  logic [AdapterW-1:0] pend_pick;
-  logic pend_cand_valid_q;
-  logic [AdapterW-1:0] pend_cand_q;
-
-  chb_ctrl_pick #(
-    .Width(NumAdapters)
-  ) u_pend_pick (
-    .req_i  (pend_q),
-    .start_i('0),
-    .valid_o(pend_any),
-    .index_o(pend_pick)
-  );
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       serve_cand_valid_q <= 1'b0;
       serve_cand_q <= '0;
-      pend_cand_valid_q <= 1'b0;
-      pend_cand_q <= '0;
     end else begin
       serve_cand_valid_q <= serve_any;
       serve_cand_q <= serve_pick;
-      pend_cand_valid_q <= pend_any;
-      pend_cand_q <= pend_pick;
     end
   end
-
-  assign pend_valid_o = pend_cand_valid_q && pend_q[pend_cand_q];
-  assign pend_dest_o  = pend_cand_q;
 
   // JOB ENGINE
   // One adoption of a class, or one serve of a peer over all its classes, at a time.
@@ -534,87 +512,29 @@ module chb_ctrl_resync
   end
 
   // TRANSMIT STREAM
-  // A read of a peer takes its hello, offer, commit and answers, one message a cycle.
-  logic [NumClasses+2:0] out_mask_q;  // commit, offer, hello, then answers by class
-  logic [AdapterW-1:0] out_peer_q;
-  logic out_active_q;
-  logic [NumClasses+2:0] out_mask_new;
-  int unsigned out_index;
-  ctrl_msg_t out_msg;
-  resync_body_t out_req;
-
-  assign stream_answers = rd_valid_i && answers_valid_q && answers_peer_q == rd_dest_i;
-
-  always_comb begin
-    out_mask_new = '0;
-    out_mask_new[0] = tx_hello_q[rd_dest_i];
-    out_mask_new[1] = tx_offer_q[rd_dest_i];
-    out_mask_new[2] = tx_commit_q[rd_dest_i];
-    if (stream_answers) out_mask_new[NumClasses+2:3] = '1;
-  end
-
-  always_comb begin
-    out_index = 0;
-    for (int i = NumClasses + 2; i >= 0; i--) begin
-      if (out_mask_q[i]) out_index = i;
-    end
-    out_req = '0;
-    out_msg = '0;
-    out_msg.sender = self_id_i;
-    if (out_index < 3) begin
-      out_msg.mtype = MsgResyncReq;
-      unique case (out_index)
-        0: begin
-          out_req.step  = StepHello;
-          out_req.fresh = fresh_q[out_peer_q];
-        end
-        1: begin
-          out_req.step  = StepOffer;
-          out_req.epoch = offer_epoch_q[out_peer_q];
-        end
-        default: begin
-          out_req.step  = StepCommit;
-          out_req.epoch = commit_epoch_q[out_peer_q];
-        end
-      endcase
-      out_msg.body = out_req;
-    end else begin
-      out_msg.mtype = MsgResyncAck;
-      out_msg.cls   = ClassIdW'(out_index - 3);
-      out_msg.body  = answers_q[ClassW'(out_index-3)];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_mask_q <= '0;
-      out_peer_q <= '0;
-      out_active_q <= 1'b0;
-      msg_valid_o <= 1'b0;
-      msg_last_o <= 1'b0;
-      msg_o <= '0;
-    end else begin
-      msg_valid_o <= 1'b0;
-      msg_last_o  <= 1'b0;
-      if (rd_valid_i) begin
-        out_peer_q   <= rd_dest_i;
-        out_mask_q   <= out_mask_new;
-        out_active_q <= (out_mask_new != '0);
-        // An empty read is answered by one null message that closes the stream.
-        if (out_mask_new == '0) begin
-          msg_valid_o <= 1'b1;
-          msg_last_o <= 1'b1;
-          msg_o <= '0;
-        end
-      end else if (out_active_q) begin
-        out_mask_q[out_index] <= 1'b0;
-        msg_valid_o <= 1'b1;
-        msg_last_o <= (out_mask_q & ~((NumClasses + 3)'(1) << out_index)) == '0;
-        msg_o <= out_msg;
-        if ((out_mask_q & ~((NumClasses + 3)'(1) << out_index)) == '0) out_active_q <= 1'b0;
-      end
-    end
-  end
+  chb_ctrl_resync_tx u_tx (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .self_id_i      (self_id_i),
+    .pend_i         (pend_q),
+    .pend_valid_o   (pend_valid_o),
+    .pend_dest_o    (pend_dest_o),
+    .tx_hello_i     (tx_hello_q),
+    .tx_offer_i     (tx_offer_q),
+    .tx_commit_i    (tx_commit_q),
+    .fresh_i        (fresh_q),
+    .offer_epoch_i  (offer_epoch_q),
+    .commit_epoch_i (commit_epoch_q),
+    .answers_valid_i(answers_valid_q),
+    .answers_peer_i (answers_peer_q),
+    .answers_i      (answers_q),
+    .answers_taken_o(stream_answers),
+    .rd_valid_i     (rd_valid_i),
+    .rd_dest_i      (rd_dest_i),
+    .msg_valid_o    (msg_valid_o),
+    .msg_last_o     (msg_last_o),
+    .msg_o          (msg_o)
+  );
 
   // PER-PEER UPDATES
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -671,7 +591,7 @@ module chb_ctrl_resync
         tx_commit_q[rd_dest_i] <= 1'b0;
         if (tx_hello_q[rd_dest_i] || tx_commit_q[rd_dest_i]) sent_q[rd_dest_i] <= 1'b1;
       end
-      if (pend_valid_o) pend_q[pend_cand_q] <= 1'b0;
+      if (pend_valid_o) pend_q[pend_dest_o] <= 1'b0;
 
       // Received messages
       if (hello_ok) begin
@@ -762,11 +682,9 @@ module chb_ctrl_resync
   // ASSERTIONS
   `CHB_ASSERT(a_one_job_op, $onehot0({rc_valid_o, ec_valid_o, rl_valid_o, fl_valid_o}))
   `CHB_ASSERT(a_flush_hold, fl_valid_o && !fl_ready_i |=> fl_valid_o && $stable(fl_o))
-  `CHB_ASSERT(a_read_between_streams, rd_valid_i |-> !out_active_q)
   `CHB_ASSERT(a_synced_not_taking, phase_q[rx_peer] == PhSynced |-> !answer_ok)
   `CHB_ASSERT_KNOWN(a_rx_valid_known, rx_valid_i)
   `CHB_ASSERT(a_rx_sender, rx_valid_i |-> 32'(rx_msg_i.sender) < NumAdapters)
-  `CHB_ASSERT_KNOWN(a_rd_valid_known, rd_valid_i)
   `CHB_COVER(c_collision_answered, hello_ok && peer_in_resync)
   `CHB_COVER(c_answer_again, commit_again)
   `CHB_COVER(c_adopt_flush, job_q == JobAdoptFlush && fl_ready_i)

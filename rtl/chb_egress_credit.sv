@@ -55,8 +55,6 @@ module chb_egress_credit
   localparam int unsigned GrantShift = $clog2(GrantBytes);
   localparam int unsigned IssuedW = 32 - GrantShift;  // grant bytes wrap with credit_cum
   localparam int unsigned SrcOutW = 9;
-  localparam int unsigned TotalW = AdapterW + SrcOutW;
-  localparam int unsigned TimeW = 16;
   localparam int unsigned RelW = 32 + SeqW;  // release position and next done sequence
 
   typedef enum logic [2:0] {
@@ -102,21 +100,41 @@ module chb_egress_credit
   logic [NumAdapters-1:0][NumClasses-1:0] gnt_sync_q, gnt_sync_d;
 
   // RESERVATIONS IN GRANTS
-  logic [NumAdapters-1:0][SrcOutW-1:0] src_out_q;
   logic [NumAdapters-1:0] src_ok_q;
-  logic [TotalW-1:0] total_out_q;
   logic buffer_ok_q;
-  logic [TotalW+7:0] need_granules;
+  logic normal_ok_q;
+  logic [AdapterW-1:0] reserve_src;
+  logic [SrcOutW-1:0] reserve_grants;
+  logic release_valid;
+  logic [AdapterW-1:0] release_src;
+  logic [SrcOutW-1:0] release_count;
+  logic grant_check;
+  logic [AdapterW-1:0] grant_check_src;
 
-  assign need_granules = (TotalW + 8)'(total_out_q + 1'b1) * (TotalW + 8)'(GrantGranules);
+  chb_egress_reserve u_reserve (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .source_cap_i    (cfg_i.source_cap),
+    .low_water_i     (cfg_i.low_water),
+    .src_count_i     (src_count),
+    .free_granules_i (free_granules_i),
+    .reserve_src_i   (reserve_src),
+    .reserve_grants_i(reserve_grants),
+    .release_valid_i (release_valid),
+    .release_src_i   (release_src),
+    .release_grants_i(release_count),
+    .src_ok_o        (src_ok_q),
+    .buffer_ok_o     (buffer_ok_q),
+    .normal_ok_o     (normal_ok_q),
+    .src_busy_o      (src_busy_o),
+    .grant_check_i   (grant_check),
+    .grant_src_i     (grant_check_src)
+  );
 
   // LOW-BUFFER WATERMARK
   // Grants to any context keep the watermark free beyond every reservation. Below it only
   // the focus, the context of the oldest open packet, is granted, and only until its grant
-  // bytes reach the packet's end plus one cell payload. The free count is taken a cycle
-  // late here, which only counts cells written in that cycle twice.
-  logic signed [TotalW+8:0] free_low_q;
-  logic normal_ok_q;
+  // bytes reach the packet's end plus one cell payload.
   logic focus_valid;
   logic [CtxW-1:0] focus_ctx;
   logic [31:0] focus_limit;
@@ -481,69 +499,41 @@ module chb_egress_credit
   logic [ClassW-1:0] d2_cls;
   logic [ClassW-1:0] m2_cls;
   logic issue_commit;
-  logic [SrcOutW-1:0] reserve_grants;
 
   assign d2_src = AdapterW'(d2_ctx >> ClassW);
   assign m2_src = AdapterW'(m2_ctx >> ClassW);
   assign d2_cls = d2_ctx[ClassW-1:0];
   assign m2_cls = m2_ctx[ClassW-1:0];
   assign issue_commit = m2_valid && m2_op == OpIssue && m2_granted;
+  assign reserve_src = m2_src;
   assign reserve_grants = issue_commit ? SrcOutW'(1) :
       (m2_valid && m2_catch) ? SrcOutW'(m2_catch_gap) : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      src_out_q <= '0;
-      total_out_q <= '0;
-      src_ok_q <= '0;
-      buffer_ok_q <= 1'b0;
-      free_low_q <= '0;
-      normal_ok_q <= 1'b0;
-    end else begin
-      for (int s = 0; s < NumAdapters; s++) begin
-        src_out_q[s] <= src_out_q[s]
-                      + ((m2_src == AdapterW'(s)) ? reserve_grants : '0)
-                      - ((d2_src == AdapterW'(s)) ? SrcOutW'(release_grants) : '0);
-        src_ok_q[s] <= (src_out_q[s] < SrcOutW'(cfg_i.source_cap))
-                     && ((AdapterW + 1)'(s) < src_count);
-      end
-      total_out_q <= total_out_q + TotalW'(reserve_grants) - TotalW'(release_grants);
-      buffer_ok_q <= (TotalW + 8)'(free_granules_i) >= need_granules;
-      free_low_q <= (TotalW + 9)'(free_granules_i) - (TotalW + 9)'(cfg_i.low_water);
-      normal_ok_q <= (free_low_q >= 0) && ((TotalW + 8)'(free_low_q) >= need_granules);
-    end
-  end
+  assign release_valid = d2_valid;
+  assign release_src = d2_src;
+  assign release_count = SrcOutW'(release_grants);
 
   // SYNC SWEEP
-  logic [TimeW-1:0] sync_cnt_q;
-  logic sync_active_q;
-  logic [AdapterW-1:0] sync_ptr_q;
-  logic [NumClasses-1:0] sync_mask;
   logic sync_step;
-  logic sync_start;
+  logic [AdapterW-1:0] sync_src;
+  logic [NumClasses-1:0] sync_mask;
 
-  assign sync_mask = unacked_q[sync_ptr_q] | held_q[sync_ptr_q];
-  assign sync_start = glb_i.enable && (cfg_i.sync_interval != '0)
-                    && (sync_cnt_q >= cfg_i.sync_interval - 16'd1);
-  // The sweep yields the pending output to an urgent grant.
-  assign sync_step = sync_active_q && !issue_commit;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sync_cnt_q <= '0;
-      sync_active_q <= 1'b0;
-      sync_ptr_q <= '0;
-    end else begin
-      sync_cnt_q <= sync_start ? '0 : sync_cnt_q + 1'b1;
-      if (sync_start && !sync_active_q) begin
-        sync_active_q <= 1'b1;
-        sync_ptr_q <= '0;
-      end else if (sync_step) begin
-        if ((AdapterW + 1)'(sync_ptr_q) + 1'b1 >= src_count) sync_active_q <= 1'b0;
-        sync_ptr_q <= sync_ptr_q + 1'b1;
-      end
-    end
-  end
+  chb_egress_sync u_sync (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .enable_i       (glb_i.enable),
+    .sync_interval_i(cfg_i.sync_interval),
+    .src_count_i    (src_count),
+    .unacked_i      (unacked_q),
+    .held_i         (held_q),
+    .grant_valid_i  (issue_commit),
+    .grant_src_i    (m2_src),
+    .step_o         (sync_step),
+    .step_src_o     (sync_src),
+    .step_mask_o    (sync_mask),
+    .pend_valid_o   (gnt_pend_valid_o),
+    .pend_src_o     (gnt_pend_src_o),
+    .pend_urgent_o  (gnt_pend_urgent_o)
+  );
 
   // FLAG UPDATES
   logic rd_active_d;
@@ -573,7 +563,7 @@ module chb_egress_credit
 
     if (settle_clear) settle_d[settle_clear_ctx] = 1'b0;
 
-    if (sync_step) gnt_sync_d[sync_ptr_q] = gnt_sync_d[sync_ptr_q] | sync_mask;
+    if (sync_step) gnt_sync_d[sync_src] = gnt_sync_d[sync_src] | sync_mask;
 
     // Done lane results
     if (rel_wr) rel_valid_d[rel_wr_ctx] = 1'b1;
@@ -600,9 +590,6 @@ module chb_egress_credit
   end
 
   // OUTPUT REGISTERS
-  logic pend_valid_q;
-  logic [AdapterW-1:0] pend_src_q;
-  logic pend_urgent_q;
   logic gnt_msg_valid_q;
   logic gnt_msg_last_q;
   ctrl_msg_t gnt_msg_q;
@@ -628,9 +615,6 @@ module chb_egress_credit
       rd_src_q <= '0;
       rd_mask_q <= '0;
       rd_sync_q <= '0;
-      pend_valid_q <= 1'b0;
-      pend_src_q <= '0;
-      pend_urgent_q <= 1'b0;
       gnt_msg_valid_q <= 1'b0;
       gnt_msg_last_q <= 1'b0;
       gnt_msg_q <= '0;
@@ -649,15 +633,6 @@ module chb_egress_credit
         rd_src_q  <= gnt_rd_src_i;
         rd_sync_q <= rd_sync_new;
       end
-      if (issue_commit) begin
-        pend_valid_q <= 1'b1;
-        pend_src_q <= m2_src;
-        pend_urgent_q <= 1'b1;
-      end else begin
-        pend_valid_q <= sync_step && (sync_mask != '0);
-        pend_src_q <= sync_ptr_q;
-        pend_urgent_q <= 1'b0;
-      end
       // An empty read is answered by one null message that closes the stream.
       if (gnt_rd_valid_i && rd_mask_new == '0) begin
         gnt_msg_valid_q <= 1'b1;
@@ -674,16 +649,10 @@ module chb_egress_credit
     end
   end
 
-  assign gnt_pend_valid_o = pend_valid_q;
-  assign gnt_pend_src_o = pend_src_q;
-  assign gnt_pend_urgent_o = pend_urgent_q;
   assign gnt_msg_valid_o = gnt_msg_valid_q;
   assign gnt_msg_last_o = gnt_msg_last_q;
   assign gnt_msg_o = gnt_msg_q;
   assign rsy_op_ready_o = m0_op == OpResync;
-  for (genvar s = 0; s < NumAdapters; s++) begin : g_src_busy
-    assign src_busy_o[s] = src_out_q[s] != '0;
-  end
   assign rsy_res_valid_o = m2_valid && m2_op == OpResync;
   assign rsy_res_o.issued = m2_rpt.issued;
   assign rsy_res_o.report_seq = m2_rpt.report_seq;
@@ -699,43 +668,22 @@ module chb_egress_credit
   assign unused_bits = ^{report_msg_i.mtype, report_body.reserved, m1_body.reserved, m1_rsy.ctx};
 
   // ASSERTIONS
-  logic issue_s1;
-  logic src_under_cap;
-  logic [TotalW+7:0] free_all;
-  logic [TotalW-1:0] total_after;
-  logic [TotalW:0] total_avail;
-  logic same_src;
-  logic [SrcOutW:0] src_avail;
   logic m1_read;
   logic m2_read;
   logic issue_s1_focus_full;
 
-  assign issue_s1 = m1_valid && m1_op == OpIssue && m1_granted;
-  assign src_under_cap = src_out_q[AdapterW'(m1_ctx>>ClassW)] < SrcOutW'(cfg_i.source_cap);
-  assign free_all = (TotalW + 8)'(free_granules_i);
-  assign total_after = total_out_q + 1'b1 - TotalW'(release_grants);
-  assign total_avail = (TotalW + 1)'(total_out_q) + (TotalW + 1)'(reserve_grants);
-  assign same_src = m2_src == d2_src;
-  assign src_avail = (SrcOutW + 1)'(src_out_q[d2_src]) +
-      (same_src ? (SrcOutW + 1)'(reserve_grants) : '0);
+  assign grant_check = m1_valid && m1_op == OpIssue && m1_granted;
+  assign grant_check_src = AdapterW'(m1_ctx >> ClassW);
   assign m1_read = m1_valid && m1_op == OpRead;
   assign m2_read = m2_valid && m2_op == OpRead;
   assign issue_s1_focus_full = m1_valid && m1_op == OpIssue && !normal_ok_q && focus_valid &&
       focus_ctx == m1_ctx && !m1_focus_hit;
 
-  // A grant leaves stage 1 only if the buffer seen one cycle earlier covers every
-  // reservation plus this one, and its source is under the cap.
-  `CHB_ASSERT(a_grant_has_reservation, issue_s1 |-> $past(free_all)
-                                       >= need_granules && src_under_cap)
-  `CHB_ASSERT(a_grant_reserves, issue_commit |=> total_out_q == $past(total_after))
   `CHB_ASSERT(a_reservation_never_negative, d2_valid |-> !outstanding_after[IssuedW-1])
-  `CHB_ASSERT(a_total_never_negative, d2_valid |-> total_avail >= (TotalW + 1)'(release_grants))
-  `CHB_ASSERT(a_source_never_negative, d2_valid |-> src_avail >= (SrcOutW + 1)'(release_grants))
   `CHB_ASSERT(a_read_one_at_a_time, gnt_rd_valid_i |-> !rd_active_q && !m1_read && !m2_read)
   `CHB_ASSERT_KNOWN(a_report_valid_known, report_valid_i)
   `CHB_ASSERT_KNOWN(a_rd_valid_known, gnt_rd_valid_i)
   `CHB_ASSERT_KNOWN(a_msg_valid_known, gnt_msg_valid_o)
-  `CHB_ASSERT_KNOWN(a_pend_valid_known, gnt_pend_valid_o)
   `CHB_COVER(c_report_release, d2_valid && d2_settle && release_grants != '0)
   `CHB_COVER(c_grant, issue_commit)
   `CHB_COVER(c_grant_cancel, m2_valid && m2_op == OpIssue && !m2_granted)

@@ -1028,7 +1028,7 @@ module tb_ctrl;
 
   // RESERVATIONS SEEN FROM OUTSIDE
   function automatic int unsigned reserved_grants(input int unsigned n);
-    return (n == 0) ? int'(g_node[0].u_ec.total_out_q) : int'(g_node[1].u_ec.total_out_q);
+    return (n == 0) ? int'(g_node[0].u_ec.u_reserve.total_out_q) : int'(g_node[1].u_ec.u_reserve.total_out_q);
   endfunction
 
   // WATCHDOG

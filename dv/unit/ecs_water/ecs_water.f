@@ -7,5 +7,7 @@ rtl/chb_reseq_queue.sv
 rtl/chb_ctrl_grant_sched.sv
 rtl/chb_egress_release.sv
 rtl/chb_egress_focus.sv
+rtl/chb_egress_reserve.sv
+rtl/chb_egress_sync.sv
 rtl/chb_egress_credit.sv
 dv/unit/ecs_water/tb_ecs_water.sv

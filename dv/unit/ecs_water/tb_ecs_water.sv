@@ -234,8 +234,8 @@ module tb_ecs_water;
   // grants issued less grants released.
   task automatic expect_reserved(input int unsigned src, input int unsigned grants,
                                  input string what);
-    if (int'(u_dut.src_out_q[src]) != grants) begin
-      $error("%s: source %0d holds %0d grants, expected %0d", what, src, u_dut.src_out_q[src],
+    if (int'(u_dut.u_reserve.src_out_q[src]) != grants) begin
+      $error("%s: source %0d holds %0d grants, expected %0d", what, src, u_dut.u_reserve.src_out_q[src],
              grants);
       errors++;
     end
