@@ -318,8 +318,32 @@ Reports
 A report for context ``c`` is dropped and counted as ``report_stale`` when its
 ``report_seq`` is not ahead of the last kept one. A report that is ahead but whose
 ``grant_cum`` is ahead of the grants issued, or whose ``credit_cum`` is ahead of the
-grant bytes issued (``issued * 2048``), is dropped and counted as ``report_bad``. Any
-other report is kept whole.
+grant bytes issued (``issued * 2048``), is counted as ``report_bad``. It is dropped
+unless it catches up (below). Any other report is kept whole.
+
+A report catches up when all of these hold:
+
+* ``grant_cum`` is ahead of issued by 1 to ``ctrl.grant_cap``, compared in 16 bits;
+* ``credit_cum`` is not ahead of ``grant_cum * 2048``, compared in 27 bits;
+* the source is below ``source_cap`` and ``adapter_count`` (the flag of the
+  previous cycle).
+
+Such a report is kept whole, issued moves up to ``grant_cum``, and the difference is
+reserved as if that many grants had been issued at once. No grant message follows,
+because the source already counts them. The case arises when a forged or corrupted grant
+within the cap, ahead of the grants issued, is applied at the source (section Grant).
+Until the report arrives the source's cells carry ``credit_cum`` past the grant bytes,
+which counts ``release_bad`` and releases nothing, and the next cell within the grants
+releases their bytes. The source returns credit beyond its backlog as usual, so the
+extra reservation drains. We catch up rather than resync the pair because a resync
+drops the pair's data cells while it runs and cannot release grants that were never
+reserved. A forged report that catches up moves issued to a count the source has not
+applied. The source's next report then shows those grants unacknowledged, and credit
+sync brings the count to the source, which returns the credit it does not need. A
+report further ahead than the cap stays bad and changes nothing. Several forged grants
+that together put the source more than ``ctrl.grant_cap`` ahead are therefore not
+caught up, and that flow stops. The destination compares with its own ``ctrl.grant_cap``,
+so every adapter must hold the same value.
 
 From the kept report the scheduler derives three things.
 
@@ -617,7 +641,7 @@ Configuration and counters
    * - ``report_stale``
      - report not newer than the last kept one
    * - ``report_bad``
-     - report acknowledging grants or bytes never issued
+     - report acknowledging grants or bytes never issued, also one that catches up
    * - ``release_bad``
      - data cell ``credit_cum`` beyond the grant bytes issued
    * - ``focus_grant``
@@ -651,6 +675,9 @@ Loss and errors
      - applied, and the credit returned in the next report
    * - forged grant past the cap, forged or inconsistent report
      - dropped and counted
+   * - forged grant within the cap, ahead of the grants issued
+     - applied at the source, then the destination catches up with the next report and
+       reserves the grants it never issued, counted as ``report_bad``
    * - data cell lost
      - the next cell's ``credit_cum`` releases its bytes, and for a flow's last cell the
        report with a larger ``next_seq`` does, once the resequencer has skipped it
@@ -719,6 +746,12 @@ and are described with that unit.
      - hot pair beside 255 pending destinations, planes down for a while, reset
    * - ``ctrl_engine:malformed``
      - 400 cells of random good and malformed messages, reset in mid-run
+   * - ``ecs_water:catch_up``
+     - the egress credit scheduler alone: reports ahead past the cap, with bytes past
+       their own count and stale, each dropped and counted, then one ahead within the
+       cap that is kept, reserves the difference, lets the cells of the forged credit
+       release without a bad release, and after which reports are kept and demand is
+       granted on top of the new count
    * - ``ecs_water:directed``
      - the egress credit scheduler alone below the watermark: no grant without an open
        packet, grants to the focus only and exactly up to its limit, the focus moving

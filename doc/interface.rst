@@ -425,6 +425,12 @@ The following rules hold. The source timeout of the first rule is not built yet:
   costs one timeout, not one per lost cell.
 * A cell must reach its destination within 12,288 sequence numbers of its flow (three
   quarters of the sequence space). A cell delayed longer may be taken for a new one.
+* A grant that passes the message checks but counts ahead of the grants its destination
+  issued (forged, or corrupted past the CRCs) is applied at the source when its step is
+  within ``ctrl.grant_cap``. The destination catches up with the source's next report
+  that counts at most ``ctrl.grant_cap`` grants ahead, counts it as ``report_bad`` and
+  reserves the grants it never issued, so the flow goes on without a resync (credit
+  note, section Reports). A report further ahead is dropped and counted.
 
 Pair resync
 -----------

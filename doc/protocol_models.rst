@@ -190,7 +190,10 @@ The credit model leaves out:
   commit waits until no message of its kind from that adapter is in flight, as if every
   timer were longer than the fabric delay;
 * forged and malformed messages, pacing, the source cap across classes, the low-buffer
-  watermark and packing;
+  watermark and packing. The model's destination treats a report ahead of its grants
+  issued as an error, so the catch-up after a forged grant within the cap (credit note,
+  section Reports) is not model-checked. ``ecs_water:catch_up`` and the system run
+  ``grant_beyond`` cover it;
 * a flush during resync, and more than one resync per adapter.
 
 The resequencer model leaves out more than one context, hashing over several sets,
