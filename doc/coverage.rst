@@ -173,3 +173,11 @@ Three rows left the table when the VOQ admission and egress credit changes took 
 lines out (4, 22 and 24), and rows 31 to 33 were drawn. Two more left with the credit
 and spray changes (16, and 33 on the spray threshold unit), and rows 34 and 35 were
 drawn. Row numbers are not reused.
+
+Row 36 (``chb_ctrl_resync.sv``, reset value of the adoption event set) survived
+``dv/unit/resync``, whose testbench counted serves but not adoption events. The
+testbench now counts every egress adoption its model takes and requires exactly one
+adoption event for each, and none without one. ``mutants.py run --ids 36`` then killed
+the row in ``resync:basic``. The split of ``chb_egress_credit`` moved row 9 (the reset
+branch of the reservation counters) into ``chb_egress_reserve.sv``, where it is kept
+with the same text and test.
