@@ -572,7 +572,7 @@ were either lost or are stored behind a gap, whose timer skips it within twice
 meet an old stored cell with its sequence number.
 
 Silent source: ``SILENT.time`` paces a sweep. A source unheard for two whole periods
-while ``src_busy_o`` shows grants of it reserved is served as above with the context
+while ``src_busy_o`` shows grants of it reserved or a packet of it open is served as above with the context
 flushed past the kept report's ``next_seq`` by at least one sequence number, then put in
 the hello phase as a requester that is not fresh. Its open packets are discarded by the
 gap.
@@ -683,7 +683,7 @@ Loss and errors
        report with a larger ``next_seq`` does, once the resequencer has skipped it
    * - peer adapter reset
      - pair resync, with the cells and messages in flight lost and counted
-   * - source silent while it holds reservations
+   * - source silent while it holds reservations or an open packet
      - its open packets discarded by a gap, its reservations released, pair resync
 
 Every kept report leaves the scheduler on ``kept_valid_o`` and ``kept_o`` (context and

@@ -455,13 +455,14 @@ only through the skip cascade, so no stored cell is stranded.
   resynced may have a sequence number behind the new next expected and is then dropped
   as late.
 
-A source is silent when it holds reservations at this adapter and no control message
-has come from it for two whole periods of ``SILENT.time`` (0 turns this off). Its
-contexts skip past the next send sequence of its last report, and at least one
-sequence number, so its open packets are discarded with a gap. Its reservations are
-released and the pair resyncs. ``SILENT.time`` must exceed the report refresh period
-(``ctrl.refresh`` times ``adapter_count``), since a source that holds credit reports
-at least once a period.
+A source is silent when it holds reservations or an open packet at this adapter and no
+control message has come from it for two whole periods of ``SILENT.time`` (0 turns
+this off). Its contexts skip past the next send sequence of its last report, and at
+least one sequence number, so its open packets are discarded with a gap. Its
+reservations are released and the pair resyncs. ``SILENT.time`` must exceed the report
+refresh period (``ctrl.refresh`` times ``adapter_count``), since a live source that
+holds credit, or whose packet is open here with its rest still queued, reports at least
+once a period.
 
 Latency
 -------

@@ -12,7 +12,7 @@ module chb_ctrl_resync
   // SILENT SOURCES
   input logic heard_valid_i,  // a control message from this source was taken
   input logic [AdapterW-1:0] heard_src_i,
-  input logic [NumAdapters-1:0] src_busy_i,  // grants of the source still reserved
+  input logic [NumAdapters-1:0] src_busy_i,  // reservations or open packets of the source
 
   // CONTROL-CELL ENGINE
   input logic rx_valid_i,

@@ -42,7 +42,7 @@ module chb_egress_credit
   input rsy_release_op_t rsy_rel_i,
   output logic rsy_rel_res_valid_o,
   output logic [SeqW-1:0] rsy_rel_done_next_o,
-  output logic [NumAdapters-1:0] src_busy_o,  // grants of the source still reserved
+  output logic [NumAdapters-1:0] src_busy_o,  // reservations or open packets of the source
 
   // EVENTS
   output logic report_stale_o,
@@ -110,6 +110,7 @@ module chb_egress_credit
   logic [SrcOutW-1:0] release_count;
   logic grant_check;
   logic [AdapterW-1:0] grant_check_src;
+  logic [NumAdapters-1:0] src_reserved;
 
   chb_egress_reserve u_reserve (
     .clk_i           (clk_i),
@@ -126,7 +127,7 @@ module chb_egress_credit
     .src_ok_o        (src_ok_q),
     .buffer_ok_o     (buffer_ok_q),
     .normal_ok_o     (normal_ok_q),
-    .src_busy_o      (src_busy_o),
+    .src_busy_o      (src_reserved),
     .grant_check_i   (grant_check),
     .grant_src_i     (grant_check_src)
   );
@@ -137,6 +138,7 @@ module chb_egress_credit
   // bytes reach the packet's end plus one cell payload.
   logic focus_valid;
   logic [CtxW-1:0] focus_ctx;
+  logic [NumAdapters-1:0] src_open;
   logic [31:0] focus_limit;
 
   chb_egress_focus u_focus (
@@ -146,8 +148,13 @@ module chb_egress_credit
     .open_i       (open_i),
     .focus_valid_o(focus_valid),
     .focus_ctx_o  (focus_ctx),
-    .focus_limit_o(focus_limit)
+    .focus_limit_o(focus_limit),
+    .src_open_o   (src_open)
   );
+
+  // A source that stops with a packet open and no grant reserved holds that packet's
+  // granules, so it counts as busy for the silent source sweep too.
+  assign src_busy_o = src_reserved | src_open;
 
   // SCHEDULER
   logic sched_req_valid;

@@ -12,7 +12,8 @@ module chb_egress_focus
   // FOCUS
   output logic focus_valid_o,
   output logic [CtxW-1:0] focus_ctx_o,
-  output logic [31:0] focus_limit_o  // grant bytes that take in the packet's last cell
+  output logic [31:0] focus_limit_o,  // grant bytes that take in the packet's last cell
+  output logic [NumAdapters-1:0] src_open_o  // sources with an open packet
 );
   `include "chb_assert.svh"
 
@@ -76,6 +77,17 @@ module chb_egress_focus
       if (pop) queued_q[head] <= 1'b0;
       if (push) queued_q[upd_ctx_q] <= 1'b1;
       if (upd_valid_q) open_q[upd_ctx_q] <= upd_open_q;
+    end
+  end
+
+  // OPEN PACKETS BY SOURCE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      src_open_o <= '0;
+    end else begin
+      for (int s = 0; s < NumAdapters; s++) begin
+        src_open_o[s] <= |open_q[s*NumClasses+:NumClasses];
+      end
     end
   end
 

@@ -33,6 +33,7 @@ module tb_ecs_water;
   logic report_bad;
   logic release_bad;
   logic focus_grant;
+  logic [NumAdapters-1:0] src_busy;
 
   int errors = 0;
   longint cycle = 0;
@@ -74,7 +75,8 @@ module tb_ecs_water;
     .report_stale_o  (report_stale),
     .report_bad_o    (report_bad),
     .release_bad_o   (release_bad),
-    .focus_grant_o   (focus_grant)
+    .focus_grant_o   (focus_grant),
+    .src_busy_o      (src_busy)
   );
 
   // GRANTS SEEN AND RELEASES
@@ -301,6 +303,25 @@ module tb_ecs_water;
     expect_issued(x, 3 + step + 2, "after the catch-up");
     wait_cycles(200);
     expect_reserved(src, 0, "after the catch-up");
+
+    // A source with no grant reserved is busy for the silent source sweep exactly while a
+    // packet of it is open.
+    if (src_busy[src]) begin
+      $error("source %0d busy with nothing reserved and no open packet", src);
+      errors++;
+    end
+    open_packet(x, 1'b1, (3 + step + 2) * GrantBytes, 5000);
+    wait_cycles(4);
+    if (!src_busy[src] || src_busy != NumAdapters'(1 << src)) begin
+      $error("open packet of source %0d: busy flags %b", src, src_busy);
+      errors++;
+    end
+    open_packet(x, 1'b0, 0, 0);
+    wait_cycles(4);
+    if (src_busy != '0) begin
+      $error("packet of source %0d closed: busy flags %b", src, src_busy);
+      errors++;
+    end
   endtask
 
   initial begin
