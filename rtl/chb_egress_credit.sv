@@ -56,6 +56,7 @@ module chb_egress_credit
   localparam int unsigned IssuedW = 32 - GrantShift;  // grant bytes wrap with credit_cum
   localparam int unsigned SrcOutW = 9;
   localparam int unsigned RelW = 32 + SeqW;  // release position and next done sequence
+  localparam int unsigned SpanW = 16 + GrantShift;  // grant_cum in bytes, modulo
 
   typedef enum logic [2:0] {
     OpNone   = 3'd0,
@@ -205,7 +206,6 @@ module chb_egress_credit
   end
 
   // MESSAGE LANE, STAGE 0
-  localparam int unsigned SpanW = 16 + GrantShift;
   report_body_t report_body;
   logic [SpanW-1:0] body_span;
   mop_e m0_op;
