@@ -45,6 +45,10 @@ per grant:
   gap that the timeout skips.
 * A VOQ flush empties the backlog and uses up one sequence number. Its credit is
   returned by the next report.
+* A forged grant carries the destination's grants issued plus one and passes every
+  check. The destination catches up with a report ahead of its grants issued by up to
+  the cap whose ``credit_cum`` is within the report's own count, and reserves the
+  difference. A cell count beyond the grant bytes issued releases nothing.
 
 The model checks these properties:
 
@@ -53,10 +57,12 @@ The model checks these properties:
 * ``reserved + released = issued * GrantUnits`` at every destination, so a release never
   takes a reservation twice.
 * A destination whose context is synchronized holds a reservation for the usable credit
-  of its source plus every cell in flight or stored that it will still write.
-* No report acknowledges a grant never issued or returns bytes never granted, and no
-  cell carries a count beyond the bytes granted. Between synchronized adapters no grant
-  is ahead of the grants issued and no cell is at or beyond the sender's next sequence.
+  of its source plus every cell in flight or stored that it will still write, after a
+  forged grant once it has caught up.
+* Unless a grant was forged, no report acknowledges a grant never issued or returns
+  bytes never granted, no cell carries a count beyond the bytes granted, and between
+  synchronized adapters no grant is ahead of the grants issued. No cell is at or beyond
+  the sender's next sequence.
 * A context never passes the sender's next send sequence, and cells are delivered once
   and in order (a ghost position per cell).
 * Liveness: from every state, with no further resync started, a state is reachable where
@@ -172,10 +178,12 @@ Both models were cut down until each ran well under five minutes on a loaded mac
      - sizes
    * - credit
      - 2 adapters, 2 planes, 1 class. Grant of 2 cell charges, outstanding cap 2,
-       sequence numbers 0 to 4, epochs 1 to 4 in rotation. Four start states:
+       sequence numbers 0 to 4, epochs 1 to 4 in rotation. Five start states:
        node 0 sends 2 cells with one flush and no resync; node 0 resyncs once while its
        own cell is in flight; node 0 resyncs once while node 1's cell is in flight; both
-       nodes may resync once each (reset or software) with no traffic.
+       nodes may resync once each (reset or software) with no traffic; node 0 sends 2
+       cells while one grant of node 1's count plus one, as if forged, enters the
+       fabric.
    * - resequencer
      - 1 context, 2 planes of one cell each, sequence space 6 with window 3, 7 cells
        (one wrap), 2 banks of 1 set with 2 ways, stash of 1, one flush.
@@ -189,11 +197,8 @@ The credit model leaves out:
 * more than one report of a flow in flight. A refresh, a credit sync, a repeated hello or
   commit waits until no message of its kind from that adapter is in flight, as if every
   timer were longer than the fabric delay;
-* forged and malformed messages, pacing, the source cap across classes, the low-buffer
-  watermark and packing. The model's destination treats a report ahead of its grants
-  issued as an error, so the catch-up after a forged grant within the cap (credit note,
-  section Reports) is not model-checked. ``ecs_water:catch_up`` and the system run
-  ``grant_beyond`` cover it;
+* malformed messages, forged messages other than the one grant one ahead of the grants
+  issued, pacing, the source cap across classes, the low-buffer watermark and packing;
 * a flush during resync, and more than one resync per adapter.
 
 The resequencer model leaves out more than one context, hashing over several sets,
@@ -262,8 +267,8 @@ Results
 -------
 
 Measured by ``make model`` with 2 verifier threads, on a machine shared with other jobs
-(load average 16 on 8 cores, and about 45 for the credit row, which is from the model
-with the answer as built), so the times are long. Compiling each verifier takes about
+(load average 16 on 8 cores, and about 30 for the credit row, which is from the model
+with the forged grant), so the times are long. Compiling each verifier takes about
 30 s more.
 
 .. list-table::
@@ -276,9 +281,9 @@ with the answer as built), so the times are long. Compiling each verifier takes 
      - run time
      - result
    * - credit
-     - 1,054,184
-     - 9,618,988
-     - 277 s
+     - 1,329,841
+     - 11,900,556
+     - 207 s
      - no error
    * - resequencer
      - 1,149,713
@@ -286,7 +291,7 @@ with the answer as built), so the times are long. Compiling each verifier takes 
      - 128 s
      - no error
 
-To show that the checks can fail, we ran six one-line changes of the models. Each was
+To show that the checks can fail, we ran seven one-line changes of the models. Each was
 caught.
 
 .. list-table::
@@ -299,6 +304,8 @@ caught.
      - source balance of credit and ``credit_cum`` (R10)
    * - a report's ``credit_cum`` released before its cells are released
      - reservation check
+   * - a report ahead of the grants issued dropped, with no catch-up
+     - liveness: reservations return to zero, and every backlog leaves
    * - a commit served without its epoch matching the open offer
      - reservation check
    * - lookup compare without the write register

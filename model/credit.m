@@ -86,6 +86,7 @@ type
     host_left: Cells;
     flush_left: 0..1;
     resync_left: 0..1;
+    forge_left: 0..1;    -- a grant ahead of the grants issued, as if forged
   end;
 
 var
@@ -93,6 +94,7 @@ var
   node: array [Node] of State;
   gsent: array [Node] of Cells;     -- ghost: cells sent on the flow from a node
   gdone: array [Node] of Cells;     -- ghost: last cell delivered on that flow
+  forged: boolean;                  -- ghost: a forged grant has been sent
 
 function Peer(n: Node): Node;
 begin
@@ -168,7 +170,9 @@ end;
 
 procedure Release(d: Node; c: Cum);
 begin
-  if c > node[d].last_cum then
+  -- A count beyond the grant bytes issued is a bad release and releases nothing.
+  assert forged | c <= node[d].issued * GrantUnits "release beyond the bytes granted";
+  if c > node[d].last_cum & c <= node[d].issued * GrantUnits then
     assert node[d].resv >= c - node[d].last_cum "reservation released twice";
     node[d].resv := node[d].resv - (c - node[d].last_cum);
     node[d].last_cum := c;
@@ -334,7 +338,7 @@ begin
       assert m.seq < node[s].tx_next "cell from beyond the sender's next sequence";
     end;
     if node[d].synced & m.seq >= node[d].rx_next & !node[d].stored[m.seq].present then
-      assert m.cum <= node[d].issued * GrantUnits "cell charged beyond the bytes granted";
+      assert forged | m.cum <= node[d].issued * GrantUnits "cell charged beyond the bytes granted";
       node[d].stored[m.seq].present := true;
       node[d].stored[m.seq].cum := m.cum;
       node[d].stored[m.seq].gpos := m.gpos;
@@ -343,7 +347,16 @@ begin
     end;
 
   case MReport:
-    if node[d].phase = Synced then
+    -- Catch-up: a report ahead of the grants issued by up to the cap, with its bytes
+    -- within its own count, moves issued up to it and reserves the difference.
+    if node[d].phase = Synced & m.count > node[d].issued then
+      assert forged "report acknowledges a grant never issued";
+      if m.count - node[d].issued <= GrantCap & m.cum <= m.count * GrantUnits then
+        node[d].resv := node[d].resv + (m.count - node[d].issued) * GrantUnits;
+        node[d].issued := m.count;
+      end;
+    end;
+    if node[d].phase = Synced & m.count <= node[d].issued then
       node[d].rpt_backlog := m.backlog;
       node[d].rpt_applied := m.count;
       assert node[d].rpt_applied <= node[d].issued "report acknowledges a grant never issued";
@@ -362,7 +375,7 @@ begin
     end;
 
   case MGrant:
-    if node[d].phase = Synced & node[s].phase = Synced then
+    if node[d].phase = Synced & node[s].phase = Synced & !forged then
       assert m.count <= node[s].issued "grant beyond the grants issued";
     end;
     if node[d].phase = Synced & m.count > node[d].applied
@@ -565,6 +578,20 @@ ruleset n: Node do
       Post(n, p, m);
     end;
 
+    -- A grant one ahead of the grants issued, which passes every message check
+    rule "forged grant"
+      node[n].forge_left > 0 & node[n].phase = Synced & chan[n][p].count < ChanDepth
+      & node[n].issued < CountMax
+    ==>
+    var m: Msg;
+    begin
+      node[n].forge_left := 0;
+      forged := true;
+      Blank(m, MGrant);
+      m.count := node[n].issued + 1;
+      Post(n, p, m);
+    end;
+
     rule "plane loses a message"
       chan[n][p].count > 0
     ==>
@@ -641,9 +668,11 @@ begin
     node[n].host_left := 0;
     node[n].flush_left := 0;
     node[n].resync_left := 0;
+    node[n].forge_left := 0;
     gsent[n] := 0;
     gdone[n] := 0;
   end;
+  forged := false;
 end;
 
 -- Credit loop in depth: node 0 sends, flushes and sees every loss, node 1 only grants.
@@ -668,6 +697,14 @@ begin
   Init();
   node[1].host_left := 1;
   node[0].resync_left := 1;
+end;
+
+-- Node 1 sends one forged grant ahead of its grants issued while node 0 sends.
+startstate "forged grant"
+begin
+  Init();
+  node[0].host_left := HostCells;
+  node[1].forge_left := 1;
 end;
 
 -- Both nodes may reset or resync once, so their requests can collide.
@@ -701,9 +738,10 @@ begin
 end;
 
 -- Credit toward a destination whose context is unsynchronized only buys cells it drops.
+-- After a forged grant this holds again once the destination has caught up.
 invariant "usable credit and cells in flight are reserved"
   forall s: Node do
-    node[Peer(s)].synced
+    (node[Peer(s)].synced & (!forged | node[s].applied <= node[Peer(s)].issued))
       -> node[Peer(s)].resv >= (node[s].phase = Synced ? node[s].credit : 0) + Pending(s)
   end;
 
@@ -715,7 +753,7 @@ invariant "reservation plus bytes released equals grant bytes issued"
 
 invariant "applied grants were issued"
   forall s: Node do
-    (node[s].phase = Synced & node[Peer(s)].phase = Synced)
+    (node[s].phase = Synced & node[Peer(s)].phase = Synced & !forged)
       -> node[s].applied <= node[Peer(s)].issued
   end;
 

@@ -121,7 +121,7 @@ met or not measured, because those system runs fail (see known issues).
 | RTL line coverage, Verilator runs of `make test` | 98.8 % | 90 % | `make coverage` |
 | RTL branch coverage, same runs | 94.1 % | 90 % | same |
 | mutants killed | 25 of 30, 1 shown equivalent, 2 waived, 2 surviving (listed) | 30, at most 2 waived | `make mutants` (the run of the CI script on this landing, `mutants.py run --ids 12` for row 12 after its line moved, and `mutants.py run --ids 36` for row 36 after the resync testbench began to check adoption events) |
-| credit message model | 1,054,184 states, no error | | `make model` |
+| credit message model | 1,329,841 states, no error | | `make model` |
 | resequencer pipeline model | 1,149,713 states, no error | | `make model` |
 | resequencer, in-order and swapped-pair arrivals and releases | 1.000 per cycle | 1 per cycle (burst) | `make test TESTS=dv/unit/reseq` (`tput`) |
 | resequencer cascade from the table, full build | 512 releases in 513 cycles | 1 per cycle | `make test TESTS=dv/unit/reseq_full` (`tput`) |
@@ -210,7 +210,7 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | receive rate | The link receive buffers cannot hold the fabric back, so a cell is safe only while the reassembler and the control-cell engine keep up (rule in `doc/link.rst`). The reassembler keeps up by rate, not by a bound: a cell whose granules find few usable banks (free granules left in only one or two banks) is written over several cycles, and more than about ten control cells arriving within two cell times still overrun a link. Found by reasoning, not by a committed test. |
 | link slot share | The system testbench checks the control share only in `share`, where control is offered well above 1 slot in 16, by its count per link and the longest data run between control cells. That data takes every slot control leaves unused is not checked at the system level: the ports do not show whether a credited data cell waited at a link, and in `share` 14 to 15 % of slots stayed idle while sources were refused at admission, so credit, not the link, limited the data. Idle and early control slots are printed per link. |
 | low-buffer watermark | Built in the egress credit scheduler (design review R2 and P4) and tested there alone with directed cases (`ecs_water:directed`). The reassembler's notices of open packets, which name the focus, are not checked by the reassembler's testbench, and the jumbo incast of R2 has not been run at the top level. A context whose packet completes and that opens another while it waits in the age queue keeps its place, so the focus can be a later packet of an old context rather than the oldest open packet. |
-| forged grant within the cap | A forged grant within `grant_cap` and ahead of the grants issued is applied at the source, and the destination catches up with the next report that counts at most `grant_cap` grants ahead (credit note, section Reports). Several forged grants that together put a source more than `grant_cap` ahead are not caught up, and that flow stops, since pair resync is not started by bad reports. The cells that spend the forged credit were never reserved when they left the source, so with a full egress buffer they could be refused; the catch-up reserves them only once the report arrives. The catch-up is not in the credit message model, which has no forged messages. |
+| forged grant within the cap | A forged grant within `grant_cap` and ahead of the grants issued is applied at the source, and the destination catches up with the next report that counts at most `grant_cap` grants ahead (credit note, section Reports). Several forged grants that together put a source more than `grant_cap` ahead are not caught up, and that flow stops, since pair resync is not started by bad reports. The cells that spend the forged credit were never reserved when they left the source, so with a full egress buffer they could be refused; the catch-up reserves them only once the report arrives. The credit message model checks the catch-up for one forged grant one ahead, not several. |
 | fault rate of the system runs | At 1e-5 corrupt cells per link a full-length run sees about one corrupt cell (none in `sys:faults`, seed 14), so exact counting of corrupt cells rests mostly on `fault_mix` (1e-4 of each kind) and on the forged and pulled cells of the fault tests. |
 | system runs in Verilator | The Verilator build of the system top was started for the fault runs and stopped after 25 minutes at 9 of its 155 C++ files, on a machine with a load above 40, so the full-length fault runs and the new short runs were run in the event-driven simulator only. They ran on the RTL before the merge that brought the changes of the link receive rate, and were not run again after it. |
 | timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in the segmenter alone, by 9.7 ns, on the multicast destination search in parse, which the pool's path had hidden. The pool is now split into allocation and placement stages and misses by 1.4 ns to a register when synthesized alone (1.8 ns between its ports); both stages still take their ops of a cycle in series. This is the second attempt at the segmenter's clock. `make synth` of the whole block completes (2.06 million cells, 2,939 macros, 16 minutes, 8.2 GB) and misses by 9.7 ns on the same segmenter path. `doc/timing.rst` has the paths. |
