@@ -765,8 +765,9 @@ model of the operations above, written from this note. After each resync it chec
 per direction and class, that the source's next send sequence is the destination's
 next expected, that applied grants equal the grants issued, that credit plus
 ``credit_cum`` is the applied grant bytes, that the reservation equals the source's
-credit, and that the report sequence numbers agree. It also fails if a serve meets a
-requester that has finished its resync.
+credit, and that the report sequence numbers agree. Every adoption event must end
+exactly one adoption whose egress op the model took, with none left open after a
+resync. It also fails if a serve meets a requester that has finished its resync.
 
 .. list-table::
    :header-rows: 1
