@@ -130,6 +130,7 @@ met or not measured, because those system runs fail (see known issues).
 | cells lost by that pull and skipped at the destinations, all counted | 24 inside the plane, 6 never sent (3 transmit drops, 3 cut entering the plane) | every loss counted | same |
 | 99 % of 1,200 Gb/s delivered again after plane 5 is pulled under a 9,216-byte packet | 3,113 cycles (5.4 us) in the event-driven simulator, not within 20 us in Verilator | 20 us | `make test TESTS=dv/sys_ci` (`pull_jumbo`) |
 | plane rejoin after its link returns, `PH_CLEAN` 200, four failures soon after a rejoin and one after a long run | 205, 406, 805, 1,606, 1,606 and 205 cycles at every adapter | 1, 2, 4, 8, 8 and 1 times `PH_CLEAN` | `flap` run of `dv/sys_ci`, event-driven simulator, RTL before the merges of this landing (the Verilator run of this landing passes with 204 and 402 cycles for the first two) |
+| forged grant within the cap, ahead of the grants issued to 2->3 class 1 by 12 | caught up by the next report (one `report_bad` at adapter 3, and 3 `release_bad` in the event-driven simulator, 0 in Verilator); all 1,312 packets delivered, flow 2->3 class 1 among them | flow recovers, every fault counted | `make test TESTS=dv/sys_ci` (`grant_beyond`, both simulators, run alone) |
 | forged control cells counted | 7 cells (bad source, message counts 0 and 15, four bad slots, grant past the cap, report past the grants) counted exactly by cause, the stale grant and stale report among the stale counts | every one counted | shortened `forged` run (seed 31, 6,000-cycle window, event-driven simulator) |
 
 ## Known issues
@@ -151,7 +152,6 @@ A run that is listed but passes is reported as a pass.
 | `sys_ci:fault_pull` | With 1e-5 corrupt cells, control-cell loss and plane 5 pulled at full load, every loss counter is exact, but throughput is not back at 99 % of the offered 1,600 Gb/s within 20 us in either simulator; the rate before the pull (1,403 and 1,526 Gb/s) is itself under 99 %. The event-driven simulator saw the rate before the pull back after 2,901 cycles (5.0 us). |
 | `sys_ci:pull_jumbo` | The spanning 9,216-byte packet is discarded and counted. In the event-driven simulator adapter 1 counted 12 receive overruns with no fault injected beyond the pull, which became 11 extra gaps, and the rate came back after 3,113 cycles (5.4 us); in Verilator the rate did not come back to 99 % of the offered 1,200 Gb/s within 20 us. |
 | `sys_ci:flap` | Passes in Verilator (rejoin after 1, 2, 4, 8, 8 and 1 times the clean interval). In the event-driven simulator three packets were lost after the flaps (not delivered, overtaken by later packets of their flow) and one was never delivered. Not analysed. |
-| `sys_ci:grant_beyond` | A forged grant within `grant_cap`, ahead of the grants issued, stops flow 2->3 class 1 for good in both simulators (no packet delivered for 20,000 cycles, packets held in the VOQ), as described under forged grant within the cap below. |
 | `sys:a2a_64` | Full-length run of `make test-system`. In the event-driven simulator packets of 2->1 were lost (not delivered, overtaken by later packets of their flow) from cycle 11,125, with no fault injected; the run was then ended by the machine's memory limit before the counters were read. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys:a2a_65` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
 | `sys:a2a_237` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
@@ -180,7 +180,7 @@ A run that is listed but passes is reported as a pass.
 | `sys:pull_jumbo` | New; the full-length run was not run. In the short run (`sys_ci:pull_jumbo`) the packet that spanned the plane was discarded and counted. |
 | `sys:flap` | New; the full-length run was not run. See `sys_ci:flap` for the short run. |
 | `sys:forged` | New; the full-length run was not run. See `sys_ci:forged`. |
-| `sys:grant_beyond` | New; the full-length run was not run. See `sys_ci:grant_beyond`. |
+| `sys:grant_beyond` | New; the full-length run was not run. The short run `sys_ci:grant_beyond` passes in both simulators. |
 | `sys:flush_grant` | New; the full-length run was not run. See `sys_ci:flush_grant` for the shortened run. |
 | `sys:share` | Full-length run of `make test-system`. In the event-driven simulator every adapter counted 30 to 50 receive overruns with no fault injected, which became 26 to 41 skipped gaps and lost the packets they touched. The control share checks passed (control 12.8 to 14.2 % of slots on every link, longest data run 15). These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys:a2a_skew_64` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
