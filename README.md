@@ -130,7 +130,7 @@ met or not measured, because those system runs fail (see known issues).
 | cells lost by that pull and skipped at the destinations, all counted | 24 inside the plane, 6 never sent (3 transmit drops, 3 cut entering the plane) | every loss counted | same |
 | 99 % of 1,200 Gb/s delivered again after plane 5 is pulled under a 9,216-byte packet | 3,113 cycles (5.4 us) in the event-driven simulator, not within 20 us in Verilator | 20 us | `make test TESTS=dv/sys_ci` (`pull_jumbo`) |
 | plane rejoin after its link returns, `PH_CLEAN` 200, four failures soon after a rejoin and one after a long run | 205, 406, 805, 1,606, 1,606 and 205 cycles at every adapter | 1, 2, 4, 8, 8 and 1 times `PH_CLEAN` | `flap` run of `dv/sys_ci`, event-driven simulator, RTL before the merges of this landing (the Verilator run of this landing passes with 204 and 402 cycles for the first two) |
-| forged grant within the cap, ahead of the grants issued to 2->3 class 1 by 12 | caught up by the next report (one `report_bad` at adapter 3, and 3 `release_bad` in the event-driven simulator, 0 in Verilator); all 1,312 packets delivered, flow 2->3 class 1 among them | flow recovers, every fault counted | `make test TESTS=dv/sys_ci` (`grant_beyond`, both simulators, run alone) |
+| forged grant within the cap, ahead of the grants issued to 2->3 class 1 by 12 | caught up by the next report (one `report_bad` at adapter 3, and 3 `release_bad` in the event-driven simulator, 0 in Verilator); all 1,312 packets delivered, flow 2->3 class 1 among them | flow recovers, every fault counted | `grant_beyond` of `dv/sys_ci`, run alone in both simulators with the commands of `dv/run_tests.sh` |
 | forged control cells counted | 7 cells (bad source, message counts 0 and 15, four bad slots, grant past the cap, report past the grants) counted exactly by cause, the stale grant and stale report among the stale counts | every one counted | shortened `forged` run (seed 31, 6,000-cycle window, event-driven simulator) |
 
 ## Known issues
