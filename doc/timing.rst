@@ -88,7 +88,10 @@ branches, and their rows were taken on one of them before the merge (the reassem
 without its open-packet notices, which alone gave 351,402 cells and 32 ps; the
 control-cell engine without its faster receive intake; ``chb_egress_credit`` without the
 resync lane, which alone gave 106,229 cells and 1 ps), so only ``make synth`` below times
-the merged RTL. The worst path of ``chb_spray`` is the departure strobe, which passes the
+the merged RTL. The rows of ``chb_ctrl_resync`` and ``chb_egress_credit`` were taken
+again after the catch-up of reports ahead of the grants issued, the open packets in the
+silent source flag and the split of both into smaller modules, with the script of
+``make synth-units`` run on each alone (one thread). The worst path of ``chb_spray`` is the departure strobe, which passes the
 dequeue answer straight through and so spends both port budgets. The worst path of
 ``chb_reseq`` runs from the cycle count through the compare of the oldest gap timer and
 the choice of the next operation to the count of the start queue.
@@ -117,14 +120,14 @@ the choice of the next operation to the count of the start queue.
      - 9,845
      - 23
      - ``rd_dest_i[1]``
-     - ``msg_o[107]/D``
+     - ``u_tx.msg_o[107]/D``
    * - ``chb_egress_credit``
-     - 120,860
+     - 129,659
      - 112
-     - 49,722
-     - 55
-     - ``u_focus.upd_ctx_q[3]/QN``
-     - ``u_focus.u_age.ram_count_q[11]/D``
+     - 50,778
+     - 53
+     - ``pause_i[5]``
+     - ``u_sched.rate_sum_q[16]/D``
    * - ``chb_egress_sched``
      - 146,028
      - 0
