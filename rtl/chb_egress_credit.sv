@@ -307,10 +307,9 @@ module chb_egress_credit
     report_newer = (seq_diff != '0) && !seq_diff[15];
     report_ok = ($signed(rpt_fwd.issued[15:0] - m1_body.grant_cum) >= 0) &&
       within_granted(m1_body.credit_cum, rpt_fwd.issued);
-    // Catch-up: a report that acknowledges up to grant_cap grants never issued here, with
-    // its bytes inside its own count, shows a grant applied at the source that this side
-    // never issued (forged or corrupted on the way). The grants issued move up to the
-    // report's count and are reserved, so both ends agree again without a resync.
+    // A report up to grant_cap grants ahead, with its bytes inside its own count, shows a
+    // grant applied at the source that was never issued here (forged or corrupted). It is
+    // caught up: issued moves to its count and the difference is reserved.
     {catch_borrow, catch_gap} = {1'b0, m1_body.grant_cum} - {1'b0, rpt_fwd.issued[15:0]};
     catch_ok = m1_body_in_range && src_ok_q[AdapterW'(m1_ctx >> ClassW)];
     focus_left = focus_limit - {rpt_fwd.issued, GrantShift'(0)};
