@@ -180,4 +180,5 @@ testbench now counts every egress adoption its model takes and requires exactly 
 adoption event for each, and none without one. ``mutants.py run --ids 36`` then killed
 the row in ``resync:basic``. The split of ``chb_egress_credit`` moved row 9 (the reset
 branch of the reservation counters) into ``chb_egress_reserve.sv``, where it is kept
-with the same text and test.
+with the same text and test, and ``mutants.py run --ids 9`` killed it there in
+``ctrl:sparse``.
