@@ -425,6 +425,12 @@ The following rules hold. The source timeout of the first rule is not built yet:
   costs one timeout, not one per lost cell.
 * A cell must reach its destination within 12,288 sequence numbers of its flow (three
   quarters of the sequence space). A cell delayed longer may be taken for a new one.
+* A grant that passes the message checks but counts ahead of the grants its destination
+  issued (forged, or corrupted past the CRCs) is applied at the source when its step is
+  within ``ctrl.grant_cap``. The destination catches up with the source's next report
+  that counts at most ``ctrl.grant_cap`` grants ahead, counts it as ``report_bad`` and
+  reserves the grants it never issued, so the flow goes on without a resync (credit
+  note, section Reports). A report further ahead is dropped and counted.
 
 Pair resync
 -----------
@@ -449,13 +455,14 @@ only through the skip cascade, so no stored cell is stranded.
   resynced may have a sequence number behind the new next expected and is then dropped
   as late.
 
-A source is silent when it holds reservations at this adapter and no control message
-has come from it for two whole periods of ``SILENT.time`` (0 turns this off). Its
-contexts skip past the next send sequence of its last report, and at least one
-sequence number, so its open packets are discarded with a gap. Its reservations are
-released and the pair resyncs. ``SILENT.time`` must exceed the report refresh period
-(``ctrl.refresh`` times ``adapter_count``), since a source that holds credit reports
-at least once a period.
+A source is silent when it holds reservations or an open packet at this adapter and no
+control message has come from it for two whole periods of ``SILENT.time`` (0 turns
+this off). Its contexts skip past the next send sequence of its last report, and at
+least one sequence number, so its open packets are discarded with a gap. Its
+reservations are released and the pair resyncs. ``SILENT.time`` must exceed the report
+refresh period (``ctrl.refresh`` times ``adapter_count``), since a live source that
+holds credit, or whose packet is open here with its rest still queued, reports at least
+once a period.
 
 Latency
 -------

@@ -165,6 +165,7 @@ module tb_ctrl;
         .glb_i              (glb),
         .cfg_i              (ecs_cfg),
         .self_id_i          (AdapterIdW'(n)),
+        .grant_cap_i        (8'(GrantCap)),
         .pause_i            ('0),
         .free_granules_i    (free_granules[n]),
         .open_valid_i       (1'b0),
@@ -1027,7 +1028,7 @@ module tb_ctrl;
 
   // RESERVATIONS SEEN FROM OUTSIDE
   function automatic int unsigned reserved_grants(input int unsigned n);
-    return (n == 0) ? int'(g_node[0].u_ec.total_out_q) : int'(g_node[1].u_ec.total_out_q);
+    return (n == 0) ? int'(g_node[0].u_ec.u_reserve.total_out_q) : int'(g_node[1].u_ec.u_reserve.total_out_q);
   endfunction
 
   // WATCHDOG
