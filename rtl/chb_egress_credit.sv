@@ -271,6 +271,7 @@ module chb_egress_credit
   logic m1_rpt_valid;
   report_body_t m1_body;
   logic m1_body_in_range;  // credit_cum within the report's own grant bytes
+  logic m1_src_in;  // sender below adapter_count
   rsy_egress_op_t m1_rsy;
   logic m3_valid;
   logic [CtxW-1:0] m3_ctx;
@@ -311,13 +312,15 @@ module chb_egress_credit
     // grant applied at the source that was never issued here (forged or corrupted). It is
     // caught up: issued moves to its count and the difference is reserved.
     {catch_borrow, catch_gap} = {1'b0, m1_body.grant_cum} - {1'b0, rpt_fwd.issued[15:0]};
-    catch_ok = m1_body_in_range && src_ok_q[AdapterW'(m1_ctx >> ClassW)];
+    catch_ok = m1_body_in_range && m1_src_in && src_ok_q[AdapterW'(m1_ctx >> ClassW)];
     focus_left = focus_limit - {rpt_fwd.issued, GrantShift'(0)};
     m1_focus_hit = focus_valid && (focus_ctx == m1_ctx) && (focus_left != '0) && !focus_left[31];
     unique case (m1_op)
       OpReport: begin
-        m1_stale = !report_newer;
-        m1_bad   = report_newer && !report_ok;
+        // A sender at or above adapter_count is never granted, so its report is bad
+        // whatever it counts.
+        m1_stale = m1_src_in && !report_newer;
+        m1_bad   = !m1_src_in || (report_newer && !report_ok);
         m1_catch = m1_bad && (catch_gap != '0) && !catch_gap[15] &&
             (catch_gap <= 16'(grant_cap_i)) && catch_ok;
         if (m1_catch) begin
@@ -325,7 +328,7 @@ module chb_egress_credit
               rpt_fwd.issued[IssuedW-1:16] + (IssuedW - 16)'(catch_borrow), m1_body.grant_cum
           };
         end
-        if (report_newer && (report_ok || m1_catch)) begin
+        if (m1_src_in && report_newer && (report_ok || m1_catch)) begin
           rpt_new.backlog = m1_body.backlog;
           rpt_new.acked = m1_body.grant_cum;
           rpt_new.report_seq = m1_body.report_seq;
@@ -382,6 +385,7 @@ module chb_egress_credit
       m1_rpt_valid <= 1'b0;
       m1_body <= '0;
       m1_body_in_range <= 1'b0;
+      m1_src_in <= 1'b0;
       m1_rsy <= '0;
       m2_valid <= 1'b0;
       m2_op <= OpNone;
@@ -409,6 +413,7 @@ module chb_egress_credit
       m1_rpt_valid <= rpt_valid_q[m0_ctx];
       m1_body <= report_body;
       m1_body_in_range <= !body_span[SpanW-1];
+      m1_src_in <= {1'b0, report_msg_i.sender[AdapterW-1:0]} < src_count;
       m1_rsy <= rsy_op_i;
       m2_valid <= m1_valid;
       m2_op <= m1_op;

@@ -219,9 +219,11 @@ module tb_ecs_water;
   int unsigned stale_seen = 0;
   int unsigned bad_seen = 0;
   int unsigned relbad_seen = 0;
+  int unsigned kept_seen = 0;
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
+      kept_seen += int'(kept_valid);
       stale_seen += int'(report_stale);
       bad_seen += int'(report_bad);
       relbad_seen += int'(release_bad);
@@ -328,6 +330,79 @@ module tb_ecs_water;
     end
   endtask
 
+  task automatic expect_kept(input int unsigned kept, input string what);
+    if (kept_seen != kept) begin
+      $error("%s: %0d reports passed on, expected %0d", what, kept_seen, kept);
+      errors++;
+    end
+  endtask
+
+  // adapter_count is lowered while a source above it still reports. Its reports are bad
+  // whatever they count, change nothing and are not passed on, and it is not granted.
+  task automatic run_past_count();
+    int unsigned x;
+    int unsigned y;
+    int unsigned top;
+    top = NumAdapters - 1;
+    x = ctx_of(top, 1);
+    y = ctx_of(top - 1, 1);
+    cfg.low_water = 16'd0;
+
+    // Two grants asked for by the top source and released
+    report_full(x, 1, 0, 0, 2 * GrantBytes);
+    wait_cycles(400);
+    expect_issued(x, 2, "below the count");
+    expect_counts(0, 0, "below the count");
+    expect_kept(1, "below the count");
+    expect_reserved(top, 0, "below the count");
+
+    glb.adapter_count = 9'(top);
+    wait_cycles(4);
+
+    // Newer and consistent, with demand: bad, not kept, not granted
+    report_full(x, 2, 2, 2 * GrantBytes, 4 * GrantBytes);
+    wait_cycles(400);
+    expect_counts(0, 1, "newer report past the count");
+    expect_kept(1, "newer report past the count");
+    expect_issued(x, 2, "newer report past the count");
+
+    // Stale: still bad, not stale
+    report_full(x, 1, 2, 2 * GrantBytes, 0);
+    wait_cycles(20);
+    expect_counts(0, 2, "stale report past the count");
+
+    // Ahead within the cap: bad and not caught up
+    report_full(x, 3, 5, 2 * GrantBytes, 0);
+    wait_cycles(20);
+    expect_counts(0, 3, "catch-up past the count");
+    expect_reserved(top, 0, "catch-up past the count");
+    expect_kept(1, "catch-up past the count");
+
+    // A source below the count is kept and granted as before
+    report_full(y, 1, 0, 0, GrantBytes);
+    wait_cycles(400);
+    expect_counts(0, 3, "source below the count");
+    expect_kept(2, "source below the count");
+    expect_issued(y, 1, "source below the count");
+    expect_issued(x, 2, "source below the count");
+
+    // Raised again, the top source's next report is kept and granted. The state was
+    // left as it was, so the report sequence counts from the last kept report.
+    glb.adapter_count = 9'(NumAdapters);
+    wait_cycles(4);
+    report_full(x, 2, 2, 2 * GrantBytes, GrantBytes);
+    wait_cycles(400);
+    expect_counts(0, 3, "count raised");
+    expect_kept(3, "count raised");
+    expect_issued(x, 3, "count raised");
+    wait_cycles(200);
+    expect_reserved(top, 0, "count raised");
+    if (relbad_seen != 0) begin
+      $error("%0d cells counted beyond the grants", relbad_seen);
+      errors++;
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "directed";
     glb = '{enable: 1'b1, adapter_count: 9'(NumAdapters)};
@@ -350,8 +425,9 @@ module tb_ecs_water;
     rst_ni = 1'b1;
     wait_cycles(4);
 
-    if (test == "catch_up") begin
-      run_catch_up();
+    if (test == "catch_up" || test == "past_count") begin
+      if (test == "catch_up") run_catch_up();
+      else run_past_count();
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED: %0d errors", errors);
       $finish;
