@@ -44,6 +44,8 @@ module chb_fabric_adapter
   output logic irq_o
 );
 
+  `include "chb_assert.svh"
+
   // CONFIGURATION AND STATUS
   cfg_t cfg;
   logic sw_flush_valid;
@@ -685,5 +687,10 @@ module chb_fabric_adapter
     .reasm_ev_i     (reasm_ev),
     .ph_ev_i        (ph_ev)
   );
+
+  // ASSERTIONS
+  // The link receivers hold cells back until every init walk has ended, so no report is
+  // kept while the resequencer cannot take it.
+  `CHB_ASSERT(a_kept_report_taken, rpt_kept_valid |-> rsq_rpt_ready)
 
 endmodule
