@@ -321,6 +321,13 @@ A report for context ``c`` is dropped and counted as ``report_stale`` when its
 grant bytes issued (``issued * 2048``), is counted as ``report_bad``. It is dropped
 unless it catches up (below). Any other report is kept whole.
 
+A report from a source at or above ``adapter_count`` is instead counted as
+``report_bad`` and dropped, stale or not, and it is not passed on to the resequencer.
+Such a source is never granted. Because the link receivers drop cells from it, its report
+reaches the scheduler only when ``adapter_count`` is lowered while the report is on its
+way. The context is left as it was, so the source's reports are kept again once
+``adapter_count`` covers it.
+
 A report catches up when all of these hold:
 
 * ``grant_cum`` is ahead of issued by 1 to ``ctrl.grant_cap``, compared in 16 bits;
@@ -334,7 +341,19 @@ because the source already counts them. The case arises when a forged or corrupt
 within the cap, ahead of the grants issued, is applied at the source (section Grant).
 Until the report arrives the source's cells carry ``credit_cum`` past the grant bytes,
 which counts ``release_bad`` and releases nothing, and the next cell within the grants
-releases their bytes. The source returns credit beyond its backlog as usual, so the
+releases their bytes.
+
+The cells that spend forged credit were never reserved, so until the report arrives they
+take buffer from the margin that the low-buffer watermark keeps beyond every reservation.
+A forged step of ``k`` grants puts at most ``66 * k`` unreserved granules in the buffer.
+While the scheduler is above the watermark and ``66 * k`` is at most ``low_water`` (``k``
+up to 5 at the reset value), these cells fit in that margin and every reserved cell
+still finds its buffer. Below the watermark the focus's grants use the margin, and a
+larger step or forged grants on several contexts at once can exceed it. A cell, reserved
+or not, that then finds too few free granules is dropped by the reassembler and counted
+as ``no_buffer``, and the gap it leaves discards its packet. The release path cannot
+reserve these cells on arrival, because a done comes only after the cell has been
+written. The source returns credit beyond its backlog as usual, so the
 extra reservation drains. We catch up rather than resync the pair because a resync
 drops the pair's data cells while it runs and cannot release grants that were never
 reserved. A forged report that catches up moves issued to a count the source has not
@@ -342,7 +361,9 @@ applied. The source's next report then shows those grants unacknowledged, and cr
 sync brings the count to the source, which returns the credit it does not need. A
 report further ahead than the cap stays bad and changes nothing. Several forged grants
 that together put the source more than ``ctrl.grant_cap`` ahead are therefore not
-caught up, and that flow stops. The destination compares with its own ``ctrl.grant_cap``,
+caught up. The source's reports then stay bad, nothing more of the context is granted
+or released by reports, and that flow stops until a pair resync, which bad reports do
+not start. The destination compares with its own ``ctrl.grant_cap``,
 so every adapter must hold the same value.
 
 From the kept report the scheduler derives three things.
@@ -641,7 +662,8 @@ Configuration and counters
    * - ``report_stale``
      - report not newer than the last kept one
    * - ``report_bad``
-     - report acknowledging grants or bytes never issued, also one that catches up
+     - report acknowledging grants or bytes never issued, also one that catches up, and
+       report from a source at or above ``adapter_count``
    * - ``release_bad``
      - data cell ``credit_cum`` beyond the grant bytes issued
    * - ``focus_grant``
@@ -692,6 +714,13 @@ resequencer, where a ``next_seq`` ahead of every cell seen starts the gap timeou
 flow's lost last cell is therefore skipped within the timeout of the first report that
 shows it, and the report's ``credit_cum`` then releases its reservation. Stale and bad
 reports are not passed on.
+
+The resequencer takes no report during its init walk after reset. None is kept then,
+because the link receivers store no cell until the init walks of the resequencer, the
+reassembler and the VOQ manager have ended, and pair resync and the silent source sweep
+act only on received messages or on reservations and open packets, of which there are
+none after reset. The top asserts that every kept report is taken
+(``a_kept_report_taken``).
 
 Hot pair latency
 ----------------
@@ -752,6 +781,11 @@ and are described with that unit.
        cap that is kept, reserves the difference, lets the cells of the forged credit
        release without a bad release, and after which reports are kept and demand is
        granted on top of the new count
+   * - ``ecs_water:past_count``
+     - ``adapter_count`` lowered below a source that reports: its newer, stale and
+       catching-up reports each counted as bad and not passed on, with nothing granted or
+       reserved, a source below the count kept and granted, and the first source's
+       reports kept and granted again once the count is raised
    * - ``ecs_water:directed``
      - the egress credit scheduler alone below the watermark: no grant without an open
        packet, grants to the focus only and exactly up to its limit, the focus moving

@@ -412,7 +412,10 @@ The following rules hold. The source timeout of the first rule is not built yet:
 * A report's next send sequence starts the gap timeout of a context whose last cells
   were lost, so the open packet is discarded and its reservation released even when no
   later cell arrives. Every report that the egress credit scheduler keeps is passed to
-  the resequencer, and reports kept during the resequencer's init walk are not. A source
+  the resequencer. None is kept during the resequencer's init walk, because the link
+  receivers take no cell until it has ended. A report from a source at or above
+  ``adapter_count``, which can still be on its way when ``adapter_count`` is lowered, is
+  dropped, counted as ``report_bad`` and not passed on. A source
   whose reports stop for a configured time has its open packets discarded and its
   reservations released.
 * Below the low-buffer watermark (``ECS_LOW_WATER`` free granules beyond every
@@ -430,7 +433,9 @@ The following rules hold. The source timeout of the first rule is not built yet:
   within ``ctrl.grant_cap``. The destination catches up with the source's next report
   that counts at most ``ctrl.grant_cap`` grants ahead, counts it as ``report_bad`` and
   reserves the grants it never issued, so the flow goes on without a resync (credit
-  note, section Reports). A report further ahead is dropped and counted.
+  note, section Reports). A report further ahead is dropped and counted, so forged
+  grants that together put a source more than ``ctrl.grant_cap`` ahead stop that flow
+  until a pair resync.
 
 Pair resync
 -----------
