@@ -341,19 +341,7 @@ because the source already counts them. The case arises when a forged or corrupt
 within the cap, ahead of the grants issued, is applied at the source (section Grant).
 Until the report arrives the source's cells carry ``credit_cum`` past the grant bytes,
 which counts ``release_bad`` and releases nothing, and the next cell within the grants
-releases their bytes.
-
-The cells that spend forged credit were never reserved, so until the report arrives they
-take buffer from the margin that the low-buffer watermark keeps beyond every reservation.
-A forged step of ``k`` grants puts at most ``66 * k`` unreserved granules in the buffer.
-While the scheduler is above the watermark and ``66 * k`` is at most ``low_water`` (``k``
-up to 5 at the reset value), these cells fit in that margin and every reserved cell
-still finds its buffer. Below the watermark the focus's grants use the margin, and a
-larger step or forged grants on several contexts at once can exceed it. A cell, reserved
-or not, that then finds too few free granules is dropped by the reassembler and counted
-as ``no_buffer``, and the gap it leaves discards its packet. The release path cannot
-reserve these cells on arrival, because a done comes only after the cell has been
-written. The source returns credit beyond its backlog as usual, so the
+releases their bytes. The source returns credit beyond its backlog as usual, so the
 extra reservation drains. We catch up rather than resync the pair because a resync
 drops the pair's data cells while it runs and cannot release grants that were never
 reserved. A forged report that catches up moves issued to a count the source has not
@@ -365,6 +353,18 @@ caught up. The source's reports then stay bad, nothing more of the context is gr
 or released by reports, and that flow stops until a pair resync, which bad reports do
 not start. The destination compares with its own ``ctrl.grant_cap``,
 so every adapter must hold the same value.
+
+The cells that spend forged credit were never reserved, so until the report arrives they
+take buffer from the margin that the low-buffer watermark keeps beyond every reservation.
+A forged step of ``k`` grants puts at most ``66 * k`` unreserved granules in the buffer.
+While the scheduler is above the watermark and ``66 * k`` is at most ``low_water`` (``k``
+up to 5 at the reset value), these cells fit in that margin and every reserved cell
+still finds its buffer. Below the watermark the focus's grants use the margin, and a
+larger step or forged grants on several contexts at once can exceed it. A cell, reserved
+or not, that then finds too few free granules is dropped by the reassembler and counted
+as ``no_buffer``, and the gap it leaves discards its packet. The release path cannot
+reserve these cells on arrival, because a done comes only after the cell has been
+written.
 
 From the kept report the scheduler derives three things.
 
