@@ -91,7 +91,9 @@ resync lane, which alone gave 106,229 cells and 1 ps), so only ``make synth`` be
 the merged RTL. The rows of ``chb_ctrl_resync`` and ``chb_egress_credit`` were taken
 again after the catch-up of reports ahead of the grants issued, the open packets in the
 silent source flag and the split of both into smaller modules, with the script of
-``make synth-units`` run on each alone (one thread). The worst path of ``chb_spray`` is the departure strobe, which passes the
+``make synth-units`` run on each alone (one thread). The row of ``chb_egress_credit``
+was taken once more, the same way, after reports from sources at or above
+``adapter_count`` were dropped. The worst path of ``chb_spray`` is the departure strobe, which passes the
 dequeue answer straight through and so spends both port budgets. The worst path of
 ``chb_reseq`` runs from the cycle count through the compare of the oldest gap timer and
 the choice of the next operation to the count of the start queue.
@@ -122,12 +124,12 @@ the choice of the next operation to the count of the start queue.
      - ``rd_dest_i[1]``
      - ``u_tx.msg_o[107]/D``
    * - ``chb_egress_credit``
-     - 129,659
+     - 130,516
      - 112
-     - 50,778
-     - 53
-     - ``pause_i[5]``
-     - ``u_sched.rate_sum_q[16]/D``
+     - 50,773
+     - 35
+     - ``u_release.settle_cand_q[2]/QN``
+     - ``u_release.d1_copy_valid/D``
    * - ``chb_egress_sched``
      - 146,028
      - 0
