@@ -157,10 +157,23 @@ chunks need not be full before its last one. The chunk buffer holds eight chunks
 Discards
 --------
 
-A discarded packet or piece goes to the reclaim engine, which walks the piece links and returns one
-granule a cycle. Returns of the reader go first when both want the same bank. The counters are pulsed
-when the reclaim engine takes the discard, so they can trail the operation that caused them by a few
-cycles.
+Discarded granules go back to the free lists through two return ports. Returns of the reader go
+first when both want the same bank, and port 0 goes before port 1.
+
+- A discard of one piece (a drained or dropped piece, or an open packet of one piece) goes to the
+  piece engine. It frees both granules of the piece in one cycle, so it returns a piece every cycle
+  while the banks are free.
+- A longer chain (an open packet cut by a gap, a bad packet) goes to the chain engine, which walks the
+  piece links and returns one granule a cycle in the cycles the piece engine leaves free.
+
+Each engine has its own queues, so the pieces drained behind a long discard are not held up by its
+walk. Before this split a single engine walked every discard, one granule a cycle with an idle cycle
+between discards. After a plane pull, the discards of several open 9,216-byte packets and the pieces
+drained behind them then stopped rebuild for hundreds of cycles, the resequencer stopped taking
+arrivals and the link receive buffers overran (seen in ``sys_ci:pull_jumbo``).
+
+The counters are pulsed when an engine finishes a piece or starts a chain, so they can trail the
+operation that caused them by a few cycles.
 
 .. list-table:: Counter events (``ev_o``)
    :header-rows: 1

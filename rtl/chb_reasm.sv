@@ -60,9 +60,9 @@ module chb_reasm
   logic [NumBanks-1:0] wr_en;
   logic [NumBanks-1:0][GranuleBits-1:0] wr_data;
   logic [2:0] reserve;
-  logic reclaim_free_valid;
-  granule_t reclaim_free_granule;
-  logic reclaim_free_ready;
+  logic [1:0] reclaim_free_valid;
+  granule_t [1:0] reclaim_free_granule;
+  logic [1:0] reclaim_free_ready;
 
   chb_reasm_buffer u_buffer (
     .clk_i            (clk_i),
@@ -297,7 +297,7 @@ module chb_reasm
 
   `CHB_ASSERT(a_not_ready_in_reset,
               !ready_q |-> cell_ready_o == '0 && !rsq_ready_o && !pkt_req_ready_o)
-  `CHB_ASSERT(a_free_when_reclaim_idle, reclaim_idle |-> !reclaim_free_valid)
+  `CHB_ASSERT(a_free_when_reclaim_idle, reclaim_idle |-> reclaim_free_valid == '0)
   `CHB_ASSERT_KNOWN(a_enq_known, pkt_enq_valid_o)
   `CHB_ASSERT_KNOWN(a_arr_known, arr_valid_o)
   `CHB_ASSERT_KNOWN(a_free_known, free_granules_o)

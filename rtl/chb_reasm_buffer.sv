@@ -19,10 +19,10 @@ module chb_reasm_buffer
   input logic [NumBanks-1:0][GranuleBits-1:0] wr_data_i,
   input logic [2:0] reserve_i,
 
-  // DISCARDED GRANULES
-  input logic reclaim_valid_i,
-  input granule_t reclaim_granule_i,
-  output logic reclaim_ready_o,
+  // DISCARDED GRANULES, TWO PORTS
+  input logic [1:0] reclaim_valid_i,
+  input granule_t [1:0] reclaim_granule_i,
+  output logic [1:0] reclaim_ready_o,
 
   output logic [GranuleW:0] free_granules_o
 );
@@ -38,17 +38,19 @@ module chb_reasm_buffer
   logic [GranuleW:0] credit_q;
   logic [1:0] reader_frees;
   logic [NumBanks-1:0][CountW-1:0] bank_count;
-  logic reclaim_take;
+  logic [1:0] reclaim_take;
 
   logic [1:0][BankW-1:0] rd_bank;
   logic [1:0][IndexW-1:0] rd_index;
-  logic [BankW-1:0] reclaim_bank;
-  logic [IndexW-1:0] reclaim_index;
+  logic [1:0][BankW-1:0] reclaim_bank;
+  logic [1:0][IndexW-1:0] reclaim_index;
 
   assign rd_bank = {rd_granule_i[1][BankW-1:0], rd_granule_i[0][BankW-1:0]};
   assign rd_index = {rd_granule_i[1][GranuleW-1:BankW], rd_granule_i[0][GranuleW-1:BankW]};
-  assign reclaim_bank = reclaim_granule_i[BankW-1:0];
-  assign reclaim_index = reclaim_granule_i[GranuleW-1:BankW];
+  assign reclaim_bank = {reclaim_granule_i[1][BankW-1:0], reclaim_granule_i[0][BankW-1:0]};
+  assign reclaim_index = {
+    reclaim_granule_i[1][GranuleW-1:BankW], reclaim_granule_i[0][GranuleW-1:BankW]
+  };
 
   // BANKS
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
@@ -59,37 +61,38 @@ module chb_reasm_buffer
     assign read_hit[b][1] = rd_valid_i[1] && (rd_bank[1] == BankW'(b));
     assign busy_o[b] = |read_hit[b];
     assign req = busy_o[b] || wr_en_i[b];
-    assign addr = read_hit[b][0] ? rd_index[0] :
-                  read_hit[b][1] ? rd_index[1] : free_index_o[b];
+    assign addr = read_hit[b][0] ? rd_index[0] : read_hit[b][1] ? rd_index[1] : free_index_o[b];
 
     chb_ram_1p #(
-      .Words(BankWords),
-      .Width(GranuleBits)
+        .Words(BankWords),
+        .Width(GranuleBits)
     ) u_bank (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (req),
-      .we_i   (!busy_o[b]),
-      .addr_i (addr),
-      .wdata_i(wr_data_i[b]),
-      .rdata_o(bank_rdata[b])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (req),
+        .we_i   (!busy_o[b]),
+        .addr_i (addr),
+        .wdata_i(wr_data_i[b]),
+        .rdata_o(bank_rdata[b])
     );
 
     // A granule read this cycle goes back to its own bank's list, ahead of any discard.
-    assign push[b] = busy_o[b] || (reclaim_take && reclaim_bank == BankW'(b));
-    assign push_index[b] = busy_o[b] ? addr : reclaim_index;
+    assign push[b] = busy_o[b] || (reclaim_take[0] && reclaim_bank[0] == BankW'(b)) ||
+        (reclaim_take[1] && reclaim_bank[1] == BankW'(b));
+    assign push_index[b] = busy_o[b] ? addr :
+        (reclaim_take[0] && reclaim_bank[0] == BankW'(b)) ? reclaim_index[0] : reclaim_index[1];
 
     chb_reasm_free_list #(
-      .Entries(BankWords)
+        .Entries(BankWords)
     ) u_free (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .head_valid_o(free_valid_o[b]),
-      .head_id_o   (free_index_o[b]),
-      .pop_i       (wr_en_i[b]),
-      .push_i      (push[b]),
-      .push_id_i   (push_index[b]),
-      .count_o     (bank_count[b])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .head_valid_o(free_valid_o[b]),
+        .head_id_o   (free_index_o[b]),
+        .pop_i       (wr_en_i[b]),
+        .push_i      (push[b]),
+        .push_id_i   (push_index[b]),
+        .count_o     (bank_count[b])
     );
 
     `CHB_ASSERT(a_one_read, !(read_hit[b][0] && read_hit[b][1]))
@@ -97,8 +100,11 @@ module chb_reasm_buffer
   end
 
   // DISCARD RETURN
-  assign reclaim_ready_o = !busy_o[reclaim_bank];
-  assign reclaim_take = reclaim_valid_i && reclaim_ready_o;
+  // Port 0 goes first when both return to one bank.
+  assign reclaim_ready_o[0] = !busy_o[reclaim_bank[0]];
+  assign reclaim_ready_o[1] = !busy_o[reclaim_bank[1]] &&
+      !(reclaim_valid_i[0] && reclaim_bank[0] == reclaim_bank[1]);
+  assign reclaim_take = reclaim_valid_i & reclaim_ready_o;
 
   // READ DATA
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -119,7 +125,8 @@ module chb_reasm_buffer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) credit_q <= (GranuleW + 1)'(EgressGranules);
     else
-      credit_q <= credit_q + (GranuleW + 1)'(reader_frees) + (GranuleW + 1)'(reclaim_take)
+      credit_q <= credit_q + (GranuleW + 1)'(reader_frees) + (GranuleW + 1)'(reclaim_take[0])
+                  + (GranuleW + 1)'(reclaim_take[1])
                   - (GranuleW + 1)'(reserve_i);
   end
 
@@ -135,5 +142,6 @@ module chb_reasm_buffer
   `CHB_ASSERT(a_reserve_covered, 32'(reserve_i) <= 32'(credit_q))
   `CHB_ASSERT(a_credit_range, 32'(credit_q) <= EgressGranules)
   `CHB_ASSERT(a_reads_distinct, &rd_valid_i |-> rd_bank[0] != rd_bank[1])
+  `CHB_ASSERT(a_returns_distinct, &reclaim_take |-> reclaim_bank[0] != reclaim_bank[1])
 
 endmodule
