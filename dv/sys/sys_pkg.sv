@@ -601,6 +601,9 @@ package sys_pkg;
       foreach (streams[k]) begin
         sys_stream s = streams[k];
         if (s.src != a) continue;
+        // Cells that reached a plane before the reset may still be delivered, because pair
+        // resync skips the gaps below them, so their packets are bound before the stream restarts.
+        if (s.cells.size() > 0) advance(s, 1'b1);
         if (s.open && s.pkt != null) lose(s.pkt, "its source was reset");
         s.cells.delete();
         s.times.delete();
@@ -967,7 +970,8 @@ package sys_pkg;
       foreach (pkts[id]) begin
         sys_pkt p = pkts[id];
         if (p.seen && p.kind != KindGood && !p.lost) bad_discard_exp[p.dst]++;
-        if (p.seen) seen_from[p.src]++;
+        // Reset clears the counters, so an adapter counts only what it took after its last one.
+        if (p.seen && p.sop_in >= release_at[p.src]) seen_from[p.src]++;
         if (!(p.lost && p.why == "it was dropped at ingress")) placed[p.src][p.kind]++;
         if (p.lost && p.why == "a cell it touched was faulted in a plane") lost_fault[p.dst]++;
       end
