@@ -88,10 +88,13 @@ branches, and their rows were taken on one of them before the merge (the reassem
 without its open-packet notices, which alone gave 351,402 cells and 32 ps; the
 control-cell engine without its faster receive intake; ``chb_egress_credit`` without the
 resync lane, which alone gave 106,229 cells and 1 ps), so only ``make synth`` below times
-the merged RTL. The worst path of ``chb_spray`` is the departure strobe, which passes the
+the merged RTL. The rows of the reassembler and ``chb_reseq`` were taken again after the
+reassembler's discards were split into a piece engine and a chain engine and the
+resequencer's inference mask got its hold (``bash tools/synth.sh top build/syn NAME
+rtl/chb_pnr.f PLATFORM 2 CHB_MACROS`` for each). The worst path of ``chb_spray`` is the departure strobe, which passes the
 dequeue answer straight through and so spends both port budgets. The worst path of
 ``chb_reseq`` runs from the cycle count through the compare of the oldest gap timer and
-the choice of the next operation to the count of the start queue.
+the choice of the next operation to the stash match of the table.
 
 .. list-table::
    :header-rows: 1
@@ -154,12 +157,12 @@ the choice of the next operation to the count of the start queue.
      - ``window_q[5]/QN``
      - ``hold_q[142]/D``
    * - ``chb_reasm``
-     - 350,462
+     - 355,024
      - 202
-     - 183,267
-     - 38
-     - ``cell_valid_i[4]``
-     - ``cell_ready_o[7]``
+     - 183,777
+     - 24
+     - ``u_writer.p_q[4533]/QN``
+     - ``u_writer.p_q[6814]/D``
    * - ``chb_regs``
      - 30,784
      - 0
@@ -175,12 +178,12 @@ the choice of the next operation to the count of the start queue.
      - ``u_lane.o2_valid/QN``
      - ``u_lane.o2_seq[25]/D``
    * - ``chb_reseq``
-     - 35,473
+     - 35,902
      - 88
-     - 29,254
-     - 11
-     - ``now_q[3]/QN``
-     - ``u_start_queue.ram_count_q[10]/D``
+     - 29,311
+     - 22
+     - ``now_q[0]/QN``
+     - ``u_table.a1_stash_match_q[41]/D``
    * - ``chb_segmenter``
      - 353,911
      - 255
