@@ -166,8 +166,9 @@ first when both want the same bank, and port 0 goes before port 1.
 - A longer chain (an open packet cut by a gap, a bad packet) goes to the chain engine, which walks the
   piece links and returns one granule a cycle in the cycles the piece engine leaves free.
 
-Each engine has its own queues, so the pieces drained behind a long discard are not held up by its
-walk. Before this split a single engine walked every discard, one granule a cycle with an idle cycle
+Each engine has its own queues, 8 discards deep for each of rebuild's two result lanes, so the pieces
+drained behind a long discard are not held up by its walk. Rebuild waits while the queue that a
+discard needs is full. Before this split a single engine walked every discard, one granule a cycle with an idle cycle
 between discards. After a plane pull, the discards of several open 9,216-byte packets and the pieces
 drained behind them then stopped rebuild for hundreds of cycles, the resequencer stopped taking
 arrivals and the link receive buffers overran (seen in ``sys_ci:pull_jumbo``).
