@@ -128,7 +128,7 @@ met or not measured, because those system runs fail (see known issues).
 | 99 % of 1,600 Gb/s delivered again after plane 5 is pulled at full load, with 1e-5 corrupt cells and 1e-3 control loss | 14,328 cycles (24.9 us) | 20 us | `make test-system` (`fault_pull`, event-driven simulator) |
 | the rate delivered before that pull (1,535 Gb/s) regained | 4,056 cycles (7.1 us) | | same |
 | cells lost by that pull and skipped at the destinations, all counted | 24 inside the plane, 6 never sent (3 transmit drops, 3 cut entering the plane) | every loss counted | same |
-| 99 % of 1,200 Gb/s delivered again after plane 5 is pulled under a 9,216-byte packet | 3,001 cycles (5.2 us) in the event-driven simulator, no receive overrun; Verilator not run on this RTL | 20 us | `make test TESTS=dv/sys_ci` (`pull_jumbo`) |
+| 99 % of 1,200 Gb/s delivered again after plane 5 is pulled under a 9,216-byte packet | 3,001 cycles (5.2 us) in the event-driven simulator, no receive overrun; not reached in Verilator, where the rate before the pull was 1,126 Gb/s and traffic ended 3,572 cycles after the pull | 20 us | `make test TESTS=dv/sys_ci` (`pull_jumbo`) |
 | plane rejoin after its link returns, `PH_CLEAN` 200, four failures soon after a rejoin and one after a long run | 205, 406, 805, 1,606, 1,606 and 205 cycles at every adapter | 1, 2, 4, 8, 8 and 1 times `PH_CLEAN` | `flap` run of `dv/sys_ci`, event-driven simulator, RTL before the merges of this landing (the Verilator run of this landing passes with 204 and 402 cycles for the first two) |
 | forged control cells counted | 7 cells (bad source, message counts 0 and 15, four bad slots, grant past the cap, report past the grants) counted exactly by cause, the stale grant and stale report among the stale counts | every one counted | shortened `forged` run (seed 31, 6,000-cycle window, event-driven simulator) |
 
@@ -149,7 +149,7 @@ A run that is listed but passes is reported as a pass.
 | `sys_ci:a2a_imix` | All-to-all IMIX delivers 1,535 Gb/s (event-driven simulator) and 1,554 Gb/s (Verilator) of the offered 1,600 (96 to 97 %, target 99 %) over its short window, with every packet byte-exact and in order (`make test`, this landing). |
 | `sys_ci:reset_one` | Passes in the event-driven simulator (seed 9, `pkts` of the reset adapter 1,037 expected and read, the `ID` read and the host start of the first cycle after reset answered and taken). Two testbench faults were fixed: reset clears every counter (interface specification, Clock and reset), so the reset adapter's packet count is expected from its last reset only, and cells that reached a plane before the reset are bound to their packets, because pair resync skips the gaps below them and releases them (section Pair resync), which is how packet `01000371`, recorded as dropped at ingress, came to be delivered. The Verilator run on this RTL had not finished when this was written. |
 | `sys_ci:fault_pull` | With 1e-5 corrupt cells, control-cell loss and plane 5 pulled at full load, every loss counter is exact, but throughput is not back at 99 % of the offered 1,600 Gb/s within 20 us in either simulator, because the rate before the pull (1,403 and 1,526 Gb/s in the last full runs) is itself under 99 %. A debug run in the event-driven simulator on this branch showed nothing in the receive path holding recovery back: all 36 gaps of the pull were skipped by loss inference 131 to 831 cycles after it, none waited for its gap timeout, no receive buffer overran, and the delivered rate over 512-cycle windows fell to about 1,050 Gb/s for 500 cycles and was back at 1,540 to 1,620 Gb/s 1,400 cycles after the pull. |
-| `sys_ci:pull_jumbo` | Passes in the event-driven simulator with no receive overrun: the spanning 9,216-byte packet is discarded and counted, and 99 % of 1,200 Gb/s is back 3,001 cycles (5.2 us) after the pull. The overruns came from discard reclaim, which walked every discard one granule a cycle with an idle cycle between discards, so the open jumbo packets cut by the pull and the pieces drained behind them stopped rebuild for hundreds of cycles (now a piece engine and a chain engine, `doc/reassembler.rst`). The Verilator run on this RTL had not finished when this was written. |
+| `sys_ci:pull_jumbo` | Passes in the event-driven simulator with no receive overrun: the spanning 9,216-byte packet is discarded and counted, and 99 % of 1,200 Gb/s is back 3,001 cycles (5.2 us) after the pull. The overruns came from discard reclaim, which walked every discard one granule a cycle with an idle cycle between discards, so the open jumbo packets cut by the pull and the pieces drained behind them stopped rebuild for hundreds of cycles (now a piece engine and a chain engine, `doc/reassembler.rst`). In Verilator every loss counter is exact and no receive buffer overruns, but the rate before the pull is 1,126 Gb/s (94 % of the offered 1,200), and the test ends its traffic 3,572 cycles after the pull, because the pull waits until a 9,216-byte packet spans the plane; no 2,048-cycle window after the pull reaches 99 %. |
 | `sys_ci:flap` | Passes in Verilator on the RTL before this change. In the event-driven simulator a cell is skipped by loss inference and then arrives late (`dup_late` and `gap_skip` one above the model at one or two adapters, in each of three runs), and its packet is lost. A debug run showed the cause: the link transmitter had chosen a data cell and put its first beat on the bus just before the pull, the beat waited on PCS ready while the plane was down, and the cell went into the plane after it came back and reached its destination 438 cycles after the pull and after the destination had skipped its sequence number over the seven live planes. The simulators differ only in whether that first beat is presented in the cycle of the pull. Three packets from adapter 0 to adapter 2 also never entered the fabric (held in their VOQ, no delivery for 20,000 cycles), not analysed. |
 | `sys_ci:grant_beyond` | A forged grant within `grant_cap`, ahead of the grants issued, stops flow 2->3 class 1 for good in both simulators (no packet delivered for 20,000 cycles, packets held in the VOQ), as described under forged grant within the cap below. |
 | `sys:a2a_64` | Full-length run of `make test-system`. In the event-driven simulator packets of 2->1 were lost (not delivered, overtaken by later packets of their flow) from cycle 11,125, with no fault injected; the run was then ended by the machine's memory limit before the counters were read. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
