@@ -149,7 +149,7 @@ A run that is listed but passes is reported as a pass.
 | `sys_ci:a2a_imix` | All-to-all IMIX delivers 1,535 Gb/s (event-driven simulator) and 1,554 Gb/s (Verilator) of the offered 1,600 (96 to 97 %, target 99 %) over its short window, with every packet byte-exact and in order (`make test`, this landing). |
 | `sys_ci:fault_pull` | With 1e-5 corrupt cells, control-cell loss and plane 5 pulled at full load, every loss counter is exact, but throughput is not back at 99 % of the offered 1,600 Gb/s within 20 us in either simulator, because the rate before the pull (1,403 and 1,526 Gb/s in the last full runs) is itself under 99 %. A debug run in the event-driven simulator on this branch showed nothing in the receive path holding recovery back: all 36 gaps of the pull were skipped by loss inference 131 to 831 cycles after it, none waited for its gap timeout, no receive buffer overran, and the delivered rate over 512-cycle windows fell to about 1,050 Gb/s for 500 cycles and was back at 1,540 to 1,620 Gb/s 1,400 cycles after the pull. |
 | `sys_ci:pull_jumbo` | Passes in the event-driven simulator with no receive overrun: the spanning 9,216-byte packet is discarded and counted, and 99 % of 1,200 Gb/s is back 3,001 cycles (5.2 us) after the pull. The overruns came from discard reclaim, which walked every discard one granule a cycle with an idle cycle between discards, so the open jumbo packets cut by the pull and the pieces drained behind them stopped rebuild for hundreds of cycles (now a piece engine and a chain engine, `doc/reassembler.rst`). In Verilator every loss counter is exact and no receive buffer overruns, but the rate before the pull is 1,126 Gb/s (94 % of the offered 1,200), and the test ends its traffic 3,572 cycles after the pull, because the pull waits until a 9,216-byte packet spans the plane; no 2,048-cycle window after the pull reaches 99 %. |
-| `sys_ci:flap` | In the event-driven simulator a cell is skipped by loss inference and then arrives late (`dup_late` and `gap_skip` one above the model at one or two adapters, in each of three runs), and its packet is lost. A debug run showed the cause: the link transmitter had chosen a data cell and put its first beat on the bus just before the pull, the beat waited on PCS ready while the plane was down, and the cell went into the plane after it came back and reached its destination 438 cycles after the pull, after the destination had skipped its sequence number over the seven live planes. The simulators differ only in whether that first beat is presented in the cycle of the pull. Three packets from adapter 0 to adapter 2 also never entered the fabric (held in their VOQ, no delivery for 20,000 cycles), not analysed. The Verilator run, which passed before, fails on this branch's RTL (the reclaim split and the 128-cycle receive-live hold): packet `020001ab` (2 to 2, class 0) was not delivered, overtaken at cycle 29,923, 3,329 cycles after the fifth pull and past the testbench's 500-cycle tolerance, with every loss counter exact and no late cell. Not analysed; the hold delays inference for 128 cycles after a pull, so a gap whose context gets no later arrival in that time waits for its gap timeout. |
+| `sys_ci:flap` | In the event-driven simulator a cell is skipped by loss inference and then arrives late (`dup_late` and `gap_skip` one above the model at one or two adapters, in each of three runs), and its packet is lost. A debug run showed the cause: the link transmitter had chosen a data cell and put its first beat on the bus just before the pull, the beat waited on PCS ready while the plane was down, and the cell went into the plane after it came back and reached its destination 438 cycles after the pull, after the destination had skipped its sequence number over the seven live planes. The simulators differ only in whether that first beat is presented in the cycle of the pull. Three packets from adapter 0 to adapter 2 also never entered the fabric (held in their VOQ, no delivery for 20,000 cycles), not analysed. The Verilator run, which passed before, fails on this branch's RTL (the reclaim split and the 128-cycle receive-live hold): packet `020001ab` (2 to 2, class 0) was not delivered, overtaken at cycle 29,923, 3,329 cycles after the fifth pull and past the testbench's 500-cycle tolerance, with every loss counter exact and no late cell. Not analysed; a suspect is the hold, which delays inference for 128 cycles after a pull, so a gap whose context gets no stored arrival after the hold waits for its gap timeout (2,300 cycles). |
 | `sys_ci:grant_beyond` | A forged grant within `grant_cap`, ahead of the grants issued, stops flow 2->3 class 1 for good in both simulators (no packet delivered for 20,000 cycles, packets held in the VOQ), as described under forged grant within the cap below. |
 | `sys:a2a_64` | Full-length run of `make test-system`. In the event-driven simulator packets of 2->1 were lost (not delivered, overtaken by later packets of their flow) from cycle 11,125, with no fault injected; the run was then ended by the machine's memory limit before the counters were read. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys:a2a_65` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
