@@ -93,10 +93,13 @@ again after the catch-up of reports ahead of the grants issued, the open packets
 silent source flag and the split of both into smaller modules, with the script of
 ``make synth-units`` run on each alone (one thread). The row of ``chb_egress_credit``
 was taken once more, the same way, after reports from sources at or above
-``adapter_count`` were dropped. The worst path of ``chb_spray`` is the departure strobe, which passes the
+``adapter_count`` were dropped. The rows of the reassembler and ``chb_reseq`` were taken
+again, the same way, after the reassembler's discards were split into a piece engine and
+a chain engine and the resequencer's inference mask got its hold. The worst path of
+``chb_spray`` is the departure strobe, which passes the
 dequeue answer straight through and so spends both port budgets. The worst path of
 ``chb_reseq`` runs from the cycle count through the compare of the oldest gap timer and
-the choice of the next operation to the count of the start queue.
+the choice of the next operation to the stash match of the table.
 
 .. list-table::
    :header-rows: 1
@@ -159,12 +162,12 @@ the choice of the next operation to the count of the start queue.
      - ``window_q[5]/QN``
      - ``hold_q[142]/D``
    * - ``chb_reasm``
-     - 350,462
+     - 355,024
      - 202
-     - 183,267
-     - 38
-     - ``cell_valid_i[4]``
-     - ``cell_ready_o[7]``
+     - 183,777
+     - 24
+     - ``u_writer.p_q[4533]/QN``
+     - ``u_writer.p_q[6814]/D``
    * - ``chb_regs``
      - 30,784
      - 0
@@ -180,12 +183,12 @@ the choice of the next operation to the count of the start queue.
      - ``u_lane.o2_valid/QN``
      - ``u_lane.o2_seq[25]/D``
    * - ``chb_reseq``
-     - 35,473
+     - 35,902
      - 88
-     - 29,254
-     - 11
-     - ``now_q[3]/QN``
-     - ``u_start_queue.ram_count_q[10]/D``
+     - 29,311
+     - 22
+     - ``now_q[0]/QN``
+     - ``u_table.a1_stash_match_q[41]/D``
    * - ``chb_segmenter``
      - 353,911
      - 255
