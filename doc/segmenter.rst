@@ -232,6 +232,16 @@ packet lookups, so a lookup may wait a cycle.
 
 A multicast packet's copies go to its group's destinations below ``adapter_count`` in
 ascending order, each with the packet's class, and each is admitted on its own. The
+lookup answer is masked to the destinations in use and handed to the destination list
+(``chb_seg_expand``). The list walks the bitmap one 32-bit word at a time. In each cycle
+it takes the lowest set bit of the current word, and when the word runs out it moves to
+the next word that holds a destination, chosen from flags kept since the bitmap was
+loaded, so the walk gives one destination every cycle across word boundaries. The
+destinations wait in a queue of two. The packet's start takes the first of them, and
+each replayed copy takes the next at its last beat, so copies of a 64-byte packet can
+follow each other every cycle. A multicast start waits 4 cycles from its lookup to its
+first copy (3 for an empty group), because the bitmap is registered and the walk starts
+a cycle later. The
 first copy goes through as the packet arrives, and the packet is kept in the replication
 buffer of one jumbo packet plus one beat. When the packet has ended, the other copies are
 replayed from the buffer, one beat per cycle, while the host sees ready low. The beat

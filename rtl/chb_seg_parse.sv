@@ -67,15 +67,14 @@ module chb_seg_parse
 
   // MULTICAST
   logic lk_wait_q;
-  logic lk_have_q, lk_have_d;
-  logic [NumAdapters-1:0] lk_bitmap_q;
-  logic [NumAdapters-1:0] mc_dests_q, mc_dests_d;
+  logic lk_pend_q, lk_pend_d;
+  logic lk_keep;
+  logic mc_more_q, mc_more_d;
   logic [ReplW-1:0] mc_beats_q, mc_beats_d;
   cause_e mc_cause_q, mc_cause_d;
   logic [LenW-1:0] mc_pad_q, mc_pad_d;
   logic mc_full_q, mc_full_d;
   logic rp_active_q, rp_active_d;
-  logic [AdapterW-1:0] rp_dest_q, rp_dest_d;
   logic [ReplW-1:0] rp_ridx_q, rp_ridx_d;
   logic [ReplW-1:0] rp_eidx_q, rp_eidx_d;
   logic rp_dv_q, rp_dv_d;
@@ -87,6 +86,12 @@ module chb_seg_parse
   logic [ReplW-1:0] rb_raddr;
   logic [ReplWidth-1:0] rb_rdata;
 
+  logic dq_valid;
+  logic dq_pop;
+  logic [AdapterW-1:0] dq_dest;
+  logic dq_last;
+  logic dq_empty;
+
   // OUTPUT
   logic out_valid_q;
   seg_group_t out_group_q;
@@ -96,15 +101,9 @@ module chb_seg_parse
   piece_t [3:0] pieces;  // the fourth stays empty
   logic [1:0] npieces;
   logic open_in;
-  logic [NumAdapters-1:0] dest_mask;
 
   assign advance = !out_valid_q || out_ready_i;
   assign open_in = (cur_q == 2'd0) ? hp_active_q : beat_open_q;
-
-  // DESTINATIONS IN USE
-  always_comb begin
-    for (int d = 0; d < NumAdapters; d++) dest_mask[d] = (9'(d) < adapter_count_i);
-  end
 
   // PIECES OF THE HEAD BEAT
   // A beat holds the end of the open packet and up to two starts, in lane order.
@@ -154,7 +153,7 @@ module chb_seg_parse
     piece_t pc;
     logic go;
     logic runt;
-    logic [NumAdapters-1:0] bitmap;
+    logic pend;
     logic [AdapterW-1:0] dest;
     logic [7:0] nbytes;
     logic [7:0] take;
@@ -162,11 +161,11 @@ module chb_seg_parse
     logic have;
 
     op = '0;
-    have = lk_have_q;
+    have = dq_valid;
+    pend = lk_pend_q;
     pc = '0;
     go = 1'b0;
     runt = 1'b0;
-    bitmap = '0;
     dest = '0;
     nbytes = '0;
     take = '0;
@@ -185,20 +184,19 @@ module chb_seg_parse
     cur_d = cur_q;
     beat_open_d = beat_open_q;
     pad_left_d = pad_left_q;
-    lk_have_d = lk_have_q || lk_wait_q;
-    mc_dests_d = mc_dests_q;
+    mc_more_d = mc_more_q;
     mc_beats_d = mc_beats_q;
     mc_cause_d = mc_cause_q;
     mc_pad_d = mc_pad_q;
     mc_full_d = mc_full_q;
     rp_active_d = rp_active_q;
-    rp_dest_d = rp_dest_q;
     rp_ridx_d = rp_ridx_q;
     rp_eidx_d = rp_eidx_q;
     rp_dv_d = rp_dv_q;
     in_pop_o = 1'b0;
     lk_req_o = 1'b0;
     lk_group_o = '0;
+    dq_pop = 1'b0;
     rb_wr = 1'b0;
     rb_waddr = '0;
     rb_wdata = '0;
@@ -225,7 +223,7 @@ module chb_seg_parse
         group.valid[0] = 1'b1;
       end else if (rp_active_q) begin
         // REPLAY
-        if (rp_dv_q) begin
+        if (rp_dv_q && dq_valid) begin
           op = '0;
           op.sop = (rp_eidx_q == '0);
           op.src = rb_rdata[14:8];
@@ -233,7 +231,7 @@ module chb_seg_parse
           op.endev = (rp_eidx_q == mc_beats_q - 1'b1);
           op.last = op.endev && mc_full_q;
           op.cause = op.endev ? mc_cause_q : CauseNone;
-          op.voq = {rp_dest_q, hp_cls_q[ClassW-1:0]};
+          op.voq = {dq_dest, hp_cls_q[ClassW-1:0]};
           op.len = hp_len_q;
           op.port = hp_port_q;
           op.cls = hp_cls_q;
@@ -246,16 +244,10 @@ module chb_seg_parse
           rp_eidx_d = rp_eidx_q + 1'b1;
           if (op.endev) begin
             pad_left_d = mc_pad_q;
-            rp_eidx_d  = '0;
-            rp_ridx_d  = '0;
-            if (mc_dests_q == '0) begin
-              rp_active_d = 1'b0;
-            end else begin
-              for (int d = NumAdapters - 1; d >= 0; d--) begin
-                if (mc_dests_q[d]) rp_dest_d = AdapterW'(d);
-              end
-              mc_dests_d = mc_dests_q & ~(NumAdapters'(1) << rp_dest_d);
-            end
+            rp_eidx_d = '0;
+            rp_ridx_d = '0;
+            dq_pop = 1'b1;
+            if (dq_last) rp_active_d = 1'b0;
           end
         end
       end else if (in_valid_i) begin
@@ -269,7 +261,7 @@ module chb_seg_parse
             if (pc.sop) begin
               runt = (pc.meta.len < LenW'(MinPktBytes)) || (pc.meta.len > LenW'(MaxPktBytes));
               if (Multicast && pc.meta.mcast && !runt && !have) begin
-                lk_req_o = !lk_wait_q;
+                lk_req_o = !pend;
                 lk_group_o = pc.meta.group;
                 go = 1'b0;
                 stop = 1'b1;
@@ -284,22 +276,20 @@ module chb_seg_parse
                 {hp_quot_d, hp_rem_d} =
                     div_payload((LenW + 1)'(pc.meta.len) + (LenW + 1)'(IchBytes));
                 dest = pc.meta.dest[AdapterW-1:0];
-                bitmap = lk_bitmap_q & dest_mask;
                 if (runt) begin
                   hp_drop_d = 1'b1;
                   runt_n = runt_n + 1'b1;
                 end else if (pc.meta.mcast) begin
-                  lk_have_d = 1'b0;
-                  have = 1'b0;
-                  if (!Multicast || bitmap == '0) begin
+                  have   = 1'b0;
+                  pend   = 1'b0;
+                  dq_pop = Multicast;
+                  if (!Multicast || dq_empty) begin
                     hp_drop_d = 1'b1;
                     empty_n   = empty_n + 1'b1;
                   end else begin
-                    for (int d = NumAdapters - 1; d >= 0; d--) begin
-                      if (bitmap[d]) dest = AdapterW'(d);
-                    end
+                    dest = dq_dest;
                     hp_mcast_d = 1'b1;
-                    mc_dests_d = bitmap & ~(NumAdapters'(1) << dest);
+                    mc_more_d = !dq_last;
                     mc_beats_d = '0;
                   end
                 end else if (9'(pc.meta.dest) >= adapter_count_i ||
@@ -362,15 +352,11 @@ module chb_seg_parse
                     mc_cause_d = op.cause;
                     mc_pad_d   = pad_left_d;
                     mc_full_d  = (rcv_new >= RcvW'(hp_len_d));
-                    if (mc_dests_d != '0) begin
+                    if (mc_more_d) begin
                       rp_active_d = 1'b1;
                       rp_eidx_d = '0;
                       rp_ridx_d = '0;
                       rp_dv_d = 1'b0;
-                      for (int d = NumAdapters - 1; d >= 0; d--) begin
-                        if (mc_dests_d[d]) rp_dest_d = AdapterW'(d);
-                      end
-                      mc_dests_d = mc_dests_d & ~(NumAdapters'(1) << rp_dest_d);
                       stop = 1'b1;
                     end
                   end
@@ -407,6 +393,33 @@ module chb_seg_parse
     ev_runt_o = runt_n;
     ev_bad_dest_o = dest_n;
     ev_mc_empty_o = empty_n;
+    lk_keep = pend;
+  end
+
+  assign lk_pend_d = lk_keep || (lk_req_o && lk_grant_i);
+
+  // DESTINATION LIST
+  if (Multicast) begin : g_dests
+    chb_seg_expand u_expand (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .adapter_count_i(adapter_count_i),
+      .load_i         (lk_wait_q),
+      .bitmap_i       (lk_bitmap_i),
+      .dest_valid_o   (dq_valid),
+      .dest_pop_i     (dq_pop),
+      .dest_o         (dq_dest),
+      .dest_last_o    (dq_last),
+      .dest_empty_o   (dq_empty)
+    );
+  end else begin : g_no_dests
+    // Every multicast packet is dropped as an empty group without the table.
+    logic unused_lookup;
+    assign unused_lookup = ^{lk_bitmap_i, dq_pop};
+    assign dq_valid = 1'b0;
+    assign dq_dest = '0;
+    assign dq_last = 1'b1;
+    assign dq_empty = 1'b1;
   end
 
   // REPLICATION BUFFER
@@ -450,15 +463,13 @@ module chb_seg_parse
       beat_open_q <= 1'b0;
       pad_left_q <= '0;
       lk_wait_q <= 1'b0;
-      lk_have_q <= 1'b0;
-      lk_bitmap_q <= '0;
-      mc_dests_q <= '0;
+      lk_pend_q <= 1'b0;
+      mc_more_q <= 1'b0;
       mc_beats_q <= '0;
       mc_cause_q <= CauseNone;
       mc_pad_q <= '0;
       mc_full_q <= 1'b0;
       rp_active_q <= 1'b0;
-      rp_dest_q <= '0;
       rp_ridx_q <= '0;
       rp_eidx_q <= '0;
       rp_dv_q <= 1'b0;
@@ -479,15 +490,13 @@ module chb_seg_parse
       beat_open_q <= beat_open_d;
       pad_left_q <= pad_left_d;
       lk_wait_q <= lk_req_o && lk_grant_i;
-      lk_have_q <= lk_have_d;
-      if (lk_wait_q) lk_bitmap_q <= lk_bitmap_i;
-      mc_dests_q <= mc_dests_d;
+      lk_pend_q <= lk_pend_d;
+      mc_more_q <= mc_more_d;
       mc_beats_q <= mc_beats_d;
       mc_cause_q <= mc_cause_d;
       mc_pad_q <= mc_pad_d;
       mc_full_q <= mc_full_d;
       rp_active_q <= rp_active_d;
-      rp_dest_q <= rp_dest_d;
       rp_ridx_q <= rp_ridx_d;
       rp_eidx_q <= rp_eidx_d;
       rp_dv_q <= rp_dv_d;
@@ -509,6 +518,6 @@ module chb_seg_parse
       in_valid_i |-> !(in_seg_i[1].sop && in_seg_i[1].eop && in_seg_i[1].eop_lane >= in_seg_i[1].sop_lane))
   `CHB_ASSERT(a_out_stable, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_group_o))
   `CHB_ASSERT(a_repl_room, rb_wr |-> 32'(rb_waddr) < ReplBeats)
-  `CHB_ASSERT(a_lookup_once, lk_wait_q |-> !lk_have_q)
+  `CHB_ASSERT(a_lookup_pending, lk_wait_q |-> lk_pend_q)
 
 endmodule

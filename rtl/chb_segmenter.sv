@@ -290,21 +290,43 @@ module chb_segmenter
     .busy_o     (crc_busy)
   );
 
-  chb_fifo #(
-    .T    (icell_t),
-    .Depth(OutDepth)
-  ) u_cells (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (crc_valid),
-    .in_ready_o (out_ready),
-    .in_data_i  (crc_cell),
-    .out_valid_o(cell_valid_o),
-    .out_ready_i(cell_ready_i),
-    .out_data_o (cell_o),
-    .count_o    (out_count)
-  );
+  // OUTPUT QUEUE
+  // The head has a register of its own, so the cell port is driven straight from flops.
+  icell_t out_head_q;
+  icell_t out_tail_q;
+  logic   out_head_valid_q;
+  logic   out_tail_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_head_valid_q <= 1'b0;
+      out_tail_valid_q <= 1'b0;
+      out_head_q <= '0;
+      out_tail_q <= '0;
+    end else if (!out_head_valid_q || cell_ready_i) begin
+      out_head_valid_q <= out_tail_valid_q || crc_valid;
+      out_tail_valid_q <= out_tail_valid_q && crc_valid;
+      if (out_tail_valid_q) out_head_q <= out_tail_q;
+      else if (crc_valid) out_head_q <= crc_cell;
+      if (out_tail_valid_q && crc_valid) out_tail_q <= crc_cell;
+    end else if (crc_valid) begin
+      out_tail_valid_q <= 1'b1;
+      out_tail_q <= crc_cell;
+    end
+  end
+
+  assign out_ready = !out_tail_valid_q;
+  assign out_count = ($clog2(
+      OutDepth
+  ) + 1)'(out_head_valid_q) + ($clog2(
+      OutDepth
+  ) + 1)'(out_tail_valid_q);
+
+  if (OutDepth != 2) begin : g_out_depth
+    $error("the output queue is written for two cells");
+  end
+  assign cell_valid_o = out_head_valid_q;
+  assign cell_o = out_head_q;
 
   // COUNTER EVENTS
   // Delivered packets and flush cuts can exceed three in a cycle, so the surplus waits.
@@ -346,8 +368,9 @@ module chb_segmenter
   assign ev_o = ev_q;
 
   `CHB_ASSERT(a_ready_in_init, !init_done_i |-> !host_ready_o)
-  `CHB_ASSERT(a_cell_hold, cell_valid_o && !cell_ready_i |=> cell_valid_o && $stable(cell_o))
   `CHB_ASSERT(a_cell_room, crc_valid |-> out_ready)
+  `CHB_ASSERT(a_cell_hold, cell_valid_o && !cell_ready_i |=> cell_valid_o && $stable(cell_o))
+  `CHB_ASSERT(a_tail_behind_head, out_tail_valid_q |-> out_head_valid_q)
   `CHB_ASSERT(a_cell_payload, cell_valid_o |-> cell_o.meta.fill != '0)
   `CHB_ASSERT(a_ret_cells, adm_ret_valid_o |-> adm_ret_o.cells != '0)
   `CHB_ASSERT(a_beat_count, beat_count <= 2'd2)

@@ -1092,6 +1092,25 @@ module tb_segmenter;
     end
     batch_end();
     drain(500);
+
+    // destinations on both sides of every 32-bit word boundary, and the highest in use
+    bitmap = '0;
+    for (int w = 0; w < 8; w++) begin
+      if (w * 32 - 1 >= 0) bitmap[w*32-1] = 1'b1;
+      bitmap[w*32] = 1'b1;
+    end
+    bitmap[AdapterCount-1] = 1'b1;
+    bitmap[AdapterCount]   = 1'b1;
+    set_group(9, bitmap);
+    for (int i = 0; i < 8; i++) begin
+      pkt_c p;
+      p = make_pkt((i % 4 == 3) ? 300 : 64 + (i % 2), i % 4, i % NumClasses);
+      p.mcast = 1'b1;
+      p.group = 9;
+      send(p, 0);
+    end
+    batch_end();
+    drain(800);
     final_checks(1);
     if (shared_beats == 0) begin
       $display("ERROR: no multicast packet started in the beat ending another");
