@@ -416,13 +416,14 @@ Timing
 ------
 
 Timing at 575 MHz has not been closed. Synthesis of the whole unit at the slow corner
-(the segmenter's run of ``make synth-units``) misses the 1,739 ps clock by 9.7 ns, on the
-multicast destination search in parse. Before the pool was split, its placement missed
-by 11.1 ns and hid that path. The pool synthesized alone now misses by 1.4 ns to a
-register and by 1.8 ns between its ports. Both stages still handle their ops of a cycle
-in series: allocation after the lookup of the busy entries against the request table,
-and placement through three fills of one entry, each with its cell count and its closes.
-Earlier runs of each stage alone gave these longest paths:
+(the segmenter's run of ``make synth-units``) misses the 1,739 ps clock by 2.1 ns. The
+longest paths run from the group register of parse through the request stage, which
+gives parse its ready, back into parse's loop over the pieces of a beat, and from
+``flush_voq_i`` through placement to the flush cut counter. Each of those stages still
+handles its ops of a cycle in series. The multicast destination search, which missed by
+9.7 ns, is now walked in a stage of its own, and allocation builds the closes of its
+candidates before its ops choose among them. Earlier runs of each stage alone gave these
+longest paths:
 
 .. list-table::
    :header-rows: 1
@@ -441,7 +442,6 @@ Earlier runs of each stage alone gave these longest paths:
      - 3.5 ns
      - 1.8 ns
 
-Closing the clock still needs the multicast destination search in parse in stages of
-its own, the busy entries registered apart from the allocation that uses them, the
-fill of placement worked out a stage ahead of its closes and buffers, and the request
-stage split in two with forwarding between its halves.
+Closing the clock still needs parse's ready taken from a register of its own, the request
+stage split in two with forwarding between its halves, and the fill of placement worked
+out a stage ahead of its closes and buffers.

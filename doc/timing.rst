@@ -182,12 +182,12 @@ the choice of the next operation to the count of the start queue.
      - ``now_q[3]/QN``
      - ``u_start_queue.ram_count_q[10]/D``
    * - ``chb_segmenter``
-     - 353,911
+     - 350,993
      - 255
-     - 436,971
-     - -9,746
-     - ``glb_i[4]``
-     - ``u_parse.mc_dests_q[236]/D``
+     - 436,954
+     - -2,111
+     - ``u_parse.out_group_q[1051]/QN``
+     - ``u_mcast.g_table.found_q/D``
    * - ``chb_spray``
      - 166,082
      - 32
@@ -209,12 +209,12 @@ Paths that miss the clock
 Each of these must be fixed in the RTL of its unit. The logic named is what lies on
 the worst path.
 
-* ``chb_segmenter``: parse works out the next destination of a multicast packet from
-  its group's bitmap, ``adapter_count`` and the lanes of the beat in one cycle, from
-  ``glb_i.adapter_count`` to ``u_parse.mc_dests_q``. In the same run the pool's worst
-  path, from the read pointer of the queue between allocation and placement through the
-  three placement ops to the free list's count, misses by 8.9 ns. The pool synthesized
-  alone misses by 1.4 ns to a register (see Segmenter pool).
+* ``chb_segmenter``: the group from parse goes through the request stage's ready back
+  into parse, through the three pieces of the beat and out as the lookup request to the
+  group table's ``found_q``. Paths of about the same length run from the parse group
+  through the request stage to its table (``u_request.tbl_poison_q``, 1.8 ns over) and
+  to the group queue's RAM, and from ``flush_voq_i`` through placement to the flush cut
+  counter (1.8 ns over). See Segmenter multicast and allocation.
 
 Registers held in flops
 -----------------------
@@ -341,6 +341,56 @@ of -1,777 ps, from ``flush_voq_i`` through the three placement ops to
 by 1,419 ps, from ``tbl_voq_i`` through the busy entries, the candidates and the
 evictions to ``u_alloc.close_q``.
 
+Segmenter multicast and allocation
+----------------------------------
+
+Parse searched the group bitmap for the lowest destination, cleared it, and at a
+packet's end searched the rest again, all in the cycle that took up to three pieces of
+a beat. The destinations are now walked in a stage of their own (``chb_seg_expand``),
+32 bits a cycle, into a queue of two that parse reads. Allocation chose its two
+candidates and then, inside its chain of three ops, read the evicted entry's fill and
+built its close, and scanned the entries for a close on time after the last op. The
+candidates' closes and the close on time are now built beside the candidates, so the
+ops only choose among them. Runs of the segmenter alone, as ``make synth-units`` makes
+them, with 2 threads:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - ``chb_segmenter``
+     - cells
+     - area
+     - slack
+     - worst path to
+   * - multicast search in parse
+     - 353,911
+     - 436,971
+     - -9,746
+     - ``u_parse.mc_dests_q``
+   * - destinations walked in their own stage
+     - 354,139
+     - 437,006
+     - -4,511
+     - ``u_pool.u_alloc.close_q``
+   * - adapter count registered for the mask, cell port from flops
+     - 351,460
+     - 437,183
+     - -4,274
+     - ``u_pool.u_alloc.close_q``
+   * - closes built beside the candidates
+     - 350,993
+     - 436,954
+     - -2,111
+     - ``u_mcast.g_table.found_q``
+
+Each run took 8 to 14 minutes and 1.3 GB on a machine with a load above 30. The second
+run also showed the port ``glb_i.adapter_count`` missing by 0.7 ns into the walk's
+bitmap, through a compare per destination, and the read pointer of the output queue
+missing by 0.3 ns to ``cell_o``. The third run has neither. In the last run the four
+worst groups of paths all miss by 1.8 to 2.1 ns, so no single path hides the others any
+more. The allocation stage no longer shows among them.
+
 Whole block
 -----------
 
@@ -376,7 +426,8 @@ multicast destination list of parse (``u_parse.mc_dests_q``), and the 20 worst
 endpoints of the second run are the closes of the pool's allocation stage
 (``u_pool.u_alloc.close_q``). Once one path misses by that much, synthesis aims at what
 it can reach for the whole block, so these runs say little about the paths of the other
-units, which meet the clock alone (``make synth-units``).
+units, which meet the clock alone (``make synth-units``). Neither run has been repeated
+since the multicast destinations moved to a stage of their own.
 
 Design read
 -----------

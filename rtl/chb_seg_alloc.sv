@@ -154,6 +154,29 @@ module chb_seg_alloc
     cand_ok[1] = free_count[1] || (free_count[0] && oldest != '0) || second != '0;
   end
 
+  // CLOSES OF THE CANDIDATES AND ON TIME
+  // Worked out ahead of the ops, so that the ops only choose among them.
+  logic [1:0] cand_evict;
+  seg_close_t [1:0] cand_close;
+  logic [NumEntries-1:0] timed_vec;
+  logic [NumEntries-1:0] timed_onehot;
+  seg_close_t timed_close;
+
+  always_comb begin
+    logic [EntryW-1:0] t;
+    for (int c = 0; c < 2; c++) begin
+      cand_evict[c] = valid_q[cand[c]] && ent_fill_i[cand[c]] != '0;
+      cand_close[c] =
+          send_close(ent_buf_i[cand[c]], voq_q[cand[c]], ent_fill_i[cand[c]], ent_acc_i[cand[c]]);
+    end
+    for (int i = 0; i < NumEntries; i++) begin
+      timed_vec[i] = expired_i[i] && valid_q[i] && ent_fill_i[i] != '0 && !busy[i];
+    end
+    timed_onehot = lowest(timed_vec);
+    t = encode(timed_onehot);
+    timed_close = send_close(ent_buf_i[t], voq_q[t], ent_fill_i[t], ent_acc_i[t]);
+  end
+
   // LOOKUP
   logic [2:0] hit;
   logic [2:0][EntryW-1:0] hit_entry;
@@ -187,8 +210,8 @@ module chb_seg_alloc
     logic found;
     logic alloc;
     logic evict;
-    logic timed;
     logic [EntryW-1:0] e;
+    logic pick;
     seg_op_t op;
     logic [2:0] placed_sop;
     logic [2:0][EntryW-1:0] placed_entry;
@@ -204,8 +227,8 @@ module chb_seg_alloc
     found = 1'b0;
     alloc = 1'b0;
     evict = 1'b0;
-    timed = 1'b0;
     e = '0;
+    pick = 1'b0;
     out_valid_o = 1'b0;
     grp_pop_o = 1'b0;
     idx_d = '0;
@@ -258,9 +281,10 @@ module chb_seg_alloc
               if (nalloc == 2'd2 || !cand_ok[nalloc[0]]) begin
                 feasible = 1'b0;
               end else begin
-                e = cand[nalloc[0]];
+                pick = nalloc[0];
+                e = cand[pick];
                 alloc = 1'b1;
-                evict = valid_q[e] && ent_fill_i[e] != '0;
+                evict = cand_evict[pick];
                 if (evict && nclose >= close_room_i) feasible = 1'b0;
               end
             end
@@ -282,7 +306,7 @@ module chb_seg_alloc
           end
           if (evict) begin
             close_valid_d[nclose[0]] = 1'b1;
-            close_d[nclose[0]] = send_close(ent_buf_i[e], voq_q[e], ent_fill_i[e], ent_acc_i[e]);
+            close_d[nclose[0]] = cand_close[pick];
             clear_o[e] = 1'b1;
             nclose = nclose + 2'd1;
           end
@@ -306,18 +330,13 @@ module chb_seg_alloc
     end
 
     // CLOSES ON TIME
-    // Only in a cycle without a new entry, so the closed cell is never also a victim.
-    if (Packing && nalloc == '0) begin
-      for (int i = 0; i < NumEntries; i++) begin
-        if (!timed && expired_i[i] && valid_q[i] && ent_fill_i[i] != '0 && !busy[i] &&
-            nclose < close_room_i) begin
-          timed = 1'b1;
-          close_valid_d[nclose[0]] = 1'b1;
-          close_d[nclose[0]] = send_close(ent_buf_i[i], voq_q[i], ent_fill_i[i], ent_acc_i[i]);
-          clear_o[i] = 1'b1;
-          nclose = nclose + 2'd1;
-        end
-      end
+    // Only in a cycle without a new entry, so the closed cell is never also a victim. Such
+    // a cycle has no eviction either, so the close takes slot 0.
+    if (Packing && nalloc == '0 && timed_vec != '0 && close_room_i != '0) begin
+      close_valid_d[0] = 1'b1;
+      close_d[0] = timed_close;
+      clear_o = clear_o | timed_onehot;
+      nclose = 2'd1;
     end
 
     out_valid_o = slot != '0;

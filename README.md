@@ -215,7 +215,7 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | forged grant within the cap | A grant ahead of the grants issued but within `grant_cap` is applied at the source, as the credit note says. From then on the source's reports acknowledge more grants than the destination issued and its cells carry `credit_cum` beyond the grant bytes, so the destination drops every report of that VOQ as bad and counts bad releases. Demand can stop reaching it, and the VOQ is then never granted again (seen once, in a run of seed 31, see `sys_ci:grant_beyond`). The specification has no way back for a count that is ahead at the source, so a forged or corrupted grant that passes the message checks stops its flow for good. |
 | fault rate of the system runs | At 1e-5 corrupt cells per link a full-length run sees about one corrupt cell (none in `sys:faults`, seed 14), so exact counting of corrupt cells rests mostly on `fault_mix` (1e-4 of each kind) and on the forged and pulled cells of the fault tests. |
 | system runs in Verilator | The Verilator build of the system top was started for the fault runs and stopped after 25 minutes at 9 of its 155 C++ files, on a machine with a load above 40, so the full-length fault runs and the new short runs were run in the event-driven simulator only. They ran on the RTL before the merge that brought the changes of the link receive rate, and were not run again after it. |
-| timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in the segmenter alone, by 9.7 ns, on the multicast destination search in parse, which the pool's path had hidden. The pool is now split into allocation and placement stages and misses by 1.4 ns to a register when synthesized alone (1.8 ns between its ports); both stages still take their ops of a cycle in series. This is the second attempt at the segmenter's clock. `make synth` of the whole block completes (2.06 million cells, 2,939 macros, 16 minutes, 8.2 GB) and misses by 9.7 ns on the same segmenter path. `doc/timing.rst` has the paths. |
+| timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in the segmenter alone, by 2.1 ns (-2,111 ps), from the group register of parse through the request stage's ready back into parse's loop and out as the group table lookup; the request stage's own table and the flush path through placement miss by 1.8 ns. The multicast destination search, which missed by 9.7 ns, now has a stage of its own, and the pool's allocation builds its closes beside its candidates. This is the third attempt at the segmenter's clock. `make synth` of the whole block was last run before these changes (2.06 million cells, 2,939 macros, 16 minutes, 8.2 GB) and missed by 9.7 ns on the old multicast path. `doc/timing.rst` has the paths. |
 | module size | `chb_ctrl_resync` has 663 lines of logic and `chb_egress_credit` 614, past the house limit of about 600; neither has been split yet. |
 | resequencer loss inference | Evidence bits clear whenever next expected moves, so a gap whose later cells all arrived before next expected reached it, from a source whose window is then full, is skipped only by its gap timeout. An exploratory run with an 8-context, 12-cell source window saw this for 3 of 375 lost cells; `reseq:inference` (4 contexts, 16-cell window) needed no timeout. |
 | egress length bound | The egress scheduler charges a requested packet at the longest packet its queue has held since it was last empty, until the packet's length arrives. A queue that mixes short and long packets and never empties gets fewer packets in flight (110 bytes per cycle in the unit's `imix` run, against 120 with the earlier running estimate, which did not hold the pause bound). |
