@@ -232,16 +232,16 @@ packet lookups, so a lookup may wait a cycle.
 
 A multicast packet's copies go to its group's destinations below ``adapter_count`` in
 ascending order, each with the packet's class, and each is admitted on its own. The
-lookup answer is masked to the destinations in use and handed to the destination list
-(``chb_seg_expand``). The list walks the bitmap one 32-bit word at a time. In each cycle
+lookup answer is masked to the destinations below ``adapter_count`` as it was a cycle
+earlier and handed to the destination list (``chb_seg_expand``). The list walks the bitmap one 32-bit word at a time. In each cycle
 it takes the lowest set bit of the current word, and when the word runs out it moves to
 the next word that holds a destination, chosen from flags kept since the bitmap was
 loaded, so the walk gives one destination every cycle across word boundaries. The
 destinations wait in a queue of two. The packet's start takes the first of them, and
 each replayed copy takes the next at its last beat, so copies of a 64-byte packet can
-follow each other every cycle. A multicast start waits 4 cycles from its lookup to its
-first copy (3 for an empty group), because the bitmap is registered and the walk starts
-a cycle later. The
+follow each other every cycle. A multicast start is taken 5 cycles after it reaches
+parse (4 for an empty group), because the lookup request, the bitmap and each
+destination wait in registers and the walk starts a cycle after the bitmap. The
 first copy goes through as the packet arrives, and the packet is kept in the replication
 buffer of one jumbo packet plus one beat. When the packet has ended, the other copies are
 replayed from the buffer, one beat per cycle, while the host sees ready low. The beat
@@ -416,14 +416,14 @@ Timing
 ------
 
 Timing at 575 MHz has not been closed. Synthesis of the whole unit at the slow corner
-(the segmenter's run of ``make synth-units``) misses the 1,739 ps clock by 2.1 ns. The
-longest paths run from the group register of parse through the request stage, which
-gives parse its ready, back into parse's loop over the pieces of a beat, and from
-``flush_voq_i`` through placement to the flush cut counter. Each of those stages still
-handles its ops of a cycle in series. The multicast destination search, which missed by
-9.7 ns, is now walked in a stage of its own, and allocation builds the closes of its
-candidates before its ops choose among them. Earlier runs of each stage alone gave these
-longest paths:
+(the segmenter's run of ``make synth-units``) misses the 1,739 ps clock by 1.6 ns, from
+``flush_valid_i`` through placement to the flush cut counter. Between registers the
+longest path runs from the group register of parse through the request stage to the
+group queue and misses by 1.4 ns. Placement and request still handle their ops of a
+cycle in series. The multicast destination search, which missed by 9.7 ns, is now walked
+in a stage of its own, parse registers its lookup request, and allocation builds the
+closes of its candidates before its ops choose among them. Earlier runs of each stage
+alone gave these longest paths:
 
 .. list-table::
    :header-rows: 1
@@ -442,6 +442,7 @@ longest paths:
      - 3.5 ns
      - 1.8 ns
 
-Closing the clock still needs parse's ready taken from a register of its own, the request
-stage split in two with forwarding between its halves, and the fill of placement worked
-out a stage ahead of its closes and buffers.
+Closing the clock still needs the flush taken into a register before placement uses it,
+parse's ready taken from a register of its own, the request stage split in two with
+forwarding between its halves, and the fill of placement worked out a stage ahead of its
+closes and buffers.

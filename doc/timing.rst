@@ -182,12 +182,12 @@ the choice of the next operation to the count of the start queue.
      - ``now_q[3]/QN``
      - ``u_start_queue.ram_count_q[10]/D``
    * - ``chb_segmenter``
-     - 350,993
+     - 352,108
      - 255
-     - 436,954
-     - -2,111
-     - ``u_parse.out_group_q[1051]/QN``
-     - ``u_mcast.g_table.found_q/D``
+     - 437,163
+     - -1,588
+     - ``flush_valid_i``
+     - ``cut_acc_q[6]/D``
    * - ``chb_spray``
      - 166,082
      - 32
@@ -209,12 +209,11 @@ Paths that miss the clock
 Each of these must be fixed in the RTL of its unit. The logic named is what lies on
 the worst path.
 
-* ``chb_segmenter``: the group from parse goes through the request stage's ready back
-  into parse, through the three pieces of the beat and out as the lookup request to the
-  group table's ``found_q``. Paths of about the same length run from the parse group
-  through the request stage to its table (``u_request.tbl_poison_q``, 1.8 ns over) and
-  to the group queue's RAM, and from ``flush_voq_i`` through placement to the flush cut
-  counter (1.8 ns over). See Segmenter multicast and allocation.
+* ``chb_segmenter``: a flush goes from ``flush_valid_i`` through placement's three ops
+  to the count of flush cuts and the sum of the cycle's cuts (``cut_acc_q``). Between
+  registers the worst path runs from the parse group through the request stage to the
+  queue between request and allocation (``u_groups.out_q``, 1.4 ns over). See Segmenter
+  multicast and allocation.
 
 Registers held in flops
 -----------------------
@@ -351,7 +350,8 @@ a beat. The destinations are now walked in a stage of their own (``chb_seg_expan
 candidates and then, inside its chain of three ops, read the evicted entry's fill and
 built its close, and scanned the entries for a close on time after the last op. The
 candidates' closes and the close on time are now built beside the candidates, so the
-ops only choose among them. Runs of the segmenter alone, as ``make synth-units`` makes
+ops only choose among them. Parse's loop over the pieces of a beat also drove the
+group table's lookup request, which is now registered. Runs of the segmenter alone, as ``make synth-units`` makes
 them, with 2 threads:
 
 .. list-table::
@@ -383,13 +383,20 @@ them, with 2 threads:
      - 436,954
      - -2,111
      - ``u_mcast.g_table.found_q``
+   * - lookup request registered
+     - 352,108
+     - 437,163
+     - -1,588
+     - ``cut_acc_q``
 
-Each run took 8 to 14 minutes and 1.3 GB on a machine with a load above 30. The second
+Each run took 8 to 18 minutes and 1.3 GB on a machine with a load above 30. The second
 run also showed the port ``glb_i.adapter_count`` missing by 0.7 ns into the walk's
 bitmap, through a compare per destination, and the read pointer of the output queue
-missing by 0.3 ns to ``cell_o``. The third run has neither. In the last run the four
-worst groups of paths all miss by 1.8 to 2.1 ns, so no single path hides the others any
-more. The allocation stage no longer shows among them.
+missing by 0.3 ns to ``cell_o``. The third run has neither. In the fourth run the worst
+paths missed by 1.8 to 2.1 ns and ended at the group table, the request stage's table,
+the group queue and the flush cut counter, and the allocation stage no longer showed
+among them. In the last run the flush path from the port misses by 1.6 ns and the worst
+path between registers, through the request stage, by 1.4 ns.
 
 Whole block
 -----------

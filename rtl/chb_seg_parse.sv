@@ -69,6 +69,10 @@ module chb_seg_parse
   logic lk_wait_q;
   logic lk_pend_q, lk_pend_d;
   logic lk_keep;
+  logic lk_ask_q;
+  logic lk_ask;
+  logic [McGroupW-1:0] lk_ask_group_q;
+  logic [McGroupW-1:0] lk_ask_group;
   logic mc_more_q, mc_more_d;
   logic [ReplW-1:0] mc_beats_q, mc_beats_d;
   cause_e mc_cause_q, mc_cause_d;
@@ -154,6 +158,7 @@ module chb_seg_parse
     logic go;
     logic runt;
     logic pend;
+    logic taken;
     logic [AdapterW-1:0] dest;
     logic [7:0] nbytes;
     logic [7:0] take;
@@ -162,7 +167,8 @@ module chb_seg_parse
 
     op = '0;
     have = dq_valid;
-    pend = lk_pend_q;
+    pend = lk_pend_q || lk_ask_q;
+    taken = 1'b0;
     pc = '0;
     go = 1'b0;
     runt = 1'b0;
@@ -194,8 +200,8 @@ module chb_seg_parse
     rp_eidx_d = rp_eidx_q;
     rp_dv_d = rp_dv_q;
     in_pop_o = 1'b0;
-    lk_req_o = 1'b0;
-    lk_group_o = '0;
+    lk_ask = 1'b0;
+    lk_ask_group = '0;
     dq_pop = 1'b0;
     rb_wr = 1'b0;
     rb_waddr = '0;
@@ -261,8 +267,8 @@ module chb_seg_parse
             if (pc.sop) begin
               runt = (pc.meta.len < LenW'(MinPktBytes)) || (pc.meta.len > LenW'(MaxPktBytes));
               if (Multicast && pc.meta.mcast && !runt && !have) begin
-                lk_req_o = !pend;
-                lk_group_o = pc.meta.group;
+                lk_ask = !pend;
+                lk_ask_group = pc.meta.group;
                 go = 1'b0;
                 stop = 1'b1;
               end else begin
@@ -282,6 +288,7 @@ module chb_seg_parse
                 end else if (pc.meta.mcast) begin
                   have   = 1'b0;
                   pend   = 1'b0;
+                  taken  = 1'b1;
                   dq_pop = Multicast;
                   if (!Multicast || dq_empty) begin
                     hp_drop_d = 1'b1;
@@ -393,10 +400,15 @@ module chb_seg_parse
     ev_runt_o = runt_n;
     ev_bad_dest_o = dest_n;
     ev_mc_empty_o = empty_n;
-    lk_keep = pend;
+    lk_keep = lk_pend_q && !taken;
   end
 
-  assign lk_pend_d = lk_keep || (lk_req_o && lk_grant_i);
+  // LOOKUP REQUEST
+  // The request is registered, because the loop that decides it is already deep, and is
+  // held until the table grants it.
+  assign lk_req_o   = lk_ask_q;
+  assign lk_group_o = lk_ask_group_q;
+  assign lk_pend_d  = lk_keep || (lk_req_o && lk_grant_i);
 
   // DESTINATION LIST
   if (Multicast) begin : g_dests
@@ -464,6 +476,8 @@ module chb_seg_parse
       pad_left_q <= '0;
       lk_wait_q <= 1'b0;
       lk_pend_q <= 1'b0;
+      lk_ask_q <= 1'b0;
+      lk_ask_group_q <= '0;
       mc_more_q <= 1'b0;
       mc_beats_q <= '0;
       mc_cause_q <= CauseNone;
@@ -491,6 +505,8 @@ module chb_seg_parse
       pad_left_q <= pad_left_d;
       lk_wait_q <= lk_req_o && lk_grant_i;
       lk_pend_q <= lk_pend_d;
+      lk_ask_q <= lk_ask || (lk_ask_q && !lk_grant_i);
+      if (lk_ask) lk_ask_group_q <= lk_ask_group;
       mc_more_q <= mc_more_d;
       mc_beats_q <= mc_beats_d;
       mc_cause_q <= mc_cause_d;
@@ -519,5 +535,7 @@ module chb_seg_parse
   `CHB_ASSERT(a_out_stable, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_group_o))
   `CHB_ASSERT(a_repl_room, rb_wr |-> 32'(rb_waddr) < ReplBeats)
   `CHB_ASSERT(a_lookup_pending, lk_wait_q |-> lk_pend_q)
+  `CHB_ASSERT(a_lookup_held, lk_req_o && !lk_grant_i |=> lk_req_o && $stable(lk_group_o))
+  `CHB_ASSERT(a_ask_once, lk_ask |-> !lk_ask_q && !lk_keep)
 
 endmodule

@@ -195,7 +195,7 @@ A run that is listed but passes is reported as a pass.
 | `formal:reseq-cover` | Passed in 373 s (depth 16) in the last run of the CI script on an idle machine, against the 600 s limit, and ran past the limit on a shared machine before, so it stays listed until it has a margin. |
 | `formal:spray_progress-prove` | Undecided: abc pdr reached the 2,400 s limit without a proof or a counterexample. Its last counterexample (case F4 in `doc/formal.rst`) was the harness's fault, which counted cycles in which a higher class holding tokens won the flow's plane as waiting; the harness now counts such a class as competing. The simulation twin `props:spray_progress_s1` passes in both simulators. |
 | `coverage:cover` | 7 of 61 cover points not hit in the last run (`c_dep_takes_flush`, `c_serve_busy`, `c_spare_sets_next`, `c_five_results`, `c_split_write`, `c_sw_two_waiting`, `c_enq_drop`), listed in `doc/coverage.rst`. Lines (98.8 %) and branches (94.1 %) meet the 90 % target. |
-| `mutant:32` | Row 32 (`chb_seg_parse.sv`, a stop flag of the parse loop cleared instead of set) survives the segmenter tests; not analysed yet. |
+| `mutant:32` | Row 32 (`chb_seg_parse.sv`, a stop flag of the parse loop cleared instead of set) survives the segmenter tests. The flag is set where a multicast start waits for its group lookup. That branch changes no state and leaves the piece index where it is, so without the flag the later passes of the loop look at the same piece and make the same request, and no output differs. The mutant is equivalent by reading, so no test can kill it; the equivalence check of `make mutants` has not shown it. |
 | `mutant:31` | Row 31 (`chb_seg_crc.sv`, the payload bound of the CRC chunk loosened by one bit) survives the segmenter tests. The extra bit lies past the payload, so the mutant may be equivalent; this has not been shown with an equivalence check. |
 | `mutant:36` | Row 36 (`chb_ctrl_resync.sv`, the reset value of the adoption event set instead of cleared) survives `dv/unit/resync`: its testbench counts serves but not adoption events, so one extra count of `resync_adopted` after reset is not seen. It needs a check of the adoption events against the model. |
 
@@ -215,7 +215,7 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | forged grant within the cap | A grant ahead of the grants issued but within `grant_cap` is applied at the source, as the credit note says. From then on the source's reports acknowledge more grants than the destination issued and its cells carry `credit_cum` beyond the grant bytes, so the destination drops every report of that VOQ as bad and counts bad releases. Demand can stop reaching it, and the VOQ is then never granted again (seen once, in a run of seed 31, see `sys_ci:grant_beyond`). The specification has no way back for a count that is ahead at the source, so a forged or corrupted grant that passes the message checks stops its flow for good. |
 | fault rate of the system runs | At 1e-5 corrupt cells per link a full-length run sees about one corrupt cell (none in `sys:faults`, seed 14), so exact counting of corrupt cells rests mostly on `fault_mix` (1e-4 of each kind) and on the forged and pulled cells of the fault tests. |
 | system runs in Verilator | The Verilator build of the system top was started for the fault runs and stopped after 25 minutes at 9 of its 155 C++ files, on a machine with a load above 40, so the full-length fault runs and the new short runs were run in the event-driven simulator only. They ran on the RTL before the merge that brought the changes of the link receive rate, and were not run again after it. |
-| timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in the segmenter alone, by 2.1 ns (-2,111 ps), from the group register of parse through the request stage's ready back into parse's loop and out as the group table lookup; the request stage's own table and the flush path through placement miss by 1.8 ns. The multicast destination search, which missed by 9.7 ns, now has a stage of its own, and the pool's allocation builds its closes beside its candidates. This is the third attempt at the segmenter's clock. `make synth` of the whole block was last run before these changes (2.06 million cells, 2,939 macros, 16 minutes, 8.2 GB) and missed by 9.7 ns on the old multicast path. `doc/timing.rst` has the paths. |
+| timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in the segmenter alone, by 1.6 ns (-1,588 ps), from `flush_valid_i` through placement to the flush cut counter; between registers the worst path runs from parse through the request stage to the group queue and misses by 1.4 ns. The multicast destination search, which missed by 9.7 ns, now has a stage of its own, parse registers its group lookup, and the pool's allocation builds its closes beside its candidates. This is the third attempt at the segmenter's clock. `make synth` of the whole block was last run before these changes (2.06 million cells, 2,939 macros, 16 minutes, 8.2 GB) and missed by 9.7 ns on the old multicast path. `doc/timing.rst` has the paths. |
 | module size | `chb_ctrl_resync` has 663 lines of logic and `chb_egress_credit` 614, past the house limit of about 600; neither has been split yet. |
 | resequencer loss inference | Evidence bits clear whenever next expected moves, so a gap whose later cells all arrived before next expected reached it, from a source whose window is then full, is skipped only by its gap timeout. An exploratory run with an 8-context, 12-cell source window saw this for 3 of 375 lost cells; `reseq:inference` (4 contexts, 16-cell window) needed no timeout. |
 | egress length bound | The egress scheduler charges a requested packet at the longest packet its queue has held since it was last empty, until the packet's length arrives. A queue that mixes short and long packets and never empties gets fewer packets in flight (110 bytes per cycle in the unit's `imix` run, against 120 with the earlier running estimate, which did not hold the pause bound). |
