@@ -351,8 +351,8 @@ candidates and then, inside its chain of three ops, read the evicted entry's fil
 built its close, and scanned the entries for a close on time after the last op. The
 candidates' closes and the close on time are now built beside the candidates, so the
 ops only choose among them. Parse's loop over the pieces of a beat also drove the
-group table's lookup request, which is now registered. Runs of the segmenter alone, as ``make synth-units`` makes
-them, with 2 threads:
+group table's lookup request, which is now registered. Runs of the segmenter alone, as
+``make synth-units`` makes them, with 2 threads:
 
 .. list-table::
    :header-rows: 1
@@ -389,7 +389,7 @@ them, with 2 threads:
      - -1,588
      - ``cut_acc_q``
 
-Each run took 8 to 18 minutes and 1.3 GB on a machine with a load above 30. The second
+Each run took 6 to 18 minutes and 1.3 to 1.4 GB on a machine with a load above 30. The second
 run also showed the port ``glb_i.adapter_count`` missing by 0.7 ns into the walk's
 bitmap, through a compare per destination, and the read pointer of the output queue
 missing by 0.3 ns to ``cell_o``. The third run has neither. In the fourth run the worst
