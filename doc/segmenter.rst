@@ -405,8 +405,9 @@ that a packet lost after a refusal or a flush falls in the window stated above.
      - the idle and hold timers, both off, the least recently used eviction, and more
        active VOQs than entries
    * - ``multicast``
-     - group table reads and writes, copies with errors, empty groups, and multicast
-       packets that start in the beat ending another
+     - group table reads and writes, copies with errors, empty groups, multicast
+       packets that start in the beat ending another, and a group with destinations on
+       both sides of every 32-bit word boundary and on both sides of ``adapter_count``
    * - ``rate``
      - the rates above
    * - ``latency``
