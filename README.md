@@ -194,7 +194,7 @@ A run that is listed but passes is reported as a pass.
 | `formal:reseq-cover` | Passed in 373 s (depth 16) in the last run of the CI script on an idle machine, against the 600 s limit, and ran past the limit on a shared machine before, so it stays listed until it has a margin. |
 | `formal:spray_progress-prove` | Undecided: abc pdr reached the 2,400 s limit without a proof or a counterexample. Its last counterexample (case F4 in `doc/formal.rst`) was the harness's fault, which counted cycles in which a higher class holding tokens won the flow's plane as waiting; the harness now counts such a class as competing. The simulation twin `props:spray_progress_s1` passes in both simulators. |
 | `coverage:cover` | 7 of 61 cover points not hit in the last run (`c_dep_takes_flush`, `c_serve_busy`, `c_spare_sets_next`, `c_five_results`, `c_split_write`, `c_sw_two_waiting`, `c_enq_drop`), listed in `doc/coverage.rst`. Lines (98.8 %) and branches (94.1 %) meet the 90 % target. |
-| `mutant:32` | Row 32 (`chb_seg_parse.sv`, a stop flag of the parse loop cleared instead of set) survives the segmenter tests; not analysed yet. |
+| `mutant:32` | Row 32 (`chb_seg_parse.sv`, a stop flag of the parse loop cleared instead of set) survives the segmenter tests. The flag is set where a multicast start waits for its group lookup. That branch changes no state and leaves the piece index where it is, so without the flag the later passes of the loop look at the same piece and make the same request, and no output differs. The mutant is equivalent by reading, so no test can kill it. The equivalence check of `make mutants` has not shown it: a trial run on `chb_seg_parse` was stopped by its 30-minute limit with 405 of 11,682 signal pairs proven and none failed. |
 | `mutant:31` | Row 31 (`chb_seg_crc.sv`, the payload bound of the CRC chunk loosened by one bit) survives the segmenter tests. The extra bit lies past the payload, so the mutant may be equivalent; this has not been shown with an equivalence check. |
 
 Weaknesses found by tests, probes or reasoning, and features not built yet:
@@ -211,7 +211,7 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | forged grant within the cap | A forged grant within `grant_cap` and ahead of the grants issued is applied at the source, and the destination catches up with the next report that counts at most `grant_cap` grants ahead (credit note, section Reports). Several forged grants that together put a source more than `grant_cap` ahead are not caught up, and that flow stops until a pair resync, which bad reports do not start. Moving issued up in steps of `grant_cap` per bad report, with credit sync asking for the next report, would bring such a flow back, but then one forged report far ahead would also reserve `grant_cap` grants; it was not built or model-checked. The cells that spend forged credit are unreserved until the report arrives; they fit in the watermark margin for a step of up to `low_water / 66` grants above the watermark, and otherwise can leave a cell short of buffer, dropped as `no_buffer` and counted (bound in the credit note). The credit message model checks the catch-up for one forged grant one ahead, not several. Found by reasoning, not by a committed test. |
 | fault rate of the system runs | At 1e-5 corrupt cells per link a full-length run sees about one corrupt cell (none in `sys:faults`, seed 14), so exact counting of corrupt cells rests mostly on `fault_mix` (1e-4 of each kind) and on the forged and pulled cells of the fault tests. |
 | system runs in Verilator | The Verilator build of the system top was started for the fault runs and stopped after 25 minutes at 9 of its 155 C++ files, on a machine with a load above 40, so the full-length fault runs and the new short runs were run in the event-driven simulator only. They ran on the RTL before the merge that brought the changes of the link receive rate, and were not run again after it. |
-| timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in the segmenter alone, by 9.7 ns, on the multicast destination search in parse, which the pool's path had hidden. The pool is now split into allocation and placement stages and misses by 1.4 ns to a register when synthesized alone (1.8 ns between its ports); both stages still take their ops of a cycle in series. This is the second attempt at the segmenter's clock. `make synth` of the whole block completes (2.06 million cells, 2,939 macros, 16 minutes, 8.2 GB) and misses by 9.7 ns on the same segmenter path. `doc/timing.rst` has the paths. |
+| timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in the segmenter alone, by 1.6 ns (-1,588 ps), from `flush_valid_i` through placement to the flush cut counter; between registers the worst path runs from parse through the request stage to the group queue and misses by 1.4 ns. The multicast destination search, which missed by 9.7 ns, now has a stage of its own, parse registers its group lookup, and the pool's allocation builds its closes beside its candidates. This is the third attempt at the segmenter's clock. `make synth` of the whole block was last run before these changes (2.06 million cells, 2,939 macros, 16 minutes, 8.2 GB) and missed by 9.7 ns on the old multicast path. `doc/timing.rst` has the paths. |
 | resequencer loss inference | Evidence bits clear whenever next expected moves, so a gap whose later cells all arrived before next expected reached it, from a source whose window is then full, is skipped only by its gap timeout. An exploratory run with an 8-context, 12-cell source window saw this for 3 of 375 lost cells; `reseq:inference` (4 contexts, 16-cell window) needed no timeout. |
 | discard reclaim | Discards of one piece are freed at one a cycle by their own engine, but longer chains (open packets cut by a gap, bad packets) wait in a queue of 8 per rebuild lane and are walked one granule a cycle. A pull that cuts more multi-piece open packets at one adapter than these queues hold stops rebuild while the chain engine walks them, about two cycles per cell of each packet, and a stop past two cell times overruns the link receive buffers. `sys_ci:pull_jumbo` cuts up to four 9,216-byte packets per adapter and saw no overrun; a system of 256 adapters and 8 classes can have far more contexts open. Found by reasoning. |
 | receive-live hold | A plane stays in the resequencer's inference mask for a fixed 128 cycles after it leaves receive-live, so cells it delivered before its link went down are classified first. The bound is reasoned from the receive buffer, the writer and the arrival lane, not derived from a guaranteed latency, and a cell held up longer is skipped and then counted as late. Found by reasoning; `reseq:inference` delivers cells of the dropped plane after it left the mask, but that run also passes on the RTL without the hold. |
