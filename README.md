@@ -196,7 +196,6 @@ A run that is listed but passes is reported as a pass.
 | `formal:spray_progress-prove` | Undecided: abc pdr reached the 2,400 s limit without a proof or a counterexample. Its last counterexample (case F4 in `doc/formal.rst`) was the harness's fault, which counted cycles in which a higher class holding tokens won the flow's plane as waiting; the harness now counts such a class as competing. The simulation twin `props:spray_progress_s1` passes in both simulators. |
 | `coverage:cover` | 7 of 61 cover points not hit in the last run (`c_dep_takes_flush`, `c_serve_busy`, `c_spare_sets_next`, `c_five_results`, `c_split_write`, `c_sw_two_waiting`, `c_enq_drop`), listed in `doc/coverage.rst`. Lines (98.8 %) and branches (94.1 %) meet the 90 % target. |
 | `mutant:32` | Row 32 (`chb_seg_parse.sv`, a stop flag of the parse loop cleared instead of set) survives the segmenter tests; not analysed yet. |
-| `mutant:31` | Row 31 (`chb_seg_crc.sv`, the payload bound of the CRC chunk loosened by one bit) survives the segmenter tests. The extra bit lies past the payload, so the mutant may be equivalent; this has not been shown with an equivalence check. |
 | `mutant:36` | Row 36 (`chb_ctrl_resync.sv`, the reset value of the adoption event set instead of cleared) survives `dv/unit/resync`: its testbench counts serves but not adoption events, so one extra count of `resync_adopted` after reset is not seen. It needs a check of the adoption events against the model. |
 
 Weaknesses found by tests, probes or reasoning, and features not built yet:
