@@ -120,7 +120,7 @@ met or not measured, because those system runs fail (see known issues).
 | one flow, 1,500-byte packets, full-length run | 400.1 Gb/s delivered of 400, no loss | 400 Gb/s | `make test-system` (`single`, event-driven simulator, RTL before the third receive slot) |
 | RTL line coverage, Verilator runs of `make test` | 98.8 % | 90 % | `make coverage` |
 | RTL branch coverage, same runs | 94.1 % | 90 % | same |
-| mutants killed | 24 of 30, 1 shown equivalent, 2 waived, 3 surviving (listed) | 30, at most 2 waived | `make mutants` (the run of the CI script on this landing, and `mutants.py run --ids 12` for row 12 after its line moved) |
+| mutants killed | 24 of 30, 2 shown equivalent, 2 waived, 2 surviving (listed) | 30, at most 2 waived | `make mutants` (the run of the CI script on this landing, `mutants.py run --ids 12` for row 12 after its line moved, and `mutants.py run --ids 31` for row 31 once listed as equivalent) |
 | credit message model | 1,054,184 states, no error | | `make model` |
 | resequencer pipeline model | 1,149,713 states, no error | | `make model` |
 | resequencer, in-order and swapped-pair arrivals and releases | 1.000 per cycle | 1 per cycle (burst) | `make test TESTS=dv/unit/reseq` (`tput`) |
