@@ -352,6 +352,12 @@ returns, and every stamp against it.
    * - ``ph_flush``, ``reset_mid``
      - destination flushes, and reset in mid-traffic with a request and a cell offered in
        the first cycle out of reset
+   * - ``unreserved_drop``
+     - cells sent without a reservation into a full buffer are dropped, each counted once
+       in ``flush_cells``, and the buffer keeps its cells and accounting
+   * - ``init_flush``
+     - two software flushes written during the init walk wait in the FIFO and are
+       announced in order, one slot apart, after the walk
    * - ``spray`` ``single_flow``
      - rate of one flow on 8 and on 7 planes
    * - ``full_load``

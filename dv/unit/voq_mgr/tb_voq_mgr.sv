@@ -145,6 +145,9 @@ module tb_voq_mgr;
   longint last_deq;
   int flush_req_count[NumVoqs];  // requested flushes not yet announced
   int next_cell_id;
+  bit drop_ids[int];  // cells sent without reservation into a full buffer
+  longint drop_due[$];  // last cycle each expected drop may be counted
+  int flush_log[$];  // VOQs of the flush notices, in order
 
   // STATISTICS
   longint n_accepted;
@@ -156,6 +159,7 @@ module tb_voq_mgr;
   longint n_same_single;
   longint n_same_deep;
   longint n_missing_ok;
+  longint n_enq_drops;
   longint last_flush;  // cycle of the last flush notice
 
   // KNOBS
@@ -202,6 +206,9 @@ module tb_voq_mgr;
       req_answer[i] = '{default: 0};
     end
     exp_drop.delete();
+    drop_ids.delete();
+    drop_due.delete();
+    flush_log.delete();
     deq_window_end = 0;
     last_deq = -10;
   endfunction
@@ -379,7 +386,11 @@ module tb_voq_mgr;
 
     // accepted cell
     if (cell_valid && cell_ready) begin
-      vq[cell_in.voq].push_back('{data: cell_in, acc: out_of_reset});
+      if (drop_ids.exists(int'(cell_in.payload[31:0]))) begin
+        drop_due.push_back(expected_slot(out_of_reset) + 3);
+      end else begin
+        vq[cell_in.voq].push_back('{data: cell_in, acc: out_of_reset});
+      end
       n_accepted++;
     end
 
@@ -403,6 +414,7 @@ module tb_voq_mgr;
         enq_n[v] = 0;
         n_flushed_cells += n_before;
         n_flushes++;
+        flush_log.push_back(v);
         last_flush = out_of_reset;
         splice_slots.push_back(out_of_reset - 2);
         if (flush_req_count[v] == 0) fail($sformatf("flush of voq %0d never requested", v));
@@ -460,9 +472,16 @@ module tb_voq_mgr;
       end
       queued[v] = upd.cells;
       last_upd_cells[v] = upd.cells;
-    end else if (ev.flush_cells != 0) begin
-      fail("cells counted as flushed without a flush");
     end
+    if (!flush_valid && ev.flush_cells != 0) begin
+      if (ev.flush_cells != 1 || drop_due.size() == 0) begin
+        fail($sformatf("%0d cells counted as flushed without a flush", ev.flush_cells));
+      end else begin
+        void'(drop_due.pop_front());
+        n_enq_drops++;
+      end
+    end
+    if (drop_due.size() > 0 && drop_due[0] < out_of_reset) fail("dropped cell not counted");
 
     // admission increments after the clear of a flush
     for (int v = 0; v < NumVoqs; v++) pend[v] += d_pend[v];
@@ -679,7 +698,7 @@ module tb_voq_mgr;
   endtask
 
   // Reset, with an admission request and a cell offered in the first cycle out of reset.
-  task automatic do_reset(input int cycles);
+  task automatic do_reset(input int cycles, input bit init_flushes = 1'b0);
     icell_t first_cell;
     rst_ni <= 1'b0;
     idle_inputs();
@@ -707,7 +726,11 @@ module tb_voq_mgr;
     req_prev = req_now;
     req_now[0] = '{default: 0};
     req_now[1] = '{default: 0};
-    while (!init_done) step();
+    while (!init_done) begin
+      if (init_flushes && out_of_reset == 2) step(1'b1, 1);
+      else if (init_flushes && out_of_reset == 4) step(1'b1, NumVoqs - 3);
+      else step();
+    end
     if (out_of_reset != NumVoqs + 1) begin
       fail($sformatf("init took %0d cycles, expected %0d", out_of_reset, NumVoqs + 1));
     end
@@ -919,6 +942,62 @@ module tb_voq_mgr;
     check_no_leak();
   endtask
 
+  // A cell sent with no reservation into a full buffer is dropped and counted once, and
+  // the buffer keeps its cells and accounting.
+  task automatic test_unreserved_drop();
+    int stored;
+    icell_t nc;
+    p_partial = 0;
+    set_cfg(0, 0, IngressCells, IngressCells);
+    p_req = 40;
+    max_req_cells = 4;
+    p_deq = 0;
+    p_flush = 0;
+    send_enable = 1'b1;
+    deq_enable = 1'b0;
+    repeat (800) step();
+    p_req = 0;
+    repeat (100) step();
+    stored = 0;
+    for (int v = 0; v < NumVoqs; v++) stored += last_upd_cells[v];
+    if (stored != IngressCells) fail($sformatf("%0d cells stored, expected %0d", stored,
+                                               IngressCells));
+    for (int k = 0; k < 3; k++) begin
+      nc = '0;
+      nc.payload[31:0] = next_cell_id;
+      nc.voq = VoqW'(2 * k + 1);
+      nc.meta.fill = 8'(PayloadBytes);
+      nc.meta.charge = 8'(PayloadBytes);
+      drop_ids[next_cell_id] = 1'b1;
+      next_cell_id++;
+      send_q.push_back(nc);
+      send_ans.push_back(out_of_reset);
+    end
+    repeat (40) step();
+    if (n_enq_drops != 3) fail($sformatf("%0d unreserved cells dropped, expected 3", n_enq_drops));
+    stored = 0;
+    for (int v = 0; v < NumVoqs; v++) stored += last_upd_cells[v];
+    if (stored != IngressCells) fail($sformatf("%0d cells stored after the drops", stored));
+    drain(4 * IngressCells + 500);
+    check_no_leak();
+  endtask
+
+  // Two software flushes written during the init walk wait and are announced in order,
+  // one slot apart, once the walk ends.
+  task automatic test_init_flush();
+    longint start;
+    do_reset(3, 1'b1);
+    start = out_of_reset;
+    repeat (14) step();
+    if (flush_log.size() != 2 || flush_log[0] != 1 || flush_log[1] != NumVoqs - 3) begin
+      fail($sformatf("%0d flush notices within 14 cycles of init", flush_log.size()));
+    end
+    if (last_flush - start > 12) fail($sformatf("second flush %0d cycles after init",
+                                                last_flush - start));
+    test_random(2000);
+    check_no_leak();
+  endtask
+
   task automatic request(input int voq, input int cells, input int tag, input bit unsent = 1'b0);
     force_req = '{valid: 1'b1, voq: voq, cells: cells, tag: tag, unsent: unsent};
   endtask
@@ -1058,6 +1137,7 @@ module tb_voq_mgr;
     n_same_single = 0;
     n_same_deep = 0;
     n_missing_ok = 0;
+    n_enq_drops = 0;
     n_returned = 0;
     last_flush = -1;
     p_partial = 20;
@@ -1088,6 +1168,8 @@ module tb_voq_mgr;
       "reset_mid": test_reset_mid();
       "flush_race": test_flush_race();
       "return_limit": test_return_limit();
+      "unreserved_drop": test_unreserved_drop();
+      "init_flush": test_init_flush();
       default: fail({"unknown test ", test_name});
     endcase
 
@@ -1096,6 +1178,7 @@ module tb_voq_mgr;
     $display("returned cells %0d", n_returned);
     $display("same-slot single %0d deep %0d, fenced dequeues %0d, tail drops %0d/%0d",
              n_same_single, n_same_deep, n_missing_ok, n_drops[0], n_drops[1]);
+    $display("unreserved cells dropped %0d", n_enq_drops);
     if (n_dequeued == 0 && test_name != "exhaust") fail("nothing was dequeued");
     $display("TEST PASSED");
     $finish;
