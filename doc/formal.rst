@@ -138,6 +138,14 @@ idle machine with two proofs at a time, gave PASS for ``reseq-bmc`` (depth 14, 3
 (49 s) and ``credit-cover`` (243 s), and TIMEOUT at the 600 s limit for ``credit-bmc``
 (depth 21) and ``spray_progress-prove``.
 
+Cover tasks keep their traces as Yosys witness files and write no VCD (``vcd off``),
+because writing a VCD of a whole harness took 35 s to 2.5 minutes a trace, most of the
+task's time. A witness replays in Yosys's ``sim`` when a waveform is wanted. On the same
+shared machine (load average 30 to 40) ``reseq-cover`` took 525 s with VCDs and 164 s
+without, each by the script of ``make formal-reseq-cover`` run alone. Its covers are
+reached in steps 12 (``c_late``, ``c_window``), 13 (``c_duplicate``), 14 (``c_cascade``)
+and 15 (``c_gap``), so depth 16 is the least that reaches them all, and it is kept.
+
 Each ``.sby`` also has a cover task that reaches the events the properties speak of
 (releases after releases, drops of each kind, free-list and recycled allocations, a
 flush of several cells, full rounds over the live planes, departures, reports, flushes
@@ -339,7 +347,10 @@ pipelines, a departure first reaches the check at step 16 (grant, enqueue, updat
 finished it after 5 minutes. Yices and Bitwuzla (smtbmc, at word level without
 ``techmap``) stopped at the same step, also on trial copies with the unit's two
 background pickers cut and reset held off after the first cycle, the longest after 13
-minutes on that step. So the property is not established by the proof. It needs either an invariant that
+minutes on that step. Two more tries at depth 17, the least that holds step 16, did not
+finish that step either: btormc in 17 minutes, and abc bmc3 in 8 minutes with the two
+traffic VOQs fixed to 5 and 2, a narrower case than the harness states. So the property
+is not established by the proof. It needs either an invariant that
 relates the credit in the lane's pipeline to the charges of the tokened cells, for an
 inductive proof, or a smaller arithmetic, which the proof build does not have.
 

@@ -7,6 +7,7 @@ bmc: mode bmc
 bmc: depth 14
 cover: mode cover
 cover: depth 16
+cover: vcd off
 
 [engines]
 bmc: abc bmc3

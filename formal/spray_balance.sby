@@ -7,6 +7,7 @@ bmc: mode bmc
 bmc: depth 24
 cover: mode cover
 cover: depth 30
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla

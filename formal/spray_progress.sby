@@ -6,6 +6,7 @@ cover
 prove: mode prove
 cover: mode cover
 cover: depth 40
+cover: vcd off
 
 [engines]
 prove: abc pdr
