@@ -368,6 +368,12 @@ returns, and every stamp against it.
      - strict class priority, preference over the threshold and round robin fairness
    * - ``xoff``
      - latest start of a data cell after xoff, with links that take control cells
+   * - ``many_flush``
+     - ``many_flows`` with a flush every 30 to 90 cycles and a grant every second cycle,
+       so that departures of a flushed flow take the sequence number its flush still owes
+   * - ``flush_twice``
+     - the same, with every second flush of the flow flushed just before, so that a
+       flush meets one whose sequence number is still owed
    * - ``flush``, ``credit``, ``reset_mid``
      - fenced dequeues, no dequeue beyond announced cells, no credit overdrawn with 2 KB
        grants, and reset in mid-traffic with a token in the first cycle out of reset

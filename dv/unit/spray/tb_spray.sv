@@ -1282,10 +1282,22 @@ module tb_spray;
   endtask
 
   // Many flows through the real credit unit at full load, each kept up to 2 grants ahead.
-  task automatic test_many_flows();
+  // With flushes on, one of the flows is flushed every 30 to 90 cycles and a grant goes out
+  // every second cycle, every other one to the flow last flushed for 40 cycles after its
+  // notice. Departures and grants then leave the credit lane few free cycles, so a flush
+  // can still owe its sequence number when the flow departs again. A flow is flushed again
+  // only 400 cycles after its last notice, or with twice set, every second flush repeats the
+  // last flow, so a flush can meet one still owed. Each flush must use a number of its own.
+  task automatic test_many_flows(input bit flushes = 1'b0, input bit twice = 1'b0);
     int  flows[$];
     int  rr;
     real rate;
+    longint next_flush;
+    int n_flush;
+    int n_taken;
+    int flushed;
+    bit to_flushed;
+    bit repeat_next;
     for (int k = 0; k < 24; k++) begin
       int v;
       v = ((k * 11) % NumAdapters) * NumClasses + (k % 3);
@@ -1294,13 +1306,41 @@ module tb_spray;
     end
     fill_depth = 8;
     rr = 0;
+    next_flush = now + 2000;
+    n_flush = 0;
+    n_taken = 0;
+    flushed = -1;
+    to_flushed = 1'b0;
+    repeat_next = 1'b0;
     for (int t = 0; t < 22000; t++) begin
       if (t == 2000) window_reset();
       step();
+      if (credit_unit.o1_take) n_taken++;
+      if (flushes && now >= next_flush && t < 21000) begin
+        int v;
+        v = flows[$urandom_range(flows.size() - 1)];
+        if (twice && repeat_next && flushed >= 0) v = flushed;
+        if (flush_at[v] < 0 && (twice || last_flush[v] < 0 || now - last_flush[v] > 400)) begin
+          schedule_flush(v);
+          flushed = v;
+          repeat_next = !repeat_next;
+          n_flush++;
+        end
+        next_flush = now + $urandom_range(30, 90);
+      end
       begin
         int pick;
         pick = -1;
-        if (now - grant_last >= 2) begin
+        if (flushes && now - grant_last >= 2) begin
+          to_flushed = !to_flushed;
+          if (to_flushed && flushed >= 0 && last_flush[flushed] >= 0 &&
+              now - last_flush[flushed] <= 40) begin
+            pick = flushed;
+          end else begin
+            pick = flows[rr];
+            rr = (rr + 1) % flows.size();
+          end
+        end else if (now - grant_last >= 2) begin
           for (int k = 0; k < flows.size() && pick < 0; k++) begin
             int v;
             v = flows[(rr+k)%flows.size()];
@@ -1316,7 +1356,15 @@ module tb_spray;
     end
     rate = real'(n_deq_window) / 20000.0;
     $display("RESULT many flows through the credit unit: %0.4f decisions/cycle", rate);
-    if (rate < 0.42) fail($sformatf("%0.4f decisions per cycle at full load, below 0.42", rate));
+    if (flushes) begin
+      grant_valid <= 1'b0;
+      repeat (300) step();
+      $display("RESULT %0d flushes, %0d departures took a flush's sequence number", n_flush,
+               n_taken);
+      if (n_flush < 150) fail($sformatf("only %0d flushes", n_flush));
+    end else if (rate < 0.42) begin
+      fail($sformatf("%0.4f decisions per cycle at full load, below 0.42", rate));
+    end
   endtask
 
   // Flow (0, 0) lives on plane 3 alone. Destination 1 lives on plane 2 alone and takes link 2
@@ -1377,7 +1425,8 @@ module tb_spray;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "full_load";
     void'($urandom(seed));
-    loop_mode = test_name inside {"loop", "loop_flush", "exact_credit", "many_flows"};
+    loop_mode = test_name inside {"loop", "loop_flush", "exact_credit", "many_flows", "many_flush",
+                                 "flush_twice"};
     loop_reports = $test$plusargs("reports");
     loop_flow = 0;
     refill_pct = 100;
@@ -1437,6 +1486,8 @@ module tb_spray;
       "exact_credit": test_exact_credit();
       "credit_drip": test_credit_drip();
       "many_flows": test_many_flows();
+      "many_flush": test_many_flows(1'b1);
+      "flush_twice": test_many_flows(1'b1, 1'b1);
       "pinned_wait": test_pinned_wait();
       default: fail({"unknown test ", test_name});
     endcase
