@@ -142,7 +142,8 @@ Cover tasks keep their traces as Yosys witness files and write no VCD (``vcd off
 because writing a VCD of a whole harness took 35 s to 2.5 minutes a trace, most of the
 task's time. A witness replays in Yosys's ``sim`` when a waveform is wanted. On the same
 shared machine (load average 30 to 40) ``reseq-cover`` took 525 s with VCDs and 164 s
-without, each by the script of ``make formal-reseq-cover`` run alone. Its covers are
+without, each by the script of ``make formal-reseq-cover`` run alone, and ``make
+formal-reseq-cover`` itself then passed in 246 s beside two simulation jobs. Its covers are
 reached in steps 12 (``c_late``, ``c_window``), 13 (``c_duplicate``), 14 (``c_cascade``)
 and 15 (``c_gap``), so depth 16 is the least that reaches them all, and it is kept.
 
