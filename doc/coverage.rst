@@ -112,6 +112,11 @@ target. Runs that the README lists as known issues fail on the product as well, 
 are left out. A survivor needs a new test or a proof of equivalence, and at most two
 rows may be waived, each with its reason in ``dv/mutants/waived``.
 
+A waived row is not simulated, because its reason states that no output can differ, and
+a survivor would run every run of its folder for nothing. The rows that the README lists
+as surviving run every run too, so they start first, and the rest follow in table order.
+Every result line gives the seconds of the row's build and of its runs.
+
 A row leaves the table only when its line is gone or it does not build, and new rows are
 drawn to keep 30. ``mutants.py check --since REV`` follows each row's line through the
 changes since ``REV`` and reports the rows whose line is gone.

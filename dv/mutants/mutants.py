@@ -10,7 +10,7 @@ run: applies each row to a copy of rtl/, builds the row's unit test in Verilator
 its runs until one fails. A failing run kills the mutant. A build error or a run that
 reaches the wall-clock limit is not a kill, and the target fails on either. A row listed
 in the file equivalent is instead checked for equivalence with the product by Yosys, at
-the proof sizes, and fails unless the check passes.
+the proof sizes, and fails unless the check passes. A waived row is not run.
 """
 import argparse
 import concurrent.futures
@@ -21,6 +21,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -279,6 +280,16 @@ def sim_runs(test):
 
 
 def run_row(row, build, limit, equivalent=None):
+    # The result and where its wall-clock time went
+    start = time.monotonic()
+    result, built_at = plant_and_run(row, build, limit, equivalent)
+    end = time.monotonic()
+    if built_at is None:
+        return result, f"{end - start:.0f} s"
+    return result, f"build {built_at - start:.0f} s, runs {end - built_at:.0f} s"
+
+
+def plant_and_run(row, build, limit, equivalent):
     work = os.path.join(build, f"m{row['id']}")
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
@@ -287,12 +298,12 @@ def run_row(row, build, limit, equivalent=None):
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or row["old"] not in lines[index]:
-        return "line gone"
+        return "line gone", None
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
     if equivalent:
-        return equivalence(work, equivalent)
+        return equivalence(work, equivalent), None
 
     test = os.path.join(ROOT, row["test"])
     name = os.path.basename(row["test"])
@@ -314,7 +325,8 @@ def run_row(row, build, limit, equivalent=None):
                                 "-Mdir", os.path.join(work, "obj"), "-o", "sim"] + flags +
                                ["-f", filelist], stdout=log, stderr=log, cwd=ROOT)
     if built.returncode != 0:
-        return "build error"
+        return "build error", None
+    built_at = time.monotonic()
     for run in sim_runs(row["test"]):
         seed = next((arg.split("=", 1)[1] for arg in run[1:] if arg.startswith("+seed=")), "1")
         command = [os.path.join(work, "obj", "sim"), f"+verilator+seed+{seed}",
@@ -323,11 +335,11 @@ def run_row(row, build, limit, equivalent=None):
             out = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
                                  timeout=limit)
         except subprocess.TimeoutExpired:
-            return f"not killed ({run[0]} reached the wall-clock limit)"
+            return f"not killed ({run[0]} reached the wall-clock limit)", built_at
         if out.returncode != 0 or "TEST PASSED" not in out.stdout:
             shutil.rmtree(os.path.join(work, "obj"), ignore_errors=True)
-            return f"killed by {run[0]}"
-    return "survived"
+            return f"killed by {run[0]}", built_at
+    return "survived", built_at
 
 
 def run(args):
@@ -342,25 +354,33 @@ def run(args):
     limit = int(os.environ.get("RUN_LIMIT", "900"))
     known = known_issues()
     killed = failed = listed = same = 0
+
+    # A waived row is not simulated, since its reason says that no output can differ.
+    for row in rows:
+        if row["id"] in waived:
+            print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['test']}\t"
+                  f"not run, waived: {waived[row['id']]}", flush=True)
+    rows_run = [row for row in rows if row["id"] not in waived]
+
+    # Listed survivors run every run of their folder, so they start first.
+    rows_run.sort(key=lambda row: f"mutant:{row['id']}" not in known)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_row, row, args.build, limit, equivalent.get(row["id"])): row
-                   for row in rows}
+                   for row in rows_run}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            result = future.result()
-            if result == "survived" and row["id"] in waived:
-                result = f"survived, waived: {waived[row['id']]}"
-            elif result == "survived" and f"mutant:{row['id']}" in known:
+            result, seconds = future.result()
+            if result == "survived" and f"mutant:{row['id']}" in known:
                 result = "survived, listed in the known issues"
-            print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['test']}\t{result}",
-                  flush=True)
+            print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['test']}\t{result}\t"
+                  f"{seconds}", flush=True)
             if result.startswith("killed"):
                 killed += 1
             elif result.startswith("equivalent"):
                 same += 1
             elif result == "survived, listed in the known issues":
                 listed += 1
-            elif not result.startswith("survived, waived"):
+            else:
                 failed += 1
     waived_count = len(rows) - killed - same - failed - listed
     print(f"mutants: {killed} killed, {same} shown equivalent, {failed} not killed, {listed} "
