@@ -88,6 +88,22 @@ The cover points not hit were ``c_dep_takes_flush`` (``chb_credit_lane``),
 ``c_five_results`` (``chb_reasm_rebuild``), ``c_split_write`` (``chb_reasm_writer``),
 ``c_sw_two_waiting`` (``chb_voq_flush``) and ``c_enq_drop`` (``chb_voq_mgr``).
 
+Three of them are now hit by new directed runs. ``make coverage`` after ``make test`` of
+``dv/unit/voq_mgr`` and ``dv/unit/spray`` alone (35 runs with data) counted
+``c_enq_drop`` 3 times in ``voq_mgr:unreserved_drop``, ``c_sw_two_waiting`` 3 times in
+``voq_mgr:init_flush`` and ``c_dep_takes_flush`` 48 times in ``spray:many_flush``. The
+departure that takes a flush's number needs a flush still owed when its flow departs
+again, which only a credit lane kept busy by a departure or a grant in almost every
+cycle allows. The other four need cases in the resync and reassembler benches:
+
+* ``c_serve_busy``: a serve of a VOQ that still has dequeue tokens out;
+* ``c_spare_sets_next``: a queue whose head and tail share a block when its spare block
+  is taken, which needs the free block list to run dry while the queue drains;
+* ``c_five_results``: a cell released (or dropped) that ends an open packet and holds
+  four whole packets;
+* ``c_split_write``: a cell whose granules outnumber the banks free to write, so that it
+  is written over two cycles.
+
 What was not run
 ----------------
 
