@@ -120,8 +120,8 @@ met or not measured, because those system runs fail (see known issues).
 | one flow, 1,500-byte packets, full-length run | 400.1 Gb/s delivered of 400, no loss | 400 Gb/s | `make test-system` (`single`, event-driven simulator, RTL before the third receive slot) |
 | RTL line coverage, Verilator runs of `make test` | 98.8 % | 90 % | `make coverage` |
 | RTL branch coverage, same runs | 94.1 % | 90 % | same |
-| mutants killed | 24 of 30, 2 shown equivalent, 2 waived, 2 surviving (listed) | 30, at most 2 waived | `make mutants` (the run of the CI script on this landing, `mutants.py run --ids 12` for row 12 after its line moved, and `mutants.py run --ids 31` for row 31 once listed as equivalent) |
-| credit message model | 1,054,184 states, no error | | `make model` |
+| mutants killed | 25 of 30, 2 shown equivalent, 2 waived, 1 surviving (listed) | 30, at most 2 waived | `make mutants` (the run of the CI script on this landing, `mutants.py run --ids 12` for row 12 after its line moved, `mutants.py run --ids 36` for row 36 after the resync testbench began to check adoption events, and `mutants.py run --ids 31` for row 31 once listed as equivalent) |
+| credit message model | 1,329,841 states, no error | | `make model` |
 | resequencer pipeline model | 1,149,713 states, no error | | `make model` |
 | resequencer, in-order and swapped-pair arrivals and releases | 1.000 per cycle | 1 per cycle (burst) | `make test TESTS=dv/unit/reseq` (`tput`) |
 | resequencer cascade from the table, full build | 512 releases in 513 cycles | 1 per cycle | `make test TESTS=dv/unit/reseq_full` (`tput`) |
@@ -130,6 +130,7 @@ met or not measured, because those system runs fail (see known issues).
 | cells lost by that pull and skipped at the destinations, all counted | 24 inside the plane, 6 never sent (3 transmit drops, 3 cut entering the plane) | every loss counted | same |
 | 99 % of 1,200 Gb/s delivered again after plane 5 is pulled under a 9,216-byte packet | 3,113 cycles (5.4 us) in the event-driven simulator, not within 20 us in Verilator | 20 us | `make test TESTS=dv/sys_ci` (`pull_jumbo`) |
 | plane rejoin after its link returns, `PH_CLEAN` 200, four failures soon after a rejoin and one after a long run | 205, 406, 805, 1,606, 1,606 and 205 cycles at every adapter | 1, 2, 4, 8, 8 and 1 times `PH_CLEAN` | `flap` run of `dv/sys_ci`, event-driven simulator, RTL before the merges of this landing (the Verilator run of this landing passes with 204 and 402 cycles for the first two) |
+| forged grant within the cap, ahead of the grants issued to 2->3 class 1 by 12 | caught up by the next report (one `report_bad` at adapter 3, and 3 `release_bad` in the event-driven simulator, 0 in Verilator); all 1,312 packets delivered, flow 2->3 class 1 among them | flow recovers, every fault counted | `grant_beyond` of `dv/sys_ci`, run alone in both simulators with the commands of `dv/run_tests.sh` |
 | forged control cells counted | 7 cells (bad source, message counts 0 and 15, four bad slots, grant past the cap, report past the grants) counted exactly by cause, the stale grant and stale report among the stale counts | every one counted | shortened `forged` run (seed 31, 6,000-cycle window, event-driven simulator) |
 
 ## Known issues
@@ -152,7 +153,6 @@ A run that is listed but passes is reported as a pass.
 | `sys_ci:fault_pull` | With 1e-5 corrupt cells, control-cell loss and plane 5 pulled at full load, every loss counter is exact, but throughput is not back at 99 % of the offered 1,600 Gb/s within 20 us in either simulator; the rate before the pull (1,403 and 1,526 Gb/s) is itself under 99 %. The event-driven simulator saw the rate before the pull back after 2,901 cycles (5.0 us). |
 | `sys_ci:pull_jumbo` | The spanning 9,216-byte packet is discarded and counted. In the event-driven simulator adapter 1 counted 12 receive overruns with no fault injected beyond the pull, which became 11 extra gaps, and the rate came back after 3,113 cycles (5.4 us); in Verilator the rate did not come back to 99 % of the offered 1,200 Gb/s within 20 us. |
 | `sys_ci:flap` | Passes in Verilator (rejoin after 1, 2, 4, 8, 8 and 1 times the clean interval). In the event-driven simulator three packets were lost after the flaps (not delivered, overtaken by later packets of their flow) and one was never delivered. Not analysed. |
-| `sys_ci:grant_beyond` | A forged grant within `grant_cap`, ahead of the grants issued, stops flow 2->3 class 1 for good in both simulators (no packet delivered for 20,000 cycles, packets held in the VOQ), as described under forged grant within the cap below. |
 | `sys:a2a_64` | Full-length run of `make test-system`. In the event-driven simulator packets of 2->1 were lost (not delivered, overtaken by later packets of their flow) from cycle 11,125, with no fault injected; the run was then ended by the machine's memory limit before the counters were read. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys:a2a_65` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
 | `sys:a2a_237` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
@@ -181,7 +181,7 @@ A run that is listed but passes is reported as a pass.
 | `sys:pull_jumbo` | New; the full-length run was not run. In the short run (`sys_ci:pull_jumbo`) the packet that spanned the plane was discarded and counted. |
 | `sys:flap` | New; the full-length run was not run. See `sys_ci:flap` for the short run. |
 | `sys:forged` | New; the full-length run was not run. See `sys_ci:forged`. |
-| `sys:grant_beyond` | New; the full-length run was not run. See `sys_ci:grant_beyond`. |
+| `sys:grant_beyond` | New; the full-length run was not run. The short run `sys_ci:grant_beyond` passes in both simulators. |
 | `sys:flush_grant` | New; the full-length run was not run. See `sys_ci:flush_grant` for the shortened run. |
 | `sys:share` | Full-length run of `make test-system`. In the event-driven simulator every adapter counted 30 to 50 receive overruns with no fault injected, which became 26 to 41 skipped gaps and lost the packets they touched. The control share checks passed (control 12.8 to 14.2 % of slots on every link, longest data run 15). These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys:a2a_skew_64` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
@@ -196,7 +196,6 @@ A run that is listed but passes is reported as a pass.
 | `formal:spray_progress-prove` | Undecided: abc pdr reached the 2,400 s limit without a proof or a counterexample. Its last counterexample (case F4 in `doc/formal.rst`) was the harness's fault, which counted cycles in which a higher class holding tokens won the flow's plane as waiting; the harness now counts such a class as competing. The simulation twin `props:spray_progress_s1` passes in both simulators. |
 | `coverage:cover` | 7 of 61 cover points were not hit in the last full run. The new runs `voq_mgr:unreserved_drop`, `voq_mgr:init_flush` and `spray:many_flush` hit `c_enq_drop`, `c_sw_two_waiting` and `c_dep_takes_flush` (`make coverage` after `make test` of those two folders). `c_serve_busy` (`chb_ctrl_resync`), `c_spare_sets_next` (`chb_reasm_queues`), `c_five_results` (`chb_reasm_rebuild`) and `c_split_write` (`chb_reasm_writer`) still need cases in the resync and reassembler benches. Lines (98.8 %) and branches (94.1 %) meet the 90 % target. |
 | `mutant:32` | Row 32 (`chb_seg_parse.sv`, a stop flag of the parse loop cleared instead of set) survives the segmenter tests; not analysed yet. |
-| `mutant:36` | Row 36 (`chb_ctrl_resync.sv`, the reset value of the adoption event set instead of cleared) survives `dv/unit/resync`: its testbench counts serves but not adoption events, so one extra count of `resync_adopted` after reset is not seen. It needs a check of the adoption events against the model. |
 
 Weaknesses found by tests, probes or reasoning, and features not built yet:
 
@@ -204,18 +203,16 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 |---|---|
 | pair resync | One serve or adoption runs at a time, class by class, so a reset adapter in a 256-adapter system needs about 255 times 8 operations of some tens of cycles each after the quiet time. A fresh context moves to the peer's next send sequence through skip cascades of up to a window each, up to 16,383 cycles per context, and holds the resequencer's lookup lane meanwhile. A serve moves the context only up to the last report and relies on the quiet time of at least twice the gap timeout for stored cells above it (the specification states the rule). Software-started resync is not built. Found by reasoning; `resync:*` runs exercise the handshake against a reference model of the units, not the units themselves. |
 | control receive rate | The control-cell engine takes one received cell at a time and delivers one message a cycle, so control cells that arrive on one link faster than that fill its receive buffer (three cells since the receive change, two when this was seen) and the next cell is an overrun. After a reset of the whole system the adapters resynced in step and picked the same plane, so three 14-message cells arrived on one link of adapter 0 16 cycles apart and `sys_ci:single` counted an overrun in both simulators. Each adapter's plane rotation is now offset by its number and a serve no longer owes reports; a debug run of `sys_ci:single` in the event-driven simulator then showed no overrun during the resync. The receive rate itself is unchanged, and the Verilator runs of the system set were not repeated after this change. |
-| silent source | A silent source is found from the reservations it holds (`src_busy_o`), not from open packets, so a source that dies with a packet open and no reservation left keeps that packet's granules until its pair resyncs. |
 | resequencer lookup lane | One cascade runs at a time. A context whose next expected cell is stored waits while another context cascades, up to 4,096 cycles behind a skip across the whole window, and under heavy reordering the lane, not the table, limits the sustained arrival rate. Found by reasoning and a directed run in the proof build, not by a committed test. |
 | report path | Every report kept by the egress credit scheduler goes to the resequencer, at up to one a cycle, and takes the arrival lane ahead of timers, cascade starts, flushes and arrivals, so a run of reports delays them by its length. Reports kept during the resequencer's init walk are not passed on. The top-level case of a flow whose last cells are dropped and skipped by the gap timeout has not been run yet. |
 | reports from sources past the adapter count | The link receiver drops cells from a source at or above `adapter_count` (`bad_src`), and the control-cell engine drops messages from a sender at or above the built adapter count. A report from a source below the built count but at or above `adapter_count`, which reaches the egress credit scheduler only when `adapter_count` is lowered with cells in flight, is kept and passed to the resequencer, though that source is never granted. Found by reading, not tested. |
 | receive rate | The link receive buffers cannot hold the fabric back, so a cell is safe only while the reassembler and the control-cell engine keep up (rule in `doc/link.rst`). The reassembler keeps up by rate, not by a bound: a cell whose granules find few usable banks (free granules left in only one or two banks) is written over several cycles, and more than about ten control cells arriving within two cell times still overrun a link. Found by reasoning, not by a committed test. |
 | link slot share | The system testbench checks the control share only in `share`, where control is offered well above 1 slot in 16, by its count per link and the longest data run between control cells. That data takes every slot control leaves unused is not checked at the system level: the ports do not show whether a credited data cell waited at a link, and in `share` 14 to 15 % of slots stayed idle while sources were refused at admission, so credit, not the link, limited the data. Idle and early control slots are printed per link. |
 | low-buffer watermark | Built in the egress credit scheduler (design review R2 and P4) and tested there alone with directed cases (`ecs_water:directed`). The reassembler's notices of open packets, which name the focus, are not checked by the reassembler's testbench, and the jumbo incast of R2 has not been run at the top level. A context whose packet completes and that opens another while it waits in the age queue keeps its place, so the focus can be a later packet of an old context rather than the oldest open packet. |
-| forged grant within the cap | A grant ahead of the grants issued but within `grant_cap` is applied at the source, as the credit note says. From then on the source's reports acknowledge more grants than the destination issued and its cells carry `credit_cum` beyond the grant bytes, so the destination drops every report of that VOQ as bad and counts bad releases. Demand can stop reaching it, and the VOQ is then never granted again (seen once, in a run of seed 31, see `sys_ci:grant_beyond`). The specification has no way back for a count that is ahead at the source, so a forged or corrupted grant that passes the message checks stops its flow for good. |
+| forged grant within the cap | A forged grant within `grant_cap` and ahead of the grants issued is applied at the source, and the destination catches up with the next report that counts at most `grant_cap` grants ahead (credit note, section Reports). Several forged grants that together put a source more than `grant_cap` ahead are not caught up, and that flow stops, since pair resync is not started by bad reports. The cells that spend the forged credit were never reserved when they left the source, so with a full egress buffer they could be refused; the catch-up reserves them only once the report arrives. The credit message model checks the catch-up for one forged grant one ahead, not several. |
 | fault rate of the system runs | At 1e-5 corrupt cells per link a full-length run sees about one corrupt cell (none in `sys:faults`, seed 14), so exact counting of corrupt cells rests mostly on `fault_mix` (1e-4 of each kind) and on the forged and pulled cells of the fault tests. |
 | system runs in Verilator | The Verilator build of the system top was started for the fault runs and stopped after 25 minutes at 9 of its 155 C++ files, on a machine with a load above 40, so the full-length fault runs and the new short runs were run in the event-driven simulator only. They ran on the RTL before the merge that brought the changes of the link receive rate, and were not run again after it. |
 | timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in the segmenter alone, by 9.7 ns, on the multicast destination search in parse, which the pool's path had hidden. The pool is now split into allocation and placement stages and misses by 1.4 ns to a register when synthesized alone (1.8 ns between its ports); both stages still take their ops of a cycle in series. This is the second attempt at the segmenter's clock. `make synth` of the whole block completes (2.06 million cells, 2,939 macros, 16 minutes, 8.2 GB) and misses by 9.7 ns on the same segmenter path. `doc/timing.rst` has the paths. |
-| module size | `chb_ctrl_resync` has 663 lines of logic and `chb_egress_credit` 614, past the house limit of about 600; neither has been split yet. |
 | resequencer loss inference | Evidence bits clear whenever next expected moves, so a gap whose later cells all arrived before next expected reached it, from a source whose window is then full, is skipped only by its gap timeout. An exploratory run with an 8-context, 12-cell source window saw this for 3 of 375 lost cells; `reseq:inference` (4 contexts, 16-cell window) needed no timeout. |
 | egress length bound | The egress scheduler charges a requested packet at the longest packet its queue has held since it was last empty, until the packet's length arrives. A queue that mixes short and long packets and never empties gets fewer packets in flight (110 bytes per cycle in the unit's `imix` run, against 120 with the earlier running estimate, which did not hold the pause bound). |
 | system testbench | Written from the specification and run against the RTL by `make test` (short set) and `make test-system`. The short set was run on the current RTL except for the round-robin pointer per link of the spray scheduler; of the full-length runs only the fault runs listed above were, and only in the event-driven simulator. The top-level targets of throughput at 99 % of offered load, the 3 us delay target and recovery within 20 us are not met or not measured. The specification exposes no register for reservations or outstanding credit, so the flush test cannot check that they return to their idle values (design review R7), only that the flushed VOQ keeps being granted. |
