@@ -146,6 +146,10 @@ without, each by the script of ``make formal-reseq-cover`` run alone, and ``make
 formal-reseq-cover`` itself then passed in 246 s beside two simulation jobs. Its covers are
 reached in steps 12 (``c_late``, ``c_window``), 13 (``c_duplicate``), 14 (``c_cascade``)
 and 15 (``c_gap``), so depth 16 is the least that reaches them all, and it is kept.
+The other cover tasks without VCDs, each run alone by its make target on the same shared
+machine beside one lint job, passed in 189 s (``credit-cover``), 38 s (``voq-cover``),
+97 s (``spray_balance-cover``) and 15 s (``spray_progress-cover``), against 243 s, 78 s,
+60 s and 49 s with VCDs in the CI run on an idle machine.
 
 Each ``.sby`` also has a cover task that reaches the events the properties speak of
 (releases after releases, drops of each kind, free-list and recycled allocations, a
