@@ -145,7 +145,7 @@ A run that is listed but passes is reported as a pass.
 | `segmenter:latency` | Start of a 1,500-byte packet in to its first cell out takes 15 cycles in the segmenter against the plan's 8-cycle share of the 48-cycle budget; most of it is the admission round trip, and the cell buffer's RAM read and the pool's allocation stage add one each. |
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. Reaching 2 needs about 2.7 granule reads a cycle and chunks that carry more than two granules a cycle to the egress scheduler; no design change has been tried yet. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
-| `spray:flush_twice` | New. The request and credit unit lets two flushes of one VOQ use up a single sequence number when the second flush arrives while the first one's number is still owed, although every VOQ flush uses up one (the interface's sequence numbers). The run keeps the credit lane busy with a departure or a grant in almost every cycle, so an owed number can wait over 100 cycles for a free cycle, and flushes every second time the flow flushed just before. The first cell of the VOQ after the second flush carries one sequence number too few: VOQ 1498 carries 14 where 15 is due at cycle 4,591 (event-driven simulator), and VOQ 442 one below the 26 due at cycle 5,047 (Verilator). The destination still sees a gap, so the open packet is discarded either way. |
+| `spray:flush_twice` | New. The request and credit unit lets two flushes of one VOQ use up a single sequence number when the second flush arrives while the first one's number is still owed, although every VOQ flush uses up one (the interface's sequence numbers). The run keeps the credit lane busy with a departure or a grant in almost every cycle, so an owed number can wait over 100 cycles for a free cycle, and every second flush is of the flow flushed just before. The first cell of the VOQ after the second flush carries one sequence number too few: VOQ 1498 carries 14 where 15 is due at cycle 4,591 (event-driven simulator), and VOQ 442 one below the 26 due at cycle 5,047 (Verilator). The destination still sees a gap, so the open packet is discarded either way. |
 | `sys_ci:a2a_64` | All-to-all at 64 bytes delivers 1,501 Gb/s (event-driven simulator) and 1,476 Gb/s (Verilator) of the offered 1,600 (92 to 94 %, target 99 %) over its short window, with every packet byte-exact and in order and no receive overrun (`make test`, this landing). At full load every link carries about one control cell in nine (one message a cell, against the plan's 1 in 32) and control cells wait about 100 cycles for their owed slot, which lengthens the credit loop. The same run built at full size (16K-cell buffers, event-driven simulator) delivered 1,503 Gb/s against 1,496 in the pnr build on the same RTL, so the size of the egress buffer is not the main limit. |
 | `sys_ci:a2a_1500` | All-to-all at 1,500 bytes delivers 1,435 Gb/s (event-driven simulator) and 1,534 Gb/s (Verilator) of the 1,600 offered (90 to 96 %, target 99 %) over its short window, with no loss (`make test`, this landing). |
 | `sys_ci:a2a_imix` | All-to-all IMIX delivers 1,535 Gb/s (event-driven simulator) and 1,554 Gb/s (Verilator) of the offered 1,600 (96 to 97 %, target 99 %) over its short window, with every packet byte-exact and in order (`make test`, this landing). |
