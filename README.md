@@ -218,4 +218,5 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | system testbench | Written from the specification and run against the RTL by `make test` (short set) and `make test-system`. The short set was run on the current RTL except for the round-robin pointer per link of the spray scheduler; of the full-length runs only the fault runs listed above were, and only in the event-driven simulator. The top-level targets of throughput at 99 % of offered load, the 3 us delay target and recovery within 20 us are not met or not measured. The specification exposes no register for reservations or outstanding credit, so the flush test cannot check that they return to their idle values (design review R7), only that the flushed VOQ keeps being granted. |
 | system build time | The Verilator build of the four-adapter top generates 131 MB of C++ in 124 files. The largest models (the system top, the spray and VOQ manager testbenches) compile their C++ at `-O0` through `verilator.flags`, because at `-Os` the VOQ manager testbench alone took over 20 minutes to compile and the system top 13 minutes. |
 | coverage, formal, mutants | `make coverage`, `make formal` and `make mutants` run in CI. The figures of this landing in `doc/coverage.rst`, `doc/formal.rst` and the measured results come from one run of the CI script on a clean clone; that run found mutation row 12 on a line that had moved, which was then followed to its new line and killed in a run of its own. |
+| CI time | The last run of the CI script took 61 minutes, against the half hour the requirements aim at. Since then the formal cover tasks write no VCD (`reseq-cover` fell from 525 s to 164 s on the same loaded machine), and `make mutants` no longer simulates the two waived rows and starts the listed survivors first. The CI script was not run again, so the new total is not known. |
 | layout | Not run. |
