@@ -294,7 +294,8 @@ its last VOQ update showed cells, and counted those cycles as waiting. The sched
 requests on tokens alone, so the harness was at fault and the RTL is not. The harness now
 takes a higher class as competing while it holds a token. On that harness abc pdr did not
 decide within 2,400 s (run alone with ``FORMAL_TIMEOUT=2400`` on a machine with a load
-average near 45), so the bound is still not proved. The simulation twin passes in both
+average near 45), so the bound is still not proved. A later run of ``make formal-spray_progress-prove`` with
+``FORMAL_TIMEOUT=1500``, on a shared machine, stopped undecided at frame 73. The simulation twin passes in both
 simulators (``props:spray_progress`` and ``props:spray_progress_s1``).
 
 Request and credit unit
