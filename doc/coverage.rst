@@ -88,6 +88,22 @@ The cover points not hit were ``c_dep_takes_flush`` (``chb_credit_lane``),
 ``c_five_results`` (``chb_reasm_rebuild``), ``c_split_write`` (``chb_reasm_writer``),
 ``c_sw_two_waiting`` (``chb_voq_flush``) and ``c_enq_drop`` (``chb_voq_mgr``).
 
+Three of them are now hit by new directed runs. ``make coverage`` after ``make test`` of
+``dv/unit/voq_mgr`` and ``dv/unit/spray`` alone (35 runs with data) counted
+``c_enq_drop`` 3 times in ``voq_mgr:unreserved_drop``, ``c_sw_two_waiting`` 3 times in
+``voq_mgr:init_flush`` and ``c_dep_takes_flush`` 48 times in ``spray:many_flush``. The
+departure that takes a flush's number needs a flush still owed when its flow departs
+again, which only a credit lane kept busy by a departure or a grant in almost every
+cycle allows. The other four need cases in the resync and reassembler benches:
+
+* ``c_serve_busy``: a serve of a VOQ that still has dequeue tokens out;
+* ``c_spare_sets_next``: a queue whose head and tail share a block when its spare block
+  is taken, which needs the free block list to run dry while the queue drains;
+* ``c_five_results``: a cell released (or dropped) that ends an open packet and holds
+  four whole packets;
+* ``c_split_write``: a cell whose granules outnumber the banks free to write, so that it
+  is written over two cycles.
+
 What was not run
 ----------------
 
@@ -111,6 +127,11 @@ a run that reaches the wall-clock limit (``RUN_LIMIT``, 900 s) and a survivor fa
 target. Runs that the README lists as known issues fail on the product as well, so they
 are left out. A survivor needs a new test or a proof of equivalence, and at most two
 rows may be waived, each with its reason in ``dv/mutants/waived``.
+
+A waived row is not simulated, because its reason states that no output can differ, and
+a survivor would run every run of its folder for nothing. The rows that the README lists
+as surviving run every run too, so they start first, and the rest follow in table order.
+Every result line gives the seconds of the row's build and of its runs.
 
 A row leaves the table only when its line is gone or it does not build, and new rows are
 drawn to keep 30. ``mutants.py check --since REV`` follows each row's line through the
@@ -157,6 +178,13 @@ rows. Of the eight survivors, five have since been dealt with, each run alone wi
    * - 20
      - ``chb_voq_mgr.sv``, default of ``link_wr`` set
      - shown equivalent. Every path of the block below the default assigns ``link_wr``.
+   * - 31
+     - ``chb_seg_crc.sv``, the payload bound of the CRC chunk loosened by one bit
+     - shown equivalent. The extra bit is the one past the payload in the last chunk, and
+       every column of the last chunk's CRC matrix past the payload is zero, so the bit
+       never reaches the CRC. ``mutants.py run --ids 31`` passed in 76 s on a loaded
+       machine. A copy with the bound tightened by one bit instead, which drops a payload
+       bit from the CRC, is not shown equivalent by the same check.
 
 A row listed in ``dv/mutants/equivalent`` is not simulated. ``make mutants`` instead
 reads the product and the mutant at the proof sizes with Yosys, matches them by name
@@ -166,8 +194,8 @@ machine. The check keeps registers apart by their reset values, so it cannot sho
 17 and 19, which differ only in a reset value, and those two are waived with their
 reasons. It also leaves memories unmapped, which its induction step cannot read: on row
 17 it stops at the report RAM of ``chb_egress_credit``, and with memories mapped to flops
-it leaves exactly ``m2_bad`` unproven. Rows 27, 31 and 32, in segmenter files that are being
-rewritten, still survive and are listed in the README's known issues.
+it leaves exactly ``m2_bad`` unproven. Row 32, in a segmenter file that is being
+rewritten, still survives and is listed in the README's known issues.
 
 Three rows left the table when the VOQ admission and egress credit changes took their
 lines out (4, 22 and 24), and rows 31 to 33 were drawn. Two more left with the credit

@@ -352,6 +352,12 @@ returns, and every stamp against it.
    * - ``ph_flush``, ``reset_mid``
      - destination flushes, and reset in mid-traffic with a request and a cell offered in
        the first cycle out of reset
+   * - ``unreserved_drop``
+     - cells sent without a reservation into a full buffer are dropped, each counted once
+       in ``flush_cells``, and the buffer keeps its cells and accounting
+   * - ``init_flush``
+     - two software flushes written during the init walk wait in the FIFO and are
+       announced in order, one slot apart, after the walk
    * - ``spray`` ``single_flow``
      - rate of one flow on 8 and on 7 planes
    * - ``full_load``
@@ -362,6 +368,12 @@ returns, and every stamp against it.
      - strict class priority, preference over the threshold and round robin fairness
    * - ``xoff``
      - latest start of a data cell after xoff, with links that take control cells
+   * - ``many_flush``
+     - ``many_flows`` with a flush every 30 to 90 cycles and a grant every second cycle,
+       so that departures of a flushed flow take the sequence number its flush still owes
+   * - ``flush_twice``
+     - the same, with every second flush of the flow flushed just before, so that a
+       flush meets one whose sequence number is still owed
    * - ``flush``, ``credit``, ``reset_mid``
      - fenced dequeues, no dequeue beyond announced cells, no credit overdrawn with 2 KB
        grants, and reset in mid-traffic with a token in the first cycle out of reset

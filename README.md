@@ -120,7 +120,7 @@ met or not measured, because those system runs fail (see known issues).
 | one flow, 1,500-byte packets, full-length run | 400.1 Gb/s delivered of 400, no loss | 400 Gb/s | `make test-system` (`single`, event-driven simulator, RTL before the third receive slot) |
 | RTL line coverage, Verilator runs of `make test` | 98.8 % | 90 % | `make coverage` |
 | RTL branch coverage, same runs | 94.1 % | 90 % | same |
-| mutants killed | 25 of 30, 1 shown equivalent, 2 waived, 2 surviving (listed) | 30, at most 2 waived | `make mutants` (the run of the CI script on this landing, `mutants.py run --ids 12` for row 12 after its line moved, and `mutants.py run --ids 36` for row 36 after the resync testbench began to check adoption events) |
+| mutants killed | 25 of 30, 2 shown equivalent, 2 waived, 1 surviving (listed) | 30, at most 2 waived | `make mutants` (the run of the CI script on this landing, `mutants.py run --ids 12` for row 12 after its line moved, `mutants.py run --ids 36` for row 36 after the resync testbench began to check adoption events, and `mutants.py run --ids 31` for row 31 once listed as equivalent) |
 | credit message model | 1,329,841 states, no error | | `make model` |
 | resequencer pipeline model | 1,149,713 states, no error | | `make model` |
 | resequencer, in-order and swapped-pair arrivals and releases | 1.000 per cycle | 1 per cycle (burst) | `make test TESTS=dv/unit/reseq` (`tput`) |
@@ -145,6 +145,7 @@ A run that is listed but passes is reported as a pass.
 | `segmenter:latency` | Start of a 1,500-byte packet in to its first cell out takes 15 cycles in the segmenter against the plan's 8-cycle share of the 48-cycle budget; most of it is the admission round trip, and the cell buffer's RAM read and the pool's allocation stage add one each. |
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. Reaching 2 needs about 2.7 granule reads a cycle and chunks that carry more than two granules a cycle to the egress scheduler; no design change has been tried yet. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
+| `spray:flush_twice` | New. The request and credit unit lets two flushes of one VOQ use up a single sequence number when the second flush arrives while the first one's number is still owed, although every VOQ flush uses up one (the interface's sequence numbers). The run keeps the credit lane busy with a departure or a grant in almost every cycle, so an owed number can wait over 100 cycles for a free cycle, and every second flush is of the flow flushed just before. The first cell of the VOQ after the second flush carries one sequence number too few: VOQ 1498 carries 14 where 15 is due at cycle 4,591 (event-driven simulator), and VOQ 442 one below the 26 due at cycle 5,047 (Verilator). The destination still sees a gap, so the open packet is discarded either way. |
 | `sys_ci:a2a_64` | All-to-all at 64 bytes delivers 1,501 Gb/s (event-driven simulator) and 1,476 Gb/s (Verilator) of the offered 1,600 (92 to 94 %, target 99 %) over its short window, with every packet byte-exact and in order and no receive overrun (`make test`, this landing). At full load every link carries about one control cell in nine (one message a cell, against the plan's 1 in 32) and control cells wait about 100 cycles for their owed slot, which lengthens the credit loop. The same run built at full size (16K-cell buffers, event-driven simulator) delivered 1,503 Gb/s against 1,496 in the pnr build on the same RTL, so the size of the egress buffer is not the main limit. |
 | `sys_ci:a2a_1500` | All-to-all at 1,500 bytes delivers 1,435 Gb/s (event-driven simulator) and 1,534 Gb/s (Verilator) of the 1,600 offered (90 to 96 %, target 99 %) over its short window, with no loss (`make test`, this landing). |
 | `sys_ci:a2a_imix` | All-to-all IMIX delivers 1,535 Gb/s (event-driven simulator) and 1,554 Gb/s (Verilator) of the offered 1,600 (96 to 97 %, target 99 %) over its short window, with every packet byte-exact and in order (`make test`, this landing). |
@@ -190,12 +191,10 @@ A run that is listed but passes is reported as a pass.
 | `sys:seq_wrap` | Full-length run of `make test-system`. In the event-driven simulator the source's 9,216-byte packets at 450 Gb/s to one port rated 450 Gb/s were refused at admission now and then (for example at cycles 8,838 and 11,670), although no loss is allowed. It was stopped at cycle 26,726, before the flow reached the wrap (near cycle 46,000), so the wrap gap and the late duplicate were not exercised. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys_ci:a2a_skew_237` | With plane delays spread from 0 to 1,150 cycles (2 us), packets are refused at admission from cycle 19,398 (Verilator) and 20,166 (event-driven simulator), about 8,000 cycles into traffic, until the run stops at 40 errors (`make test`, this landing). A possible cause is the pnr build's 1K-cell ingress buffer against the credit round trip at this skew; not analysed. |
 | `sys_ci:load90` | No packet is lost, but the p99 delay above the ideal switch over the 4,000-cycle window is over 3 us in classes 1 to 7 in both simulators (up to 4.7 us in the event-driven simulator and 4.3 us in Verilator; class 0 is at 1.8 us in the event-driven simulator and below the reference in Verilator). |
-| `formal:credit-bmc` | Undecided. The simulation twin's failure (case F3 in `doc/formal.rst`) was the harness's: it let the charges of queued cells change. The corrected harness, which takes departures from any scheduler that keeps the token rule, passes in simulation, but the bounded proof stops at step 16, the first step at which a departure reaches the check: abc bmc3, Yices and Bitwuzla did not finish that step (the longest run 13 minutes on that step), so the property is not established by proof. |
-| `formal:reseq-cover` | Passed in 373 s (depth 16) in the last run of the CI script on an idle machine, against the 600 s limit, and ran past the limit on a shared machine before, so it stays listed until it has a margin. |
+| `formal:credit-bmc` | Undecided. The simulation twin's failure (case F3 in `doc/formal.rst`) was the harness's: it let the charges of queued cells change. The corrected harness, which takes departures from any scheduler that keeps the token rule, passes in simulation, but the bounded proof stops at step 16, the first step at which a departure reaches the check: abc bmc3, Yices and Bitwuzla did not finish that step (the longest run 13 minutes on that step), nor did btormc (17 minutes) or abc bmc3 with the two traffic VOQs fixed (8 minutes), so the property is not established by proof. |
 | `formal:spray_progress-prove` | Undecided: abc pdr reached the 2,400 s limit without a proof or a counterexample. Its last counterexample (case F4 in `doc/formal.rst`) was the harness's fault, which counted cycles in which a higher class holding tokens won the flow's plane as waiting; the harness now counts such a class as competing. The simulation twin `props:spray_progress_s1` passes in both simulators. |
-| `coverage:cover` | 7 of 61 cover points not hit in the last run (`c_dep_takes_flush`, `c_serve_busy`, `c_spare_sets_next`, `c_five_results`, `c_split_write`, `c_sw_two_waiting`, `c_enq_drop`), listed in `doc/coverage.rst`. Lines (98.8 %) and branches (94.1 %) meet the 90 % target. |
+| `coverage:cover` | 7 of 61 cover points were not hit in the last full run. The new runs `voq_mgr:unreserved_drop`, `voq_mgr:init_flush` and `spray:many_flush` hit `c_enq_drop`, `c_sw_two_waiting` and `c_dep_takes_flush` (`make coverage` after `make test` of those two folders). `c_serve_busy` (`chb_ctrl_resync`), `c_spare_sets_next` (`chb_reasm_queues`), `c_five_results` (`chb_reasm_rebuild`) and `c_split_write` (`chb_reasm_writer`) still need cases in the resync and reassembler benches. Lines (98.8 %) and branches (94.1 %) meet the 90 % target. |
 | `mutant:32` | Row 32 (`chb_seg_parse.sv`, a stop flag of the parse loop cleared instead of set) survives the segmenter tests. The flag is set where a multicast start waits for its group lookup. That branch changes no state and leaves the piece index where it is, so without the flag the later passes of the loop look at the same piece and make the same request, and no output differs. The mutant is equivalent by reading, so no test can kill it. The equivalence check of `make mutants` has not shown it: a trial run on `chb_seg_parse` was stopped by its 30-minute limit with 405 of 11,682 signal pairs proven and none failed. |
-| `mutant:31` | Row 31 (`chb_seg_crc.sv`, the payload bound of the CRC chunk loosened by one bit) survives the segmenter tests. The extra bit lies past the payload, so the mutant may be equivalent; this has not been shown with an equivalence check. |
 
 Weaknesses found by tests, probes or reasoning, and features not built yet:
 
@@ -219,4 +218,5 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | system testbench | Written from the specification and run against the RTL by `make test` (short set) and `make test-system`. The short set was run on the current RTL except for the round-robin pointer per link of the spray scheduler; of the full-length runs only the fault runs listed above were, and only in the event-driven simulator. The top-level targets of throughput at 99 % of offered load, the 3 us delay target and recovery within 20 us are not met or not measured. The specification exposes no register for reservations or outstanding credit, so the flush test cannot check that they return to their idle values (design review R7), only that the flushed VOQ keeps being granted. |
 | system build time | The Verilator build of the four-adapter top generates 131 MB of C++ in 124 files. The largest models (the system top, the spray and VOQ manager testbenches) compile their C++ at `-O0` through `verilator.flags`, because at `-Os` the VOQ manager testbench alone took over 20 minutes to compile and the system top 13 minutes. |
 | coverage, formal, mutants | `make coverage`, `make formal` and `make mutants` run in CI. The figures of this landing in `doc/coverage.rst`, `doc/formal.rst` and the measured results come from one run of the CI script on a clean clone; that run found mutation row 12 on a line that had moved, which was then followed to its new line and killed in a run of its own. |
+| CI time | The last run of the CI script took 61 minutes, against the half hour the requirements aim at. Since then the formal cover tasks write no VCD (`reseq-cover` fell from 525 s to 164 s on the same loaded machine), and `make mutants` no longer simulates the two waived rows and starts the listed survivors first. The CI script was not run again, so the new total is not known. |
 | layout | Not run. |
