@@ -193,15 +193,8 @@ with ``skipped`` set and a ``gap_skip`` count. Past ``T`` it goes on as a normal
 cascade. A new target replaces a pending one only when it is further ahead.
 
 * Loss inference. When a stored arrival leaves the evidence bits covering every plane
-  of the inference mask (and the mask is not 0), the target is ``next + 1``. Planes
-  deliver a flow's cells in sending order, so next expected is lost. The inference mask
-  is ``rx_live_i`` with each plane kept for 128 cycles after it leaves ``rx_live_i``.
-  Cells that a plane delivered before its link went down can still wait in the link
-  receive buffer or the writer when plane health drops the plane, and without the hold a
-  later cell on a live plane could show such a cell lost, which would then be dropped as
-  late. The hold covers two cell times in the receive buffer, the writer's round robin
-  and pipeline, and the arrival lane's waits, with margin. A cell held up longer than
-  that can still be skipped, and is then counted as a gap and as late.
+  of ``rx_live_i`` (and ``rx_live_i`` is not 0), the target is ``next + 1``. Planes
+  deliver a flow's cells in sending order, so next expected is lost.
 * Gap timeout. When an operation leaves a context with a gap and no timer, a timer
   starts: its context and start time join the timer queue, and the context records
   ``highest + 1`` as the timer's target. Timers leave the queue in the order they

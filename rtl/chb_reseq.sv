@@ -29,7 +29,6 @@ module chb_reseq
   localparam int unsigned OutPtrW = $clog2(OutDepth);
   localparam int unsigned CountW = $clog2(SeqWindow) + 1;
   localparam int unsigned TimeW = 17;
-  localparam int unsigned LiveDrain = 128;  // cycles, see RECEIVE-LIVE DRAIN
   localparam logic [SeqW-1:0] Window = SeqW'(SeqWindow);
   localparam logic [SeqW-1:0] LateFrom = SeqW'((1 << SeqW) - SeqWindow);
 
@@ -121,30 +120,6 @@ module chb_reseq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) now_q <= '0;
     else now_q <= now_q + 1'b1;
-  end
-
-  // RECEIVE-LIVE DRAIN
-  // A plane stays in the inference mask for LiveDrain cycles after plane health drops it,
-  // because cells it delivered before its link went down can still be on their way from the
-  // link receive buffer. Without this a cell behind them on a live plane could show such a
-  // cell lost, and it would then be dropped as late.
-  localparam int unsigned DrainW = $clog2(LiveDrain + 1);
-
-  logic [NumPlanes-1:0][DrainW-1:0] drain_q;
-  logic [NumPlanes-1:0] infer_live;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) drain_q <= {NumPlanes{DrainW'(LiveDrain)}};
-    else begin
-      for (int p = 0; p < NumPlanes; p++) begin
-        if (rx_live_i[p]) drain_q[p] <= '0;
-        else if (drain_q[p] != DrainW'(LiveDrain)) drain_q[p] <= drain_q[p] + 1'b1;
-      end
-    end
-  end
-
-  for (genvar p = 0; p < NumPlanes; p++) begin : g_live
-    assign infer_live[p] = rx_live_i[p] || (drain_q[p] != DrainW'(LiveDrain));
   end
 
   // PIPELINE REGISTERS
@@ -480,7 +455,7 @@ module chb_reseq
             if (distance != '0) begin
               if (SeqW'(a2_q.seq - base) > high_offset) ns.highest = a2_q.seq;
               ns.evidence = cur.evidence | (NumPlanes'(1) << a2_q.plane);
-              if (infer_live != '0 && (ns.evidence & infer_live) == infer_live) begin
+              if (rx_live_i != '0 && (ns.evidence & rx_live_i) == rx_live_i) begin
                 ns = add_skip(ns, cur.next + 1'b1);
                 new_skip = 1'b1;
               end

@@ -647,21 +647,19 @@ module tb_reseq;
   endtask
 
   // Loss inference only: the timeout is out of reach, and a plane leaves the
-  // receive-live mask half way. The plane still delivers for half its delay after it
-  // left the mask, so those cells must not be shown lost by the other planes, and the rest
-  // of its cells are lost.
+  // receive-live mask half way.
   task automatic test_inference();
     generating = 1'b1;
     while (model.accepted < arrivals_target / 2) @(negedge clk);
     tx_mask[NumPlanes-1] = 1'b0;
-    rx_live[NumPlanes-1] = 1'b0;
-    repeat ((skew_max + jitter) / 2) @(negedge clk);
+    repeat (skew_max + jitter + 4) @(negedge clk);
     for (int i = 0; i < plane_q[NumPlanes-1].size(); i++) begin
       last_lost[plane_q[NumPlanes-1][i].ctx] = plane_q[NumPlanes-1][i].seq;
       lost_any[plane_q[NumPlanes-1][i].ctx] = 1'b1;
       lost_cells++;
     end
     plane_q[NumPlanes-1].delete();
+    rx_live[NumPlanes-1] = 1'b0;
     inferred_before_drop = model.skip_kind_count[SkipInference];
     while (model.accepted < arrivals_target) @(negedge clk);
     // Lossless tail until every lost cell is passed, so each gap sees a later cell

@@ -7,7 +7,6 @@ package tb_reseq_pkg;
   localparam int Sets = ReseqEntries / 4;
   localparam int SetW = $clog2(Sets);
   localparam int StashEntries = 64;
-  localparam int LiveDrain = 128;  // cycles a dropped plane stays in the inference mask
   localparam int Ways = 2;
   localparam int OutDepth = 8;
 
@@ -230,16 +229,6 @@ package tb_reseq_pkg;
       return v;
     endfunction
 
-    // A plane stays in the design's inference mask for LiveDrain cycles after it leaves
-    // rx_live. The span is widened by a cycle or two for a must-skip check and narrowed for a
-    // may-skip check, so the model never depends on the exact edge.
-    function logic [NumPlanes-1:0] live_over(longint t, longint span);
-      logic [NumPlanes-1:0] v;
-      v = live_at(t - span);
-      foreach (live_hist[i]) if (live_hist[i].t > t - span && live_hist[i].t <= t) v |= live_hist[i].live;
-      return v;
-    endfunction
-
     function void set_live(logic [NumPlanes-1:0] live, longint t);
       if (live_hist[$].live !== live) live_hist.push_back('{t: t, live: live});
     endfunction
@@ -449,7 +438,7 @@ package tb_reseq_pkg;
         d = seq_dist(stored_q[c][i].seq, m);
         if (stored_q[c][i].t >= since && stored_q[c][i].t <= t_trigger && d >= 1 && d < Win) begin
           e[stored_q[c][i].plane] = 1'b1;
-          live = live_over(stored_q[c][i].t, strict ? LiveDrain + 2 : LiveDrain - 2);
+          live = live_at(stored_q[c][i].t);
           if (live != '0 && (live & ~e) == '0) covered = 1'b1;
         end
       end
