@@ -151,7 +151,7 @@ A run that is listed but passes is reported as a pass.
 | `sys_ci:a2a_imix` | All-to-all IMIX delivers 1,535 Gb/s (event-driven simulator) and 1,554 Gb/s (Verilator) of the offered 1,600 (96 to 97 %, target 99 %) over its short window, with every packet byte-exact and in order (`make test`, this landing). |
 | `sys_ci:fault_pull` | With 1e-5 corrupt cells, control-cell loss and plane 5 pulled at full load, every loss counter is exact, but throughput is not back at 99 % of the offered 1,600 Gb/s within 20 us in either simulator, because the rate before the pull (1,403 and 1,526 Gb/s in the last full runs) is itself under 99 %. A debug run in the event-driven simulator on this branch showed nothing in the receive path holding recovery back: all 36 gaps of the pull were skipped by loss inference 131 to 831 cycles after it, none waited for its gap timeout, no receive buffer overran, and the delivered rate over 512-cycle windows fell to about 1,050 Gb/s for 500 cycles and was back at 1,540 to 1,620 Gb/s 1,400 cycles after the pull. |
 | `sys_ci:pull_jumbo` | Passes in the event-driven simulator with no receive overrun: the spanning 9,216-byte packet is discarded and counted, and 99 % of 1,200 Gb/s is back 3,001 cycles (5.2 us) after the pull. The overruns came from discard reclaim, which walked every discard one granule a cycle with an idle cycle between discards, so the open jumbo packets cut by the pull and the pieces drained behind them stopped rebuild for hundreds of cycles (now a piece engine and a chain engine, `doc/reassembler.rst`). In Verilator every loss counter is exact and no receive buffer overruns, but the rate before the pull is 1,126 Gb/s (94 % of the offered 1,200), and the test ends its traffic 3,572 cycles after the pull, because the pull waits until a 9,216-byte packet spans the plane; no 2,048-cycle window after the pull reaches 99 %. |
-| `sys_ci:flap` | In the event-driven simulator a cell is skipped by loss inference and then arrives late (`dup_late` and `gap_skip` one above the model at one or two adapters, in each of three runs), and its packet is lost. A debug run showed the cause: the link transmitter had chosen a data cell and put its first beat on the bus just before the pull, the beat waited on PCS ready while the plane was down, and the cell went into the plane after it came back and reached its destination 438 cycles after the pull, after the destination had skipped its sequence number over the seven live planes. The simulators differ only in whether that first beat is presented in the cycle of the pull. Three packets from adapter 0 to adapter 2 also never entered the fabric (held in their VOQ, no delivery for 20,000 cycles), not analysed. The Verilator run, which passed before, fails on this branch's RTL (the reclaim split and the 128-cycle receive-live hold): packet `020001ab` (2 to 2, class 0) was not delivered, overtaken at cycle 29,923, 3,329 cycles after the fifth pull and past the testbench's 500-cycle tolerance, with every loss counter exact and no late cell. Not analysed; a suspect is the hold, which delays inference for 128 cycles after a pull, so a gap whose context gets no stored arrival after the hold waits for its gap timeout (2,300 cycles). |
+| `sys_ci:flap` | In the event-driven simulator a cell is skipped by loss inference and then arrives late (`dup_late` and `gap_skip` one above the model at one or two adapters, in each of three runs), and its packet is lost. A debug run showed the cause: the link transmitter had chosen a data cell and put its first beat on the bus just before the pull, the beat waited on PCS ready while the plane was down, and the cell went into the plane after it came back and reached its destination 438 cycles after the pull, after the destination had skipped its sequence number over the seven live planes. The simulators differ only in whether that first beat is presented in the cycle of the pull. Three packets from adapter 0 to adapter 2 also never entered the fabric (held in their VOQ, no delivery for 20,000 cycles), not analysed. In Verilator the run passes on the RTL of this landing (`flap` alone, with the commands of `dv/run_tests.sh`); a 128-cycle hold of a plane in the resequencer's inference mask, tried in this landing, made it fail (packet `020001ab` overtaken 3,329 cycles after the fifth pull) and was taken back. |
 | `sys:a2a_64` | Full-length run of `make test-system`. In the event-driven simulator packets of 2->1 were lost (not delivered, overtaken by later packets of their flow) from cycle 11,125, with no fault injected; the run was then ended by the machine's memory limit before the counters were read. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys:a2a_65` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
 | `sys:a2a_237` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
@@ -213,7 +213,6 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | timing | Synthesis of each unit alone at the slow corner (`make synth-units`, layout estimate) misses 1,739 ps in the segmenter alone, by 1.6 ns (-1,588 ps), from `flush_valid_i` through placement to the flush cut counter; between registers the worst path runs from parse through the request stage to the group queue and misses by 1.4 ns. The multicast destination search, which missed by 9.7 ns, now has a stage of its own, parse registers its group lookup, and the pool's allocation builds its closes beside its candidates. This is the third attempt at the segmenter's clock. `make synth` of the whole block was last run before these changes (2.06 million cells, 2,939 macros, 16 minutes, 8.2 GB) and missed by 9.7 ns on the old multicast path. `doc/timing.rst` has the paths. |
 | resequencer loss inference | Evidence bits clear whenever next expected moves, so a gap whose later cells all arrived before next expected reached it, from a source whose window is then full, is skipped only by its gap timeout. An exploratory run with an 8-context, 12-cell source window saw this for 3 of 375 lost cells; `reseq:inference` (4 contexts, 16-cell window) needed no timeout. |
 | discard reclaim | Discards of one piece are freed at one a cycle by their own engine, but longer chains (open packets cut by a gap, bad packets) wait in a queue of 8 per rebuild lane and are walked one granule a cycle. A pull that cuts more multi-piece open packets at one adapter than these queues hold stops rebuild while the chain engine walks them, about two cycles per cell of each packet, and a stop past two cell times overruns the link receive buffers. `sys_ci:pull_jumbo` cuts up to four 9,216-byte packets per adapter and saw no overrun; a system of 256 adapters and 8 classes can have far more contexts open. Found by reasoning. |
-| receive-live hold | A plane stays in the resequencer's inference mask for a fixed 128 cycles after it leaves receive-live, so cells it delivered before its link went down are classified first. The bound is reasoned from the receive buffer, the writer and the arrival lane, not derived from a guaranteed latency, and a cell held up longer is skipped and then counted as late. Found by reasoning; `reseq:inference` delivers cells of the dropped plane after it left the mask, but that run also passes on the RTL without the hold. |
 | egress length bound | The egress scheduler charges a requested packet at the longest packet its queue has held since it was last empty, until the packet's length arrives. A queue that mixes short and long packets and never empties gets fewer packets in flight (110 bytes per cycle in the unit's `imix` run, against 120 with the earlier running estimate, which did not hold the pause bound). |
 | system testbench | Written from the specification and run against the RTL by `make test` (short set) and `make test-system`. The short set was run on the current RTL except for the round-robin pointer per link of the spray scheduler; of the full-length runs only the fault runs listed above were, and only in the event-driven simulator. The top-level targets of throughput at 99 % of offered load, the 3 us delay target and recovery within 20 us are not met or not measured. The specification exposes no register for reservations or outstanding credit, so the flush test cannot check that they return to their idle values (design review R7), only that the flushed VOQ keeps being granted. |
 | system build time | The Verilator build of the four-adapter top generates 131 MB of C++ in 124 files. The largest models (the system top, the spray and VOQ manager testbenches) compile their C++ at `-O0` through `verilator.flags`, because at `-Os` the VOQ manager testbench alone took over 20 minutes to compile and the system top 13 minutes. |
