@@ -39,10 +39,11 @@ Plane model
   a new start, which the adapter must count as one framing error. A test can also put
   forged control cells ahead of a plane's queue, and hold back a grant in its plane.
 
-A run can also aim two faults at one flow by sequence number: a drop of one chosen
-cell, and a duplicate of another whose copy waits an extra delay in a side queue before
+A run can also aim two faults at one flow by sequence number: drops of chosen cells,
+and a duplicate of another cell whose copy waits an extra delay in a side queue before
 it joins the output queue. Each is taken once, by the first plane that carries that
-sequence.
+sequence, and the drops wait until the flow has reached a given sequence, so that a
+drop of sequence 0 falls after the wrap.
 
 The plane model also checks every cell that enters it: both CRCs, the plane field,
 zero reserved bits, zero payloads of idle and keepalive cells, data and control header
@@ -118,7 +119,13 @@ with the counters read over APB at the end of a test.
      - zero
 
 In the reset and plane pull tests each counter must read at least its expected value,
-and in every other test exactly.
+and in every other test exactly. A reset clears the counters of the adapter with the
+rest of its control state (interface specification, clock and reset), so for an
+adapter reset alone only the packets taken and the cells faulted from the first cycle
+after its reset are expected, and its packets accepted must not exceed the packets it
+took from then on. Cells of the reset adapter that had reached a plane are parsed at
+the reset, across the sequence numbers that the reset cut off, since their packets can
+still be delivered.
 
 The fault tests (``fault_pull``, ``pull_jumbo``, ``flap``, ``forged``, ``grant_beyond``
 and ``flush_grant``) compare exactly, with a pulled plane taken into account. The plane model counts the data
@@ -131,10 +138,16 @@ The plane event counters (80 to 95 and 256 to 279) are read before the test and 
 it, and the difference must be exactly the pulls and rejoins the test made.
 
 The delay target uses an ideal first-come first-served output-queued switch fed with
-the same arrivals. Each egress port of each adapter serves at its configured rate, a
-packet's service starts no earlier than its start arrived, and it ends no earlier than
-its last byte arrived. The excess of a packet is its measured delay, start in to end
-out, less the ideal delay. The 99th percentile of the excess is printed per class.
+the same arrivals. A packet arrives when its source makes it, and reaches the ideal
+switch over a host bus of the same width that is never held back, so time that a
+packet waits at the source because the adapter holds ready low counts as delay of the
+adapter. Each egress port of each adapter serves at its configured rate in the order
+the sources made the packets, a packet's service starts no earlier than its start
+arrived, and it ends no earlier than its last byte arrived. The excess of a packet is
+the time its end left the adapter less the time it left the ideal switch. The 99th
+percentile of the excess is printed per class, and beside it the same figure for an
+ideal switch fed the times the adapter took the packets, which leaves out the
+adapter's backpressure.
 
 Measured figures
 ----------------
@@ -179,9 +192,10 @@ Tests
      - eight single 1,500-byte packets on an empty system; 48 cycles start to first cell
        with credit held, 64 cycles plus skew last cell in to end out
    * - ``reset_one``
-     - adapter 1 reset alone under 300 Gb/s traffic, an APB access and a host transfer
-       in the first cycle after reset; loss allowed only for adapter 1 until 8 us plus
-       4,000 cycles after the reset
+     - adapter 1 reset alone under 300 Gb/s traffic, an APB read of ``ID`` whose setup
+       phase and a host start presented in the first cycle after reset; loss allowed
+       only for adapter 1 until 8 us plus 4,000 cycles after the reset, counters of
+       adapter 1 counted from the reset
    * - ``rand_init``
      - random flop state, a 2-cycle reset, random loads, sizes, ports, classes, delays,
        bubbles and stalls; zero loss
@@ -257,10 +271,14 @@ Tests
        in 16 (less one) and at most 15 data or idle cells pass between two control
        cells; admission drops allowed and counted
    * - ``seq_wrap``
-     - one flow at 450 Gb/s of 9,216-byte packets past sequence 16,383; the cell with
-       sequence 16,383 is dropped, so the gap straddles the wrap, and a copy of sequence
-       16,370 arrives 2,000 cycles after the original; one gap skipped, one duplicate
-       counted, only the packets the drop touched lost
+     - one flow of 9,216-byte packets offered at 560 Gb/s to ports 0 to 3 of adapter 1
+       (150 Gb/s each), plane delays 20 cycles, so that its sequence advances at the
+       cell rate of the links; the cells with sequences 16,383 and 0 are dropped, so
+       the gap straddles the wrap, and a copy of sequence 16,370 arrives 2,000 cycles
+       after the original, after that sequence was released. Two gaps skipped, one
+       duplicate counted, only the packets the drops touched lost, admission refusals
+       allowed and counted. The window closes 3,000 cycles after the last of these
+       faults
 
 The flush test cannot check that reservations and outstanding credit return to their
 idle values, because the specification exposes neither in a register. It checks

@@ -72,6 +72,7 @@ module sys_apb_master
       if (state == Idle) begin
         if (env.apb_q[Adapter].size() > 0) begin
           req = env.apb_q[Adapter].pop_front();
+          req.started = env.now;
           psel_o <= 1'b1;
           penable_o <= 1'b0;
           pwrite_o <= req.write;

@@ -88,6 +88,8 @@ module sys_host_src
                       env.src_ports[Adapter][$urandom%env.src_ports[Adapter].size()],
                       env.src_classes[Adapter][$urandom%env.src_classes[Adapter].size()],
                       pick_size());
+      p.offered = next_arrival;
+      env.offer(p);
       pending.push_back(p);
       gap = real'(p.wire_len) / bytes_per_cycle(env.src_gbps[Adapter]);
       if (env.poisson) gap = -gap * $ln(1.0 - real'($urandom % 1000000) / 1000000.0);

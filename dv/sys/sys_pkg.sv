@@ -141,7 +141,8 @@ package sys_pkg;
     pkt_kind_e kind;
     longint sop_in = -1, eop_in = -1;
     longint first_cell = -1, eop_out = -1;
-    real ref_done;
+    real offered = -1.0;  // arrival time at the source, before any backpressure
+    real ref_done, ref_done_taken;
     bit seen, lost, tolerant, delivered, aborted;
     string why;
     longint cells[$];
@@ -172,6 +173,7 @@ package sys_pkg;
     logic [15:0] addr;
     logic [31:0] wdata, rdata;
     bit slverr, done, aborted;
+    longint started = -1;  // cycle of the setup phase
   endclass
 
   // CELL STREAM OF ONE FLOW AT FABRIC ENTRY
@@ -238,11 +240,15 @@ package sys_pkg;
     bit track_cells;
     bit first_transfer = 1'b1;
     int target_src, target_dst, target_cls;  // flow of the targeted faults
-    int drop_seq = -1, late_dup_seq = -1, late_dup_extra;
+    int drop_seqs[$];  // sequences of the targeted flow dropped once in a plane
+    int drop_arm_seq;  // the drops wait until the flow reaches this sequence
+    bit drop_armed;
+    int late_dup_seq = -1, late_dup_extra;
 
     // STATE
     int errors;
     longint release_at[SysAdapters];
+    longint count_from[SysAdapters];  // first cycle of the counters, after a reset of one adapter
     longint tol_until[SysAdapters];
     longint tol_all_until = -1;
     longint tol_stream[int unsigned];
@@ -254,6 +260,8 @@ package sys_pkg;
     sys_flow deliver_q[int unsigned];
     sys_stream streams[int unsigned];
     real port_free[int unsigned];
+    real port_free_taken[int unsigned];
+    real in_free[SysAdapters];
     longint cell_arrival[longint];
     longint grant_seen[int unsigned][$];
 
@@ -267,12 +275,14 @@ package sys_pkg;
     longint lat_sum, lat_count;
     longint bin_bytes[$];
     int excess[NumClasses][$];
+    int excess_taken[NumClasses][$];
     longint lost_fault[SysAdapters];
     longint lost_ingress[SysAdapters][NumClasses];
     longint lost_tolerant, lost_source_gap;
     longint bad_entered[SysAdapters];
     longint bad_discard_exp[SysAdapters];
     longint seen_from[SysAdapters];
+    longint taken_from[SysAdapters];  // packets taken on the host bus while counted
     longint placed[SysAdapters][NumKinds];
     longint cell_hdr_bad[SysAdapters], cell_pay_bad[SysAdapters], cell_misrouted[SysAdapters];
     longint cell_dup[SysAdapters], cell_lost_data[SysAdapters];
@@ -303,6 +313,7 @@ package sys_pkg;
         src_gbps[a] = 400.0;
         src_on[a] = 1'b0;
         release_at[a] = -1;
+        count_from[a] = -1;
         tol_until[a] = -1;
       end
       foreach (plane_delay[p]) plane_delay[p] = 50;
@@ -329,7 +340,7 @@ package sys_pkg;
       int unsigned f;
       p.sop_in = now;
       pkts[p.id] = p;
-      sent_pkts[p.src][p.kind]++;
+      if (now >= count_from[p.src]) sent_pkts[p.src][p.kind]++;
       if (now < tol_until[p.src] || now < tol_until[p.dst] || now < tol_all_until) p.tolerant = 1'b1;
       if (tol_stream.exists(stream_key(p.src, p.dst, p.cls)) &&
           now < tol_stream[stream_key(p.src, p.dst, p.cls)])
@@ -344,18 +355,38 @@ package sys_pkg;
       if (p.kind == KindGood) deliver_q[f].q.push_back(p);
     endfunction
 
-    // The ideal switch serves each egress port first come first served at the port rate.
+    // The ideal switch serves each egress port first come first served at the port rate,
+    // cutting through from the start of a packet. Its arrivals are the source's own,
+    // carried by a host bus that is never held back, so the adapter's backpressure
+    // counts in its delay. Packets are queued in the order the sources made them.
+    function void offer(sys_pkt p);
+      int unsigned o;
+      real sop, eop, start;
+      sop = (p.offered > in_free[p.src]) ? p.offered : in_free[p.src];
+      eop = sop + real'((p.wire_len + LaneBytes - 1) / LaneBytes) / real'(HostSegs * SegLanes);
+      in_free[p.src] = eop;
+      if (p.kind != KindGood) return;
+      o = p.dst * NumPorts + p.port;
+      if (!port_free.exists(o)) port_free[o] = 0.0;
+      start = (sop > port_free[o]) ? sop : port_free[o];
+      port_free[o] = start + real'(p.decl_len) / bytes_per_cycle(port_gbps[p.port]);
+      p.ref_done = (port_free[o] > eop) ? port_free[o] : eop;
+    endfunction
+
+    // The same switch fed the times the adapter took each packet, in the order the
+    // packets ended, for comparison.
     function void eop_in(sys_pkt p);
       int unsigned o;
       real start, rate;
       p.eop_in = now;
       if (p.kind != KindGood) return;
       o = p.dst * NumPorts + p.port;
-      if (!port_free.exists(o)) port_free[o] = 0.0;
+      if (!port_free_taken.exists(o)) port_free_taken[o] = 0.0;
       rate = bytes_per_cycle(port_gbps[p.port]);
-      start = (real'(p.sop_in) > port_free[o]) ? real'(p.sop_in) : port_free[o];
-      port_free[o] = start + real'(p.decl_len) / rate;
-      p.ref_done = (port_free[o] > real'(p.eop_in)) ? port_free[o] : real'(p.eop_in);
+      start = (real'(p.sop_in) > port_free_taken[o]) ? real'(p.sop_in) : port_free_taken[o];
+      port_free_taken[o] = start + real'(p.decl_len) / rate;
+      p.ref_done_taken = (port_free_taken[o] > real'(p.eop_in)) ? port_free_taken[o] : real'(p.eop_in);
+      if (p.offered < 0.0) p.ref_done = p.ref_done_taken;
     endfunction
 
     function void abort(sys_pkt p);
@@ -597,10 +628,13 @@ package sys_pkg;
       foreach (streams[k]) advance(streams[k], 1'b1);
     endfunction
 
+    // Cells that reached a plane before the reset are still delivered or lost at their
+    // destination, so they are parsed across the sequences the reset cut off.
     function void source_reset(int a);
       foreach (streams[k]) begin
         sys_stream s = streams[k];
         if (s.src != a) continue;
+        advance(s, 1'b1);
         if (s.open && s.pkt != null) lose(s.pkt, "its source was reset");
         s.cells.delete();
         s.times.delete();
@@ -612,6 +646,21 @@ package sys_pkg;
         s.pkt = null;
         foreach (s.last_on_link[p]) s.last_on_link[p] = -1;
       end
+    endfunction
+
+    // Reset clears the counters of the adapter with the rest of its control state, so
+    // only packets taken and cells faulted from the first cycle after it are expected.
+    function void counters_restart(int a, longint first_cycle);
+      count_from[a] = first_cycle;
+      foreach (sent_pkts[a][k]) sent_pkts[a][k] = 0;
+      cell_hdr_bad[a] = 0;
+      cell_pay_bad[a] = 0;
+      cell_misrouted[a] = 0;
+      cell_dup[a] = 0;
+      cell_lost_data[a] = 0;
+      src_gap_cells[a] = 0;
+      pulled_lost[a] = 0;
+      exp_add[a].delete();
     endfunction
 
     function void process(sys_stream s, cell_t frame, longint t, bit fault, int plane);
@@ -770,7 +819,7 @@ package sys_pkg;
       if (x.seen || x.lost) return;
       lose(x, "it was dropped at ingress");
       if (x.tolerant) return;
-      lost_ingress[x.src][x.cls]++;
+      if (x.sop_in >= count_from[x.src]) lost_ingress[x.src][x.cls]++;
       if (!allow_adm_drop) fail({"packet ", x.name(), " never entered the fabric (refused, or held in its VOQ)"});
     endfunction
 
@@ -929,8 +978,10 @@ package sys_pkg;
         if (!del_flow_bytes.exists(p.flow())) del_flow_bytes[p.flow()] = 0;
         del_flow_bytes[p.flow()] += p.decl_len;
       end
-      if (win_start >= 0 && p.sop_in >= win_start && p.sop_in < win_end)
+      if (win_start >= 0 && p.sop_in >= win_start && p.sop_in < win_end) begin
         excess[p.cls].push_back(int'(real'(now) - p.ref_done));
+        excess_taken[p.cls].push_back(int'(real'(now) - p.ref_done_taken));
+      end
     endfunction
 
     function void missing(sys_pkt x, string how);
@@ -966,9 +1017,11 @@ package sys_pkg;
       end
       foreach (pkts[id]) begin
         sys_pkt p = pkts[id];
-        if (p.seen && p.kind != KindGood && !p.lost) bad_discard_exp[p.dst]++;
-        if (p.seen) seen_from[p.src]++;
-        if (!(p.lost && p.why == "it was dropped at ingress")) placed[p.src][p.kind]++;
+        if (p.sop_in >= count_from[p.src]) taken_from[p.src]++;
+        if (p.seen && p.kind != KindGood && !p.lost && p.sop_in >= count_from[p.dst]) bad_discard_exp[p.dst]++;
+        if (p.seen && p.sop_in >= count_from[p.src]) seen_from[p.src]++;
+        if (!(p.lost && p.why == "it was dropped at ingress") && p.sop_in >= count_from[p.src])
+          placed[p.src][p.kind]++;
         if (p.lost && p.why == "a cell it touched was faulted in a plane") lost_fault[p.dst]++;
       end
     endfunction
@@ -1019,6 +1072,14 @@ package sys_pkg;
               fail($sformatf("adapter %0d counter %s reads %0d, expected %0d%s", a, name,
                              got_cnt[a][name], want[name], exact ? "" : " or more"));
           end
+        end
+        // Accepted packets of a reset adapter are also bounded by the packets taken since.
+        if (count_from[a] >= 0 && got_cnt[a].exists("pkts")) begin
+          $display("RESULT counter adapter=%0d name=pkts taken_since_reset=%0d read=%0d", a,
+                   taken_from[a], got_cnt[a]["pkts"]);
+          if (got_cnt[a]["pkts"] > taken_from[a])
+            fail($sformatf("adapter %0d counts %0d packets accepted, but only %0d were taken since its reset",
+                           a, got_cnt[a]["pkts"], taken_from[a]));
         end
       end
     endfunction
@@ -1071,10 +1132,11 @@ package sys_pkg;
         n = excess[c].size();
         if (n == 0) continue;
         excess[c].sort();
+        excess_taken[c].sort();
         idx = (n * 99 + 99) / 100 - 1;
         v = excess[c][idx];
-        $display("RESULT p99 class=%0d packets=%0d excess_cycles=%0d excess_us=%.3f target_us=%.1f",
-                 c, n, v, real'(v) / CyclesPerUs, target_us);
+        $display("RESULT p99 class=%0d packets=%0d excess_cycles=%0d excess_us=%.3f target_us=%.1f from_taken_us=%.3f",
+                 c, n, v, real'(v) / CyclesPerUs, target_us, real'(excess_taken[c][idx]) / CyclesPerUs);
         if (target_us > 0.0 && real'(v) / CyclesPerUs > target_us)
           fail($sformatf("class %0d p99 delay above the ideal switch is %.3f us, over %.1f us", c,
                          real'(v) / CyclesPerUs, target_us));

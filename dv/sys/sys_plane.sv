@@ -112,8 +112,11 @@ module sys_plane
 
     // targeted faults of one flow, each taken once across the planes
     if (h.src == env.target_src && h.dest == env.target_dst && h.cls == env.target_cls) begin
-      if (h.seq == env.drop_seq) begin
-        env.drop_seq = -1;
+      int hit[$];
+      if (int'(h.seq) >= env.drop_arm_seq) env.drop_armed = 1'b1;
+      hit = env.drop_seqs.find_first_index(x) with (x == int'(h.seq));
+      if (env.drop_armed && hit.size() > 0) begin
+        env.drop_seqs.delete(hit[0]);
         env.tx_data_cell(a, Plane, frame, t_start, 1'b1);
         env.injected("targeted_drop");
         return;

@@ -7,6 +7,7 @@
   localparam int unsigned WrapSeq = SeqMod - 1;
   localparam int unsigned LateDupSeq = SeqMod - 14;
   localparam int unsigned LateDupExtra = 2000;  // cycles, so the copy meets a released sequence
+  localparam int unsigned WrapPorts = 4;
 
   longint slots[SysAdapters][NumPlanes][8];
   longint data_run[SysAdapters][NumPlanes];
@@ -102,21 +103,29 @@
         env.allow_adm_drop = 1'b1;
         size = "imix";
       end
+      // One flow offered above the cell rate of the links, so its sequence advances as
+      // fast as the adapter allows, with the gap over the wrap and a late copy before it.
       "seq_wrap": begin
         foreach (env.src_dests[a]) env.src_dests[a].delete();
         env.src_dests[0] = {1};
-        env.src_ports[0] = {0};
+        env.src_ports[0].delete();
+        for (int p = 0; p < WrapPorts; p++) begin
+          env.src_ports[0].push_back(p);
+          env.port_gbps[p] = 150.0;
+        end
         env.src_classes[0] = {0};
-        env.src_gbps[0] = 450.0;
-        env.port_gbps[0] = 450.0;
+        env.src_gbps[0] = 560.0;
         env.ready_permille = 1000;
+        env.allow_adm_drop = 1'b1;
+        foreach (env.plane_delay[p]) env.plane_delay[p] = 20;
         env.target_src = 0;
         env.target_dst = 1;
         env.target_cls = 0;
-        env.drop_seq = WrapSeq;
+        env.drop_seqs = {WrapSeq, 0};
+        env.drop_arm_seq = SeqMod - 1024;
         env.late_dup_seq = LateDupSeq;
         env.late_dup_extra = LateDupExtra;
-        env.measure = 45000;
+        env.measure = 60000;
         size = "9216";
       end
       default: known = 1'b0;
@@ -129,6 +138,22 @@
       for (int p = 0; p < NumPlanes; p++) env.plane_delay[p] = p * v / (NumPlanes - 1);
   endtask
 
+  // The window closes once the late copy has met its released sequence, or at the
+  // measure limit.
+  task automatic test_seq_wrap();
+    longint limit;
+    env.win_start = env.now + env.warm;
+    env.win_end = env.win_start + env.measure;
+    limit = env.win_end;
+    sources(1'b1);
+    while (env.now < limit && !(env.faults_injected.exists("late_duplicate") && env.drop_seqs.size() == 0))
+      @(posedge clk);
+    repeat (LateDupExtra + 1000) if (env.now < limit) @(posedge clk);
+    $display("RESULT seq_wrap window_end=%0d", env.now);
+    env.win_end = env.now;
+    sources(1'b0);
+  endtask
+
   function automatic void perf_checks();
     if (env.test == "a2a" || env.test == "skew" || env.test == "share")
       report_slots(env.test == "share");
@@ -137,8 +162,9 @@
                env.faults_injected.exists("targeted_drop") ? env.faults_injected["targeted_drop"] : 0,
                env.faults_injected.exists("late_duplicate") ? env.faults_injected["late_duplicate"] : 0,
                env.got_cnt[1]["gap_skip"], env.got_cnt[1]["dup_late"]);
-      if (!env.faults_injected.exists("targeted_drop"))
-        env.fail($sformatf("the flow never reached sequence %0d, so no cell was dropped at the wrap", WrapSeq));
+      if (env.drop_seqs.size() > 0)
+        env.fail($sformatf("the flow never reached sequence %0d, so the gap over the wrap was not made",
+                           env.drop_seqs[0]));
       if (!env.faults_injected.exists("late_duplicate"))
         env.fail($sformatf("the flow never reached sequence %0d, so no late duplicate was sent", LateDupSeq));
     end

@@ -162,6 +162,12 @@ module tb_sys;
   // REGISTER ACCESS
   task automatic apb(int a, bit write, logic [15:0] addr, logic [31:0] wdata,
                      output logic [31:0] rdata, output bit slverr);
+    longint started;
+    apb_timed(a, write, addr, wdata, rdata, slverr, started);
+  endtask
+
+  task automatic apb_timed(int a, bit write, logic [15:0] addr, logic [31:0] wdata,
+                           output logic [31:0] rdata, output bit slverr, output longint started);
     sys_apb_req req;
     req = new();
     req.write = write;
@@ -172,6 +178,7 @@ module tb_sys;
     if (req.aborted) env.fail($sformatf("adapter %0d APB access to %04h cut by reset", a, addr));
     rdata = req.rdata;
     slverr = req.slverr;
+    started = req.started;
   endtask
 
   // REGISTER MAP
@@ -222,8 +229,13 @@ module tb_sys;
   task automatic first_access(int a);
     logic [31:0] rdata;
     bit slverr;
-    apb(a, 1'b0, RegId, '0, rdata, slverr);
-    $display("RESULT apb_first_cycle adapter=%0d rdata=%08h slverr=%0d", a, rdata, slverr);
+    longint started;
+    apb_timed(a, 1'b0, RegId, '0, rdata, slverr, started);
+    $display("RESULT apb_first_cycle adapter=%0d setup_cycle=%0d released=%0d rdata=%08h slverr=%0d", a,
+             started, env.release_at[a], rdata, slverr);
+    if (started != env.release_at[a])
+      env.fail($sformatf("adapter %0d ID read started in cycle %0d, not in the first cycle after reset (%0d)",
+                         a, started, env.release_at[a]));
     if (slverr || rdata != IdValue)
       env.fail($sformatf("adapter %0d ID read in the first cycle after reset gave %08h, pslverr %0d", a,
                          rdata, slverr));
@@ -352,9 +364,13 @@ module tb_sys;
     @(posedge clk);
     rst_n[a] <= 1'b0;
     env.tolerate(a, env.now + cycles + tolerate_after);
+
+    // A cell cut by the reset is dropped by its plane at the next edge.
+    @(posedge clk);
     env.source_reset(a);
-    repeat (cycles) @(posedge clk);
+    repeat (cycles - 1) @(posedge clk);
     env.release_at[a] = env.now + 1;
+    env.counters_restart(a, env.now + 1);
     fork
       first_access(a);
     join_none
@@ -807,6 +823,7 @@ module tb_sys;
       "reset_one": test_reset_one();
       "plane_pull": test_plane_pull();
       "flush": test_flush();
+      "seq_wrap": test_seq_wrap();
       default: if (is_fault_test()) fault_run(); else run_window();
     endcase
     drain();
