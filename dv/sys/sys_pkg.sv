@@ -652,7 +652,7 @@ package sys_pkg;
     // only packets taken and cells faulted from the first cycle after it are expected.
     function void counters_restart(int a, longint first_cycle);
       count_from[a] = first_cycle;
-      foreach (sent_pkts[a][k]) sent_pkts[a][k] = 0;
+      for (int k = 0; k < NumKinds; k++) sent_pkts[a][k] = 0;
       cell_hdr_bad[a] = 0;
       cell_pay_bad[a] = 0;
       cell_misrouted[a] = 0;
