@@ -2,10 +2,12 @@ System testbench
 ================
 
 The system testbench (``dv/sys``, top ``tb_sys``) joins four adapters, with
-``adapter_id_i`` 0 to 3, through eight plane models. It runs the pnr build (256
-adapters of address space, 8 classes, 8 planes, 1K-cell buffers). Every adapter has a
-host source, a host sink and an APB master. The testbench and its reference model were
-written from the interface specification and the package alone.
+``adapter_id_i`` 0 to 3, through eight plane models. It runs the full build (256
+adapters of address space, 8 classes, 8 planes, 16K ingress cells and 16K egress
+granules), because the throughput, skew and delay targets are set for the block at
+its own sizes. Every adapter has a host source, a host sink and an APB master. The
+testbench and its reference model were written from the interface specification and
+the package alone.
 
 Models
 ------

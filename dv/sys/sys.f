@@ -1,5 +1,5 @@
 +incdir+dv/sys
--f rtl/chb_pnr.f
+-f rtl/chb_full.f
 dv/sys/sys_pkg.sv
 dv/sys/sys_host_src.sv
 dv/sys/sys_host_sink.sv
