@@ -278,7 +278,7 @@ package sys_pkg;
     int excess_taken[NumClasses][$];
     longint lost_fault[SysAdapters];
     longint lost_ingress[SysAdapters][NumClasses];
-    longint lost_tolerant, lost_source_gap;
+    longint lost_tolerant, lost_tolerant_ingress, lost_source_gap;
     longint bad_entered[SysAdapters];
     longint bad_discard_exp[SysAdapters];
     longint seen_from[SysAdapters];
@@ -818,7 +818,10 @@ package sys_pkg;
     function void ingress_drop(sys_pkt x);
       if (x.seen || x.lost) return;
       lose(x, "it was dropped at ingress");
-      if (x.tolerant) return;
+      if (x.tolerant) begin
+        lost_tolerant_ingress++;
+        return;
+      end
       if (x.sop_in >= count_from[x.src]) lost_ingress[x.src][x.cls]++;
       if (!allow_adm_drop) fail({"packet ", x.name(), " never entered the fabric (refused, or held in its VOQ)"});
     endfunction
@@ -1168,8 +1171,8 @@ package sys_pkg;
         for (int c = 0; c < NumClasses; c++) li += lost_ingress[a][c];
       end
       $display("RESULT packets delivered=%0d bytes=%0d", del_pkts, del_bytes_all);
-      $display("RESULT losses fault=%0d ingress=%0d tolerated=%0d source_gap=%0d bad_carried=%0d",
-               lf, li, lost_tolerant, lost_source_gap, nb);
+      $display("RESULT losses fault=%0d ingress=%0d tolerated=%0d tolerated_never_entered=%0d source_gap=%0d bad_carried=%0d",
+               lf, li, lost_tolerant, lost_tolerant_ingress, lost_source_gap, nb);
       $display("RESULT xoff rises=%0d worst_start_cycles=%0d bound=%0d", xoff_rises, xoff_worst, XoffBound);
       $display("RESULT pause rises=%0d worst_start_cycles=%0d bound=%0d", pause_rises, pause_worst, PauseBound);
       $display("RESULT packing packets_ending_on_last_payload_byte=%0d", edge_ends);

@@ -4,6 +4,7 @@ module tb_sys;
 
   localparam int unsigned RecoverCycles = 11500;  // 20 us
   localparam longint HangCycles = 20000;
+  localparam longint TolerateQuiet = 9000;  // past one credit sync interval (8,192 cycles)
   localparam real P99TargetUs = 3.0;
 
   logic clk = 1'b0;
@@ -432,8 +433,10 @@ module tb_sys;
     sources(1'b0);
   endtask
 
-  // Waits for every expected packet, then for tolerated ones to stop arriving. The
-  // count walks every packet, so it is taken only every 256 cycles.
+  // Waits for every expected packet, then for tolerated ones to stop arriving. A grant
+  // lost around a reset comes back with the next credit sync, so the wait for tolerated
+  // packets outlasts its interval. The count walks every packet, so it is taken only
+  // every 256 cycles.
   task automatic drain();
     longint limit, last_pkts, quiet_since;
     bit hung;
@@ -457,7 +460,7 @@ module tb_sys;
     end
     last_pkts = env.del_pkts;
     quiet_since = env.now;
-    while (!hung && env.now < limit && env.outstanding(1'b1) > 0 && env.now - quiet_since < 5000) begin
+    while (!hung && env.now < limit && env.outstanding(1'b1) > 0 && env.now - quiet_since < TolerateQuiet) begin
       repeat (256) @(posedge clk);
       if (env.del_pkts != last_pkts) begin
         last_pkts = env.del_pkts;

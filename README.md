@@ -107,7 +107,9 @@ met or not measured, because those system runs fail (see known issues).
 | control message latency of a hot pair, 255 destinations pending | 452 cycles worst | 600 (stated bound) | `make test TESTS=dv/unit/ctrl_engine` (`hot_pair`) |
 | start of a 1,500-byte packet in to first cell on a link, empty system, credit held | 23 to 39 cycles (8 packets) | 48 | `make test TESTS=dv/sys_ci` (`latency`, both simulators) |
 | last cell in on a link to end of packet out, same packets | 40 to 41 cycles (Verilator) | 64 plus the plane skew (0) | same |
-| all-to-all over four adapters, 64-byte packets, 400 Gb/s offered by each | 1,501 Gb/s (event-driven simulator) and 1,476 Gb/s (Verilator) of 1,600 delivered, no loss, no overrun | 99 % of offered | `make test TESTS=dv/sys_ci` (`a2a_64`) |
+| all-to-all over four adapters, 64-byte packets, 400 Gb/s offered by each | 1,541 Gb/s (Verilator) and 1,526 Gb/s (event-driven simulator) of 1,600 delivered, no loss, in the full build; 1,476 and 1,501 Gb/s in the pnr build | 99 % of offered | `make test TESTS=dv/sys_ci` (`a2a_64`) |
+| all-to-all at 400 Gb/s per source, 237 bytes, plane delays spread from 0 to 1,150 cycles, full build | no admission refusal, no loss; 1,295 Gb/s (Verilator) and 1,298 Gb/s (event-driven simulator) of 1,600 delivered over the 3,000-cycle window shifted by the mean delay (about 2,850 cycles) | 99 %, zero loss | same (`a2a_skew_237`) |
+| cost of the system set in the full build against the pnr build (machine load 25 to 40) | Verilator build 571 s against 623 s (C++ 188 MB in 179 files), `a2a_64` 293 s against 291 s in Verilator and 325 s against 188 s in the event-driven simulator (449 s against 296 s of CPU, 4.2 GB against 3.0 GB), `a2a_skew_237` 266 s in Verilator and 340 s in the event-driven simulator | | same (`a2a_64`, `a2a_skew_237`, both builds) |
 | one flow, 1,500-byte packets, 8 planes | 400.2 Gb/s delivered of 400 offered, no loss | 400 Gb/s | same (`single`) |
 | control cells on every link, all-to-all at 580 Gb/s per source, 8 classes, IMIX | 12.8 to 14.2 % of slots (data 69.5 to 70.7 %, idle 14.0 to 15.5 %), at most 15 data or idle cells between two control cells | at least 1 slot in 16 while control waits | `make test-system` (`share`, event-driven simulator, RTL before the third receive slot) |
 | control cells on every link, the same load over a 3,000-cycle window | 12.3 to 16.0 % of slots (data 60.4 to 70.6 %, idle 13.9 to 24.1 %), at most 15 data or idle cells between two control cells, no loss | at least 1 slot in 16 while control waits | `make test TESTS=dv/sys_ci` (`share`, event-driven simulator) |
@@ -144,7 +146,7 @@ A run that is listed but passes is reported as a pass.
 | `segmenter:latency` | Start of a 1,500-byte packet in to its first cell out takes 15 cycles in the segmenter against the plan's 8-cycle share of the 48-cycle budget; most of it is the admission round trip, and the cell buffer's RAM read and the pool's allocation stage add one each. |
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. Reaching 2 needs about 2.7 granule reads a cycle and chunks that carry more than two granules a cycle to the egress scheduler; no design change has been tried yet. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
-| `sys_ci:a2a_64` | All-to-all at 64 bytes delivers 1,501 Gb/s (event-driven simulator) and 1,476 Gb/s (Verilator) of the offered 1,600 (92 to 94 %, target 99 %) over its short window, with every packet byte-exact and in order and no receive overrun (`make test`, this landing). At full load every link carries about one control cell in nine (one message a cell, against the plan's 1 in 32) and control cells wait about 100 cycles for their owed slot, which lengthens the credit loop. The same run built at full size (16K-cell buffers, event-driven simulator) delivered 1,503 Gb/s against 1,496 in the pnr build on the same RTL, so the size of the egress buffer is not the main limit. |
+| `sys_ci:a2a_64` | All-to-all at 64 bytes delivers 1,541 Gb/s (Verilator) and 1,526 Gb/s (event-driven simulator) of the offered 1,600 (95 to 96 %, target 99 %) over its short window in the full build, with every packet byte-exact and in order and no admission refusal; the pnr build on the same RTL delivered 1,476 and 1,501 Gb/s. At full load every link carries about one control cell in nine (one message a cell, against the plan's 1 in 32) and control cells wait about 100 cycles for their owed slot, which lengthens the credit loop. |
 | `sys_ci:a2a_1500` | All-to-all at 1,500 bytes delivers 1,435 Gb/s (event-driven simulator) and 1,534 Gb/s (Verilator) of the 1,600 offered (90 to 96 %, target 99 %) over its short window, with no loss (`make test`, this landing). |
 | `sys_ci:a2a_imix` | All-to-all IMIX delivers 1,535 Gb/s (event-driven simulator) and 1,554 Gb/s (Verilator) of the offered 1,600 (96 to 97 %, target 99 %) over its short window, with every packet byte-exact and in order (`make test`, this landing). |
 | `sys_ci:reset_one` | Traffic to and from the reset adapter resumes after pair resync, but the reset adapter's `pkts` counter reads 1,037 (event-driven simulator) and 1,087 (Verilator) where the testbench expects every packet its source sent in the whole run (about 1,950); the counter restarts at the reset, so the expectation of the testbench is in doubt. In the event-driven simulator a packet of adapter 1 that the testbench recorded as dropped at ingress around the reset was delivered. Not analysed further. |
@@ -189,7 +191,7 @@ A run that is listed but passes is reported as a pass.
 | `sys:a2a_skew_1500` | Full-length run of `make test-system`. In the event-driven simulator, with plane delays spread from 0 to 1,150 cycles, packets were refused at admission from cycle 12,950 (about 6,600 cycles into the traffic) until the run stopped at 1,000 errors, although no loss is allowed at 400 Gb/s. The cause is not analysed; the 1K-cell ingress buffer of the pnr build may be short of the credit round trip at this skew. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys:a2a_skew_9216` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
 | `sys:seq_wrap` | Full-length run of `make test-system`. In the event-driven simulator the source's 9,216-byte packets at 450 Gb/s to one port rated 450 Gb/s were refused at admission now and then (for example at cycles 8,838 and 11,670), although no loss is allowed. It was stopped at cycle 26,726, before the flow reached the wrap (near cycle 46,000), so the wrap gap and the late duplicate were not exercised. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
-| `sys_ci:a2a_skew_237` | With plane delays spread from 0 to 1,150 cycles (2 us), packets are refused at admission from cycle 19,398 (Verilator) and 20,166 (event-driven simulator), about 8,000 cycles into traffic, until the run stops at 40 errors (`make test`, this landing). A possible cause is the pnr build's 1K-cell ingress buffer against the credit round trip at this skew; not analysed. |
+| `sys_ci:a2a_skew_237` | With plane delays spread from 0 to 1,150 cycles (2 us), the full build refuses no packet and loses none, but delivers 1,295 Gb/s (Verilator) and 1,298 Gb/s (event-driven simulator) of the offered 1,600 over the 3,000-cycle window shifted by the mean delay of about 2,850 cycles. The window may be too short for the credit loop to reach its rate at this skew; the full-length `sys:a2a_skew_237` was not run. In the pnr build the same run refused packets at admission from cycle 19,398 (Verilator) and 20,166 (event-driven simulator), so its 1K-cell buffers, not the design, set that limit, and the system set now runs the full build. |
 | `sys_ci:load90` | No packet is lost, but the p99 delay above the ideal switch over the 4,000-cycle window is over 3 us in classes 1 to 7 in both simulators (up to 4.7 us in the event-driven simulator and 4.3 us in Verilator; class 0 is at 1.8 us in the event-driven simulator and below the reference in Verilator). |
 | `formal:credit-bmc` | Undecided. The simulation twin's failure (case F3 in `doc/formal.rst`) was the harness's: it let the charges of queued cells change. The corrected harness, which takes departures from any scheduler that keeps the token rule, passes in simulation, but the bounded proof stops at step 16, the first step at which a departure reaches the check: abc bmc3, Yices and Bitwuzla did not finish that step (the longest run 13 minutes on that step), so the property is not established by proof. |
 | `formal:reseq-cover` | Passed in 373 s (depth 16) in the last run of the CI script on an idle machine, against the 600 s limit, and ran past the limit on a shared machine before, so it stays listed until it has a margin. |
