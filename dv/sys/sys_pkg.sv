@@ -12,6 +12,9 @@ package sys_pkg;
   localparam int unsigned MaxReports = 40;
   localparam int unsigned BinCycles = 16;
   localparam int unsigned MaxSkewCycles = 1150;  // 2 us
+  // Verilator sorts int queues as unsigned, so delay excesses are kept offset by this
+  // bias and are never negative while sorted.
+  localparam int ExcessBias = 1 << 30;
 
   typedef logic [CellBits-1:0] cell_t;
 
@@ -982,8 +985,8 @@ package sys_pkg;
         del_flow_bytes[p.flow()] += p.decl_len;
       end
       if (win_start >= 0 && p.sop_in >= win_start && p.sop_in < win_end) begin
-        excess[p.cls].push_back(int'(real'(now) - p.ref_done));
-        excess_taken[p.cls].push_back(int'(real'(now) - p.ref_done_taken));
+        excess[p.cls].push_back(ExcessBias + int'(real'(now) - p.ref_done));
+        excess_taken[p.cls].push_back(ExcessBias + int'(real'(now) - p.ref_done_taken));
       end
     endfunction
 
@@ -1137,9 +1140,10 @@ package sys_pkg;
         excess[c].sort();
         excess_taken[c].sort();
         idx = (n * 99 + 99) / 100 - 1;
-        v = excess[c][idx];
+        v = excess[c][idx] - ExcessBias;
         $display("RESULT p99 class=%0d packets=%0d excess_cycles=%0d excess_us=%.3f target_us=%.1f from_taken_us=%.3f",
-                 c, n, v, real'(v) / CyclesPerUs, target_us, real'(excess_taken[c][idx]) / CyclesPerUs);
+                 c, n, v, real'(v) / CyclesPerUs, target_us,
+                 real'(excess_taken[c][idx] - ExcessBias) / CyclesPerUs);
         if (target_us > 0.0 && real'(v) / CyclesPerUs > target_us)
           fail($sformatf("class %0d p99 delay above the ideal switch is %.3f us, over %.1f us", c,
                          real'(v) / CyclesPerUs, target_us));
