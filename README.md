@@ -149,7 +149,6 @@ A run that is listed but passes is reported as a pass.
 | `sys_ci:a2a_64` | All-to-all at 64 bytes delivers 1,541 Gb/s (Verilator) and 1,526 Gb/s (event-driven simulator) of the offered 1,600 (95 to 96 %, target 99 %) over its short window in the full build, with every packet byte-exact and in order and no admission refusal; the pnr build on the same RTL delivered 1,476 and 1,501 Gb/s. At full load every link carries about one control cell in nine (one message a cell, against the plan's 1 in 32) and control cells wait about 100 cycles for their owed slot, which lengthens the credit loop. |
 | `sys_ci:a2a_1500` | All-to-all at 1,500 bytes delivers 1,435 Gb/s (event-driven simulator) and 1,534 Gb/s (Verilator) of the 1,600 offered (90 to 96 %, target 99 %) over its short window, with no loss (`make test`, this landing). |
 | `sys_ci:a2a_imix` | All-to-all IMIX delivers 1,535 Gb/s (event-driven simulator) and 1,554 Gb/s (Verilator) of the offered 1,600 (96 to 97 %, target 99 %) over its short window, with every packet byte-exact and in order (`make test`, this landing). |
-| `sys_ci:reset_one` | Traffic to and from the reset adapter resumes after pair resync, but the reset adapter's `pkts` counter reads 1,037 (event-driven simulator) and 1,087 (Verilator) where the testbench expects every packet its source sent in the whole run (about 1,950); the counter restarts at the reset, so the expectation of the testbench is in doubt. In the event-driven simulator a packet of adapter 1 that the testbench recorded as dropped at ingress around the reset was delivered. Not analysed further. |
 | `sys_ci:fault_pull` | With 1e-5 corrupt cells, control-cell loss and plane 5 pulled at full load, every loss counter is exact, but throughput is not back at 99 % of the offered 1,600 Gb/s within 20 us in either simulator; the rate before the pull (1,403 and 1,526 Gb/s) is itself under 99 %. The event-driven simulator saw the rate before the pull back after 2,901 cycles (5.0 us). |
 | `sys_ci:pull_jumbo` | The spanning 9,216-byte packet is discarded and counted. In the event-driven simulator adapter 1 counted 12 receive overruns with no fault injected beyond the pull, which became 11 extra gaps, and the rate came back after 3,113 cycles (5.4 us); in Verilator the rate did not come back to 99 % of the offered 1,200 Gb/s within 20 us. |
 | `sys_ci:flap` | Passes in Verilator (rejoin after 1, 2, 4, 8, 8 and 1 times the clean interval). In the event-driven simulator three packets were lost after the flaps (not delivered, overtaken by later packets of their flow) and one was never delivered. Not analysed. |
@@ -162,7 +161,7 @@ A run that is listed but passes is reported as a pass.
 | `sys:a2a_imix` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
 | `sys:converge` | Full-length run of `make test-system`. Passes in the event-driven simulator (359.1 Gb/s delivered of 360, no loss). These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys:latency` | Full-length run of `make test-system`. Passes in the event-driven simulator. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
-| `sys:reset_one` | Full-length run of `make test-system`. Not run since pair resync was built; the short run fails as listed for `sys_ci:reset_one`. Before pair resync, in the event-driven simulator (seed 9), the `ID` read and the host start presented in the first cycle after adapter 1's reset were answered and taken (the start once init ended, 2,049 cycles later), and then no packet was delivered for 20,000 cycles; adapter 1 counted 206 bad reports and 36 grants past the cap. |
+| `sys:reset_one` | Full-length run of `make test-system`. Not run since pair resync was built. The short run `sys_ci:reset_one` passes in both simulators in the full build, with the counters of the reset adapter expected from its reset (packets accepted 1,172 in Verilator and 1,113 in the event-driven simulator, each equal to the packets it took and sent since the reset), the `ID` read set up and a host start presented in the first cycle after the reset, and the start taken when init ended 2,049 cycles later. |
 | `sys:rand_init` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
 | `sys:host_errors` | Full-length run of `make test-system`. In the event-driven simulator (seed 11) every host error counter was exact and 636 bad packets were carried and discarded, but one receive overrun at adapter 3 with no fault injected became a gap and lost one packet. Not run in Verilator (see below). |
 | `sys:xoff` | Full-length run of `make test-system`. In the event-driven simulator (seed 12) the planes raised xoff 42 times and no data cell started late, but 136 packets were refused at admission (tail drop, 28 to 37 per source, each counted exactly) against zero loss: with 40 % receive bubbles on planes 0 and 1 the VOQs filled to their limit. Not analysed further. Not run in Verilator (see below). |
