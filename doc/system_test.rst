@@ -298,7 +298,10 @@ CI set
 
 ``make test`` runs the folder ``dv/sys_ci``, which builds the same testbench under the
 top ``tb_sys_ci`` and runs the short set in ``dv/sys_ci/runs``. Its measurement
-windows are cut to a few thousand cycles to keep the set short. The full-length runs are in ``dv/sys/runs`` and are started by ``make test-system``. Both
+windows are cut to a few thousand cycles to keep the set short. ``seq_wrap`` stays in
+the full-length set only. Its flow needs 16,384 cells to reach the wrap, at most one
+every 2 cycles on the eight links, after about 17,000 cycles of init and pair resync,
+so it runs about 68,000 cycles (15 minutes in Verilator). The full-length runs are in ``dv/sys/runs`` and are started by ``make test-system``. Both
 folders compile the Verilator model at ``-O0`` (``verilator.flags``), because the
 four-adapter top generates 131 MB of C++.
 
