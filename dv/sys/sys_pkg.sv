@@ -12,8 +12,8 @@ package sys_pkg;
   localparam int unsigned MaxReports = 40;
   localparam int unsigned BinCycles = 16;
   localparam int unsigned MaxSkewCycles = 1150;  // 2 us
-  // Verilator sorts int queues as unsigned, so delay excesses are kept offset by this
-  // bias and are never negative while sorted.
+  // Sorting in the Verilator model treats int queues as unsigned, so delay excesses
+  // are kept offset by this bias and are never negative while sorted.
   localparam int ExcessBias = 1 << 30;
 
   typedef logic [CellBits-1:0] cell_t;
