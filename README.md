@@ -80,13 +80,11 @@ is `make test`. The tools that run each step are listed in [tools/README.rst](to
 
 ## Measured results
 
-The top-level targets of 400 Gb/s at zero loss and the 3 us delay target have not been
-measured yet, because those system runs fail (see known issues). Recovery after a plane
-pull was measured and misses its 20 us target.
 Unit-level figures, measured by the unit testbenches at the sizes their file lists set,
-and the figures of the system runs that finished. The top-level targets of 400 Gb/s at
-zero loss in all-to-all traffic, the 3 us delay target and recovery within 20 us are not
-met or not measured, because those system runs fail (see known issues).
+and the figures of the system runs that finished. The 3 us delay target is met by the
+short run at 90 % load in the full build. The top-level targets of 400 Gb/s at zero loss
+in all-to-all traffic and recovery within 20 us are not met or not measured, because
+those system runs fail (see known issues).
 
 | figure | measured | target | measured by |
 |---|---|---|---|
@@ -115,7 +113,7 @@ met or not measured, because those system runs fail (see known issues).
 | control cells on every link, the same load over a 3,000-cycle window | 12.3 to 16.0 % of slots (data 60.4 to 70.6 %, idle 13.9 to 24.1 %), at most 15 data or idle cells between two control cells, no loss | at least 1 slot in 16 while control waits | `make test TESTS=dv/sys_ci` (`share`, event-driven simulator) |
 | control cells on every link, all-to-all at 400 Gb/s, 1,500 bytes | 8.9 to 10.8 % of slots (data 71.3 to 71.8 %) | | `make test-system` (`a2a_1500`, event-driven simulator, RTL before the third receive slot) |
 | all-to-all at 400 Gb/s per source, 1,500 bytes, equal plane delays | 1,509.3 Gb/s delivered of 1,600 (94.3 %), 32 packets refused at admission | 99 %, zero loss | `make test-system` (`a2a_1500`, event-driven simulator) |
-| p99 delay above the ideal first-come first-served switch, 90 % uniform load, 8 classes, Poisson IMIX, 4,000-cycle window | 1.94 to 4.70 us by class (class 0 1.94, classes 1 to 7 3.28 to 4.70), no loss | 3 us per class | `make test TESTS=dv/sys_ci` (`load90`, event-driven simulator) |
+| p99 delay above the ideal first-come first-served switch, 90 % uniform load, 8 classes, Poisson IMIX, 4,000-cycle window, full build | 2.16 to 2.86 us by class (event-driven simulator) and 2.18 to 2.90 us (Verilator), about 420 packets a class, no loss; the same switch fed the times the adapter took the packets gives figures within 0.07 us of these | 3 us per class | `make test TESTS=dv/sys_ci` (`load90`) |
 | three sources converging on one port at 120 Gb/s each, IMIX | 359.1 Gb/s delivered of 360, no loss; p99 delay above the ideal switch 1.38 us | 99 %, zero loss | `make test-system` (`converge`, event-driven simulator, RTL before the third receive slot) |
 | start of a 1,500-byte packet in to first cell on a link, credit held, full-length run | 23 to 39 cycles (8 packets) | 48 | `make test-system` (`latency`, event-driven simulator, RTL before the third receive slot) |
 | last cell in on a link to end of packet out, same packets | 40 cycles | 64 plus the plane skew (0) | same |
@@ -191,7 +189,6 @@ A run that is listed but passes is reported as a pass.
 | `sys:a2a_skew_9216` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
 | `sys:seq_wrap` | Full-length run of `make test-system`, now one flow of 9,216-byte packets offered at 560 Gb/s to four 150 Gb/s ports, so its sequence advances at the links' cell rate, with sequences 16,383 and 0 dropped and a copy of 16,370 sent 2,000 cycles late. Run once in Verilator (full build, warm 1,500): the flow reached the wrap about 36,000 cycles into traffic, both drops and the late copy were made, and the copy was counted as a duplicate. Adapter 1 also counted 30 receive overruns with no other fault injected, which became 30 more gaps (32 skipped against 2), and three packets sent just after the wrap were lost (not delivered, overtaken by later packets of their flow). The cause is not analysed. It is kept out of the short set because it runs about 68,000 cycles (15 minutes in Verilator). |
 | `sys_ci:a2a_skew_237` | With plane delays spread from 0 to 1,150 cycles (2 us), the full build refuses no packet and loses none, but delivers 1,295 Gb/s (Verilator) and 1,298 Gb/s (event-driven simulator) of the offered 1,600 over the 3,000-cycle window shifted by the mean delay of about 2,850 cycles. The window may be too short for the credit loop to reach its rate at this skew; the full-length `sys:a2a_skew_237` was not run. In the pnr build the same run refused packets at admission from cycle 19,398 (Verilator) and 20,166 (event-driven simulator), so its 1K-cell buffers, not the design, set that limit, and the system set now runs the full build. |
-| `sys_ci:load90` | No packet is lost, but the p99 delay above the ideal switch over the 4,000-cycle window is over 3 us in classes 1 to 7 in both simulators (up to 4.7 us in the event-driven simulator and 4.3 us in Verilator; class 0 is at 1.8 us in the event-driven simulator and below the reference in Verilator). |
 | `formal:credit-bmc` | Undecided. The simulation twin's failure (case F3 in `doc/formal.rst`) was the harness's: it let the charges of queued cells change. The corrected harness, which takes departures from any scheduler that keeps the token rule, passes in simulation, but the bounded proof stops at step 16, the first step at which a departure reaches the check: abc bmc3, Yices and Bitwuzla did not finish that step (the longest run 13 minutes on that step), so the property is not established by proof. |
 | `formal:reseq-cover` | Passed in 373 s (depth 16) in the last run of the CI script on an idle machine, against the 600 s limit, and ran past the limit on a shared machine before, so it stays listed until it has a margin. |
 | `formal:spray_progress-prove` | Undecided: abc pdr reached the 2,400 s limit without a proof or a counterexample. Its last counterexample (case F4 in `doc/formal.rst`) was the harness's fault, which counted cycles in which a higher class holding tokens won the flow's plane as waiting; the harness now counts such a class as competing. The simulation twin `props:spray_progress_s1` passes in both simulators. |
