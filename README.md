@@ -187,7 +187,7 @@ A run that is listed but passes is reported as a pass.
 | `sys:a2a_skew_237` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
 | `sys:a2a_skew_1500` | Full-length run of `make test-system`. In the event-driven simulator, with plane delays spread from 0 to 1,150 cycles, packets were refused at admission from cycle 12,950 (about 6,600 cycles into the traffic) until the run stopped at 1,000 errors, although no loss is allowed at 400 Gb/s. The cause is not analysed; the 1K-cell ingress buffer of the pnr build may be short of the credit round trip at this skew. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys:a2a_skew_9216` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
-| `sys:seq_wrap` | Full-length run of `make test-system`, now one flow of 9,216-byte packets offered at 560 Gb/s to four 150 Gb/s ports, so its sequence advances at the links' cell rate, with sequences 16,383 and 0 dropped and a copy of 16,370 sent 2,000 cycles late. Run once in Verilator (full build, warm 1,500): the flow reached the wrap about 36,000 cycles into traffic, both drops and the late copy were made, and the copy was counted as a duplicate. Adapter 1 also counted 30 receive overruns with no other fault injected, which became 30 more gaps (32 skipped against 2), and three packets sent just after the wrap were lost (not delivered, overtaken by later packets of their flow). The cause is not analysed. It is kept out of the short set because it runs about 68,000 cycles (15 minutes in Verilator). |
+| `sys:seq_wrap` | Full-length run of `make test-system`, now one flow of 9,216-byte packets offered at 560 Gb/s to four 150 Gb/s ports, so its sequence advances at the links' cell rate, with sequences 16,383 and 0 dropped and a copy of 16,370 sent 2,000 cycles late. Run once in Verilator (full build, warm 1,500): the flow reached the wrap about 36,000 cycles into traffic, both drops and the late copy were made, and the copy was counted as a duplicate. Adapter 1 also counted 30 receive overruns with no other fault injected, which became 30 more gaps (32 skipped against 2), and three packets sent just after the wrap were lost (not delivered, overtaken by later packets of their flow). The cause is not analysed. Its run in the event-driven simulator was ended by the machine's memory limit before traffic began and was not repeated. It is kept out of the short set because it runs about 68,000 cycles (15 minutes in Verilator). |
 | `sys_ci:a2a_skew_237` | With plane delays spread from 0 to 1,150 cycles (2 us), the full build refuses no packet and loses none, but delivers 1,295 Gb/s (Verilator) and 1,298 Gb/s (event-driven simulator) of the offered 1,600 over the 3,000-cycle window shifted by the mean delay of about 2,850 cycles. The window may be too short for the credit loop to reach its rate at this skew; the full-length `sys:a2a_skew_237` was not run. In the pnr build the same run refused packets at admission from cycle 19,398 (Verilator) and 20,166 (event-driven simulator), so its 1K-cell buffers, not the design, set that limit, and the system set now runs the full build. |
 | `formal:credit-bmc` | Undecided. The simulation twin's failure (case F3 in `doc/formal.rst`) was the harness's: it let the charges of queued cells change. The corrected harness, which takes departures from any scheduler that keeps the token rule, passes in simulation, but the bounded proof stops at step 16, the first step at which a departure reaches the check: abc bmc3, Yices and Bitwuzla did not finish that step (the longest run 13 minutes on that step), so the property is not established by proof. |
 | `formal:reseq-cover` | Passed in 373 s (depth 16) in the last run of the CI script on an idle machine, against the 600 s limit, and ran past the limit on a shared machine before, so it stays listed until it has a margin. |
