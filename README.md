@@ -108,7 +108,7 @@ those system runs fail (see known issues).
 | all-to-all over four adapters, 64-byte packets, 400 Gb/s offered by each | 1,541 Gb/s (Verilator) and 1,526 Gb/s (event-driven simulator) of 1,600 delivered, no loss, in the full build; 1,476 and 1,501 Gb/s in the pnr build | 99 % of offered | `make test TESTS=dv/sys_ci` (`a2a_64`) |
 | all-to-all at 400 Gb/s per source, 237 bytes, plane delays spread from 0 to 1,150 cycles, full build | no admission refusal, no loss; 1,295 Gb/s (Verilator) and 1,298 Gb/s (event-driven simulator) of 1,600 delivered over the 3,000-cycle window shifted by the mean delay (about 2,850 cycles) | 99 %, zero loss | same (`a2a_skew_237`) |
 | cost of the system set in the full build against the pnr build (machine load 25 to 40) | Verilator build 571 s against 623 s (C++ 188 MB in 179 files), `a2a_64` 293 s against 291 s in Verilator and 325 s against 188 s in the event-driven simulator (449 s against 296 s of CPU, 4.2 GB against 3.0 GB), `a2a_skew_237` 266 s in Verilator and 340 s in the event-driven simulator | | same (`a2a_64`, `a2a_skew_237`, both builds) |
-| one flow, 1,500-byte packets, 8 planes | 400.2 Gb/s delivered of 400 offered, no loss | 400 Gb/s | same (`single`) |
+| one flow, 1,500-byte packets, 8 planes | 400.2 Gb/s delivered of 400 offered, no loss (pnr build); 397.5 Gb/s in the full build (Verilator) | 400 Gb/s | same (`single`) |
 | control cells on every link, all-to-all at 580 Gb/s per source, 8 classes, IMIX | 12.8 to 14.2 % of slots (data 69.5 to 70.7 %, idle 14.0 to 15.5 %), at most 15 data or idle cells between two control cells | at least 1 slot in 16 while control waits | `make test-system` (`share`, event-driven simulator, RTL before the third receive slot) |
 | control cells on every link, the same load over a 3,000-cycle window | 12.3 to 16.0 % of slots (data 60.4 to 70.6 %, idle 13.9 to 24.1 %), at most 15 data or idle cells between two control cells, no loss | at least 1 slot in 16 while control waits | `make test TESTS=dv/sys_ci` (`share`, event-driven simulator) |
 | control cells on every link, all-to-all at 400 Gb/s, 1,500 bytes | 8.9 to 10.8 % of slots (data 71.3 to 71.8 %) | | `make test-system` (`a2a_1500`, event-driven simulator, RTL before the third receive slot) |
