@@ -2,26 +2,27 @@
 module chb_link_tx
   import chb_pkg::*;
 #(
-  parameter int unsigned LinkId = 0
+    parameter int unsigned LinkId = 0
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input link_cfg_t cfg_i,
-  input logic [AdapterIdW-1:0] self_id_i,
-  input logic init_done_i,
-  input logic data_valid_i,
-  output logic data_ready_o,
-  input txcell_t data_cell_i,
-  input logic ctrl_valid_i,
-  output logic ctrl_ready_o,
-  input ctrl_cell_t ctrl_cell_i,
-  input logic [NumClasses-1:0] xoff_i,
-  input logic plane_live_i,
-  output logic tx_valid_o,
-  output logic tx_start_o,
-  output logic [BeatBits-1:0] tx_data_o,
-  input logic tx_ready_i,
-  output logic tx_drop_o
+    input logic clk_i,
+    input logic rst_ni,
+    input link_cfg_t cfg_i,
+    input logic [AdapterIdW-1:0] self_id_i,
+    input logic init_done_i,
+    input logic data_valid_i,
+    output logic data_ready_o,
+    input txcell_t data_cell_i,
+    input logic ctrl_valid_i,
+    output logic ctrl_ready_o,
+    input ctrl_cell_t ctrl_cell_i,
+    output logic ctrl_soon_o,  // a control cell offered now goes in the next slot
+    input logic [NumClasses-1:0] xoff_i,
+    input logic plane_live_i,
+    output logic tx_valid_o,
+    output logic tx_start_o,
+    output logic [BeatBits-1:0] tx_data_o,
+    input logic tx_ready_i,
+    output logic tx_drop_o
 );
   `include "chb_assert.svh"
 
@@ -48,19 +49,19 @@ module chb_link_tx
   logic [$clog2(FifoDepth):0] fifo_count;
 
   chb_fifo #(
-    .T    (txcell_t),
-    .Depth(FifoDepth)
+      .T    (txcell_t),
+      .Depth(FifoDepth)
   ) u_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (data_valid_i && run_q),
-    .in_ready_o (fifo_in_ready),
-    .in_data_i  (data_cell_i),
-    .out_valid_o(head_valid),
-    .out_ready_i(head_pop),
-    .out_data_o (head),
-    .count_o    (fifo_count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (data_valid_i && run_q),
+      .in_ready_o (fifo_in_ready),
+      .in_data_i  (data_cell_i),
+      .out_valid_o(head_valid),
+      .out_ready_i(head_pop),
+      .out_data_o (head),
+      .count_o    (fifo_count)
   );
 
   assign data_ready_o = fifo_in_ready && run_q;
@@ -78,7 +79,7 @@ module chb_link_tx
   logic start_q;
   logic [3:0] beat_q;
   logic [NumClasses-1:0] xoff_q;
-  logic [4:0] since_ctrl_q;  // data and idle slots since the last control cell
+  logic [4:0] since_ctrl_q;  // data and idle slots since control last took a data slot
   logic advance;
   logic new_cell;
   logic ctrl_owed;
@@ -99,6 +100,10 @@ module chb_link_tx
     else if (ctrl_valid_i) send = SendControl;
     else send = SendIdle;
   end
+
+  // The control-cell engine places a cell only on a link that will send it next, so
+  // messages that come meanwhile join the cell instead of waiting behind it.
+  assign ctrl_soon_o = run_q && init_done_i && (ctrl_owed || !data_ok);
 
   // Cells already queued for a plane that left the spray mask are lost with the plane.
   assign drop = run_q && head_valid && !plane_live_i;
@@ -137,10 +142,10 @@ module chb_link_tx
   logic [31:0] tail_step;
 
   chb_link_crc u_crc (
-    .crc_i (crc_q),
-    .data_i(rest_q[BeatBits-1:0]),
-    .full_o(beat_crc),
-    .tail_o(tail_step)
+      .crc_i (crc_q),
+      .data_i(rest_q[BeatBits-1:0]),
+      .full_o(beat_crc),
+      .tail_o(tail_step)
   );
 
   assign tail_crc = ~tail_step;
@@ -168,8 +173,11 @@ module chb_link_tx
         valid_q <= 1'b1;
         start_q <= 1'b1;
         beat_q  <= '0;
-        // Keepalive slots are outside the control share.
-        if (send == SendControl) since_ctrl_q <= '0;
+        // Keepalive slots are outside the control share. A control cell sent in a slot
+        // that no data cell could use leaves the owed slot in place, so control that
+        // comes soon after does not wait a whole share period.
+        if ((send == SendControl) && data_ok) since_ctrl_q <= '0;
+        else if (send == SendControl) since_ctrl_q <= since_ctrl_q;
         else if ((send != SendKeepalive) && (since_ctrl_q != '1))
           since_ctrl_q <= since_ctrl_q + 5'd1;
       end else if (advance && valid_q) begin
@@ -222,6 +230,7 @@ module chb_link_tx
   `CHB_ASSERT_KNOWN(a_tx_valid_known, tx_valid_o)
   `CHB_ASSERT_KNOWN(a_data_ready_known, data_ready_o)
   `CHB_ASSERT_KNOWN(a_ctrl_ready_known, ctrl_ready_o)
+  `CHB_ASSERT_KNOWN(a_ctrl_soon_known, ctrl_soon_o)
   `CHB_ASSERT_KNOWN(a_drop_known, tx_drop_o)
   `CHB_ASSERT(a_tx_hold, tx_stall |=> tx_valid_o && $stable(tx_data_o) && $stable(tx_start_o))
   `CHB_ASSERT(a_tx_continuous, tx_valid_o |=> tx_valid_o)
@@ -232,5 +241,7 @@ module chb_link_tx
   `CHB_ASSERT(a_data_start_ok, head_pop && !drop |-> data_ok)
   `CHB_ASSERT(a_fifo_count, 32'(fifo_count) <= FifoDepth)
   `CHB_ASSERT(a_ctrl_ready_valid, ctrl_ready_o |-> ctrl_valid_i)
+  `CHB_ASSERT(a_ctrl_owed_taken,
+              new_cell && ctrl_valid_i && ctrl_owed && init_done_i && !ka_pend_q |-> ctrl_ready_o)
 
 endmodule
