@@ -2,48 +2,48 @@
 module chb_ctrl_tx
   import chb_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic [7:0] hold_i,
-    input logic [AdapterIdW-1:0] self_id_i,
-    input logic [NumPlanes-1:0] spray_mask_i,
-    input logic [NumAdapters-1:0][NumPlanes-1:0] reach_i,
+  input logic clk_i,
+  input logic rst_ni,
+  input logic [7:0] hold_i,
+  input logic [AdapterIdW-1:0] self_id_i,
+  input logic [NumPlanes-1:0] spray_mask_i,
+  input logic [NumAdapters-1:0][NumPlanes-1:0] reach_i,
 
-    // LINKS
-    output logic [NumPlanes-1:0] tx_valid_o,
-    input logic [NumPlanes-1:0] tx_ready_i,
-    input logic [NumPlanes-1:0] tx_soon_i,
-    output ctrl_cell_t [NumPlanes-1:0] tx_cell_o,
+  // LINKS
+  output logic [NumPlanes-1:0] tx_valid_o,
+  input logic [NumPlanes-1:0] tx_ready_i,
+  input logic [NumPlanes-1:0] tx_soon_i,
+  output ctrl_cell_t [NumPlanes-1:0] tx_cell_o,
 
-    // REQUEST AND CREDIT UNIT
-    input logic rpt_pend_valid_i,
-    input logic [AdapterW-1:0] rpt_pend_dest_i,
-    input logic rpt_pend_urgent_i,
-    output logic rpt_rd_valid_o,
-    output logic [AdapterW-1:0] rpt_rd_dest_o,
-    input logic rpt_msg_valid_i,
-    input logic rpt_msg_last_i,
-    input ctrl_msg_t rpt_msg_i,
+  // REQUEST AND CREDIT UNIT
+  input logic rpt_pend_valid_i,
+  input logic [AdapterW-1:0] rpt_pend_dest_i,
+  input logic rpt_pend_urgent_i,
+  output logic rpt_rd_valid_o,
+  output logic [AdapterW-1:0] rpt_rd_dest_o,
+  input logic rpt_msg_valid_i,
+  input logic rpt_msg_last_i,
+  input ctrl_msg_t rpt_msg_i,
 
-    // EGRESS CREDIT SCHEDULER
-    input logic gnt_pend_valid_i,
-    input logic [AdapterW-1:0] gnt_pend_src_i,
-    input logic gnt_pend_urgent_i,
-    output logic gnt_rd_valid_o,
-    output logic [AdapterW-1:0] gnt_rd_src_o,
-    input logic gnt_msg_valid_i,
-    input logic gnt_msg_last_i,
-    input ctrl_msg_t gnt_msg_i,
+  // EGRESS CREDIT SCHEDULER
+  input logic gnt_pend_valid_i,
+  input logic [AdapterW-1:0] gnt_pend_src_i,
+  input logic gnt_pend_urgent_i,
+  output logic gnt_rd_valid_o,
+  output logic [AdapterW-1:0] gnt_rd_src_o,
+  input logic gnt_msg_valid_i,
+  input logic gnt_msg_last_i,
+  input ctrl_msg_t gnt_msg_i,
 
-    // PAIR RESYNC
-    input logic [NumAdapters-1:0] pair_synced_i,
-    input logic rsy_pend_valid_i,
-    input logic [AdapterW-1:0] rsy_pend_dest_i,
-    output logic rsy_rd_valid_o,
-    output logic [AdapterW-1:0] rsy_rd_dest_o,
-    input logic rsy_msg_valid_i,
-    input logic rsy_msg_last_i,
-    input ctrl_msg_t rsy_msg_i
+  // PAIR RESYNC
+  input logic [NumAdapters-1:0] pair_synced_i,
+  input logic rsy_pend_valid_i,
+  input logic [AdapterW-1:0] rsy_pend_dest_i,
+  output logic rsy_rd_valid_o,
+  output logic [AdapterW-1:0] rsy_rd_dest_o,
+  input logic rsy_msg_valid_i,
+  input logic rsy_msg_last_i,
+  input ctrl_msg_t rsy_msg_i
 );
   `include "chb_assert.svh"
 
@@ -127,12 +127,12 @@ module chb_ctrl_tx
   end
 
   chb_ctrl_pick #(
-      .Width(NumAdapters)
+    .Width(NumAdapters)
   ) u_norm_pick (
-      .req_i  (dest_ready),
-      .start_i(norm_last_q + 1'b1),
-      .valid_o(norm_found),
-      .index_o(norm_pick)
+    .req_i  (dest_ready),
+    .start_i(norm_last_q + 1'b1),
+    .valid_o(norm_found),
+    .index_o(norm_pick)
   );
 
   // BUILDER
@@ -197,17 +197,17 @@ module chb_ctrl_tx
 
   always_comb begin
     for (int l = 0; l < NumPlanes; l++) begin
-      build_avail_rot[l] = build_avail[LinkW'(LinkW'(l)+link_offset)];
+      build_avail_rot[l] = build_avail[LinkW'(LinkW'(l) + link_offset)];
     end
   end
 
   chb_ctrl_pick #(
-      .Width(NumPlanes)
+    .Width(NumPlanes)
   ) u_link_pick (
-      .req_i  (build_avail_rot),
-      .start_i(link_last_q + 1'b1),
-      .valid_o(link_found),
-      .index_o(link_pick_rel)
+    .req_i  (build_avail_rot),
+    .start_i(link_last_q + 1'b1),
+    .valid_o(link_found),
+    .index_o(link_pick_rel)
   );
 
   assign link_pick = link_pick_rel + link_offset;
@@ -354,7 +354,7 @@ module chb_ctrl_tx
   // Only the low bits of the adapter number offset the plane rotation.
   logic unused_id;
   assign unused_id = ^self_id_i;
-  assign tx_cell_o = link_cell_q;
+  assign tx_cell_o  = link_cell_q;
 
   // ASSERTIONS
   for (genvar l = 0; l < NumPlanes; l++) begin : g_link_assert

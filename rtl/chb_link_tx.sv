@@ -2,27 +2,27 @@
 module chb_link_tx
   import chb_pkg::*;
 #(
-    parameter int unsigned LinkId = 0
+  parameter int unsigned LinkId = 0
 ) (
-    input logic clk_i,
-    input logic rst_ni,
-    input link_cfg_t cfg_i,
-    input logic [AdapterIdW-1:0] self_id_i,
-    input logic init_done_i,
-    input logic data_valid_i,
-    output logic data_ready_o,
-    input txcell_t data_cell_i,
-    input logic ctrl_valid_i,
-    output logic ctrl_ready_o,
-    input ctrl_cell_t ctrl_cell_i,
-    output logic ctrl_soon_o,  // a control cell offered now goes in the next slot
-    input logic [NumClasses-1:0] xoff_i,
-    input logic plane_live_i,
-    output logic tx_valid_o,
-    output logic tx_start_o,
-    output logic [BeatBits-1:0] tx_data_o,
-    input logic tx_ready_i,
-    output logic tx_drop_o
+  input logic clk_i,
+  input logic rst_ni,
+  input link_cfg_t cfg_i,
+  input logic [AdapterIdW-1:0] self_id_i,
+  input logic init_done_i,
+  input logic data_valid_i,
+  output logic data_ready_o,
+  input txcell_t data_cell_i,
+  input logic ctrl_valid_i,
+  output logic ctrl_ready_o,
+  input ctrl_cell_t ctrl_cell_i,
+  output logic ctrl_soon_o,  // a control cell offered now goes in the next slot
+  input logic [NumClasses-1:0] xoff_i,
+  input logic plane_live_i,
+  output logic tx_valid_o,
+  output logic tx_start_o,
+  output logic [BeatBits-1:0] tx_data_o,
+  input logic tx_ready_i,
+  output logic tx_drop_o
 );
   `include "chb_assert.svh"
 
@@ -49,19 +49,19 @@ module chb_link_tx
   logic [$clog2(FifoDepth):0] fifo_count;
 
   chb_fifo #(
-      .T    (txcell_t),
-      .Depth(FifoDepth)
+    .T    (txcell_t),
+    .Depth(FifoDepth)
   ) u_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (data_valid_i && run_q),
-      .in_ready_o (fifo_in_ready),
-      .in_data_i  (data_cell_i),
-      .out_valid_o(head_valid),
-      .out_ready_i(head_pop),
-      .out_data_o (head),
-      .count_o    (fifo_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (data_valid_i && run_q),
+    .in_ready_o (fifo_in_ready),
+    .in_data_i  (data_cell_i),
+    .out_valid_o(head_valid),
+    .out_ready_i(head_pop),
+    .out_data_o (head),
+    .count_o    (fifo_count)
   );
 
   assign data_ready_o = fifo_in_ready && run_q;
@@ -101,8 +101,8 @@ module chb_link_tx
     else send = SendIdle;
   end
 
-  // The control-cell engine places a cell only on a link that will send it next, so
-  // messages that come meanwhile join the cell instead of waiting behind it.
+  // The control-cell engine builds a cell only for a link that will send it next, so
+  // messages that come meanwhile join that cell instead of each waiting in its own.
   assign ctrl_soon_o = run_q && init_done_i && (ctrl_owed || !data_ok);
 
   // Cells already queued for a plane that left the spray mask are lost with the plane.
@@ -142,10 +142,10 @@ module chb_link_tx
   logic [31:0] tail_step;
 
   chb_link_crc u_crc (
-      .crc_i (crc_q),
-      .data_i(rest_q[BeatBits-1:0]),
-      .full_o(beat_crc),
-      .tail_o(tail_step)
+    .crc_i (crc_q),
+    .data_i(rest_q[BeatBits-1:0]),
+    .full_o(beat_crc),
+    .tail_o(tail_step)
   );
 
   assign tail_crc = ~tail_step;
@@ -173,12 +173,11 @@ module chb_link_tx
         valid_q <= 1'b1;
         start_q <= 1'b1;
         beat_q  <= '0;
-        // Keepalive slots are outside the control share. A control cell sent in a slot
-        // that no data cell could use leaves the owed slot in place, so control that
-        // comes soon after does not wait a whole share period.
+        // Keepalive slots are outside the control share. A control cell in a slot that
+        // no data cell could use leaves the owed slot in place, so control that comes soon
+        // after does not wait a whole share period.
         if ((send == SendControl) && data_ok) since_ctrl_q <= '0;
-        else if (send == SendControl) since_ctrl_q <= since_ctrl_q;
-        else if ((send != SendKeepalive) && (since_ctrl_q != '1))
+        else if (((send == SendData) || (send == SendIdle)) && (since_ctrl_q != '1))
           since_ctrl_q <= since_ctrl_q + 5'd1;
       end else if (advance && valid_q) begin
         start_q <= 1'b0;
