@@ -206,7 +206,8 @@ with ``link_rx_start_i`` begins a cell.
 A transmitter sends a cell every 16 beats: a data cell, a control cell, a keepalive
 at the configured interval, or an idle cell when nothing waits. Control cells are
 owed 1 cell slot in ``ctrl_share`` (16 by default) when they wait, and data takes
-every slot that control leaves unused.
+every slot that control leaves unused. A control cell that goes in a slot no data cell
+could use does not count against the share.
 
 No data cell of a class whose xoff bit is high on a link starts on that link later
 than ``XoffBound`` (64) cycles after the bit rises.
