@@ -104,7 +104,7 @@ met or not measured, because those system runs fail (see known issues).
 | host transmit, 64-byte packets | 2.00 packets per cycle | 2 | same (`tput64`) |
 | latest start after pause | 40 cycles | 64 | same (`pause`, `pause_mix`) |
 | latest start after pause, behind jumbo packets | 37 cycles | 64 | same (`pause_jumbo`) |
-| control message latency of a hot pair, 255 destinations pending | 452 cycles worst | 600 (stated bound) | `make test TESTS=dv/unit/ctrl_engine` (`hot_pair`) |
+| control message latency of a hot pair, 255 destinations pending | 251 cycles worst (both seeds, both simulators) | 600 (stated bound) | `make test TESTS=dv/unit/ctrl_engine` (`hot_pair`) |
 | start of a 1,500-byte packet in to first cell on a link, empty system, credit held | 23 to 39 cycles (8 packets) | 48 | `make test TESTS=dv/sys_ci` (`latency`, both simulators) |
 | last cell in on a link to end of packet out, same packets | 40 to 41 cycles (Verilator) | 64 plus the plane skew (0) | same |
 | all-to-all over four adapters, 64-byte packets, 400 Gb/s offered by each | 1,542 Gb/s of 1,600 delivered (event-driven simulator), no loss | 99 % of offered | `make test TESTS=dv/sys_ci` (`a2a_64`) |
