@@ -108,7 +108,7 @@ met or not measured, because those system runs fail (see known issues).
 | start of a 1,500-byte packet in to first cell on a link, empty system, credit held | 23 to 39 cycles (8 packets) | 48 | `make test TESTS=dv/sys_ci` (`latency`, both simulators) |
 | last cell in on a link to end of packet out, same packets | 40 to 41 cycles (Verilator) | 64 plus the plane skew (0) | same |
 | all-to-all over four adapters, 64-byte packets, 400 Gb/s offered by each | 1,542 Gb/s of 1,600 delivered (event-driven simulator), no loss | 99 % of offered | `make test TESTS=dv/sys_ci` (`a2a_64`) |
-| one flow, 1,500-byte packets, 8 planes | 400.2 Gb/s delivered of 400 offered, no loss | 400 Gb/s | same (`single`) |
+| one flow, 1,500-byte packets, 8 planes | 397.6 Gb/s delivered of 400 offered (event-driven simulator), no loss | 400 Gb/s | same (`single`) |
 | control cells on every link, all-to-all at 580 Gb/s per source, 8 classes, IMIX | 12.8 to 14.2 % of slots (data 69.5 to 70.7 %, idle 14.0 to 15.5 %), at most 15 data or idle cells between two control cells | at least 1 slot in 16 while control waits | `make test-system` (`share`, event-driven simulator, RTL before the third receive slot) |
 | control cells on every link, the same load over a 3,000-cycle window | 12.3 to 16.0 % of slots (data 60.4 to 70.6 %, idle 13.9 to 24.1 %), at most 15 data or idle cells between two control cells, no loss | at least 1 slot in 16 while control waits | `make test TESTS=dv/sys_ci` (`share`, event-driven simulator) |
 | control cells on every link, all-to-all at 400 Gb/s, 1,500 bytes | 8.9 to 10.8 % of slots (data 71.3 to 71.8 %) | | `make test-system` (`a2a_1500`, event-driven simulator, RTL before the third receive slot) |
