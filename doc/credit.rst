@@ -438,14 +438,11 @@ Transmit
 The engine keeps pending destinations, not messages. An urgent pend from either unit
 puts the destination in a queue ordered by arrival, once. A normal pend sets a flag.
 
-The engine builds one cell at a time. A plane is open when its cell buffer is free and
-its link would send a control cell in its next slot (``tx_soon_i``). It serves the head
-of the urgent queue once that has waited ``hold`` cycles and a plane live to it
-(``spray_mask_i & reach_i[d]``) is open. While the head is not ripe it serves normal
-destinations with an open live plane round robin, but only when at least three live cell
-buffers are free, so that an urgent cell always finds one. A ripe head with no live
-plane is moved to the normal level. Messages therefore wait as pending flags, not as
-cells in link buffers, and those that come while control has no slot share one cell.
+The engine builds one cell at a time. It serves the head of the urgent queue once that
+has waited ``hold`` cycles and a plane live to it (``spray_mask_i & reach_i[d]``) has a
+free cell buffer. While the head is not ripe it serves normal destinations round robin,
+but only when at least three live cell buffers are free, so that an urgent cell always
+finds one. A ripe head with no live plane is moved to the normal level.
 
 To build a cell the engine reads the request and credit unit for reports to ``d`` and
 the egress scheduler for grants to ``d`` at the same time. Each answers with a stream of
@@ -454,8 +451,8 @@ back to back, and marks the last. An empty read is answered with one message of 
 marked last. At most one read per unit is open. With no messages no cell is sent. Up to
 14 messages go in one cell, and a 15th or 16th message goes in a second cell at once.
 
-A cell goes to the next plane after the one used last that is open and live to the
-destination, and waits in the engine until one is. The rotation of each adapter is offset by its adapter number
+A cell goes to the next plane after the one used last whose buffer is free and which is
+live to the destination. The rotation of each adapter is offset by its adapter number
 (modulo the planes), so that adapters reset together do not send to one destination on
 the same plane in step. Link transmit then sends it within the control share. If every
 plane to the destination goes down while the cell waits for a buffer, the cell is

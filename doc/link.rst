@@ -42,13 +42,6 @@ data cell could use (rule 5) leaves the count as it is, so the next control cell
 still go at once if it is owed. Keepalive slots are not counted. A ``ctrl_share`` of 0
 or 1 gives control every slot it asks for.
 
-``ctrl_soon_o`` tells the control-cell engine that a control cell offered now would
-take the next slot: init has ended and either control is owed or no data cell can go.
-The engine builds a cell for a link only while this is high, so a cell does not wait
-in the link for an owed slot while later messages to its destination queue behind it.
-A data cell can still arrive before the slot, and the control cell then waits until it
-is owed.
-
 A keepalive falls due every ``keepalive_interval`` cycles, counted from reset, and goes
 in the next slot. Without PCS stalls it starts within 17 cycles of falling due. Dues
 that meet before the keepalive is sent are merged. An interval of 0 turns keepalives

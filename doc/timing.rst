@@ -83,9 +83,10 @@ the reassembler, the control-cell engine, the egress scheduler, ``chb_voq_mgr``,
 ``chb_plane_health``, ``chb_req_credit``, ``chb_spray``, ``chb_reseq``, ``chb_ctrl_resync``
 and ``chb_regs`` come from runs of those units alone with the same script, file list and
 settings, made after their last changes on the branch that changed them. The reassembler,
-``chb_egress_credit`` and ``chb_regs`` were each changed on two
+the control-cell engine, ``chb_egress_credit`` and ``chb_regs`` were each changed on two
 branches, and their rows were taken on one of them before the merge (the reassembler
-without its open-packet notices, which alone gave 351,402 cells and 32 ps; ``chb_egress_credit`` without the
+without its open-packet notices, which alone gave 351,402 cells and 32 ps; the
+control-cell engine without its faster receive intake; ``chb_egress_credit`` without the
 resync lane, which alone gave 106,229 cells and 1 ps), so only ``make synth`` below times
 the merged RTL. The worst path of ``chb_spray`` is the departure strobe, which passes the
 dequeue answer straight through and so spends both port budgets. The worst path of
@@ -104,12 +105,12 @@ the choice of the next operation to the count of the start queue.
      - worst path from
      - to
    * - ``chb_ctrl_engine``
-     - 111,012
+     - 110,306
      - 0
-     - 16,727
-     - 39
-     - ``tx_soon_i[1]``
-     - ``u_tx.rpt_done_q/D``
+     - 16,708
+     - 6
+     - ``u_tx.urg_rd_q[0]/QN``
+     - ``u_tx.gnt_done_q/D``
    * - ``chb_ctrl_resync``
      - 66,442
      - 0
@@ -139,12 +140,12 @@ the choice of the next operation to the count of the start queue.
      - ``rx_data_i[126]``
      - ``hcrc_bad_q/D``
    * - ``chb_link_tx``
-     - 22,668
+     - 22,699
      - 0
-     - 3,486
-     - 11
-     - ``cfg_i[3]``
-     - ``data_q[14]/D``
+     - 3,494
+     - 1
+     - ``init_done_i``
+     - ``data_q[7]/D``
    * - ``chb_plane_health``
      - 20,943
      - 0

@@ -16,7 +16,6 @@ module chb_ctrl_engine
   input rxcell_t [NumPlanes-1:0] rx_cell_i,
   output logic [NumPlanes-1:0] tx_valid_o,
   input logic [NumPlanes-1:0] tx_ready_i,
-  input logic [NumPlanes-1:0] tx_soon_i,
   output ctrl_cell_t [NumPlanes-1:0] tx_cell_o,
 
   // REQUEST AND CREDIT UNIT
@@ -70,7 +69,6 @@ chb_ctrl_tx u_tx (
     .reach_i          (reach_i),
     .tx_valid_o       (tx_valid_o),
     .tx_ready_i       (tx_ready_i),
-    .tx_soon_i        (tx_soon_i),
     .tx_cell_o        (tx_cell_o),
     .rpt_pend_valid_i (rpt_pend_valid_i),
     .rpt_pend_dest_i  (rpt_pend_dest_i),

@@ -12,7 +12,6 @@ module chb_ctrl_tx
   // LINKS
   output logic [NumPlanes-1:0] tx_valid_o,
   input logic [NumPlanes-1:0] tx_ready_i,
-  input logic [NumPlanes-1:0] tx_soon_i,
   output ctrl_cell_t [NumPlanes-1:0] tx_cell_o,
 
   // REQUEST AND CREDIT UNIT
@@ -72,15 +71,9 @@ module chb_ctrl_tx
   ctrl_cell_t [NumPlanes-1:0] link_cell_q;
   logic [LinkW-1:0] link_last_q;
   logic [NumPlanes-1:0] link_free;
-  logic [NumPlanes-1:0] link_open;
   logic [$clog2(NumPlanes+1)-1:0] free_count;
 
   assign link_free = ~link_valid_q;
-
-  // A cell is built only once a link will send it in its next slot. Messages wait in the
-  // pending flags meanwhile rather than in a link buffer, so those that come in the wait
-  // share one cell.
-  assign link_open = link_free & tx_soon_i;
 
   always_comb begin
     free_count = '0;
@@ -122,7 +115,7 @@ module chb_ctrl_tx
 
   always_comb begin
     for (int d = 0; d < NumAdapters; d++) begin
-      dest_ready[d] = norm_q[d] && ((spray_mask_i & reach_i[d] & link_open) != '0);
+      dest_ready[d] = norm_q[d] && ((spray_mask_i & reach_i[d] & link_free) != '0);
     end
   end
 
@@ -158,11 +151,11 @@ module chb_ctrl_tx
   logic gnt_done_next;
   logic rsy_done_next;
 
-  // An urgent head that is ripe blocks normal service until a link is open for it.
+  // An urgent head that is ripe blocks normal service until a link is free for it.
   // A normal build may need two cells, so it starts only with three live buffers free and
   // one is always left for an urgent cell.
   assign demote = (state_q == Idle) && head_ripe && (head_live == '0);
-  assign start_urgent = (state_q == Idle) && head_ripe && ((head_live & link_open) != '0);
+  assign start_urgent = (state_q == Idle) && head_ripe && ((head_live & link_free) != '0);
   assign start_normal = (state_q == Idle) && !head_ripe && norm_found && (free_count >= 3);
   assign urg_pop = demote || start_urgent;
 
@@ -193,7 +186,7 @@ module chb_ctrl_tx
 
   assign link_offset = LinkW'(self_id_i);
   assign build_live  = spray_mask_i & reach_i[build_dest_q];
-  assign build_avail = build_live & link_open;
+  assign build_avail = build_live & link_free;
 
   always_comb begin
     for (int l = 0; l < NumPlanes; l++) begin

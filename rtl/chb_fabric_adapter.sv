@@ -99,7 +99,6 @@ module chb_fabric_adapter
   // CONTROL LOOP
   logic [NumPlanes-1:0] tx_ctrl_valid;
   logic [NumPlanes-1:0] tx_ctrl_ready;
-  logic [NumPlanes-1:0] tx_ctrl_soon;
   ctrl_cell_t [NumPlanes-1:0] tx_ctrl_cell;
   logic [NumPlanes-1:0] rx_ctrl_valid;
   logic [NumPlanes-1:0] rx_ctrl_ready;
@@ -345,7 +344,6 @@ module chb_fabric_adapter
       .data_cell_i  (tx_data_cell),
       .ctrl_valid_i (tx_ctrl_valid[l]),
       .ctrl_ready_o (tx_ctrl_ready[l]),
-      .ctrl_soon_o  (tx_ctrl_soon[l]),
       .ctrl_cell_i  (tx_ctrl_cell[l]),
       .xoff_i       (link_xoff_i[l]),
       .plane_live_i (spray_mask[l]),
@@ -402,7 +400,6 @@ module chb_fabric_adapter
     .rx_cell_i       (rx_ctrl_cell),
     .tx_valid_o      (tx_ctrl_valid),
     .tx_ready_i      (tx_ctrl_ready),
-    .tx_soon_i       (tx_ctrl_soon),
     .tx_cell_o       (tx_ctrl_cell),
     .grant_valid_o   (grant_valid),
     .grant_msg_o     (grant_msg),

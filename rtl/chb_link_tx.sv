@@ -15,7 +15,6 @@ module chb_link_tx
   input logic ctrl_valid_i,
   output logic ctrl_ready_o,
   input ctrl_cell_t ctrl_cell_i,
-  output logic ctrl_soon_o,  // a control cell offered now goes in the next slot
   input logic [NumClasses-1:0] xoff_i,
   input logic plane_live_i,
   output logic tx_valid_o,
@@ -100,10 +99,6 @@ module chb_link_tx
     else if (ctrl_valid_i) send = SendControl;
     else send = SendIdle;
   end
-
-  // The control-cell engine builds a cell only for a link that will send it next, so
-  // messages that come meanwhile join that cell instead of each waiting in its own.
-  assign ctrl_soon_o = run_q && init_done_i && (ctrl_owed || !data_ok);
 
   // Cells already queued for a plane that left the spray mask are lost with the plane.
   assign drop = run_q && head_valid && !plane_live_i;
@@ -229,7 +224,6 @@ module chb_link_tx
   `CHB_ASSERT_KNOWN(a_tx_valid_known, tx_valid_o)
   `CHB_ASSERT_KNOWN(a_data_ready_known, data_ready_o)
   `CHB_ASSERT_KNOWN(a_ctrl_ready_known, ctrl_ready_o)
-  `CHB_ASSERT_KNOWN(a_ctrl_soon_known, ctrl_soon_o)
   `CHB_ASSERT_KNOWN(a_drop_known, tx_drop_o)
   `CHB_ASSERT(a_tx_hold, tx_stall |=> tx_valid_o && $stable(tx_data_o) && $stable(tx_start_o))
   `CHB_ASSERT(a_tx_continuous, tx_valid_o |=> tx_valid_o)

@@ -58,7 +58,6 @@ module tb_ctrl;
   rxcell_t [NumPlanes-1:0] rx_cell[Nodes];
   logic [NumPlanes-1:0] tx_valid[Nodes];
   logic [NumPlanes-1:0] tx_ready[Nodes];
-  logic [NumPlanes-1:0] tx_soon[Nodes];
   ctrl_cell_t [NumPlanes-1:0] tx_cell[Nodes];
   logic done_valid[Nodes];
   seq_done_t done[Nodes];
@@ -119,7 +118,6 @@ module tb_ctrl;
         .rx_cell_i        (rx_cell[n]),
         .tx_valid_o       (tx_valid[n]),
         .tx_ready_i       (tx_ready[n]),
-        .tx_soon_i        (tx_soon[n]),
         .tx_cell_o        (tx_cell[n]),
         .grant_valid_o    (grant_valid[n]),
         .grant_msg_o      (grant_msg[n]),
@@ -948,7 +946,6 @@ module tb_ctrl;
       // Control links: random acceptance, and receive queues by arrival time
       for (int l = 0; l < NumPlanes; l++) begin
         tx_ready[n][l] <= ($urandom_range(0, 3) == 0);
-        tx_soon[n][l]  <= ($urandom_range(0, 1) == 0);
         rx_valid[n][l] <= (chan[n][l].size() != 0 && chan[n][l][0].arrive <= now + 1);
         rx_cell[n][l]  <= (chan[n][l].size() != 0) ? chan[n][l][0].rx : '0;
       end
@@ -969,7 +966,6 @@ module tb_ctrl;
         done_valid[n] <= 1'b0;
         rx_valid[n] <= '0;
         tx_ready[n] <= '0;
-        tx_soon[n] <= '0;
         free_granules[n] <= (GranuleW + 1)'(BufferGranules);
       end
     end

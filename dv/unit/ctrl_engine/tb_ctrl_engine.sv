@@ -28,7 +28,6 @@ module tb_ctrl_engine;
   rxcell_t [NumPlanes-1:0] rx_cell;
   logic [NumPlanes-1:0] tx_valid;
   logic [NumPlanes-1:0] tx_ready;
-  logic [NumPlanes-1:0] tx_soon;
   ctrl_cell_t [NumPlanes-1:0] tx_cell;
   logic grant_valid;
   ctrl_msg_t grant_msg;
@@ -67,7 +66,6 @@ module tb_ctrl_engine;
     .rx_cell_i        (rx_cell),
     .tx_valid_o       (tx_valid),
     .tx_ready_i       (tx_ready),
-    .tx_soon_i        (tx_soon),
     .tx_cell_o        (tx_cell),
     .grant_valid_o    (grant_valid),
     .grant_msg_o      (grant_msg),
@@ -211,14 +209,13 @@ module tb_ctrl_engine;
   int unsigned hot_open = 0;
 
   // LINK MODEL
-  // Data is always waiting, so a link offers control one slot after 15 data cells, and
-  // it is open to a new control cell from then on.
+  // Data is always waiting, so a link offers control one slot after 15 data cells.
   int unsigned slots_since_ctrl[NumPlanes];
 
   always_comb begin
     for (int l = 0; l < NumPlanes; l++) begin
-      tx_soon[l]  = rst_ni && (slots_since_ctrl[l] >= CtrlShare - 1);
-      tx_ready[l] = tx_soon[l] && ((cycle + l * 37) % SlotCycles == 0);
+      tx_ready[l] = rst_ni && ((cycle + l * 37) % SlotCycles == 0)
+                  && (slots_since_ctrl[l] >= CtrlShare - 1);
     end
   end
 

@@ -102,7 +102,6 @@ module tb_link;
   txcell_t data_cell;
   logic ctrl_valid = 1'b0;
   logic ctrl_ready;
-  logic ctrl_soon;
   ctrl_cell_t ctrl_cell;
   logic [NumClasses-1:0] xoff = '0;
   logic plane_live = 1'b1;
@@ -128,7 +127,6 @@ module tb_link;
     .data_cell_i (data_cell),
     .ctrl_valid_i(ctrl_valid),
     .ctrl_ready_o(ctrl_ready),
-    .ctrl_soon_o (ctrl_soon),
     .ctrl_cell_i (ctrl_cell),
     .xoff_i      (xoff),
     .plane_live_i(plane_live),
@@ -729,11 +727,6 @@ module tb_link;
         share_since = 0;
       end else if ((hdr.ctype != CellKeepalive) && (share_since >= 0)) begin
         share_since++;
-      end
-      // Data always waits here, so the link is open to control exactly when it is owed.
-      if ((share_since >= 0) && (ctrl_soon !== (share_since >= share_gap))) begin
-        fail($sformatf("ctrl_soon %b after %0d other cells, share %0d", ctrl_soon, share_since,
-                       link_cfg.ctrl_share));
       end
     end
   endfunction
