@@ -140,12 +140,12 @@ the choice of the next operation to the count of the start queue.
      - ``rx_data_i[126]``
      - ``hcrc_bad_q/D``
    * - ``chb_link_tx``
-     - 22,699
+     - 22,778
      - 0
-     - 3,494
-     - 1
-     - ``init_done_i``
-     - ``data_q[7]/D``
+     - 3,500
+     - 21
+     - ``cfg_i[4]``
+     - ``data_q[6]/D``
    * - ``chb_plane_health``
      - 20,943
      - 0
