@@ -110,10 +110,10 @@ met or not measured, because those system runs fail (see known issues).
 | all-to-all over four adapters, 64-byte packets, 400 Gb/s offered by each | 1,541 Gb/s of 1,600 delivered (event-driven simulator), no loss | 99 % of offered | `make test TESTS=dv/sys_ci` (`a2a_64`) |
 | one flow, 1,500-byte packets, 8 planes | 397.6 Gb/s delivered of 400 offered (event-driven simulator), no loss | 400 Gb/s | same (`single`) |
 | control cells on every link, all-to-all at 580 Gb/s per source, 8 classes, IMIX | 12.8 to 14.2 % of slots (data 69.5 to 70.7 %, idle 14.0 to 15.5 %), at most 15 data or idle cells between two control cells | at least 1 slot in 16 while control waits | `make test-system` (`share`, event-driven simulator, RTL before the third receive slot) |
-| control cells on every link, the same load over a 3,000-cycle window | 12.3 to 16.0 % of slots (data 60.4 to 70.6 %, idle 13.9 to 24.1 %), at most 15 data or idle cells between two control cells, no loss | at least 1 slot in 16 while control waits | `make test TESTS=dv/sys_ci` (`share`, event-driven simulator) |
+| control cells on every link, the same load over a 3,000-cycle window | 13.9 to 17.7 % of slots (data 63.1 to 70.6 %), at most 15 data or idle cells between two control cells, no loss | at least 1 slot in 16 while control waits | `make test TESTS=dv/sys_ci` (`share`, event-driven simulator) |
 | control cells on every link, all-to-all at 400 Gb/s, 1,500 bytes | 8.9 to 10.8 % of slots (data 71.3 to 71.8 %) | | `make test-system` (`a2a_1500`, event-driven simulator, RTL before the third receive slot) |
 | all-to-all at 400 Gb/s per source, 1,500 bytes, equal plane delays | 1,509.3 Gb/s delivered of 1,600 (94.3 %), 32 packets refused at admission | 99 %, zero loss | `make test-system` (`a2a_1500`, event-driven simulator) |
-| p99 delay above the ideal first-come first-served switch, 90 % uniform load, 8 classes, Poisson IMIX, 4,000-cycle window | 1.87 to 4.50 us by class (class 0 1.87, classes 1 to 7 3.06 to 4.50), no loss | 3 us per class | `make test TESTS=dv/sys_ci` (`load90`, event-driven simulator) |
+| p99 delay above the ideal first-come first-served switch, 90 % uniform load, 8 classes, Poisson IMIX, 4,000-cycle window | 1.94 to 4.70 us by class (class 0 1.94, classes 1 to 7 3.28 to 4.70), no loss | 3 us per class | `make test TESTS=dv/sys_ci` (`load90`, event-driven simulator, RTL before control kept its owed slot) |
 | three sources converging on one port at 120 Gb/s each, IMIX | 359.1 Gb/s delivered of 360, no loss; p99 delay above the ideal switch 1.38 us | 99 %, zero loss | `make test-system` (`converge`, event-driven simulator, RTL before the third receive slot) |
 | start of a 1,500-byte packet in to first cell on a link, credit held, full-length run | 23 to 39 cycles (8 packets) | 48 | `make test-system` (`latency`, event-driven simulator, RTL before the third receive slot) |
 | last cell in on a link to end of packet out, same packets | 40 cycles | 64 plus the plane skew (0) | same |
@@ -145,8 +145,8 @@ A run that is listed but passes is reported as a pass.
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. Reaching 2 needs about 2.7 granule reads a cycle and chunks that carry more than two granules a cycle to the egress scheduler; no design change has been tried yet. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
 | `sys_ci:a2a_64` | All-to-all at 64 bytes delivers 1,541 Gb/s of the offered 1,600 (96.3 %, target 99 %) in the event-driven simulator over its short window, with every packet byte-exact and in order (single run of seed 1, RTL in which control sent in a slot without data keeps the owed slot). It was 1,501 Gb/s before that change, and 1,476 Gb/s in Verilator then. Control now takes about 8 % of link slots with 1.7 messages a cell and waits 45 to 61 cycles at the link, against 74 to 95 before. Probes of the same run show where the rest goes: the spray scheduler finds no flow with a dequeue token in 16 to 20 % of its link turns, and tokens only on flows pointed at other links in another 11 to 17 %, while the egress credit schedulers have no reported demand left to grant in 32 to 65 % of cycles and meet the source cap in 11 to 22 %. The sources are therefore short of credit, which comes in 2 KB grants answering reports, and with four flows an adapter a link turn is lost whenever no credited flow points at it. The full-size build (16K-cell buffers) gave the same rate as the pnr build before this change. |
-| `sys_ci:a2a_1500` | All-to-all at 1,500 bytes delivers 1,457 Gb/s of the 1,600 offered (91 %, target 99 %) in the event-driven simulator over its short window, with no loss (single run of seed 4, RTL in which control sent in a slot without data keeps the owed slot). Before that change it was 1,435 Gb/s, and 1,534 Gb/s in Verilator. The limit is the credit at the sources, as for `sys_ci:a2a_64`. |
-| `sys_ci:a2a_imix` | All-to-all IMIX delivers 1,570 Gb/s of the offered 1,600 (98.1 %, target 99 %) in the event-driven simulator over its short window, with every packet byte-exact and in order (single run of seed 6, RTL in which control sent in a slot without data keeps the owed slot). Before that change it was 1,535 Gb/s, and 1,554 Gb/s in Verilator. The limit is the credit at the sources, as for `sys_ci:a2a_64`. |
+| `sys_ci:a2a_1500` | All-to-all at 1,500 bytes delivers 1,446 Gb/s of the 1,600 offered (90 %, target 99 %) in the event-driven simulator over its short window, with no loss (single run of seed 4, RTL in which control sent in a slot without data keeps the owed slot). Before that change it was 1,435 Gb/s, and 1,534 Gb/s in Verilator. The limit is the credit at the sources, as for `sys_ci:a2a_64`. |
+| `sys_ci:a2a_imix` | All-to-all IMIX delivers 1,581 Gb/s of the offered 1,600 (98.8 %, target 99 %) in the event-driven simulator over its short window, with every packet byte-exact and in order (single run of seed 6, RTL in which control sent in a slot without data keeps the owed slot). Before that change it was 1,535 Gb/s, and 1,554 Gb/s in Verilator. The limit is the credit at the sources, as for `sys_ci:a2a_64`. |
 | `sys_ci:reset_one` | Traffic to and from the reset adapter resumes after pair resync, but the reset adapter's `pkts` counter reads 1,037 (event-driven simulator) and 1,087 (Verilator) where the testbench expects every packet its source sent in the whole run (about 1,950); the counter restarts at the reset, so the expectation of the testbench is in doubt. In the event-driven simulator a packet of adapter 1 that the testbench recorded as dropped at ingress around the reset was delivered. Not analysed further. |
 | `sys_ci:fault_pull` | With 1e-5 corrupt cells, control-cell loss and plane 5 pulled at full load, every loss counter is exact, but throughput is not back at 99 % of the offered 1,600 Gb/s within 20 us in either simulator; the rate before the pull (1,403 and 1,526 Gb/s) is itself under 99 %. The event-driven simulator saw the rate before the pull back after 2,901 cycles (5.0 us). |
 | `sys_ci:pull_jumbo` | The spanning 9,216-byte packet is discarded and counted. In the event-driven simulator adapter 1 counted 12 receive overruns with no fault injected beyond the pull, which became 11 extra gaps, and the rate came back after 3,113 cycles (5.4 us); in Verilator the rate did not come back to 99 % of the offered 1,200 Gb/s within 20 us. |
@@ -190,7 +190,7 @@ A run that is listed but passes is reported as a pass.
 | `sys:a2a_skew_9216` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
 | `sys:seq_wrap` | Full-length run of `make test-system`. In the event-driven simulator the source's 9,216-byte packets at 450 Gb/s to one port rated 450 Gb/s were refused at admission now and then (for example at cycles 8,838 and 11,670), although no loss is allowed. It was stopped at cycle 26,726, before the flow reached the wrap (near cycle 46,000), so the wrap gap and the late duplicate were not exercised. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys_ci:a2a_skew_237` | With plane delays spread from 0 to 1,150 cycles (2 us), packets are refused at admission from cycle 19,398 (Verilator) and 20,166 (event-driven simulator), about 8,000 cycles into traffic, until the run stops at 40 errors (`make test`, this landing). A possible cause is the pnr build's 1K-cell ingress buffer against the credit round trip at this skew; not analysed. |
-| `sys_ci:load90` | No packet is lost, but the p99 delay above the ideal switch over the 4,000-cycle window is over 3 us in classes 1 to 7. With that RTL the event-driven simulator gives 1.87 us in class 0 and 3.06 to 4.50 us in classes 1 to 7 (seed 19), against 1.94 and 3.28 to 4.70 before; Verilator gave up to 4.3 us before and was not run again. |
+| `sys_ci:load90` | No packet is lost, but the p99 delay above the ideal switch over the 4,000-cycle window is over 3 us in classes 1 to 7. An intermediate RTL that also held control cells in the engine until a link would send them gave 1.87 us in class 0 and 3.06 to 4.50 us in classes 1 to 7 (event-driven simulator, seed 19), against 1.94 and 3.28 to 4.70 before. The final RTL was not run on it in time, and Verilator gave up to 4.3 us before and was not run again. |
 | `formal:credit-bmc` | Undecided. The simulation twin's failure (case F3 in `doc/formal.rst`) was the harness's: it let the charges of queued cells change. The corrected harness, which takes departures from any scheduler that keeps the token rule, passes in simulation, but the bounded proof stops at step 16, the first step at which a departure reaches the check: abc bmc3, Yices and Bitwuzla did not finish that step (the longest run 13 minutes on that step), so the property is not established by proof. |
 | `formal:reseq-cover` | Passed in 373 s (depth 16) in the last run of the CI script on an idle machine, against the 600 s limit, and ran past the limit on a shared machine before, so it stays listed until it has a margin. |
 | `formal:spray_progress-prove` | Undecided: abc pdr reached the 2,400 s limit without a proof or a counterexample. Its last counterexample (case F4 in `doc/formal.rst`) was the harness's fault, which counted cycles in which a higher class holding tokens won the flow's plane as waiting; the harness now counts such a class as competing. The simulation twin `props:spray_progress_s1` passes in both simulators. |
