@@ -144,7 +144,7 @@ A run that is listed but passes is reported as a pass.
 | `segmenter:latency` | Start of a 1,500-byte packet in to its first cell out takes 15 cycles in the segmenter against the plan's 8-cycle share of the 48-cycle budget; most of it is the admission round trip, and the cell buffer's RAM read and the pool's allocation stage add one each. |
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. Reaching 2 needs about 2.7 granule reads a cycle and chunks that carry more than two granules a cycle to the egress scheduler; no design change has been tried yet. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
-| `sys_ci:a2a_64` | All-to-all at 64 bytes delivers 1,541 Gb/s of the offered 1,600 (96.3 %, target 99 %) in the event-driven simulator over its short window, with every packet byte-exact and in order (single run of seed 1, RTL in which control sent in a slot without data keeps the owed slot). It was 1,501 Gb/s before that change, and 1,476 Gb/s in Verilator then. Control now takes about 8 % of link slots with 1.7 messages a cell and waits 45 to 61 cycles at the link, against 74 to 95 before. Probes of the same run show where the rest goes: the spray scheduler finds no flow with a dequeue token in 16 to 20 % of its link turns, and tokens only on flows pointed at other links in another 11 to 17 %, while the egress credit schedulers have no reported demand left to grant in 32 to 65 % of cycles and meet the source cap in 11 to 22 %. The sources are therefore short of credit, which comes in 2 KB grants answering reports, and with four flows an adapter a link turn is lost whenever no credited flow points at it. The full-size build (16K-cell buffers) gave the same rate as the pnr build before this change. |
+| `sys_ci:a2a_64` | All-to-all at 64 bytes delivers 1,541 Gb/s of the offered 1,600 (96.3 %, target 99 %) in the event-driven simulator over its short window, with every packet byte-exact and in order (single run of seed 1, RTL in which control sent in a slot without data keeps the owed slot). It was 1,501 Gb/s before that change, and 1,476 Gb/s in Verilator then. Control now takes about 8 % of link slots with 1.7 messages a cell and waits 45 to 61 cycles at the link, against 74 to 95 before. Testbench probes of the same run, over a 3,000-cycle window that ends about 750 cycles after the test's own, show where the rest goes: the spray scheduler finds no flow with a dequeue token in 20 to 21 % of its link turns, and tokens only on flows pointed at other links in another 11 to 13 %, while the egress credit schedulers have no reported demand left to grant in 43 to 68 % of cycles and meet the source cap in 12 to 20 %. Grant pacing is never the limit, since the port rates add up to 1,920 Gb/s. The sources are therefore short of credit, which comes in 2 KB grants answering reports, and with four flows an adapter a link turn is lost whenever no credited flow points at it. The full-size build (16K-cell buffers) gave the same rate as the pnr build before this change. |
 | `sys_ci:a2a_1500` | All-to-all at 1,500 bytes delivers 1,446 Gb/s of the 1,600 offered (90 %, target 99 %) in the event-driven simulator over its short window, with no loss (single run of seed 4, RTL in which control sent in a slot without data keeps the owed slot). Before that change it was 1,435 Gb/s, and 1,534 Gb/s in Verilator. The limit is the credit at the sources, as for `sys_ci:a2a_64`. |
 | `sys_ci:a2a_imix` | All-to-all IMIX delivers 1,581 Gb/s of the offered 1,600 (98.8 %, target 99 %) in the event-driven simulator over its short window, with every packet byte-exact and in order (single run of seed 6, RTL in which control sent in a slot without data keeps the owed slot). Before that change it was 1,535 Gb/s, and 1,554 Gb/s in Verilator. The limit is the credit at the sources, as for `sys_ci:a2a_64`. |
 | `sys_ci:reset_one` | Traffic to and from the reset adapter resumes after pair resync, but the reset adapter's `pkts` counter reads 1,037 (event-driven simulator) and 1,087 (Verilator) where the testbench expects every packet its source sent in the whole run (about 1,950); the counter restarts at the reset, so the expectation of the testbench is in doubt. In the event-driven simulator a packet of adapter 1 that the testbench recorded as dropped at ingress around the reset was delivered. Not analysed further. |
