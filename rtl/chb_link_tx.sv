@@ -78,7 +78,7 @@ module chb_link_tx
   logic start_q;
   logic [3:0] beat_q;
   logic [NumClasses-1:0] xoff_q;
-  logic [4:0] since_ctrl_q;  // data and idle slots since the last control cell
+  logic [4:0] since_ctrl_q;  // data and idle slots since control last took a data slot
   logic advance;
   logic new_cell;
   logic ctrl_owed;
@@ -168,9 +168,11 @@ module chb_link_tx
         valid_q <= 1'b1;
         start_q <= 1'b1;
         beat_q  <= '0;
-        // Keepalive slots are outside the control share.
-        if (send == SendControl) since_ctrl_q <= '0;
-        else if ((send != SendKeepalive) && (since_ctrl_q != '1))
+        // Keepalive slots are outside the control share. A control cell in a slot that
+        // no data cell could use leaves the owed slot in place, so control that comes soon
+        // after does not wait a whole share period.
+        if ((send == SendControl) && data_ok) since_ctrl_q <= '0;
+        else if (((send == SendData) || (send == SendIdle)) && (since_ctrl_q != '1))
           since_ctrl_q <= since_ctrl_q + 5'd1;
       end else if (advance && valid_q) begin
         start_q <= 1'b0;
@@ -232,5 +234,7 @@ module chb_link_tx
   `CHB_ASSERT(a_data_start_ok, head_pop && !drop |-> data_ok)
   `CHB_ASSERT(a_fifo_count, 32'(fifo_count) <= FifoDepth)
   `CHB_ASSERT(a_ctrl_ready_valid, ctrl_ready_o |-> ctrl_valid_i)
+  `CHB_ASSERT(a_ctrl_owed_taken,
+              new_cell && ctrl_valid_i && ctrl_owed && init_done_i && !ka_pend_q |-> ctrl_ready_o)
 
 endmodule

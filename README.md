@@ -110,7 +110,7 @@ those system runs fail (see known issues).
 | cost of the system set in the full build against the pnr build (machine load 25 to 40) | Verilator build 571 s against 623 s (C++ 188 MB in 179 files), `a2a_64` 293 s against 291 s in Verilator and 325 s against 188 s in the event-driven simulator (449 s against 296 s of CPU, 4.2 GB against 3.0 GB), `a2a_skew_237` 266 s in Verilator and 340 s in the event-driven simulator | | same (`a2a_64`, `a2a_skew_237`, both builds) |
 | one flow, 1,500-byte packets, 8 planes | 400.2 Gb/s delivered of 400 offered, no loss (pnr build); 397.5 Gb/s in the full build (Verilator) | 400 Gb/s | same (`single`) |
 | control cells on every link, all-to-all at 580 Gb/s per source, 8 classes, IMIX | 12.8 to 14.2 % of slots (data 69.5 to 70.7 %, idle 14.0 to 15.5 %), at most 15 data or idle cells between two control cells | at least 1 slot in 16 while control waits | `make test-system` (`share`, event-driven simulator, RTL before the third receive slot) |
-| control cells on every link, the same load over a 3,000-cycle window | 12.3 to 16.0 % of slots (data 60.4 to 70.6 %, idle 13.9 to 24.1 %), at most 15 data or idle cells between two control cells, no loss | at least 1 slot in 16 while control waits | `make test TESTS=dv/sys_ci` (`share`, event-driven simulator) |
+| control cells on every link, the same load over a 3,000-cycle window | 13.9 to 17.7 % of slots (data 63.1 to 70.6 %), at most 15 data or idle cells between two control cells, no loss | at least 1 slot in 16 while control waits | `make test TESTS=dv/sys_ci` (`share`, event-driven simulator) |
 | control cells on every link, all-to-all at 400 Gb/s, 1,500 bytes | 8.9 to 10.8 % of slots (data 71.3 to 71.8 %) | | `make test-system` (`a2a_1500`, event-driven simulator, RTL before the third receive slot) |
 | all-to-all at 400 Gb/s per source, 1,500 bytes, equal plane delays | 1,509.3 Gb/s delivered of 1,600 (94.3 %), 32 packets refused at admission | 99 %, zero loss | `make test-system` (`a2a_1500`, event-driven simulator) |
 | p99 delay above the ideal first-come first-served switch, 90 % uniform load, 8 classes, Poisson IMIX, 4,000-cycle window, full build | 2.16 to 2.86 us by class (event-driven simulator) and 2.18 to 2.90 us (Verilator), about 420 packets a class, no loss; the same switch fed the times the adapter took the packets gives figures within 0.07 us of these | 3 us per class | `make test TESTS=dv/sys_ci` (`load90`) |
@@ -147,8 +147,8 @@ A run that is listed but passes is reported as a pass.
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
 | `spray:flush_twice` | New. The request and credit unit lets two flushes of one VOQ use up a single sequence number when the second flush arrives while the first one's number is still owed, although every VOQ flush uses up one (the interface's sequence numbers). The run keeps the credit lane busy with a departure or a grant in almost every cycle, so an owed number can wait over 100 cycles for a free cycle, and every second flush is of the flow flushed just before. The first cell of the VOQ after the second flush carries one sequence number too few: VOQ 1498 carries 14 where 15 is due at cycle 4,591 (event-driven simulator), and VOQ 442 one below the 26 due at cycle 5,047 (Verilator). The destination still sees a gap, so the open packet is discarded either way. |
 | `sys_ci:a2a_64` | All-to-all at 64 bytes delivers 1,541 Gb/s (Verilator) and 1,526 Gb/s (event-driven simulator) of the offered 1,600 (95 to 96 %, target 99 %) over its short window in the full build, with every packet byte-exact and in order and no admission refusal; the pnr build on the same RTL delivered 1,476 and 1,501 Gb/s. At full load every link carries about one control cell in nine (one message a cell, against the plan's 1 in 32) and control cells wait about 100 cycles for their owed slot, which lengthens the credit loop. |
-| `sys_ci:a2a_1500` | All-to-all at 1,500 bytes delivers 1,435 Gb/s (event-driven simulator) and 1,534 Gb/s (Verilator) of the 1,600 offered (90 to 96 %, target 99 %) over its short window, with no loss (`make test`, this landing). |
-| `sys_ci:a2a_imix` | All-to-all IMIX delivers 1,535 Gb/s (event-driven simulator) and 1,554 Gb/s (Verilator) of the offered 1,600 (96 to 97 %, target 99 %) over its short window, with every packet byte-exact and in order (`make test`, this landing). |
+| `sys_ci:a2a_1500` | All-to-all at 1,500 bytes delivers 1,446 Gb/s of the 1,600 offered (90 %, target 99 %) in the event-driven simulator over its short window, with no loss (single run of seed 4, RTL in which control sent in a slot without data keeps the owed slot). Before that change it was 1,435 Gb/s, and 1,534 Gb/s in Verilator. The limit is the credit at the sources, as for `sys_ci:a2a_64`. |
+| `sys_ci:a2a_imix` | All-to-all IMIX delivers 1,581 Gb/s of the offered 1,600 (98.8 %, target 99 %) in the event-driven simulator over its short window, with every packet byte-exact and in order (single run of seed 6, RTL in which control sent in a slot without data keeps the owed slot). Before that change it was 1,535 Gb/s, and 1,554 Gb/s in Verilator. The limit is the credit at the sources, as for `sys_ci:a2a_64`. |
 | `sys_ci:fault_pull` | With 1e-5 corrupt cells, control-cell loss and plane 5 pulled at full load, every loss counter is exact, but throughput is not back at 99 % of the offered 1,600 Gb/s within 20 us in either simulator, because the rate before the pull (1,403 and 1,526 Gb/s in the last full runs) is itself under 99 %. A debug run in the event-driven simulator on this branch showed nothing in the receive path holding recovery back: all 36 gaps of the pull were skipped by loss inference 131 to 831 cycles after it, none waited for its gap timeout, no receive buffer overran, and the delivered rate over 512-cycle windows fell to about 1,050 Gb/s for 500 cycles and was back at 1,540 to 1,620 Gb/s 1,400 cycles after the pull. |
 | `sys_ci:pull_jumbo` | Passes in the event-driven simulator with no receive overrun: the spanning 9,216-byte packet is discarded and counted, and 99 % of 1,200 Gb/s is back 3,001 cycles (5.2 us) after the pull. The overruns came from discard reclaim, which walked every discard one granule a cycle with an idle cycle between discards, so the open jumbo packets cut by the pull and the pieces drained behind them stopped rebuild for hundreds of cycles (now a piece engine and a chain engine, `doc/reassembler.rst`). In Verilator every loss counter is exact and no receive buffer overruns, but the rate before the pull is 1,126 Gb/s (94 % of the offered 1,200), and the test ends its traffic 3,572 cycles after the pull, because the pull waits until a 9,216-byte packet spans the plane; no 2,048-cycle window after the pull reaches 99 %. |
 | `sys_ci:flap` | In the event-driven simulator a cell is skipped by loss inference and then arrives late (`dup_late` and `gap_skip` one above the model at one or two adapters, in each of three runs), and its packet is lost. A debug run showed the cause: the link transmitter had chosen a data cell and put its first beat on the bus just before the pull, the beat waited on PCS ready while the plane was down, and the cell went into the plane after it came back and reached its destination 438 cycles after the pull, after the destination had skipped its sequence number over the seven live planes. The simulators differ only in whether that first beat is presented in the cycle of the pull. Three packets from adapter 0 to adapter 2 also never entered the fabric (held in their VOQ, no delivery for 20,000 cycles), not analysed. In Verilator the run passes on the RTL of this landing (`flap` alone, with the commands of `dv/run_tests.sh`); a 128-cycle hold of a plane in the resequencer's inference mask, tried in this landing, made it fail (packet `020001ab` overtaken 3,329 cycles after the fifth pull) and was taken back. |
