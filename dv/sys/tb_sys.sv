@@ -187,6 +187,7 @@ module tb_sys;
   localparam logic [15:0] RegStatus = 16'h0004;
   localparam logic [15:0] RegFlush = 16'h0010;
   localparam logic [15:0] RegGlb = 16'h0100;
+  localparam logic [15:0] RegVoqLimit = 16'h010C;
   localparam logic [15:0] RegPhClean = 16'h013C;
   localparam logic [15:0] RegEcsRate = 16'h0200;
   localparam logic [15:0] RegEgrRate = 16'h0240;
@@ -195,6 +196,7 @@ module tb_sys;
   localparam logic [31:0] IdValue = 32'h4348_4201;
   localparam int unsigned CleanCycles = 1000;  // planes join soon after reset
   localparam int unsigned LinkCounters = 128;
+  localparam logic [31:0] OverloadVoqLimit = 256;
 
   task automatic reg_write(int a, logic [15:0] addr, logic [31:0] data);
     logic [31:0] rdata;
@@ -218,6 +220,9 @@ module tb_sys;
     glb = (32'(SysAdapters) << 16) | 32'h1;
     reg_write(a, RegGlb, glb);
     reg_write(a, RegPhClean, CleanCycles);
+    // Overload needs its VOQs full within the short window, which the full build's
+    // per-VOQ limit of 4,096 cells would take about 37,000 cycles to reach.
+    if (env.test == "overload") reg_write(a, RegVoqLimit, OverloadVoqLimit);
     for (int p = 0; p < NumPorts; p++) begin
       reg_write(a, RegEcsRate + 16'(4 * p), rate_units(env.port_gbps[p]));
       reg_write(a, RegEgrRate + 16'(4 * p), rate_units(env.port_gbps[p]));
