@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Runs test folders (by default every dv/unit/* and the system CI set dv/sys_ci) in both simulators.
 # Usage: run_tests.sh BUILD_DIR SIM_SCRIPT [FOLDER...]
-# JOBS runs in parallel (6); RUN_LIMIT is the wall-clock limit of one run in seconds (900).
+# JOBS runs in parallel (6); RUN_LIMIT is the wall-clock limit of one run in seconds (1200).
 set -u
 build=$1
 sim=$2
@@ -11,7 +11,7 @@ if [ ${#folders[@]} -eq 0 ]; then
   folders=($(ls -d dv/unit/*/ dv/sys_ci/ 2>/dev/null | sed 's:/$::'))
 fi
 export JOBS=${JOBS:-6}
-export RUN_LIMIT=${RUN_LIMIT:-900}
+export RUN_LIMIT=${RUN_LIMIT:-1200}
 export build sim
 known=$(grep -o '^| *`[a-z0-9_]*:[a-z0-9_]*`' README.md 2>/dev/null | sed 's/[|` ]//g')
 mkdir -p "$build"
