@@ -222,8 +222,9 @@ Tests
        than 64 cycles after the flush, and every other packet, must be delivered; the
        flush must remove cells and cut the packet in progress
    * - ``overload``
-     - sources 0 to 2 at 250 Gb/s each to port 0 of adapter 3, IMIX; admission refusals
-       must occur and every one is counted exactly
+     - sources 0 to 2 at 250 Gb/s each to port 0 of adapter 3, IMIX, with ``VOQ_LIMIT``
+       set to 256 cells so the VOQs fill within the window; admission refusals must
+       occur and every one is counted exactly
    * - ``pack_edge_228``, ``pack_edge_110``
      - all-to-all at 300 Gb/s with 228- or 110-byte packets, so packed packets end on
        the last payload byte of a cell (every cell, or every second); at least one such
