@@ -67,23 +67,23 @@ does.
      - target
      - measured by
    * - lines (Verilator line points)
-     - 98.8% (2,622 of 2,653)
+     - 98.9% (2,699 of 2,730)
      - 90%
-     - ``make coverage`` after ``make test``
+     - ``make coverage`` after ``make test``, run of the CI script on this landing
    * - branches
-     - 94.1% (15,159 of 16,101)
+     - 94.4% (15,336 of 16,245)
      - 90%
      - same
    * - cover points hit
-     - 54 of 61
-     - 61
+     - 59 of 62
+     - 62
      - same
    * - RTL files with no test
      - none
      - none
      - same
 
-The cover points not hit were ``c_dep_takes_flush`` (``chb_credit_lane``),
+In the run before, the cover points not hit were ``c_dep_takes_flush`` (``chb_credit_lane``),
 ``c_serve_busy`` (``chb_ctrl_resync``), ``c_spare_sets_next`` (``chb_reasm_queues``),
 ``c_five_results`` (``chb_reasm_rebuild``), ``c_split_write`` (``chb_reasm_writer``),
 ``c_sw_two_waiting`` (``chb_voq_flush``) and ``c_enq_drop`` (``chb_voq_mgr``).
@@ -94,7 +94,8 @@ Three of them are now hit by new directed runs. ``make coverage`` after ``make t
 ``voq_mgr:init_flush`` and ``c_dep_takes_flush`` 48 times in ``spray:many_flush``. The
 departure that takes a flush's number needs a flush still owed when its flow departs
 again, which only a credit lane kept busy by a departure or a grant in almost every
-cycle allows. The other four need cases in the resync and reassembler benches:
+cycle allows. ``c_split_write`` was hit in the run of the CI script on this landing.
+The other three need cases in the resync and reassembler benches:
 
 * ``c_serve_busy``: a serve of a VOQ that still has dequeue tokens out;
 * ``c_spare_sets_next``: a queue whose head and tail share a block when its spare block

@@ -82,9 +82,9 @@ is `make test`. The tools that run each step are listed in [tools/README.rst](to
 
 Unit-level figures, measured by the unit testbenches at the sizes their file lists set,
 and the figures of the system runs that finished. The 3 us delay target is met by the
-short run at 90 % load in the full build. The top-level targets of 400 Gb/s at zero loss
-in all-to-all traffic and recovery within 20 us are not met or not measured, because
-those system runs fail (see known issues).
+short run at 90 % load in the event-driven simulator and missed by 0.33 us in one class
+in Verilator. The top-level targets of 99 % of offered load in all-to-all traffic and
+recovery within 20 us are not met, because those system runs fail (see known issues).
 
 | figure | measured | target | measured by |
 |---|---|---|---|
@@ -105,22 +105,22 @@ those system runs fail (see known issues).
 | control message latency of a hot pair, 255 destinations pending | 452 cycles worst | 600 (stated bound) | `make test TESTS=dv/unit/ctrl_engine` (`hot_pair`) |
 | start of a 1,500-byte packet in to first cell on a link, empty system, credit held | 23 to 39 cycles (8 packets) | 48 | `make test TESTS=dv/sys_ci` (`latency`, both simulators) |
 | last cell in on a link to end of packet out, same packets | 40 to 41 cycles (Verilator) | 64 plus the plane skew (0) | same |
-| all-to-all over four adapters, 64-byte packets, 400 Gb/s offered by each | 1,541 Gb/s (Verilator) and 1,526 Gb/s (event-driven simulator) of 1,600 delivered, no loss, in the full build; 1,476 and 1,501 Gb/s in the pnr build | 99 % of offered | `make test TESTS=dv/sys_ci` (`a2a_64`) |
-| all-to-all at 400 Gb/s per source, 237 bytes, plane delays spread from 0 to 1,150 cycles, full build | no admission refusal, no loss; 1,295 Gb/s (Verilator) and 1,298 Gb/s (event-driven simulator) of 1,600 delivered over the 3,000-cycle window shifted by the mean delay (about 2,850 cycles) | 99 %, zero loss | same (`a2a_skew_237`) |
+| all-to-all over four adapters, 64-byte packets, 400 Gb/s offered by each, full build | 1,534 Gb/s (event-driven simulator) and 1,538 Gb/s (Verilator) of 1,600 delivered, no loss | 99 % of offered | `make test TESTS=dv/sys_ci` (`a2a_64`, run of the CI script on this landing) |
+| all-to-all at 400 Gb/s per source, 237 bytes, plane delays spread from 0 to 1,150 cycles, full build | no admission refusal, no loss; 1,316 Gb/s (event-driven simulator) and 1,354 Gb/s (Verilator) of 1,600 delivered over the 3,000-cycle window shifted by the mean delay (about 2,750 cycles) | 99 %, zero loss | same (`a2a_skew_237`) |
 | cost of the system set in the full build against the pnr build (machine load 25 to 40) | Verilator build 571 s against 623 s (C++ 188 MB in 179 files), `a2a_64` 293 s against 291 s in Verilator and 325 s against 188 s in the event-driven simulator (449 s against 296 s of CPU, 4.2 GB against 3.0 GB), `a2a_skew_237` 266 s in Verilator and 340 s in the event-driven simulator | | same (`a2a_64`, `a2a_skew_237`, both builds) |
-| one flow, 1,500-byte packets, 8 planes | 400.2 Gb/s delivered of 400 offered, no loss (pnr build); 397.5 Gb/s in the full build (Verilator) | 400 Gb/s | same (`single`) |
+| one flow, 1,500-byte packets, 8 planes, full build | 397.6 Gb/s (event-driven simulator) and 397.5 Gb/s (Verilator) delivered of 400 offered, no loss | 400 Gb/s | same (`single`) |
 | control cells on every link, all-to-all at 580 Gb/s per source, 8 classes, IMIX | 12.8 to 14.2 % of slots (data 69.5 to 70.7 %, idle 14.0 to 15.5 %), at most 15 data or idle cells between two control cells | at least 1 slot in 16 while control waits | `make test-system` (`share`, event-driven simulator, RTL before the third receive slot) |
 | control cells on every link, the same load over a 3,000-cycle window | 13.9 to 17.7 % of slots (data 63.1 to 70.6 %), at most 15 data or idle cells between two control cells, no loss | at least 1 slot in 16 while control waits | `make test TESTS=dv/sys_ci` (`share`, event-driven simulator) |
 | control cells on every link, all-to-all at 400 Gb/s, 1,500 bytes | 8.9 to 10.8 % of slots (data 71.3 to 71.8 %) | | `make test-system` (`a2a_1500`, event-driven simulator, RTL before the third receive slot) |
 | all-to-all at 400 Gb/s per source, 1,500 bytes, equal plane delays | 1,509.3 Gb/s delivered of 1,600 (94.3 %), 32 packets refused at admission | 99 %, zero loss | `make test-system` (`a2a_1500`, event-driven simulator) |
-| p99 delay above the ideal first-come first-served switch, 90 % uniform load, 8 classes, Poisson IMIX, 4,000-cycle window, full build | 2.16 to 2.86 us by class (event-driven simulator) and 2.18 to 2.90 us (Verilator), about 420 packets a class, no loss; the same switch fed the times the adapter took the packets gives figures within 0.07 us of these | 3 us per class | `make test TESTS=dv/sys_ci` (`load90`) |
+| p99 delay above the ideal first-come first-served switch, 90 % uniform load, 8 classes, Poisson IMIX, 4,000-cycle window, full build | 2.05 to 2.64 us by class (event-driven simulator); 2.10 to 2.34 us in classes 0 to 6 and 3.33 us in class 7 (Verilator); about 420 packets a class, no loss | 3 us per class | `make test TESTS=dv/sys_ci` (`load90`, run of the CI script on this landing) |
 | three sources converging on one port at 120 Gb/s each, IMIX | 359.1 Gb/s delivered of 360, no loss; p99 delay above the ideal switch 1.38 us | 99 %, zero loss | `make test-system` (`converge`, event-driven simulator, RTL before the third receive slot) |
 | start of a 1,500-byte packet in to first cell on a link, credit held, full-length run | 23 to 39 cycles (8 packets) | 48 | `make test-system` (`latency`, event-driven simulator, RTL before the third receive slot) |
 | last cell in on a link to end of packet out, same packets | 40 cycles | 64 plus the plane skew (0) | same |
 | one flow, 1,500-byte packets, full-length run | 400.1 Gb/s delivered of 400, no loss | 400 Gb/s | `make test-system` (`single`, event-driven simulator, RTL before the third receive slot) |
-| RTL line coverage, Verilator runs of `make test` | 98.8 % | 90 % | `make coverage` |
-| RTL branch coverage, same runs | 94.1 % | 90 % | same |
-| mutants killed | 25 of 30, 2 shown equivalent, 2 waived, 1 surviving (listed) | 30, at most 2 waived | `make mutants` (the run of the CI script on this landing, `mutants.py run --ids 12` for row 12 after its line moved, `mutants.py run --ids 36` for row 36 after the resync testbench began to check adoption events, and `mutants.py run --ids 31` for row 31 once listed as equivalent) |
+| RTL line coverage, Verilator runs of `make test` | 98.9 % | 90 % | `make coverage` (run of the CI script on this landing) |
+| RTL branch coverage, same runs | 94.4 % | 90 % | same |
+| mutants killed | 25 of 30, 2 shown equivalent, 2 waived, 1 surviving (listed) | 30, at most 2 waived | `make mutants` (run of the CI script on this landing) |
 | credit message model | 1,329,841 states, no error | | `make model` |
 | resequencer pipeline model | 1,149,713 states, no error | | `make model` |
 | resequencer, in-order and swapped-pair arrivals and releases | 1.000 per cycle | 1 per cycle (burst) | `make test TESTS=dv/unit/reseq` (`tput`) |
@@ -128,8 +128,8 @@ those system runs fail (see known issues).
 | 99 % of 1,600 Gb/s delivered again after plane 5 is pulled at full load, with 1e-5 corrupt cells and 1e-3 control loss | 14,328 cycles (24.9 us) | 20 us | `make test-system` (`fault_pull`, event-driven simulator) |
 | the rate delivered before that pull (1,535 Gb/s) regained | 4,056 cycles (7.1 us) | | same |
 | cells lost by that pull and skipped at the destinations, all counted | 24 inside the plane, 6 never sent (3 transmit drops, 3 cut entering the plane) | every loss counted | same |
-| 99 % of 1,200 Gb/s delivered again after plane 5 is pulled under a 9,216-byte packet | 3,001 cycles (5.2 us) in the event-driven simulator, no receive overrun; not reached in Verilator, where the rate before the pull was 1,126 Gb/s and traffic ended 3,572 cycles after the pull | 20 us | `make test TESTS=dv/sys_ci` (`pull_jumbo`) |
-| plane rejoin after its link returns, `PH_CLEAN` 200, four failures soon after a rejoin and one after a long run | 205, 406, 805, 1,606, 1,606 and 205 cycles at every adapter | 1, 2, 4, 8, 8 and 1 times `PH_CLEAN` | `flap` run of `dv/sys_ci`, event-driven simulator, RTL before the merges of this landing (the Verilator run of this landing passes with 204 and 402 cycles for the first two) |
+| 99 % of 1,200 Gb/s delivered again after plane 5 is pulled under a 9,216-byte packet | 3,124 cycles (5.4 us) in the event-driven simulator, no receive overrun; not reached in Verilator, where the rate before the pull was 1,114 Gb/s | 20 us | `make test TESTS=dv/sys_ci` (`pull_jumbo`, run of the CI script on this landing) |
+| plane rejoin after its link returns, `PH_CLEAN` 200, four failures soon after a rejoin and one after a long run | 205, 406, 805, 1,606, 1,606 and 205 cycles at every adapter, no loss | 1, 2, 4, 8, 8 and 1 times `PH_CLEAN` | `make test TESTS=dv/sys_ci` (`flap`, both simulators, run of the CI script on this landing) |
 | forged grant within the cap, ahead of the grants issued to 2->3 class 1 by 12 | caught up by the next report (one `report_bad` at adapter 3, and 3 `release_bad` in the event-driven simulator, 0 in Verilator); all 1,312 packets delivered, flow 2->3 class 1 among them | flow recovers, every fault counted | `grant_beyond` of `dv/sys_ci`, run alone in both simulators with the commands of `dv/run_tests.sh` |
 | forged control cells counted | 7 cells (bad source, message counts 0 and 15, four bad slots, grant past the cap, report past the grants) counted exactly by cause, the stale grant and stale report among the stale counts | every one counted | shortened `forged` run (seed 31, 6,000-cycle window, event-driven simulator) |
 
@@ -146,12 +146,12 @@ A run that is listed but passes is reported as a pass.
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. Reaching 2 needs about 2.7 granule reads a cycle and chunks that carry more than two granules a cycle to the egress scheduler; no design change has been tried yet. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
 | `spray:flush_twice` | New. The request and credit unit lets two flushes of one VOQ use up a single sequence number when the second flush arrives while the first one's number is still owed, although every VOQ flush uses up one (the interface's sequence numbers). The run keeps the credit lane busy with a departure or a grant in almost every cycle, so an owed number can wait over 100 cycles for a free cycle, and every second flush is of the flow flushed just before. The first cell of the VOQ after the second flush carries one sequence number too few: VOQ 1498 carries 14 where 15 is due at cycle 4,591 (event-driven simulator), and VOQ 442 one below the 26 due at cycle 5,047 (Verilator). The destination still sees a gap, so the open packet is discarded either way. |
-| `sys_ci:a2a_64` | All-to-all at 64 bytes delivers 1,541 Gb/s (Verilator) and 1,526 Gb/s (event-driven simulator) of the offered 1,600 (95 to 96 %, target 99 %) over its short window in the full build, with every packet byte-exact and in order and no admission refusal; the pnr build on the same RTL delivered 1,476 and 1,501 Gb/s. At full load every link carries about one control cell in nine (one message a cell, against the plan's 1 in 32) and control cells wait about 100 cycles for their owed slot, which lengthens the credit loop. |
-| `sys_ci:a2a_1500` | All-to-all at 1,500 bytes delivers 1,446 Gb/s of the 1,600 offered (90 %, target 99 %) in the event-driven simulator over its short window, with no loss (single run of seed 4, RTL in which control sent in a slot without data keeps the owed slot). Before that change it was 1,435 Gb/s, and 1,534 Gb/s in Verilator. The limit is the credit at the sources, as for `sys_ci:a2a_64`. |
-| `sys_ci:a2a_imix` | All-to-all IMIX delivers 1,581 Gb/s of the offered 1,600 (98.8 %, target 99 %) in the event-driven simulator over its short window, with every packet byte-exact and in order (single run of seed 6, RTL in which control sent in a slot without data keeps the owed slot). Before that change it was 1,535 Gb/s, and 1,554 Gb/s in Verilator. The limit is the credit at the sources, as for `sys_ci:a2a_64`. |
-| `sys_ci:fault_pull` | With 1e-5 corrupt cells, control-cell loss and plane 5 pulled at full load, every loss counter is exact, but throughput is not back at 99 % of the offered 1,600 Gb/s within 20 us in either simulator, because the rate before the pull (1,403 and 1,526 Gb/s in the last full runs) is itself under 99 %. A debug run in the event-driven simulator on this branch showed nothing in the receive path holding recovery back: all 36 gaps of the pull were skipped by loss inference 131 to 831 cycles after it, none waited for its gap timeout, no receive buffer overran, and the delivered rate over 512-cycle windows fell to about 1,050 Gb/s for 500 cycles and was back at 1,540 to 1,620 Gb/s 1,400 cycles after the pull. |
-| `sys_ci:pull_jumbo` | Passes in the event-driven simulator with no receive overrun: the spanning 9,216-byte packet is discarded and counted, and 99 % of 1,200 Gb/s is back 3,001 cycles (5.2 us) after the pull. The overruns came from discard reclaim, which walked every discard one granule a cycle with an idle cycle between discards, so the open jumbo packets cut by the pull and the pieces drained behind them stopped rebuild for hundreds of cycles (now a piece engine and a chain engine, `doc/reassembler.rst`). In Verilator every loss counter is exact and no receive buffer overruns, but the rate before the pull is 1,126 Gb/s (94 % of the offered 1,200), and the test ends its traffic 3,572 cycles after the pull, because the pull waits until a 9,216-byte packet spans the plane; no 2,048-cycle window after the pull reaches 99 %. |
-| `sys_ci:flap` | In the event-driven simulator a cell is skipped by loss inference and then arrives late (`dup_late` and `gap_skip` one above the model at one or two adapters, in each of three runs), and its packet is lost. A debug run showed the cause: the link transmitter had chosen a data cell and put its first beat on the bus just before the pull, the beat waited on PCS ready while the plane was down, and the cell went into the plane after it came back and reached its destination 438 cycles after the pull, after the destination had skipped its sequence number over the seven live planes. The simulators differ only in whether that first beat is presented in the cycle of the pull. Three packets from adapter 0 to adapter 2 also never entered the fabric (held in their VOQ, no delivery for 20,000 cycles), not analysed. In Verilator the run passes on the RTL of this landing (`flap` alone, with the commands of `dv/run_tests.sh`); a 128-cycle hold of a plane in the resequencer's inference mask, tried in this landing, made it fail (packet `020001ab` overtaken 3,329 cycles after the fifth pull) and was taken back. |
+| `sys_ci:a2a_64` | All-to-all at 64 bytes delivers 1,534 Gb/s (event-driven simulator) and 1,538 Gb/s (Verilator) of the offered 1,600 (96 %, target 99 %) over its short window in the full build, with every packet byte-exact and in order and no admission refusal (`make test`, run of the CI script on this landing). Probes of the testbench found control cells carrying 1.6 to 1.7 messages each in 8 to 9 % of link slots, most of them in slots data left empty, and the sources short of credit: the spray scheduler finds no flow with a dequeue token in about a fifth of its link turns, and the egress credit schedulers have no reported demand to grant in 43 to 68 % of cycles. The report and grant granularity and the spray pointers are where the rest lies; no fix has been tried yet. |
+| `sys_ci:a2a_1500` | All-to-all at 1,500 bytes delivers 1,438 Gb/s (event-driven simulator) and 1,539 Gb/s (Verilator) of the 1,600 offered (90 to 96 %, target 99 %) over its short window in the full build, with no loss (`make test`, run of the CI script on this landing). The limit is the credit at the sources, as for `sys_ci:a2a_64`. |
+| `sys_ci:a2a_imix` | All-to-all IMIX delivers 1,571 Gb/s (event-driven simulator) and 1,557 Gb/s (Verilator) of the offered 1,600 (97 to 98 %, target 99 %) over its short window in the full build, with every packet byte-exact and in order (`make test`, run of the CI script on this landing). The limit is the credit at the sources, as for `sys_ci:a2a_64`. |
+| `sys_ci:grant_beyond` | Passes in the event-driven simulator: the forged grant within the cap is caught up by the next report and flow 2->3 class 1 keeps delivering. In Verilator the assertion `a_grant_has_reservation` of the egress credit scheduler's reservations fails at adapter 3 (cycle about 37,500 of the simulation), so a grant left its first stage without the buffer seen a cycle earlier covering every reservation, or with its source at the cap, after the catch-up (`make test`, run of the CI script on this landing). Holding grants for one cycle after a catch-up's reservation did not clear it. Not analysed further. |
+| `sys_ci:fault_pull` | With 1e-5 corrupt cells, control-cell loss and plane 5 pulled at full load, every loss counter is exact, but throughput is not back at 99 % of the offered 1,600 Gb/s within 20 us in either simulator, because the rate before the pull (1,391 Gb/s in the event-driven simulator and 1,525 Gb/s in Verilator) is itself under 99 %; that rate was back 2,293 and 3,285 cycles (4.0 and 5.7 us) after the pull (`make test`, run of the CI script on this landing). A debug run in the event-driven simulator showed nothing in the receive path holding recovery back: all 36 gaps of the pull were skipped by loss inference 131 to 831 cycles after it, none waited for its gap timeout and no receive buffer overran. |
+| `sys_ci:pull_jumbo` | Passes in the event-driven simulator with no receive overrun: the spanning 9,216-byte packet is discarded and counted, and 99 % of 1,200 Gb/s is back 3,124 cycles (5.4 us) after the pull. The overruns seen before came from discard reclaim, which walked every discard one granule a cycle, so the open jumbo packets cut by the pull stopped rebuild for hundreds of cycles (now a piece engine and a chain engine, `doc/reassembler.rst`). In Verilator every loss counter is exact and no receive buffer overruns, but the rate before the pull is 1,114 Gb/s (93 % of the offered 1,200), which is back 2,393 cycles (4.2 us) after the pull, and the test ends its traffic about 3,600 cycles after the pull, because the pull waits until a 9,216-byte packet spans the plane; no 2,048-cycle window after the pull reaches 99 % (`make test`, run of the CI script on this landing). |
 | `sys:a2a_64` | Full-length run of `make test-system`. In the event-driven simulator packets of 2->1 were lost (not delivered, overtaken by later packets of their flow) from cycle 11,125, with no fault injected; the run was then ended by the machine's memory limit before the counters were read. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys:a2a_65` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
 | `sys:a2a_237` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
@@ -178,7 +178,7 @@ A run that is listed but passes is reported as a pass.
 | `sys:pack_edge_110` | Full-length run of `make test-system`. Not run on the current RTL: on the shared machine there was no time for it in either simulator. Its last run, before the hashed resequencer and the dequeue tokens landed, stopped delivering. |
 | `sys:fault_pull` | New. In the event-driven simulator (seed 25) every loss counter matched the faults injected and the cells the pull lost (gaps skipped 4, 7, 11 and 8 at adapters 0 to 3, all 8 corrupted control cells counted, plane 5 counted down once with its link down at each adapter), but 400 Gb/s was not back within 20 us: delivery reached 99 % of the 1,600 Gb/s offered 14,328 cycles (24.9 us) after the pull. From about 15,000 cycles after the pull the sources refused 61 packets at admission, most of them to adapter 2, against zero loss, each counted. Delivery before the pull was 1,535 Gb/s (96 %), and that rate was back 4,056 cycles (7.1 us) after the pull. No data cell was corrupted at 1e-5 in this run. Not run in Verilator (see below). |
 | `sys:pull_jumbo` | New; the full-length run was not run. In the short run (`sys_ci:pull_jumbo`) the packet that spanned the plane was discarded and counted. |
-| `sys:flap` | New; the full-length run was not run. See `sys_ci:flap` for the short run. |
+| `sys:flap` | New; the full-length run was not run. The short run `sys_ci:flap` passes in both simulators. |
 | `sys:forged` | New; the full-length run was not run. See `sys_ci:forged`. |
 | `sys:grant_beyond` | New; the full-length run was not run. The short run `sys_ci:grant_beyond` passes in both simulators. |
 | `sys:flush_grant` | New; the full-length run was not run. See `sys_ci:flush_grant` for the shortened run. |
@@ -189,10 +189,11 @@ A run that is listed but passes is reported as a pass.
 | `sys:a2a_skew_1500` | Full-length run of `make test-system`. In the event-driven simulator, with plane delays spread from 0 to 1,150 cycles, packets were refused at admission from cycle 12,950 (about 6,600 cycles into the traffic) until the run stopped at 1,000 errors, although no loss is allowed at 400 Gb/s. The cause is not analysed; the 1K-cell ingress buffer of the pnr build may be short of the credit round trip at this skew. These results are from the RTL before the third receive slot, the faster control-cell intake and pair resync landed, and were not repeated on them. Not run in Verilator on the current RTL: its runs did not finish on the shared machine. |
 | `sys:a2a_skew_9216` | Full-length run of `make test-system`. New run (all-to-all with plane delays spread to 2 us); not run yet on the shared machine. |
 | `sys:seq_wrap` | Full-length run of `make test-system`, now one flow of 9,216-byte packets offered at 560 Gb/s to four 150 Gb/s ports, so its sequence advances at the links' cell rate, with sequences 16,383 and 0 dropped and a copy of 16,370 sent 2,000 cycles late. Run once in Verilator (full build, warm 1,500): the flow reached the wrap about 36,000 cycles into traffic, both drops and the late copy were made, and the copy was counted as a duplicate. Adapter 1 also counted 30 receive overruns with no other fault injected, which became 30 more gaps (32 skipped against 2), and three packets sent just after the wrap were lost (not delivered, overtaken by later packets of their flow). The cause is not analysed. Its run in the event-driven simulator was ended by the machine's memory limit before traffic began and was not repeated. It is kept out of the short set because it runs about 68,000 cycles (15 minutes in Verilator). |
-| `sys_ci:a2a_skew_237` | With plane delays spread from 0 to 1,150 cycles (2 us), the full build refuses no packet and loses none, but delivers 1,295 Gb/s (Verilator) and 1,298 Gb/s (event-driven simulator) of the offered 1,600 over the 3,000-cycle window shifted by the mean delay of about 2,850 cycles. The window may be too short for the credit loop to reach its rate at this skew; the full-length `sys:a2a_skew_237` was not run. In the pnr build the same run refused packets at admission from cycle 19,398 (Verilator) and 20,166 (event-driven simulator), so its 1K-cell buffers, not the design, set that limit, and the system set now runs the full build. |
+| `sys_ci:a2a_skew_237` | With plane delays spread from 0 to 1,150 cycles (2 us), the full build refuses no packet and loses none, but delivers 1,316 Gb/s (event-driven simulator) and 1,354 Gb/s (Verilator) of the offered 1,600 over the 3,000-cycle window shifted by the mean delay of about 2,750 cycles (`make test`, run of the CI script on this landing). The window may be too short for the credit loop to reach its rate at this skew; the full-length `sys:a2a_skew_237` was not run. In the pnr build the same run refused packets at admission from cycle 19,398 (Verilator) and 20,166 (event-driven simulator), so its 1K-cell buffers set that limit, and the system set now runs the full build. |
+| `sys_ci:load90` | In Verilator the p99 delay above the ideal switch is 3.33 us in class 7 against 3 us, and 2.10 to 2.34 us in classes 0 to 6; the event-driven simulator passes with 2.05 to 2.64 us (`make test`, run of the CI script on this landing, about 420 packets a class over the 4,000-cycle window). Earlier runs of the same test on the RTL before the owed control slot change passed in both simulators (2.16 to 2.90 us), so the class 7 figure sits near the target and moves with small changes of timing. |
 | `formal:credit-bmc` | Undecided. The simulation twin's failure (case F3 in `doc/formal.rst`) was the harness's: it let the charges of queued cells change. The corrected harness, which takes departures from any scheduler that keeps the token rule, passes in simulation, but the bounded proof stops at step 16, the first step at which a departure reaches the check: abc bmc3, Yices and Bitwuzla did not finish that step (the longest run 13 minutes on that step), so the property is not established by proof. |
 | `formal:spray_progress-prove` | Undecided: abc pdr reached the 2,400 s limit without a proof or a counterexample. Its last counterexample (case F4 in `doc/formal.rst`) was the harness's fault, which counted cycles in which a higher class holding tokens won the flow's plane as waiting; the harness now counts such a class as competing. The simulation twin `props:spray_progress_s1` passes in both simulators. |
-| `coverage:cover` | 7 of 61 cover points were not hit in the last full run. The new runs `voq_mgr:unreserved_drop`, `voq_mgr:init_flush` and `spray:many_flush` hit `c_enq_drop`, `c_sw_two_waiting` and `c_dep_takes_flush` (`make coverage` after `make test` of those two folders). `c_serve_busy` (`chb_ctrl_resync`), `c_spare_sets_next` (`chb_reasm_queues`), `c_five_results` (`chb_reasm_rebuild`) and `c_split_write` (`chb_reasm_writer`) still need cases in the resync and reassembler benches. Lines (98.8 %) and branches (94.1 %) meet the 90 % target. |
+| `coverage:cover` | 3 of 62 cover points not hit in the run of the CI script on this landing: `c_serve_busy` (`chb_ctrl_resync`), `c_spare_sets_next` (`chb_reasm_queues`) and `c_five_results` (`chb_reasm_rebuild`), which need cases in the resync and reassembler benches (stimulus for each in `doc/coverage.rst`). Lines (98.9 %) and branches (94.4 %) meet the 90 % target. |
 | `mutant:32` | Row 32 (`chb_seg_parse.sv`, a stop flag of the parse loop cleared instead of set) survives the segmenter tests. The flag is set where a multicast start waits for its group lookup. That branch changes no state and leaves the piece index where it is, so without the flag the later passes of the loop look at the same piece and make the same request, and no output differs. The mutant is equivalent by reading, so no test can kill it. The equivalence check of `make mutants` has not shown it: a trial run on `chb_seg_parse` was stopped by its 30-minute limit with 405 of 11,682 signal pairs proven and none failed. |
 
 Weaknesses found by tests, probes or reasoning, and features not built yet:
@@ -216,5 +217,5 @@ Weaknesses found by tests, probes or reasoning, and features not built yet:
 | system testbench | Written from the specification and run against the RTL by `make test` (short set) and `make test-system`. The short set was run on the current RTL except for the round-robin pointer per link of the spray scheduler; of the full-length runs only the fault runs listed above were, and only in the event-driven simulator. The top-level targets of throughput at 99 % of offered load, the 3 us delay target and recovery within 20 us are not met or not measured. The specification exposes no register for reservations or outstanding credit, so the flush test cannot check that they return to their idle values (design review R7), only that the flushed VOQ keeps being granted. Both system sets now build the full configuration; of the short set only `a2a_64`, `a2a_skew_237`, `reset_one`, `load90`, `latency` and `single` were run on it in this branch, so the other runs' results listed here are from the pnr build. |
 | system build time | The Verilator build of the four-adapter top in the full build generates 188 MB of C++ in 179 files and took 571 s with two jobs on the shared machine (the pnr build 623 s under heavier load). The largest models (the system top, the spray and VOQ manager testbenches) compile their C++ at `-O0` through `verilator.flags`, because at `-Os` the VOQ manager testbench alone took over 20 minutes to compile and the system top 13 minutes. |
 | coverage, formal, mutants | `make coverage`, `make formal` and `make mutants` run in CI. The figures of this landing in `doc/coverage.rst`, `doc/formal.rst` and the measured results come from one run of the CI script on a clean clone; that run found mutation row 12 on a line that had moved, which was then followed to its new line and killed in a run of its own. |
-| CI time | The last run of the CI script took 61 minutes, against the half hour the requirements aim at. Since then the formal cover tasks write no VCD (`reseq-cover` fell from 525 s to 164 s on the same loaded machine), and `make mutants` no longer simulates the two waived rows and starts the listed survivors first. The CI script was not run again, so the new total is not known. |
+| CI time | The CI script on this landing spent 56 minutes in lint, elaboration and `make test` (the system set now builds the full configuration, whose runs take up to 13 minutes in Verilator on a loaded machine), 3 minutes in coverage and 10 in mutants, with the proofs beside them, about 70 minutes in all against the half hour the requirements aim at. The system set (24 runs in each simulator) takes most of it. |
 | layout | Not run. |
