@@ -131,12 +131,19 @@ that change and on a shared machine, gave PASS for ``reseq-bmc`` (45 s), ``voq-b
 ``spray_progress-prove`` (71 s, case F2), and TIMEOUT at the 600 s limit for
 ``credit-bmc`` and for ``reseq-cover``, the cover task of the hashed resequencer.
 
-The run of ``make formal`` inside the CI script on this landing, on a clean clone of an
+The run of ``make formal`` inside the CI script on the landing before, on a clean clone of an
 idle machine with two proofs at a time, gave PASS for ``reseq-bmc`` (depth 14, 33 s),
 ``reseq-cover`` (373 s), ``voq-bmc`` (79 s), ``voq-cover`` (78 s),
 ``spray_balance-bmc`` (22 s), ``spray_balance-cover`` (60 s), ``spray_progress-cover``
 (49 s) and ``credit-cover`` (243 s), and TIMEOUT at the 600 s limit for ``credit-bmc``
 (depth 21) and ``spray_progress-prove``.
+
+The run of ``make formal`` inside the CI script on this landing, on a clean clone with two
+proofs at a time beside the tests, gave PASS for ``reseq-bmc`` (depth 14, 27 s),
+``reseq-cover`` (depth 16, 97 s), ``voq-bmc`` (depth 21, 43 s), ``voq-cover`` (48 s),
+``spray_balance-bmc`` (depth 24, 12 s), ``spray_balance-cover`` (5 s),
+``spray_progress-cover`` (5 s) and ``credit-cover`` (49 s), and TIMEOUT at the 600 s limit
+for ``credit-bmc`` (depth 21) and ``spray_progress-prove``.
 
 Cover tasks keep their traces as Yosys witness files and write no VCD (``vcd off``),
 because writing a VCD of a whole harness took 35 s to 2.5 minutes a trace, most of the
