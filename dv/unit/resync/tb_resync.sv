@@ -137,6 +137,7 @@ module tb_resync;
   task automatic model_reset(input int unsigned n);
     for (int c = 0; c < NumClasses; c++) side[n][c] = fresh_side();
     adopt_open[n] = 0;
+    for (int c = 0; c < NumClasses; c++) last_busy[n][c] = 0;
   endtask
 
   // Operation results come back OpLatency cycles after the op is taken.
@@ -149,6 +150,9 @@ module tb_resync;
   } result_t;
 
   result_t results[Nodes][$];
+  bit hold_tokens = 1'b0;  // dequeue tokens stay out
+  int unsigned busy_serves = 0;  // serves the model answered busy
+  longint unsigned last_busy[Nodes][NumClasses];
   int unsigned op_ready_permille = 700;
   int unsigned flush_ready_permille = 500;
 
@@ -253,6 +257,14 @@ module tb_resync;
         r.due = now + OpLatency;
         r.kind = 0;
         r.rc.busy = (rc_op[n].op != RsyRead) && s.tokens != 0;
+        // A serve or adoption that found tokens out is tried again 16 cycles later.
+        if (rc_op[n].op != RsyRead && last_busy[n][c] != 0 && now - last_busy[n][c] < 16) begin
+          errors++;
+          $error("node %0d class %0d credit op %0d cycles after a busy one", n, c,
+                 now - last_busy[n][c]);
+        end
+        last_busy[n][c] = r.rc.busy ? now : 0;
+        if (r.rc.busy && rc_op[n].op == RsyServe) busy_serves++;
         if (!r.rc.busy && rc_op[n].op == RsyServe) begin
           s.cum = (s.cum + s.credit) & 32'hFFFF_FFFF;
           s.credit = 0;
@@ -366,7 +378,8 @@ module tb_resync;
         if (side[n][c].settle && !ahead(side[n][c].kept_next, side[n][c].done_next))
           side[n][c].settle = 1'b0;
         // dequeue tokens depart now and then
-        if (side[n][c].tokens != 0 && $urandom_range(0, 99) == 0) side[n][c].tokens--;
+        if (side[n][c].tokens != 0 && !hold_tokens && $urandom_range(0, 99) == 0)
+          side[n][c].tokens--;
       end
     end
 
@@ -575,6 +588,29 @@ module tb_resync;
           reset_node(n);
           wait_synced(50000, $sformatf("lossy reset %0d of node %0d", k, n));
           check_pair($sformatf("lossy reset %0d", k));
+        end
+      end
+      // The responder still has dequeue tokens out when it serves, so its serve finds them
+      // and is tried again until the cells have departed.
+      "serve_busy": begin
+        make_history();
+        for (int c = 0; c < NumClasses; c++) side[1][c].tokens = 2 + c;
+        hold_tokens = 1'b1;
+        reset_node(0);
+        while (busy_serves < 2 * NumClasses && now < 200000) @(posedge clk_i);
+        repeat (200) @(posedge clk_i);
+        if (both_synced()) begin
+          errors++;
+          $error("serve_busy: pair synchronized while the responder had tokens out");
+        end
+        hold_tokens = 1'b0;
+        wait_synced(50000, "serve_busy");
+        check_pair("serve_busy");
+        $display("RESULT busy serves %0d", busy_serves);
+        if (busy_serves < 2 * NumClasses) begin
+          errors++;
+          $error("serve_busy: %0d busy serves, %0d expected at least", busy_serves,
+                 2 * NumClasses);
         end
       end
       // C1: the responder resets right after it answers, with a duplicated offer and a late
