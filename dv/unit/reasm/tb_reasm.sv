@@ -1565,6 +1565,32 @@ module tb_reasm;
         cfg_chunk_pct = 100;
         run_traffic("two_links");
       end
+      // A cell ends an open packet, holds three whole packets and the start of a fourth, and
+      // comes late, so the resequencer drops it after its gap and all five pieces go back.
+      "five_pieces": begin
+        int dropped_five;
+        draw_handshakes();
+        cfg_close_pct = 0;
+        cfg_flows = 4;
+        make_flows(cfg_flows);
+        for (int f = 0; f < cfg_flows; f++) begin
+          add_packet(f, PayloadBytes - IchBytes + 4, $urandom_range(cfg_ports - 1), 1'b0, 1'b0);
+          for (int k = 0; k < 3; k++) add_packet(f, MinPktBytes, $urandom_range(cfg_ports - 1), 1'b0, 1'b0);
+          cfg_late_pct = 100;
+          add_packet(f, MinPktBytes, $urandom_range(cfg_ports - 1), 1'b0, 1'b0);
+          cfg_late_pct = 0;
+        end
+        generate_traffic(40);
+        wait_until_quiet("five_pieces");
+        check_phase("five_pieces");
+        dropped_five = 0;
+        foreach (cells[i]) begin
+          if (cells[i].late && cells[i].cont_bytes != 0 && cells[i].starts.size() == 4)
+            dropped_five++;
+        end
+        $display("five_pieces: %0d late cells of a continuing piece and four starts", dropped_five);
+        if (dropped_five != cfg_flows) fail("five_pieces: the late cells were not all generated");
+      end
       "latency": run_latency();
       default:   $fatal(1, "unknown test %s", test_name);
     endcase
