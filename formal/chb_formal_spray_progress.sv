@@ -200,6 +200,83 @@ module chb_formal_spray_progress
 
   assign within_bound = !waiting || wait_q < WaitW'(Bound);
 
+  // PROOF AIDS
+  // Facts of every reachable state that the induction cannot see from a window of cycles.
+  // A link's flight count is either zero or set by a win at that link's own turn, so it
+  // follows the fixed rotation. Decisions come only in the second cycle of a slot. Once
+  // the live set has held for two cycles, the unit has registered it.
+  localparam int unsigned Rotation = 2 * NumPlanes;
+  localparam int unsigned FlightCycles = 10;
+
+  logic [NumPlanes-1:0] flight_ok;
+  logic phase_ok;
+  logic live_ok;
+
+  always_comb begin
+    for (int l = 0; l < NumPlanes; l++) begin
+      logic [$clog2(Rotation)-1:0] since;
+      logic [3:0] flight;
+      since = $clog2(Rotation)'(2 * u_spray.link_q + u_spray.phase_q - 2 * l - 1);
+      flight = 4'(u_spray.flight_q[l]);
+      flight_ok[l] = flight == '0 || 32'(flight) == FlightCycles + 1 - 32'(since) ||
+          (32'(since) + Rotation <= FlightCycles &&
+           32'(flight) == FlightCycles + 1 - Rotation - 32'(since));
+    end
+  end
+
+  assign phase_ok = (!u_spray.u_arb.cand_valid_q || u_spray.phase_q) &&
+      (!u_spray.u_arb.take_q || (!u_spray.phase_q &&
+                                 u_spray.u_arb.take_link_q == u_spray.link_q - 1'b1)) &&
+      (u_spray.phase_q || u_spray.u_arb.rr_link_q == u_spray.u_arb.rr_q[u_spray.link_q]);
+  assign live_ok = age_q < AgeW'(Settle) || u_spray.live_q[dest] == live_prev_q;
+
+  // Cycles left in the wait, at worst. The plane's link compares requests every Rotation
+  // cycles (turn) and answers in the next cycle. A turn won by another destination of the
+  // class moves the round-robin pointer past it and closes the link for the next turn, so
+  // each destination between the pointer and the flow costs two turns. A turn may also be
+  // closed by an earlier win, or come before the flow's request is known, in the first
+  // cycle of a wait, when any flow may win it.
+  localparam int unsigned TurnW = $clog2(Rotation);
+  localparam int unsigned LeftW = 8;
+
+  logic [TurnW-1:0] to_turn;
+  logic [AdapterW-1:0] rr_next;
+  logic [AdapterW-1:0] ahead;
+  logic [AdapterW-1:0] ahead_worst;
+  logic win_here;
+  logic flow_wins;
+  logic open_turn;
+  logic known_turn;
+  logic [LeftW-1:0] left;
+
+  assign to_turn = TurnW'(2 * plane - 2 * u_spray.link_q - u_spray.phase_q);
+  assign win_here = u_spray.win_now && u_spray.link_q == plane;
+  assign flow_wins = win_here && u_spray.arb_dest == dest && u_spray.arb_cls == cls;
+
+  always_comb begin
+    if (win_here && u_spray.arb_cls == cls) rr_next = u_spray.arb_dest + 1'b1;
+    else if (u_spray.u_arb.take_q && u_spray.u_arb.take_link_q == plane &&
+             u_spray.u_arb.take_cls_q == cls)
+      rr_next = u_spray.u_arb.take_next_q;
+    else rr_next = u_spray.u_arb.rr_q[plane][cls];
+  end
+
+  assign ahead = dest - rr_next;
+  assign ahead_worst = (ahead < AdapterW'(2)) ? AdapterW'(2) : ahead;
+  assign open_turn = 32'(u_spray.flight_q[plane]) <= 32'(to_turn) && !win_here;
+  assign known_turn = 32'(wait_q) + 32'(to_turn) >= 1;
+
+  always_comb begin
+    if (flow_wins) left = '0;
+    else if (!open_turn) left = LeftW'(to_turn) + LeftW'(1 + Rotation) + LeftW'(2 * Rotation) * LeftW'(ahead);
+    else if (!known_turn) left = LeftW'(1 + 2 * Rotation) + LeftW'(2 * Rotation) * LeftW'(ahead_worst);
+    else left = LeftW'(to_turn) + LeftW'(1) + LeftW'(2 * Rotation) * LeftW'(ahead);
+  end
+
+  logic rank_ok;
+
+  assign rank_ok = !waiting || 32'(wait_q) + 32'(left) < Bound;
+
 `ifdef FORMAL
   logic first_q = 1'b1;
   logic [VoqW-1:0] flow_q;
@@ -216,7 +293,13 @@ module chb_formal_spray_progress
   end
 
   always_ff @(posedge clk_i) begin
-    if (rst_ni) a_within_bound : assert (within_bound);
+    if (rst_ni) begin
+      a_within_bound : assert (within_bound);
+      a_flight_ok : assert (flight_ok == '1);
+      a_phase_ok : assert (phase_ok);
+      a_live_ok : assert (live_ok);
+      a_rank_ok : assert (rank_ok);
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -228,6 +311,10 @@ module chb_formal_spray_progress
 
   a_within_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
       waiting [* Bound] |=> !waiting);
+  a_flight_ok : assert property (@(posedge clk_i) disable iff (!rst_ni) flight_ok == '1);
+  a_phase_ok : assert property (@(posedge clk_i) disable iff (!rst_ni) phase_ok);
+  a_live_ok : assert property (@(posedge clk_i) disable iff (!rst_ni) live_ok);
+  a_rank_ok : assert property (@(posedge clk_i) disable iff (!rst_ni) rank_ok);
 `endif
 
 endmodule
