@@ -83,27 +83,49 @@ does.
      - none
      - same
 
-In the run before, the cover points not hit were ``c_dep_takes_flush`` (``chb_credit_lane``),
-``c_serve_busy`` (``chb_ctrl_resync``), ``c_spare_sets_next`` (``chb_reasm_queues``),
-``c_five_results`` (``chb_reasm_rebuild``), ``c_split_write`` (``chb_reasm_writer``),
-``c_sw_two_waiting`` (``chb_voq_flush``) and ``c_enq_drop`` (``chb_voq_mgr``).
+The three cover points not hit in that run were ``c_serve_busy`` (``chb_ctrl_resync``),
+``c_spare_sets_next`` (``chb_reasm_queues``) and ``c_five_results`` (``chb_reasm_rebuild``).
+Two of them now have directed runs, whose stimulus follows the specification and whose
+expected values come from the bench's own model:
 
-Three of them are now hit by new directed runs. ``make coverage`` after ``make test`` of
-``dv/unit/voq_mgr`` and ``dv/unit/spray`` alone (35 runs with data) counted
-``c_enq_drop`` 3 times in ``voq_mgr:unreserved_drop``, ``c_sw_two_waiting`` 3 times in
-``voq_mgr:init_flush`` and ``c_dep_takes_flush`` 48 times in ``spray:many_flush``. The
-departure that takes a flush's number needs a flush still owed when its flow departs
-again, which only a credit lane kept busy by a departure or a grant in almost every
-cycle allows. ``c_split_write`` was hit in the run of the CI script on this landing.
-The other three need cases in the resync and reassembler benches:
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
 
-* ``c_serve_busy``: a serve of a VOQ that still has dequeue tokens out;
-* ``c_spare_sets_next``: a queue whose head and tail share a block when its spare block
-  is taken, which needs the free block list to run dry while the queue drains;
-* ``c_five_results``: a cell released (or dropped) that ends an open packet and holds
-  four whole packets;
-* ``c_split_write``: a cell whose granules outnumber the banks free to write, so that it
-  is written over two cycles.
+   * - cover point
+     - run and stimulus
+     - hits
+   * - ``c_serve_busy``
+     - ``resync:serve_busy``. The responder holds 2 and 3 dequeue tokens toward the
+       requester when the requester is reset, and they stay out until the model has
+       answered at least four serves as busy. The model checks that a serve is tried
+       again no sooner than 16 cycles after a busy one, that the pair does not finish
+       while the tokens are out, and the pair's counts once it has.
+     - 33 (Verilator), with 33 busy serves in the model; the run passes in both
+       simulators (40 busy serves in the event-driven simulator)
+   * - ``c_five_results``
+     - ``reasm:five_pieces``. In each of 4 flows a packet of 232 bytes ends 4 bytes into
+       a cell, three 64-byte packets follow and a fourth starts in the last 16 bytes.
+       That cell comes late, so the resequencer skips it and then drops it, and its five
+       pieces go back. A cell that is released cannot give five results, because four
+       whole packets of at least 64 bytes need 288 bytes of payload.
+     - 4 (Verilator); the run passes in both simulators with 160 packets delivered and 8
+       gap discards, as the model expects
+
+Both counts come from the coverage data files of single runs (``verilator_coverage`` on
+``serve_busy.dat`` and on the data of ``five_pieces``), not from a ``make coverage`` of
+the whole set, which was not run on this landing.
+
+``c_spare_sets_next`` is not reachable in the RTL as sized, so no test was added. The
+spare of a queue is taken in the cycle after its tail enters the old spare, whenever the
+block free list offers a block. Only one tail can wrap in a cycle, because two lanes at
+the last slot of different queues would share a slot RAM port, so the spare never waits
+for another queue. The head can reach the tail's block only by reading the descriptor
+that the wrapping enqueue wrote, at least a cycle later, and by then the spare is in
+place. A spare can therefore wait only while the free list offers no block, which
+``NumBlocks`` (the egress granules over 8 plus 3 blocks a queue and 8) rules out, as
+``a_blocks_left`` asserts. The point needs an exclusion with this reason, or an assertion
+in its place, which are the RTL owner's to make.
 
 What was not run
 ----------------
@@ -188,15 +210,42 @@ rows. Of the eight survivors, five have since been dealt with, each run alone wi
        bit from the CRC, is not shown equivalent by the same check.
 
 A row listed in ``dv/mutants/equivalent`` is not simulated. ``make mutants`` instead
-reads the product and the mutant at the proof sizes with Yosys, matches them by name
-and proves every matched signal equal by induction (``equiv_simple``, ``equiv_induct``),
-and the row fails unless that passes. Row 20 was shown so in 10.5 minutes on a loaded
-machine. The check keeps registers apart by their reset values, so it cannot show rows
-17 and 19, which differ only in a reset value, and those two are waived with their
-reasons. It also leaves memories unmapped, which its induction step cannot read: on row
-17 it stops at the report RAM of ``chb_egress_credit``, and with memories mapped to flops
-it leaves exactly ``m2_bad`` unproven. Row 32, in a segmenter file that is being
-rewritten, still survives and is listed in the README's known issues.
+checks the planted copy against the product, the row's module alone in the full build,
+through the equivalence hook in ``tools/`` (``tools/README.rst`` gives its steps). The
+copy's module is synthesized and its netlist proved equal to the product's module, with
+the RAM wrappers as black boxes compared at their pins and a wall-clock budget of 20
+minutes, and the row fails unless the check ends with a proof. Where the hook is absent,
+the rows are read at the proof sizes by Yosys, matched by name and proved equal by
+induction (``equiv_simple``, ``equiv_induct``), which showed rows 20 and 31 before and
+keeps registers apart by their reset values. Rows 17 and 19, which differ only in a reset
+value, stay waived with their reasons.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - row
+     - module
+     - equivalence through the hook, ``mutants.py run --ids 20,31,32`` on this landing
+   * - 20
+     - ``chb_voq_mgr``
+     - shown equivalent in 204 s
+   * - 31
+     - ``chb_seg_crc``
+     - shown equivalent in 61 s
+   * - 32
+     - ``chb_seg_parse``
+     - shown equivalent in 867 s (800 s in the checker), beside a ``make -j2 formal``
+
+Row 32 (``chb_seg_parse.sv``, the stop flag of the parse loop cleared instead of set)
+survives the segmenter tests. The flag is set where a multicast start waits for its group
+lookup. That branch changes no state and leaves the piece index where it is, so without
+the flag the later passes of the loop look at the same piece and make the same request.
+Yosys's check of the row had been stopped by a 30-minute limit with 405 of 11,682 signal
+pairs proven. Through the hook the check also proved it equal by hand, in 3 minutes at a
+lower load and in 15.6 minutes (857 s in the checker) at a load average near 65. The run
+of the three rows above was made at a load average of 40 to 65. Row 32 therefore leaves
+the known issues.
 
 Three rows left the table when the VOQ admission and egress credit changes took their
 lines out (4, 22 and 24), and rows 31 to 33 were drawn. Two more left with the credit
@@ -207,7 +256,8 @@ Row 36 (``chb_ctrl_resync.sv``, reset value of the adoption event set) survived
 ``dv/unit/resync``, whose testbench counted serves but not adoption events. The
 testbench now counts every egress adoption its model takes and requires exactly one
 adoption event for each, and none without one. ``mutants.py run --ids 36`` then killed
-the row in ``resync:basic``. The split of ``chb_egress_credit`` moved row 9 (the reset
+the row in ``resync:basic``, and again on this landing (build 21 s, killed in the first
+run). The split of ``chb_egress_credit`` moved row 9 (the reset
 branch of the reservation counters) into ``chb_egress_reserve.sv``, where it is kept
 with the same text and test, and ``mutants.py run --ids 9`` killed it there in
 ``ctrl:sparse``.

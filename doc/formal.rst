@@ -145,6 +145,61 @@ proofs at a time beside the tests, gave PASS for ``reseq-bmc`` (depth 14, 27 s),
 ``spray_progress-cover`` (5 s) and ``credit-cover`` (49 s), and TIMEOUT at the 600 s limit
 for ``credit-bmc`` (depth 21) and ``spray_progress-prove``.
 
+The run of ``make -j2 formal`` on this landing, with two proofs at a time on a machine
+shared with other jobs (load average 40 to 65), took 12.5 minutes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - task
+     - result
+     - reach
+     - time
+   * - ``credit-bmc``
+     - TIMEOUT
+     - depth 21, undecided at step 16
+     - 600 s limit
+   * - ``credit-cover``
+     - PASS
+     - depth 12
+     - 399 s
+   * - ``reseq-bmc``
+     - PASS
+     - depth 14
+     - 65 s
+   * - ``reseq-cover``
+     - PASS
+     - depth 16
+     - 246 s
+   * - ``spray_balance-bmc``
+     - PASS
+     - depth 24
+     - 41 s
+   * - ``spray_balance-cover``
+     - PASS
+     - depth 30
+     - 11 s
+   * - ``spray_progress-prove``
+     - PASS
+     - unbounded (k-induction)
+     - 7 s
+   * - ``spray_progress-cover``
+     - PASS
+     - depth 40
+     - 12 s
+   * - ``voq-bmc``
+     - PASS
+     - depth 21
+     - 79 s
+   * - ``voq-cover``
+     - PASS
+     - depth 24
+     - 37 s
+
+Run alone by their make targets on the same machine, ``spray_progress-prove`` passed in
+12 s and ``spray_progress-cover`` in 23 s.
+
 Cover tasks keep their traces as Yosys witness files and write no VCD (``vcd off``),
 because writing a VCD of a whole harness took 35 s to 2.5 minutes a trace, most of the
 task's time. A witness replays in Yosys's ``sim`` when a waveform is wanted. On the same
@@ -256,54 +311,67 @@ Spray scheduler: progress
 
 The harness watches one flow ``f`` of destination ``d`` and class ``c``, chosen freely
 and held. It counts consecutive cycles in which ``f`` waits, and the proof asserts that
-no wait lasts more than 73 cycles. ``f`` waits in a cycle when all of these hold and it
-is not dequeued:
+no wait reaches 67 cycles (``Bound``), so a waiting flow is dequeued within 67 cycles of
+the start of its wait. ``f`` waits in a cycle when all of these hold and it is not
+dequeued:
 
-* its last VOQ update showed cells and its last eligibility was ``eligible``, with no
-  flush of it since;
+* it holds a dequeue token and its last VOQ update showed cells, with no flush of it since;
 * its live set is not empty and has held for 2 cycles, as in the balance proof;
 * the plane its pointer names is not in xoff for ``c`` and has ``tx_ready_i`` high;
-* no flow of a higher class is nonempty and credited, and no other destination of ``c``
-  is preferred unless ``d`` is;
+* no flow of a higher class holds a token, and no other destination of ``c`` is preferred
+  unless ``d`` is;
 * there is no flush notice in the cycle.
 
 The last three are needed because strict priority, the threshold preference and a flush
-of another flow can each hold ``f`` back without limit: a flush notice kills the next
+of another flow can each hold ``f`` back without limit. A flush notice kills the next
 decisions of its flow and leaves their link slots unused.
 
-Bound. A link's turn comes every 8 cycles, and a win closes the link for 10 cycles, so a
-busy link takes a decision every 16 cycles. The worst case starts right after ``f`` is
-dequeued, 1 cycle after its win in cycle ``w`` on link ``l``:
+The plane's link compares requests once every 8 cycles (its turn) and names the winner in
+the next cycle. A win closes the link for 10 cycles, so the turn after a win is lost. The
+round-robin pointer of each link and class moves past every destination that wins. During
+a wait the flow requests at every turn of its plane, so each turn is won by ``f`` or by a
+destination between the pointer and ``d``, at most 3 of them, each costing two turns. Only
+the first turn of a wait can be lost otherwise: it may be closed by a win before the wait,
+or come in the first cycle of the wait, before the flow's request is registered, when any
+flow may win it and close the turn after it.
 
-* ``f`` is in flight for the next 5 decisions and can be requested again from the turn
-  in ``w + 11``;
-* its pointer names the next live plane. At worst that is link ``l + 1``, whose turn in
-  ``w + 9`` another flow may win, so the link opens again in ``w + 25``;
-* the 3 other destinations of ``c`` each take one of the link's decisions before ``f``,
-  in ``w + 25``, ``w + 41`` and ``w + 57``;
-* ``f`` wins in ``w + 74`` and is dequeued in ``w + 75``.
+The proof is by k-induction (smtbmc with Yices, depth 12). Besides the property, the
+harness asserts these facts of every reachable state, each also as concurrent SVA in the
+simulation:
 
-The wait counts from ``w + 2``, which gives 73 cycles. The departure (``dep_valid_o``)
-follows ``DeqLatency`` (5) cycles after the dequeue. The bound takes round robin per link,
-where a destination that has just won a link's decision does not come before ``f`` at
-that link again. It is derived, not proved: on a copy of the scheduler with a round-robin
-pointer per link, abc pdr did not decide the property within 30 minutes.
+* ``a_flight_ok``: a link's flight count is zero or counts down from a win at that link's
+  own turn, so it follows the fixed rotation;
+* ``a_phase_ok``: arbiter candidates come only in the second cycle of a slot, a pointer
+  write only in the first cycle and for the link just decided, and the pointers loaded for
+  a turn equal the stored ones;
+* ``a_live_ok``: once the flow's live set has held for two cycles, the unit has registered
+  it;
+* ``a_rank_ok``: while ``f`` waits, the cycles waited plus the cycles left at worst are
+  below ``Bound``. The cycles left are the cycles to the next turn, one for the answer and
+  16 per destination between the pointer and ``d``, plus 8 when the next turn is closed,
+  or 16 and enough to count 2 destinations ahead when the flow's request at the next turn
+  is not yet known. They are 0 in the cycle ``f`` wins.
+
+With these the induction closes at a depth of 6 cycles. At ``Bound`` 66 the rank
+assertion fails in step 9 of the base case, so 67 is the least bound that this
+argument proves. The simulation twin saw waits of up to 62 cycles (``spray_progress``
+in Verilator and ``spray_progress_s1`` in the event-driven simulator), so the bound is
+close to the worst case. The cover task reaches a wait of 12 cycles (depth 40). A cover of
+a wait of 59 cycles at depth 80 was stopped after 7 minutes at step 40 on a machine with a
+load average near 65.
 
 Abstractions: the threshold unit is cut as in the balance proof. Every dequeue is
 answered and every departure stamped.
 
-The proof failed (case F2) while the round-robin pointer of a class was shared by all
-links, so wins on other links could put ``f`` last at every decision of its own plane.
-The scheduler now keeps a pointer per link and class. On that RTL abc pdr found a wait of
-74 cycles after 880 s (case F4), in which class 0 flows won three of the watched plane's
-decisions. They held tokens, but the harness took a higher class as competing only when
-its last VOQ update showed cells, and counted those cycles as waiting. The scheduler
-requests on tokens alone, so the harness was at fault and the RTL is not. The harness now
-takes a higher class as competing while it holds a token. On that harness abc pdr did not
-decide within 2,400 s (run alone with ``FORMAL_TIMEOUT=2400`` on a machine with a load
-average near 45), so the bound is still not proved. A later run of ``make formal-spray_progress-prove`` with
-``FORMAL_TIMEOUT=1500``, on a shared machine, stopped undecided at frame 73. The simulation twin passes in both
-simulators (``props:spray_progress`` and ``props:spray_progress_s1``).
+Earlier versions of this proof failed twice. While the round-robin pointer of a class
+was shared by all links, wins on other links could put ``f`` last at every decision of
+its own plane (case F2), and the scheduler now keeps a pointer per link and class. On
+that RTL abc pdr found a wait of 74 cycles (case F4), in which the harness counted cycles
+where a higher class holding tokens won the flow's plane, so the harness was at fault.
+Without the rank invariant abc pdr did not decide the property within 2,400 s, and
+k-induction with the first three aids alone reached no decision at depth 76 within 15
+minutes. The simulation twin runs in both simulators (``props:spray_progress`` and
+``props:spray_progress_s1``).
 
 Request and credit unit
 -----------------------
@@ -366,6 +434,20 @@ traffic VOQs fixed to 5 and 2, a narrower case than the harness states. So the p
 is not established by the proof. It needs either an invariant that
 relates the credit in the lane's pipeline to the charges of the tokened cells, for an
 inductive proof, or a smaller arithmetic, which the proof build does not have.
+
+On this landing abc bmc3 was run once more on a copy of the harness with the sequence RAM
+of the lane and the unit's time base cut, so their values are free. Both are
+over-approximations that keep the property, because a grant can only add credit and time
+drives only the report triggers. Steps 1 to 15 took 39 s, and step 16 had not finished
+after 6 minutes, on a machine with a load average near 65, so the cuts do not make the
+bounded proof decide.
+
+The invariant the induction needs is, per VOQ, that the committed credit covers the
+charges of the first cells, as many as the lane's tokens, of the list made of the cells
+dequeued and not yet departed at the lane followed by the queued cells. Stating it also
+needs the mirror of each VOQ (head, backlog and cells) as a prefix of the same list, and
+the scheduler's tokens plus the tokens and dequeues in flight equal to the lane's, across
+the update lag, the forwarding stages and the flush voids. It is not written.
 
 Cases found
 -----------
@@ -463,7 +545,7 @@ What was not run
 * Unbounded proofs of the resequencer and of plane balance after the merge.
 * An unbounded proof of the VOQ manager, which needs invariants over the link RAM.
 * A decided proof of the credit property, bounded or unbounded. The bounded proof stops
-  at the first departure (step 16).
-* The progress bound is derived by hand for round robin per link, not proved, because
-  abc pdr did not decide it within 2,400 s.
+  at the first departure (step 16), also with the sequence RAM and the time base cut.
+* A trace of the longest wait of the progress proof. The bound of 67 cycles is proved, and
+  the simulation reached 62.
 * ``make props-faults`` is not part of CI.

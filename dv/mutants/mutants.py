@@ -9,8 +9,9 @@ place, or without --since, when its text is on exactly one other line of its fil
 run: applies each row to a copy of rtl/, builds the row's unit test in Verilator and runs
 its runs until one fails. A failing run kills the mutant. A build error or a run that
 reaches the wall-clock limit is not a kill, and the target fails on either. A row listed
-in the file equivalent is instead checked for equivalence with the product by Yosys, at
-the proof sizes, and fails unless the check passes. A waived row is not run.
+in the file equivalent is instead checked for equivalence with the product, its module
+alone, and fails unless the check passes. The check is the hook in tools/ where there is
+one, and otherwise Yosys at the proof sizes. A waived row is not run.
 """
 import argparse
 import concurrent.futures
@@ -161,6 +162,16 @@ def read_equivalent():
 
 
 def equivalence(work, module):
+    hook = os.path.join(ROOT, "tools", "mutant_equiv.sh")
+    if os.path.exists(hook):
+        with open(os.path.join(work, "equiv.log"), "w") as log:
+            done = subprocess.run(["bash", hook, work, module], stdout=log, stderr=log,
+                                  cwd=ROOT)
+        if done.returncode == 0:
+            return f"equivalent to the product ({module}, log in {work}/equiv.log)"
+        return (f"not killed (equivalence of {module} not shown, exit {done.returncode}, "
+                f"log in {work}/equiv.log)")
+
     # Matches the two designs by name, then proves every matched signal equal by induction.
     # Registers keep their names, so a mutant that changes only logic between them is shown
     # equivalent, and one that changes what a register holds is not.
