@@ -1,10 +1,6 @@
 #!/usr/bin/env bash
-# Equivalence of one mutant with the product, one module alone: gatesyn writes the product
-# module as the reference and synthesizes the mutant's copy, and eqcheck proves the netlist
-# against the reference. The RAM wrappers stay black boxes on both sides and are compared
-# at their pins.
+# Equivalence of a planted copy with the product, one module alone.
 # Usage: mutant_equiv.sh WORK MODULE [DEFINE...]
-# WORK holds the mutant's rtl/; the product's rtl/ is that of this checkout.
 # MUTANT_EQUIV_BUDGET is the wall-clock budget of the check in seconds (1200).
 set -u
 work=$(realpath "$1")
