@@ -440,9 +440,11 @@ module chb_reasm_queues
   `CHB_ASSERT(a_one_read_per_slot_ram, &deq_take_o |-> deq_pos[0].slot != deq_pos[1].slot)
   `CHB_ASSERT(a_cross_has_next,
               (deq_take_o[0] && crossing[0]) |-> head_next_valid_q[deq_queue_i[0]])
-  `CHB_COVER(c_spare_sets_next,
-             blk_pop && head_block_q[spare_queue] == tail_block_q[spare_queue] &&
-             !head_next_valid_q[spare_queue])
+  // The spare is always in place before the head reaches the tail's block, because the
+  // block count never lets the free list run dry.
+  `CHB_ASSERT(a_spare_before_head,
+              !(blk_pop && head_block_q[spare_queue] == tail_block_q[spare_queue] &&
+                !head_next_valid_q[spare_queue]))
   `CHB_COVER(c_enq_conflict, &enq_offer && !enq_same && !enq_can[1])
   `CHB_COVER(c_deq_conflict, &deq_offer_i && !deq_same && !deq_can[1])
   `CHB_COVER(c_deq_pair_crosses, &deq_take_o && deq_same && (crossing[0] || crossing[1]))
