@@ -24,9 +24,11 @@ $(BUILDS:%=lint-%): lint-%:
 test:
 	bash dv/run_tests.sh $(BUILD)/test $(SIM_SCRIPT) $(TESTS)
 
-# SYSTEM TESTS (four adapters through the plane models, full-length runs; CI runs the short set in dv/sys_ci)
+# SYSTEM TESTS (the full-length runs of dv/sys and every short run of dv/sys_*, in both simulators)
+SYSTEM_JOBS ?= 3
 test-system:
-	JOBS=3 bash dv/run_tests.sh $(BUILD)/test-system $(SIM_SCRIPT) dv/sys
+	BOTH_SIMS=1 JOBS=$(SYSTEM_JOBS) bash dv/run_tests.sh $(BUILD)/test-system $(SIM_SCRIPT) \
+	  dv/sys $(wildcard dv/sys_*)
 
 # ELABORATION FOR SYNTHESIS
 elab: $(BUILDS:%=elab-%)

@@ -1,29 +1,38 @@
 #!/usr/bin/env bash
-# Runs test folders (by default every dv/unit/* and the system CI set dv/sys_ci) in both simulators.
+# Runs test folders (by default every dv/sys_* and dv/unit/* folder) in both simulators.
 # Usage: run_tests.sh BUILD_DIR SIM_SCRIPT [FOLDER...]
-# JOBS runs in parallel (6); RUN_LIMIT is the wall-clock limit of one run in seconds (1200).
+# JOBS runs in parallel (one a core); RUN_LIMIT is the wall-clock limit of one run in
+# seconds (1200), and a run that reaches it fails.
+# A folder holds NAME.f with the top tb_NAME, or a file model that names the folder whose
+# build it runs. A run line may hold the word ci=verilator or ci=sim, which keeps the run
+# to that simulator unless BOTH_SIMS=1.
 set -u
 build=$1
 sim=$2
 shift 2
 folders=("$@")
 if [ ${#folders[@]} -eq 0 ]; then
-  folders=($(ls -d dv/unit/*/ dv/sys_ci/ 2>/dev/null | sed 's:/$::'))
+  folders=($(ls -d dv/sys_*/ dv/unit/*/ 2>/dev/null | sed 's:/$::'))
 fi
-export JOBS=${JOBS:-6}
+export JOBS=${JOBS:-$(nproc)}
 export RUN_LIMIT=${RUN_LIMIT:-1200}
+export BOTH_SIMS=${BOTH_SIMS:-0}
 export build sim
 known=$(grep -o '^| *`[a-z0-9_]*:[a-z0-9_]*`' README.md 2>/dev/null | sed 's/[|` ]//g')
 mkdir -p "$build"
 
-# BUILD (Verilator, one binary per folder)
+# Folder whose file list, top and Verilator model a folder runs
+model_of() {
+  if [ -f "$1/model" ]; then cat "$1/model"; else echo "$1"; fi
+}
+
+# BUILD (Verilator, one binary per model folder)
 build_folder() {
   local dir=$1 name out
   name=$(basename "$dir")
   out="$build/$name"
   mkdir -p "$out"
-  rm -f "$out"/*.dat
-  # A folder may add Verilator options in verilator.flags (the largest models build at -O0).
+  # A folder may add Verilator options in verilator.flags.
   if verilator --binary --timing --assert --coverage-line --coverage-user -j 2 \
       -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique --top-module "tb_$name" \
@@ -38,41 +47,56 @@ build_folder() {
 
 # ONE RUN in one simulator
 run_one() {
-  local dir=$1 run=$2 kind=$3 args=$4 name out log seed rc
+  local dir=$1 run=$2 kind=$3 args=$4 name model top out log seed rc
   name=$(basename "$dir")
+  model=$(model_of "$dir")
+  top=$(basename "$model")
   out="$build/$name"
+  mkdir -p "$out"
   seed=$(echo "$args" | sed -n 's/.*+seed=\([0-9]*\).*/\1/p')
   seed=${seed:-1}
   log="$out/$run.$kind.log"
+  case "$kind" in verilator | sim) ;; *) echo "FAIL $name:$run:$kind $dir/runs"; return ;; esac
   if [ "$kind" = verilator ]; then
-    [ -x "$out/obj/sim" ] || { echo "FAIL $name:$run:$kind $out/build.log"; return; }
-    timeout "$RUN_LIMIT" "$out/obj/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    [ -x "$build/$top/obj/sim" ] || { echo "FAIL $name:$run:$kind $build/$top/build.log"; return; }
+    timeout "$RUN_LIMIT" "$build/$top/obj/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 \
       +verilator+coverage+file+"$out/$run.dat" $args >"$log" 2>&1
   else
-    timeout "$RUN_LIMIT" "$sim" "$dir/$name.f" "tb_$name" "$seed" $args >"$log" 2>&1
+    timeout "$RUN_LIMIT" "$sim" "$model/$top.f" "tb_$top" "$seed" $args >"$log" 2>&1
   fi
   rc=$?
+  [ $rc -eq 124 ] && echo "ERROR: wall-clock limit of $RUN_LIMIT s reached" >>"$log"
   grep -q "TEST PASSED" "$log" || rc=1
   echo "$([ $rc -eq 0 ] && echo PASS || echo FAIL) $name:$run:$kind $log"
 }
-export -f build_folder run_one
+export -f model_of build_folder run_one
 
 list=()
 for dir in "${folders[@]}"; do
   [ -f "$dir/runs" ] && list+=("$dir")
 done
 
-printf '%s\n' "${list[@]}" | xargs -P 4 -I{} bash -c 'build_folder {}' >"$build/results.txt"
+# RUNS, in the order of the folders, so long system runs start first
 for dir in "${list[@]}"; do
+  rm -f "$build/$(basename "$dir")"/*.dat
   while read -r run args; do
     [ -z "${run:-}" ] && continue
     case "$run" in \#*) continue ;; esac
-    for kind in verilator sim; do
+    only=$(echo " $args " | sed -n 's/.* ci=\([a-z]*\) .*/\1/p')
+    args=$(echo " $args " | sed 's/ ci=[a-z]* / /; s/^ *//; s/ *$//')
+    kinds="verilator sim"
+    [ "$BOTH_SIMS" != 1 ] && [ -n "$only" ] && kinds=$only
+    for kind in $kinds; do
       printf '%s\t%s\t%s\t%s\n' "$dir" "$run" "$kind" "$args"
     done
   done <"$dir/runs"
-done | xargs -P "$JOBS" -d '\n' -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r d r k a <<<"{}"; run_one "$d" "$r" "$k" "$a"' \
-  >>"$build/results.txt"
+done >"$build/runs.txt"
+
+# Only models that a Verilator run needs are built.
+awk -F'\t' '$3 == "verilator" {print $1}' "$build/runs.txt" | while read -r dir; do model_of "$dir"; done |
+  awk '!seen[$0]++' | xargs -P 4 -I{} bash -c 'build_folder {}' >"$build/results.txt"
+xargs -P "$JOBS" -d '\n' -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r d r k a <<<"{}"; run_one "$d" "$r" "$k" "$a"' \
+  <"$build/runs.txt" >>"$build/results.txt"
 
 passed=0
 failed=0

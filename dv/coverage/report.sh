@@ -68,9 +68,11 @@ expand() {
     expand $(sed -n 's/^-f *//p' "$list")
   done
 }
+# A folder that runs the model of another (its file model) compiles that folder's list.
 lists=$(for data_file in "${data[@]}"; do
-  name=$(basename "$(dirname "$data_file")")
-  expand $(find dv -path "*/$name/$name.f")
+  dir=$(find dv -type d -name "$(basename "$(dirname "$data_file")")" | head -n 1)
+  [ -f "$dir/model" ] && dir=$(cat "$dir/model")
+  expand $(find dv -path "*/$(basename "$dir")/$(basename "$dir").f")
 done | sort -u)
 for file in $(grep -l '^module ' rtl/*.sv); do
   grep -qx "$file" $lists || echo "$file" >>"$out/unmeasured.txt"

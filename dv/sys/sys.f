@@ -6,3 +6,4 @@ dv/sys/sys_host_sink.sv
 dv/sys/sys_plane.sv
 dv/sys/sys_apb_master.sv
 dv/sys/tb_sys.sv
+dv/sys/sys_wall_clock.c

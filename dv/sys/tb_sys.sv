@@ -7,6 +7,8 @@ module tb_sys;
   localparam longint TolerateQuiet = 9000;  // past one credit sync interval (8,192 cycles)
   localparam real P99TargetUs = 3.0;
 
+  import "DPI-C" function real sys_wall_seconds();
+
   logic clk = 1'b0;
   logic [SysAdapters-1:0] rst_n = '1;
 
@@ -146,13 +148,27 @@ module tb_sys;
     );
   end
 
+  // SIMULATION RATE
+  real started_at;
+
+  function automatic void report_rate();
+    real seconds;
+    seconds = sys_wall_seconds() - started_at;
+    $display("RESULT rate cycles=%0d seconds=%.1f cycles_per_second=%.1f", env.now, seconds,
+             real'(env.now) / (seconds > 0.0 ? seconds : 1.0));
+  endfunction
+
   // WATCHDOG AND OUTPUT CHECKS
   always @(posedge clk) begin
     if (env.now >= env.max_cycles) begin
       $display("ERROR at cycle %0d: watchdog, the test did not finish", env.now);
+      report_rate();
       $fatal(1, "TEST FAILED: watchdog");
     end
-    if (env.errors >= 1000) $fatal(1, "TEST FAILED: %0d errors", env.errors);
+    if (env.errors >= 1000) begin
+      report_rate();
+      $fatal(1, "TEST FAILED: %0d errors", env.errors);
+    end
     if (env.now % 4096 == 0) $fflush();
     for (int a = 0; a < SysAdapters; a++) begin
       if (rst_n[a] && ($isunknown(ltx_valid[a]) || $isunknown(pready[a]) || $isunknown(irq[a])))
@@ -188,13 +204,18 @@ module tb_sys;
   localparam logic [15:0] RegFlush = 16'h0010;
   localparam logic [15:0] RegGlb = 16'h0100;
   localparam logic [15:0] RegVoqLimit = 16'h010C;
+  localparam logic [15:0] RegRsq = 16'h0128;
   localparam logic [15:0] RegPhClean = 16'h013C;
+  localparam logic [15:0] RegResync = 16'h014C;
   localparam logic [15:0] RegEcsRate = 16'h0200;
   localparam logic [15:0] RegEgrRate = 16'h0240;
   localparam logic [15:0] RegCounter = 16'h1000;
   localparam logic [15:0] RegUnmapped = 16'h0FF0;
   localparam logic [31:0] IdValue = 32'h4348_4201;
-  localparam int unsigned CleanCycles = 1000;  // planes join soon after reset
+  localparam int unsigned CleanCycles = 256;  // planes join soon after reset
+  localparam int unsigned GapTimeoutReset = 2300;
+  localparam int unsigned RoundTripStages = 1000;  // both ends' pipelines, hold and slot wait
+  localparam int unsigned XoffSlack = 32;  // cells a plane takes after raising xoff
   localparam int unsigned LinkCounters = 128;
   localparam logic [31:0] OverloadVoqLimit = 256;
 
@@ -215,11 +236,47 @@ module tb_sys;
     return 32'($rtoi(bytes_per_cycle(rate_gbps) * 64.0 + 0.5));
   endfunction
 
+  // RESET TIMING
+  // A run whose planes have short delays takes a shorter gap timeout, so that the quiet
+  // time of pair resync, which must be at least twice the gap timeout and the fabric round
+  // trip, ends soon after reset. The gap timeout covers the spread of the plane delays and
+  // the longest wait in a plane queue below its xoff mark. Runs that lose cells or reset an
+  // adapter keep the reset values, since those set how soon a loss is skipped.
+  int unsigned gap_timeout, resync_quiet;  // 0 keeps the reset values
+
+  function automatic void fit_reset_timing();
+    int unsigned low, high, bubble, queue_wait, gap;
+    low = env.plane_delay[0];
+    high = low;
+    bubble = 0;
+    foreach (env.plane_delay[p]) begin
+      if (env.plane_delay[p] < low) low = env.plane_delay[p];
+      if (env.plane_delay[p] > high) high = env.plane_delay[p];
+      if (env.bubble_permille[p] > bubble) bubble = env.bubble_permille[p];
+    end
+    if (!$test$plusargs("settle=")) env.settle = env.fabric_interval + high + 128;
+    queue_wait = (env.xoff_on + XoffSlack) * CellBeats * 1000 / (1000 - bubble);
+    gap = high - low + queue_wait;
+    gap_timeout = 0;
+    resync_quiet = 0;
+    if (gap >= GapTimeoutReset || is_fault_test() || env.test inside {"reset_one", "plane_pull", "flush", "seq_wrap"} ||
+        env.hdr_ppb + env.pay_ppb + env.drop_ppb + env.dup_ppb + env.mis_ppb + env.ctrl_drop_ppb + env.ctrl_bad_ppb != 0)
+      return;
+    gap_timeout = gap;
+    resync_quiet = 2 * gap > 2 * high + RoundTripStages ? 2 * gap : 2 * high + RoundTripStages;
+    $display("RESULT reset_timing gap_timeout=%0d resync_quiet=%0d clean=%0d settle=%0d", gap_timeout,
+             resync_quiet, CleanCycles, env.settle);
+  endfunction
+
   task automatic configure(int a);
     logic [31:0] glb, back;
     glb = (32'(SysAdapters) << 16) | 32'h1;
     reg_write(a, RegGlb, glb);
     reg_write(a, RegPhClean, CleanCycles);
+    if (gap_timeout != 0) begin
+      reg_write(a, RegRsq, gap_timeout);
+      reg_write(a, RegResync, resync_quiet);
+    end
     // Overload needs its VOQs full within the short window, which the full build's
     // per-VOQ limit of 4,096 cells would take about 37,000 cycles to reach.
     if (env.test == "overload") reg_write(a, RegVoqLimit, OverloadVoqLimit);
@@ -796,6 +853,7 @@ module tb_sys;
     string size;
     bit exact;
     env = new();
+    started_at = sys_wall_seconds();
     size = "1500";
     void'($value$plusargs("test=%s", env.test));
     void'($value$plusargs("seed=%d", env.seed));
@@ -803,6 +861,7 @@ module tb_sys;
     setup_test(size);
     plusargs(size);
     set_size(size);
+    fit_reset_timing();
     env.max_cycles = env.warm + env.measure + env.drain + 150000;
     $display("RESULT config test=%s seed=%0d size=%s warm=%0d measure=%0d", env.test, env.seed, size,
              env.warm, env.measure);
@@ -865,6 +924,7 @@ module tb_sys;
     fault_check();
     exact = env.test != "reset_one" && env.test != "plane_pull" && env.test != "flush";
     env.compare_counts(exact);
+    report_rate();
     if (env.errors > 0) begin
       $display("TEST FAILED: %0d errors", env.errors);
       $fatal(1, "TEST FAILED");

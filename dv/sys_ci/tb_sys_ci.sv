@@ -1,3 +1,0 @@
-module tb_sys_ci;
-  tb_sys u_sys ();
-endmodule
