@@ -167,3 +167,15 @@ yet.
      - When a gap timer starts it records the highest sequence seen, and on expiry
        every sequence still missing up to that value is skipped in one cascade.
      - resequencer pipeline model; ``reseq:timeouts`` and ``reseq_full:timeouts_default``
+   * - V7
+     - The two CI limits disagree. Thirty minutes on 8 cores is 240 core-minutes and 90
+       minutes on 2 cores is 180, and the CI script took about 70 minutes on 8 cores,
+       most of it in the system short set run in both simulators, whose Verilator model
+       was compiled at ``-O0``.
+     - low
+     - One budget of 90 minutes on 2 cores (about 25 on 8), proofs and mutation runs
+       included. The system top is built once, at ``-O1`` for its fast code, each short
+       system run runs in one simulator in CI and in both in ``make test-system``, and
+       runs with short plane delays start traffic sooner after reset
+       (``doc/system_test.rst``, section CI budget).
+     - the CI script run on 2 cores of a clean clone

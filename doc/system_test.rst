@@ -65,11 +65,31 @@ Configuration
 -------------
 
 After reset each adapter is programmed over APB: ``GLB`` with the adapter count 4,
-``PH_CLEAN`` with 1,000 cycles so that planes join soon after reset, and ``ECS_RATE``
-and ``EGR_RATE`` of every port with the port rate of the run. Every other register
-keeps its reset value. Traffic starts once ``STATUS`` shows init done, every plane in
-the spray mask and every link receive live, plus 2,500 cycles so that a fabric cell of
-every plane has arrived. A write to ``ID`` and a read of an unmapped address must raise
+``PH_CLEAN`` with 256 cycles so that planes join soon after reset, and ``ECS_RATE``
+and ``EGR_RATE`` of every port with the port rate of the run.
+
+A run whose planes have short delays also writes a shorter gap timeout (``RSQ``) and
+quiet time (``RESYNC``), so that pair resync ends soon after reset instead of after
+two or three quiet times of 4,600 cycles:
+
+* The gap timeout is the spread of the plane delays plus the longest wait of a cell in
+  a plane queue held at its xoff mark, (mark + 32) cells of 16 cycles, stretched by the
+  largest receive bubble rate. With the default delays of 50 cycles this is 1,280
+  cycles.
+* The quiet time is twice the gap timeout, and at least twice the longest plane delay
+  plus 1,000 cycles, as the interface specification requires (section Pair resync).
+
+A run keeps the reset values when this gap timeout is not below the reset value of
+2,300 cycles (the runs at 2 us skew), and in every run that loses cells or resets an
+adapter (fault rates, plane pulls, flushes, ``reset_one``, ``seq_wrap`` and the fault
+tests), because there the gap timeout sets how soon a loss is skipped. Every other
+register keeps its reset value. The values written are printed (``RESULT
+reset_timing``).
+
+Traffic starts once ``STATUS`` shows init done, every plane in the spray mask, every
+link receive live and every pair resynced, plus one fabric cell interval (1,024
+cycles), the longest plane delay and 128 cycles, so that a fabric cell of every plane
+has arrived. A write to ``ID`` and a read of an unmapped address must raise
 ``pslverr``.
 
 Reference model
@@ -172,6 +192,8 @@ Every figure is printed on one line starting with ``RESULT``.
   do not show whether a credited data cell was waiting at that link.
 * Recovery after a plane pull is the end of the first 2,048-cycle window, wholly after
   the pull, whose delivered rate reaches 99 % of the offered load.
+* Every run ends with its simulated cycles, the wall-clock seconds since the
+  simulation started (compilation left out) and their ratio (``RESULT rate``).
 
 Tests
 -----

@@ -21,6 +21,14 @@ export build sim
 known=$(grep -o '^| *`[a-z0-9_]*:[a-z0-9_]*`' README.md 2>/dev/null | sed 's/[|` ]//g')
 mkdir -p "$build"
 
+# Wall-clock and CPU seconds of this shell and its children so far, into spent. The
+# times builtin is read through a file, since in a pipe it would run in a child.
+cost() {
+  times >"$1"
+  spent="$SECONDS $(tail -n 1 "$1" | awk '{for (i = 1; i <= 2; i++) {split($i, t, "m"); cpu += 60 * t[1] + t[2]}
+    printf "%.0f", cpu}')"
+}
+
 # Folder whose file list, top and Verilator model a folder runs
 model_of() {
   if [ -f "$1/model" ]; then cat "$1/model"; else echo "$1"; fi
@@ -28,7 +36,7 @@ model_of() {
 
 # BUILD (Verilator, one binary per model folder)
 build_folder() {
-  local dir=$1 name out
+  local dir=$1 name out spent
   name=$(basename "$dir")
   out="$build/$name"
   mkdir -p "$out"
@@ -39,15 +47,17 @@ build_folder() {
       $(cat "$dir/verilator.flags" 2>/dev/null) \
       -Mdir "$out/obj" -o sim dv/coverage/rtl_only.vlt -f "$dir/$name.f" \
       >"$out/build.log" 2>&1; then
-    echo "PASS $name:build:verilator $out/build.log"
+    cost "$out/build.times"
+    echo "PASS $name:build:verilator $out/build.log $spent"
   else
-    echo "FAIL $name:build:verilator $out/build.log"
+    cost "$out/build.times"
+    echo "FAIL $name:build:verilator $out/build.log $spent"
   fi
 }
 
 # ONE RUN in one simulator
 run_one() {
-  local dir=$1 run=$2 kind=$3 args=$4 name model top out log seed rc
+  local dir=$1 run=$2 kind=$3 args=$4 name model top out log seed rc spent
   name=$(basename "$dir")
   model=$(model_of "$dir")
   top=$(basename "$model")
@@ -67,9 +77,10 @@ run_one() {
   rc=$?
   [ $rc -eq 124 ] && echo "ERROR: wall-clock limit of $RUN_LIMIT s reached" >>"$log"
   grep -q "TEST PASSED" "$log" || rc=1
-  echo "$([ $rc -eq 0 ] && echo PASS || echo FAIL) $name:$run:$kind $log"
+  cost "$log.times"
+  echo "$([ $rc -eq 0 ] && echo PASS || echo FAIL) $name:$run:$kind $log $spent"
 }
-export -f model_of build_folder run_one
+export -f cost model_of build_folder run_one
 
 list=()
 for dir in "${folders[@]}"; do
@@ -101,11 +112,15 @@ xargs -P "$JOBS" -d '\n' -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r d r k a <<<"{}"
 passed=0
 failed=0
 expected=0
-while read -r status id log; do
+wall=0
+cpu=0
+while read -r status id log seconds cpu_seconds; do
   base=${id%:*}
+  wall=$((wall + ${seconds:-0}))
+  cpu=$((cpu + ${cpu_seconds:-0}))
   if [ "$status" = PASS ]; then
     passed=$((passed + 1))
-    echo "PASS $id"
+    echo "PASS $id (${seconds:-?} s, ${cpu_seconds:-?} s CPU)"
   elif echo "$known" | grep -qx "$base"; then
     expected=$((expected + 1))
     echo "XFAIL $id (a known issue in the README, log in $log)"
@@ -116,4 +131,5 @@ while read -r status id log; do
 done < <(sort -k2 "$build/results.txt")
 echo "known issues failing as listed: $expected"
 echo "$passed passed, $failed failed"
+echo "builds and runs took $wall s one after the other, $cpu s of CPU"
 [ "$failed" -eq 0 ]
