@@ -13,4 +13,11 @@ for a in "$@"; do
     +random_init) extra+=(--two-state=random:"$seed" --two-state-module chb_fabric_adapter) ;;
   esac
 done
+# Compiled designs are kept in SIM_WORK and shared by later runs. A run from a random
+# start state compiles afresh, because a kept design was not seen to change with the
+# two-state options.
+if [ -n "${SIM_WORK:-}" ] && [ ${#extra[@]} -eq 0 ]; then
+  mkdir -p "$SIM_WORK"
+  extra+=(--cache "$SIM_WORK")
+fi
 exec poppy sim -f "$list" --top "$top" --seed "$seed" "${extra[@]}" "$@"
