@@ -21,6 +21,9 @@ $(BUILDS:%=lint-%): lint-%:
 	slang -q -f rtl/chb_$*.f --top $(TOP)
 
 # TESTS (TESTS=dv/unit/NAME runs one folder)
+# The event-driven simulator may keep compiled designs in SIM_WORK for later runs.
+export SIM_WORK := $(abspath $(BUILD))/sim_work
+
 test:
 	bash dv/run_tests.sh $(BUILD)/test $(SIM_SCRIPT) $(TESTS)
 
