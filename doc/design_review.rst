@@ -178,4 +178,5 @@ yet.
        system run runs in one simulator in CI and in both in ``make test-system``, and
        runs with short plane delays start traffic sooner after reset
        (``doc/system_test.rst``, section CI budget).
-     - the CI script run on 2 cores of a clean clone
+     - the CI script run on 2 cores of a clean clone; not run yet, and projected at about
+       97 minutes from CPU seconds (``doc/system_test.rst``, section CI budget)

@@ -70,7 +70,7 @@ and ``EGR_RATE`` of every port with the port rate of the run.
 
 A run whose planes have short delays also writes a shorter gap timeout (``RSQ``) and
 quiet time (``RESYNC``), so that pair resync ends soon after reset instead of after
-two or three quiet times of 4,600 cycles:
+three quiet times of 4,600 cycles:
 
 * The gap timeout is the spread of the plane delays plus the longest wait of a cell in
   a plane queue held at its xoff mark, (mark + 32) cells of 16 cycles, stretched by the
@@ -319,15 +319,125 @@ others in ``tb_sys``). A cycle watchdog ends a hung test as a failure.
 CI set
 ------
 
-``make test`` runs the folder ``dv/sys_ci``, which builds the same testbench under the
-top ``tb_sys_ci`` and runs the short set in ``dv/sys_ci/runs``. Its measurement
-windows are cut to a few thousand cycles to keep the set short. ``seq_wrap`` stays in
-the full-length set only. Its flow needs 16,384 cells to reach the wrap, at most one
-every 2 cycles on the eight links, after about 17,000 cycles of init and pair resync,
-so it runs about 68,000 cycles (15 minutes in Verilator). The full-length runs are in ``dv/sys/runs`` and are started by ``make test-system``. Both
-folders compile the Verilator model at ``-O0`` (``verilator.flags``), because the
-four-adapter top generates 131 MB of C++.
+``make test`` runs the short set in ``dv/sys_ci/runs``, whose measurement windows are
+cut to a few thousand cycles. The folder holds no testbench of its own. Its file
+``model`` names ``dv/sys``, whose file list, top and Verilator model its runs use, so
+one Verilator model of the system top serves both sets. Each short run carries a
+marker, ``ci=verilator`` or ``ci=sim``, and ``make test`` runs it in that simulator
+only. ``make test-system`` runs the full-length runs of ``dv/sys/runs`` and every short
+run of the ``dv/sys_*`` folders in both simulators, three at a time (``SYSTEM_JOBS``).
+A Verilator model is built only when a selected run needs it.
+
+* Verilator, whose runs count for coverage: ``a2a_64``, ``a2a_skew_237``, ``single``,
+  ``load90``, ``share``, ``overload``, ``host_errors``, ``flush`` and the fault tests
+  ``fault_pull``, ``pull_jumbo``, ``flap``, ``forged``, ``grant_beyond`` and
+  ``flush_grant``.
+* Event-driven simulator: ``latency``, ``reset_one``, ``rand_init`` (the only run that
+  starts every flop from a random two-state value), ``xoff``, ``pause``,
+  ``pack_edge_228`` and ``pack_edge_110``.
+
+The all-to-all runs at 1,500 bytes and IMIX and the converging run are left to
+``make test-system``, which runs them at full length. ``seq_wrap`` stays in the
+full-length set only. Its flow needs 16,384 cells to reach the wrap, at most one every
+2 cycles on the eight links, after init and pair resync, so it runs about 68,000
+cycles. A short run in another build of the system top (without packing or multicast)
+needs a Verilator model of its own, so such folders mark their runs ``ci=sim`` and
+leave the Verilator runs to ``make test-system``.
+
+The Verilator model compiles its fast code at ``-O1`` and its slow code at ``-O0``
+(``dv/sys/verilator.flags``). The four-adapter top generates 177 MB of C++ in 164
+files, which Verilator joins into two units for its two compile jobs. The figures
+below were measured on the shared machine with each job pinned to its own cores, at a
+load average of about 10 (builds) and 10 to 30 (runs), on the ``a2a_64`` short run of
+23,099 cycles with the reset timing of the CI before this change:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - model
+     - build, wall
+     - ``a2a_64``, CPU
+     - cycles per second
+   * - Verilator, fast code at ``-O0``
+     - 360 s (C++ 248 s)
+     - 206 s
+     - 112
+   * - Verilator, fast code at ``-O1``
+     - 559 s (C++ 435 s)
+     - 44 s
+     - 525
+   * - event-driven simulator
+     - in the run
+     - 162 s with compile
+     - 143
+
+At ``-O1`` the model costs about 200 s more to build and saves about 160 s of CPU in
+every short run, so it pays for itself in the second run. A Verilator run of the
+system top takes 0.12 GB and one in the event-driven simulator 2.4 GB. A build at
+``-Os`` was stopped unfinished because of the machine load and was not compared.
+
+With the fitted reset timing the same run reached every pair resynced at cycle 8,510
+instead of 14,674 and ended at cycle 15,637 instead of 23,099, in the event-driven
+simulator.
 
 Random initial state is exercised by every Verilator run (random reset of every
 variable) and by the ``rand_init`` run in the event-driven simulator (two-state
 random start of every flop of the adapters).
+
+CI budget
+---------
+
+The CI script (``.ci/run``) must finish within 90 minutes on 2 cores of a clean
+clone, which is about 25 minutes on 8, with lint, elaboration, tests, coverage,
+mutation runs and proofs. The proofs run beside the other steps, and lint, the tests
+and the mutation runs take one job a core. The script prints the time of each step
+and its total, and ``make test`` prints the wall-clock and CPU seconds of every build
+and run, with their sums.
+
+The budget below is a projection from CPU seconds, since the shared machine ran at a
+load average of 60 to 90 during this work and wall-clock times on 2 of its cores were
+several times those of a machine of their own. CPU seconds were measured for the
+system model and runs (above), four unit builds (65 to 98 s each) and single unit runs
+(2 to 4 s each in the event-driven simulator). The other rows are estimates from the
+step times of the last run of the CI script on 8 cores and of this branch's proof run.
+Two cores give 10,800 CPU seconds in 90 minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 36
+
+   * - step
+     - CPU seconds
+     - source
+   * - ``make test``, system model build
+     - 1,000
+     - measured, pinned to 2 cores
+   * - ``make test``, 14 short runs in Verilator
+     - 650
+     - projected from ``a2a_64``
+   * - ``make test``, 7 short runs in the event-driven simulator
+     - 1,050
+     - projected from ``a2a_64``
+   * - ``make test``, 19 unit builds and about 400 unit runs
+     - 3,300
+     - projected from the unit figures above
+   * - ``make -j2 formal``, beside the rest
+     - 2,000
+     - estimate, two known time-outs of 600 s included
+   * - ``make mutants``
+     - 2,400
+     - estimate, at most 10 minutes on 4 jobs in the last CI run
+   * - ``make lint``, ``make elab``, ``make coverage``
+     - 1,200
+     - estimate, coverage took 3 minutes in the last CI run
+   * - total
+     - 11,600
+     - about 97 minutes on 2 cores
+
+Before this change the short system set alone took about 10,000 CPU seconds (two
+models at ``-O0`` and 24 runs in each simulator). The projection is above the budget
+by about 7 %, and a measured run of the CI script on 2 cores of a machine of its own
+is still owed. The next savings would come from the mutation builds and from the two
+proofs that run to their time-out, not from the unit runs, whose builds cost far more
+than the runs.
