@@ -398,8 +398,8 @@ and run, with their sums.
 The budget below is a projection from CPU seconds, since the shared machine ran at a
 load average of 60 to 90 during this work and wall-clock times on 2 of its cores were
 several times those of a machine of their own. CPU seconds were measured for the
-system model and runs (above), four unit builds (65 to 98 s each) and single unit runs
-(2 to 4 s each in the event-driven simulator). The other rows are estimates from the
+system model and runs (above), eight unit builds (26 to 156 s each) and single unit
+runs (2 to 4 s each in the event-driven simulator). The other rows are estimates from the
 step times of the last run of the CI script on 8 cores and of this branch's proof run.
 Two cores give 10,800 CPU seconds in 90 minutes.
 
