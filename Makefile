@@ -21,12 +21,17 @@ $(BUILDS:%=lint-%): lint-%:
 	slang -q -f rtl/chb_$*.f --top $(TOP)
 
 # TESTS (TESTS=dv/unit/NAME runs one folder)
+# The event-driven simulator may keep compiled designs in SIM_WORK for later runs.
+export SIM_WORK := $(abspath $(BUILD))/sim_work
+
 test:
 	bash dv/run_tests.sh $(BUILD)/test $(SIM_SCRIPT) $(TESTS)
 
-# SYSTEM TESTS (four adapters through the plane models, full-length runs; CI runs the short set in dv/sys_ci)
+# SYSTEM TESTS (the full-length runs of dv/sys and every short run of dv/sys_*, in both simulators)
+SYSTEM_JOBS ?= 3
 test-system:
-	JOBS=3 bash dv/run_tests.sh $(BUILD)/test-system $(SIM_SCRIPT) dv/sys
+	BOTH_SIMS=1 JOBS=$(SYSTEM_JOBS) bash dv/run_tests.sh $(BUILD)/test-system $(SIM_SCRIPT) \
+	  dv/sys $(wildcard dv/sys_*)
 
 # ELABORATION FOR SYNTHESIS
 elab: $(BUILDS:%=elab-%)
