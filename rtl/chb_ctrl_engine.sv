@@ -56,7 +56,8 @@ module chb_ctrl_engine
 
   // EVENTS
   output logic [3:0] msg_malformed_o,
-  output logic msg_ignored_o
+  output logic msg_ignored_o,
+  output logic ctrl_overrun_o
 );
   `include "chb_assert.svh"
 
@@ -96,12 +97,29 @@ chb_ctrl_tx u_tx (
     .rsy_msg_i        (rsy_msg_i)
   );
 
+  // CONTROL RECEIVE QUEUE
+  logic queue_valid;
+  logic queue_pop;
+  ctrl_rx_entry_t queue_head;
+
+  chb_ctrl_intake u_intake (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .rx_valid_i  (rx_valid_i),
+    .rx_ready_o  (rx_ready_o),
+    .rx_cell_i   (rx_cell_i),
+    .head_valid_o(queue_valid),
+    .pop_i       (queue_pop),
+    .head_o      (queue_head),
+    .overrun_o   (ctrl_overrun_o)
+  );
+
   chb_ctrl_rx u_rx (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .rx_valid_i    (rx_valid_i),
-    .rx_ready_o    (rx_ready_o),
-    .rx_cell_i     (rx_cell_i),
+    .cell_valid_i  (queue_valid),
+    .cell_pop_o    (queue_pop),
+    .cell_i        (queue_head),
     .grant_valid_o (grant_valid_o),
     .grant_msg_o   (grant_msg_o),
     .report_valid_o(report_valid_o),

@@ -5,10 +5,10 @@ module chb_ctrl_rx
   input logic clk_i,
   input logic rst_ni,
 
-  // LINKS
-  input logic [NumPlanes-1:0] rx_valid_i,
-  output logic [NumPlanes-1:0] rx_ready_o,
-  input rxcell_t [NumPlanes-1:0] rx_cell_i,
+  // CONTROL RECEIVE QUEUE
+  input logic cell_valid_i,
+  output logic cell_pop_o,
+  input ctrl_rx_entry_t cell_i,  // head popped in the previous cycle
 
   // CREDIT UNITS
   output logic grant_valid_o,
@@ -27,7 +27,6 @@ module chb_ctrl_rx
 );
   `include "chb_assert.svh"
 
-  localparam int unsigned LinkW = (NumPlanes > 1) ? $clog2(NumPlanes) : 1;
   localparam int unsigned SlotW = $clog2(MaxMsgs);
   localparam logic [23:0] MaxBacklog = 24'(IngressCells * PayloadBytes);
 
@@ -64,53 +63,36 @@ module chb_ctrl_rx
   endfunction
 
   state_e state_q;
-  logic [LinkW-1:0] link_last_q;
-  logic [AdapterIdW-1:0] src_q;
-  logic [3:0] count_q;
   ctrl_msg_t [MaxMsgs-1:0] msgs_q;
   logic [MaxMsgs-1:0] good_q;
+  logic [MaxMsgs-1:0] grant_q;
+  logic [MaxMsgs-1:0] report_q;
   logic grant_sent_q;
 
-  // LINK CHOICE
-  logic link_found;
-  logic [LinkW-1:0] link_pick;
-  ctrl_msg_t [MaxMsgs-1:0] pick_msgs;
-
-  chb_ctrl_pick #(
-    .Width(NumPlanes)
-  ) u_link_pick (
-    .req_i  (rx_valid_i),
-    .start_i(link_last_q + 1'b1),
-    .valid_o(link_found),
-    .index_o(link_pick)
-  );
-
-  // The next cell is taken in the cycle the last message of the current one leaves.
-  logic take_cell;
+  // The next cell is popped in the cycle the last message of the current one leaves, and
+  // the queue shows it in the checking cycle.
   logic last_deliver;
 
-  assign take_cell = link_found && ((state_q == Empty) || last_deliver);
-
-  always_comb begin
-    rx_ready_o = '0;
-    if (take_cell) rx_ready_o[link_pick] = 1'b1;
-    for (int i = 0; i < MaxMsgs; i++) begin
-      pick_msgs[i] = rx_cell_i[link_pick].payload[MsgBytes*8*i+:MsgBytes*8];
-    end
-  end
+  assign cell_pop_o = cell_valid_i && ((state_q == Empty) || last_deliver);
 
   // CHECKS
+  ctrl_msg_t [MaxMsgs-1:0] cell_msgs;
   logic count_ok;
   logic [MaxMsgs-1:0] good;
+  logic [MaxMsgs-1:0] is_grant;
+  logic [MaxMsgs-1:0] is_report;
   logic [3:0] bad_count;
 
-  assign count_ok = (count_q != '0) && (count_q <= 4'(MaxMsgs));
+  assign cell_msgs = cell_i.msgs;
+  assign count_ok = (cell_i.msg_count != '0) && (cell_i.msg_count <= 4'(MaxMsgs));
 
   always_comb begin
     bad_count = '0;
     for (int i = 0; i < MaxMsgs; i++) begin
-      good[i] = count_ok && (4'(i) < count_q) && message_ok(msgs_q[i], src_q);
-      if (count_ok && 4'(i) < count_q && !good[i]) bad_count = bad_count + 4'd1;
+      good[i] = count_ok && (4'(i) < cell_i.msg_count) && message_ok(cell_msgs[i], cell_i.src);
+      is_grant[i] = (cell_msgs[i].mtype == MsgGrant);
+      is_report[i] = (cell_msgs[i].mtype == MsgReport);
+      if (count_ok && 4'(i) < cell_i.msg_count && !good[i]) bad_count = bad_count + 4'd1;
     end
     // A cell with no message or more than fit is dropped as one malformed message.
     if (!count_ok) bad_count = 4'd1;
@@ -124,17 +106,51 @@ module chb_ctrl_rx
   logic slot_synced;
   logic deliver;
 
+  // Grants are spaced by a cycle to leave the credit lane room for departures, and reports
+  // fill the cycles between them. Grants and reports go to different units and may pass each
+  // other, but nothing passes a resync message, which can change whether the pair's credit
+  // messages are taken.
+  logic [MaxMsgs-1:0] before_resync;
+  logic [SlotW-1:0] first_slot;
+  logic [SlotW-1:0] grant_slot;
+  logic [SlotW-1:0] report_slot;
+  logic grant_found;
+  logic report_found;
+  logic first_resync;
+
   always_comb begin
-    slot = '0;
-    for (int i = MaxMsgs - 1; i >= 0; i--) begin
-      if (good_q[i]) slot = SlotW'(i);
+    logic resync_seen;
+    resync_seen = 1'b0;
+    for (int i = 0; i < MaxMsgs; i++) begin
+      before_resync[i] = !resync_seen;
+      if (good_q[i] && !grant_q[i] && !report_q[i]) resync_seen = 1'b1;
     end
+    first_slot = '0;
+    grant_slot = '0;
+    report_slot = '0;
+    grant_found = 1'b0;
+    report_found = 1'b0;
+    for (int i = MaxMsgs - 1; i >= 0; i--) begin
+      if (good_q[i]) first_slot = SlotW'(i);
+      if (good_q[i] && grant_q[i] && before_resync[i]) begin
+        grant_slot  = SlotW'(i);
+        grant_found = 1'b1;
+      end
+      if (good_q[i] && report_q[i] && before_resync[i]) begin
+        report_slot  = SlotW'(i);
+        report_found = 1'b1;
+      end
+    end
+    first_resync = !grant_q[first_slot] && !report_q[first_slot];
+    if (first_resync) slot = first_slot;
+    else if (grant_found && !grant_sent_q) slot = grant_slot;
+    else slot = report_slot;
     slot_msg = (32'(slot) < MaxMsgs) ? msgs_q[slot] : '0;
-    slot_is_grant = (slot_msg.mtype == MsgGrant);
+    slot_is_grant = grant_q[slot];
     slot_is_resync = (slot_msg.mtype == MsgResyncReq) || (slot_msg.mtype == MsgResyncAck);
     slot_synced = pair_synced_i[AdapterW'(slot_msg.sender)];
-    // Grants are spaced by a cycle to leave the credit lane room for departures.
-    deliver = (state_q == Deliver) && !(slot_is_grant && grant_sent_q);
+    deliver = (state_q == Deliver) && (first_resync || (grant_found && !grant_sent_q)
+        || report_found);
   end
 
   assign last_deliver = deliver && $onehot(good_q);
@@ -142,10 +158,9 @@ module chb_ctrl_rx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= Empty;
-      link_last_q <= '0;
-      src_q <= '0;
-      count_q <= '0;
       good_q <= '0;
+      grant_q <= '0;
+      report_q <= '0;
       grant_sent_q <= 1'b0;
       grant_valid_o <= 1'b0;
       grant_msg_o <= '0;
@@ -167,6 +182,8 @@ module chb_ctrl_rx
         Check: begin
           malformed_o <= bad_count;
           good_q <= good;
+          grant_q <= is_grant;
+          report_q <= is_report;
           state_q <= (good != '0) ? Deliver : Empty;
         end
         Deliver: begin
@@ -190,26 +207,22 @@ module chb_ctrl_rx
         end
         default: state_q <= Empty;
       endcase
-      if (take_cell) begin
-        state_q <= Check;
-        link_last_q <= link_pick;
-        src_q <= rx_cell_i[link_pick].hdr.src;
-        count_q <= rx_cell_i[link_pick].hdr.msg_count;
-      end
+      if (cell_pop_o) state_q <= Check;
     end
   end
 
   // Message storage needs no reset, since good_q covers it.
   always_ff @(posedge clk_i) begin
-    if (take_cell) msgs_q <= pick_msgs;
+    if (state_q == Check) msgs_q <= cell_msgs;
   end
 
-  `CHB_ASSERT(a_one_ready, $onehot0(rx_ready_o))
-  `CHB_ASSERT(a_ready_with_valid, (rx_ready_o & ~rx_valid_i) == '0)
+  `CHB_ASSERT(a_pop_queued, cell_pop_o |-> cell_valid_i)
+  `CHB_ASSERT(a_grant_spaced, deliver && slot_is_grant |-> !grant_sent_q)
   `CHB_ASSERT(a_grant_spacing, grant_valid_o |=> !grant_valid_o)
   `CHB_ASSERT(a_one_message, $onehot0({grant_valid_o, report_valid_o, rsy_valid_o}))
-  `CHB_ASSERT_KNOWN(a_rx_valid_known, rx_valid_i)
+  `CHB_ASSERT_KNOWN(a_cell_valid_known, cell_valid_i)
   `CHB_COVER(c_malformed, malformed_o != '0)
-  `CHB_COVER(c_full_cell, state_q == Check && count_q == 4'(MaxMsgs) && good == '1)
+  `CHB_COVER(c_full_cell, state_q == Check && cell_i.msg_count == 4'(MaxMsgs) && good == '1)
+  `CHB_COVER(c_report_passes, deliver && !slot_is_grant && grant_found && slot > grant_slot)
 
 endmodule

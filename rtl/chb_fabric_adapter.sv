@@ -434,7 +434,8 @@ module chb_fabric_adapter
     .rsy_msg_last_i  (rsy_msg_last),
     .rsy_msg_i       (rsy_msg),
     .msg_malformed_o (ctrl_ev.msg_malformed),
-    .msg_ignored_o   (rsy_msg_ignored)
+    .msg_ignored_o   (rsy_msg_ignored),
+    .ctrl_overrun_o  (ctrl_ev.ctrl_overrun)
   );
 
   // PAIR RESYNC

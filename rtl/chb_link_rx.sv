@@ -33,19 +33,12 @@ module chb_link_rx
 );
   `include "chb_assert.svh"
 
-  localparam int unsigned Slots = 3;
-  localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned DataSlots = 2;
+  localparam int unsigned CtrlSlots = 2;
   localparam int unsigned LastBeat = CellBeats - 1;
   localparam int unsigned BeatBytes = BeatBits / 8;
   localparam int unsigned TailBytes = PayloadBytes - (CellBeats - 2) * BeatBytes;
   localparam int unsigned TailBits = TailBytes * 8;
-
-  typedef enum logic [1:0] {
-    SlotFree,
-    SlotBusy,  // receiving or being checked
-    SlotData,
-    SlotCtrl
-  } slot_e;
 
   // FRAMING
   logic in_cell_q;  // a start has been seen and fewer than 16 beats followed
@@ -156,127 +149,95 @@ module chb_link_rx
   assign verdict = done_q && live_q;
   assign bad = hcrc_bad_q || pay_bad_q || type_bad_q || dest_bad_q || src_bad_q || plane_bad_q;
   assign good = verdict && !bad;
-  assign needs_slot = (ctype_q == CellData) || (ctype_q == CellControl) || (ctype_q == CellFabric);
+  assign needs_slot = (ctype_q == CellData) || (ctype_q == CellControl);
 
-  // RECEIVE BUFFER
-  // Three slots, so a waiting cell has two cell times to leave before a third arrival needs
-  // its slot. Two were not enough when the control-cell engine met control cells on every
-  // link at once.
-  slot_e [Slots-1:0] slot_q;
-  slot_e [Slots-1:0] slot_d;
-  logic [Slots-1:0][Slots-1:0] before_q;  // [i][j]: slot i was taken before slot j
-  logic [Slots-1:0][Slots-1:0] before_d;
-  logic [SlotW-1:0] cur_slot_q;
-  logic stored_q;  // current cell has a slot
-  logic [SlotW-1:0] new_slot;
-  logic store;
-  logic [SlotW-1:0] data_sel;
-  logic [SlotW-1:0] ctrl_sel;
-  logic [Slots-1:0] is_data;
-  logic [Slots-1:0] is_ctrl;
-  cell_hdr_t slot_hdr_q[Slots];
-  logic [PayloadBits-1:0] slot_pay_q[Slots];
+  // RECEIVE SLOTS
+  // Data and control cells have slots of their own, so a control cell never takes the slot
+  // a data cell needs. Two slots of a kind let one cell wait a cell time while the next fills.
+  logic in_data_q;  // current cell holds a data slot
+  logic in_ctrl_q;  // current cell holds a control slot
+  logic start_live;
+  logic data_start;
+  logic ctrl_start;
+  logic data_stored;
+  logic ctrl_stored;
+  logic stored;
+  logic slot_keep_data;
+  logic slot_keep_ctrl;
+  logic slot_free_data;
+  logic slot_free_ctrl;
 
-  assign overrun = good && needs_slot && !stored_q;
-
-  // Oldest waiting cell of each kind
-  always_comb begin
-    data_sel = '0;
-    ctrl_sel = '0;
-    for (int s = 0; s < Slots; s++) begin
-      logic data_first;
-      logic ctrl_first;
-      is_data[s] = (slot_q[s] == SlotData);
-      is_ctrl[s] = (slot_q[s] == SlotCtrl);
-      data_first = 1'b1;
-      ctrl_first = 1'b1;
-      for (int o = 0; o < Slots; o++) begin
-        if (o != s && before_q[o][s] && slot_q[o] == SlotData) data_first = 1'b0;
-        if (o != s && before_q[o][s] && slot_q[o] == SlotCtrl) ctrl_first = 1'b0;
-      end
-      if (is_data[s] && data_first) data_sel = SlotW'(s);
-      if (is_ctrl[s] && ctrl_first) ctrl_sel = SlotW'(s);
-    end
-  end
-
-  assign data_valid_o = (is_data != '0);
-  assign ctrl_valid_o = (is_ctrl != '0);
-  // Three slots leave one select value unused, so the reads are guarded.
-  assign data_cell_o = (32'(data_sel) < Slots) ? rxcell_t
-'{hdr: slot_hdr_q[data_sel], payload: slot_pay_q[data_sel]}
-      : '0;
-  assign ctrl_cell_o = (32'(ctrl_sel) < Slots) ? rxcell_t
-'{hdr: slot_hdr_q[ctrl_sel], payload: slot_pay_q[ctrl_sel]}
-      : '0;
+  assign start_live = start_beat && init_done_i;
+  assign data_start = start_live && (in_hdr.ctype == CellData);
+  assign ctrl_start = start_live && (in_hdr.ctype == CellControl);
+  assign stored = in_data_q || in_ctrl_q;
+  assign overrun = good && needs_slot && !stored;
 
   always_comb begin
-    slot_d = slot_q;
-    before_d = before_q;
-    new_slot = '0;
-    store = 1'b0;
-
-    // Release first, so a slot freed in this cycle can take the next cell.
-    if (done_q && stored_q) begin
-      if (good && (ctype_q == CellData)) slot_d[cur_slot_q] = SlotData;
-      else if (good && (ctype_q == CellControl)) slot_d[cur_slot_q] = SlotCtrl;
-      else slot_d[cur_slot_q] = SlotFree;
-    end
-    if (cut && stored_q) slot_d[cur_slot_q] = SlotFree;
-    if (data_valid_o && data_ready_i) slot_d[data_sel] = SlotFree;
-    if (ctrl_valid_o && ctrl_ready_i) slot_d[ctrl_sel] = SlotFree;
-
-    // Allocate the lowest free slot, younger than every slot held
-    if (start_beat && init_done_i) begin
-      for (int s = Slots - 1; s >= 0; s--) begin
-        if (slot_d[s] == SlotFree) begin
-          store = 1'b1;
-          new_slot = SlotW'(s);
-        end
-      end
-      if (store) begin
-        slot_d[new_slot] = SlotBusy;
-        for (int o = 0; o < Slots; o++) begin
-          before_d[new_slot][o] = 1'b0;
-          before_d[o][new_slot] = (SlotW'(o) != new_slot);
-        end
-      end
-    end
+    slot_keep_data = 1'b0;
+    slot_keep_ctrl = 1'b0;
+    if (in_data_q && good && (ctype_q == CellData)) slot_keep_data = done_q;
+    if (in_ctrl_q && good && (ctype_q == CellControl)) slot_keep_ctrl = done_q;
+    slot_free_data = in_data_q && ((done_q && !slot_keep_data) || cut);
+    slot_free_ctrl = in_ctrl_q && ((done_q && !slot_keep_ctrl) || cut);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_q <= {Slots{SlotFree}};
-      before_q <= '0;
-      cur_slot_q <= '0;
-      stored_q <= 1'b0;
-    end else begin
-      slot_q   <= slot_d;
-      before_q <= before_d;
-      if (start_beat) begin
-        cur_slot_q <= new_slot;
-        stored_q   <= store;
-      end
+      in_data_q <= 1'b0;
+      in_ctrl_q <= 1'b0;
+    end else if (start_beat) begin
+      in_data_q <= data_stored;
+      in_ctrl_q <= ctrl_stored;
+    end else if (done_q) begin
+      in_data_q <= 1'b0;
+      in_ctrl_q <= 1'b0;
     end
   end
 
-  logic [Slots-1:0] pay_write;
+  chb_link_rx_slots #(
+      .Slots(DataSlots)
+  ) u_data_slots (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (data_start),
+      .header_i    (rx_data_i),
+      .stored_o    (data_stored),
+      .beat_i      (cont_beat && in_data_q),
+      .beat_index_i(count_q),
+      .beat_data_i (rx_data_i),
+      .keep_i      (slot_keep_data),
+      .free_i      (slot_free_data),
+      .valid_o     (data_valid_o),
+      .ready_i     (data_ready_i),
+      .cell_o      (data_cell_o)
+  );
 
-  always_comb begin
-    for (int s = 0; s < Slots; s++)
-    pay_write[s] = cont_beat && stored_q && (cur_slot_q == SlotW'(s));
-  end
+  chb_link_rx_slots #(
+      .Slots(CtrlSlots)
+  ) u_ctrl_slots (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (ctrl_start),
+      .header_i    (rx_data_i),
+      .stored_o    (ctrl_stored),
+      .beat_i      (cont_beat && in_ctrl_q),
+      .beat_index_i(count_q),
+      .beat_data_i (rx_data_i),
+      .keep_i      (slot_keep_ctrl),
+      .free_i      (slot_free_ctrl),
+      .valid_o     (ctrl_valid_o),
+      .ready_i     (ctrl_ready_i),
+      .cell_o      (ctrl_cell_o)
+  );
+
+  // REACHABILITY CAPTURE
+  // The bitmap of a fabric cell is kept from its first payload beats, so fabric cells need no slot.
+  logic [NumAdapters-1:0] reach_cap_q;
 
   always_ff @(posedge clk_i) begin
-    for (int s = 0; s < Slots; s++) begin
-      if (store && (new_slot == SlotW'(s))) slot_hdr_q[s] <= cell_hdr_t'(rx_data_i);
-      if (pay_write[s]) begin
-        for (int k = 1; k < LastBeat; k++) begin
-          if (count_q == 4'(k)) slot_pay_q[s][BeatBits*(k-1)+:BeatBits] <= rx_data_i;
-        end
-        if (count_q == 4'(LastBeat)) begin
-          slot_pay_q[s][BeatBits*(LastBeat-1)+:TailBits] <= rx_data_i[TailBits-1:0];
-        end
-      end
+    for (int b = 0; b < NumAdapters; b++) begin
+      if (cont_beat && (count_q == 4'(1 + b / BeatBits))) reach_cap_q[b] <= rx_data_i[b%BeatBits];
     end
   end
 
@@ -311,7 +272,7 @@ module chb_link_rx
           && !src_bad_q && pay_bad_q;
       overrun_o <= overrun;
       keepalive_o <= good && (ctype_q == CellKeepalive);
-      reach_valid_o <= good && (ctype_q == CellFabric) && stored_q;
+      reach_valid_o <= good && (ctype_q == CellFabric);
       // A framing error and a bad cell can meet in one cycle, so the second report waits a cycle.
       error_o <= (err_count != '0) || err_pend_q;
       err_pend_q <= (err_count == 2'd2);
@@ -320,7 +281,7 @@ module chb_link_rx
 
   always_ff @(posedge clk_i) begin
     reach_o.plane <= PlaneW'(LinkId);
-    if (32'(cur_slot_q) < Slots) reach_o.reach <= slot_pay_q[cur_slot_q][NumAdapters-1:0];
+    if (done_q) reach_o.reach <= reach_cap_q;
   end
 
   // Only the adapter count of the global settings is used here.
@@ -334,8 +295,6 @@ module chb_link_rx
 
   assign causes = {hdr_crc_o, pay_crc_o, bad_type_o, not_self_o, bad_src_o, bad_plane_o};
 
-  `CHB_ASSERT(a_sel_range,
-              32'(data_sel) < Slots && 32'(ctrl_sel) < Slots && 32'(cur_slot_q) < Slots)
   `CHB_ASSERT_KNOWN(a_data_valid_known, data_valid_o)
   `CHB_ASSERT_KNOWN(a_ctrl_valid_known, ctrl_valid_o)
   `CHB_ASSERT_KNOWN(a_reach_valid_known, reach_valid_o)
@@ -346,8 +305,8 @@ module chb_link_rx
   `CHB_ASSERT(a_ctrl_type, ctrl_valid_o |-> ctrl_cell_o.hdr.ctype == CellControl)
   `CHB_ASSERT(a_one_verdict, $onehot0({causes, overrun_o, keepalive_o, reach_valid_o}))
   `CHB_ASSERT(a_err_pend_clear, err_pend_q |-> err_count == '0)
-  for (genvar s = 0; s < Slots; s++) begin : g_slot_assert
-    `CHB_ASSERT(a_write_busy, pay_write[s] |-> slot_q[s] == SlotBusy)
-  end
+  `CHB_ASSERT(a_one_slot, !(in_data_q && in_ctrl_q))
+  `CHB_ASSERT(a_kind_slot, in_data_q |-> ctype_q == CellData)
+  `CHB_ASSERT(a_ctrl_kind_slot, in_ctrl_q |-> ctype_q == CellControl)
 
 endmodule

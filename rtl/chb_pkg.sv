@@ -323,6 +323,15 @@ package chb_pkg;
     logic [NumAdapters-1:0] reach;
   } reach_upd_t;
 
+  // CONTROL RECEIVE QUEUE
+  localparam int unsigned CtrlRxDepth = NumPlanes;  // cells, one per link
+
+  typedef struct packed {
+    logic [AdapterIdW-1:0] src;
+    logic [3:0] msg_count;
+    logic [MaxMsgs*MsgBytes*8-1:0] msgs;
+  } ctrl_rx_entry_t;
+
   // RESEQUENCER
   typedef struct packed {
     logic [CtxW-1:0] ctx;
@@ -544,6 +553,7 @@ package chb_pkg;
     logic resync_adopted;  // resync answers adopted, once per class
     logic resync_ignored;  // resync message not expected, or credit message during resync
     logic silent_source;  // pairs whose source fell silent
+    logic ctrl_overrun;  // control cells that found the control receive queue full
   } ctrl_ev_t;
 
   typedef struct packed {

@@ -20,6 +20,7 @@ rtl/chb_seg_mcast.sv
 rtl/chb_segmenter.sv
 rtl/chb_link_crc.sv
 rtl/chb_link_tx.sv
+rtl/chb_link_rx_slots.sv
 rtl/chb_link_rx.sv
 rtl/chb_plane_health.sv
 rtl/chb_reseq_queue.sv
@@ -44,6 +45,7 @@ rtl/chb_egress_sched.sv
 rtl/chb_ctrl_pick.sv
 rtl/chb_ctrl_grant_sched.sv
 rtl/chb_ctrl_tx.sv
+rtl/chb_ctrl_intake.sv
 rtl/chb_ctrl_rx.sv
 rtl/chb_credit_pkg.sv
 rtl/chb_credit_lane.sv

@@ -16,6 +16,7 @@ rtl/chb_egress_reserve.sv
 rtl/chb_egress_sync.sv
 rtl/chb_egress_credit.sv
 rtl/chb_ctrl_tx.sv
+rtl/chb_ctrl_intake.sv
 rtl/chb_ctrl_rx.sv
 rtl/chb_ctrl_engine.sv
 dv/unit/ctrl/tb_ctrl.sv

@@ -50,6 +50,7 @@ module tb_ctrl_engine;
   logic gnt_msg_last;
   ctrl_msg_t gnt_msg;
   logic [3:0] malformed;
+  logic ctrl_overrun;
   logic rsy_rd_valid;
   logic rsy_msg_valid;
 
@@ -98,7 +99,8 @@ module tb_ctrl_engine;
     .rsy_msg_last_i   (rsy_msg_valid),
     .rsy_msg_i        ('0),
     .msg_malformed_o  (malformed),
-    .msg_ignored_o    ()
+    .msg_ignored_o    (),
+    .ctrl_overrun_o   (ctrl_overrun)
   );
 
   // No resync messages: every read is closed by one null message.
@@ -500,6 +502,125 @@ module tb_ctrl_engine;
     rx_q[link].push_back(c);
   endtask
 
+  // RECEIVE SIDE: CONTROL FLOOD
+  // Every message carries a serial, so each one maps back to its cell. A cell must be
+  // delivered whole or dropped whole, and the drops must equal the overrun count.
+  localparam int unsigned FloodGrants = NumClasses;  // a built cell has one grant per class
+  bit flood_mode = 1'b0;
+  int unsigned flood_cell_of[ctrl_msg_t];
+  int unsigned flood_size[$];
+  int unsigned flood_got[$];
+  int unsigned flood_overruns = 0;
+  int unsigned flood_link_late = 0;
+  int unsigned flood_serial = 0;
+
+  task automatic inject_full_cell(input int unsigned link);
+    rxcell_t c;
+    logic [7:0] src;
+    int unsigned cell_id;
+    bit grant_slot[MaxMsgs];
+    int unsigned placed;
+    c = '0;
+    src = 8'($urandom_range(0, NumAdapters - 1));
+    c.hdr.ctype = CellControl;
+    c.hdr.src = src;
+    c.hdr.dest = self_id;
+    c.hdr.msg_count = 4'(MaxMsgs);
+    // The grants of the cell take random slots and the reports the rest.
+    foreach (grant_slot[i]) grant_slot[i] = 1'b0;
+    placed = 0;
+    while (placed < FloodGrants) begin
+      int unsigned i;
+      i = $urandom_range(0, MaxMsgs - 1);
+      if (!grant_slot[i]) begin
+        grant_slot[i] = 1'b1;
+        placed++;
+      end
+    end
+    cell_id = flood_size.size();
+    flood_size.push_back(MaxMsgs);
+    flood_got.push_back(0);
+    placed = 0;
+    for (int i = 0; i < MaxMsgs; i++) begin
+      ctrl_msg_t m;
+      if (grant_slot[i]) begin
+        grant_body_t gb;
+        m = make_rx_msg(KindGoodGrant, src);
+        m.cls = ClassIdW'(placed);
+        placed++;
+        gb = grant_body_t'(m.body);
+        gb.grant_cum = 16'(flood_serial);
+        m.body = gb;
+      end else begin
+        report_body_t rb;
+        m = make_rx_msg(KindGoodReport, src);
+        rb = report_body_t'(m.body);
+        rb.credit_cum = flood_serial;
+        m.body = rb;
+      end
+      flood_serial++;
+      flood_cell_of[m] = cell_id;
+      c.payload[128*i+:128] = m;
+    end
+    // The link holds one control cell while the next is received, so the one before must
+    // have been taken by the time this one arrives.
+    if (rx_q[link].size() != 0) flood_link_late++;
+    rx_q[link].push_back(c);
+  endtask
+
+  task automatic flood_phase(input int unsigned period, input int unsigned rounds);
+    for (int r = 0; r < int'(rounds); r++) begin
+      for (int l = 0; l < NumPlanes; l++) inject_full_cell(l);
+      wait_cycles(period);
+    end
+  endtask
+
+  function automatic void flood_reset();
+    flood_cell_of.delete();
+    flood_size.delete();
+    flood_got.delete();
+    flood_overruns = 0;
+    flood_link_late = 0;
+  endfunction
+
+  function automatic void flood_check(input string phase, input bit overruns_allowed);
+    int unsigned whole;
+    int unsigned dropped;
+    int unsigned partial;
+    whole = 0;
+    dropped = 0;
+    partial = 0;
+    foreach (flood_size[c]) begin
+      if (flood_got[c] == flood_size[c]) whole++;
+      else if (flood_got[c] == 0) dropped++;
+      else partial++;
+    end
+    $display("%s: cells %0d delivered whole %0d dropped %0d partial %0d, overruns %0d", phase,
+             flood_size.size(), whole, dropped, partial, flood_overruns);
+    if (partial != 0) begin
+      $error("%s: %0d cells delivered in part", phase, partial);
+      errors++;
+    end
+    if (dropped != flood_overruns) begin
+      $error("%s: %0d cells dropped against %0d overruns counted", phase, dropped,
+             flood_overruns);
+      errors++;
+    end
+    if (!overruns_allowed && dropped != 0) begin
+      $error("%s: %0d cells dropped within the stated rate", phase, dropped);
+      errors++;
+    end
+    if (overruns_allowed && dropped == 0) begin
+      $error("%s: the flood overran nothing", phase);
+      errors++;
+    end
+    if (flood_link_late != 0) begin
+      $error("%s: %0d cells still waiting at their link when the next arrived", phase,
+             flood_link_late);
+      errors++;
+    end
+  endfunction
+
   // Receive inputs change only on the clock edge, after the design has sampled them.
   always @(posedge clk_i) begin
     for (int l = 0; l < NumPlanes; l++) begin
@@ -510,8 +631,26 @@ module tb_ctrl_engine;
   end
 
   always @(posedge clk_i) begin
-    if (rst_ni) begin
+    if (rst_ni && flood_mode) begin
       seen_malformed += malformed;
+      flood_overruns += 32'(ctrl_overrun);
+      if (grant_valid || report_valid) begin
+        ctrl_msg_t m;
+        m = grant_valid ? grant_msg : report_msg;
+        if (!flood_cell_of.exists(m)) begin
+          $error("delivered %h, which was not sent", m);
+          errors++;
+        end else begin
+          flood_got[flood_cell_of[m]]++;
+          flood_cell_of.delete(m);
+        end
+      end
+    end else if (rst_ni) begin
+      seen_malformed += malformed;
+      if (ctrl_overrun) begin
+        $error("control overrun outside the flood test");
+        errors++;
+      end
       if (grant_valid || report_valid) begin
         ctrl_msg_t m;
         ctrl_msg_t e;
@@ -638,6 +777,21 @@ module tb_ctrl_engine;
         end
       end
       wait_cycles(2000);
+    end else if (test == "flood") begin
+      // Twice the guaranteed share of every link in full cells, all links at once, then
+      // every link sending full cells back to back.
+      flood_mode = 1'b1;
+      flood_phase(SlotCycles * CtrlShare / 2, 200);
+      wait_cycles(400);
+      flood_check("twice the share", 1'b0);
+      flood_reset();
+      flood_phase(SlotCycles, 300);
+      wait_cycles(2000);
+      flood_check("flood", 1'b1);
+      if (seen_malformed != 0) begin
+        $error("%0d good messages counted as malformed", seen_malformed);
+        errors++;
+      end
     end else begin
       $fatal(1, "unknown test %s", test);
     end
@@ -663,7 +817,7 @@ module tb_ctrl_engine;
         $error("%0d messages never sent", lost);
         errors++;
       end
-    end else begin
+    end else if (test == "malformed") begin
       $display("malformed expected %0d counted %0d; grants %0d reports %0d delivered", exp_malformed,
                seen_malformed, seen_grants, seen_reports);
       for (int k = 0; k < KindCount; k++) begin

@@ -6,7 +6,8 @@ module tb_link;
   localparam int unsigned ReportLatency = 4;  // cycles from the deciding beat to its pulse
   localparam int unsigned WireLimit = 48;  // channel beats before the PCS stalls transmit
   localparam int unsigned MaxShift = 3;
-  localparam int unsigned RxSlots = 3;  // cells the receive buffer holds
+  localparam int unsigned DataSlots = 2;  // data cells the receive buffer holds
+  localparam int unsigned TurnLimit = 16;  // latest valid cycle in which a data cell may leave
 
   typedef logic [CellBeats-1:0][BeatBits-1:0] beats_t;
 
@@ -386,6 +387,8 @@ module tb_link;
   bit xoff_random = 1'b0;
   bit live_random = 1'b0;
   bit rx_hold = 1'b0;  // receive data port held not ready
+  int unsigned rx_turn = 0;  // data port ready only in this valid cycle of each cell, 0 for off
+  int unsigned rx_age = 1;
   bit keep_wire = 1'b0;  // channel keeps its beats over a reset
 
   // TRANSMIT SCOREBOARD
@@ -1083,7 +1086,11 @@ module tb_link;
       rx_data <= {rnd(), rnd(), rnd(), rnd()};
     end
 
-    rx_data_ready <= !rx_hold && !chance(rx_stall_pm);
+    // The writer's turn: every data cell is taken in exactly its rx_turn-th cycle of valid.
+    if (rx_data_valid && !rx_data_ready) rx_age = rx_age + 1;
+    else rx_age = 1;
+    if (rx_turn != 0) rx_data_ready <= !rx_hold && (rx_age >= rx_turn);
+    else rx_data_ready <= !rx_hold && !chance(rx_stall_pm);
     rx_ctrl_ready <= !chance(rx_stall_pm);
 
     if (xoff_random) begin
@@ -1143,6 +1150,7 @@ module tb_link;
     bubble_pm = 0;
     rx_stall_pm = 0;
     rx_hold = 1'b0;
+    rx_turn = 0;
     xoff_random = 1'b0;
     live_random = 1'b0;
     waited = 0;
@@ -1286,25 +1294,56 @@ module tb_link;
   endtask
 
   task automatic test_overrun();
-    // Only data cells need the buffer, so a held port keeps exactly RxSlots.
+    // A held data port keeps exactly its data slots, and control cells still flow.
     int unsigned held_base;
+    int unsigned ctrl_base;
     data_pm = 1000;
+    ctrl_pm = 1000;
+    link_cfg.ctrl_share = 5'd4;
     cycles(200);
+    ctrl_base = n_rx_ctrl;
     held_base = n_rx_data;
     rx_hold = 1'b1;
     cycles(2000);
     data_pm = 0;
+    ctrl_pm = 0;
     cycles(200);
     if (exp_data_q.size() < 10) fail("too few data cells arrived while held");
-    if (obs_overrun != exp_data_q.size() - RxSlots) begin
+    if (obs_overrun != exp_data_q.size() - DataSlots) begin
       fail($sformatf("%0d overruns with %0d cells waiting, %0d held", obs_overrun,
-                     exp_data_q.size(), RxSlots));
+                     exp_data_q.size(), DataSlots));
     end
+    if (exp_ctrl_q.size() != 0) fail("control cell held behind the data port");
+    require(n_rx_ctrl > ctrl_base + 20, "control cells during the hold");
     rx_hold = 1'b0;
     cycles(20);
-    if (n_rx_data != held_base + RxSlots) fail("held cells not delivered first");
+    if (n_rx_data != held_base + DataSlots) fail("held cells not delivered first");
     drain();
     require(obs_overrun > 10, "overruns");
+  endtask
+
+  // Back-to-back data cells, each taken in the given cycle of its valid. Up to TurnLimit no
+  // cell may be lost; one cycle later the next cell finds both data slots taken.
+  task automatic test_turn();
+    int unsigned turn;
+    if (!$value$plusargs("turn=%d", turn)) turn = TurnLimit;
+    link_cfg.keepalive_interval = 16'd0;
+    rx_turn = turn;
+    data_pm = 1000;
+    cycles(10000);
+    data_pm = 1000;
+    ctrl_pm = 1000;
+    cycles(10000);
+    drain();
+    require(n_tx[CellData] > 1100, "back-to-back data cells");
+    require(n_rx_ctrl > 30, "control cells between data cells");
+    if (turn <= TurnLimit) begin
+      if (obs_overrun != 0) fail($sformatf("%0d overruns with the writer's turn at cycle %0d",
+                                           obs_overrun, turn));
+      require(n_rx_data > 1100, "data cells delivered");
+    end else begin
+      require(obs_overrun > 100, "overruns past the latest turn");
+    end
   endtask
 
   task automatic test_reset();
@@ -1572,6 +1611,7 @@ module tb_link;
       "xoff": test_xoff();
       "plane_down": test_plane_down();
       "overrun": test_overrun();
+      "turn": test_turn();
       "reset": test_reset();
       "init": test_init();
       "health": test_health();
