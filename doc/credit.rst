@@ -506,8 +506,18 @@ dropped, and the refresh and credit sync send its counts again.
 Receive
 ~~~~~~~
 
-The engine takes one control cell at a time from the eight link receivers, round robin.
-It checks every message slot below ``msg_count`` in one cycle. A message is malformed,
+Control cells of all links go into one control receive queue of ``CtrlRxDepth`` cells
+(one per link, 8 in the full build). In every cycle in which a link receiver presents a
+control cell, the queue takes one cell, choosing the links round robin, so a cell leaves
+its link within 8 cycles and a link's control slots never fill behind the engine. A
+cell that finds the queue full is dropped whole and counted as a control overrun
+(counter 43). Its messages are recovered like lost control cells, by refresh and credit
+sync. The queue keeps the source, the message count and the 14 message slots of each
+cell.
+
+The engine takes the head of the queue once the last message of the cell before it has
+been delivered, or at once when it is idle. It checks every message slot below
+``msg_count`` in one cycle. A message is malformed,
 dropped and counted in ``msg_malformed`` when:
 
 * Its type is not report, grant, resync request or resync answer, or a resync request
@@ -518,12 +528,61 @@ dropped and counted in ``msg_malformed`` when:
 * A report's ``backlog`` exceeds ``IngressCells * 236``.
 
 A cell with ``msg_count`` 0 or above 14 is dropped and counted as one malformed message.
-The good messages are delivered in slot order, one a cycle: grants to the request and
-credit unit, reports to the egress scheduler and resync messages to pair resync. A
-grant or report of a pair in resync is dropped there. Two grants are never delivered in
-adjacent cycles. Slots at or above ``msg_count`` are not read. The next cell is taken
-in the cycle the last good message of the current one is delivered, so a cell costs one
-cycle for its checks and one a message.
+Slots at or above ``msg_count`` are not read.
+
+The good messages are delivered one a cycle: grants to the request and credit unit,
+reports to the egress scheduler and resync messages to pair resync. A grant or report of
+a pair in resync is dropped there. Two grants are never delivered in adjacent cycles, so
+that the request and credit unit's grant queue stays within 4 entries. Grants and reports
+of one cell reach different units, and they are delivered in this order:
+
+* A resync message goes only when it is the first good message left, so nothing passes
+  it and it passes nothing.
+* Otherwise the first grant before any resync message goes, when the previous cycle
+  delivered no grant.
+* Otherwise the first report before any resync message goes.
+
+Grants keep their slot order among themselves, and so do reports. The next cell is taken
+from the queue in the cycle its last good message is delivered and is checked in the
+cycle after. A cell of ``n`` messages of which ``g`` are grants therefore takes
+1 + max(``n``, 2 ``g`` - 1) cycles.
+
+Receive rates
+~~~~~~~~~~~~~
+
+The guaranteed control share is one cell slot in 16 (``ctrl_share`` at its reset value),
+which is one cell per 256 cycles on each link and one per 32 cycles over eight links. A
+cell built by a transmitter of this design holds at most one grant per class, so a full
+cell has at most 8 grants and 6 other messages, and it takes at most 16 cycles. The
+engine therefore takes full 14-message cells at twice the guaranteed share of all eight
+links. A burst of one full cell on every link at once fills the queue, which holds it
+whole even when the engine has just started another cell.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - figure
+     - value
+   * - control receive queue
+     - ``CtrlRxDepth`` cells (8)
+   * - cells taken from the links
+     - 1 a cycle
+   * - longest stay of a checked control cell at its link
+     - 8 cycles
+   * - full cell of 8 grants and 6 reports
+     - 16 cycles
+   * - full cell of 7 grants or fewer
+     - 15 cycles
+   * - control cells from all links taken without overrun
+     - 1 per 16 cycles, after a burst of 8
+
+Control beyond these rates, for example when data stops on every link and control
+takes the idle slots, fills the queue, and the cells that find it full are counted as
+control overruns. The unit test ``ctrl_engine:flood`` sends full cells from every link at
+once, first at twice the guaranteed share (no overrun allowed) and then in every slot,
+and checks that every cell is delivered whole or dropped whole, with the dropped cells
+equal to the overrun count.
 
 Pair resync
 -----------

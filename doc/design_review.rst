@@ -167,3 +167,18 @@ yet.
      - When a gap timer starts it records the highest sequence seen, and on expiry
        every sequence still missing up to that value is skipped in one cascade.
      - resequencer pipeline model; ``reseq:timeouts`` and ``reseq_full:timeouts_default``
+   * - V1
+     - Separate data and control slots in a two-cell receive buffer leave one data
+       slot. At full load a checked data cell waits for the writer's turn while the
+       next cell's first beat needs the same slot, so a good cell is lost with no
+       fault injected.
+     - high
+     - Two data slots and two control slots per link, fabric cells taken without a
+       slot, and a data or control cell must leave by its 16th cycle of valid. Control
+       cells of all links go into one control receive queue of 8 cells that takes a
+       cell a cycle, drops and counts a cell that finds it full, and is served at one
+       full cell per 16 cycles.
+     - ``link:turn`` (no overrun with every cell taken in its 16th cycle),
+       ``link:turn_late`` (overruns one cycle later, each counted), ``link:overrun``,
+       ``ctrl_engine:flood``; the reassembler's bound on the writer's turn and the
+       full-length system runs with no fault injected are not shown yet

@@ -227,9 +227,21 @@ counted on its link by exactly one cause, in this order of precedence:
 #. for data and control cells, source not below ``adapter_count``;
 #. payload CRC-32C.
 
-A received cell that finds the three-cell receive buffer full is dropped and counted as
-an overrun. Every error other than an overrun is also reported to plane health,
-because an overrun says nothing about the plane.
+Each link receiver holds two data cells and two control cells, in separate slots, while
+they are checked and until they are taken. A good data or control cell that finds both
+slots of its kind taken is dropped and counted as a receive overrun. With no fault
+injected no receive overrun occurs, because the reassembler takes every data cell and
+the control-cell engine every control cell by the 16th cycle after its checks end
+(link note, section Receive buffer). Every error other than an overrun is also reported
+to plane health, because an overrun says nothing about the plane.
+
+Control cells of all links share one control receive queue of 8 cells, which takes one
+cell a cycle from the links. A control cell that finds it full is dropped and counted as
+a control overrun (counter 43), and the credit loop recovers its messages by refresh and
+credit sync. The engine takes full cells of 14 messages, at most 8 of them grants, at one
+per 16 cycles, which is twice the guaranteed control share of eight links, and it takes
+a burst of one such cell from every link at once without overrun (credit note, section
+Receive rates).
 
 Cell format
 -----------

@@ -155,34 +155,36 @@ the plane.
 Receive buffer
 ~~~~~~~~~~~~~~
 
-The buffer has three cell slots. A cell takes a free slot at its first beat and keeps it
-while it is checked. A good data or control cell keeps its slot until it leaves on
-``data_*`` or ``ctrl_*``. Each of the two outputs presents its cells in arrival order,
-and a data cell waiting for ``data_ready_i`` does not hold back a control cell. A slot
-freed by a handshake or a verdict can take a cell starting in the same cycle.
+The receiver keeps data and control cells apart. It has two data slots and two control
+slots, each pair filled and emptied in arrival order, and the type field of beat 0 decides
+which pair a cell goes to. A data or control cell takes a free slot of its kind at its
+first beat and keeps it while it is checked. A good cell keeps its slot until it leaves on
+``data_*`` or ``ctrl_*``, and a cell that fails a check or is cut frees its slot at once. A
+slot freed by a handshake or a verdict can take a cell starting in the same cycle. Fabric
+cells need no slot, because their bitmap is taken from the first payload beats as they
+arrive. Idle and keepalive cells need none either. A control cell can therefore never take
+a slot that a data cell needs, and a data cell held at ``data_ready_i`` never holds back a
+control cell.
 
-The fabric cannot be held back on the receive side, so the buffer loses no good cell
-only while its two consumers keep up. Two cells can wait while a third is received, so a
-waiting cell has two cell times (32 cycles) to leave before a later cell finds no slot.
-We rely on the following rates:
+The fabric cannot be held back on the receive side, so no good cell is lost only while
+each consumer takes its cells in time. With two slots of a kind, one cell can wait while
+the next is received. Each consumer must therefore keep this rule:
 
-* The reassembler takes a data cell every cycle from the eight links in round robin,
-  and the path behind it (writer, resequencer, rebuild) sustains more than the 0.5 cells
-  a cycle that eight links deliver, also for packed 64-byte packets (see
-  ``doc/reassembler.rst``). A data cell waits for the other links' cells, a few cycles.
-* The control-cell engine takes one control cell at a time and spends one cycle plus one
-  a message on it (``doc/credit.rst``). Eight control cells of two messages arriving
-  together, one on every link, take 24 cycles. That happens when data stops toward a
-  paused destination and control takes the idle slots. With two slots such a cell had
-  only one cell time, and the engine spent a cycle more on each cell, so ``sys_ci:pause``
-  counted overruns.
+* A data cell must leave (``data_valid_o`` and ``data_ready_i`` high) no later than the
+  16th cycle of ``data_valid_o`` for that cell, counting the cycle it rises. Cells that
+  arrive back to back then lose nothing, and a cell taken one cycle later costs the next
+  data cell but one its slot. The reassembler's writer must take a cell from every link
+  within this bound (``doc/reassembler.rst``).
+* A control cell must leave within the same bound. The control-cell engine takes a cell
+  from some link in every cycle in which one waits, and drops it in its own control
+  receive queue when that queue is full (``doc/credit.rst``), so a control cell leaves
+  within 8 cycles.
 
-An overrun with no fault injected is therefore a consumer that fell behind these rates.
+An overrun with no fault injected is therefore a consumer that broke its rule.
 
-A good data, control or fabric cell that found no free slot at its first beat is
-dropped and counted on ``overrun_o``. Idle and keepalive cells need no slot and are
-never overrun. A cell that fails a check is counted by its cause, with or without a
-slot.
+A good data or control cell that found no free slot of its kind at its first beat is
+dropped and counted on ``overrun_o``. Fabric, idle and keepalive cells are never overrun.
+A cell that fails a check is counted by its cause, with or without a slot.
 
 Good cells leave two cycles after their last beat:
 
@@ -383,7 +385,14 @@ We check against models in the testbench, each with its own table-driven CRCs:
    * - ``plane_down``
      - ``plane_live_i`` toggled under load
    * - ``overrun``
-     - the data output held, exactly three cells kept and the rest counted
+     - the data output held while control cells flow at a share of 4, exactly two data
+       cells kept and the rest counted, and every control cell delivered
+   * - ``turn``
+     - back-to-back data cells, with and then without control cells at a share of 16,
+       each taken in its 16th cycle of valid, and no overrun allowed
+   * - ``turn_late``
+     - the same with each cell taken in its 17th cycle, where about one data cell in
+       three is lost, and every loss must be counted as an overrun
    * - ``reset``
      - twelve resets in mid-traffic, offers in the first cycle after each
    * - ``init``

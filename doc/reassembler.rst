@@ -100,10 +100,10 @@ gives 3.3 results on average and four at most, so rebuild keeps up with about 0.
 Receive rate
 ------------
 
-The link receive buffers cannot hold the fabric back. A data cell that waits longer than two cell
-times (32 cycles) in a link's buffer can cost the next cell on that link its slot, and that cell is
-then lost as an overrun (see ``doc/link.rst``). The unit must therefore never refuse cells for long,
-and it does not:
+The link receive buffers cannot hold the fabric back. Each link has two data slots, so a data cell
+must be taken by its 16th cycle of ``cell_valid_i``, or the next data cell but one on that link finds
+no slot and is lost as an overrun (see ``doc/link.rst``). The unit must therefore never refuse cells
+for long. It keeps up by rate:
 
 - The writer takes one cell a cycle in round robin over the links, so while the write stage moves, a
   waiting cell is taken within eight cycles.
@@ -114,6 +114,12 @@ and it does not:
 - Nothing behind the writer waits on the egress side. Packet queues grow in the buffer without
   limit, and the buffer itself is bounded by the egress credit scheduler, which grants only against
   free granules, so a cell is never refused for lack of buffer while the credit loop works.
+
+This is a rate and not a bound. A cell whose granules find fewer than six usable banks is written
+over several cycles, the write stage waits on the resequencer's arrival port, and rebuild waits on
+discard reclaim, so a 16-cycle bound on the writer's turn is not shown at every buffer fill. The
+free-buffer figure that the egress credit scheduler grants against counts all free granules, not the
+worst bank.
 
 Before this rate, rebuild emitted a cell of three or four results in two whole cycles. That capped
 it at 0.5 cells a cycle, exactly the link rate, and aligned cells from all eight planes then held a

@@ -211,11 +211,12 @@ cycle afterwards. Counter ``n`` is at ``0x1000 + 4 * n``.
      - VOQ tail drop per class (packets)
    * - 24
      - cells removed by VOQ flushes
-   * - 32 to 42
+   * - 32 to 43
      - control: malformed messages, stale grants, grants past the cap, stale reports,
        bad reports, bad releases, grants below the low-buffer watermark, resync commits
        served (per class), resync answers adopted (per class), resync messages not
-       expected and credit messages of a pair in resync, silent sources
+       expected and credit messages of a pair in resync, silent sources, control cells
+       dropped because the control receive queue was full (control overruns)
    * - 48 to 54
      - resequencer: duplicate, late, out of window, ahead of next, unsynchronized, stash
        full, gaps skipped
@@ -261,7 +262,8 @@ in one cycle leaves the bit set. ``irq_o`` is high while any enabled status bit 
    * - 2
      - any link error or drop
    * - 3
-     - control message errors and pair resync events (counters 32 to 37 and 39 to 42)
+     - control message errors, pair resync events and control overruns (counters 32 to 37
+       and 39 to 43)
    * - 4
      - resequencer drops and skips
    * - 5

@@ -287,7 +287,7 @@ module tb_sys;
     link_names = '{"framing", "hdr_crc", "pay_crc", "bad_type", "not_self", "bad_src", "bad_plane",
                    "rx_overrun", "tx_down_drop"};
     for (int n = 0; n < $size(c); n++) begin
-      if (n < LinkCounters && !(n inside {[0:8], [16:24], [32:37], [48:54], [64:67], [80:95]})) continue;
+      if (n < LinkCounters && !(n inside {[0:8], [16:24], [32:37], 43, [48:54], [64:67], [80:95]})) continue;
       if (n >= LinkCounters && (n - LinkCounters) % 16 > 8) continue;
       reg_read(a, RegCounter + 16'(4 * n), c[n]);
       if (c[n] != 0) $display("RESULT register adapter=%0d counter=%0d value=%0d", a, n, c[n]);

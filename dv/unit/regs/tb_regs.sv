@@ -184,7 +184,7 @@ module tb_regs;
     for (int i = 0; i < 9; i++) events.push_back('{EvSeg, i, i, seg_group[i]});
     for (int c = 0; c < NumClasses; c++) events.push_back('{EvTail, c, 16 + c, 1});
     events.push_back('{EvFlush, 0, 24, 1});
-    for (int i = 0; i < 11; i++) events.push_back('{EvCtrl, i, 32 + i, (i == 6) ? -1 : 3});
+    for (int i = 0; i < 12; i++) events.push_back('{EvCtrl, i, 32 + i, (i == 6) ? -1 : 3});
     for (int i = 0; i < 7; i++) events.push_back('{EvRsq, i, 48 + i, 4});
     for (int i = 0; i < 4; i++) events.push_back('{EvReasm, i, 64 + i, 5});
     for (int p = 0; p < NumPlanes; p++) begin
@@ -225,7 +225,8 @@ module tb_regs;
         7: ctrl_ev_i.resync_served = 1'(amount);
         8: ctrl_ev_i.resync_adopted = 1'(amount);
         9: ctrl_ev_i.resync_ignored = 1'(amount);
-        default: ctrl_ev_i.silent_source = 1'(amount);
+        10: ctrl_ev_i.silent_source = 1'(amount);
+        default: ctrl_ev_i.ctrl_overrun = 1'(amount);
       endcase
       EvRsq:
       case (e.index)
