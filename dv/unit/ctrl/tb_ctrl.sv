@@ -293,6 +293,7 @@ module tb_ctrl;
   int unsigned seen_rstale[Nodes];
   int unsigned seen_rbad[Nodes];
   int unsigned seen_relbad[Nodes];
+  int unsigned seen_ctrl_overrun[Nodes];
   int unsigned seen_malformed[Nodes];
   int unsigned exp_malformed[Nodes];
   longint unsigned granted_bytes[Nodes];
@@ -526,6 +527,7 @@ module tb_ctrl;
       seen_rbad[n] += ev[n].report_bad;
       seen_relbad[n] += ev[n].release_bad;
       seen_malformed[n] += ev[n].msg_malformed;
+      seen_ctrl_overrun[n] += 32'(ev[n].ctrl_overrun);
 
       // Control cells taken by the TB links
       for (int l = 0; l < NumPlanes; l++) begin
@@ -653,7 +655,8 @@ module tb_ctrl;
     copies = ($urandom_range(0, 999) < ctrl_dup) ? 2 : 1;
     for (int k = 0; k < int'(copies); k++) begin
       e.arrive = now + plane_delay[l] + $urandom_range(0, 20) + k * $urandom_range(1, 300);
-      if (e.arrive <= chan_last[dest][l]) e.arrive = chan_last[dest][l] + 1;
+      // A link delivers at most one cell per cell time.
+      if (e.arrive < chan_last[dest][l] + CellBeats) e.arrive = chan_last[dest][l] + CellBeats;
       chan_last[dest][l] = e.arrive;
       chan[dest][l].push_back(e);
     end
@@ -701,7 +704,7 @@ module tb_ctrl;
     e.rx.hdr.msg_count = 4'd3;
     exp_malformed[n]++;
     e.arrive = now + 1;
-    if (e.arrive <= chan_last[n][0]) e.arrive = chan_last[n][0] + 1;
+    if (e.arrive < chan_last[n][0] + CellBeats) e.arrive = chan_last[n][0] + CellBeats;
     chan_last[n][0] = e.arrive;
     chan[n][0].push_back(e);
     // A report from a source out of range, in a cell from that source
@@ -713,7 +716,7 @@ module tb_ctrl;
     e.rx.payload = '0;
     e.rx.payload[127:0] = m;
     exp_malformed[n]++;
-    e.arrive = chan_last[n][0] + 1;
+    e.arrive = chan_last[n][0] + CellBeats;
     chan_last[n][0] = e.arrive;
     chan[n][0].push_back(e);
   endtask
@@ -1248,6 +1251,11 @@ module tb_ctrl;
       if (kept_exp[n].size() != 0 || kept_seen[n] == 0) begin
         $error("node %0d: %0d kept reports passed on, %0d never passed on", n, kept_seen[n],
                kept_exp[n].size());
+        errors++;
+      end
+      // The links deliver a cell per cell time at most, which the engine takes at these loads.
+      if (seen_ctrl_overrun[n] != 0) begin
+        $error("node %0d: %0d control overruns", n, seen_ctrl_overrun[n]);
         errors++;
       end
       if (seen_malformed[n] != exp_malformed[n] || seen_relbad[n] != 0) begin

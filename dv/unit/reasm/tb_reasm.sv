@@ -560,6 +560,30 @@ module tb_reasm;
     end
   end
 
+  // WRITER'S TURN
+  // A link receiver holds two data cells, so a cell must be taken by its 16th cycle of valid
+  // or a later cell on its link is lost (link note, section Receive buffer).
+  localparam int unsigned TurnLimit = 16;
+  int unsigned turn_age[Links];
+  int unsigned turn_max = 0;
+  int unsigned turn_late = 0;
+  bit turn_check = 1'b0;
+
+  always @(posedge clk_i) begin
+    for (int l = 0; l < Links; l++) begin
+      if (!rst_ni || !cell_valid[l]) begin
+        turn_age[l] = 0;
+      end else begin
+        turn_age[l]++;
+        if (turn_age[l] > turn_max) turn_max = turn_age[l];
+        if (cell_ready[l]) begin
+          if (turn_age[l] > TurnLimit) turn_late++;
+          turn_age[l] = 0;
+        end
+      end
+    end
+  end
+
   // ARRIVALS
 
   function automatic void infer_drop(int inst);
@@ -1521,6 +1545,26 @@ module tb_reasm;
         run_drain(test_name, pps, bps);
         if (pps < BurstPkts)
           fail($sformatf("64 B burst: %0.3f packets a cycle, below %0.2f", pps, BurstPkts));
+      end
+      "turn64", "turn1500": begin
+        // Every link at its cell rate with nothing held behind the unit
+        cfg_len_mode = (test_name == "turn64") ? 1 : 2;
+        cfg_flows = (test_name == "turn64") ? 16 : 8;
+        cfg_packets = (test_name == "turn64") ? 2200 : 300;
+        cfg_close_pct = 0;
+        cfg_link_mode = (test_name == "turn64") ? 1 : 2;
+        cfg_arr_ready_pct = 100;
+        cfg_rsq_idle_pct = 0;
+        cfg_req_pct = 100;
+        cfg_req_two_pct = 100;
+        cfg_chunk_pct = 100;
+        turn_max = 0;
+        turn_late = 0;
+        run_rate(test_name, pps, bps);
+        $display("%s: writer's turn at most %0d cycles of valid, %0d cells past %0d", test_name,
+                 turn_max, turn_late, TurnLimit);
+        if (turn_late != 0)
+          fail($sformatf("%0d cells taken after their %0dth cycle of valid", turn_late, TurnLimit));
       end
       "perf1500": begin
         cfg_len_mode = 2;
