@@ -150,7 +150,8 @@ module tb_ctrl;
         .rsy_msg_last_i   (rsy_msg_valid[n]),
         .rsy_msg_i        ('0),
         .msg_malformed_o  (ev[n].msg_malformed),
-        .msg_ignored_o    ()
+        .msg_ignored_o    (),
+        .ctrl_overrun_o   (ev[n].ctrl_overrun)
     );
 
     // No resync messages: every read is closed by one null message.
