@@ -796,7 +796,8 @@ Verification
 ------------
 
 ``dv/unit/ctrl`` joins two sets of the three units through a testbench control channel
-with delay per plane, loss and duplication, a VOQ and spray model, and a resequencer and
+with delay per plane, loss and duplication and at most one cell per cell time on a link
+(no control overrun is allowed there), a VOQ and spray model, and a resequencer and
 egress buffer model, in the proof build. Reference models check every stamp, every report
 (``backlog`` plus the credit kept equals the VOQ's bytes, ``report_seq``, ``next_seq``),
 the grant and report counters, that no grant goes beyond the demand of a kept report,
@@ -804,7 +805,8 @@ that the reservation of each context covers its cells in flight, that no source 
 its cap, that exactly the kept reports are passed on to the resequencer, in order, and
 that after the traffic every cell is delivered and every credit and reservation returns
 to zero. ``dv/unit/ctrl_engine`` runs the engine alone in the full
-build for the hot pair bound and for malformed messages of every kind. The ``ctrl`` runs
+build for the hot pair bound, for malformed messages of every kind and for the receive
+rates. The ``ctrl`` runs
 use ``DepLag`` 0, with each departure in the same cycle as the update of its dequeue or
 before it. The ``loop`` runs of ``dv/unit/spray`` join the unit,
 with ``DepLag`` 2, to the real spray scheduler and a model of the VOQ manager's timing,
@@ -834,6 +836,10 @@ and are described with that unit.
      - hot pair beside 255 pending destinations, planes down for a while, reset
    * - ``ctrl_engine:malformed``
      - 400 cells of random good and malformed messages, reset in mid-run
+   * - ``ctrl_engine:flood``
+     - full cells of 8 grants and 6 reports on all eight links at once, first every 128
+       cycles (no overrun allowed) and then every 16 cycles, each cell delivered whole or
+       dropped whole and the drops equal to the control overruns counted
    * - ``ecs_water:catch_up``
      - the egress credit scheduler alone: reports ahead past the cap, with bytes past
        their own count and stale, each dropped and counted, then one ahead within the

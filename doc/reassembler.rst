@@ -340,6 +340,13 @@ which cells are dropped and for which reason, and fill the buffer twice so that 
 recycled granules. Deep-queue runs build a few queues of hundreds of packets and drain them, over
 enough rounds that queue blocks are recycled.
 
+The testbench also measures the writer's turn, the cycles of ``cell_valid_i`` before each cell is
+taken. The runs ``turn64`` (packed 64-byte packets) and ``turn1500`` offer cells on all eight links at
+their cell rate with nothing held behind the unit and fail if any cell is taken after its 16th cycle.
+Both see at most 8 cycles. No run yet offers cells at the fullest fill that credit allows with the
+free granules crowded into a few banks, or cuts more multi-piece open packets than the reclaim queues
+hold, so the bound is not shown for those cases.
+
 Streams that break the segmenter's rules (pieces that overrun a packet, orphan continuing bytes,
 headers across cells, a fifth start) are not generated, so those branches of rebuild are not covered
 by a test. Nor is the case where a queue's spare block arrives two or more cycles after its head has
