@@ -126,12 +126,16 @@ module chb_ctrl_rx
       if (good_q[i] && !grant_q[i] && !report_q[i]) resync_seen = 1'b1;
     end
     first_slot = '0;
+    first_resync = 1'b0;
     grant_slot = '0;
     report_slot = '0;
     grant_found = 1'b0;
     report_found = 1'b0;
     for (int i = MaxMsgs - 1; i >= 0; i--) begin
-      if (good_q[i]) first_slot = SlotW'(i);
+      if (good_q[i]) begin
+        first_slot   = SlotW'(i);
+        first_resync = !grant_q[i] && !report_q[i];
+      end
       if (good_q[i] && grant_q[i] && before_resync[i]) begin
         grant_slot  = SlotW'(i);
         grant_found = 1'b1;
@@ -141,12 +145,11 @@ module chb_ctrl_rx
         report_found = 1'b1;
       end
     end
-    first_resync = !grant_q[first_slot] && !report_q[first_slot];
     if (first_resync) slot = first_slot;
     else if (grant_found && !grant_sent_q) slot = grant_slot;
     else slot = report_slot;
     slot_msg = (32'(slot) < MaxMsgs) ? msgs_q[slot] : '0;
-    slot_is_grant = grant_q[slot];
+    slot_is_grant = (slot_msg.mtype == MsgGrant);
     slot_is_resync = (slot_msg.mtype == MsgResyncReq) || (slot_msg.mtype == MsgResyncAck);
     slot_synced = pair_synced_i[AdapterW'(slot_msg.sender)];
     deliver = (state_q == Deliver) && (first_resync || (grant_found && !grant_sent_q)
