@@ -229,10 +229,11 @@ counted on its link by exactly one cause, in this order of precedence:
 
 Each link receiver holds two data cells and two control cells, in separate slots, while
 they are checked and until they are taken. A good data or control cell that finds both
-slots of its kind taken is dropped and counted as a receive overrun. With no fault
-injected no receive overrun occurs, because the reassembler takes every data cell and
-the control-cell engine every control cell by the 16th cycle after its checks end
-(link note, section Receive buffer). Every error other than an overrun is also reported
+slots of its kind taken is dropped and counted as a receive overrun. No good cell is
+overrun while every data and control cell is taken by its 16th cycle after its checks
+end (link note, section Receive buffer). The control-cell engine always takes control
+cells within that time, and the reassembler takes data cells within it at the links'
+cell rate (reassembler note, section Receive rate). Every error other than an overrun is also reported
 to plane health, because an overrun says nothing about the plane.
 
 Control cells of all links share one control receive queue of 8 cells, which takes one
