@@ -506,8 +506,18 @@ dropped, and the refresh and credit sync send its counts again.
 Receive
 ~~~~~~~
 
-The engine takes one control cell at a time from the eight link receivers, round robin.
-It checks every message slot below ``msg_count`` in one cycle. A message is malformed,
+Control cells of all links go into one control receive queue of ``CtrlRxDepth`` cells
+(one per link, 8 in the full build). In every cycle in which a link receiver presents a
+control cell, the queue takes one cell, choosing the links round robin, so a cell leaves
+its link within 8 cycles and a link's control slots never fill behind the engine. A
+cell that finds the queue full is dropped whole and counted as a control overrun
+(counter 43). Its messages are recovered like lost control cells, by refresh and credit
+sync. The queue keeps the source, the message count and the 14 message slots of each
+cell.
+
+The engine takes the head of the queue once the last message of the cell before it has
+been delivered, or at once when it is idle. It checks every message slot below
+``msg_count`` in one cycle. A message is malformed,
 dropped and counted in ``msg_malformed`` when:
 
 * Its type is not report, grant, resync request or resync answer, or a resync request
@@ -518,12 +528,61 @@ dropped and counted in ``msg_malformed`` when:
 * A report's ``backlog`` exceeds ``IngressCells * 236``.
 
 A cell with ``msg_count`` 0 or above 14 is dropped and counted as one malformed message.
-The good messages are delivered in slot order, one a cycle: grants to the request and
-credit unit, reports to the egress scheduler and resync messages to pair resync. A
-grant or report of a pair in resync is dropped there. Two grants are never delivered in
-adjacent cycles. Slots at or above ``msg_count`` are not read. The next cell is taken
-in the cycle the last good message of the current one is delivered, so a cell costs one
-cycle for its checks and one a message.
+Slots at or above ``msg_count`` are not read.
+
+The good messages are delivered one a cycle: grants to the request and credit unit,
+reports to the egress scheduler and resync messages to pair resync. A grant or report of
+a pair in resync is dropped there. Two grants are never delivered in adjacent cycles, so
+that the request and credit unit's grant queue stays within 4 entries. Grants and reports
+of one cell reach different units, and they are delivered in this order:
+
+* A resync message goes only when it is the first good message left, so nothing passes
+  it and it passes nothing.
+* Otherwise the first grant before any resync message goes, when the previous cycle
+  delivered no grant.
+* Otherwise the first report before any resync message goes.
+
+Grants keep their slot order among themselves, and so do reports. The next cell is taken
+from the queue in the cycle its last good message is delivered and is checked in the
+cycle after. A cell of ``n`` messages of which ``g`` are grants therefore takes
+1 + max(``n``, 2 ``g`` - 1) cycles.
+
+Receive rates
+~~~~~~~~~~~~~
+
+The guaranteed control share is one cell slot in 16 (``ctrl_share`` at its reset value),
+which is one cell per 256 cycles on each link and one per 32 cycles over eight links. A
+cell built by a transmitter of this design holds at most one grant per class, so a full
+cell has at most 8 grants and 6 other messages, and it takes at most 16 cycles. The
+engine therefore takes full 14-message cells at twice the guaranteed share of all eight
+links. A burst of one full cell on every link at once fills the queue, which holds it
+whole even when the engine has just started another cell.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - figure
+     - value
+   * - control receive queue
+     - ``CtrlRxDepth`` cells (8)
+   * - cells taken from the links
+     - 1 a cycle
+   * - longest stay of a checked control cell at its link
+     - 8 cycles
+   * - full cell of 8 grants and 6 reports
+     - 16 cycles
+   * - full cell of 7 grants or fewer
+     - 15 cycles
+   * - control cells from all links taken without overrun
+     - 1 per 16 cycles, after a burst of 8
+
+Control beyond these rates, for example when data stops on every link and control
+takes the idle slots, fills the queue, and the cells that find it full are counted as
+control overruns. The unit test ``ctrl_engine:flood`` sends full cells from every link at
+once, first at twice the guaranteed share (no overrun allowed) and then in every slot,
+and checks that every cell is delivered whole or dropped whole, with the dropped cells
+equal to the overrun count.
 
 Pair resync
 -----------
@@ -737,7 +796,8 @@ Verification
 ------------
 
 ``dv/unit/ctrl`` joins two sets of the three units through a testbench control channel
-with delay per plane, loss and duplication, a VOQ and spray model, and a resequencer and
+with delay per plane, loss and duplication and at most one cell per cell time on a link
+(no control overrun is allowed there), a VOQ and spray model, and a resequencer and
 egress buffer model, in the proof build. Reference models check every stamp, every report
 (``backlog`` plus the credit kept equals the VOQ's bytes, ``report_seq``, ``next_seq``),
 the grant and report counters, that no grant goes beyond the demand of a kept report,
@@ -745,7 +805,8 @@ that the reservation of each context covers its cells in flight, that no source 
 its cap, that exactly the kept reports are passed on to the resequencer, in order, and
 that after the traffic every cell is delivered and every credit and reservation returns
 to zero. ``dv/unit/ctrl_engine`` runs the engine alone in the full
-build for the hot pair bound and for malformed messages of every kind. The ``ctrl`` runs
+build for the hot pair bound, for malformed messages of every kind and for the receive
+rates. The ``ctrl`` runs
 use ``DepLag`` 0, with each departure in the same cycle as the update of its dequeue or
 before it. The ``loop`` runs of ``dv/unit/spray`` join the unit,
 with ``DepLag`` 2, to the real spray scheduler and a model of the VOQ manager's timing,
@@ -775,6 +836,10 @@ and are described with that unit.
      - hot pair beside 255 pending destinations, planes down for a while, reset
    * - ``ctrl_engine:malformed``
      - 400 cells of random good and malformed messages, reset in mid-run
+   * - ``ctrl_engine:flood``
+     - full cells of 8 grants and 6 reports on all eight links at once, first every 128
+       cycles (no overrun allowed) and then every 16 cycles, each cell delivered whole or
+       dropped whole and the drops equal to the control overruns counted
    * - ``ecs_water:catch_up``
      - the egress credit scheduler alone: reports ahead past the cap, with bytes past
        their own count and stale, each dropped and counted, then one ahead within the

@@ -100,10 +100,10 @@ gives 3.3 results on average and four at most, so rebuild keeps up with about 0.
 Receive rate
 ------------
 
-The link receive buffers cannot hold the fabric back. A data cell that waits longer than two cell
-times (32 cycles) in a link's buffer can cost the next cell on that link its slot, and that cell is
-then lost as an overrun (see ``doc/link.rst``). The unit must therefore never refuse cells for long,
-and it does not:
+The link receive buffers cannot hold the fabric back. Each link has two data slots, so a data cell
+must be taken by its 16th cycle of ``cell_valid_i``, or the next data cell but one on that link finds
+no slot and is lost as an overrun (see ``doc/link.rst``). The unit must therefore never refuse cells
+for long. It keeps up by rate:
 
 - The writer takes one cell a cycle in round robin over the links, so while the write stage moves, a
   waiting cell is taken within eight cycles.
@@ -114,6 +114,12 @@ and it does not:
 - Nothing behind the writer waits on the egress side. Packet queues grow in the buffer without
   limit, and the buffer itself is bounded by the egress credit scheduler, which grants only against
   free granules, so a cell is never refused for lack of buffer while the credit loop works.
+
+This is a rate and not a bound. A cell whose granules find fewer than six usable banks is written
+over several cycles, the write stage waits on the resequencer's arrival port, and rebuild waits on
+discard reclaim, so a 16-cycle bound on the writer's turn is not shown at every buffer fill. The
+free-buffer figure that the egress credit scheduler grants against counts all free granules, not the
+worst bank.
 
 Before this rate, rebuild emitted a cell of three or four results in two whole cycles. That capped
 it at 0.5 cells a cycle, exactly the link rate, and aligned cells from all eight planes then held a
@@ -333,6 +339,13 @@ from a model of the rules above, written from the cell stream alone. Exhaustion 
 which cells are dropped and for which reason, and fill the buffer twice so that the second fill uses
 recycled granules. Deep-queue runs build a few queues of hundreds of packets and drain them, over
 enough rounds that queue blocks are recycled.
+
+The testbench also measures the writer's turn, the cycles of ``cell_valid_i`` before each cell is
+taken. The runs ``turn64`` (packed 64-byte packets) and ``turn1500`` offer cells on all eight links at
+their cell rate with nothing held behind the unit and fail if any cell is taken after its 16th cycle.
+Both see at most 8 cycles. No run yet offers cells at the fullest fill that credit allows with the
+free granules crowded into a few banks, or cuts more multi-piece open packets than the reclaim queues
+hold, so the bound is not shown for those cases.
 
 Streams that break the segmenter's rules (pieces that overrun a packet, orphan continuing bytes,
 headers across cells, a fifth start) are not generated, so those branches of rebuild are not covered
