@@ -182,7 +182,7 @@ valid bits in flops beside the RAMs.
      - for the report triggers and the rate limit
    * - flags
      - report owed, refresh mark, in hold-off queue, flush owed, evaluation owed, tokens
-       void
+       void, grant applied since the last report
 
 Departure
 ~~~~~~~~~
@@ -234,9 +234,18 @@ such a residue while the destination waits on its reservation would hold the loo
 
 A report is owed when, after a VOQ update, a grant or a flush, any of these holds:
 
-* Demand, ``max(B - credit, 0)``, differs from the last reported demand.
+* Demand, ``max(B - credit, 0)``, counted in whole grants (``demand / 2048``, rounded
+  down), differs from the last reported demand counted the same way. Every move of a
+  grant or more is reported, and so is a smaller move across a multiple of 2,048.
+* Demand moved from zero to non-zero or back.
+* A grant was applied since the last report.
 * Credit exceeds the backlog.
 * Credit is not zero and below the head charge.
+
+A steady flow whose arrivals match its grants keeps its demand within a grant of the
+last report, so the grant trigger is what keeps it reported. Each report acknowledges
+the grants applied, and the destination's demand left never runs dry while the source
+holds backlog.
 
 The report is urgent when demand moves from zero to non-zero or back, compared with the
 last report. An urgent report flags its destination pending at once. A normal report
@@ -484,10 +493,26 @@ The engine keeps pending destinations, not messages. An urgent pend from either 
 puts the destination in a queue ordered by arrival, once. A normal pend sets a flag.
 
 The engine builds one cell at a time. It serves the head of the urgent queue once that
-has waited ``hold`` cycles and a plane live to it (``spray_mask_i & reach_i[d]``) has a
-free cell buffer. While the head is not ripe it serves normal destinations round robin,
-but only when at least three live cell buffers are free, so that an urgent cell always
-finds one. A ripe head with no live plane is moved to the normal level.
+has waited ``hold`` cycles, its destination's spacing is over and a plane live to it
+(``spray_mask_i & reach_i[d]``) has a free cell buffer. While the head is not ripe it
+serves normal destinations round robin whose spacing is over, but only when at least
+three live cell buffers are free, so that an urgent cell always finds one. A ripe head
+with no live plane is moved to the normal level. A build reads every message owed to its
+destination at either level, so it clears the destination's normal flag as well.
+
+Messages coalesce per destination. When the first cell of a build is placed, its
+destination starts a spacing of ``spacing * 16`` cycles, during which no further build
+for it starts. Messages pended meanwhile wait and go together in the next cell, and
+because counts are cumulative a grant or report that is superseded meanwhile costs no
+slot. A destination quiet for longer than the spacing is served after ``hold`` alone.
+The destinations in their spacing wait in a queue of 16 in order of expiry. With that
+queue full a destination is served without spacing, which costs only slots. A spacing
+of 0 turns it off. At the reset value (352 cycles) a destination receives at most one
+cell, or two for more than 14 messages, per 352 cycles. In the four-adapter runs every
+adapter has four destinations, itself included, so control takes at most 4 cells per
+352 cycles of the 176 slots its links give in that time, which is 2.3 %, under 1 slot
+in 32 with room for the uneven spread of the cells over the links. An urgent head in its spacing also holds back the urgent destinations behind
+it, and the budget below counts that wait.
 
 To build a cell the engine reads the request and credit unit for reports to ``d`` and
 the egress scheduler for grants to ``d`` at the same time. Each answers with a stream of
@@ -496,8 +521,10 @@ back to back, and marks the last. An empty read is answered with one message of 
 marked last. At most one read per unit is open. With no messages no cell is sent. Up to
 14 messages go in one cell, and a 15th or 16th message goes in a second cell at once.
 
-A cell goes to the next plane after the one used last whose buffer is free and which is
-live to the destination. The rotation of each adapter is offset by its adapter number
+A cell goes to a plane whose buffer is free, which is live to the destination and
+whose link owes control its next slot (``tx_owed_i``), so it leaves in the next owed
+control slot of any such plane. Among those it takes the next plane after the one used
+last. When no such link is owed, it takes the next free live plane in the same order. The rotation of each adapter is offset by its adapter number
 (modulo the planes), so that adapters reset together do not send to one destination on
 the same plane in step. Link transmit then sends it within the control share. If every
 plane to the destination goes down while the cell waits for a buffer, the cell is
@@ -630,6 +657,8 @@ Configuration and counters
      - cycles between refresh sweep steps, 0 off
    * - ``ctrl.report_gap``
      - least time between normal reports of a VOQ, in units of 16 cycles
+   * - ``ctrl.spacing``
+     - least time between control cells to one destination, in units of 16 cycles, 0 off
    * - ``ctrl.grant_cap``
      - largest grant step a source applies
    * - ``ecs.class_strict``, ``ecs.class_weight``
@@ -722,6 +751,109 @@ act only on received messages or on reservations and open packets, of which ther
 none after reset. The top asserts that every kept report is taken
 (``a_kept_report_taken``).
 
+Loop budget
+-----------
+
+The round trip of the loop runs from a grant decision at the destination to the release
+of the reservation of the last cell that the grant paid for. The outstanding grants of a
+source must cover it, or the source waits for credit while it holds backlog. The stages,
+worst case, in cycles of 575 MHz, are in the table. The planes of the system runs are 50
+cycles without skew and spread from 0 to 1,150 cycles (2 us) with skew. A control cell
+and the last cell of a grant may each take the slowest plane.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 64 18 18
+
+   * - stage
+     - no skew
+     - 2 us skew
+   * - grant decision to the urgent pend at the engine
+     - 3
+     - 3
+   * - control hold: spacing of the destination (``hold`` runs beside it)
+     - 352
+     - 352
+   * - builds of the other destinations queued ahead (three in the four-adapter runs)
+     - 60
+     - 60
+   * - cell build
+     - 20
+     - 20
+   * - wait for a control slot (next owed slot of any live plane)
+     - 16
+     - 16
+   * - control cell on the link
+     - 16
+     - 16
+   * - control plane delay
+     - 50
+     - 1,150
+   * - link receive, control intake and grant delivery
+     - 20
+     - 20
+   * - grant applied and dequeue tokens issued
+     - 6
+     - 6
+   * - spray decision, cell read and link FIFO
+     - 60
+     - 60
+   * - the grant's 2,048 bytes leaving at 400 Gb/s (87 bytes a cycle)
+     - 24
+     - 24
+   * - data cell on the link
+     - 16
+     - 16
+   * - data plane delay
+     - 50
+     - 1,150
+   * - link receive, cell writer, resequencer release and reservation release
+     - 14
+     - 14
+   * - round trip
+     - 707
+     - 2,907
+
+A single flow at 400 Gb/s needs ``2907 * 87 / 2048``, about 124 grants outstanding at
+2 us skew, and 31 without skew. With a quarter to spare that is 155, and
+``ecs.source_cap`` resets to 160, which covers a round trip of 3,766 cycles at 400 Gb/s.
+``ctrl.grant_cap`` also resets to 160, because a source must apply any step a
+destination can have outstanding. Both fields are 8 bits wide and hold up to 255, the
+grant count on the wire is 16 bits and the per-source reservation count of the egress
+credit scheduler is 9 bits (up to 511, a cap plus one catch-up step), so no width and no
+message format changes. At the cap a source's grants reserve at most
+``160 * 66 = 10,560`` granules. The free-buffer check bounds the sum over sources.
+
+The spacing is the largest stage after the planes. It trades round trip for control
+slots. A smaller spacing shortens the loop, and near the reset value every 16 cycles
+less gives control about 0.1 % more of the slots in the four-adapter runs.
+
+The system runs print the measured round trip beside the budget
+(``RESULT loop``, ``dv/sys``). The measured figure is the mean over the window, by
+Little's law from the outstanding grants and the grant rate of each destination, so it
+lies below the worst case of the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - run
+     - mean round trip
+     - budget
+     - measured by
+   * - ``a2a_64``, no skew
+     - MEASURE_A2A
+     - 707
+     - ``make test TESTS=dv/sys_ci``
+   * - ``a2a_skew_237``, 2 us skew
+     - MEASURE_SKEW
+     - 2,907
+     - same
+   * - ``single``, no skew
+     - MEASURE_SINGLE
+     - 707
+     - same
+
 Hot pair latency
 ----------------
 
@@ -731,7 +863,8 @@ cell leaving on a link, to ``hold + 568`` cycles when every link gives control o
 in 16 under full data load. The bound is the hold, two cell builds of at most 20 cycles
 (one in progress and its own), one share period of 256 cycles for a cell buffer to free,
 since a buffer frees just after its link used its control slot, one more period for that
-link's next control slot, and one cell slot.
+link's next control slot, and one cell slot. The bound holds with the spacing off. With
+a spacing the hold term becomes the larger of ``hold`` and ``spacing * 16``.
 
 Verification
 ------------

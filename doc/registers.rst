@@ -105,8 +105,9 @@ address shown plus four times the index.
      - 1024, 16
    * - 0x0118
      - ``CTRL``
-     - [7:0] hold (cycles), [15:8] report gap (16 cycles), [23:16] grant cap
-     - 8, 16, 16
+     - [7:0] hold (cycles), [15:8] report gap (16 cycles), [23:16] grant cap,
+       [31:24] spacing (16 cycles)
+     - 8, 3, 160, 18
    * - 0x011C
      - ``CTRL_REFRESH``
      - [15:0] refresh (cycles per destination step)
@@ -114,7 +115,7 @@ address shown plus four times the index.
    * - 0x0120
      - ``ECS``
      - [classes-1:0] strict classes, [15:8] outstanding grants per source
-     - 0x01, 16
+     - 0x01, 160
    * - 0x0124
      - ``ECS_SYNC``
      - [15:0] credit sync interval (cycles)

@@ -58,8 +58,6 @@ module chb_credit_lane
 );
   `include "chb_assert.svh"
 
-  localparam int unsigned GrantShift = $clog2(GrantBytes);
-
   // ENTRY FLAGS
   // The RAMs are not reset, so an entry reads as zero until the lane writes it. A flush
   // voids the entry's tokens, because the scheduler drops its own at the same flush.
@@ -239,6 +237,7 @@ module chb_credit_lane
         if (grant_ahead && !overcap_new) begin
           seq_new.applied = o1_count;
           cred_new.credit = grant_sum[CreditW-1:0];
+          cred_new.grant_new = 1'b1;
         end
       end
       OpFlush: begin
@@ -259,6 +258,7 @@ module chb_credit_lane
         cred_new.rep_demand = residual ? mir_fwd.backlog :
             demand_of(cred_fwd.credit, mir_fwd.backlog);
         cred_new.rep_time = now_i;
+        cred_new.grant_new = 1'b0;
         seq_new.report_seq = seq_fwd.report_seq + 16'd1;
       end
       OpResync: begin
@@ -494,7 +494,13 @@ module chb_credit_lane
   assign o2_last_o = o2_last;
   assign o2_busy_o = o2_busy;
   assign o2_eval_o = evaluate(
-      o2_cred.credit, o2_cred.rep_demand, o2_cred.rep_time, o2_mir, now_i, cfg_i.report_gap
+      o2_cred.credit,
+      o2_cred.rep_demand,
+      o2_cred.rep_time,
+      o2_cred.grant_new,
+      o2_mir,
+      now_i,
+      cfg_i.report_gap
   );
   assign u2_valid_o = u2_valid;
   assign u2_voq_o = u2_voq;
@@ -503,6 +509,7 @@ module chb_credit_lane
       u2_cred_final.credit,
       u2_cred_final.rep_demand,
       u2_cred_final.rep_time,
+      u2_cred_final.grant_new,
       u2_mir,
       now_i,
       cfg_i.report_gap
@@ -511,7 +518,7 @@ module chb_credit_lane
   assign tok_count_o = tok_count;
 
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_i.hold, cfg_i.refresh, cfg_i.resync_quiet, cfg_i.silent_time, o1_rsy.voq};
+  assign unused_cfg = ^{cfg_i.hold, cfg_i.spacing, cfg_i.refresh, cfg_i.resync_quiet, cfg_i.silent_time, o1_rsy.voq};
 
   // ASSERTIONS
   // Credit never goes negative: every departure finds its charge in credit.

@@ -7,6 +7,7 @@ package chb_credit_pkg;
   localparam int unsigned CellsW = IcellW + 1;
   // Head charge plus up to DeqTokenMax worst-case charges
   localparam int unsigned NeedW = 12;
+  localparam int unsigned GrantShift = $clog2(GrantBytes);
 
   typedef enum logic [2:0] {
     OpNone = 3'd0,
@@ -32,6 +33,7 @@ package chb_credit_pkg;
     logic [DeqTokenW-1:0] tokens;  // issued to the spray scheduler and not departed
     logic [23:0] rep_demand;  // uncredited backlog last reported
     logic [TimeW-1:0] rep_time;
+    logic grant_new;  // grant applied since the last report
   } credit_state_t;
 
   // Last VOQ update
@@ -57,7 +59,8 @@ package chb_credit_pkg;
 
   function automatic credit_eval_t evaluate(input logic [CreditW-1:0] credit,
                                             input logic [23:0] rep_demand,
-                                            input logic [TimeW-1:0] rep_time, input mirror_t m,
+                                            input logic [TimeW-1:0] rep_time,
+                                            input logic grant_new, input mirror_t m,
                                             input logic [TimeW-1:0] now, input logic [7:0] gap);
     credit_eval_t e;
     logic [23:0] demand;
@@ -66,7 +69,10 @@ package chb_credit_pkg;
     elapsed = now - rep_time;
     e.idle = (credit != '0) && (m.cells == '0);
     e.dem_nz = (demand != '0);
-    e.need = (demand != rep_demand) || (credit > m.backlog)
+    // Demand is compared in whole grants. Every move of a grant or more changes that count,
+    // and so may a smaller move across a grant boundary, which keeps this to one compare.
+    e.need = (demand[23:GrantShift] != rep_demand[23:GrantShift])
+           || (e.dem_nz != (rep_demand != '0)) || grant_new || (credit > m.backlog)
            || ((credit != '0) && (credit < CreditW'(m.head)));
     e.urgent = e.dem_nz != (rep_demand != '0);
     e.gap_ok = elapsed >= {4'd0, gap, 4'd0};

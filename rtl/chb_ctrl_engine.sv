@@ -17,6 +17,7 @@ module chb_ctrl_engine
   output logic [NumPlanes-1:0] tx_valid_o,
   input logic [NumPlanes-1:0] tx_ready_i,
   output ctrl_cell_t [NumPlanes-1:0] tx_cell_o,
+  input logic [NumPlanes-1:0] tx_owed_i,
 
   // REQUEST AND CREDIT UNIT
   output logic grant_valid_o,
@@ -64,12 +65,14 @@ chb_ctrl_tx u_tx (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .hold_i           (cfg_i.hold),
+    .spacing_i        (cfg_i.spacing),
     .self_id_i        (self_id_i),
     .spray_mask_i     (spray_mask_i),
     .reach_i          (reach_i),
     .tx_valid_o       (tx_valid_o),
     .tx_ready_i       (tx_ready_i),
     .tx_cell_o        (tx_cell_o),
+    .tx_owed_i        (tx_owed_i),
     .rpt_pend_valid_i (rpt_pend_valid_i),
     .rpt_pend_dest_i  (rpt_pend_dest_i),
     .rpt_pend_urgent_i(rpt_pend_urgent_i),

@@ -5,6 +5,7 @@ module chb_ctrl_tx
   input logic clk_i,
   input logic rst_ni,
   input logic [7:0] hold_i,
+  input logic [7:0] spacing_i,  // least time between cells to one destination, 16 cycles
   input logic [AdapterIdW-1:0] self_id_i,
   input logic [NumPlanes-1:0] spray_mask_i,
   input logic [NumAdapters-1:0][NumPlanes-1:0] reach_i,
@@ -13,6 +14,7 @@ module chb_ctrl_tx
   output logic [NumPlanes-1:0] tx_valid_o,
   input logic [NumPlanes-1:0] tx_ready_i,
   output ctrl_cell_t [NumPlanes-1:0] tx_cell_o,
+  input logic [NumPlanes-1:0] tx_owed_i,  // the link gives control its next slot
 
   // REQUEST AND CREDIT UNIT
   input logic rpt_pend_valid_i,
@@ -52,6 +54,12 @@ module chb_ctrl_tx
   localparam int unsigned BufSlots = 3 * NumClasses + 3;
   localparam int unsigned CountW = $clog2(BufSlots + 1);
   localparam int unsigned LinkW = (NumPlanes > 1) ? $clog2(NumPlanes) : 1;
+  localparam int unsigned RecentDepth = 16;
+
+  typedef struct packed {
+    logic [AdapterW-1:0] dest;
+    logic [TimeW-1:0] due;
+  } recent_t;
 
   typedef enum logic [1:0] {
     Idle,
@@ -91,6 +99,7 @@ module chb_ctrl_tx
   logic [NumAdapters-1:0] in_urg_q;
   logic [NumAdapters-1:0] norm_q;
   logic [AdapterW-1:0] norm_last_q;
+  logic [NumAdapters-1:0] recent_q;  // spacing not yet over
 
   logic push_rpt;
   logic push_gnt;
@@ -105,8 +114,40 @@ module chb_ctrl_tx
                   && !(push_rpt && rpt_pend_dest_i == gnt_pend_src_i);
   assign head = urg_dest_q[urg_rd_q];
   assign head_age = now_q - urg_time_q[urg_rd_q];
-  assign head_ripe = (urg_count_q != '0) && (head_age >= TimeW'(hold_i));
+  assign head_ripe = (urg_count_q != '0) && (head_age >= TimeW'(hold_i)) && !recent_q[head];
   assign head_live = spray_mask_i & reach_i[head];
+
+  // RECENT DESTINATIONS
+  // A destination that was sent a cell waits out the spacing before its next one, so that
+  // the messages pended meanwhile share a cell. With the queue full a destination goes
+  // without spacing, which only costs control slots.
+  logic recent_push;
+  logic recent_in_ready;
+  recent_t recent_in;
+  logic recent_out_valid;
+  recent_t recent_out;
+  logic recent_pop;
+  logic [TimeW-1:0] recent_wait;
+  logic [$clog2(RecentDepth):0] unused_recent_count;
+
+  assign recent_wait = now_q - recent_out.due;
+  assign recent_pop = recent_out_valid && !recent_wait[TimeW-1];
+
+  chb_fifo #(
+    .T    (recent_t),
+    .Depth(RecentDepth)
+  ) u_recent_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (recent_push && recent_in_ready),
+    .in_ready_o (recent_in_ready),
+    .in_data_i  (recent_in),
+    .out_valid_o(recent_out_valid),
+    .out_ready_i(recent_pop),
+    .out_data_o (recent_out),
+    .count_o    (unused_recent_count)
+  );
 
   // NORMAL CHOICE
   logic [NumAdapters-1:0] dest_ready;
@@ -115,7 +156,7 @@ module chb_ctrl_tx
 
   always_comb begin
     for (int d = 0; d < NumAdapters; d++) begin
-      dest_ready[d] = norm_q[d] && ((spray_mask_i & reach_i[d] & link_free) != '0);
+      dest_ready[d] = norm_q[d] && !recent_q[d] && ((spray_mask_i & reach_i[d] & link_free) != '0);
     end
   end
 
@@ -172,6 +213,7 @@ module chb_ctrl_tx
   // PLACEMENT
   logic [NumPlanes-1:0] build_live;
   logic [NumPlanes-1:0] build_avail;
+  logic [NumPlanes-1:0] build_owed;
   logic link_found;
   logic [LinkW-1:0] link_pick;
   logic [3:0] cell_msgs;
@@ -186,7 +228,8 @@ module chb_ctrl_tx
 
   assign link_offset = LinkW'(self_id_i);
   assign build_live  = spray_mask_i & reach_i[build_dest_q];
-  assign build_avail = build_live & link_free;
+  assign build_owed  = build_live & link_free & tx_owed_i;
+  assign build_avail = (build_owed != '0) ? build_owed : (build_live & link_free);
 
   always_comb begin
     for (int l = 0; l < NumPlanes; l++) begin
@@ -217,6 +260,20 @@ module chb_ctrl_tx
         else if (i + MaxMsgs < BufSlots)
           new_cell.payload[MsgBytes*8*i+:MsgBytes*8] = buf_q[i+MaxMsgs];
       end
+    end
+  end
+
+  // The first cell of a build starts the destination's spacing.
+  assign recent_push = (state_q == Place) && (build_live != '0) && link_found && !second_q
+                     && (spacing_i != '0);
+  assign recent_in.dest = build_dest_q;
+  assign recent_in.due = now_q + {4'd0, spacing_i, 4'd0};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) recent_q <= '0;
+    else begin
+      if (recent_pop) recent_q[recent_out.dest] <= 1'b0;
+      if (recent_push && recent_in_ready) recent_q[build_dest_q] <= 1'b1;
     end
   end
 
@@ -297,10 +354,9 @@ module chb_ctrl_tx
             gnt_done_q <= !start_synced;
             rsy_done_q <= 1'b0;
             second_q <= 1'b0;
-            if (start_normal) begin
-              norm_last_q <= norm_pick;
-              norm_q[norm_pick] <= 1'b0;
-            end
+            // The reads take the messages of both levels, so the normal flag goes too.
+            norm_q[start_urgent ? head : norm_pick] <= 1'b0;
+            if (start_normal) norm_last_q <= norm_pick;
           end
         end
         Collect: begin
@@ -359,11 +415,15 @@ module chb_ctrl_tx
               rpt_msg_valid_i || gnt_msg_valid_i || rsy_msg_valid_i |-> state_q == Collect)
   `CHB_ASSERT(a_buffer_room, state_q == Collect |-> count_next <= CountW'(BufSlots))
   `CHB_ASSERT(a_place_in_live, state_q == Place && link_found |-> build_live[link_pick])
+  `CHB_ASSERT(a_start_not_recent, start_urgent || start_normal |-> !recent_q[start_urgent ? head : norm_pick])
+  `CHB_ASSERT(a_place_owed_first, state_q == Place && link_found && build_owed != '0 |-> tx_owed_i[link_pick])
   `CHB_ASSERT_KNOWN(a_rpt_pend_known, rpt_pend_valid_i)
   `CHB_ASSERT_KNOWN(a_gnt_pend_known, gnt_pend_valid_i)
   `CHB_ASSERT_KNOWN(a_tx_valid_known, tx_valid_o)
   `CHB_COVER(c_two_cells, state_q == Place && second_q && link_found)
   `CHB_COVER(c_demote, demote)
   `CHB_COVER(c_two_pushes, push_rpt && push_gnt)
+  `CHB_COVER(c_recent_blocks_head, (urg_count_q != '0) && (head_age >= TimeW'(hold_i)) && recent_q[head])
+  `CHB_COVER(c_recent_full, recent_push && !recent_in_ready)
 
 endmodule

@@ -101,6 +101,7 @@ module chb_fabric_adapter
   // CONTROL LOOP
   logic [NumPlanes-1:0] tx_ctrl_valid;
   logic [NumPlanes-1:0] tx_ctrl_ready;
+  logic [NumPlanes-1:0] tx_ctrl_owed;
   ctrl_cell_t [NumPlanes-1:0] tx_ctrl_cell;
   logic [NumPlanes-1:0] rx_ctrl_valid;
   logic [NumPlanes-1:0] rx_ctrl_ready;
@@ -347,6 +348,7 @@ module chb_fabric_adapter
       .ctrl_valid_i (tx_ctrl_valid[l]),
       .ctrl_ready_o (tx_ctrl_ready[l]),
       .ctrl_cell_i  (tx_ctrl_cell[l]),
+      .ctrl_owed_o  (tx_ctrl_owed[l]),
       .xoff_i       (link_xoff_i[l]),
       .plane_live_i (spray_mask[l]),
       .tx_valid_o   (link_tx_valid_o[l]),
@@ -403,6 +405,7 @@ module chb_fabric_adapter
     .tx_valid_o      (tx_ctrl_valid),
     .tx_ready_i      (tx_ctrl_ready),
     .tx_cell_o       (tx_ctrl_cell),
+    .tx_owed_i       (tx_ctrl_owed),
     .grant_valid_o   (grant_valid),
     .grant_msg_o     (grant_msg),
     .rpt_pend_valid_i(rpt_pend_valid),

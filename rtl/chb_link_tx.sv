@@ -15,6 +15,7 @@ module chb_link_tx
   input logic ctrl_valid_i,
   output logic ctrl_ready_o,
   input ctrl_cell_t ctrl_cell_i,
+  output logic ctrl_owed_o,  // the next slot is owed to control
   input logic [NumClasses-1:0] xoff_i,
   input logic plane_live_i,
   output logic tx_valid_o,
@@ -104,6 +105,7 @@ module chb_link_tx
   assign drop = run_q && head_valid && !plane_live_i;
   assign head_pop = drop || (new_cell && (send == SendData));
   assign ctrl_ready_o = new_cell && (send == SendControl);
+  assign ctrl_owed_o = ctrl_owed;
 
   // HEADER
   cell_hdr_t hdr;
@@ -236,5 +238,9 @@ module chb_link_tx
   `CHB_ASSERT(a_ctrl_ready_valid, ctrl_ready_o |-> ctrl_valid_i)
   `CHB_ASSERT(a_ctrl_owed_taken,
               new_cell && ctrl_valid_i && ctrl_owed && init_done_i && !ka_pend_q |-> ctrl_ready_o)
+  // Beyond the owed slots and keepalives, a sendable data cell always has the slot.
+  `CHB_ASSERT(a_data_not_displaced,
+              new_cell && init_done_i && data_ok |-> (send == SendData) || (send == SendKeepalive)
+                                                      || ((send == SendControl) && ctrl_owed))
 
 endmodule

@@ -457,6 +457,7 @@ package chb_pkg;
     logic [15:0] refresh;
     logic [7:0] report_gap;
     logic [7:0] grant_cap;
+    logic [7:0] spacing;  // least time between control cells to one destination, 16 cycles
     logic [15:0] resync_quiet;
     logic [19:0] silent_time;
   } ctrl_cfg_t;

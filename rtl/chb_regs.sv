@@ -156,15 +156,16 @@ module chb_regs
     cfg_reset.link.ctrl_share = 5'd16;
     cfg_reset.ctrl.hold = 8'd8;
     cfg_reset.ctrl.refresh = 16'd4096;
-    cfg_reset.ctrl.report_gap = 8'd16;
-    cfg_reset.ctrl.grant_cap = 8'd16;
+    cfg_reset.ctrl.report_gap = 8'd3;
+    cfg_reset.ctrl.grant_cap = 8'd160;
+    cfg_reset.ctrl.spacing = 8'd22;
     cfg_reset.ctrl.resync_quiet = 16'd4600;
     cfg_reset.ecs.class_strict = NumClasses'(1);
     for (int p = 0; p < NumPorts; p++) begin
       cfg_reset.ecs.port_rate[p] = 14'd5565;
       cfg_reset.egr.port_rate[p] = 14'd5565;
     end
-    cfg_reset.ecs.source_cap = 8'd16;
+    cfg_reset.ecs.source_cap = 8'd160;
     cfg_reset.ecs.sync_interval = 16'd8192;
     cfg_reset.ecs.low_water = 16'(LowWaterGranules);
     cfg_reset.rsq.gap_timeout = 16'd2300;
@@ -231,6 +232,7 @@ module chb_regs
           cfg_q.ctrl.hold <= word[7:0];
           cfg_q.ctrl.report_gap <= word[15:8];
           cfg_q.ctrl.grant_cap <= word[23:16];
+          cfg_q.ctrl.spacing <= word[31:24];
         end
         AddrCtrlRefresh: cfg_q.ctrl.refresh <= word[15:0];
         AddrEcs: begin
@@ -476,6 +478,7 @@ module chb_regs
         rdata[7:0] = cfg_q.ctrl.hold;
         rdata[15:8] = cfg_q.ctrl.report_gap;
         rdata[23:16] = cfg_q.ctrl.grant_cap;
+        rdata[31:24] = cfg_q.ctrl.spacing;
       end
       AddrCtrlRefresh: rdata[15:0] = cfg_q.ctrl.refresh;
       AddrEcs: begin

@@ -83,6 +83,85 @@
     end
   endfunction
 
+  // CREDIT LOOP PROBES
+  // The mean outstanding grants of a destination over the window, divided by its grants
+  // per cycle, is the mean round trip from grant decision to reservation release (Little's
+  // law). The worst case of the credit note's budget is printed beside it. At the sources,
+  // a VOQ holding cells without a dequeue token waits for credit, and an idle slot on a link
+  // that a tokened flow points at is a link idle with data waiting.
+  localparam int unsigned BudgetFixed = 255;  // stages of the budget other than spacing and planes
+  localparam int unsigned SpacingCycles = 352;  // reset value of CTRL.spacing, in cycles
+
+  longint loop_out_sum[SysAdapters];
+  longint loop_grants[SysAdapters];
+  longint loop_at_cap[SysAdapters];
+  longint loop_max_out[SysAdapters];
+  longint voq_busy[SysAdapters];
+  longint voq_wait[SysAdapters];
+  longint idle_tokened[SysAdapters][NumPlanes];
+  int unsigned voq_cells[SysAdapters][SysAdapters][NumClasses];
+
+  for (genvar a = 0; a < SysAdapters; a++) begin : g_loop_probe
+    always @(posedge clk) begin
+      if (env != null && rst_n[a]) begin
+        voq_upd_t upd;
+        upd = g_adapter[a].u_adapter.u_spray.voq_upd_i;
+        if (g_adapter[a].u_adapter.u_spray.voq_upd_valid_i && (upd.voq >> ClassW) < SysAdapters)
+          voq_cells[a][upd.voq>>ClassW][upd.voq[ClassW-1:0]] = upd.cells;
+        if (env.in_window(env.now)) begin
+          loop_out_sum[a] += g_adapter[a].u_adapter.u_egress_credit.u_reserve.total_out_q;
+          loop_grants[a] += g_adapter[a].u_adapter.u_egress_credit.u_reserve.reserve_grants_i;
+          for (int s = 0; s < SysAdapters; s++) begin
+            longint o;
+            o = g_adapter[a].u_adapter.u_egress_credit.u_reserve.src_out_q[s];
+            if (o > loop_max_out[a]) loop_max_out[a] = o;
+            if (o >= g_adapter[a].u_adapter.u_egress_credit.u_reserve.source_cap_i) loop_at_cap[a]++;
+          end
+          for (int d = 0; d < SysAdapters; d++) begin
+            for (int c = 0; c < NumClasses; c++) begin
+              if (voq_cells[a][d][c] == 0) continue;
+              voq_busy[a]++;
+              if (g_adapter[a].u_adapter.u_spray.token_q[c][d] == '0) voq_wait[a]++;
+            end
+          end
+          for (int p = 0; p < NumPlanes; p++) begin
+            cell_hdr_t h;
+            if (!(ltx_valid[a][p] && ltx_ready[a][p] && ltx_start[a][p])) continue;
+            h = ltx_data[a][p][127:0];
+            if (h.ctype != CellIdle) continue;
+            for (int d = 0; d < SysAdapters; d++) begin
+              for (int c = 0; c < NumClasses; c++) begin
+                if (g_adapter[a].u_adapter.u_spray.token_q[c][d] != '0 &&
+                    g_adapter[a].u_adapter.u_spray.ptr_q[d][c] == PlaneW'(p)) begin
+                  idle_tokened[a][p]++;
+                  break;
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  function automatic void report_loop();
+    int max_delay;
+    max_delay = 0;
+    foreach (env.plane_delay[p]) if (env.plane_delay[p] > max_delay) max_delay = env.plane_delay[p];
+    for (int a = 0; a < SysAdapters; a++) begin
+      longint idle_sum;
+      idle_sum = 0;
+      for (int p = 0; p < NumPlanes; p++) idle_sum += idle_tokened[a][p];
+      $display("RESULT loop dest=%0d grants=%0d mean_outstanding=%.1f mean_round_trip_cycles=%.0f budget_worst_cycles=%0d max_source_outstanding=%0d source_cycles_at_cap=%0d",
+               a, loop_grants[a], real'(loop_out_sum[a]) / real'(env.win_end - env.win_start),
+               loop_grants[a] == 0 ? 0.0 : real'(loop_out_sum[a]) / real'(loop_grants[a]),
+               BudgetFixed + SpacingCycles + 2 * max_delay, loop_max_out[a], loop_at_cap[a]);
+      $display("RESULT wait source=%0d voq_cycles_with_cells=%0d without_token=%0d (%.3f) idle_slots_with_tokened_flow=%0d",
+               a, voq_busy[a], voq_wait[a], voq_busy[a] == 0 ? 0.0 : real'(voq_wait[a]) / real'(voq_busy[a]),
+               idle_sum);
+    end
+  endfunction
+
   function automatic longint entered_outstanding();
     longint n;
     n = 0;
@@ -155,8 +234,11 @@
   endtask
 
   function automatic void perf_checks();
-    if (env.test == "a2a" || env.test == "skew" || env.test == "share")
+    if (env.test == "a2a" || env.test == "skew" || env.test == "share" || env.test == "load90")
       report_slots(env.test == "share");
+    if (env.test == "a2a" || env.test == "skew" || env.test == "share" || env.test == "load90" ||
+        env.test == "single")
+      report_loop();
     if (env.test == "seq_wrap") begin
       $display("RESULT seq_wrap dropped=%0d late_duplicates=%0d gap_skip=%0d duplicate_counts=%0d",
                env.faults_injected.exists("targeted_drop") ? env.faults_injected["targeted_drop"] : 0,

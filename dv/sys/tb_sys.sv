@@ -188,6 +188,8 @@ module tb_sys;
   localparam logic [15:0] RegFlush = 16'h0010;
   localparam logic [15:0] RegGlb = 16'h0100;
   localparam logic [15:0] RegVoqLimit = 16'h010C;
+  localparam logic [15:0] RegCtrl = 16'h0118;
+  localparam logic [31:0] ShareCtrl = 32'h00A0_0308;  // reset values with the spacing off
   localparam logic [15:0] RegPhClean = 16'h013C;
   localparam logic [15:0] RegEcsRate = 16'h0200;
   localparam logic [15:0] RegEgrRate = 16'h0240;
@@ -223,6 +225,8 @@ module tb_sys;
     // Overload needs its VOQs full within the short window, which the full build's
     // per-VOQ limit of 4,096 cells would take about 37,000 cycles to reach.
     if (env.test == "overload") reg_write(a, RegVoqLimit, OverloadVoqLimit);
+    // The share run needs control offered above its share, so its cells are not spaced.
+    if (env.test == "share") reg_write(a, RegCtrl, ShareCtrl);
     for (int p = 0; p < NumPorts; p++) begin
       reg_write(a, RegEcsRate + 16'(4 * p), rate_units(env.port_gbps[p]));
       reg_write(a, RegEgrRate + 16'(4 * p), rate_units(env.port_gbps[p]));

@@ -58,6 +58,7 @@ module tb_ctrl;
   rxcell_t [NumPlanes-1:0] rx_cell[Nodes];
   logic [NumPlanes-1:0] tx_valid[Nodes];
   logic [NumPlanes-1:0] tx_ready[Nodes];
+  logic [NumPlanes-1:0] tx_owed[Nodes];
   ctrl_cell_t [NumPlanes-1:0] tx_cell[Nodes];
   logic done_valid[Nodes];
   seq_done_t done[Nodes];
@@ -119,6 +120,7 @@ module tb_ctrl;
         .tx_valid_o       (tx_valid[n]),
         .tx_ready_i       (tx_ready[n]),
         .tx_cell_o        (tx_cell[n]),
+        .tx_owed_i        (tx_owed[n]),
         .grant_valid_o    (grant_valid[n]),
         .grant_msg_o      (grant_msg[n]),
         .rpt_pend_valid_i (rpt_pend_valid[n]),
@@ -947,6 +949,7 @@ module tb_ctrl;
       // Control links: random acceptance, and receive queues by arrival time
       for (int l = 0; l < NumPlanes; l++) begin
         tx_ready[n][l] <= ($urandom_range(0, 3) == 0);
+        tx_owed[n][l] <= ($urandom_range(0, 1) == 0);
         rx_valid[n][l] <= (chan[n][l].size() != 0 && chan[n][l][0].arrive <= now + 1);
         rx_cell[n][l]  <= (chan[n][l].size() != 0) ? chan[n][l][0].rx : '0;
       end
@@ -967,6 +970,7 @@ module tb_ctrl;
         done_valid[n] <= 1'b0;
         rx_valid[n] <= '0;
         tx_ready[n] <= '0;
+        tx_owed[n] <= '0;
         free_granules[n] <= (GranuleW + 1)'(BufferGranules);
       end
     end
@@ -1097,6 +1101,7 @@ module tb_ctrl;
     ctrl_cfg.refresh = 16'd200;
     ctrl_cfg.report_gap = 8'd2;
     ctrl_cfg.grant_cap = 8'(GrantCap);
+    ctrl_cfg.spacing = 8'd4;
     ecs_cfg = '0;
     ecs_cfg.class_strict = '0;
     for (int c = 0; c < NumClasses; c++) ecs_cfg.class_weight[c] = 8'(c + 1);

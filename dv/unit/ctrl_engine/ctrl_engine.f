@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/chb_pkg.sv
+rtl/chb_fifo.sv
 rtl/chb_ctrl_pick.sv
 rtl/chb_ctrl_tx.sv
 rtl/chb_ctrl_rx.sv

@@ -28,6 +28,7 @@ module tb_ctrl_engine;
   rxcell_t [NumPlanes-1:0] rx_cell;
   logic [NumPlanes-1:0] tx_valid;
   logic [NumPlanes-1:0] tx_ready;
+  logic [NumPlanes-1:0] tx_owed;
   ctrl_cell_t [NumPlanes-1:0] tx_cell;
   logic grant_valid;
   ctrl_msg_t grant_msg;
@@ -67,6 +68,7 @@ module tb_ctrl_engine;
     .tx_valid_o       (tx_valid),
     .tx_ready_i       (tx_ready),
     .tx_cell_o        (tx_cell),
+    .tx_owed_i        (tx_owed),
     .grant_valid_o    (grant_valid),
     .grant_msg_o      (grant_msg),
     .rpt_pend_valid_i (rpt_pend_valid),
@@ -216,6 +218,7 @@ module tb_ctrl_engine;
     for (int l = 0; l < NumPlanes; l++) begin
       tx_ready[l] = rst_ni && ((cycle + l * 37) % SlotCycles == 0)
                   && (slots_since_ctrl[l] >= CtrlShare - 1);
+      tx_owed[l] = slots_since_ctrl[l] >= CtrlShare - 1;
     end
   end
 

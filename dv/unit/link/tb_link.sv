@@ -128,6 +128,7 @@ module tb_link;
     .ctrl_valid_i(ctrl_valid),
     .ctrl_ready_o(ctrl_ready),
     .ctrl_cell_i (ctrl_cell),
+    .ctrl_owed_o (),
     .xoff_i      (xoff),
     .plane_live_i(plane_live),
     .tx_valid_o  (tx_valid),

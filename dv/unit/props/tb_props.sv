@@ -410,7 +410,7 @@ module tb_props;
 
   task automatic credit_reset();
     crd_glb <= '{enable: 1'b1, adapter_count: 9'(NumAdapters)};
-    crd_cfg <= '{hold: 8'd4, refresh: 16'd300, report_gap: 8'd2, grant_cap: 8'd8,
+    crd_cfg <= '{hold: 8'd4, refresh: 16'd300, report_gap: 8'd2, grant_cap: 8'd8, spacing: 8'd0,
                 resync_quiet: 16'd0, silent_time: 20'd0};
     crd_deq_valid <= 1'b0;
     crd_deq_voq <= '0;
