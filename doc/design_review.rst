@@ -167,3 +167,35 @@ yet.
      - When a gap timer starts it records the highest sequence seen, and on expiry
        every sequence still missing up to that value is skipped in one cascade.
      - resequencer pipeline model; ``reseq:timeouts`` and ``reseq_full:timeouts_default``
+   * - V2
+     - Reports only when the backlog moves by a grant. A steady flow whose arrivals
+       match its grants keeps its demand within a grant of the last report, no report
+       goes out, the destination's demand left runs out after one loop of grants and
+       the source waits a round trip each time.
+     - high
+     - A VOQ also reports when a grant was applied since its last report, within the
+       least spacing of ``ctrl.report_gap`` (3, 48 cycles). Demand is compared in whole
+       grants, and a move to or from zero is urgent.
+     - ``single`` and ``a2a_64`` of ``dv/sys_ci`` (delivered against offered, sources
+       without dequeue tokens printed); ``ctrl:*`` check every report's contents
+   * - V3
+     - Control allowed its guaranteed 1 slot in 16 at full load. On 7 planes that
+       leaves too few data slots for 64-byte packets at 400 Gb/s, so the plane-pull
+       recovery target fails.
+     - medium
+     - Control cells are spaced per destination (``ctrl.spacing``, 352 cycles) and
+       carry every message owed to it, so the four-adapter runs use at most 4 cells per
+       352 cycles. The link transmitter asserts that no idle or unowed control cell
+       takes the slot of a sendable data cell.
+     - ``a2a_64`` and ``a2a_skew_237`` of ``dv/sys_ci`` (control share printed per
+       link); the plane pull at full load with 64-byte packets is not run
+   * - V4
+     - The round-trip budget left out the control hold and the wait for a control
+       slot, which bring 2 us skew to about 3,000 cycles and 128 grants, the whole
+       proposed cap.
+     - medium
+     - Hold and slot wait are stages of the budget (credit note, section Loop budget,
+       2,907 cycles at 2 us skew). A control cell takes the next owed slot of any live
+       plane. ``ecs.source_cap`` and ``ctrl.grant_cap`` reset to 160.
+     - ``a2a_skew_237`` and ``single`` of ``dv/sys_ci``, printing the measured round
+       trip beside the budget

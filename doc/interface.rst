@@ -207,7 +207,11 @@ A transmitter sends a cell every 16 beats: a data cell, a control cell, a keepal
 at the configured interval, or an idle cell when nothing waits. Control cells are
 owed 1 cell slot in ``ctrl_share`` (16 by default) when they wait, and data takes
 every slot that control leaves unused. A control cell that goes in a slot no data cell
-could use does not count against the share.
+could use does not count against the share. The control-cell engine builds at most one
+cell, or two for more than 14 messages, per destination in ``CTRL.spacing * 16`` cycles
+(352 at reset), unless more than 16 destinations are in their spacing at once, and it
+places each cell on a link whose next slot is owed to control when there is one (credit
+note, section Transmit).
 
 No data cell of a class whose xoff bit is high on a link starts on that link later
 than ``XoffBound`` (64) cycles after the bit rises.

@@ -42,6 +42,11 @@ data cell could use (rule 5) leaves the count as it is, so the next control cell
 still go at once if it is owed. Keepalive slots are not counted. A ``ctrl_share`` of 0
 or 1 gives control every slot it asks for.
 
+``ctrl_owed_o`` is high while the next slot would go to a waiting control cell, and the
+control-cell engine places its cells on links that show it. The transmitter asserts
+(``a_data_not_displaced``) that a sendable data cell at the FIFO head never loses its
+slot to an idle cell or to a control cell that is not owed.
+
 A keepalive falls due every ``keepalive_interval`` cycles, counted from reset, and goes
 in the next slot. Without PCS stalls it starts within 17 cycles of falling due. Dues
 that meet before the keepalive is sent are merged. An interval of 0 turns keepalives

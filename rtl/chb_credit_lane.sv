@@ -518,7 +518,9 @@ module chb_credit_lane
   assign tok_count_o = tok_count;
 
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_i.hold, cfg_i.spacing, cfg_i.refresh, cfg_i.resync_quiet, cfg_i.silent_time, o1_rsy.voq};
+  assign unused_cfg = ^{
+    cfg_i.hold, cfg_i.spacing, cfg_i.refresh, cfg_i.resync_quiet, cfg_i.silent_time, o1_rsy.voq
+  };
 
   // ASSERTIONS
   // Credit never goes negative: every departure finds its charge in credit.

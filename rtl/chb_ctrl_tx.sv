@@ -156,7 +156,8 @@ module chb_ctrl_tx
 
   always_comb begin
     for (int d = 0; d < NumAdapters; d++) begin
-      dest_ready[d] = norm_q[d] && !recent_q[d] && ((spray_mask_i & reach_i[d] & link_free) != '0);
+      dest_ready[d] = norm_q[d] && !recent_q[d]
+                    && ((spray_mask_i & reach_i[d] & link_free) != '0);
     end
   end
 
@@ -415,15 +416,18 @@ module chb_ctrl_tx
               rpt_msg_valid_i || gnt_msg_valid_i || rsy_msg_valid_i |-> state_q == Collect)
   `CHB_ASSERT(a_buffer_room, state_q == Collect |-> count_next <= CountW'(BufSlots))
   `CHB_ASSERT(a_place_in_live, state_q == Place && link_found |-> build_live[link_pick])
-  `CHB_ASSERT(a_start_not_recent, start_urgent || start_normal |-> !recent_q[start_urgent ? head : norm_pick])
-  `CHB_ASSERT(a_place_owed_first, state_q == Place && link_found && build_owed != '0 |-> tx_owed_i[link_pick])
+  `CHB_ASSERT(a_start_not_recent,
+              start_urgent || start_normal |-> !recent_q[start_urgent ? head : norm_pick])
+  `CHB_ASSERT(a_place_owed_first,
+              state_q == Place && link_found && build_owed != '0 |-> tx_owed_i[link_pick])
   `CHB_ASSERT_KNOWN(a_rpt_pend_known, rpt_pend_valid_i)
   `CHB_ASSERT_KNOWN(a_gnt_pend_known, gnt_pend_valid_i)
   `CHB_ASSERT_KNOWN(a_tx_valid_known, tx_valid_o)
   `CHB_COVER(c_two_cells, state_q == Place && second_q && link_found)
   `CHB_COVER(c_demote, demote)
   `CHB_COVER(c_two_pushes, push_rpt && push_gnt)
-  `CHB_COVER(c_recent_blocks_head, (urg_count_q != '0) && (head_age >= TimeW'(hold_i)) && recent_q[head])
+  `CHB_COVER(c_recent_blocks_head,
+             (urg_count_q != '0) && (head_age >= TimeW'(hold_i)) && recent_q[head])
   `CHB_COVER(c_recent_full, recent_push && !recent_in_ready)
 
 endmodule

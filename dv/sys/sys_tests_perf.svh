@@ -115,7 +115,8 @@
             longint o;
             o = g_adapter[a].u_adapter.u_egress_credit.u_reserve.src_out_q[s];
             if (o > loop_max_out[a]) loop_max_out[a] = o;
-            if (o >= g_adapter[a].u_adapter.u_egress_credit.u_reserve.source_cap_i) loop_at_cap[a]++;
+            if (o >= g_adapter[a].u_adapter.u_egress_credit.u_reserve.source_cap_i)
+              loop_at_cap[a]++;
           end
           for (int d = 0; d < SysAdapters; d++) begin
             for (int c = 0; c < NumClasses; c++) begin
@@ -157,7 +158,8 @@
                loop_grants[a] == 0 ? 0.0 : real'(loop_out_sum[a]) / real'(loop_grants[a]),
                BudgetFixed + SpacingCycles + 2 * max_delay, loop_max_out[a], loop_at_cap[a]);
       $display("RESULT wait source=%0d voq_cycles_with_cells=%0d without_token=%0d (%.3f) idle_slots_with_tokened_flow=%0d",
-               a, voq_busy[a], voq_wait[a], voq_busy[a] == 0 ? 0.0 : real'(voq_wait[a]) / real'(voq_busy[a]),
+               a, voq_busy[a], voq_wait[a],
+               voq_busy[a] == 0 ? 0.0 : real'(voq_wait[a]) / real'(voq_busy[a]),
                idle_sum);
     end
   endfunction
