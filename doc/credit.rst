@@ -835,24 +835,25 @@ lies below the worst case of the table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 30 24 16 30
 
    * - run
-     - mean round trip
+     - mean round trip by destination
      - budget
      - measured by
-   * - ``a2a_64``, no skew
-     - MEASURE_A2A
-     - 707
-     - ``make test TESTS=dv/sys_ci``
+   * - ``a2a_64``, no skew, spacing 288 cycles
+     - 618 to 638
+     - 643
+     - ``sys_ci:a2a_64`` run alone in the event-driven simulator
    * - ``a2a_skew_237``, 2 us skew
-     - MEASURE_SKEW
+     - 1,799 to 2,005
      - 2,907
-     - same
-   * - ``single``, no skew
-     - MEASURE_SINGLE
-     - 707
-     - same
+     - ``sys_ci:a2a_skew_237``, the same way
+
+The ``a2a_64`` figure was taken before the spacing was raised from 288 to 352 cycles,
+which lifted the busiest link from 6 to at most 5 control cells in the window. Neither
+run put a source at its cap (at most 9 and 34 grants outstanding). The ``single`` run
+was not made on this RTL.
 
 Hot pair latency
 ----------------
@@ -962,11 +963,14 @@ resync. It also fails if a serve meets a requester that has finished its resync.
        one past its last report, the reservation released and the pair resynced
 
 Model cases C4 and C5 concern the resequencer's report input and its late range, and
-are covered by its own tests. Every run passes in both simulators. The hot pair runs measured a latency of at most
-452 cycles against the bound of 600 (``hold`` 32), with a mean near 190.
+are covered by its own tests. Every run passes in both simulators. The hot pair runs
+measured a latency of at most 412 cycles against the bound of 600 (``hold`` 32, spacing
+off), with a mean near 190.
 
-These were not measured here: the control share of link slots at full load, which needs
-the links and data traffic of the system test, and timing of the RTL. Two recovery
+The control share of link slots at full load needs the links and data traffic of the
+system test, which prints it (section Loop budget). The unit runs keep the spacing off,
+except the ``ctrl`` runs, which space cells by 64 cycles and place them on links that
+show an owed slot at random. Two recovery
 paths are not told apart by the tests: credit sync of held contexts and the refresh
 mark set by departures. Removing either one still passes every run, because other
 reports bring the same counts across.
