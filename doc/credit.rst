@@ -849,11 +849,38 @@ lies below the worst case of the table.
      - 1,799 to 2,005
      - 2,907
      - ``sys_ci:a2a_skew_237``, the same way
+   * - ``load90``, no skew, 8 classes
+     - 747 to 836
+     - 707
+     - ``sys_ci:load90``, the same way
 
-The ``a2a_64`` figure was taken before the spacing was raised from 288 to 352 cycles,
-which lifted the busiest link from 6 to at most 5 control cells in the window. Neither
-run put a source at its cap (at most 9 and 34 grants outstanding). The ``single`` run
-was not made on this RTL.
+The ``a2a_64`` figure was taken with a spacing of 288 cycles, before the reset value
+was raised to 352, and that run was not repeated. The budget is that of one flow at 400 Gb/s. In ``load90`` 32 flows share each
+destination at about 11 Gb/s each, so a flow takes far longer to spend a grant of
+2,048 bytes and the mean lies above the budget, while each flow needs only a few grants.
+No run put a source at its cap (at most 9, 34 and 15 grants outstanding).
+
+The same runs print the control share of every link (``RESULT slots``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - run
+     - control cells per link slot
+     - target
+   * - ``a2a_64``, spacing 288 cycles
+     - 2.67 to 3.21 %
+     - under 3.125 % (1 in 32)
+   * - ``a2a_skew_237``
+     - 2.13 to 2.66 %
+     - same
+   * - ``load90``
+     - 2.00 to 2.40 %
+     - same
+
+At 288 cycles four links of ``a2a_64`` carried 6 control cells in their 187 slots,
+which is over 1 in 32, and so the spacing resets to 352 cycles.
 
 Hot pair latency
 ----------------

@@ -170,6 +170,14 @@ Every figure is printed on one line starting with ``RESULT``.
   them. Idle cells sent while no xoff was high, and control cells that follow a data
   cell before they are owed, are printed too. They are not checked, because the ports
   do not show whether a credited data cell was waiting at that link.
+* The credit loop is probed inside the adapters in the all-to-all, skew, share,
+  ``load90`` and ``single`` runs. Per destination we print the grants issued in the
+  window, the mean outstanding grants, and their ratio, which is the mean round trip
+  from grant decision to reservation release (Little's law), beside the worst case of
+  the credit note's budget for the run's plane delays. We also print the most grants
+  outstanding for one source and the cycles a source spent at its cap. Per source we
+  print the VOQ-cycles in which a VOQ held cells without a dequeue token (waiting for
+  credit), and the idle link slots while a flow with a token pointed at that link.
 * Recovery after a plane pull is the end of the first 2,048-cycle window, wholly after
   the pull, whose delivered rate reaches 99 % of the offered load.
 
@@ -270,7 +278,8 @@ Tests
        (``skew`` is the IMIX run of this set); zero loss and 99 %
    * - ``share``
      - all-to-all at 580 Gb/s per source, 16 ports at 150 Gb/s, 8 classes, IMIX, so
-       control is offered above its share; on every link control gets at least 1 slot
+       control is offered above its share (the control spacing is turned off for this
+       run); on every link control gets at least 1 slot
        in 16 (less one) and at most 15 data or idle cells pass between two control
        cells; admission drops allowed and counted
    * - ``seq_wrap``
