@@ -853,12 +853,16 @@ lies below the worst case of the table.
      - 747 to 836
      - 707
      - ``sys_ci:load90``, the same way
+   * - ``single``, no skew, one flow
+     - 619
+     - 707
+     - ``sys_ci:single``, the same way
 
 The ``a2a_64`` figure was taken with a spacing of 288 cycles, before the reset value
 was raised to 352, and that run was not repeated. The budget is that of one flow at 400 Gb/s. In ``load90`` 32 flows share each
 destination at about 11 Gb/s each, so a flow takes far longer to spend a grant of
 2,048 bytes and the mean lies above the budget, while each flow needs only a few grants.
-No run put a source at its cap (at most 9, 34 and 15 grants outstanding).
+No run put a source at its cap (at most 9, 34, 15 and 36 grants outstanding).
 
 The same runs print the control share of every link (``RESULT slots``).
 
