@@ -83,6 +83,22 @@ module chb_segmenter
     .count_o    (beat_count)
   );
 
+  // FLUSH
+  // The flush is taken into a register before any stage sees it, so that the port
+  // budget is not spent on the pool's ops. Every stage sees it in the same cycle.
+  logic flush_q;
+  logic [VoqW-1:0] flush_voq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= 1'b0;
+      flush_voq_q <= '0;
+    end else begin
+      flush_q <= flush_valid_i;
+      flush_voq_q <= flush_voq_i;
+    end
+  end
+
   // PARSE
   logic parse_valid;
   logic parse_ready;
@@ -126,6 +142,29 @@ module chb_segmenter
     .lk_bitmap_o(lk_bitmap)
   );
 
+  // A register stage between parse and the request stage, so that parse's ready comes
+  // from a count and not from the request stage's ops.
+  logic ask_valid;
+  logic ask_ready;
+  seg_group_t ask_group;
+  logic [1:0] ask_count;
+
+  chb_fifo #(
+    .T    (seg_group_t),
+    .Depth(2)
+  ) u_ask (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (parse_valid),
+    .in_ready_o (parse_ready),
+    .in_data_i  (parse_group),
+    .out_valid_o(ask_valid),
+    .out_ready_i(ask_ready),
+    .out_data_o (ask_group),
+    .count_o    (ask_count)
+  );
+
   // ADMISSION
   logic req_valid;
   logic req_ready;
@@ -143,9 +182,9 @@ module chb_segmenter
   chb_seg_request u_request (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .in_valid_i     (parse_valid),
-    .in_group_i     (parse_group),
-    .in_ready_o     (parse_ready),
+    .in_valid_i     (ask_valid),
+    .in_group_i     (ask_group),
+    .in_ready_o     (ask_ready),
     .out_valid_o    (req_valid),
     .out_group_o    (req_group),
     .out_ready_i    (req_ready),
@@ -158,8 +197,8 @@ module chb_segmenter
     .pool_fill_i    (pool_fill),
     .rel_valid_i    (rel_valid),
     .rel_tbl_i      (rel_tbl),
-    .flush_valid_i  (flush_valid_i),
-    .flush_voq_i    (flush_voq_i),
+    .flush_valid_i  (flush_q),
+    .flush_voq_i    (flush_voq_q),
     .tbl_valid_o    (tbl_valid),
     .tbl_voq_o      (tbl_voq),
     .tbl_flushed_o  (tbl_flushed),
@@ -219,8 +258,8 @@ module chb_segmenter
     .pool_valid_o   (pool_valid),
     .pool_voq_o     (pool_voq),
     .pool_fill_o    (pool_fill),
-    .flush_valid_i  (flush_valid_i),
-    .flush_voq_i    (flush_voq_i),
+    .flush_valid_i  (flush_q),
+    .flush_voq_i    (flush_voq_q),
     .credit_idle_i  (credit_idle_i),
     .done_valid_i   (done_valid),
     .done_buf_i     (done_buf),
@@ -332,13 +371,14 @@ module chb_segmenter
   // Delivered packets and flush cuts can exceed three in a cycle, so the surplus waits.
   logic [7:0] pkts_acc_q, pkts_acc_d;
   logic [7:0] cut_acc_q, cut_acc_d;
+  logic [2:0] cut_q;  // flush cuts of the last cycle, kept off the pool's paths
   seg_ev_t ev_q, ev_d;
 
   always_comb begin
     logic [7:0] pkts_sum;
     logic [7:0] cut_sum;
     pkts_sum = pkts_acc_q + 8'(ev_pkts);
-    cut_sum = cut_acc_q + 8'(ev_cut);
+    cut_sum = cut_acc_q + 8'(cut_q);
     ev_d = '0;
     ev_d.pkts = (pkts_sum > 8'd3) ? 2'd3 : pkts_sum[1:0];
     ev_d.flush_cut = (cut_sum > 8'd3) ? 2'd3 : cut_sum[1:0];
@@ -357,10 +397,12 @@ module chb_segmenter
     if (!rst_ni) begin
       pkts_acc_q <= '0;
       cut_acc_q <= '0;
+      cut_q <= '0;
       ev_q <= '0;
     end else begin
       pkts_acc_q <= pkts_acc_d;
       cut_acc_q <= cut_acc_d;
+      cut_q <= ev_cut;
       ev_q <= ev_d;
     end
   end
@@ -374,6 +416,7 @@ module chb_segmenter
   `CHB_ASSERT(a_cell_payload, cell_valid_o |-> cell_o.meta.fill != '0)
   `CHB_ASSERT(a_ret_cells, adm_ret_valid_o |-> adm_ret_o.cells != '0)
   `CHB_ASSERT(a_beat_count, beat_count <= 2'd2)
+  `CHB_ASSERT(a_ask_count, ask_count <= 2'd2)
   `CHB_ASSERT(a_group_count, 32'(grp_count) <= GroupDepth + 2)
   `CHB_ASSERT(a_acc_room, pkts_acc_q < 8'd200 && cut_acc_q < 8'd200)
   `CHB_ASSERT_KNOWN(a_ready_known, host_ready_o)

@@ -108,6 +108,8 @@ module tb_segmenter;
   int last_req_cyc[int];  // per VOQ
   bit race_seen[4];  // a flush 0 to 3 cycles after a request of its VOQ
   bit straddle_seen;  // a flush while a packet of its VOQ was partly delivered
+  bit flush_last;  // a flush in the previous cycle, which the unit takes a cycle late
+  int flush_last_voq;
 
   // knobs
   int valid_pct;  // host valid in a cycle, percent
@@ -402,7 +404,15 @@ module tb_segmenter;
         voqs[int'(adm_ret.voq)].take_return(int'(adm_ret.cells));
       end
 
-      // flush bookkeeping: every copy requested and not yet delivered may be cut
+      // flush bookkeeping: every copy requested and not yet delivered may be cut, up to
+      // the cycle after the flush
+      if (flush_last && voqs.exists(flush_last_voq)) begin
+        foreach (voqs[flush_last_voq].exp[i]) begin
+          if (voqs[flush_last_voq].exp[i].requested) voqs[flush_last_voq].exp[i].may_lose_flush = 1;
+        end
+      end
+      flush_last = flush_valid;
+      flush_last_voq = int'(flush_voq);
       if (flush_valid) begin
         if (last_req_cyc.exists(int'(flush_voq)) && cyc - last_req_cyc[int'(flush_voq)] <= 3) begin
           race_seen[cyc-last_req_cyc[int'(flush_voq)]] = 1;
@@ -502,6 +512,7 @@ module tb_segmenter;
     groups.delete();
     prev_mcast   = 0;
     shared_beats = 0;
+    flush_last   = 0;
   endtask
 
   task automatic do_reset(int cycles, int init_cycles);
