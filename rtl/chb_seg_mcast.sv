@@ -22,6 +22,12 @@ module chb_seg_mcast
 
   localparam int unsigned BankW = (NumAdapters < 32) ? NumAdapters : 32;
 
+  // SOFTWARE ACCESS REGISTER
+  // A software access is taken into a register and served the next cycle, because a
+  // write must look up whether its group was ever written. The answer is registered
+  // after the RAM, so a read answers 3 cycles after it is asked.
+  logic sw_valid_q;
+  mcg_req_t sw_q;
   logic rd_q;
   logic [2:0] rd_word_q;
   logic rsp_valid_q;
@@ -29,6 +35,7 @@ module chb_seg_mcast
 
   if (Multicast) begin : g_table
     logic [McGroups-1:0] group_valid_q;
+    logic sw_first_q;  // a write to a group never written since reset
     logic found_q;
     logic ram_req;
     logic ram_we;
@@ -41,14 +48,14 @@ module chb_seg_mcast
     // PORT SHARING
     // Software goes first so that its read answers after a fixed latency.
     always_comb begin
-      lk_grant_o = lk_req_i && !req_valid_i;
-      ram_req = req_valid_i || lk_req_i;
-      ram_we = req_valid_i && req_i.write;
-      ram_addr = req_valid_i ? req_i.group : lk_group_i;
+      lk_grant_o = lk_req_i && !sw_valid_q;
+      ram_req = sw_valid_q || lk_req_i;
+      ram_we = sw_valid_q && sw_q.write;
+      ram_addr = sw_valid_q ? sw_q.group : lk_group_i;
       for (int b = 0; b < McBanks; b++) begin
         // A first write to a group clears its other words, which were never written.
-        bank_we[b] = ram_we && (req_i.word == 3'(b) || !group_valid_q[req_i.group]);
-        bank_wdata[b] = (req_i.word == 3'(b)) ? req_i.wdata[BankW-1:0] : '0;
+        bank_we[b] = ram_we && (sw_q.word == 3'(b) || sw_first_q);
+        bank_wdata[b] = (sw_q.word == 3'(b)) ? sw_q.wdata[BankW-1:0] : '0;
       end
     end
 
@@ -70,9 +77,13 @@ module chb_seg_mcast
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         group_valid_q <= '0;
+        sw_first_q <= 1'b0;
         found_q <= 1'b0;
       end else begin
-        if (ram_we && 32'(req_i.word) < McBanks) group_valid_q[req_i.group] <= 1'b1;
+        if (req_valid_i) sw_first_q <= !group_valid_q[req_i.group];
+        if (req_valid_i && req_i.write && 32'(req_i.word) < McBanks) begin
+          group_valid_q[req_i.group] <= 1'b1;
+        end
         if (ram_req && !ram_we) found_q <= group_valid_q[ram_addr];
       end
     end
@@ -94,7 +105,7 @@ module chb_seg_mcast
     // Reads answer zero, so the table inputs go unused in this build.
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_inputs;
-    assign unused_inputs = ^{req_i, lk_req_i, lk_group_i, rd_word_q};
+    assign unused_inputs = ^{sw_q, lk_req_i, lk_group_i, rd_word_q};
     /* verilator lint_on UNUSEDSIGNAL */
     assign lk_grant_o = 1'b0;
     assign lk_bitmap_o = '0;
@@ -107,12 +118,16 @@ module chb_seg_mcast
   // READ ANSWER
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      sw_valid_q <= 1'b0;
+      sw_q <= '0;
       rd_q <= 1'b0;
       rd_word_q <= '0;
       rsp_valid_q <= 1'b0;
     end else begin
-      rd_q <= req_valid_i && !req_i.write;
-      if (req_valid_i) rd_word_q <= req_i.word;
+      sw_valid_q <= req_valid_i;
+      if (req_valid_i) sw_q <= req_i;
+      rd_q <= sw_valid_q && !sw_q.write;
+      if (sw_valid_q) rd_word_q <= sw_q.word;
       rsp_valid_q <= rd_q;
     end
   end

@@ -143,6 +143,7 @@ module chb_seg_place
     seg_op_t [3:0] ops4;
     logic [3:0] ok4;
     logic [3:0][EntryW-1:0] entry4;
+    logic [2:0] flush_ends;
     logic [7:0] cell_fill;
     logic [BufW-1:0] cell_buf;
     cell_acc_t cell_acc;
@@ -207,6 +208,7 @@ module chb_seg_place
     unused_left = '0;
     ich = '0;
     head_bytes = '0;
+    flush_ends = '0;
     cell_fill = '0;
     cell_buf = '0;
     cell_acc = '0;
@@ -235,16 +237,19 @@ module chb_seg_place
         ret_d[1].cells = open_d.left;
         cut_n = cut_n + 3'd1;
       end
+      // At most one entry of the VOQ has a cell open, so it is read by an OR.
+      flush_ends = '0;
       for (int i = 0; i < NumEntries; i++) begin
         if (ent_valid_i[i] && ent_voq_i[i] == flush_voq_i && ent_fill_d[i] != '0) begin
-          cut_n = cut_n + ent_acc_d[i].ends;
+          flush_ends = flush_ends | ent_acc_d[i].ends;
           freed_valid[1] = 1'b1;
-          freed[1] = ent_buf_d[i];
-          ret_d[1].cells = ret_d[1].cells + 7'd1;
+          freed[1] = freed[1] | ent_buf_d[i];
           ent_fill_d[i] = '0;
           ent_acc_d[i] = acc_empty();
         end
       end
+      cut_n = cut_n + flush_ends;
+      ret_d[1].cells = ret_d[1].cells + 7'(freed_valid[1]);
     end
 
     open_run = open_d;
@@ -589,6 +594,15 @@ module chb_seg_place
   // A packet that completes has opened exactly the cells it was admitted for.
   `CHB_ASSERT(a_cells_used, !used_left)
   `CHB_ASSERT(a_close_room, nclose <= close_room_i)
+`ifndef SYNTHESIS
+  logic [NumEntries-1:0] flush_open;
+  always_comb begin
+    for (int i = 0; i < NumEntries; i++) begin
+      flush_open[i] = ent_valid_i[i] && ent_voq_i[i] == flush_voq_i && ent_fill_q[i] != '0;
+    end
+  end
+  `CHB_ASSERT(a_flush_one_cell, flush_valid_i |-> $countones(flush_open) <= 1)
+`endif
   `CHB_ASSERT(a_clear_apart, (clear_i & touched) == '0)
   `CHB_ASSERT(
       a_start_entry,

@@ -56,33 +56,95 @@ module chb_seg_request
   logic [1:0] nout;
   seg_group_t group;
 
+  // LOOKUPS
+  // Each start looks up its VOQ in the table and the pool as they stand at the start of
+  // the cycle, all in parallel. A VOQ has at most one entry in each, so a match is
+  // one-hot and read by an OR. A start behind another start of the same VOQ in this
+  // group takes that start's result instead.
+  logic [2:0] lk_hit;
+  logic [2:0][TableW-1:0] lk_idx;
+  logic [2:0][7:0] lk_fill;
+  logic [2:0] lk_poison;
+  logic [2:0] lk_flush;
+  logic [1:0] free_ok;
+  logic [1:0][TableW-1:0] free_idx;
+
+  always_comb begin
+    for (int i = 0; i < 3; i++) begin
+      logic [VoqW-1:0] voq;
+      logic [7:0] tfill;
+      logic [7:0] pfill;
+      voq = in_group_i.op[i].voq;
+      lk_hit[i] = 1'b0;
+      lk_idx[i] = '0;
+      lk_poison[i] = 1'b0;
+      tfill = '0;
+      pfill = '0;
+      for (int t = 0; t < TableSize; t++) begin
+        if (tbl_valid_q[t] && tbl_voq_q[t] == voq) begin
+          lk_hit[i] = 1'b1;
+          lk_idx[i] = lk_idx[i] | TableW'(t);
+          tfill = tfill | tbl_fill_q[t];
+          lk_poison[i] = lk_poison[i] | tbl_poison_q[t];
+        end
+      end
+      for (int e = 0; e < NumEntries; e++) begin
+        if (pool_valid_i[e] && pool_voq_i[e] == voq) pfill = pfill | pool_fill_i[e];
+      end
+      lk_fill[i] = lk_hit[i] ? tfill : pfill;
+      lk_flush[i] = flush_valid_i && flush_voq_i == voq;
+    end
+  end
+
+  // the two lowest free table entries
+  always_comb begin
+    logic [TableSize-1:0] free;
+    logic [TableSize-1:0] below;
+    logic [TableSize-1:0] first;
+    logic [TableSize-1:0] rest;
+    free = ~tbl_valid_q;
+    below = '0;
+    for (int t = 1; t < TableSize; t++) below[t] = below[t-1] | free[t-1];
+    first = free & ~below;
+    rest = free & ~first;
+    below = '0;
+    for (int t = 1; t < TableSize; t++) below[t] = below[t-1] | rest[t-1];
+    rest = rest & ~below;
+    free_ok = {rest != '0, first != '0};
+    free_idx = '0;
+    for (int t = 0; t < TableSize; t++) begin
+      if (first[t]) free_idx[0] = free_idx[0] | TableW'(t);
+      if (rest[t]) free_idx[1] = free_idx[1] | TableW'(t);
+    end
+  end
+
   // STARTS IN ORDER
   // Ops ahead of a start that must wait still go on, because one of them may be the end
   // of the packet the start is waiting for.
   always_comb begin
     logic [1:0] port;
-    logic [VoqW-1:0] voq;
-    logic [6:0] quot;
-    logic [7:0] rem;
+    logic [1:0] nfresh;
     logic [7:0] fill_at;
     logic [6:0] cells;
     logic [7:0] left;
     logic hit;
-    logic found;
-    logic [TableSize-1:0] fresh;
+    logic poison;
     logic [TableW-1:0] idx;
+    logic [2:0] went;
+    logic [2:0][TableW-1:0] went_idx;
+    logic [2:0][7:0] went_left;
     seg_op_t op;
 
-    voq = '0;
-    quot = '0;
-    rem = '0;
     fill_at = '0;
     cells = '0;
     left = '0;
     hit = 1'b0;
-    found = 1'b0;
-    fresh = '0;
+    poison = 1'b0;
     idx = '0;
+    went = '0;
+    went_idx = '0;
+    went_left = '0;
+    nfresh = '0;
     op = '0;
     tbl_valid_d = tbl_valid_q;
     tbl_voq_d = tbl_voq_q;
@@ -103,49 +165,46 @@ module chb_seg_request
       if (in_valid_i && in_group_i.valid[i] && 2'(i) >= r_idx_q && !stall) begin
         op = in_group_i.op[i];
         if (op.sop) begin
-          voq = op.voq;
-          quot = op.quot;
-          rem = op.rem;
           fill_at = '0;
           hit = 1'b0;
+          poison = 1'b0;
           idx = '0;
           if (Packing) begin
-            for (int t = 0; t < TableSize; t++) begin
-              if (tbl_valid_d[t] && tbl_voq_d[t] == voq) begin
+            hit = lk_hit[i];
+            idx = lk_idx[i];
+            fill_at = lk_fill[i];
+            poison = lk_poison[i];
+            for (int j = 0; j < i; j++) begin
+              if (went[j] && in_group_i.op[j].voq == op.voq) begin
                 hit = 1'b1;
-                idx = TableW'(t);
+                idx = went_idx[j];
+                fill_at = went_left[j];
+                poison = 1'b0;
               end
             end
             if (hit) begin
-              fill_at = tbl_fill_d[idx];
-              if (tbl_poison_d[idx]) stall = 1'b1;
+              if (poison) stall = 1'b1;
             end else begin
-              found = 1'b0;
-              for (int t = TableSize - 1; t >= 0; t--) begin
-                if (!tbl_valid_q[t] && !fresh[t]) begin
-                  found = 1'b1;
-                  idx   = TableW'(t);
-                end
-              end
-              if (!found) stall = 1'b1;
-              for (int e = 0; e < NumEntries; e++) begin
-                if (pool_valid_i[e] && pool_voq_i[e] == voq) fill_at = pool_fill_i[e];
-              end
+              idx = free_idx[nfresh[0]];
+              if (nfresh == 2'd2 || !free_ok[nfresh[0]]) stall = 1'b1;
             end
-            if (flush_valid_i && flush_voq_i == voq) stall = 1'b1;
+            if (lk_flush[i]) stall = 1'b1;
           end
           if (!stall) begin
-            {cells, left} = cell_count(fill_at, quot, rem);
+            {cells, left} = cell_count(fill_at, op.quot, op.rem);
             op.cells = cells;
             op.tbl = idx;
             req_valid_d[port[0]] = 1'b1;
-            req_d[port[0]].voq = voq;
+            req_d[port[0]].voq = op.voq;
             req_d[port[0]].cells = cells;
             req_tbl_d[port[0]] = idx;
             if (Packing) begin
-              fresh[idx] = 1'b1;
+              went[i] = 1'b1;
+              went_idx[i] = idx;
+              went_left[i] = left;
+              if (!hit) nfresh = nfresh + 2'd1;
               tbl_valid_d[idx] = 1'b1;
-              tbl_voq_d[idx] = voq;
+              tbl_voq_d[idx] = op.voq;
               tbl_cnt_d[idx] = (hit ? tbl_cnt_d[idx] : 5'd0) + 5'd1;
               tbl_fill_d[idx] = left;
               if (!hit) begin
@@ -267,6 +326,29 @@ module chb_seg_request
   assign tbl_valid_o = tbl_valid_q;
   assign tbl_voq_o = tbl_voq_q;
   assign tbl_flushed_o = tbl_flushed_q;
+
+`ifndef SYNTHESIS
+  // The lookups read a match by an OR, so a VOQ holds at most one entry in the table and
+  // in the pool.
+  logic tbl_once;
+  logic pool_once;
+  always_comb begin
+    tbl_once = 1'b1;
+    pool_once = 1'b1;
+    for (int t = 0; t < TableSize; t++) begin
+      for (int u = t + 1; u < TableSize; u++) begin
+        if (tbl_valid_q[t] && tbl_valid_q[u] && tbl_voq_q[t] == tbl_voq_q[u]) tbl_once = 1'b0;
+      end
+    end
+    for (int e = 0; e < NumEntries; e++) begin
+      for (int f = e + 1; f < NumEntries; f++) begin
+        if (pool_valid_i[e] && pool_valid_i[f] && pool_voq_i[e] == pool_voq_i[f]) pool_once = 1'b0;
+      end
+    end
+  end
+  `CHB_ASSERT(a_table_once, !Packing || tbl_once)
+  `CHB_ASSERT(a_pool_once, !Packing || pool_once)
+`endif
 
   `CHB_ASSERT(a_rsp_on_time, adm_rsp_valid_i == pend_valid_q[AdmLatency-1])
   `CHB_ASSERT(a_second_port, !adm_req_valid_o[0] |-> !adm_req_valid_o[1])

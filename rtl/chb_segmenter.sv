@@ -336,21 +336,28 @@ module chb_segmenter
   logic   out_head_valid_q;
   logic   out_tail_valid_q;
 
+  // The ready input only chooses between two next values of the head, because it fans
+  // out to every bit of it. The CRC stage sends only while the tail is empty, so the tail
+  // can take every cell it sends and keep it only when the head cannot move.
+  icell_t head_moved;
+
+  assign head_moved = out_tail_valid_q ? out_tail_q : crc_cell;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_head_valid_q <= 1'b0;
       out_tail_valid_q <= 1'b0;
       out_head_q <= '0;
       out_tail_q <= '0;
-    end else if (!out_head_valid_q || cell_ready_i) begin
-      out_head_valid_q <= out_tail_valid_q || crc_valid;
-      out_tail_valid_q <= out_tail_valid_q && crc_valid;
-      if (out_tail_valid_q) out_head_q <= out_tail_q;
-      else if (crc_valid) out_head_q <= crc_cell;
-      if (out_tail_valid_q && crc_valid) out_tail_q <= crc_cell;
-    end else if (crc_valid) begin
-      out_tail_valid_q <= 1'b1;
-      out_tail_q <= crc_cell;
+    end else begin
+      if (cell_ready_i || !out_head_valid_q) begin
+        out_head_valid_q <= out_tail_valid_q || crc_valid;
+        out_tail_valid_q <= 1'b0;
+        out_head_q <= head_moved;
+      end else begin
+        out_tail_valid_q <= out_tail_valid_q || crc_valid;
+      end
+      if (crc_valid) out_tail_q <= crc_cell;
     end
   end
 
