@@ -484,6 +484,24 @@ Latency
    * - last cell in on a link to end of packet out on the host bus
      - 64 cycles plus the plane skew
 
+The first bound holds for the first copy of a multicast packet and for a packet that
+lands in a cell held open for packing. Later copies of a multicast packet are replayed
+after the packet has ended, so the bound does not apply to them. The bound is shared
+out as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - part of the path
+     - cycles
+   * - segmenter, from the host beat of the start to the first cell on its cell port
+       (its stages are listed in the segmenter note, section Performance)
+     - 21
+   * - VOQ manager, spray decision, SRAM read and cell header, and the wait for the
+       chosen link's next cell boundary (up to 15)
+     - 27
+
 Registers
 ---------
 

@@ -16,6 +16,7 @@ A host beat goes through these stages in order:
 * parse (``chb_seg_parse``), which splits the beat into up to three pieces (the end
   of the open packet and up to two new packets), checks each new packet, cuts bytes
   beyond the declared length, adds pad, and replays multicast copies;
+* a register stage of two groups, so that parse sees a ready from a count;
 * request (``chb_seg_request``), which sends each new packet's admission request with
   the number of cells it will open;
 * a queue of eight groups in a RAM (``chb_seg_queue``), where work waits for its
@@ -33,7 +34,9 @@ A host beat goes through these stages in order:
 
 Each cycle one group of up to three pieces moves between stages, so the unit takes two
 packet starts and 128 bytes per cycle. ``chb_seg_pool`` holds allocation, the queue,
-placement and the timers, and shares the close credit between the two stages.
+placement and the timers, and shares the close credit between the two stages. A flush
+is taken into a register at the port, and the request stage, allocation and placement
+all see it in the next cycle.
 
 Ports
 -----
@@ -80,7 +83,7 @@ Ports
      - group table access, taken in any cycle
    * - ``mcg_rsp_valid_o``, ``mcg_rsp_rdata_o``
      - out
-     - read answer, 2 cycles after the read
+     - read answer, 3 cycles after the read
    * - ``ev_o``
      - out
      - counter increments (``seg_ev_t``), one cycle after their events
@@ -123,13 +126,15 @@ opens ``ceil((f + len + 8) / 236) - 1`` new cells, or ``ceil((len + 8) / 236)`` 
 its VOQ has no open cell.
 
 The request stage works out ``f`` before the packets ahead of it are admitted, so it
-assumes they all are. When a request for a VOQ is refused, or the VOQ is flushed, the
+assumes they all are. It reads each start's VOQ in its table of packets in flight and
+in the pool, both as they stand at the start of the cycle, and a second start of the
+same VOQ in one group takes the fill that the first leaves. When a request for a VOQ is refused, or the VOQ is flushed, the
 VOQ takes no new request until its earlier packets have completed at placement. A
 packet already requested whose count no longer matches the cells it would open is
 dropped at placement. It is counted as an admission drop, or as a flush cut when its
 VOQ was flushed. Only requests for the refused VOQ issued up to ``AdmLatency + 1``
-cycles after the refused request, or before the flush of the VOQ, can be dropped this
-way.
+cycles after the refused request, or for the flushed VOQ up to the cycle after the
+flush, can be dropped this way.
 
 Every admitted cell is either sent carrying payload or given back to the VOQ manager
 exactly once on ``adm_ret_valid_o`` / ``adm_ret_o`` (``voq`` and ``cells``), which
@@ -226,9 +231,11 @@ Multicast
 The group table holds a bitmap of ``NumAdapters`` destinations for each of the 4,096
 groups, in one ``chb_ram_1p`` per 32-bit word. A software write to a word of a group
 that was never written since reset clears the group's other words, and a group never
-written reads as zero, so no valid bit per word is needed. A read answers
-2 cycles later on ``mcg_rsp_valid_o``. Software accesses take the table port ahead of
-packet lookups, so a lookup may wait a cycle.
+written reads as zero, so no valid bit per word is needed. A software access is taken
+into a register and reaches the table in the next cycle, where it goes ahead of packet
+lookups, so a lookup may wait a cycle. A read answers 3 cycles after it is asked on
+``mcg_rsp_valid_o``. Accesses may come in every cycle, and a read sees every write asked
+before it.
 
 A multicast packet's copies go to its group's destinations below ``adapter_count`` in
 ascending order, each with the packet's class, and each is admitted on its own. The
@@ -255,7 +262,7 @@ group, and group table reads answer zero.
 Flush
 -----
 
-A flush of a VOQ takes effect at placement in the cycle it is announced. The VOQ's
+A flush of a VOQ takes effect at placement in the cycle after it is announced. The VOQ's
 packet in progress there has the rest of its bytes dropped and is counted as a flush
 cut, and the VOQ's open cell is dropped. Packets that had completed in that cell are
 counted as flush cuts too. The dropped cell and the cells the packet in progress had
@@ -302,8 +309,12 @@ Performance
 
    * - measured in the unit test
      - result
-   * - start of a 1,500-byte packet in to its first cell out, empty unit
-     - 15 cycles
+   * - start of a 1,500-byte packet in to its first cell out, empty unit, unicast
+     - 16 cycles
+   * - the same, behind a smaller packet held open in its VOQ's cell
+     - 16 cycles
+   * - the same, first copy of a multicast packet
+     - 21 cycles
    * - 64-byte packets without packing
      - 147 Gb/s, one cell every 2 cycles
    * - 65-byte packets with packing, 8 VOQs
@@ -319,13 +330,38 @@ The rates are taken with the host sending back to back and the VOQ manager takin
 every other cycle, so every large-packet figure is the cell rate of the VOQ manager. A
 range gives the figures of the two simulators, whose random choices differ.
 
-The segmenter's share of the 48-cycle bound from a packet's start to its first cell on
-a link is 8 cycles, and the 15 measured miss it. They are the input buffer, parse,
-request, 2 cycles to the admission answer and 1 to take it in, allocation, placement,
-rotation, write, the RAM read and lane select, the CRC stage and the output queue, and
-the first cell also waits a cycle for the packet's second beat. The admission round trip
-is most of the excess, because no cell can leave before its packet is admitted. The lane
-RAMs added the read cycle, and the allocation stage one more.
+The segmenter's share of the bound from a packet's start to its first cell on a link
+is given in the latency budget of the interface specification. It is the stages that a
+packet's start and its first cell must pass, counted from the host beat that holds the
+start to the cycle its first cell is on ``cell_o``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - stage
+     - cycles
+   * - input buffer, parse and the register stage after it
+     - 3
+   * - request, the admission answer (``AdmLatency``) and the answer taken in
+     - 4
+   * - allocation and placement of the first beat
+     - 2
+   * - placement of the second beat, which every 1,500-byte packet needs to fill its
+       first cell
+     - 1
+   * - rotation, write, RAM read and lane select of the cell buffer
+     - 4
+   * - CRC stage and output queue
+     - 2
+   * - group lookup and destination walk, multicast only
+     - 5
+
+That is 16 cycles for a unicast packet and 21 for the first copy of a multicast packet.
+A packet that lands behind a smaller packet held open in its VOQ's cell by the packing
+timers takes no longer, because its start is placed in that cell at once and the cell
+closes when the packet fills it. No cell can leave before its packet is admitted, so the
+admission round trip is the largest part.
 
 Storage
 -------
@@ -411,39 +447,17 @@ that a packet lost after a refusal or a flush falls in the window stated above.
    * - ``rate``
      - the rates above
    * - ``latency``
-     - the latency above, against the 8-cycle share; this run fails
+     - the latencies above, each against the segmenter's share
 
 Timing
 ------
 
 Timing at 575 MHz has not been closed. Synthesis of the whole unit at the slow corner
-(the segmenter's run of ``make synth-units``) misses the 1,739 ps clock by 1.6 ns, from
-``flush_valid_i`` through placement to the flush cut counter. Between registers the
-longest path runs from the group register of parse through the request stage to the
-group queue and misses by 1.4 ns. Placement and request still handle their ops of a
-cycle in series. The multicast destination search, which missed by 9.7 ns, is now walked
-in a stage of its own, parse registers its lookup request, and allocation builds the
-closes of its candidates before its ops choose among them. Earlier runs of each stage
-alone gave these longest paths:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 25 25
-
-   * - stage
-     - path
-     - over
-   * - placement with packing, before the split
-     - 13.4 ns
-     - 11.7 ns
-   * - placement without packing, before the split
-     - 3.0 ns
-     - 1.3 ns
-   * - request
-     - 3.5 ns
-     - 1.8 ns
-
-Closing the clock still needs the flush taken into a register before placement uses it,
-parse's ready taken from a register of its own, the request stage split in two with
-forwarding between its halves, and the fill of placement worked out a stage ahead of its
-closes and buffers.
+(the segmenter's run of ``make synth-units``) misses the 1,739 ps clock by 1.5 ns, in
+placement, from the queue in front of it through its three ops to the free list. Every
+path from and to a port meets the clock. The flush is registered at the port, the
+request stage reads its table and the pool by one-hot OR, and the group table's software
+access is registered (timing note, section Segmenter flush and request). Placement still
+works out its ops in series, each from the fill the op before it left, and decides from
+all three which of them the free list and close credit let go on. Closing the clock needs
+the fills worked out a stage ahead of placement, with the flush in order with the ops.

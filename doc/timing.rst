@@ -80,8 +80,8 @@ Results by unit
 The figures below are from ``make synth-units``. Area is in square microns and
 includes the macros. Slack is the worst setup slack in ps. The rows of the link units,
 the reassembler, the control-cell engine, the egress scheduler, ``chb_voq_mgr``, ``chb_egress_credit``,
-``chb_plane_health``, ``chb_req_credit``, ``chb_spray``, ``chb_reseq``, ``chb_ctrl_resync``
-and ``chb_regs`` come from runs of those units alone with the same script, file list and
+``chb_plane_health``, ``chb_req_credit``, ``chb_spray``, ``chb_reseq``, ``chb_ctrl_resync``,
+``chb_regs`` and ``chb_segmenter`` come from runs of those units alone with the same script, file list and
 settings, made after their last changes on the branch that changed them. The reassembler,
 the control-cell engine, ``chb_egress_credit`` and ``chb_regs`` were each changed on two
 branches, and their rows were taken on one of them before the merge (the reassembler
@@ -190,12 +190,12 @@ the choice of the next operation to the stash match of the table.
      - ``now_q[0]/QN``
      - ``u_table.a1_stash_match_q[41]/D``
    * - ``chb_segmenter``
-     - 352,108
+     - 355,628
      - 255
-     - 437,163
-     - -1,588
-     - ``flush_valid_i``
-     - ``cut_acc_q[6]/D``
+     - 437,633
+     - -1,546
+     - ``u_pool.u_stage.rd_ptr_q/QN``
+     - ``u_pool.u_place.u_free.count_q[5]/D``
    * - ``chb_spray``
      - 166,082
      - 32
@@ -217,11 +217,10 @@ Paths that miss the clock
 Each of these must be fixed in the RTL of its unit. The logic named is what lies on
 the worst path.
 
-* ``chb_segmenter``: a flush goes from ``flush_valid_i`` through placement's three ops
-  to the count of flush cuts and the sum of the cycle's cuts (``cut_acc_q``). Between
-  registers the worst path runs from the parse group through the request stage to the
-  queue between request and allocation (``u_groups.out_q``, 1.4 ns over). See Segmenter
-  multicast and allocation.
+* ``chb_segmenter``: placement works out its three ops in series, so its worst path
+  runs from the op index (``u_pool.u_place.idx_q``) through the ops' fills and the
+  buffers and close credit they take to the group's pop, the free list and the close
+  credit (1.5 ns over). See Segmenter flush and request.
 
 Registers held in flops
 -----------------------
@@ -405,6 +404,68 @@ paths missed by 1.8 to 2.1 ns and ended at the group table, the request stage's 
 the group queue and the flush cut counter, and the allocation stage no longer showed
 among them. In the last run the flush path from the port misses by 1.6 ns and the worst
 path between registers, through the request stage, by 1.4 ns.
+
+Segmenter flush and request
+---------------------------
+
+The flush went from its port through placement's three ops to the flush cut counter.
+It is now taken into a register at the port, the cut count of a cycle is registered
+before it is added to the counter, and every stage sees the flush a cycle after it is
+announced. A register stage of two groups between parse and the request stage gives
+parse a ready from a count. The request stage looked up each start's VOQ in its table
+of 32 packets in flight and in the pool of 32 entries by a search in which the last
+match wins, which synthesis built as a chain through every entry, and did so for each
+start on the table as the starts before it had left it. Each start now reads both from
+the state at the start of the cycle by a one-hot OR, and a second start of the same VOQ
+takes the first one's result. Placement reads the flushed entry the same way. The group
+table's software access, which looked up its group's valid bit from the port, is taken
+into a register first, and the output head is loaded by the ready input alone. Runs of
+the segmenter alone, as ``make synth-units`` makes them, with 4 threads:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - ``chb_segmenter``
+     - cells
+     - area
+     - slack
+     - worst path to
+   * - lookup request registered (above)
+     - 352,108
+     - 437,163
+     - -1,588
+     - ``cut_acc_q``
+   * - flush and cut count registered, register stage after parse
+     - 361,760
+     - 438,616
+     - -1,739
+     - ``u_groups`` RAM
+   * - lookups by one-hot OR
+     - 358,642
+     - 437,864
+     - -1,519
+     - ``u_pool.u_stage.count_q``
+   * - group table access registered, output head by the ready alone
+     - 355,628
+     - 437,633
+     - -1,546
+     - ``u_pool.u_place.u_free.count_q``
+
+Each run took 5 to 24 minutes on a machine with a load of 40 to 70. In the second run the
+request stage was the worst path, from the register stage through the table and pool
+lookups to the group queue, 3.1 ns long. With the lookups by OR it no longer shows among
+the four worst paths between registers, which all run through placement. The second and
+third runs also showed the group table missing by 0.2 ns from its software access port
+through its group's valid bit, and the third ``cell_ready_i`` missing by 0.17 ns to the
+output head through the buffers of its fanout. A run in between, with the read answer
+driven straight from the table's RAM, missed by 0.36 ns to ``mcg_rsp_rdata_o``, so the
+answer is registered and comes a cycle later. In the last run every path from and to a
+port meets the clock (``cell_ready_i`` with 54 ps to spare), and the four worst paths run
+from the queue in front of placement (``u_pool.u_stage.rd_ptr_q``) through its three ops
+to the free list's count. Closing it needs each op's fill and the buffers and closes it
+takes worked out a stage ahead of placement, with the flush put in order with the ops,
+so that placement only checks the free list and close credit and writes.
 
 Whole block
 -----------
