@@ -86,7 +86,8 @@ Ports
      - read answer, 3 cycles after the read
    * - ``ev_o``
      - out
-     - counter increments (``seg_ev_t``), one cycle after their events
+     - counter increments (``seg_ev_t``), one cycle after their events and two for flush
+       cuts
 
 ``host_ready_o`` is low in reset, while ``init_done_i`` is low, and when the input
 buffer is full. Flushes and group table accesses are taken in every cycle out of reset,
