@@ -162,7 +162,10 @@ Every figure is printed on one line starting with ``RESULT``.
 * Latency on an empty system uses eight 1,500-byte packets, one at a time. The start
   to first cell figure is taken from the host beat to the cell's first beat on a link.
   The time a grant took to reach the source after the start, seen in the control cells
-  that the planes carry, is subtracted to give the figure with credit held.
+  that the planes carry, is subtracted to give the figure with credit held. In the CI
+  run every packet waits 258 to 288 cycles for its grant, long after its cells are
+  queued, so the figure runs from the grant's arrival and leaves out the segmenter and
+  the enqueue. The segmenter's part is measured in its own unit test.
 * Link slots are counted at every transmit link over the measurement window, one per
   cell start, by cell type. The fractions of data, control, keepalive and idle cells
   are printed per link, with the longest run of data and idle cells between two control
