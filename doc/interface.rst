@@ -158,6 +158,16 @@ The segmenter takes two packet starts per beat and 128 bytes per cycle for large
 packets. Without packing every packet starts a new cell, so small packets are limited
 by the ingress cell rate of one cell every 2 cycles and the host sees ready low.
 
+A multicast packet is copied at ingress, and the host sees ready low while the copies
+are made. Its group is looked up in 5 cycles, in which no later packet is taken, and
+the lookup of a multicast packet that starts in the beat ending another waits until
+that packet's copies are done. The first copy is taken with the packet.
+The other copies are replayed one after the other, one cycle for each host beat that
+the packet touches, starting the cycle after the packet's last beat. A multicast
+packet that touches ``b`` beats and has ``n`` destinations therefore holds the bus for
+``6 + b + (n - 1) * b`` cycles, so 64-byte packets to 4 destinations, placed two to a
+beat, take 12 cycles each on average.
+
 Host errors
 ~~~~~~~~~~~
 

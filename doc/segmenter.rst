@@ -246,8 +246,11 @@ it takes the lowest set bit of the current word, and when the word runs out it m
 the next word that holds a destination, chosen from flags kept since the bitmap was
 loaded, so the walk gives one destination every cycle across word boundaries. The
 destinations wait in a queue of two. The packet's start takes the first of them, and
-each replayed copy takes the next at its last beat, so copies of a 64-byte packet can
-follow each other every cycle. A multicast start is taken 5 cycles after it reaches
+each replayed copy takes the next at its last beat, so copies of a packet that lies in
+one beat follow each other every cycle. A copy takes a cycle for each beat that the
+packet touches, and the first replay waits a cycle after the packet's last beat, because
+that beat is written into the buffer in that cycle and a read of it would return the
+old word. A multicast start is taken 5 cycles after it reaches
 parse (4 for an empty group), because the lookup request, the bitmap and each
 destination wait in registers and the walk starts a cycle after the bitmap. The
 first copy goes through as the packet arrives, and the packet is kept in the replication
