@@ -158,6 +158,16 @@ The segmenter takes two packet starts per beat and 128 bytes per cycle for large
 packets. Without packing every packet starts a new cell, so small packets are limited
 by the ingress cell rate of one cell every 2 cycles and the host sees ready low.
 
+A multicast packet is copied at ingress, and the host sees ready low while the copies
+are made. Its group is looked up in 5 cycles, in which no later packet is taken, and
+the lookup of a multicast packet that starts in the beat ending another waits until
+that packet's copies are done. The first copy is taken with the packet.
+The other copies are replayed one after the other, one cycle for each host beat that
+the packet touches, starting the cycle after the packet's last beat. A multicast
+packet that touches ``b`` beats and has ``n`` destinations therefore holds the bus for
+``6 + b + (n - 1) * b`` cycles, so 64-byte packets to 4 destinations, placed two to a
+beat, take 12 cycles each on average.
+
 Host errors
 ~~~~~~~~~~~
 
@@ -500,6 +510,24 @@ Latency
      - 48 cycles
    * - last cell in on a link to end of packet out on the host bus
      - 64 cycles plus the plane skew
+
+The first bound holds for the first copy of a multicast packet and for a packet that
+lands in a cell held open for packing. Later copies of a multicast packet are replayed
+after the packet has ended, so the bound does not apply to them. The bound is shared
+out as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - part of the path
+     - cycles
+   * - segmenter, from the host beat of the start to the first cell on its cell port
+       (its stages are listed in the segmenter note, section Performance)
+     - 21
+   * - VOQ manager, spray decision, SRAM read and cell header, and the wait for the
+       chosen link's next cell boundary (up to 15)
+     - 27
 
 Registers
 ---------

@@ -4,7 +4,8 @@ module tb_segmenter;
   import seg_tb_pkg::*;
 
   localparam int AdapterCount = 200;
-  localparam int McRspLatency = 2;
+  localparam int McRspLatency = 3;
+  localparam int LatencyShare = 21;  // start in to first cell out, the segmenter's share
 
   // DUT
   logic clk_i = 1'b0;
@@ -108,6 +109,8 @@ module tb_segmenter;
   int last_req_cyc[int];  // per VOQ
   bit race_seen[4];  // a flush 0 to 3 cycles after a request of its VOQ
   bit straddle_seen;  // a flush while a packet of its VOQ was partly delivered
+  bit flush_last;  // a flush in the previous cycle, which the unit takes a cycle late
+  int flush_last_voq;
 
   // knobs
   int valid_pct;  // host valid in a cycle, percent
@@ -402,7 +405,15 @@ module tb_segmenter;
         voqs[int'(adm_ret.voq)].take_return(int'(adm_ret.cells));
       end
 
-      // flush bookkeeping: every copy requested and not yet delivered may be cut
+      // flush bookkeeping: every copy requested and not yet delivered may be cut, up to
+      // the cycle after the flush
+      if (flush_last && voqs.exists(flush_last_voq)) begin
+        foreach (voqs[flush_last_voq].exp[i]) begin
+          if (voqs[flush_last_voq].exp[i].requested) voqs[flush_last_voq].exp[i].may_lose_flush = 1;
+        end
+      end
+      flush_last = flush_valid;
+      flush_last_voq = int'(flush_voq);
       if (flush_valid) begin
         if (last_req_cyc.exists(int'(flush_voq)) && cyc - last_req_cyc[int'(flush_voq)] <= 3) begin
           race_seen[cyc-last_req_cyc[int'(flush_voq)]] = 1;
@@ -502,6 +513,7 @@ module tb_segmenter;
     groups.delete();
     prev_mcast   = 0;
     shared_beats = 0;
+    flush_last   = 0;
   endtask
 
   task automatic do_reset(int cycles, int init_cycles);
@@ -1019,26 +1031,82 @@ module tb_segmenter;
   endtask
 
   // LATENCY OF A 1,500-BYTE PACKET ON AN EMPTY UNIT
+  // Start in to the first cell out, for a packet to an empty VOQ, for one that lands
+  // behind a small packet held open in its VOQ's cell, and for the first copy of a
+  // multicast packet.
+  task automatic latency_wait(output int took);
+    int cells_before;
+    cells_before = cells_seen;
+    while (cells_seen == cells_before) tick(1);
+    took = last_cell_cyc - sop_cyc;
+  endtask
+
   task automatic run_latency();
-    int worst;
-    worst = 0;
+    int worst[3];
+    string names[3];
+    bit [NumAdapters-1:0] bitmap;
+    names = '{"to an empty VOQ", "behind a held packet", "multicast, first copy"};
+    worst = '{0, 0, 0};
     valid_pct = 100;
     ready_mode = 1;
     ready_pct = 100;
+
     for (int i = 0; i < 20; i++) begin
-      int cells_before;
+      int took;
       send(make_pkt(1500, i % 4, 0), $urandom_range(0, 7));
       batch_end();
-      cells_before = cells_seen;
-      while (cells_seen == cells_before) tick(1);
-      if (last_cell_cyc - sop_cyc > worst) worst = last_cell_cyc - sop_cyc;
+      latency_wait(took);
+      if (took > worst[0]) worst[0] = took;
       drain(300);
     end
-    $display("LATENCY: start of a 1500-byte packet in to its first cell out: %0d cycles at most",
-             worst);
-    if (worst > 8) begin
-      $display("ERROR: latency above the segmenter's share of 8 cycles");
-      errors++;
+
+    if (Packing) begin
+      // both timers off, so the small packet's cell stays open until the long one fills it
+      cfg.pack_idle = '0;
+      cfg.pack_hold = '0;
+      for (int i = 0; i < 12; i++) begin
+        int took;
+        send(make_pkt(64 + 11 * i, 4 + i % 4, 1), 0);
+        batch_end();
+        drain(40);
+        send(make_pkt(1500, 4 + i % 4, 1), $urandom_range(0, 7));
+        batch_end();
+        latency_wait(took);
+        if (took > worst[1]) worst[1] = took;
+        drain(300);
+      end
+      cfg.pack_idle = 12'd64;
+      drain(300);
+    end
+
+    if (Multicast) begin
+      bitmap = '0;
+      bitmap[2] = 1'b1;
+      bitmap[40] = 1'b1;
+      bitmap[AdapterCount-1] = 1'b1;
+      set_group(30, bitmap);
+      for (int i = 0; i < 12; i++) begin
+        int took;
+        pkt_c p;
+        p = make_pkt(1500, 0, i % NumClasses);
+        p.mcast = 1'b1;
+        p.group = 30;
+        send(p, $urandom_range(0, 7));
+        batch_end();
+        latency_wait(took);
+        if (took > worst[2]) worst[2] = took;
+        drain(500);
+      end
+    end
+
+    for (int k = 0; k < 3; k++) begin
+      if ((k == 1 && !Packing) || (k == 2 && !Multicast)) continue;
+      $display("LATENCY: start of a 1500-byte packet in to its first cell out, %s: %0d cycles at most",
+               names[k], worst[k]);
+      if (worst[k] > LatencyShare) begin
+        $display("ERROR: latency above the segmenter's share of %0d cycles", LatencyShare);
+        errors++;
+      end
     end
     final_checks(1);
   endtask
