@@ -1,0 +1,38 @@
+SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+# DESIGN
+# UNIT names the module and UNIT_NETLIST its netlist from synthesis.
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
+export SDC_FILE = $(SYN_DIR)/chb.sdc
+
+# MACROS
+# The RAM macros are those that syn/models has a simulation model of. They have no
+# GDS and one Liberty corner, which both corners read.
+CHB_MACRO_NAMES := $(basename $(notdir $(wildcard $(SYN_DIR)/models/*.sv)))
+export ADDITIONAL_LEFS = $(foreach macro,$(CHB_MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(CHB_MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+# Slow corner (SS, 0.63 V, 100 C) for the flow, fast corner (FF, 0.77 V, 25 C) for hold.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+
+# A unit has thousands of ports, more than every second track of a small die gives.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# HOOKS
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_checks.tcl
