@@ -80,7 +80,12 @@ foreach name $defines {
 read_rtl {*}$read_options {*}$sources
 read_sdc syn/chb.sdc
 
-synthesize
+# The stages guide the equivalence check of the layout's netlist.
+if {[info exists ::env(SYN_STAGES)]} {
+  synthesize -stages $out_dir/stages
+} else {
+  synthesize
+}
 
 # REPORTS
 report_results > $out_dir/results.txt

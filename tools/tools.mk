@@ -29,3 +29,26 @@ synth-units:
 
 synth:
 	bash tools/synth.sh top $(SYN_BUILD) $(TOP) $(SYN_TOP_LIST) $(PLATFORM_DIR) $(SYN_THREADS) CHB_MACROS
+
+# LAYOUT
+# Each unit of PNR_UNITS in the pnr build: synthesis, the stock OpenROAD-flow-scripts
+# with laypnr at the slow and fast corners, and eqcheck of the routed netlist against
+# the RTL. The target fails unless every unit passes.
+PNR_BUILD ?= $(BUILD)/pnr
+PNR_CORES ?= 2
+PNR_PROOF_SECONDS ?= 1800
+PNR_UNITS ?= chb_link_tx chb_link_rx chb_plane_health chb_regs chb_reseq chb_voq_mgr \
+  chb_ctrl_resync
+
+.PHONY: pnr gate-sim
+
+pnr:
+	bash tools/pnr.sh $(PNR_BUILD) $(SYN_UNIT_LIST) $(PLATFORM_DIR) $(SYN_THREADS) $(PNR_CORES) \
+	  $(PNR_PROOF_SECONDS) $(PNR_UNITS)
+
+# NETLIST SIMULATION
+# The netlist of make synth, from unknown state in Poppy, through syn/tb_gate.sv.
+GATE_NETLIST ?= $(SYN_BUILD)/$(TOP)/$(TOP).v
+
+gate-sim:
+	bash tools/gate_sim.sh $(BUILD)/gate $(GATE_NETLIST) $(PLATFORM_DIR)
