@@ -132,8 +132,8 @@ module tb_gate;
     expect_read(RegUnmapped, 32'h0, 1'b1);
 
     repeat (WatchCycles) @(posedge clk);
-    if (errors == 0) $display("RESULT gate pass");
-    else $error("RESULT gate fail errors=%0d", errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $error("TEST FAILED errors=%0d", errors);
     $finish;
   end
 endmodule
