@@ -47,8 +47,11 @@ pnr:
 	  $(PNR_PROOF_SECONDS) $(PNR_UNITS)
 
 # NETLIST SIMULATION
-# The netlist of make synth, from unknown state in Poppy, through syn/tb_gate.sv.
+# A netlist from unknown state in Poppy. By default the netlist of make synth runs
+# syn/tb_gate.sv; GATE_NETLIST, GATE_TOP and GATE_SOURCES run another.
 GATE_NETLIST ?= $(SYN_BUILD)/$(TOP)/$(TOP).v
+GATE_TOP ?= tb_gate
+GATE_SOURCES ?= rtl/chb_pkg.sv syn/tb_gate.sv
 
 gate-sim:
-	bash tools/gate_sim.sh $(BUILD)/gate $(GATE_NETLIST) $(PLATFORM_DIR)
+	bash tools/gate_sim.sh $(BUILD)/gate $(PLATFORM_DIR) $(GATE_NETLIST) $(GATE_TOP) $(GATE_SOURCES)
