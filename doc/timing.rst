@@ -24,6 +24,9 @@ one flop, a buffered route between two blocks and the skew between them.
    * - clock period
      - 1,739 ps
      - 575 MHz
+   * - port clock
+     - ``clk_io``, virtual, 1,739 ps
+     - the neighbours' flops, behind a clock tree like the block's own
    * - setup uncertainty
      - 50 ps
      - jitter of the clock source
@@ -52,6 +55,19 @@ one flop, a buffered route between two blocks and the skew between them.
    * - output load
      - 4 fF
      - a few cell inputs and a short wire
+
+Port delays are given against ``clk_io``, so that a port path is timed against a
+neighbour whose flop sits behind a tree equal to the block's own. Layout gives
+``clk_io`` the arrival of ``clk`` at the registers as its source latency. Against the
+ideal edge, every input bit would need the whole insertion delay of the tree (about
+160 ps at the slow corner) in hold buffers, and the first layout of ``chb_link_tx``
+ran out of them at 6,000 endpoints. Synthesis times a virtual clock from the edge at
+the registers too. With the port delays on ``clk`` it had counted them from the clock
+source, which gave every input path the depth of the estimated tree (about 50 ps) and
+took it from every output path. The unit rows below were taken that way, so an input
+path in them is about 50 ps better, and an output path worse, than a run with the
+current constraints gives (``chb_link_tx`` went from 21 ps to -69 ps, on its path
+from ``cfg_i``, and meets the clock after layout).
 
 The reset and the strap ``adapter_id_i`` take the same delays as data. The release
 of ``rst_ni`` is synchronous to ``clk_i``, so its recovery and removal checks are
@@ -441,8 +457,167 @@ multicast destination list of parse (``u_parse.mc_dests_q``), and the 20 worst
 endpoints of the second run are the closes of the pool's allocation stage
 (``u_pool.u_alloc.close_q``). Once one path misses by that much, synthesis aims at what
 it can reach for the whole block, so these runs say little about the paths of the other
-units, which meet the clock alone (``make synth-units``). Neither run has been repeated
-since the multicast destinations moved to a stage of their own.
+units, which meet the clock alone (``make synth-units``).
+
+``make synth`` of the current RTL (multicast destinations in a stage of their own,
+lookup request registered, port delays on ``clk_io``) was started three times with 4
+threads and was stopped each time by the kernel for want of memory, at 8.5 GB after 26
+minutes, at 7.4 GB after 27 minutes and at 3.2 GB after 16 minutes, while other jobs
+held 14 to 16 GB of the machine. So there is no whole-block figure for this RTL, and
+the paths between units have not been timed in full. The run needs about 9 GB free
+for its whole length.
+
+Layout
+------
+
+The block is far past 40,000 cells, so ``make pnr`` lays it out unit by unit, in the
+pnr build (1K-cell buffers) with the RAM macros. Each unit of ``PNR_UNITS`` is
+synthesized as ``make synth-units`` does it, taken through the stock
+OpenROAD-flow-scripts flow on ASAP7 with ``syn/config.mk`` and ``syn/chb.sdc``, and
+its routed netlist is proved equal to its RTL. The ports of a unit take the port
+budgets of the block, as in ``make synth-units``. The settings are the same for every
+unit:
+
+* the core is square, 45% full, with a margin of 2 um, and placement aims at a density
+  of 0.60;
+* pins may take every track, because a unit has up to about 4,000 ports;
+* the flow runs at the slow corner (WC) and reads the fast corner (BC) as well, and
+  the RAM macros, with a halo of 2 um, take their one Liberty corner at both;
+* after routing, ``syn/final_checks.tcl`` reports setup and hold at each corner on
+  the extracted wires, and counts the signal nets of two pins or more that have no
+  wire.
+
+``syn/layout_report.py`` reads those reports and the flow's metrics, prints the
+figures of a unit, and fails where a report is missing. A unit passes with every net
+routed, no DRC violation left by the router, no negative setup or hold slack at
+either corner, and an equivalence proof of its routed netlist (exit 0 only). Slack is
+in ps, area in square microns without fill, and cells count every standard cell of the
+routed netlist (buffers and taps included).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 8 8 8 8 8 6 7 9 12
+
+   * - unit
+     - cells
+     - area
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - DRC
+     - unrouted
+     - proof
+     - result
+   * - ``chb_link_tx``
+     - 41,238
+     - 4,986
+     - 0.6
+     - 18.4
+     - 339.0
+     - 14.3
+     - 0
+     - 0
+     - proved
+     - pass
+   * - ``chb_link_rx``
+     - 47,868
+     - 5,616
+     - 44.4
+     - 20.7
+     - 541.9
+     - -51.6
+     - 0
+     - 0
+     - proved
+     - hold at BC missed
+   * - ``chb_plane_health``
+     - 39,898
+     - 4,761
+     - 199.2
+     - 22.9
+     - 625.0
+     - -46.2
+     - 0
+     - 0
+     - proved
+     - hold at BC missed
+   * - ``chb_regs``
+     - 44,739
+     - 5,801
+     - -32.9
+     - 21.6
+     - 262.4
+     - 3.4
+     - 0
+     - 0
+     - proved
+     - setup at WC missed
+   * - ``chb_reseq``
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - 5,098
+     - -
+     - -
+     - stopped in detailed routing
+
+A unit took 15 to 20 minutes from synthesis to proof with 2 cores for layout, on a
+machine with a load of 40 to 60. Each miss below is the figure of the one layout that
+was run of that unit.
+
+Every proof ran in mode ``replace`` with the stages of synthesis as hints and ended
+with exit 0. The references of ``chb_link_tx`` and ``chb_link_rx`` hold an x
+constant, so their proofs let an x of the RTL take any value (``golden_x:
+dont_care``). Those of ``chb_regs`` and ``chb_plane_health`` hold none and ran with
+``golden_x: free``.
+
+* ``chb_link_rx`` and ``chb_plane_health`` miss hold at the fast corner by 51.6 ps
+  and 46.2 ps, on outputs only (``data_cell_o``, ``ev_o`` and ``reach_o``). The virtual
+  clock of the ports takes one latency for both corners, that of the slow corner's
+  tree (about 160 ps against about 100 ps at BC), so at BC an output is checked
+  against a neighbour whose clock comes about 60 ps later than its own would. The
+  fix is a timing mode per corner, each with its own latency for ``clk_io``. It has
+  not been tried, so these remain misses.
+* ``chb_regs`` misses setup at the slow corner by 32.9 ps from ``paddr_i`` to
+  ``prdata_o`` (worst ``prdata_o[19]``). The read data is decoded from the address in
+  the access phase, and the path spends both port budgets (1,040 ps of 1,739 ps).
+  The APB port of the block connects straight to ``chb_regs``, so this is a path of
+  the block as well, and the read select must be shortened in the RTL of
+  ``chb_regs``. Accesses take no wait states, so registering the read data is no fix.
+* ``chb_reseq`` (35,912 cells and 88 RAM macros after synthesis) was stopped after
+  36 minutes, with 5,098 DRC violations left after the sixth pass of detailed
+  routing. Global routing had reported wires short of tracks between the macros,
+  which the macro placer had foretold. A second attempt needs more room between the
+  macro columns (a larger halo or a lower utilization).
+* ``chb_voq_mgr`` and ``chb_ctrl_resync`` were in the list but were not laid out in
+  the time available, and ``chb_voq_mgr`` was stopped at its floorplan. The other
+  units (``chb_segmenter``, ``chb_reasm``, ``chb_spray``, ``chb_egress_sched``,
+  ``chb_egress_credit``, ``chb_req_credit`` and ``chb_ctrl_engine``, 110,000 to
+  355,000 cells each) have not been laid out, and ``chb_segmenter`` still misses the
+  clock in synthesis.
+
+Netlist simulation
+------------------
+
+``make gate-sim`` runs a netlist from unknown state in the simulator, with the kit's
+RVT cell models without timing and the models of the RAM macros. Its default is the
+netlist of the top from ``make synth`` with ``syn/tb_gate.sv``, which holds the reset
+for 16 cycles from power-up, checks from the fourth cycle after its release that
+every control output (valids, readies, starts, ``pready_o``, ``pslverr_o`` and
+``irq_o``) is known on each cycle, and makes register accesses whose results the
+register note states (``ID``, ``IRQ_ENABLE``, a write to a read-only register and an
+unmapped address). The testbench passes on the RTL of the pnr build. It has not run
+on a netlist of the top, because ``make synth`` did not complete (Whole block).
+
+In its place, the unit test of the register block (``dv/unit/regs``, run ``map``,
+seed 1) passed on the netlist of ``chb_regs`` in the pnr build, both as synthesized and
+as routed by ``make pnr``, from unknown state. Its checks compare with ``!==``, so an
+unknown value on a checked output fails it. That is a unit test and not a test of the
+top.
 
 Design read
 -----------
