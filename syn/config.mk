@@ -35,4 +35,5 @@ export PLACE_DENSITY = 0.60
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # HOOKS
+export POST_CTS_TCL = $(SYN_DIR)/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_checks.tcl
