@@ -483,6 +483,8 @@ unit:
 * pins may take every track, because a unit has up to about 4,000 ports;
 * the flow runs at the slow corner (WC) and reads the fast corner (BC) as well, and
   the RAM macros, with a halo of 2 um, take their one Liberty corner at both;
+* after the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with up to 40%
+  of buffers, because the stock repair stops at its limit on the port bits;
 * after routing, ``syn/final_checks.tcl`` reports setup and hold at each corner on
   the extracted wires, and counts the signal nets of two pins or more that have no
   wire.
@@ -532,16 +534,16 @@ routed netlist (buffers and taps included).
      - proved
      - hold at BC missed
    * - ``chb_plane_health``
-     - 39,898
-     - 4,761
-     - 199.2
-     - 22.9
-     - 625.0
-     - -46.2
+     - 43,030
+     - 5,088
+     - 201.9
+     - 5.4
+     - 627.3
+     - 13.9
      - 0
      - 0
      - proved
-     - hold at BC missed
+     - pass
    * - ``chb_regs``
      - 44,739
      - 5,801
@@ -565,9 +567,11 @@ routed netlist (buffers and taps included).
      - -
      - stopped in detailed routing
 
-A unit took 15 to 20 minutes from synthesis to proof with 2 cores for layout, on a
-machine with a load of 40 to 60. Each miss below is the figure of the one layout that
-was run of that unit.
+A unit took 8 to 20 minutes from synthesis to proof with 2 cores for layout, on a
+machine with a load of 15 to 60. Each miss below is the best figure of the layouts run of
+that unit. The row of ``chb_plane_health`` is its second layout, with the hold hook,
+and the rows of ``chb_link_tx``, ``chb_link_rx`` and ``chb_regs`` come from layouts
+made before the hook was added.
 
 Every proof ran in mode ``replace`` with the stages of synthesis as hints and ended
 with exit 0. The references of ``chb_link_tx`` and ``chb_link_rx`` hold an x
@@ -575,13 +579,15 @@ constant, so their proofs let an x of the RTL take any value (``golden_x:
 dont_care``). Those of ``chb_regs`` and ``chb_plane_health`` hold none and ran with
 ``golden_x: free``.
 
-* ``chb_link_rx`` and ``chb_plane_health`` miss hold at the fast corner by 51.6 ps
-  and 46.2 ps, on outputs only (``data_cell_o``, ``ev_o`` and ``reach_o``). The virtual
-  clock of the ports takes one latency for both corners, that of the slow corner's
-  tree (about 160 ps against about 100 ps at BC), so at BC an output is checked
-  against a neighbour whose clock comes about 60 ps later than its own would. The
-  fix is a timing mode per corner, each with its own latency for ``clk_io``. It has
-  not been tried, so these remain misses.
+* ``chb_link_rx`` misses hold at the fast corner by 51.6 ps, on outputs only
+  (``data_cell_o``), and the first layout of ``chb_plane_health`` missed by 46.2 ps
+  on ``ev_o`` and ``reach_o``. The virtual clock of the ports takes one latency for
+  both corners, that of the slow corner's tree (about 160 ps against about 100 ps at
+  BC), so at BC an output is checked against a neighbour whose clock comes later
+  than its own would. The stock hold repair after the clock tree had stopped at its
+  buffer limit on the input bits. ``syn/hold_repair.tcl`` now repairs hold once more
+  with up to 40% of buffers, and the second layout of ``chb_plane_health`` met hold at
+  both corners (table). ``chb_link_rx`` had one layout, before that hook.
 * ``chb_regs`` misses setup at the slow corner by 32.9 ps from ``paddr_i`` to
   ``prdata_o`` (worst ``prdata_o[19]``). The read data is decoded from the address in
   the access phase, and the path spends both port budgets (1,040 ps of 1,739 ps).
