@@ -587,7 +587,11 @@ dont_care``). Those of ``chb_regs`` and ``chb_plane_health`` hold none and ran w
   than its own would. The stock hold repair after the clock tree had stopped at its
   buffer limit on the input bits. ``syn/hold_repair.tcl`` now repairs hold once more
   with up to 40% of buffers, and the second layout of ``chb_plane_health`` met hold at
-  both corners (table). ``chb_link_rx`` had one layout, before that hook.
+  both corners (table). The second layout of ``chb_link_rx``, with the hook, stopped
+at the clock tree, where the hook's repair reached its own buffer limit (RSZ-0060),
+which was an error of the step. The hook now catches that error and lets the flow
+go on, and it has not been run again since, so the figure of ``chb_link_rx`` is that
+of its first layout.
 * ``chb_regs`` misses setup at the slow corner by 32.9 ps from ``paddr_i`` to
   ``prdata_o`` (worst ``prdata_o[19]``). The read data is decoded from the address in
   the access phase, and the path spends both port budgets (1,040 ps of 1,739 ps).
