@@ -14,6 +14,10 @@ module chb_ctrl_resync
   input logic [AdapterW-1:0] heard_src_i,
   input logic [NumAdapters-1:0] src_busy_i,  // reservations or open packets of the source
 
+  // REPORTS AHEAD OF THE GRANTS ISSUED PAST A CATCH-UP
+  input logic far_valid_i,
+  input logic [AdapterW-1:0] far_src_i,
+
   // CONTROL-CELL ENGINE
   input logic rx_valid_i,
   input ctrl_msg_t rx_msg_i,
@@ -54,13 +58,11 @@ module chb_ctrl_resync
   output logic served_o,
   output logic adopted_o,
   output logic ignored_o,
-  output logic silent_o
+  output logic silent_o,
+  output logic far_o  // pair resync started by a report
 );
   `include "chb_assert.svh"
 
-  localparam int unsigned GrantShift = $clog2(GrantBytes);
-  localparam int unsigned WaitW = 4;  // cycles between probes of a running cascade
-  localparam logic [SeqW-1:0] Window = SeqW'(SeqWindow);
   localparam int unsigned AnswerDepth = 2 * NumClasses;
 
   typedef enum logic [1:0] {
@@ -70,41 +72,11 @@ module chb_ctrl_resync
     PhCommit
   } phase_e;
 
-  typedef enum logic [3:0] {
-    JobIdle,
-    JobAdoptCredit,
-    JobAdoptRelease,
-    JobAdoptEgress,
-    JobAdoptProbe,
-    JobAdoptFlush,
-    JobServeEgress,
-    JobServeFlush,
-    JobServeProbe,
-    JobServeCredit,
-    JobServeSend,
-    JobSilentProbe,
-    JobSilentDone,
-    JobWait
-  } job_e;
-
-  typedef enum logic [1:0] {
-    KindRead,   // answer a repeated commit again
-    KindServe,
-    KindSilent  // discard the open packets and reservations of a silent source
-  } kind_e;
-
   typedef struct packed {
     logic [AdapterW-1:0] peer;
     logic [ClassW-1:0] cls;
     resync_answer_t body;
   } adopt_t;
-
-  // Sequence a is ahead of b by 1 to W.
-  function automatic logic ahead(logic [SeqW-1:0] a, logic [SeqW-1:0] b);
-    logic [SeqW-1:0] offset;
-    offset = a - b;
-    return (offset != '0) && (offset <= Window);
-  endfunction
 
   function automatic logic [EpochW-1:0] next_epoch(logic [EpochW-1:0] e);
     return (e == '1) ? EpochW'(1) : e + 1'b1;
@@ -272,244 +244,64 @@ module chb_ctrl_resync
   end
 
   // JOB ENGINE
-  // One adoption of a class, or one serve of a peer over all its classes, at a time.
-  job_e job_q;
-  logic [AdapterW-1:0] job_peer_q;
-  logic [ClassW-1:0] job_cls_q;
-  kind_e job_kind_q;
-  logic [EpochW-1:0] job_epoch_q;
-  resync_answer_t job_ans_q;  // adoption: the answer taken
-  logic [SeqW-1:0] job_target_q;
-  logic [WaitW-1:0] wait_q;
-  job_e resume_q;
-  logic issued_q;  // the current operation was taken
-  resync_answer_t [NumClasses-1:0] answers_q;
-  logic answers_valid_q;
-  logic [AdapterW-1:0] answers_peer_q;
   logic job_start_serve;
-  logic job_start_adopt;
   logic adopt_finish;
   logic serve_finish;
-  logic [SeqW-1:0] flush_target;
   logic stream_answers;
+  logic [AdapterW-1:0] job_peer;
+  logic job_serve;
+  logic served_class;
+  logic answers_valid;
+  logic [AdapterW-1:0] answers_peer;
+  resync_answer_t [NumClasses-1:0] answers;
+  logic [ClassW-1:0] job_cls;
 
-  assign job_start_adopt = (job_q == JobIdle) && adopt_valid;
-  assign job_start_serve = (job_q == JobIdle) && !adopt_valid && !answers_valid_q &&
-      serve_cand_valid_q &&
-      (serve_q[serve_cand_q] || reanswer_q[serve_cand_q] || silent_q[serve_cand_q]);
-  assign adopt_pop = job_start_adopt;
-  // A context that was synchronized before is at most a window behind the peer's next send,
-  // or past it after a silent source skipped a sequence number, in which case the peer's
-  // first cell is dropped as late. A fresh context may be anywhere and is moved forward.
-  assign adopt_finish = (job_q == JobAdoptProbe) && rl_res_valid_i &&
-      ((rl_done_next_i == job_ans_q.tx_next) ||
-       (!fresh_q[job_peer_q] && !ahead(
-      job_ans_q.tx_next, rl_done_next_i
-  )));
-  assign serve_finish = (job_q == JobServeSend);
-  assign silent_o = (job_q == JobSilentDone);
-  assign flush_target = ahead(
-      job_ans_q.tx_next, rl_done_next_i
-  ) ? job_ans_q.tx_next : rl_done_next_i + Window;
-
-  always_comb begin
-    rc_valid_o = !issued_q && (job_q == JobAdoptCredit || job_q == JobServeCredit);
-    rc_op_o = '0;
-    rc_op_o.voq = {job_peer_q, job_cls_q};
-    if (job_q == JobAdoptCredit) begin
-      rc_op_o.op = RsyAdopt;
-      rc_op_o.grant_cum = job_ans_q.grant_cum;
-      rc_op_o.seq = job_ans_q.rx_next;
-      rc_op_o.report_seq = job_ans_q.report_seq_kept;
-    end else begin
-      rc_op_o.op = (job_kind_q == KindServe) ? RsyServe : RsyRead;
-    end
-
-    ec_valid_o = !issued_q && (job_q == JobAdoptEgress || job_q == JobServeEgress);
-    ec_op_o = '0;
-    ec_op_o.ctx = {job_peer_q, job_cls_q};
-    if (job_q == JobAdoptEgress) begin
-      ec_op_o.op = RsyAdopt;
-      ec_op_o.issued = job_ans_q.applied_cum;
-      ec_op_o.next = job_ans_q.tx_next;
-      ec_op_o.report_seq = job_ans_q.report_seq;
-    end else begin
-      ec_op_o.op = (job_kind_q == KindRead) ? RsyRead : RsyServe;
-    end
-
-    rl_valid_o = !issued_q && (job_q == JobAdoptRelease || job_q == JobAdoptProbe ||
-                               job_q == JobServeProbe || job_q == JobSilentProbe);
-    rl_op_o.set = (job_q == JobAdoptRelease);
-    rl_op_o.ctx = {job_peer_q, job_cls_q};
-    rl_op_o.released = {job_ans_q.applied_cum, GrantShift'(0)};
-
-    fl_valid_o = (job_q == JobAdoptFlush || job_q == JobServeFlush);
-    fl_o.ctx = {job_peer_q, job_cls_q};
-    fl_o.seq = job_target_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_q <= JobIdle;
-      job_peer_q <= '0;
-      job_cls_q <= '0;
-      job_kind_q <= KindRead;
-      job_epoch_q <= '0;
-      job_ans_q <= '0;
-      job_target_q <= '0;
-      wait_q <= '0;
-      resume_q <= JobIdle;
-      issued_q <= 1'b0;
-      answers_q <= '0;
-      answers_valid_q <= 1'b0;
-      answers_peer_q <= '0;
-    end else begin
-      if ((rc_valid_o && rc_ready_i) || (ec_valid_o && ec_ready_i) || (rl_valid_o && rl_ready_i))
-        issued_q <= 1'b1;
-
-      unique case (job_q)
-        JobIdle: begin
-          issued_q <= 1'b0;
-          if (job_start_adopt) begin
-            job_q <= JobAdoptCredit;
-            job_peer_q <= adopt_head.peer;
-            job_cls_q <= adopt_head.cls;
-            job_ans_q <= adopt_head.body;
-          end else if (job_start_serve) begin
-            job_q <= JobServeEgress;
-            job_peer_q <= serve_cand_q;
-            job_cls_q <= '0;
-            job_kind_q <= serve_q[serve_cand_q] ? KindServe :
-                silent_q[serve_cand_q] ? KindSilent : KindRead;
-            job_epoch_q <= offer_epoch_q[serve_cand_q];
-          end
-        end
-
-        // Adoption of one class
-        JobAdoptCredit: begin
-          if (rc_res_valid_i) begin
-            issued_q <= 1'b0;
-            // Tokens still out: try again once they have departed.
-            job_q <= rc_res_i.busy ? JobWait : JobAdoptRelease;
-            resume_q <= JobAdoptCredit;
-          end
-        end
-        JobAdoptRelease: begin
-          if (rl_res_valid_i) begin
-            issued_q <= 1'b0;
-            job_q <= JobAdoptEgress;
-          end
-        end
-        JobAdoptEgress: begin
-          if (ec_res_valid_i) begin
-            issued_q <= 1'b0;
-            job_q <= JobAdoptProbe;
-          end
-        end
-        JobAdoptProbe: begin
-          if (rl_res_valid_i) begin
-            issued_q <= 1'b0;
-            if (adopt_finish) begin
-              job_q <= JobIdle;
-            end else begin
-              job_q <= JobAdoptFlush;
-              job_target_q <= flush_target;
-            end
-          end
-        end
-        JobAdoptFlush: begin
-          if (fl_ready_i) begin
-            job_q <= JobWait;
-            resume_q <= JobAdoptProbe;
-          end
-        end
-
-        // Serve or answer again, class by class
-        JobServeEgress: begin
-          if (ec_res_valid_i) begin
-            issued_q <= 1'b0;
-            job_target_q <= ec_res_i.next;
-            answers_q[job_cls_q].epoch <= job_epoch_q;
-            answers_q[job_cls_q].grant_cum <= ec_res_i.issued;
-            answers_q[job_cls_q].report_seq_kept <= ec_res_i.report_seq;
-            answers_q[job_cls_q].reserved <= '0;
-            unique case (job_kind_q)
-              KindServe: job_q <= JobServeFlush;
-              KindSilent: job_q <= JobSilentProbe;
-              default: job_q <= JobServeProbe;
-            endcase
-          end
-        end
-        JobServeFlush: begin
-          if (fl_ready_i) begin
-            job_q <= JobWait;
-            resume_q <= JobServeProbe;
-          end
-        end
-        JobServeProbe: begin
-          if (rl_res_valid_i) begin
-            issued_q <= 1'b0;
-            // The flush moves the context up to the last report's next_seq. Cells of the
-            // requester above that are released or skipped by their own gap timers within
-            // the quiet time.
-            if (job_kind_q != KindRead && ahead(job_target_q, rl_done_next_i)) begin
-              job_q <= JobWait;
-              resume_q <= JobServeProbe;
-            end else if (job_kind_q == KindSilent) begin
-              job_cls_q <= job_cls_q + 1'b1;
-              job_q <= (32'(job_cls_q) == NumClasses - 1) ? JobSilentDone : JobServeEgress;
-            end else begin
-              answers_q[job_cls_q].rx_next <= rl_done_next_i;
-              job_q <= JobServeCredit;
-            end
-          end
-        end
-        JobServeCredit: begin
-          if (rc_res_valid_i) begin
-            issued_q <= 1'b0;
-            if (rc_res_i.busy) begin
-              job_q <= JobWait;
-              resume_q <= JobServeCredit;
-            end else begin
-              answers_q[job_cls_q].tx_next <= rc_res_i.seq;
-              answers_q[job_cls_q].applied_cum <= rc_res_i.credit_cum[31:GrantShift];
-              answers_q[job_cls_q].report_seq <= rc_res_i.report_seq;
-              if (32'(job_cls_q) == NumClasses - 1) begin
-                job_q <= JobServeSend;
-              end else begin
-                job_cls_q <= job_cls_q + 1'b1;
-                job_q <= JobServeEgress;
-              end
-            end
-          end
-        end
-        JobServeSend: begin
-          answers_valid_q <= 1'b1;
-          answers_peer_q <= job_peer_q;
-          job_q <= JobIdle;
-        end
-
-        // Silent source: the context skips at least one sequence number past the last
-        // report, which closes the open packet with a gap.
-        JobSilentProbe: begin
-          if (rl_res_valid_i) begin
-            issued_q <= 1'b0;
-            if (!ahead(job_target_q, rl_done_next_i)) job_target_q <= rl_done_next_i + 1'b1;
-            job_q <= JobServeFlush;
-          end
-        end
-        JobSilentDone: job_q <= JobIdle;
-
-        JobWait: begin
-          wait_q <= wait_q + 1'b1;
-          if (wait_q == '1) job_q <= resume_q;
-        end
-        default: job_q <= JobIdle;
-      endcase
-
-      if (stream_answers) answers_valid_q <= 1'b0;
-    end
-  end
+  chb_ctrl_resync_job u_job (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .fresh_i         (fresh_q),
+    .adopt_valid_i   (adopt_valid),
+    .adopt_pop_o     (adopt_pop),
+    .adopt_peer_i    (adopt_head.peer),
+    .adopt_cls_i     (adopt_head.cls),
+    .adopt_body_i    (adopt_head.body),
+    .serve_valid_i   (serve_cand_valid_q &&
+                      (serve_q[serve_cand_q] || reanswer_q[serve_cand_q] || silent_q[serve_cand_q])),
+    .serve_peer_i    (serve_cand_q),
+    .serve_flag_i    (serve_q[serve_cand_q]),
+    .silent_flag_i   (silent_q[serve_cand_q]),
+    .serve_epoch_i   (offer_epoch_q[serve_cand_q]),
+    .job_start_serve_o(job_start_serve),
+    .rc_valid_o      (rc_valid_o),
+    .rc_ready_i      (rc_ready_i),
+    .rc_op_o         (rc_op_o),
+    .rc_res_valid_i  (rc_res_valid_i),
+    .rc_res_i        (rc_res_i),
+    .ec_valid_o      (ec_valid_o),
+    .ec_ready_i      (ec_ready_i),
+    .ec_op_o         (ec_op_o),
+    .ec_res_valid_i  (ec_res_valid_i),
+    .ec_res_i        (ec_res_i),
+    .rl_valid_o      (rl_valid_o),
+    .rl_ready_i      (rl_ready_i),
+    .rl_op_o         (rl_op_o),
+    .rl_res_valid_i  (rl_res_valid_i),
+    .rl_done_next_i  (rl_done_next_i),
+    .fl_valid_o      (fl_valid_o),
+    .fl_ready_i      (fl_ready_i),
+    .fl_o            (fl_o),
+    .job_peer_o      (job_peer),
+    .job_cls_o       (job_cls),
+    .job_serve_o     (job_serve),
+    .adopt_finish_o  (adopt_finish),
+    .serve_finish_o  (serve_finish),
+    .served_o        (served_class),
+    .silent_o        (silent_o),
+    .answers_valid_o (answers_valid),
+    .answers_peer_o  (answers_peer),
+    .answers_o       (answers),
+    .answers_taken_i (stream_answers)
+  );
 
   // TRANSMIT STREAM
   chb_ctrl_resync_tx u_tx (
@@ -525,9 +317,9 @@ module chb_ctrl_resync
     .fresh_i        (fresh_q),
     .offer_epoch_i  (offer_epoch_q),
     .commit_epoch_i (commit_epoch_q),
-    .answers_valid_i(answers_valid_q),
-    .answers_peer_i (answers_peer_q),
-    .answers_i      (answers_q),
+    .answers_valid_i(answers_valid),
+    .answers_peer_i (answers_peer),
+    .answers_i      (answers),
     .answers_taken_o(stream_answers),
     .rd_valid_i     (rd_valid_i),
     .rd_dest_i      (rd_dest_i),
@@ -535,6 +327,12 @@ module chb_ctrl_resync
     .msg_last_o     (msg_last_o),
     .msg_o          (msg_o)
   );
+
+  // A synchronized pair whose report is too far ahead starts a resync as after a reset.
+  logic far_start;
+
+  assign far_start = far_valid_i && phase_q[far_src_i] == PhSynced && far_src_i != self &&
+      (AdapterW + 1)'(far_src_i) < peer_count;
 
   // PER-PEER UPDATES
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -626,30 +424,36 @@ module chb_ctrl_resync
         silent_q[serve_cand_q] <= 1'b0;
       end
       if (silent_o) begin
-        phase_q[job_peer_q] <= PhHello;
-        tx_hello_q[job_peer_q] <= 1'b1;
-        sent_q[job_peer_q] <= 1'b1;
-        pend_q[job_peer_q] <= 1'b1;
+        phase_q[job_peer] <= PhHello;
+        tx_hello_q[job_peer] <= 1'b1;
+        sent_q[job_peer] <= 1'b1;
+        pend_q[job_peer] <= 1'b1;
+      end
+      if (far_start) begin
+        phase_q[far_src_i] <= PhHello;
+        tx_hello_q[far_src_i] <= 1'b1;
+        sent_q[far_src_i] <= 1'b1;
+        pend_q[far_src_i] <= 1'b1;
       end
       if (serve_finish) begin
-        pend_q[job_peer_q] <= 1'b1;
+        pend_q[job_peer] <= 1'b1;
         // A served peer that was in its own resync with this adapter counts as
         // synchronized, since the other end adopts this adapter's counts.
-        if (job_kind_q == KindServe && phase_q[job_peer_q] != PhSynced) begin
-          phase_q[job_peer_q] <= PhSynced;
-          fresh_q[job_peer_q] <= 1'b0;
-          taken_q[job_peer_q] <= '0;
-          finished_q[job_peer_q] <= '0;
+        if (job_serve && phase_q[job_peer] != PhSynced) begin
+          phase_q[job_peer] <= PhSynced;
+          fresh_q[job_peer] <= 1'b0;
+          taken_q[job_peer] <= '0;
+          finished_q[job_peer] <= '0;
         end
       end
       if (adopt_finish) begin
-        finished_q[job_peer_q][job_cls_q] <= 1'b1;
-        if ((finished_q[job_peer_q] | (NumClasses'(1) << job_cls_q)) == '1 &&
-            phase_q[job_peer_q] == PhCommit) begin
-          phase_q[job_peer_q] <= PhSynced;
-          fresh_q[job_peer_q] <= 1'b0;
-          taken_q[job_peer_q] <= '0;
-          finished_q[job_peer_q] <= '0;
+        finished_q[job_peer][job_cls] <= 1'b1;
+        if ((finished_q[job_peer] | (NumClasses'(1) << job_cls)) == '1 &&
+            phase_q[job_peer] == PhCommit) begin
+          phase_q[job_peer] <= PhSynced;
+          fresh_q[job_peer] <= 1'b0;
+          taken_q[job_peer] <= '0;
+          finished_q[job_peer] <= '0;
         end
       end
     end
@@ -661,11 +465,12 @@ module chb_ctrl_resync
       served_o  <= 1'b0;
       adopted_o <= 1'b0;
       ignored_o <= 1'b0;
+      far_o <= 1'b0;
     end else begin
-      served_o <= (job_q == JobServeCredit) && rc_res_valid_i && !rc_res_i.busy &&
-          (job_kind_q == KindServe);
+      served_o <= served_class;
       adopted_o <= adopt_finish;
       ignored_o <= rx_ignored;
+      far_o <= far_start;
     end
   end
 
@@ -674,20 +479,15 @@ module chb_ctrl_resync
     glb_i.enable,
     rx_req.reserved,
     rx_ans.reserved,
-    unused_adopt_count,
-    job_ans_q.epoch,
-    job_ans_q.reserved
+    unused_adopt_count
   };
 
   // ASSERTIONS
-  `CHB_ASSERT(a_one_job_op, $onehot0({rc_valid_o, ec_valid_o, rl_valid_o, fl_valid_o}))
-  `CHB_ASSERT(a_flush_hold, fl_valid_o && !fl_ready_i |=> fl_valid_o && $stable(fl_o))
   `CHB_ASSERT(a_synced_not_taking, phase_q[rx_peer] == PhSynced |-> !answer_ok)
   `CHB_ASSERT_KNOWN(a_rx_valid_known, rx_valid_i)
   `CHB_ASSERT(a_rx_sender, rx_valid_i |-> 32'(rx_msg_i.sender) < NumAdapters)
   `CHB_COVER(c_collision_answered, hello_ok && peer_in_resync)
   `CHB_COVER(c_answer_again, commit_again)
-  `CHB_COVER(c_adopt_flush, job_q == JobAdoptFlush && fl_ready_i)
-  `CHB_COVER(c_serve_busy, job_q == JobServeCredit && rc_res_valid_i && rc_res_i.busy)
+  `CHB_COVER(c_far_resync, far_start)
 
 endmodule

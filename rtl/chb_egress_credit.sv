@@ -1,6 +1,7 @@
 // Egress credit scheduler: grants per source and class against reported demand and free buffer.
 module chb_egress_credit
   import chb_pkg::*;
+  import chb_ecs_pkg::*;
 (
   input logic clk_i,
   input logic rst_ni,
@@ -44,6 +45,14 @@ module chb_egress_credit
   output logic [SeqW-1:0] rsy_rel_done_next_o,
   output logic [NumAdapters-1:0] src_busy_o,  // reservations or open packets of the source
 
+  // GRANT CHECK OF ARRIVING CELLS
+  output logic issued_wr_o,
+  output logic [CtxW-1:0] issued_ctx_o,
+  output logic [IssuedW-1:0] issued_o,
+  output logic [NumVoqs-1:0] issued_known_o,
+  output logic far_valid_o,  // report ahead past a catch-up: resync the pair
+  output logic [AdapterW-1:0] far_src_o,
+
   // EVENTS
   output logic report_stale_o,
   output logic report_bad_o,
@@ -51,39 +60,6 @@ module chb_egress_credit
   output logic focus_grant_o
 );
   `include "chb_assert.svh"
-
-  localparam int unsigned GrantShift = $clog2(GrantBytes);
-  localparam int unsigned IssuedW = 32 - GrantShift;  // grant bytes wrap with credit_cum
-  localparam int unsigned SrcOutW = 9;
-  localparam int unsigned RelW = 32 + SeqW;  // release position and next done sequence
-  localparam int unsigned SpanW = 16 + GrantShift;  // grant_cum in bytes, modulo
-
-  typedef enum logic [2:0] {
-    OpNone   = 3'd0,
-    OpReport = 3'd1,
-    OpRead   = 3'd2,
-    OpIssue  = 3'd3,
-    OpResync = 3'd4
-  } mop_e;
-
-  // Last report and grants issued, owned by the message lane
-  typedef struct packed {
-    logic [23:0] backlog;
-    logic [15:0] acked;  // grants applied at the source when it reported
-    logic [15:0] report_seq;
-    logic [SeqW-1:0] next;
-    logic [31:0] cum;
-    logic [IssuedW-1:0] issued;
-  } rpt_state_t;
-
-  function automatic logic within_granted(input logic [31:0] cum, input logic [IssuedW-1:0] issued);
-    return $signed({issued, GrantShift'(0)} - cum) >= 0;
-  endfunction
-
-  function automatic logic wants_more(input logic [23:0] backlog, input logic [15:0] issued,
-                                      input logic [15:0] acked);
-    return {3'd0, backlog} > {issued - acked, GrantShift'(0)};
-  endfunction
 
   logic [AdapterW:0] src_count;
 
@@ -247,7 +223,6 @@ module chb_egress_credit
   logic [CtxW-1:0] m2_ctx;
   rpt_state_t m2_rpt;
 
-
   chb_ram_1r1w #(
     .Words(NumVoqs),
     .Width($bits(rpt_state_t))
@@ -273,107 +248,6 @@ module chb_egress_credit
   logic m1_body_in_range;  // credit_cum within the report's own grant bytes
   logic m1_src_in;  // sender below adapter_count
   rsy_egress_op_t m1_rsy;
-  logic m3_valid;
-  logic [CtxW-1:0] m3_ctx;
-  rpt_state_t m3_rpt;
-
-  rpt_state_t rpt_fwd;
-  rpt_state_t rpt_new;
-  logic m1_stale;
-  logic m1_bad;
-  logic m1_catch;
-  logic [15:0] catch_gap;
-  logic catch_borrow;
-  logic catch_ok;
-  logic m1_granted;
-  logic m1_focus_hit;
-  logic [31:0] focus_left;
-  logic [15:0] seq_diff;
-  logic report_newer;
-  logic report_ok;
-
-  always_comb begin
-    if (m2_valid && m2_ctx == m1_ctx) rpt_fwd = m2_rpt;
-    else if (m3_valid && m3_ctx == m1_ctx) rpt_fwd = m3_rpt;
-    else rpt_fwd = m1_rpt_valid ? rpt_rdata : '0;
-  end
-
-  always_comb begin
-    rpt_new = rpt_fwd;
-    m1_stale = 1'b0;
-    m1_bad = 1'b0;
-    m1_catch = 1'b0;
-    m1_granted = 1'b0;
-    seq_diff = m1_body.report_seq - rpt_fwd.report_seq;
-    report_newer = (seq_diff != '0) && !seq_diff[15];
-    report_ok = ($signed(rpt_fwd.issued[15:0] - m1_body.grant_cum) >= 0) &&
-      within_granted(m1_body.credit_cum, rpt_fwd.issued);
-    // A report up to grant_cap grants ahead, with its bytes inside its own count, shows a
-    // grant applied at the source that was never issued here (forged or corrupted). It is
-    // caught up: issued moves to its count and the difference is reserved.
-    {catch_borrow, catch_gap} = {1'b0, m1_body.grant_cum} - {1'b0, rpt_fwd.issued[15:0]};
-    catch_ok = m1_body_in_range && m1_src_in && src_ok_q[AdapterW'(m1_ctx >> ClassW)];
-    focus_left = focus_limit - {rpt_fwd.issued, GrantShift'(0)};
-    m1_focus_hit = focus_valid && (focus_ctx == m1_ctx) && (focus_left != '0) && !focus_left[31];
-    unique case (m1_op)
-      OpReport: begin
-        // A sender at or above adapter_count is never granted, so its report is bad
-        // whatever it counts.
-        m1_stale = m1_src_in && !report_newer;
-        m1_bad   = !m1_src_in || (report_newer && !report_ok);
-        m1_catch = m1_bad && (catch_gap != '0) && !catch_gap[15] &&
-            (catch_gap <= 16'(grant_cap_i)) && catch_ok;
-        if (m1_catch) begin
-          rpt_new.issued = {
-              rpt_fwd.issued[IssuedW-1:16] + (IssuedW - 16)'(catch_borrow), m1_body.grant_cum
-          };
-        end
-        if (m1_src_in && report_newer && (report_ok || m1_catch)) begin
-          rpt_new.backlog = m1_body.backlog;
-          rpt_new.acked = m1_body.grant_cum;
-          rpt_new.report_seq = m1_body.report_seq;
-          rpt_new.next = m1_body.next_seq;
-          rpt_new.cum = m1_body.credit_cum;
-        end
-      end
-      // Serving clears the pair's reservation through the release lane, once every
-      // sequence number below the kept report's next_seq is done. Adopting takes the
-      // peer's counts, with the release position set beside it.
-      OpResync: begin
-        if (m1_rsy.op == RsyServe) begin
-          rpt_new.backlog = '0;
-          rpt_new.acked = rpt_fwd.issued[15:0];
-          rpt_new.cum = {rpt_fwd.issued, GrantShift'(0)};
-        end else if (m1_rsy.op == RsyAdopt) begin
-          rpt_new.backlog = '0;
-          rpt_new.acked = m1_rsy.issued[15:0];
-          rpt_new.report_seq = m1_rsy.report_seq;
-          rpt_new.next = m1_rsy.next;
-          rpt_new.cum = {m1_rsy.issued, GrantShift'(0)};
-          rpt_new.issued = m1_rsy.issued;
-        end
-      end
-      OpIssue: begin
-        // The demand and the buffer are checked again with the latest state.
-        m1_granted = wants_more(rpt_fwd.backlog, rpt_fwd.issued[15:0], rpt_fwd.acked) &&
-            buffer_ok_q && (normal_ok_q || m1_focus_hit);
-        if (m1_granted) rpt_new.issued = rpt_fwd.issued + 1'b1;
-      end
-      default: ;
-    endcase
-  end
-
-  // MESSAGE LANE, STAGE 2 REGISTERS
-  logic m2_stale;
-  logic m2_bad;
-  logic m2_granted;
-  logic m2_focus;
-  logic m2_accept;
-  logic m2_sync;
-  logic m2_last;
-  logic m2_adopt;
-  logic m2_catch;
-  logic [7:0] m2_catch_gap;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -387,23 +261,6 @@ module chb_egress_credit
       m1_body_in_range <= 1'b0;
       m1_src_in <= 1'b0;
       m1_rsy <= '0;
-      m2_valid <= 1'b0;
-      m2_op <= OpNone;
-      m2_ctx <= '0;
-      m2_rpt <= '0;
-      m2_stale <= 1'b0;
-      m2_bad <= 1'b0;
-      m2_granted <= 1'b0;
-      m2_focus <= 1'b0;
-      m2_accept <= 1'b0;
-      m2_sync <= 1'b0;
-      m2_last <= 1'b0;
-      m2_adopt <= 1'b0;
-      m2_catch <= 1'b0;
-      m2_catch_gap <= '0;
-      m3_valid <= 1'b0;
-      m3_ctx <= '0;
-      m3_rpt <= '0;
     end else begin
       m1_valid <= (m0_op != OpNone);
       m1_op <= m0_op;
@@ -415,26 +272,61 @@ module chb_egress_credit
       m1_body_in_range <= !body_span[SpanW-1];
       m1_src_in <= {1'b0, report_msg_i.sender[AdapterW-1:0]} < src_count;
       m1_rsy <= rsy_op_i;
-      m2_valid <= m1_valid;
-      m2_op <= m1_op;
-      m2_ctx <= m1_ctx;
-      m2_rpt <= rpt_new;
-      m2_stale <= m1_stale;
-      m2_bad <= m1_bad;
-      m2_granted <= m1_granted;
-      m2_focus <= m1_granted && !normal_ok_q;
-      m2_accept <= ((m1_op == OpReport) && !m1_stale && (!m1_bad || m1_catch)) ||
-          ((m1_op == OpResync) && m1_rsy.op != RsyRead);
-      m2_sync <= m1_sync;
-      m2_last <= m1_last;
-      m2_adopt <= (m1_op == OpResync) && m1_rsy.op == RsyAdopt;
-      m2_catch <= (m1_op == OpReport) && m1_catch;
-      m2_catch_gap <= catch_gap[7:0];
-      m3_valid <= m2_valid;
-      m3_ctx <= m2_ctx;
-      m3_rpt <= m2_rpt;
     end
   end
+
+  // MESSAGE LANE, STAGES 1 AND 2
+  logic m1_granted;
+  logic m2_stale;
+  logic m2_bad;
+  logic m2_granted;
+  logic m2_focus;
+  logic m2_accept;
+  logic m2_sync;
+  logic m2_last;
+  logic m2_adopt;
+  logic m2_catch;
+  logic [7:0] m2_catch_gap;
+  logic m2_far;
+
+  chb_egress_apply u_apply (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .grant_cap_i       (grant_cap_i),
+    .m1_valid_i        (m1_valid),
+    .m1_op_i           (m1_op),
+    .m1_ctx_i          (m1_ctx),
+    .m1_sync_i         (m1_sync),
+    .m1_last_i         (m1_last),
+    .m1_rpt_valid_i    (m1_rpt_valid),
+    .m1_body_i         (m1_body),
+    .m1_body_in_range_i(m1_body_in_range),
+    .m1_src_in_i       (m1_src_in),
+    .m1_rsy_i          (m1_rsy),
+    .rpt_rdata_i       (rpt_rdata),
+    .src_ok_i          (src_ok_q),
+    .buffer_ok_i       (buffer_ok_q),
+    .normal_ok_i       (normal_ok_q),
+    .focus_valid_i     (focus_valid),
+    .focus_ctx_i       (focus_ctx),
+    .focus_limit_i     (focus_limit),
+    .m1_granted_o      (m1_granted),
+    .m2_valid_o        (m2_valid),
+    .m2_op_o           (m2_op),
+    .m2_ctx_o          (m2_ctx),
+    .m2_rpt_o          (m2_rpt),
+    .m2_stale_o        (m2_stale),
+    .m2_bad_o          (m2_bad),
+    .m2_granted_o      (m2_granted),
+    .m2_focus_o        (m2_focus),
+    .m2_accept_o       (m2_accept),
+    .m2_sync_o         (m2_sync),
+    .m2_last_o         (m2_last),
+    .m2_adopt_o        (m2_adopt),
+    .m2_catch_o        (m2_catch),
+    .m2_catch_gap_o    (m2_catch_gap),
+    .m2_far_o          (m2_far)
+  );
 
   assign sched_done = m2_valid && m2_op == OpIssue;
   assign sched_granted = m2_granted;
@@ -674,21 +566,24 @@ module chb_egress_credit
   assign focus_grant_o = issue_commit && m2_focus;
   assign kept_valid_o = m2_valid && m2_accept;
   assign kept_o = '{ctx: m2_ctx, next_seq: m2_rpt.next};
+  assign far_valid_o = m2_far;
+  assign far_src_o = m2_src;
+  assign issued_wr_o = m2_valid;
+  assign issued_ctx_o = m2_ctx;
+  assign issued_o = m2_rpt.issued;
+  assign issued_known_o = rpt_valid_q;
 
   logic unused_bits;
-  assign unused_bits = ^{report_msg_i.mtype, report_body.reserved, m1_body.reserved, m1_rsy.ctx};
+  assign unused_bits = ^{report_msg_i.mtype, report_body.reserved};
 
   // ASSERTIONS
   logic m1_read;
   logic m2_read;
-  logic issue_s1_focus_full;
 
   assign grant_check = m1_valid && m1_op == OpIssue && m1_granted;
   assign grant_check_src = AdapterW'(m1_ctx >> ClassW);
   assign m1_read = m1_valid && m1_op == OpRead;
   assign m2_read = m2_valid && m2_op == OpRead;
-  assign issue_s1_focus_full = m1_valid && m1_op == OpIssue && !normal_ok_q && focus_valid &&
-      focus_ctx == m1_ctx && !m1_focus_hit;
 
   `CHB_ASSERT(a_reservation_never_negative, d2_valid |-> !outstanding_after[IssuedW-1])
   `CHB_ASSERT(a_read_one_at_a_time, gnt_rd_valid_i |-> !rd_active_q && !m1_read && !m2_read)
@@ -700,6 +595,5 @@ module chb_egress_credit
   `CHB_COVER(c_grant_cancel, m2_valid && m2_op == OpIssue && !m2_granted)
   `CHB_COVER(c_stale_report, report_stale_o)
   `CHB_COVER(c_focus_grant, focus_grant_o)
-  `CHB_COVER(c_focus_full, issue_s1_focus_full)
 
 endmodule

@@ -158,6 +158,14 @@ module chb_fabric_adapter
   logic [NumPlanes-1:0] unsynced_drop;
   logic [NumPlanes-1:0] reasm_cell_valid;
   logic [NumPlanes-1:0] reasm_cell_ready;
+  logic [NumPlanes-1:0] check_cell_valid;
+  logic [NumPlanes-1:0] check_cell_ready;
+  logic issued_wr;
+  logic [CtxW-1:0] issued_ctx;
+  logic [chb_ecs_pkg::IssuedW-1:0] issued;
+  logic [NumVoqs-1:0] issued_known;
+  logic far_valid;
+  logic [AdapterW-1:0] far_src;
   logic rsy_msg_ignored;
   logic rsy_ignored;
   logic [NumAdapters-1:0] src_busy;
@@ -448,6 +456,8 @@ module chb_fabric_adapter
     .heard_valid_i (heard_valid),
     .heard_src_i   (heard_src),
     .src_busy_i    (src_busy),
+    .far_valid_i   (far_valid),
+    .far_src_i     (far_src),
     .rx_valid_i    (rsy_rx_valid),
     .rx_msg_i      (rsy_rx_msg),
     .pend_valid_o  (rsy_pend_valid),
@@ -479,7 +489,8 @@ module chb_fabric_adapter
     .served_o      (ctrl_ev.resync_served),
     .adopted_o     (ctrl_ev.resync_adopted),
     .ignored_o     (rsy_ignored),
-    .silent_o      (ctrl_ev.silent_source)
+    .silent_o      (ctrl_ev.silent_source),
+    .far_o         (ctrl_ev.far_resync)
   );
 
   // The engine delivers one message a cycle, so at most one of these is valid.
@@ -512,9 +523,27 @@ module chb_fabric_adapter
       unsynced_drop[l] = rx_data_valid[l] && !pair_synced[AdapterW'(rx_data_cell[l].hdr.src)];
       rsq_ev.unsynced  = rsq_ev.unsynced + 4'(unsynced_drop[l]);
     end
-    reasm_cell_valid = rx_data_valid & ~unsynced_drop;
-    rx_data_ready = reasm_cell_ready | unsynced_drop;
+    check_cell_valid = rx_data_valid & ~unsynced_drop;
+    rx_data_ready = check_cell_ready | unsynced_drop;
   end
+
+  // Data cells whose credit count lies beyond the grants issued to their context are
+  // dropped before they take buffer.
+  chb_egress_check u_egress_check (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .issued_wr_i   (issued_wr),
+    .issued_ctx_i  (issued_ctx),
+    .issued_i      (issued),
+    .issued_known_i(issued_known),
+    .cell_valid_i  (check_cell_valid),
+    .cell_ready_o  (check_cell_ready),
+    .cell_i        (rx_data_cell),
+    .cell_cut_i    (unsynced_drop),
+    .cell_valid_o  (reasm_cell_valid),
+    .cell_ready_i  (reasm_cell_ready),
+    .drop_o        (ctrl_ev.grant_drop)
+  );
 
   // EGRESS CREDIT SCHEDULER
   chb_egress_credit u_egress_credit (
@@ -553,6 +582,12 @@ module chb_fabric_adapter
     .rsy_rel_res_valid_o(rsy_rl_res_valid),
     .rsy_rel_done_next_o(rsy_rl_done_next),
     .src_busy_o      (src_busy),
+    .issued_wr_o     (issued_wr),
+    .issued_ctx_o    (issued_ctx),
+    .issued_o        (issued),
+    .issued_known_o  (issued_known),
+    .far_valid_o     (far_valid),
+    .far_src_o       (far_src),
     .report_stale_o  (ctrl_ev.report_stale),
     .report_bad_o    (ctrl_ev.report_bad),
     .release_bad_o   (ctrl_ev.release_bad),

@@ -544,6 +544,8 @@ package chb_pkg;
     logic resync_adopted;  // resync answers adopted, once per class
     logic resync_ignored;  // resync message not expected, or credit message during resync
     logic silent_source;  // pairs whose source fell silent
+    logic grant_drop;  // data cell credit_cum beyond the grants issued, dropped on arrival
+    logic far_resync;  // pair resyncs started by a report too far ahead of the grants
   } ctrl_ev_t;
 
   typedef struct packed {

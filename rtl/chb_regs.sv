@@ -89,7 +89,7 @@ module chb_regs
   localparam int unsigned SlotSeg = 0;  // 9 counters
   localparam int unsigned SlotTailDrop = 16;  // one per class
   localparam int unsigned SlotFlushCells = 24;
-  localparam int unsigned SlotCtrl = 32;  // 11 counters
+  localparam int unsigned SlotCtrl = 32;  // 13 counters
   localparam int unsigned SlotRsq = 48;  // 7 counters
   localparam int unsigned SlotReasm = 64;  // 4 counters
   localparam int unsigned SlotPlaneDown = 80;  // one per plane
@@ -343,7 +343,9 @@ module chb_regs
     increment[SlotCtrl+8] = 16'(ctrl_ev_i.resync_adopted);
     increment[SlotCtrl+9] = 16'(ctrl_ev_i.resync_ignored);
     increment[SlotCtrl+10] = 16'(ctrl_ev_i.silent_source);
-    for (int i = 0; i < 11; i++) slot_used[SlotCtrl+i] = 1'b1;
+    increment[SlotCtrl+11] = 16'(ctrl_ev_i.grant_drop);
+    increment[SlotCtrl+12] = 16'(ctrl_ev_i.far_resync);
+    for (int i = 0; i < 13; i++) slot_used[SlotCtrl+i] = 1'b1;
     increment[SlotRsq+0] = 16'(rsq_ev_i.duplicate);
     increment[SlotRsq+1] = 16'(rsq_ev_i.late);
     increment[SlotRsq+2] = 16'(rsq_ev_i.out_of_window);
@@ -408,7 +410,8 @@ module chb_regs
     irq_set[IrqCtrl] = |{ctrl_ev_i.msg_malformed, ctrl_ev_i.grant_stale, ctrl_ev_i.grant_over_cap,
                          ctrl_ev_i.report_stale, ctrl_ev_i.report_bad, ctrl_ev_i.release_bad,
                          ctrl_ev_i.resync_served, ctrl_ev_i.resync_adopted,
-                         ctrl_ev_i.resync_ignored, ctrl_ev_i.silent_source};
+                         ctrl_ev_i.resync_ignored, ctrl_ev_i.silent_source,
+                         ctrl_ev_i.grant_drop, ctrl_ev_i.far_resync};
     irq_set[IrqRsq] = |rsq_ev_i;
     irq_set[IrqReasm] = |reasm_ev_i;
     irq_set[IrqPlane] = |ph_ev_i;

@@ -149,6 +149,7 @@ module chb_req_credit
   // harmless evaluation. A flush candidate is checked against the ops that may have taken
   // its sequence number since it was picked.
   logic [NumVoqs-1:0] flush_q;  // sequence number owed to a flush
+  logic [NumVoqs-1:0] gap_q;  // flush number used up, no cell sent since
   logic [NumVoqs-1:0] dirty_q;  // tokens may be due
   logic flush_any;
   logic [VoqW-1:0] flush_pick;
@@ -349,17 +350,34 @@ module chb_req_credit
 
   // FLAG UPDATES
   logic [NumVoqs-1:0] flush_d;
+  logic [NumVoqs-1:0] gap_d;
   logic [NumVoqs-1:0] dirty_d;
   logic [NumVoqs-1:0] idle_q;
   logic [NumVoqs-1:0] idle_d;
 
+  // A flush while an earlier flush's number is still owed or used up with no cell sent
+  // since uses up none, so back-to-back flushes leave one gap. A departure one stage ahead
+  // of the flush came before it and ends the earlier gap.
+  logic o1_dep;
+  logic flush_gap_open;
+
+  assign o1_dep = o1_valid && o1_op == OpDep;
+  assign flush_gap_open = (flush_q[flush_voq] && !(o1_take && o1_voq == flush_voq))
+      || (gap_q[flush_voq] && !(o1_dep && o1_voq == flush_voq));
+
   always_comb begin
     flush_d = flush_q;
+    gap_d = gap_q;
     dirty_d = dirty_q;
     idle_d  = idle_q;
     if (o1_take) flush_d[o1_voq] = 1'b0;
-    if (o0_op == OpFlush) flush_d[flush_cand_q] = 1'b0;
-    if (flush_valid) flush_d[flush_voq] = 1'b1;
+    if (o1_dep) gap_d[o1_voq] = 1'b0;
+    if (o0_op == OpFlush) begin
+      flush_d[flush_cand_q] = 1'b0;
+      gap_d[flush_cand_q] = 1'b1;
+    end
+    if (o0_op == OpResync && rsy_op_i.op == RsyAdopt) gap_d[rsy_op_i.voq] = 1'b0;
+    if (flush_valid && !flush_gap_open) flush_d[flush_voq] = 1'b1;
     if (o0_op == OpEval) dirty_d[eval_cand_q] = 1'b0;
     if (o2_more) dirty_d[o2_voq] = 1'b1;
     if (u2_more) dirty_d[u2_voq] = 1'b1;
@@ -374,12 +392,14 @@ module chb_req_credit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_q <= '0;
+      gap_q <= '0;
       dirty_q <= '0;
       idle_q <= '0;
       elig_valid_q <= 1'b0;
       elig_q <= '0;
     end else begin
       flush_q <= flush_d;
+      gap_q <= gap_d;
       dirty_q <= dirty_d;
       idle_q <= idle_d;
       elig_valid_q <= tok_valid;
@@ -420,6 +440,8 @@ module chb_req_credit
   `CHB_ASSERT(a_dep_voq_range, dep_valid_i |-> 32'(dep_i.voq) < NumVoqs)
   `CHB_ASSERT(a_dep_charge_range, dep_valid_i |-> dep_i.charge <= 8'(PayloadBytes))
   `CHB_ASSERT(a_flush_once, o0_op == OpFlush |-> flush_q[flush_cand_q])
+  `CHB_ASSERT(a_flush_owed_or_used, (flush_q & gap_q) == '0)
+  `CHB_COVER(c_flush_merged, flush_valid && flush_gap_open)
   `CHB_ASSERT_KNOWN(a_dep_valid_known, dep_valid_i)
   `CHB_ASSERT_KNOWN(a_upd_valid_known, voq_upd_valid_i)
   `CHB_ASSERT_KNOWN(a_grant_valid_known, grant_valid_i)

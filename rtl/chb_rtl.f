@@ -49,13 +49,17 @@ rtl/chb_credit_pkg.sv
 rtl/chb_credit_lane.sv
 rtl/chb_credit_report.sv
 rtl/chb_req_credit.sv
+rtl/chb_ecs_pkg.sv
 rtl/chb_egress_release.sv
 rtl/chb_egress_focus.sv
 rtl/chb_egress_reserve.sv
 rtl/chb_egress_sync.sv
+rtl/chb_egress_apply.sv
 rtl/chb_egress_credit.sv
+rtl/chb_egress_check.sv
 rtl/chb_ctrl_engine.sv
 rtl/chb_ctrl_resync_tx.sv
+rtl/chb_ctrl_resync_job.sv
 rtl/chb_ctrl_resync.sv
 rtl/chb_regs.sv
 rtl/chb_voq_flush.sv

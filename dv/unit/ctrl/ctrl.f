@@ -9,11 +9,13 @@ rtl/chb_credit_lane.sv
 rtl/chb_credit_report.sv
 rtl/chb_req_credit.sv
 rtl/chb_ctrl_grant_sched.sv
+rtl/chb_ecs_pkg.sv
 rtl/chb_egress_release.sv
 rtl/chb_reseq_queue.sv
 rtl/chb_egress_focus.sv
 rtl/chb_egress_reserve.sv
 rtl/chb_egress_sync.sv
+rtl/chb_egress_apply.sv
 rtl/chb_egress_credit.sv
 rtl/chb_ctrl_tx.sv
 rtl/chb_ctrl_rx.sv

@@ -245,6 +245,7 @@ module tb_ctrl;
   stamp_exp_t stamp_exp[Nodes][$];
   longint unsigned deps[Nodes][NumVoqs];
   longint unsigned flushes[Nodes][NumVoqs];
+  bit gap_owed[Nodes][NumVoqs];  // a flush since the VOQ's last departure
   longint unsigned dep_hist[Nodes][NumVoqs][$];  // cycles of departures, for reports
   longint unsigned flush_hist[Nodes][NumVoqs][$];
   longint unsigned cum_full[Nodes][NumVoqs];
@@ -354,6 +355,7 @@ module tb_ctrl;
         bl_hist[n][v].delete();
         deps[n][v] = 0;
         flushes[n][v] = 0;
+        gap_owed[n][v] = 0;
         dep_hist[n][v].delete();
         flush_hist[n][v].delete();
         cum_full[n][v] = 0;
@@ -789,6 +791,7 @@ module tb_ctrl;
                                  seq: (deps[n][v] + flushes[n][v]) & ((1 << SeqW) - 1),
                                  charge: charge});
           deps[n][v]++;
+          gap_owed[n][v] = 0;
           dep_hist[n][v].push_back(now + 1);
           if (!upd_queued[n][v]) begin
             upd_queued[n][v] = 1;
@@ -814,16 +817,20 @@ module tb_ctrl;
           end
           vq_bytes[n][flush_v] = 0;
           // The flush takes the next sequence number, so the destination sees a gap there.
+          // A flush with one still owed since the last departure takes none.
           dest = flush_v / NumClasses;
           ctx = n * NumClasses + flush_v % NumClasses;
           info.fate = FateFlush;
           info.arrive = now;
           info.cum = 0;
           info.charge = 0;
-          flow[dest][ctx][SeqW'(deps[n][flush_v]+flushes[n][flush_v])] = info;
-          flushes[n][flush_v]++;
+          if (!gap_owed[n][flush_v]) begin
+            flow[dest][ctx][SeqW'(deps[n][flush_v]+flushes[n][flush_v])] = info;
+            flushes[n][flush_v]++;
+            flush_hist[n][flush_v].push_back(now + 1);
+          end
+          gap_owed[n][flush_v] = 1;
           flush_land[n][flush_v] = '1;
-          flush_hist[n][flush_v].push_back(now + 1);
           if (!upd_queued[n][flush_v]) begin
             upd_queued[n][flush_v] = 1;
             upd_fifo[n].push_back(flush_v);

@@ -4,5 +4,6 @@ rtl/chb_pkg.sv
 rtl/chb_fifo.sv
 rtl/chb_ctrl_pick.sv
 rtl/chb_ctrl_resync_tx.sv
+rtl/chb_ctrl_resync_job.sv
 rtl/chb_ctrl_resync.sv
 dv/unit/resync/tb_resync.sv

@@ -209,6 +209,7 @@ module tb_spray;
   bit touched[NumVoqs];
   int tok_rr;
   int seq[NumVoqs];
+  bit gap_owed[NumVoqs];  // a flush since the flow's last departure
   longint cum[NumVoqs];
 
   typedef struct {
@@ -267,6 +268,9 @@ module tb_spray;
   longint n_deq;
   longint n_deq_window;
   longint n_fenced;
+  longint n_flush_merged;  // flushes that found a gap still owed
+  longint n_seq_gaps;  // numbers skipped between two cells of a flow
+  int last_seq_of[NumVoqs];
   longint n_balance_checks;
 
   function automatic void model_reset();
@@ -289,9 +293,11 @@ module tb_spray;
       pend_charge[v] = 0;
       touched[v] = 1'b0;
       seq[v] = 0;
+      gap_owed[v] = 1'b0;
       cum[v] = 0;
       n_push_flow[v] = 0;
       last_push[v] = -1;
+      last_seq_of[v] = -1;
       for (int l = 0; l < NumPlanes; l++) begin
         last_seq_on_link[v][l] = -1;
         plane_count[v][l] = 0;
@@ -480,6 +486,7 @@ module tb_spray;
       p.seq  = seq[v] % (1 << SeqW);
       p.cum  = cum[v] % (64'd1 << 32);
       seq[v]++;
+      gap_owed[v] = 1'b0;
       push_q.push_back(p);
       touched[v] = 1'b1;
     end
@@ -522,6 +529,8 @@ module tb_spray;
              "voq %0d seq %0d enters link %0d after seq %0d", v, p.seq, l, last_seq_on_link[v][l]));
       end
       last_seq_on_link[v][l] = p.seq;
+      if (last_seq_of[v] >= 0 && p.seq != (last_seq_of[v] + 1) % (1 << SeqW)) n_seq_gaps++;
+      last_seq_of[v] = p.seq;
       link_fifo[l].push_back(tx_cell);
       n_push++;
       n_push_flow[v]++;
@@ -599,7 +608,10 @@ module tb_spray;
         vq[v].delete();
         flush_at[v]   = -1;
         last_flush[v] = now;
-        seq[v]++;
+        // Back-to-back flushes of a flow, with no cell between, leave a single gap.
+        if (!gap_owed[v]) seq[v]++;
+        else n_flush_merged++;
+        gap_owed[v] = 1'b1;
         // the scheduler drops the flags at a flush
         cells_seen[v] = 0;
         tok_listed[v] = 0;
@@ -1281,13 +1293,57 @@ module tb_spray;
     if (n_push < 2000) fail("too few cells between flushes");
   endtask
 
+  // Bursts of 2 to 8 flushes of one flow through the real credit unit, with no cell between
+  // them and far enough apart that the credit lane uses up the first one's number before the
+  // next arrives. Each burst must leave exactly one gap in the flow's sequence.
+  task automatic test_flush_burst();
+    int bursts;
+    int merged_due;
+    longint gaps_before;
+    longint pushed_before;
+    loop_flow = 3 * NumClasses + 5;
+    endless[loop_flow] = 1'b1;
+    fill_depth = 10;
+    repeat (300) loop_step(4, 0);
+    window_reset();
+    gaps_before = n_seq_gaps;
+    bursts = 0;
+    merged_due = 0;
+    for (int round = 0; round < 40; round++) begin
+      int k;
+      repeat ($urandom_range(100, 200)) loop_step(4, 0);
+      k = $urandom_range(2, 8);
+      endless[loop_flow] = 1'b0;
+      schedule_flush(loop_flow);
+      while (flush_at[loop_flow] >= 0) loop_step(4, 0);
+      repeat (4) loop_step(4, 0);
+      pushed_before = n_push_flow[loop_flow];
+      for (int i = 1; i < k; i++) begin
+        repeat ($urandom_range(1, 50)) loop_step(4, 0);
+        schedule_flush(loop_flow);
+        while (flush_at[loop_flow] >= 0) loop_step(4, 0);
+      end
+      if (n_push_flow[loop_flow] != pushed_before) fail("a cell left between flushes of a burst");
+      endless[loop_flow] = 1'b1;
+      bursts++;
+      merged_due += k - 1;
+    end
+    repeat (300) loop_step(4, 0);
+    $display("RESULT %0d flush bursts: %0d gaps in the sequence, %0d flushes used no number",
+             bursts, n_seq_gaps - gaps_before, n_flush_merged);
+    if (n_seq_gaps - gaps_before != bursts)
+      fail($sformatf("%0d gaps for %0d bursts", n_seq_gaps - gaps_before, bursts));
+    if (n_flush_merged != merged_due)
+      fail($sformatf("%0d flushes merged, %0d due", n_flush_merged, merged_due));
+  endtask
+
   // Many flows through the real credit unit at full load, each kept up to 2 grants ahead.
   // With flushes on, one of the flows is flushed every 30 to 90 cycles and a grant goes out
   // every second cycle, every other one to the flow last flushed for 40 cycles after its
   // notice. Departures and grants then leave the credit lane few free cycles, so a flush
   // can still owe its sequence number when the flow departs again. A flow is flushed again
   // only 400 cycles after its last notice, or with twice set, every second flush repeats the
-  // last flow, so a flush can meet one still owed. Each flush must use a number of its own.
+  // last flow, so a flush can meet one still owed, which then uses up no number of its own.
   task automatic test_many_flows(input bit flushes = 1'b0, input bit twice = 1'b0);
     int  flows[$];
     int  rr;
@@ -1426,7 +1482,7 @@ module tb_spray;
     if (!$value$plusargs("test=%s", test_name)) test_name = "full_load";
     void'($urandom(seed));
     loop_mode = test_name inside {"loop", "loop_flush", "exact_credit", "many_flows", "many_flush",
-                                 "flush_twice"};
+                                 "flush_twice", "flush_burst"};
     loop_reports = $test$plusargs("reports");
     loop_flow = 0;
     refill_pct = 100;
@@ -1444,6 +1500,8 @@ module tb_spray;
     next_id = 0;
     n_deq = 0;
     n_fenced = 0;
+    n_flush_merged = 0;
+    n_seq_gaps = 0;
     n_balance_checks = 0;
     xoff_worst = 0;
     ctrl_slots = 1'b0;
@@ -1488,6 +1546,7 @@ module tb_spray;
       "many_flows": test_many_flows();
       "many_flush": test_many_flows(1'b1);
       "flush_twice": test_many_flows(1'b1, 1'b1);
+      "flush_burst": test_flush_burst();
       "pinned_wait": test_pinned_wait();
       default: fail({"unknown test ", test_name});
     endcase
