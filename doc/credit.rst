@@ -197,6 +197,13 @@ A flush (``flush_valid_i``) marks a sequence number owed. The unit uses it up in
 cycle, or at the next departure of the VOQ, whichever comes first. A departure and a
 flush of one VOQ in the same cycle are taken in that order.
 
+Back-to-back flushes leave one gap. A flush that finds a number still owed for its VOQ,
+or one already used up by a flush with no departure since, uses up none. The unit keeps
+a second bit per VOQ for the used-up case, set when the lane takes an owed number in a
+free cycle and cleared by the next departure (or an adoption of pair resync). A
+departure one lane stage ahead of the flush came before it, so it ends the earlier gap
+and the flush takes a number of its own.
+
 Grant
 ~~~~~
 
@@ -339,32 +346,51 @@ Such a report is kept whole, issued moves up to ``grant_cum``, and the differenc
 reserved as if that many grants had been issued at once. No grant message follows,
 because the source already counts them. The case arises when a forged or corrupted grant
 within the cap, ahead of the grants issued, is applied at the source (section Grant).
-Until the report arrives the source's cells carry ``credit_cum`` past the grant bytes,
-which counts ``release_bad`` and releases nothing, and the next cell within the grants
-releases their bytes. The source returns credit beyond its backlog as usual, so the
-extra reservation drains. We catch up rather than resync the pair because a resync
-drops the pair's data cells while it runs and cannot release grants that were never
-reserved. A forged report that catches up moves issued to a count the source has not
-applied. The source's next report then shows those grants unacknowledged, and credit
-sync brings the count to the source, which returns the credit it does not need. A
-report further ahead than the cap stays bad and changes nothing. Several forged grants
-that together put the source more than ``ctrl.grant_cap`` ahead are therefore not
-caught up. The source's reports then stay bad, nothing more of the context is granted
-or released by reports, and that flow stops until a pair resync, which bad reports do
-not start. The destination compares with its own ``ctrl.grant_cap``,
-so every adapter must hold the same value.
+The source returns credit beyond its backlog as usual, so the extra reservation drains.
+We catch up rather than resync the pair because a resync drops the pair's data cells
+while it runs. A forged report that catches up moves issued to a count the source has
+not applied. The source's next report then shows those grants unacknowledged, and credit
+sync brings the count to the source, which returns the credit it does not need. The
+destination compares with its own ``ctrl.grant_cap``, so every adapter must hold the
+same value.
 
-The cells that spend forged credit were never reserved, so until the report arrives they
-take buffer from the margin that the low-buffer watermark keeps beyond every reservation.
-A forged step of ``k`` grants puts at most ``66 * k`` unreserved granules in the buffer.
-While the scheduler is above the watermark and ``66 * k`` is at most ``low_water`` (``k``
-up to 5 at the reset value), these cells fit in that margin and every reserved cell
-still finds its buffer. Below the watermark the focus's grants use the margin, and a
-larger step or forged grants on several contexts at once can exceed it. A cell, reserved
-or not, that then finds too few free granules is dropped by the reassembler and counted
-as ``no_buffer``, and the gap it leaves discards its packet. The release path cannot
-reserve these cells on arrival, because a done comes only after the cell has been
-written.
+A report further ahead than ``ctrl.grant_cap`` cannot be caught up. It stays bad and
+changes nothing in the context, and it starts a pair resync with its source, counted as
+``far_resync``. The case arises when several forged grants together put the source more
+than the cap ahead. The resync clears the credit held at the source for this adapter,
+and the adoption of its answer sets issued and the release position to the source's
+applied count, so the flow returns without software. Note that the resync covers the
+whole pair, as after a reset, so the data cells of the pair's other classes that are in
+flight while it runs are dropped and counted as ``unsynced``. A pair that is already in
+resync starts no second one. The trigger leaves the scheduler two cycles after the
+report (``far_valid_o``, ``far_src_o``) and the pair resync unit registers its count.
+
+Grant check on arrival
+~~~~~~~~~~~~~~~~~~~~~~
+
+Buffer reserved for one flow is never used by another. Cells spent from a forged grant
+were never reserved, so the grant check drops them on arrival, before the reassembler's
+cell writer gives them buffer or a cell handle. It sits between the link receive buffers
+and the writer, beside the drop of cells from unsynchronized pairs, and keeps its own
+copy of issued per context (a RAM of 2,048 x 21 bits, written by the message lane in
+stage 2, so it trails by a cycle).
+
+* Each cycle it picks one link whose head cell is waiting and not yet checked, round
+  robin, and reads issued for the cell's context.
+* One cycle later the read is registered, and in the next cycle the cell passes when
+  ``issued * 2048 - credit_cum`` is not negative in 32 bits. A context the message lane
+  has never written counts as issued 0.
+* A passed cell is offered to the writer until the writer takes it. A failed cell is
+  taken from its receive buffer in that cycle and counted as ``grant_drop``, and its
+  sequence number becomes a gap at the resequencer.
+
+A check takes 3 cycles from the cell's valid to its offer to the writer, and the check
+pipeline takes one link a cycle, which is twice the rate at which the eight links
+complete cells. A grant is issued a whole credit loop before its cells arrive, so the
+trailing copy never drops a cell of a real grant. A cell sent on a forged grant that
+meets its own catch-up may pass or be dropped, and either is counted.
+``release_bad`` stays as the release lane's own check and now counts only cells that
+passed the check before a pair resync moved their context.
 
 From the kept report the scheduler derives three things.
 
@@ -665,7 +691,11 @@ Configuration and counters
      - report acknowledging grants or bytes never issued, also one that catches up, and
        report from a source at or above ``adapter_count``
    * - ``release_bad``
-     - data cell ``credit_cum`` beyond the grant bytes issued
+     - data cell ``credit_cum`` beyond the grant bytes issued, at its release
+   * - ``grant_drop``
+     - data cell ``credit_cum`` beyond the grant bytes issued, dropped on arrival
+   * - ``far_resync``
+     - pair resync started by a report ahead of issued by more than ``ctrl.grant_cap``
    * - ``focus_grant``
      - grant issued below the low-buffer watermark
    * - ``resync_served``
@@ -699,7 +729,13 @@ Loss and errors
      - dropped and counted
    * - forged grant within the cap, ahead of the grants issued
      - applied at the source, then the destination catches up with the next report and
-       reserves the grants it never issued, counted as ``report_bad``
+       reserves the grants it never issued, counted as ``report_bad``. Cells sent on the
+       forged credit before the catch-up are dropped on arrival and counted
+       (``grant_drop``)
+   * - several forged grants, together further ahead than ``grant_cap``
+     - the report is bad and cannot be caught up, so the destination starts a pair
+       resync with the source, counted (``far_resync``), after which both ends hold the
+       source's applied count and no credit
    * - data cell lost
      - the next cell's ``credit_cum`` releases its bytes, and for a flow's last cell the
        report with a larger ``next_seq`` does, once the resequencer has skipped it

@@ -167,3 +167,24 @@ yet.
      - When a gap timer starts it records the highest sequence seen, and on expiry
        every sequence still missing up to that value is skipped in one cascade.
      - resequencer pipeline model; ``reseq:timeouts`` and ``reseq_full:timeouts_default``
+   * - V5
+     - A forged grant within the cap gives a source credit that no reservation covers.
+       Behind a paused port its cells take granules reserved for other sources'
+       credited cells, which are then dropped.
+     - medium
+     - A grant check ahead of the cell writer drops and counts a data cell whose
+       ``credit_cum`` lies beyond the grant bytes issued to its context. A report
+       ahead of the grants issued by more than ``grant_cap`` starts a pair resync,
+       counted, so the flow returns without software.
+     - ``ecs_water:forged_pause`` and ``ecs_water:forged_far`` in the unit, credit
+       message model with three forged grants; the top-level forged-grant test behind
+       a paused port is not written yet
+   * - V6
+     - Every flush uses up a sequence number even while an earlier one is owed, so
+       back-to-back flushes make as many gaps, and past 4,096 the next cell is out of
+       window.
+     - low
+     - A flush while a number used up by an earlier flush is still owed, with no cell
+       sent since, uses up none.
+     - ``spray:flush_twice`` and ``spray:flush_burst`` (40 bursts of 2 to 8 flushes,
+       one gap each), ``ctrl:loop`` and ``ctrl:lossy``; ``sys_ci:flush``

@@ -331,8 +331,17 @@ packet bytes it carries, that is ``fill`` less 8 for each in-cell header. Pad by
 a bad packet count as packet bytes.
 
 Sequence numbers run per flow (source, destination, class) in the order cells are
-dequeued. A VOQ flush uses up one sequence number, so the destination sees a gap and
-discards the packet that the flushed cells belonged to.
+dequeued. A VOQ flush uses up one sequence number, so the destination sees a gap before
+the flow's next cell and discards the packet that the flushed cells belonged to. A flush
+that comes while a number used up by an earlier flush of the VOQ is still owed, with no
+cell of the flow sent since, uses up none. Between two cells of a flow the sequence
+therefore advances by 2 when one or more flushes came between them, and by 1 otherwise.
+
+A data cell whose ``credit_cum`` lies beyond the grant bytes the destination has issued
+to its context (``grant count x 2,048 - credit_cum`` negative, modulo 2^32) is dropped
+on arrival, before it takes buffer or a cell handle, and counted (counter 43). The
+resequencer then treats its sequence number as lost. A forged grant can therefore cost
+only the cells of its own flow.
 
 Control cells
 ~~~~~~~~~~~~~

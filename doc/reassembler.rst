@@ -48,6 +48,53 @@ stopped half written.
 The arrival carries ``ctx = {src, cls}`` and ``seq``, ``plane`` and ``credit_cum`` from the cell
 header, with the cell's handle.
 
+Grant check ahead of the writer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The link inputs of the writer do not come from the link receive buffers directly. The
+top first drops the cells of pairs in resync, and the egress credit scheduler's grant
+check (``chb_egress_check``, described with the scheduler in ``doc/credit.rst``) then
+offers a cell to the writer only once its ``credit_cum`` is found within the grant
+bytes issued to its context. A cell beyond them is taken from its receive buffer by the
+check and never reaches the writer, so it takes no granule and no handle. The writer
+itself is unchanged, and for it the check looks like a link buffer whose cell becomes
+valid 3 cycles later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - port of ``chb_egress_check``
+     - width
+     - meaning
+   * - ``cell_valid_i``, ``cell_i``
+     - 8, cells
+     - head cells of the link receive buffers, less those of pairs in resync
+   * - ``cell_ready_o``
+     - 8
+     - head cell taken: by the writer through ``cell_ready_i``, or dropped by the check
+   * - ``cell_cut_i``
+     - 8
+     - head cell taken by the drop of a pair in resync, which ends its check
+   * - ``cell_valid_o``
+     - 8
+     - cell checked and within its grants, offered to the writer until taken
+   * - ``cell_ready_i``
+     - 8
+     - the writer's ready per link
+   * - ``issued_wr_i``, ``issued_ctx_i``, ``issued_i``
+     - 1, 11, 21
+     - grants issued per context, written by the scheduler's message lane
+   * - ``issued_known_i``
+     - 2,048
+     - contexts whose entry the message lane has written (others count as 0)
+   * - ``drop_o``
+     - 1
+     - one cell dropped (``grant_drop``)
+
+A passed cell stays offered with ``cell_valid_o`` until the writer takes it, and
+``cell_ready_o`` is never raised for a link whose cell is neither passed nor dropped.
+
 Rebuild
 -------
 

@@ -211,11 +211,13 @@ cycle afterwards. Counter ``n`` is at ``0x1000 + 4 * n``.
      - VOQ tail drop per class (packets)
    * - 24
      - cells removed by VOQ flushes
-   * - 32 to 42
+   * - 32 to 44
      - control: malformed messages, stale grants, grants past the cap, stale reports,
        bad reports, bad releases, grants below the low-buffer watermark, resync commits
        served (per class), resync answers adopted (per class), resync messages not
-       expected and credit messages of a pair in resync, silent sources
+       expected and credit messages of a pair in resync, silent sources, data cells
+       dropped on arrival for a credit count beyond the grants issued, pair resyncs
+       started by a report too far ahead of the grants issued
    * - 48 to 54
      - resequencer: duplicate, late, out of window, ahead of next, unsynchronized, stash
        full, gaps skipped
@@ -261,7 +263,7 @@ in one cycle leaves the bit set. ``irq_o`` is high while any enabled status bit 
    * - 2
      - any link error or drop
    * - 3
-     - control message errors and pair resync events (counters 32 to 37 and 39 to 42)
+     - control message errors and pair resync events (counters 32 to 37 and 39 to 44)
    * - 4
      - resequencer drops and skips
    * - 5

@@ -6,6 +6,7 @@ const
   HostCells: 2;      -- cells the host offers a flow over the whole run
   GrantUnits: 2;     -- credit of one grant, in cell charges
   GrantCap: 2;       -- outstanding grants per flow
+  ForgeMax: 3;       -- forged grants one node may send, together past GrantCap
   SeqLimit: 5;
   CumMax: 10;
   CountMax: 6;
@@ -86,7 +87,8 @@ type
     host_left: Cells;
     flush_left: 0..1;
     resync_left: 0..1;
-    forge_left: 0..1;    -- a grant ahead of the grants issued, as if forged
+    forge_left: 0..ForgeMax;  -- grants ahead of the grants issued, as if forged
+    forge_ahead: 0..ForgeMax; -- forged steps sent so far
   end;
 
 var
@@ -338,7 +340,13 @@ begin
       assert m.seq < node[s].tx_next "cell from beyond the sender's next sequence";
     end;
     if node[d].synced & m.seq >= node[d].rx_next & !node[d].stored[m.seq].present then
-      assert forged | m.cum <= node[d].issued * GrantUnits "cell charged beyond the bytes granted";
+      -- A cell charged beyond the grant bytes issued is dropped on arrival, and its
+      -- sequence number becomes a gap.
+      if m.cum > node[d].issued * GrantUnits then
+        assert forged "cell charged beyond the bytes granted";
+        node[d].top := Max(node[d].top, m.seq + 1);
+        return;
+      end;
       node[d].stored[m.seq].present := true;
       node[d].stored[m.seq].cum := m.cum;
       node[d].stored[m.seq].gpos := m.gpos;
@@ -354,6 +362,10 @@ begin
       if m.count - node[d].issued <= GrantCap & m.cum <= m.count * GrantUnits then
         node[d].resv := node[d].resv + (m.count - node[d].issued) * GrantUnits;
         node[d].issued := m.count;
+      elsif m.count - node[d].issued > GrantCap then
+        -- Too far ahead to catch up: the pair resyncs.
+        GoQuiet(d);
+        return;
       end;
     end;
     if node[d].phase = Synced & m.count <= node[d].issued then
@@ -578,17 +590,19 @@ ruleset n: Node do
       Post(n, p, m);
     end;
 
-    -- A grant one ahead of the grants issued, which passes every message check
+    -- Grants one step further ahead of the grants issued each, which pass every message
+    -- check. Each is within the cap of the one before, so together they can pass it.
     rule "forged grant"
       node[n].forge_left > 0 & node[n].phase = Synced & chan[n][p].count < ChanDepth
-      & node[n].issued < CountMax
+      & node[n].issued + node[n].forge_ahead < CountMax
     ==>
     var m: Msg;
     begin
-      node[n].forge_left := 0;
+      node[n].forge_left := node[n].forge_left - 1;
+      node[n].forge_ahead := node[n].forge_ahead + 1;
       forged := true;
       Blank(m, MGrant);
-      m.count := node[n].issued + 1;
+      m.count := node[n].issued + node[n].forge_ahead;
       Post(n, p, m);
     end;
 
@@ -669,6 +683,7 @@ begin
     node[n].flush_left := 0;
     node[n].resync_left := 0;
     node[n].forge_left := 0;
+    node[n].forge_ahead := 0;
     gsent[n] := 0;
     gdone[n] := 0;
   end;
@@ -699,12 +714,13 @@ begin
   node[0].resync_left := 1;
 end;
 
--- Node 1 sends one forged grant ahead of its grants issued while node 0 sends.
-startstate "forged grant"
+-- Node 1 sends up to ForgeMax forged grants, each a step further ahead of its grants
+-- issued, while node 0 sends.
+startstate "forged grants"
 begin
   Init();
   node[0].host_left := HostCells;
-  node[1].forge_left := 1;
+  node[1].forge_left := ForgeMax;
 end;
 
 -- Both nodes may reset or resync once, so their requests can collide.

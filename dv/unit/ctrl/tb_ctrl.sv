@@ -1059,9 +1059,25 @@ module tb_ctrl;
     for (int n = 0; n < Nodes; n++) begin
       if (upd_fifo[n].size() != 0 || stamp_exp[n].size() != 0 || occupied[n] != 0) return 0;
       for (int v = 0; v < NumVoqs; v++) if (vq[n][v].size() != 0) return 0;
-      for (int c = 0; c < NumVoqs; c++) if (flow[n][c].size() != 0) return 0;
+      for (int c = 0; c < NumVoqs; c++) begin
+        if (flow[n][c].size() > 1) return 0;
+        if (flow[n][c].size() == 1 && !trailing_flush(n, c)) return 0;
+      end
     end
     return 1;
+  endfunction
+
+  // The last number of a flow, used up by a flush with no cell after it. The destination
+  // learns of it only from a report, and a flush that merges into it sends none, so the
+  // report and its one refresh may both be lost. It is skipped at the flow's next cell.
+  function automatic bit trailing_flush(input int unsigned n, input int unsigned c);
+    int unsigned src;
+    int unsigned v;
+    int unsigned last;
+    src = c / NumClasses;
+    v = voq_of(n, c % NumClasses);
+    last = (deps[src][v] + flushes[src][v] - 1) & ((1 << SeqW) - 1);
+    return flow[n][c].exists(last) && flow[n][c][last].fate == FateFlush;
   endfunction
 
   function automatic bit settled();

@@ -12,4 +12,5 @@ rtl/chb_egress_reserve.sv
 rtl/chb_egress_sync.sv
 rtl/chb_egress_apply.sv
 rtl/chb_egress_credit.sv
+rtl/chb_egress_check.sv
 dv/unit/ecs_water/tb_ecs_water.sv

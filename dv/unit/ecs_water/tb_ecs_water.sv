@@ -34,6 +34,19 @@ module tb_ecs_water;
   logic release_bad;
   logic focus_grant;
   logic [NumAdapters-1:0] src_busy;
+  logic [NumPorts-1:0] pause = '0;
+  logic issued_wr;
+  logic [CtxW-1:0] issued_ctx;
+  logic [chb_ecs_pkg::IssuedW-1:0] issued_count;
+  logic [NumVoqs-1:0] issued_known;
+  logic far_valid;
+  logic [AdapterW-1:0] far_src;
+  logic [NumPlanes-1:0] cell_valid = '0;
+  logic [NumPlanes-1:0] cell_ready;
+  rxcell_t [NumPlanes-1:0] rx_cell = '0;
+  logic [NumPlanes-1:0] writer_valid;
+  logic [NumPlanes-1:0] writer_ready = '0;
+  logic grant_drop;
 
   int errors = 0;
   longint cycle = 0;
@@ -54,7 +67,7 @@ module tb_ecs_water;
     .cfg_i           (cfg),
     .self_id_i       ('0),
     .grant_cap_i     (8'(GrantCap)),
-    .pause_i         ('0),
+    .pause_i         (pause),
     .free_granules_i (free_granules),
     .open_valid_i    (open_valid),
     .open_i          (open_upd),
@@ -80,7 +93,29 @@ module tb_ecs_water;
     .report_bad_o    (report_bad),
     .release_bad_o   (release_bad),
     .focus_grant_o   (focus_grant),
-    .src_busy_o      (src_busy)
+    .src_busy_o      (src_busy),
+    .issued_wr_o     (issued_wr),
+    .issued_ctx_o    (issued_ctx),
+    .issued_o        (issued_count),
+    .issued_known_o  (issued_known),
+    .far_valid_o     (far_valid),
+    .far_src_o       (far_src)
+  );
+
+  chb_egress_check u_check (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .issued_wr_i   (issued_wr),
+    .issued_ctx_i  (issued_ctx),
+    .issued_i      (issued_count),
+    .issued_known_i(issued_known),
+    .cell_valid_i  (cell_valid),
+    .cell_ready_o  (cell_ready),
+    .cell_i        (rx_cell),
+    .cell_cut_i    ('0),
+    .cell_valid_o  (writer_valid),
+    .cell_ready_i  (writer_ready),
+    .drop_o        (grant_drop)
   );
 
   // GRANTS SEEN AND RELEASES
@@ -220,6 +255,9 @@ module tb_ecs_water;
   int unsigned bad_seen = 0;
   int unsigned relbad_seen = 0;
   int unsigned kept_seen = 0;
+  int unsigned far_seen = 0;
+  int unsigned far_last = 0;
+  int unsigned drop_seen = 0;
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
@@ -227,6 +265,11 @@ module tb_ecs_water;
       stale_seen += int'(report_stale);
       bad_seen += int'(report_bad);
       relbad_seen += int'(release_bad);
+      drop_seen += int'(grant_drop);
+      if (far_valid) begin
+        far_seen++;
+        far_last = int'(far_src);
+      end
     end
   end
 
@@ -403,6 +446,157 @@ module tb_ecs_water;
     end
   endtask
 
+
+  // A data cell on link l, offered until the check drops it or the writer, ready half the
+  // time, takes it. Whether it passes is the model's: within the grants issued to its
+  // context as counted from the grant messages and the catch-ups of the test.
+  task automatic send_cell(input int unsigned l, input int unsigned ctx, input int unsigned cum,
+                           input bit pass, input string what);
+    int waited;
+    bit taken;
+    bit dropped;
+    @(negedge clk_i);
+    rx_cell[l] = '0;
+    rx_cell[l].hdr.ctype = CellData;
+    rx_cell[l].hdr.src = AdapterIdW'(ctx / NumClasses);
+    rx_cell[l].hdr.cls = ClassIdW'(ctx % NumClasses);
+    rx_cell[l].hdr.credit_cum = 32'(cum);
+    cell_valid[l] = 1'b1;
+    taken = 1'b0;
+    dropped = 1'b0;
+    waited = 0;
+    while (!taken && !dropped && waited < 40) begin
+      writer_ready[l] = $urandom_range(1);
+      @(posedge clk_i);
+      taken = writer_valid[l] && writer_ready[l];
+      dropped = cell_ready[l] && !taken;
+      @(negedge clk_i);
+      waited++;
+    end
+    cell_valid[l] = 1'b0;
+    writer_ready[l] = 1'b0;
+    if (taken != pass || (!taken && !dropped)) begin
+      $error("%s: cell of ctx %0d with credit_cum %0d %s, expected %s", what, ctx, cum,
+             taken ? "passed" : dropped ? "dropped" : "left waiting", pass ? "pass" : "drop");
+      errors++;
+    end
+  endtask
+
+  task automatic expect_far(input int unsigned n, input int unsigned src, input string what);
+    if (far_seen != n || (n != 0 && far_last != src)) begin
+      $error("%s: %0d resync requests (last source %0d), expected %0d for source %0d", what,
+             far_seen, far_last, n, src);
+      errors++;
+    end
+  endtask
+
+  // Several forged grants put a source further ahead than the cap. Each of its newer
+  // reports is bad, moves nothing and asks for a pair resync of the source. Cells spent
+  // from the forged credit are dropped on arrival and counted, cells within the grants
+  // pass, and a catch-up within the cap on another context asks for no resync.
+  task automatic run_forged_far();
+    int unsigned x;
+    int unsigned y;
+    int unsigned z;
+    x = ctx_of(2, 1);
+    y = ctx_of(1, 0);
+    z = ctx_of(3, 1);
+    cfg.low_water = 16'd0;
+    report_full(x, 1, 0, 0, 3 * GrantBytes);
+    wait_cycles(400);
+    expect_issued(x, 3, "first demand");
+    expect_reserved(2, 0, "first demand");
+
+    // Two forged grants, each within the cap, together past it
+    report_full(x, 2, 3 + GrantCap + 3, 3 * GrantBytes, 0);
+    wait_cycles(20);
+    expect_counts(0, 1, "first report past the cap");
+    expect_far(1, 2, "first report past the cap");
+    expect_reserved(2, 0, "first report past the cap");
+    report_full(x, 3, 3 + GrantCap + 9, 3 * GrantBytes, 0);
+    wait_cycles(20);
+    expect_counts(0, 2, "second report past the cap");
+    expect_far(2, 2, "second report past the cap");
+    report_full(x, 1, 3 + GrantCap + 9, 3 * GrantBytes, 0);
+    wait_cycles(20);
+    expect_counts(1, 2, "stale report");
+    expect_far(2, 2, "stale report");
+    expect_reserved(2, 0, "reports past the cap");
+    expect_issued(x, 3, "reports past the cap");
+
+    // Within the cap on another context: caught up, no resync
+    report_full(y, 1, 4, 0, 0);
+    wait_cycles(20);
+    expect_counts(1, 3, "catch-up");
+    expect_far(2, 2, "catch-up");
+    expect_reserved(1, 4, "catch-up");
+
+    // Cells on every link against the grants issued
+    send_cell(0, x, 3 * GrantBytes, 1'b1, "last byte granted");
+    send_cell(1, x, 3 * GrantBytes + 1, 1'b0, "one byte past");
+    send_cell(2, x, (3 + GrantCap + 9) * GrantBytes, 1'b0, "forged credit");
+    send_cell(3 % NumPlanes, y, 4 * GrantBytes, 1'b1, "caught-up credit");
+    send_cell(0, z, 0, 1'b1, "context never granted, no credit spent");
+    send_cell(1, z, 100, 1'b0, "context never granted");
+    wait_cycles(4);
+    if (drop_seen != 3) begin
+      $error("%0d cells dropped, expected 3", drop_seen);
+      errors++;
+    end
+    expect_reserved(2, 0, "after the cells");
+  endtask
+
+  // A forged grant within the cap is spent while every port is paused, so nothing leaves
+  // the buffer. Its cells are dropped on arrival while the cells of another source's real
+  // grants all pass. After the catch-up the forged grants are reserved and their cells
+  // pass, and the other source's demand is granted exactly.
+  task automatic run_forged_pause();
+    int unsigned a;
+    int unsigned b;
+    int unsigned granted_before;
+    a = ctx_of(1, 1);
+    b = ctx_of(3, 0);
+    cfg.low_water = 16'd0;
+    report_full(a, 1, 0, 0, 4 * GrantBytes);
+    report_full(b, 1, 0, 0, 2 * GrantBytes);
+    wait_cycles(400);
+    expect_issued(a, 4, "first demand");
+    expect_issued(b, 2, "first demand");
+    pause = '1;
+    granted_before = issued[a];
+    report_full(a, 2, 4, 4 * GrantBytes, 3 * GrantBytes);
+    wait_cycles(20);
+    for (int k = 0; k < 6; k++) begin
+      send_cell(k % NumPlanes, b, 2 * GrantBytes + 1 + k * 300, 1'b0, "forged credit, paused");
+      send_cell((k + 1) % NumPlanes, a, (k + 1) * 600, 1'b1, "real credit, paused");
+    end
+    wait_cycles(200);
+    if (drop_seen != 6) begin
+      $error("%0d forged cells dropped behind the pause, expected 6", drop_seen);
+      errors++;
+    end
+
+    // The source reports the two forged grants: caught up and reserved
+    report_full(b, 2, 4, 2 * GrantBytes, 0);
+    wait_cycles(20);
+    expect_counts(0, 1, "catch-up behind the pause");
+    expect_far(0, 0, "catch-up behind the pause");
+    expect_reserved(3, 2, "catch-up behind the pause");
+    send_cell(2 % NumPlanes, b, 3 * GrantBytes, 1'b1, "caught-up credit");
+    send_cell(3 % NumPlanes, b, 4 * GrantBytes, 1'b1, "caught-up credit");
+    send_cell(0, b, 4 * GrantBytes + 1, 1'b0, "past the caught-up credit");
+    pause = '0;
+    wait_cycles(400);
+    if (issued[a] != granted_before + 3) begin
+      $error("ctx %0d: %0d grants after the pause, expected %0d", a, issued[a], granted_before + 3);
+      errors++;
+    end
+    if (drop_seen != 7) begin
+      $error("%0d cells dropped in all, expected 7", drop_seen);
+      errors++;
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "directed";
     glb = '{enable: 1'b1, adapter_count: 9'(NumAdapters)};
@@ -425,8 +619,10 @@ module tb_ecs_water;
     rst_ni = 1'b1;
     wait_cycles(4);
 
-    if (test == "catch_up" || test == "past_count") begin
+    if (test inside {"catch_up", "past_count", "forged_far", "forged_pause"}) begin
       if (test == "catch_up") run_catch_up();
+      else if (test == "forged_far") run_forged_far();
+      else if (test == "forged_pause") run_forged_pause();
       else run_past_count();
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED: %0d errors", errors);
