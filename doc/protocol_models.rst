@@ -45,10 +45,13 @@ per grant:
   gap that the timeout skips.
 * A VOQ flush empties the backlog and uses up one sequence number. Its credit is
   returned by the next report.
-* A forged grant carries the destination's grants issued plus one and passes every
-  check. The destination catches up with a report ahead of its grants issued by up to
+* Up to three forged grants pass every check, each one step further ahead of the
+  destination's grants issued than the one before, so the source can end up past the
+  cap. The destination catches up with a report ahead of its grants issued by up to
   the cap whose ``credit_cum`` is within the report's own count, and reserves the
-  difference. A cell count beyond the grant bytes issued releases nothing.
+  difference. A report further ahead starts a pair resync at the destination, as
+  software would. A data cell whose count lies beyond the grant bytes issued is
+  dropped on arrival and becomes a gap.
 
 The model checks these properties:
 
@@ -182,8 +185,8 @@ Both models were cut down until each ran well under five minutes on a loaded mac
        node 0 sends 2 cells with one flush and no resync; node 0 resyncs once while its
        own cell is in flight; node 0 resyncs once while node 1's cell is in flight; both
        nodes may resync once each (reset or software) with no traffic; node 0 sends 2
-       cells while one grant of node 1's count plus one, as if forged, enters the
-       fabric.
+       cells while up to three forged grants of node 1, each one step further ahead of
+       its count, enter the fabric.
    * - resequencer
      - 1 context, 2 planes of one cell each, sequence space 6 with window 3, 7 cells
        (one wrap), 2 banks of 1 set with 2 ways, stash of 1, one flush.
@@ -197,8 +200,10 @@ The credit model leaves out:
 * more than one report of a flow in flight. A refresh, a credit sync, a repeated hello or
   commit waits until no message of its kind from that adapter is in flight, as if every
   timer were longer than the fabric delay;
-* malformed messages, forged messages other than the one grant one ahead of the grants
-  issued, pacing, the source cap across classes, the low-buffer watermark and packing;
+* malformed messages, forged messages other than grants ahead of the grants issued,
+  pacing, the source cap across classes, the low-buffer watermark and packing;
+* a flush merged into one still owed, since the model sends one flush per run;
+* the other classes of a pair that a resync started by a report also resyncs;
 * a flush during resync, and more than one resync per adapter.
 
 The resequencer model leaves out more than one context, hashing over several sets,
