@@ -337,7 +337,8 @@ way. The context is left as it was, so the source's reports are kept again once
 
 A report catches up when all of these hold:
 
-* ``grant_cum`` is ahead of issued by 1 to ``ctrl.grant_cap``, compared in 16 bits;
+* ``grant_cum`` is ahead of issued by 1 to the catch-up limit, the smaller of
+  ``ctrl.grant_cap`` and 16 (``CatchMax``), compared in 16 bits;
 * ``credit_cum`` is not ahead of ``grant_cum * 2048``, compared in 27 bits;
 * the source is below ``source_cap`` and ``adapter_count`` (the flag of the
   previous cycle).
@@ -354,7 +355,12 @@ sync brings the count to the source, which returns the credit it does not need. 
 destination compares with its own ``ctrl.grant_cap``, so every adapter must hold the
 same value.
 
-A report further ahead than ``ctrl.grant_cap`` cannot be caught up. It stays bad and
+A catch-up reserves its whole step at once and holds back every other grant until the
+buffer covers it, so its step has a limit of its own. ``ctrl.grant_cap`` may be raised to
+cover a whole round trip of grants (about 160), and a forged report that far ahead would
+otherwise reserve 160 grants in one cycle.
+
+A report further ahead than the catch-up limit cannot be caught up. It stays bad and
 changes nothing in the context, and it starts a pair resync with its source, counted as
 ``far_resync``. The case arises when several forged grants together put the source more
 than the cap ahead. The resync clears the credit held at the source for this adapter,
@@ -695,7 +701,7 @@ Configuration and counters
    * - ``grant_drop``
      - data cell ``credit_cum`` beyond the grant bytes issued, dropped on arrival
    * - ``far_resync``
-     - pair resync started by a report ahead of issued by more than ``ctrl.grant_cap``
+     - pair resync started by a report ahead of issued by more than the catch-up limit
    * - ``focus_grant``
      - grant issued below the low-buffer watermark
    * - ``resync_served``
@@ -732,7 +738,7 @@ Loss and errors
        reserves the grants it never issued, counted as ``report_bad``. Cells sent on the
        forged credit before the catch-up are dropped on arrival and counted
        (``grant_drop``)
-   * - several forged grants, together further ahead than ``grant_cap``
+   * - several forged grants, together further ahead than the catch-up limit
      - the report is bad and cannot be caught up, so the destination starts a pair
        resync with the source, counted (``far_resync``), after which both ends hold the
        source's applied count and no credit
@@ -817,6 +823,18 @@ and are described with that unit.
        cap that is kept, reserves the difference, lets the cells of the forged credit
        release without a bad release, and after which reports are kept and demand is
        granted on top of the new count
+   * - ``ecs_water:forged_far``
+     - with the grant check: two forged grants putting a source past the cap, each of
+       its newer reports bad and asking once for a pair resync of that source, a stale
+       repeat asking for none, a catch-up within the cap on another context asking for
+       none, and cells at the last granted byte, one byte past it, on forged credit, on
+       caught-up credit and of a context never granted, each passed or dropped as the
+       grants issued say (3 drops)
+   * - ``ecs_water:forged_pause``
+     - with the grant check and every port paused: six cells of a forged grant dropped
+       on arrival while six cells of another source's real grants pass, then the
+       catch-up reserving the forged grants, their cells passing and one past them
+       dropped, and the other source's demand granted exactly once the pause ends
    * - ``ecs_water:past_count``
      - ``adapter_count`` lowered below a source that reports: its newer, stale and
        catching-up reports each counted as bad and not passed on, with nothing granted or

@@ -174,7 +174,7 @@ yet.
      - medium
      - A grant check ahead of the cell writer drops and counts a data cell whose
        ``credit_cum`` lies beyond the grant bytes issued to its context. A report
-       ahead of the grants issued by more than ``grant_cap`` starts a pair resync,
+       ahead of the grants issued by more than the catch-up limit starts a pair resync,
        counted, so the flow returns without software.
      - ``ecs_water:forged_pause`` and ``ecs_water:forged_far`` in the unit, credit
        message model with three forged grants; the top-level forged-grant test behind

@@ -7,6 +7,7 @@ package chb_ecs_pkg;
   localparam int unsigned SrcOutW = 9;
   localparam int unsigned RelW = 32 + SeqW;  // release position and next done sequence
   localparam int unsigned SpanW = 16 + GrantShift;  // grant_cum in bytes, modulo
+  localparam int unsigned CatchMax = 16;  // largest catch-up step in grants
 
   typedef enum logic [2:0] {
     OpNone   = 3'd0,

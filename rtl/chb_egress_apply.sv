@@ -78,6 +78,12 @@ module chb_egress_apply
 
   assign catch_landing = (m2_valid && m2_catch) || m3_catch;
 
+  // A catch-up reserves its whole step at once, so the step is bounded apart from the
+  // source's own grant_cap, which may cover a full round trip of grants.
+  logic [15:0] catch_limit;
+
+  assign catch_limit = (32'(grant_cap_i) < CatchMax) ? 16'(grant_cap_i) : 16'(CatchMax);
+
   always_comb begin
     if (m2_valid && m2_ctx == m1_ctx_i) rpt_fwd = m2_rpt;
     else if (m3_valid && m3_ctx == m1_ctx_i) rpt_fwd = m3_rpt;
@@ -109,10 +115,10 @@ module chb_egress_apply
         m1_stale = m1_src_in_i && !report_newer;
         m1_bad   = !m1_src_in_i || (report_newer && !report_ok);
         m1_catch = m1_bad && (catch_gap != '0) && !catch_gap[15] &&
-            (catch_gap <= 16'(grant_cap_i)) && catch_ok;
+            (catch_gap <= catch_limit) && catch_ok;
         // Further ahead than a catch-up may reach, only a pair resync brings the counts back.
         m1_far = m1_src_in_i && report_newer && !report_ok && !catch_gap[15] &&
-            (catch_gap > 16'(grant_cap_i));
+            (catch_gap > catch_limit);
         if (m1_catch) begin
           rpt_new.issued = {
               rpt_fwd.issued[IssuedW-1:16] + (IssuedW - 16)'(catch_borrow), m1_body_i.grant_cum
