@@ -319,6 +319,10 @@ issued (21 bits) and the release position: ``released``, a byte count comparable
 ``credit_cum``, and ``done_next``, the sequence numbers released or skipped by the
 resequencer. All of it reads as zero after reset.
 
+The message lane takes one op a cycle in three stages. Stage 0 picks the op and reads
+the report state (``chb_egress_credit``), stage 1 forwards the writes still in flight
+and applies the op, and stage 2 writes the result back (``chb_egress_apply``).
+
 Reports
 ~~~~~~~
 
@@ -616,8 +620,9 @@ Responder:
 
 Credit is cleared only while no dequeue token of the VOQ is out, because a token's cell
 still departs. An operation that finds tokens out leaves the state alone and is tried
-again 16 cycles later. One adoption or serve runs at a time. The answers of a serve are
-kept until the engine has read them toward the requester.
+again 16 cycles later. One adoption or serve runs at a time, in the job engine
+(``chb_ctrl_resync_job``), while the per-peer handshake stays in ``chb_ctrl_resync``. The
+answers of a serve are kept until the engine has read them toward the requester.
 
 A serve moves the context only up to the last report. Cells of the requester above it
 were either lost or are stored behind a gap, whose timer skips it within twice

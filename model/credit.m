@@ -8,11 +8,11 @@ const
   GrantCap: 2;       -- outstanding grants per flow
   ForgeMax: 3;       -- forged grants one node may send, together past GrantCap
   SeqLimit: 5;
-  CumMax: 10;
+  CumMax: 12;
   CountMax: 6;
   EpochCount: 4;     -- epochs 1 to 4 in rotation, 0 for none
-  ResvMax: 10;
-  CreditMax: 6;
+  ResvMax: 12;
+  CreditMax: 8;
 
 type
   Node: 0..1;
