@@ -12,7 +12,7 @@ const
   CountMax: 6;
   EpochCount: 4;     -- epochs 1 to 4 in rotation, 0 for none
   ResvMax: 12;
-  CreditMax: 8;
+  CreditMax: 12;
 
 type
   Node: 0..1;

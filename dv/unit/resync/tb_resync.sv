@@ -46,6 +46,12 @@ module tb_resync;
   logic adopted[Nodes];
   logic ignored[Nodes];
   logic silent[Nodes];
+  logic far[Nodes];
+  logic far_valid[Nodes] = '{default: 1'b0};
+  logic [AdapterW-1:0] far_src[Nodes] = '{default: '0};
+  int unsigned far_count = 0;
+
+  always @(posedge clk_i) if (rst_n[0] && far[0] === 1'b1) far_count++;
   logic [NumAdapters-1:0] src_busy[Nodes];
   int unsigned silent_time = 0;
 
@@ -60,6 +66,8 @@ module tb_resync;
       .heard_valid_i (rx_valid[n]),
       .heard_src_i   (AdapterW'(rx_msg[n].sender)),
       .src_busy_i    (src_busy[n]),
+      .far_valid_i   (far_valid[n]),
+      .far_src_i     (far_src[n]),
       .rx_valid_i    (rx_valid[n]),
       .rx_msg_i      (rx_msg[n]),
       .pend_valid_o  (pend_valid[n]),
@@ -91,7 +99,8 @@ module tb_resync;
       .served_o      (served[n]),
       .adopted_o     (adopted[n]),
       .ignored_o     (ignored[n]),
-      .silent_o      (silent[n])
+      .silent_o      (silent[n]),
+      .far_o         (far[n])
     );
   end
 
@@ -661,6 +670,34 @@ module tb_resync;
           errors++;
           $error("silent source raised again");
         end
+      end
+      // A report too far ahead of the grants issued: the destination resyncs the pair
+      // once, a repeat while it runs and one naming the adapter itself start nothing, and
+      // the pair ends with both sides' counts in agreement.
+      "far": begin
+        longint unsigned start;
+        make_history();
+        start = now;
+        for (int k = 0; k < 3; k++) begin
+          @(negedge clk_i);
+          far_valid[0] = 1'b1;
+          far_src[0] = AdapterW'(k == 2 ? 0 : 1);
+          @(negedge clk_i);
+          far_valid[0] = 1'b0;
+          repeat (3) @(posedge clk_i);
+          if (k == 0 && synced[0][1]) begin
+            errors++;
+            $error("pair still synchronized after the resync request");
+          end
+        end
+        while (!synced[0][1] && now - start < 60000) @(posedge clk_i);
+        if (far_count != 1) begin
+          errors++;
+          $error("resync started %0d times by reports, expected 1", far_count);
+        end
+        wait_synced(50000, "far");
+        check_pair("far");
+        $display("RESULT far resync finished after %0d cycles", now - start);
       end
       default: begin
         errors++;
