@@ -886,6 +886,10 @@ resync. It also fails if a serve meets a requester that has finished its resync.
    * - ``resync:silent``
      - a source that holds reservations stops sending: one silent source, its contexts
        one past its last report, the reservation released and the pair resynced
+   * - ``resync:far``
+     - a report too far ahead of the grants issued: one pair resync started and
+       counted, none for a repeat while it runs or for a request naming the adapter
+       itself, and the pair's counts in agreement afterwards
 
 Model cases C4 and C5 concern the resequencer's report input and its late range, and
 are covered by its own tests. Every run passes in both simulators. The hot pair runs measured a latency of at most
