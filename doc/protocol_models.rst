@@ -184,8 +184,8 @@ Both models were cut down until each ran well under five minutes on a loaded mac
        sequence numbers 0 to 4, epochs 1 to 4 in rotation. Five start states:
        node 0 sends 2 cells with one flush and no resync; node 0 resyncs once while its
        own cell is in flight; node 0 resyncs once while node 1's cell is in flight; both
-       nodes may resync once each (reset or software) with no traffic; node 0 sends 2
-       cells while up to three forged grants of node 1, each one step further ahead of
+       nodes may resync once each (reset or software) with no traffic; node 0 sends one
+       cell while up to three forged grants of node 1, each one step further ahead of
        its count, enter the fabric.
    * - resequencer
      - 1 context, 2 planes of one cell each, sequence space 6 with window 3, 7 cells
@@ -203,6 +203,8 @@ The credit model leaves out:
 * malformed messages, forged messages other than grants ahead of the grants issued,
   pacing, the source cap across classes, the low-buffer watermark and packing;
 * a flush merged into one still owed, since the model sends one flush per run;
+* a second cell beside three forged grants (with two cells the model ran past the time
+  limit, at 2.8 million states after 280 s);
 * the other classes of a pair that a resync started by a report also resyncs;
 * a flush during resync, and more than one resync per adapter.
 

@@ -715,11 +715,11 @@ begin
 end;
 
 -- Node 1 sends up to ForgeMax forged grants, each a step further ahead of its grants
--- issued, while node 0 sends.
+-- issued, while node 0 sends one cell.
 startstate "forged grants"
 begin
   Init();
-  node[0].host_left := HostCells;
+  node[0].host_left := 1;
   node[1].forge_left := ForgeMax;
 end;
 
