@@ -203,8 +203,8 @@ The credit model leaves out:
 * malformed messages, forged messages other than grants ahead of the grants issued,
   pacing, the source cap across classes, the low-buffer watermark and packing;
 * a flush merged into one still owed, since the model sends one flush per run;
-* a second cell beside three forged grants (with two cells the model ran past the time
-  limit, at 2.8 million states after 280 s);
+* a second cell beside three forged grants, and forged grants on the second plane
+  (with both the model ran past the time limit, at 2.8 million states after 280 s);
 * the other classes of a pair that a resync started by a report also resyncs;
 * a flush during resync, and more than one resync per adapter.
 

@@ -592,8 +592,9 @@ ruleset n: Node do
 
     -- Grants one step further ahead of the grants issued each, which pass every message
     -- check. Each is within the cap of the one before, so together they can pass it.
+    -- They enter plane 0 only, which keeps the model within its time limit.
     rule "forged grant"
-      node[n].forge_left > 0 & node[n].phase = Synced & chan[n][p].count < ChanDepth
+      p = 0 & node[n].forge_left > 0 & node[n].phase = Synced & chan[n][p].count < ChanDepth
       & node[n].issued + node[n].forge_ahead < CountMax
     ==>
     var m: Msg;
