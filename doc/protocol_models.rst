@@ -274,8 +274,8 @@ Results
 -------
 
 Measured by ``make model`` with 2 verifier threads, on a machine shared with other jobs
-(load average 16 on 8 cores, and about 30 for the credit row, which is from the model
-with the forged grant), so the times are long. Compiling each verifier takes about
+(load average 16 on 8 cores, and about 60 for the credit row, which is from the model
+with three forged grants), so the times are long. Compiling each verifier takes about
 30 s more.
 
 .. list-table::
@@ -288,9 +288,9 @@ with the forged grant), so the times are long. Compiling each verifier takes abo
      - run time
      - result
    * - credit
-     - 1,329,841
-     - 11,900,556
-     - 207 s
+     - 1,922,493
+     - 17,140,010
+     - 162 s
      - no error
    * - resequencer
      - 1,149,713
