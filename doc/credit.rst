@@ -197,6 +197,13 @@ A flush (``flush_valid_i``) marks a sequence number owed. The unit uses it up in
 cycle, or at the next departure of the VOQ, whichever comes first. A departure and a
 flush of one VOQ in the same cycle are taken in that order.
 
+Back-to-back flushes leave one gap. A flush that finds a number still owed for its VOQ,
+or one already used up by a flush with no departure since, uses up none. The unit keeps
+a second bit per VOQ for the used-up case, set when the lane takes an owed number in a
+free cycle and cleared by the next departure (or an adoption of pair resync). A
+departure one lane stage ahead of the flush came before it, so it ends the earlier gap
+and the flush takes a number of its own.
+
 Grant
 ~~~~~
 
@@ -321,6 +328,10 @@ issued (21 bits) and the release position: ``released``, a byte count comparable
 ``credit_cum``, and ``done_next``, the sequence numbers released or skipped by the
 resequencer. All of it reads as zero after reset.
 
+The message lane takes one op a cycle in three stages. Stage 0 picks the op and reads
+the report state (``chb_egress_credit``), stage 1 forwards the writes still in flight
+and applies the op, and stage 2 writes the result back (``chb_egress_apply``).
+
 Reports
 ~~~~~~~
 
@@ -339,7 +350,8 @@ way. The context is left as it was, so the source's reports are kept again once
 
 A report catches up when all of these hold:
 
-* ``grant_cum`` is ahead of issued by 1 to ``ctrl.grant_cap``, compared in 16 bits;
+* ``grant_cum`` is ahead of issued by 1 to the catch-up limit, the smaller of
+  ``ctrl.grant_cap`` and 16 (``CatchMax``), compared in 16 bits;
 * ``credit_cum`` is not ahead of ``grant_cum * 2048``, compared in 27 bits;
 * the source is below ``source_cap`` and ``adapter_count`` (the flag of the
   previous cycle).
@@ -348,32 +360,56 @@ Such a report is kept whole, issued moves up to ``grant_cum``, and the differenc
 reserved as if that many grants had been issued at once. No grant message follows,
 because the source already counts them. The case arises when a forged or corrupted grant
 within the cap, ahead of the grants issued, is applied at the source (section Grant).
-Until the report arrives the source's cells carry ``credit_cum`` past the grant bytes,
-which counts ``release_bad`` and releases nothing, and the next cell within the grants
-releases their bytes. The source returns credit beyond its backlog as usual, so the
-extra reservation drains. We catch up rather than resync the pair because a resync
-drops the pair's data cells while it runs and cannot release grants that were never
-reserved. A forged report that catches up moves issued to a count the source has not
-applied. The source's next report then shows those grants unacknowledged, and credit
-sync brings the count to the source, which returns the credit it does not need. A
-report further ahead than the cap stays bad and changes nothing. Several forged grants
-that together put the source more than ``ctrl.grant_cap`` ahead are therefore not
-caught up. The source's reports then stay bad, nothing more of the context is granted
-or released by reports, and that flow stops until a pair resync, which bad reports do
-not start. The destination compares with its own ``ctrl.grant_cap``,
-so every adapter must hold the same value.
+The source returns credit beyond its backlog as usual, so the extra reservation drains.
+We catch up rather than resync the pair because a resync drops the pair's data cells
+while it runs. A forged report that catches up moves issued to a count the source has
+not applied. The source's next report then shows those grants unacknowledged, and credit
+sync brings the count to the source, which returns the credit it does not need. The
+destination compares with its own ``ctrl.grant_cap``, so every adapter must hold the
+same value.
 
-The cells that spend forged credit were never reserved, so until the report arrives they
-take buffer from the margin that the low-buffer watermark keeps beyond every reservation.
-A forged step of ``k`` grants puts at most ``66 * k`` unreserved granules in the buffer.
-While the scheduler is above the watermark and ``66 * k`` is at most ``low_water`` (``k``
-up to 5 at the reset value), these cells fit in that margin and every reserved cell
-still finds its buffer. Below the watermark the focus's grants use the margin, and a
-larger step or forged grants on several contexts at once can exceed it. A cell, reserved
-or not, that then finds too few free granules is dropped by the reassembler and counted
-as ``no_buffer``, and the gap it leaves discards its packet. The release path cannot
-reserve these cells on arrival, because a done comes only after the cell has been
-written.
+A catch-up reserves its whole step at once and holds back every other grant until the
+buffer covers it, so its step has a limit of its own. ``ctrl.grant_cap`` may be raised to
+cover a whole round trip of grants (about 160), and a forged report that far ahead would
+otherwise reserve 160 grants in one cycle.
+
+A report further ahead than the catch-up limit cannot be caught up. It stays bad and
+changes nothing in the context, and it starts a pair resync with its source, counted as
+``far_resync``. The case arises when several forged grants together put the source more
+than the cap ahead. The resync clears the credit held at the source for this adapter,
+and the adoption of its answer sets issued and the release position to the source's
+applied count, so the flow returns without software. Note that the resync covers the
+whole pair, as after a reset, so the data cells of the pair's other classes that are in
+flight while it runs are dropped and counted as ``unsynced``. A pair that is already in
+resync starts no second one. The trigger leaves the scheduler two cycles after the
+report (``far_valid_o``, ``far_src_o``) and the pair resync unit registers its count.
+
+Grant check on arrival
+~~~~~~~~~~~~~~~~~~~~~~
+
+Buffer reserved for one flow is never used by another. Cells spent from a forged grant
+were never reserved, so the grant check drops them on arrival, before the reassembler's
+cell writer gives them buffer or a cell handle. It sits between the link receive buffers
+and the writer, beside the drop of cells from unsynchronized pairs, and keeps its own
+copy of issued per context (a RAM of 2,048 x 21 bits, written by the message lane in
+stage 2, so it trails by a cycle).
+
+* Each cycle it picks one link whose head cell is waiting and not yet checked, round
+  robin, and reads issued for the cell's context.
+* One cycle later the read is registered, and in the next cycle the cell passes when
+  ``issued * 2048 - credit_cum`` is not negative in 32 bits. A context the message lane
+  has never written counts as issued 0.
+* A passed cell is offered to the writer until the writer takes it. A failed cell is
+  taken from its receive buffer in that cycle and counted as ``grant_drop``, and its
+  sequence number becomes a gap at the resequencer.
+
+A check takes 3 cycles from the cell's valid to its offer to the writer, and the check
+pipeline takes one link a cycle, which is twice the rate at which the eight links
+complete cells. A grant is issued a whole credit loop before its cells arrive, so the
+trailing copy never drops a cell of a real grant. A cell sent on a forged grant that
+meets its own catch-up may pass or be dropped, and either is counted.
+``release_bad`` stays as the release lane's own check and now counts only cells that
+passed the check before a pair resync moved their context.
 
 From the kept report the scheduler derives three things.
 
@@ -670,8 +706,9 @@ Responder:
 
 Credit is cleared only while no dequeue token of the VOQ is out, because a token's cell
 still departs. An operation that finds tokens out leaves the state alone and is tried
-again 16 cycles later. One adoption or serve runs at a time. The answers of a serve are
-kept until the engine has read them toward the requester.
+again 16 cycles later. One adoption or serve runs at a time, in the job engine
+(``chb_ctrl_resync_job``), while the per-peer handshake stays in ``chb_ctrl_resync``. The
+answers of a serve are kept until the engine has read them toward the requester.
 
 A serve moves the context only up to the last report. Cells of the requester above it
 were either lost or are stored behind a gap, whose timer skips it within twice
@@ -753,7 +790,11 @@ Configuration and counters
      - report acknowledging grants or bytes never issued, also one that catches up, and
        report from a source at or above ``adapter_count``
    * - ``release_bad``
-     - data cell ``credit_cum`` beyond the grant bytes issued
+     - data cell ``credit_cum`` beyond the grant bytes issued, at its release
+   * - ``grant_drop``
+     - data cell ``credit_cum`` beyond the grant bytes issued, dropped on arrival
+   * - ``far_resync``
+     - pair resync started by a report ahead of issued by more than the catch-up limit
    * - ``focus_grant``
      - grant issued below the low-buffer watermark
    * - ``resync_served``
@@ -787,7 +828,13 @@ Loss and errors
      - dropped and counted
    * - forged grant within the cap, ahead of the grants issued
      - applied at the source, then the destination catches up with the next report and
-       reserves the grants it never issued, counted as ``report_bad``
+       reserves the grants it never issued, counted as ``report_bad``. Cells sent on the
+       forged credit before the catch-up are dropped on arrival and counted
+       (``grant_drop``)
+   * - several forged grants, together further ahead than the catch-up limit
+     - the report is bad and cannot be caught up, so the destination starts a pair
+       resync with the source, counted (``far_resync``), after which both ends hold the
+       source's applied count and no credit
    * - data cell lost
      - the next cell's ``credit_cum`` releases its bytes, and for a flow's last cell the
        report with a larger ``next_seq`` does, once the resequencer has skipped it
@@ -1011,6 +1058,18 @@ and are described with that unit.
        cap that is kept, reserves the difference, lets the cells of the forged credit
        release without a bad release, and after which reports are kept and demand is
        granted on top of the new count
+   * - ``ecs_water:forged_far``
+     - with the grant check: two forged grants putting a source past the cap, each of
+       its newer reports bad and asking once for a pair resync of that source, a stale
+       repeat asking for none, a catch-up within the cap on another context asking for
+       none, and cells at the last granted byte, one byte past it, on forged credit, on
+       caught-up credit and of a context never granted, each passed or dropped as the
+       grants issued say (3 drops)
+   * - ``ecs_water:forged_pause``
+     - with the grant check and every port paused: six cells of a forged grant dropped
+       on arrival while six cells of another source's real grants pass, then the
+       catch-up reserving the forged grants, their cells passing and one past them
+       dropped, and the other source's demand granted exactly once the pause ends
    * - ``ecs_water:past_count``
      - ``adapter_count`` lowered below a source that reports: its newer, stale and
        catching-up reports each counted as bad and not passed on, with nothing granted or
@@ -1057,6 +1116,10 @@ resync. It also fails if a serve meets a requester that has finished its resync.
    * - ``resync:silent``
      - a source that holds reservations stops sending: one silent source, its contexts
        one past its last report, the reservation released and the pair resynced
+   * - ``resync:far``
+     - a report too far ahead of the grants issued: one pair resync started and
+       counted, none for a repeat while it runs or for a request naming the adapter
+       itself, and the pair's counts in agreement afterwards
 
 Model cases C4 and C5 concern the resequencer's report input and its late range, and
 are covered by its own tests. Every run passes in both simulators. The hot pair runs

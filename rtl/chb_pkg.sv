@@ -555,6 +555,8 @@ package chb_pkg;
     logic resync_ignored;  // resync message not expected, or credit message during resync
     logic silent_source;  // pairs whose source fell silent
     logic ctrl_overrun;  // control cells that found the control receive queue full
+    logic grant_drop;  // data cell credit_cum beyond the grants issued, dropped on arrival
+    logic far_resync;  // pair resyncs started by a report too far ahead of the grants
   } ctrl_ev_t;
 
   typedef struct packed {

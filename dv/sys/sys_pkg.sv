@@ -19,8 +19,8 @@ package sys_pkg;
   typedef logic [CellBits-1:0] cell_t;
 
   // Counters that no stimulus of these tests should move
-  localparam string ZeroCounts[18] = '{
-    "bad_dest", "mc_empty", "flush_cells", "msg_malformed", "grant_over_cap", "report_bad",
+  localparam string ZeroCounts[19] = '{
+    "bad_dest", "ctrl_overrun", "mc_empty", "flush_cells", "msg_malformed", "grant_over_cap", "report_bad",
     "release_bad", "ahead_drop", "unsynced", "stash_full", "no_buffer", "no_handle",
     "framing", "bad_type", "bad_src", "bad_plane", "rx_overrun", "tx_down_drop"
   };

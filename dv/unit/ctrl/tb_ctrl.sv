@@ -248,6 +248,7 @@ module tb_ctrl;
   stamp_exp_t stamp_exp[Nodes][$];
   longint unsigned deps[Nodes][NumVoqs];
   longint unsigned flushes[Nodes][NumVoqs];
+  bit gap_owed[Nodes][NumVoqs];  // a flush since the VOQ's last departure
   longint unsigned dep_hist[Nodes][NumVoqs][$];  // cycles of departures, for reports
   longint unsigned flush_hist[Nodes][NumVoqs][$];
   longint unsigned cum_full[Nodes][NumVoqs];
@@ -358,6 +359,7 @@ module tb_ctrl;
         bl_hist[n][v].delete();
         deps[n][v] = 0;
         flushes[n][v] = 0;
+        gap_owed[n][v] = 0;
         dep_hist[n][v].delete();
         flush_hist[n][v].delete();
         cum_full[n][v] = 0;
@@ -795,6 +797,7 @@ module tb_ctrl;
                                  seq: (deps[n][v] + flushes[n][v]) & ((1 << SeqW) - 1),
                                  charge: charge});
           deps[n][v]++;
+          gap_owed[n][v] = 0;
           dep_hist[n][v].push_back(now + 1);
           if (!upd_queued[n][v]) begin
             upd_queued[n][v] = 1;
@@ -820,16 +823,20 @@ module tb_ctrl;
           end
           vq_bytes[n][flush_v] = 0;
           // The flush takes the next sequence number, so the destination sees a gap there.
+          // A flush with one still owed since the last departure takes none.
           dest = flush_v / NumClasses;
           ctx = n * NumClasses + flush_v % NumClasses;
           info.fate = FateFlush;
           info.arrive = now;
           info.cum = 0;
           info.charge = 0;
-          flow[dest][ctx][SeqW'(deps[n][flush_v]+flushes[n][flush_v])] = info;
-          flushes[n][flush_v]++;
+          if (!gap_owed[n][flush_v]) begin
+            flow[dest][ctx][SeqW'(deps[n][flush_v]+flushes[n][flush_v])] = info;
+            flushes[n][flush_v]++;
+            flush_hist[n][flush_v].push_back(now + 1);
+          end
+          gap_owed[n][flush_v] = 1;
           flush_land[n][flush_v] = '1;
-          flush_hist[n][flush_v].push_back(now + 1);
           if (!upd_queued[n][flush_v]) begin
             upd_queued[n][flush_v] = 1;
             upd_fifo[n].push_back(flush_v);
@@ -1060,9 +1067,25 @@ module tb_ctrl;
     for (int n = 0; n < Nodes; n++) begin
       if (upd_fifo[n].size() != 0 || stamp_exp[n].size() != 0 || occupied[n] != 0) return 0;
       for (int v = 0; v < NumVoqs; v++) if (vq[n][v].size() != 0) return 0;
-      for (int c = 0; c < NumVoqs; c++) if (flow[n][c].size() != 0) return 0;
+      for (int c = 0; c < NumVoqs; c++) begin
+        if (flow[n][c].size() > 1) return 0;
+        if (flow[n][c].size() == 1 && !trailing_flush(n, c)) return 0;
+      end
     end
     return 1;
+  endfunction
+
+  // The last number of a flow, used up by a flush with no cell after it. The destination
+  // learns of it only from a report, and a flush that merges into it sends none, so the
+  // report and its one refresh may both be lost. It is skipped at the flow's next cell.
+  function automatic bit trailing_flush(input int unsigned n, input int unsigned c);
+    int unsigned src;
+    int unsigned v;
+    int unsigned last;
+    src = c / NumClasses;
+    v = voq_of(n, c % NumClasses);
+    last = (deps[src][v] + flushes[src][v] - 1) & ((1 << SeqW) - 1);
+    return flow[n][c].exists(last) && flow[n][c][last].fate == FateFlush;
   endfunction
 
   function automatic bit settled();
