@@ -88,6 +88,13 @@ module sys_host_src
                       env.src_ports[Adapter][$urandom%env.src_ports[Adapter].size()],
                       env.src_classes[Adapter][$urandom%env.src_classes[Adapter].size()],
                       pick_size());
+      if (env.mc_permille[Adapter] > 0 && env.mc_src_groups[Adapter].size() > 0 &&
+          $urandom % 1000 < env.mc_permille[Adapter]) begin
+        p.mcast = 1'b1;
+        p.group = env.mc_src_groups[Adapter][$urandom%env.mc_src_groups[Adapter].size()];
+        p.wire_dest = env.mc_wild_dest ? int'($urandom % 256) : p.dst;
+        p.dst = -1;
+      end
       p.offered = next_arrival;
       env.offer(p);
       pending.push_back(p);
@@ -103,8 +110,8 @@ module sys_host_src
   function automatic sys_beat build_beat();
     sys_beat b;
     sys_pkt p;
-    bit has_start;
-    int lane, lanes, n;
+    bit has_start, mc_end;
+    int lane, lanes, n, mc_end_lane;
     logic [127:0] word;
     if (cur == null && pending.size() == 0) return null;
     b = new();
@@ -112,6 +119,7 @@ module sys_host_src
     b.seg = '0;
     for (int s = 0; s < HostSegs; s++) begin
       has_start = 1'b0;
+      mc_end = 1'b0;
       b.seg[s].meta = {$urandom, $urandom};
       for (int l = 0; l < SegLanes; l++) begin
         lane = s * SegLanes + l;
@@ -131,6 +139,14 @@ module sys_host_src
           b.seg[s].meta.port = 4'(p.port);
           b.seg[s].meta.cls = 3'(p.cls);
           b.seg[s].meta.len = 14'(p.decl_len);
+          if (p.mcast) begin
+            b.seg[s].meta.dest = 8'(p.wire_dest);
+            b.seg[s].meta.mcast = 1'b1;
+            b.seg[s].meta.group = 12'(p.group);
+            // design review R5: a multicast jumbo ends and another multicast packet starts
+            if (mc_end) env.mc_shared_segments++;
+            if (mc_end && mc_end_lane == 1 && l == 2) env.mc_r5_segments++;
+          end
           b.sops.push_back(p);
         end
         n = cur.wire_len - cur_sent;
@@ -146,6 +162,10 @@ module sys_host_src
             b.seg[s].eop_lane = 2'(l);
             b.seg[s].eop_bytes = 4'(n - 1);
             b.seg[s].err = (cur.kind == KindHostErr);
+          end
+          if (cur.mcast && cur.wire_len == MaxPktBytes) begin
+            mc_end = 1'b1;
+            mc_end_lane = l;
           end
           b.eops.push_back(cur);
           cur = null;
@@ -190,6 +210,10 @@ module sys_host_src
     end else begin
       if (in_reset) env.first_after_reset[Adapter] = (beat != null && beat.sops.size() > 0) ? beat.sops[0] : null;
       in_reset = 1'b0;
+      if (valid_o && env.in_window(env.now)) begin
+        env.src_valid_cycles[Adapter]++;
+        if (!ready_i) env.src_held_cycles[Adapter]++;
+      end
       if (valid_o && ready_i) begin
         accept(beat);
         beat = null;

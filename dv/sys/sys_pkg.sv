@@ -15,12 +15,18 @@ package sys_pkg;
   // Sorting in the Verilator model treats int queues as unsigned, so delay excesses
   // are kept offset by this bias and are never negative while sorted.
   localparam int ExcessBias = 1 << 30;
+  localparam int unsigned McGroupBits = 256;  // destination bitmap of a group
+  // A start may wait in the input buffer and in parse behind the replay of earlier copies
+  // before its group is looked up, so a packet taken up to this many cycles before a
+  // group write, or McAfterWrite cycles after it, may use either contents.
+  localparam longint McBeforeWrite = 2000;
+  localparam longint McAfterWrite = 16;
 
   typedef logic [CellBits-1:0] cell_t;
 
   // Counters that no stimulus of these tests should move
-  localparam string ZeroCounts[18] = '{
-    "bad_dest", "mc_empty", "flush_cells", "msg_malformed", "grant_over_cap", "report_bad",
+  localparam string ZeroCounts[17] = '{
+    "bad_dest", "flush_cells", "msg_malformed", "grant_over_cap", "report_bad",
     "release_bad", "ahead_drop", "unsynced", "stash_full", "no_buffer", "no_handle",
     "framing", "bad_type", "bad_src", "bad_plane", "rx_overrun", "tx_down_drop"
   };
@@ -149,11 +155,37 @@ package sys_pkg;
     bit seen, lost, tolerant, delivered, aborted;
     string why;
     longint cells[$];
+    // multicast: the packet as sent holds one copy per system destination, and each
+    // group contents it may have been looked up with
+    bit mcast;
+    int group;
+    int wire_dest = -1;  // destination field of a multicast start
+    sys_pkt copies[SysAdapters];
+    sys_pkt parent;
+    logic [SysAdapters-1:0] versions[$];
     function int unsigned flow();
       return flow_key(src, dst, port, cls);
     endfunction
     function string name();
+      if (mcast || parent != null)
+        return $sformatf("%08h (%0d->%0d port %0d class %0d, %0d B, group %0d)", id, src, dst, port,
+                         cls, decl_len, parent != null ? parent.group : group);
       return $sformatf("%08h (%0d->%0d port %0d class %0d, %0d B)", id, src, dst, port, cls, decl_len);
+    endfunction
+    // A copy is required when every contents its group may have had holds its destination.
+    function bit required();
+      if (parent == null) return 1'b1;
+      foreach (parent.versions[v]) if (!parent.versions[v][dst]) return 1'b0;
+      return 1'b1;
+    endfunction
+    function bit allowed();
+      if (parent == null) return 1'b1;
+      foreach (parent.versions[v]) if (parent.versions[v][dst]) return 1'b1;
+      return 1'b0;
+    endfunction
+    // A copy that no contents requires and that never entered the fabric is not expected.
+    function bit unused();
+      return parent != null && !seen && !required();
     endfunction
   endclass
 
@@ -311,6 +343,20 @@ package sys_pkg;
     logic [15:0] last_report[int unsigned];
     logic [15:0] last_report_grant[int unsigned];
 
+    // MULTICAST
+    int mc_permille[SysAdapters];  // share of a source's packets that are multicast
+    int mc_src_groups[SysAdapters][$];
+    bit mc_wild_dest;  // multicast starts carry any destination field
+    logic [McGroupBits-1:0] mc_groups[SysAdapters][int];  // the model's copy of each table
+    logic [McGroupBits-1:0] mc_before[SysAdapters][int];
+    longint mc_written_at[SysAdapters][int];
+    sys_pkt mc_recent[SysAdapters][int][$];
+    longint mc_empty_sent[SysAdapters];
+    longint mc_packets, mc_ambiguous, mc_shared_segments, mc_r5_segments;
+    longint src_valid_cycles[SysAdapters], src_held_cycles[SysAdapters];
+    longint src_mc_taken[SysAdapters];
+    longint data_cells;
+
     function new();
       foreach (src_gbps[a]) begin
         src_gbps[a] = 400.0;
@@ -344,11 +390,16 @@ package sys_pkg;
       p.sop_in = now;
       pkts[p.id] = p;
       if (now >= count_from[p.src]) sent_pkts[p.src][p.kind]++;
-      if (now < tol_until[p.src] || now < tol_until[p.dst] || now < tol_all_until) p.tolerant = 1'b1;
-      if (tol_stream.exists(stream_key(p.src, p.dst, p.cls)) &&
-          now < tol_stream[stream_key(p.src, p.dst, p.cls)])
+      if (p.mcast) begin
+        if (now < tol_until[p.src] || now < tol_all_until) p.tolerant = 1'b1;
+      end else if (tolerant_at(p.src, p.dst, p.cls)) begin
         p.tolerant = 1'b1;
+      end
       if (p.kind == KindRunt) return;
+      if (p.mcast) begin
+        mc_expand(p);
+        return;
+      end
       f = p.flow();
       if (!ingress_q.exists(f)) begin
         ingress_q[f] = new();
@@ -356,6 +407,140 @@ package sys_pkg;
       end
       ingress_q[f].q.push_back(p);
       if (p.kind == KindGood) deliver_q[f].q.push_back(p);
+    endfunction
+
+    function bit tolerant_at(int src, int dst, int cls);
+      int unsigned k;
+      k = stream_key(src, dst, cls);
+      return now < tol_until[src] || now < tol_until[dst] || now < tol_all_until ||
+             (tol_stream.exists(k) && now < tol_stream[k]);
+    endfunction
+
+    // MULTICAST
+    function logic [SysAdapters-1:0] mc_dests(int a, int group);
+      logic [McGroupBits-1:0] bits;
+      bits = mc_groups[a].exists(group) ? mc_groups[a][group] : '0;
+      return Multicast ? bits[SysAdapters-1:0] : '0;
+    endfunction
+
+    // Software writes one 32-bit word. Packets of the group taken shortly before may not
+    // have been looked up yet, so they may use the new contents too.
+    function void mc_write(int a, int group, int word, logic [31:0] data);
+      logic [McGroupBits-1:0] bits;
+      logic [SysAdapters-1:0] after;
+      bits = mc_groups[a].exists(group) ? mc_groups[a][group] : '0;
+      mc_before[a][group] = bits;
+      bits[32*word+:32] = data;
+      mc_groups[a][group] = bits;
+      mc_written_at[a][group] = now;
+      after = mc_dests(a, group);
+      if (!mc_recent[a].exists(group)) return;
+      while (mc_recent[a][group].size() > 0 && mc_recent[a][group][0].sop_in < now - McBeforeWrite)
+        void'(mc_recent[a][group].pop_front());
+      foreach (mc_recent[a][group][i]) begin
+        sys_pkt p = mc_recent[a][group][i];
+        bit known;
+        known = 1'b0;
+        foreach (p.versions[v]) if (p.versions[v] == after) known = 1'b1;
+        if (!known) begin
+          p.versions.push_back(after);
+          if (p.versions.size() == 2) mc_ambiguous++;
+        end
+      end
+    endfunction
+
+    function logic [SysAdapters-1:0] mc_before_dests(int a, int group);
+      logic [McGroupBits-1:0] bits;
+      bits = mc_before[a][group];
+      return Multicast ? bits[SysAdapters-1:0] : '0;
+    endfunction
+
+    // One copy per system destination goes into the flow queues in host order, and the
+    // group contents decide which of them must arrive.
+    function void mc_expand(sys_pkt p);
+      logic [SysAdapters-1:0] cur, any;
+      cur = mc_dests(p.src, p.group);
+      p.versions.delete();
+      p.versions.push_back(cur);
+      if (mc_written_at[p.src].exists(p.group) && now <= mc_written_at[p.src][p.group] + McAfterWrite &&
+          mc_before_dests(p.src, p.group) != cur) begin
+        p.versions.push_back(mc_before_dests(p.src, p.group));
+        mc_ambiguous++;
+      end
+      any = '0;
+      foreach (p.versions[v]) any |= p.versions[v];
+      mc_packets++;
+      if (now >= count_from[p.src]) src_mc_taken[p.src]++;
+      mc_recent[p.src][p.group].push_back(p);
+      if (any == '0) begin
+        if (now >= count_from[p.src]) mc_empty_sent[p.src]++;
+        return;
+      end
+      for (int d = 0; d < SysAdapters; d++) begin
+        sys_pkt c;
+        int unsigned f;
+        c = new();
+        c.id = p.id;
+        c.src = p.src;
+        c.dst = d;
+        c.port = p.port;
+        c.cls = p.cls;
+        c.kind = p.kind;
+        c.decl_len = p.decl_len;
+        c.wire_len = p.wire_len;
+        c.sop_in = now;
+        c.offered = p.offered;
+        c.parent = p;
+        c.tolerant = p.tolerant | tolerant_at(p.src, d, p.cls);
+        p.copies[d] = c;
+        f = c.flow();
+        if (!ingress_q.exists(f)) begin
+          ingress_q[f] = new();
+          deliver_q[f] = new();
+        end
+        ingress_q[f].q.push_back(c);
+        if (c.kind == KindGood) deliver_q[f].q.push_back(c);
+      end
+    endfunction
+
+    // The record a cell or a delivery of this tag at destination d stands for.
+    function sys_pkt find_copy(logic [31:0] tag, int d, string where);
+      sys_pkt p;
+      if (!pkts.exists(tag)) return null;
+      p = pkts[tag];
+      if (!p.mcast) return p;
+      if (d < 0 || d >= SysAdapters || p.copies[d] == null) begin
+        fail($sformatf("multicast packet %s %s at adapter %0d, which its group never held", p.name(),
+                       where, d));
+        return null;
+      end
+      if (!p.copies[d].allowed())
+        fail($sformatf("multicast packet %s %s at adapter %0d, outside its group", p.name(), where, d));
+      return p.copies[d];
+    endfunction
+
+    // Every packet whose group was rewritten around its start must have used one
+    // contents for all its copies.
+    function void mc_final_check();
+      foreach (pkts[id]) begin
+        sys_pkt p;
+        logic [SysAdapters-1:0] seen_set, lost_set;
+        bit fits;
+        p = pkts[id];
+        if (!p.mcast || p.kind == KindRunt || p.copies[0] == null) continue;
+        seen_set = '0;
+        lost_set = '0;
+        for (int d = 0; d < SysAdapters; d++) begin
+          if (p.copies[d].seen) seen_set[d] = 1'b1;
+          else if (p.copies[d].tolerant || p.copies[d].why == "it was dropped at ingress") lost_set[d] = 1'b1;
+        end
+        fits = 1'b0;
+        foreach (p.versions[v])
+          if ((seen_set & ~p.versions[v]) == '0 && ((p.versions[v] & ~seen_set & ~lost_set) == '0)) fits = 1'b1;
+        if (!fits)
+          fail($sformatf("multicast packet %s entered the fabric for destinations %b, which no contents of its group gives (%p)",
+                         p.name(), seen_set, p.versions));
+      end
     endfunction
 
     // The ideal switch serves each egress port first come first served at the port rate,
@@ -368,7 +553,7 @@ package sys_pkg;
       sop = (p.offered > in_free[p.src]) ? p.offered : in_free[p.src];
       eop = sop + real'((p.wire_len + LaneBytes - 1) / LaneBytes) / real'(HostSegs * SegLanes);
       in_free[p.src] = eop;
-      if (p.kind != KindGood) return;
+      if (p.kind != KindGood || p.mcast) return;
       o = p.dst * NumPorts + p.port;
       if (!port_free.exists(o)) port_free[o] = 0.0;
       start = (sop > port_free[o]) ? sop : port_free[o];
@@ -382,6 +567,15 @@ package sys_pkg;
       int unsigned o;
       real start, rate;
       p.eop_in = now;
+      if (p.mcast) begin
+        foreach (p.copies[d]) begin
+          if (p.copies[d] == null) continue;
+          p.copies[d].eop_in = now;
+          p.copies[d].ref_done = real'(now);
+          p.copies[d].ref_done_taken = real'(now);
+        end
+        return;
+      end
       if (p.kind != KindGood) return;
       o = p.dst * NumPorts + p.port;
       if (!port_free_taken.exists(o)) port_free_taken[o] = 0.0;
@@ -395,6 +589,7 @@ package sys_pkg;
     function void abort(sys_pkt p);
       p.aborted = 1'b1;
       p.tolerant = 1'b1;
+      foreach (p.copies[d]) if (p.copies[d] != null) abort(p.copies[d]);
     endfunction
 
     // Packets to or from an adapter that resets, or anywhere when a plane is pulled,
@@ -665,6 +860,7 @@ package sys_pkg;
       cell_lost_data[a] = 0;
       src_gap_cells[a] = 0;
       pulled_lost[a] = 0;
+      mc_empty_sent[a] = 0;
       exp_add[a].delete();
     endfunction
 
@@ -759,6 +955,12 @@ package sys_pkg;
         if (s.left == 0) finish(s, 1'b0);
       end
 
+      // Without packing every packet starts a cell of its own and its last cell ends with it.
+      data_cells++;
+      if (!Packing && (nich > 1 || (fo != OffsetNone && fo != 0)))
+        fail($sformatf("flow %0d->%0d class %0d sequence %0d holds %0d in-cell headers from offset %0d in the build without packing",
+                       s.src, s.dst, s.cls, h.seq, nich, fo));
+
       // The count also takes credit returned in reports, so a step may exceed the charge.
       step = h.credit_cum - s.cum;
       if (s.cum_known && (step < 32'(fill - IchBytes * nich) || step[31]))
@@ -793,7 +995,8 @@ package sys_pkg;
                        s.tag));
         return;
       end
-      p = pkts[s.tag];
+      p = find_copy(s.tag, s.dst, "entered the fabric");
+      if (p == null) return;
       if (p.src != s.src || p.dst != s.dst || p.cls != s.cls || p.port != s.ich.port ||
           p.decl_len != s.ich.len || p.kind == KindRunt)
         fail($sformatf("packet %s entered the fabric as flow %0d->%0d class %0d port %0d len %0d",
@@ -822,6 +1025,11 @@ package sys_pkg;
 
     function void ingress_drop(sys_pkt x);
       if (x.seen || x.lost) return;
+      if (x.unused()) begin
+        x.lost = 1'b1;
+        x.why = "not a destination of its group";
+        return;
+      end
       lose(x, "it was dropped at ingress");
       if (x.tolerant) begin
         lost_tolerant_ingress++;
@@ -944,7 +1152,7 @@ package sys_pkg;
         fail($sformatf("adapter %0d delivered unknown packet %08h", d, tag));
         return null;
       end
-      return pkts[tag];
+      return find_copy(tag, d, "was delivered");
     endfunction
 
     function void deliver_end(int d, sys_pkt p, host_tx_meta_t meta, int bytes, bit data_ok);
@@ -994,6 +1202,11 @@ package sys_pkg;
 
     function void missing(sys_pkt x, string how);
       if (x.lost) return;
+      if (x.unused()) begin
+        x.lost = 1'b1;
+        x.why = "not a destination of its group";
+        return;
+      end
       if (x.tolerant) begin
         x.lost = 1'b1;
         x.why = "lost while tolerated";
@@ -1011,7 +1224,9 @@ package sys_pkg;
       n = 0;
       foreach (deliver_q[f])
         foreach (deliver_q[f].q[i])
-          if (!deliver_q[f].q[i].lost && (with_tolerated || !deliver_q[f].q[i].tolerant)) n++;
+          if (!deliver_q[f].q[i].lost && !deliver_q[f].q[i].unused() &&
+              (with_tolerated || !deliver_q[f].q[i].tolerant))
+            n++;
       return n;
     endfunction
 
@@ -1026,12 +1241,18 @@ package sys_pkg;
       foreach (pkts[id]) begin
         sys_pkt p = pkts[id];
         if (p.sop_in >= count_from[p.src]) taken_from[p.src]++;
-        if (p.seen && p.kind != KindGood && !p.lost && p.sop_in >= count_from[p.dst]) bad_discard_exp[p.dst]++;
-        if (p.seen && p.sop_in >= count_from[p.src]) seen_from[p.src]++;
-        if (!(p.lost && p.why == "it was dropped at ingress") && p.sop_in >= count_from[p.src])
-          placed[p.src][p.kind]++;
-        if (p.lost && p.why == "a cell it touched was faulted in a plane") lost_fault[p.dst]++;
+        if (!p.mcast) tally(p);
+        else foreach (p.copies[d]) if (p.copies[d] != null && !p.copies[d].unused()) tally(p.copies[d]);
       end
+      mc_final_check();
+    endfunction
+
+    function void tally(sys_pkt p);
+      if (p.seen && p.kind != KindGood && !p.lost && p.sop_in >= count_from[p.dst]) bad_discard_exp[p.dst]++;
+      if (p.seen && p.sop_in >= count_from[p.src]) seen_from[p.src]++;
+      if (!(p.lost && p.why == "it was dropped at ingress") && p.sop_in >= count_from[p.src])
+        placed[p.src][p.kind]++;
+      if (p.lost && p.why == "a cell it touched was faulted in a plane") lost_fault[p.dst]++;
     endfunction
 
     // Expected values of the loss counters, by adapter and name.
@@ -1053,6 +1274,7 @@ package sys_pkg;
         exp[a]["dup_late"] = cell_dup[a];
         exp[a]["gap_skip"] = cell_lost_data[a];
         exp[a]["bad_discard"] = bad_discard_exp[a];
+        exp[a]["mc_empty"] = mc_empty_sent[a];
         foreach (ZeroCounts[k]) exp[a][ZeroCounts[k]] = 0;
         more = exp_add[a];
         foreach (more[name]) exp[a][name] += more[name];

@@ -615,6 +615,7 @@ module tb_sys;
   endtask
 
   `include "sys_tests_fault.svh"
+  `include "sys_tests_mcast.svh"
 
   task automatic setup_test(ref string size);
     bit known;
@@ -757,6 +758,7 @@ module tb_sys;
       end
       default: begin
         if (is_fault_test()) fault_setup(size);
+        else if (is_mcast_test()) mcast_setup(size);
         else begin
           perf_setup(size, known);
           if (!known) env.fail({"unknown test ", env.test});
@@ -832,7 +834,10 @@ module tb_sys;
       "plane_pull": test_plane_pull();
       "flush": test_flush();
       "seq_wrap": test_seq_wrap();
-      default: if (is_fault_test()) fault_run(); else run_window();
+      default:
+      if (is_fault_test()) fault_run();
+      else if (is_mcast_test()) mcast_run();
+      else run_window();
     endcase
     drain();
     for (int a = 0; a < SysAdapters; a++) read_counters(a);
@@ -863,6 +868,7 @@ module tb_sys;
     end
     if (env.test == "xoff" && env.xoff_rises == 0) env.fail("the planes never raised xoff");
     fault_check();
+    mcast_check();
     exact = env.test != "reset_one" && env.test != "plane_pull" && env.test != "flush";
     env.compare_counts(exact);
     if (env.errors > 0) begin
