@@ -294,6 +294,65 @@ A run can override its load, sizes, window, delays and fault rates with plusargs
 (``+rate``, ``+size``, ``+warm``, ``+measure``, ``+delay``, ``+corrupt_ppb`` and
 others in ``tb_sys``). A cycle watchdog ends a hung test as a failure.
 
+Multicast
+---------
+
+Before traffic each adapter's group table is programmed over APB through the group
+table window, and the reference model keeps its own copy of every table. A multicast
+start carries the flag and the group in its sideband. The model expands each packet at
+its start into one copy per destination of its group below the adapter count, each in
+the flow of that destination, and checks at fabric entry and on the host transmit bus
+that every copy arrives exactly once, byte-exact and in order with the unicast packets
+of its flow, and that no adapter outside the group receives one. A packet whose group
+holds no destination is expected in the empty-group counter, and every copy counts in
+the segmenter's counters on its own. The specification does not say at which cycle a
+packet's group is read relative to its start on the host bus, so a packet taken from
+2,000 cycles before a group write to 16 cycles after it may use either contents, as
+long as all its copies follow the same one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - run
+     - stimulus and pass condition
+   * - ``mc_mix``
+     - all-to-all IMIX at 200 Gb/s per source, two classes, 35 % multicast with a
+       random destination field, to groups of every adapter (with bits above the
+       adapter count set), of the source alone, of one other adapter, of two adapters,
+       of destinations above the adapter count only, and never written; group words read
+       back; exact counters, and a copy of every non-empty group delivered
+   * - ``mc_r5``
+     - six 9,216-byte multicast packets to every adapter, each followed at once by a 64
+       to 128-byte multicast packet, twice, under unicast traffic from the other
+       sources; a jumbo packet must end at lane 1 and the next multicast packet start at
+       lane 2 of one segment (design review R5); zero loss
+   * - ``mc_rewrite``
+     - adapter 0 sends 60 % multicast to one group, which is rewritten every 400 cycles
+       while its packets are in flight and read back after each write; every packet uses
+       one contents for all its copies, zero loss
+   * - ``mc_refuse``
+     - adapter 0 sends unicast and multicast to adapters 1 to 3 in class 1 with
+       ``VOQ_LIMIT`` 64, and adapter 3 paces its grants at 2 Gb/s per port, so copies to
+       adapter 3 are refused while the other copies of the same packets are delivered;
+       refusals only in that VOQ, each counted
+   * - ``mc_pull``
+     - all-to-all at 250 Gb/s, 1,500 bytes, 30 % multicast, plane 5 pulled at a third
+       of the window; counters as in ``fault_pull``
+   * - ``mc_rate_64``, ``mc_rate_1500``
+     - adapter 0 alone offers 400 Gb/s of multicast to every adapter, so the host is held
+       off while copies are replayed. A start waits 5 cycles for its group and then
+       passes one beat a cycle for each copy, so a packet of ``B`` beats with ``N``
+       copies takes ``5 + N * B`` cycles, and the ingress cell rate of one cell every
+       2 cycles caps the copies too. The delivered copy rate must reach 90 % of the lower
+       of the two
+
+Each build option has a folder of its own that runs ``mc_mix`` in its build:
+``dv/sys_nopack``, ``dv/sys_nomc`` and ``dv/sys_nopack_nomc``. Without packing the
+parser also checks that every data cell holds at most one in-cell header, at offset 0,
+so each packet has cells of its own. Without multicast every multicast packet must be
+counted as an empty group and no copy delivered, and group table reads answer zero.
+
 CI set
 ------
 

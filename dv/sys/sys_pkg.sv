@@ -437,7 +437,7 @@ package sys_pkg;
       if (!mc_recent[a].exists(group)) return;
       while (mc_recent[a][group].size() > 0 && mc_recent[a][group][0].sop_in < now - McBeforeWrite)
         void'(mc_recent[a][group].pop_front());
-      foreach (mc_recent[a][group][i]) begin
+      for (int i = 0; i < mc_recent[a][group].size(); i++) begin
         sys_pkt p = mc_recent[a][group][i];
         bit known;
         known = 1'b0;

@@ -46,7 +46,7 @@
     longint n;
     n = 0;
     if (!env.mc_recent[a].exists(group)) return 0;
-    foreach (env.mc_recent[a][group][i]) begin
+    for (int i = 0; i < env.mc_recent[a][group].size(); i++) begin
       sys_pkt p = env.mc_recent[a][group][i];
       bit open;
       open = 1'b0;
