@@ -56,7 +56,9 @@ yet.
      - high
      - Replication buffer of one jumbo plus one beat with two packet descriptors, and
        host ready low while a waiting multicast packet has no room.
-     - ``segmenter:multicast``
+     - ``segmenter:multicast``; at the top ``sys_ci:mc_r5`` (jumbo multicast packets
+       ending at lane 1 with the next multicast packet starting at lane 2 of the same
+       segment, every copy delivered once), run in the event-driven simulator
    * - R6
      - A VOQ is flushed while a packet is half sent. The next cell takes the next
        sequence number and the destination completes the packet with another
