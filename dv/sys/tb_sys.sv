@@ -261,7 +261,7 @@ module tb_sys;
     gap = high - low + queue_wait;
     gap_timeout = 0;
     resync_quiet = 0;
-    if (gap >= GapTimeoutReset || is_fault_test() || env.test inside {"reset_one", "plane_pull", "flush", "seq_wrap"} ||
+    if (gap >= GapTimeoutReset || is_fault_test() || env.test inside {"reset_one", "plane_pull", "flush", "seq_wrap", "mc_pull"} ||
         env.hdr_ppb + env.pay_ppb + env.drop_ppb + env.dup_ppb + env.mis_ppb + env.ctrl_drop_ppb + env.ctrl_bad_ppb != 0)
       return;
     gap_timeout = gap;
@@ -677,6 +677,7 @@ module tb_sys;
   endtask
 
   `include "sys_tests_fault.svh"
+  `include "sys_tests_mcast.svh"
 
   task automatic setup_test(ref string size);
     bit known;
@@ -819,6 +820,7 @@ module tb_sys;
       end
       default: begin
         if (is_fault_test()) fault_setup(size);
+        else if (is_mcast_test()) mcast_setup(size);
         else begin
           perf_setup(size, known);
           if (!known) env.fail({"unknown test ", env.test});
@@ -896,7 +898,10 @@ module tb_sys;
       "plane_pull": test_plane_pull();
       "flush": test_flush();
       "seq_wrap": test_seq_wrap();
-      default: if (is_fault_test()) fault_run(); else run_window();
+      default:
+      if (is_fault_test()) fault_run();
+      else if (is_mcast_test()) mcast_run();
+      else run_window();
     endcase
     drain();
     for (int a = 0; a < SysAdapters; a++) read_counters(a);
@@ -927,6 +932,7 @@ module tb_sys;
     end
     if (env.test == "xoff" && env.xoff_rises == 0) env.fail("the planes never raised xoff");
     fault_check();
+    mcast_check();
     exact = env.test != "reset_one" && env.test != "plane_pull" && env.test != "flush";
     env.compare_counts(exact);
     report_rate();
