@@ -146,6 +146,8 @@ A run that is listed but passes is reported as a pass.
 | `reasm:perf64_burst` | The reassembler sends 1.44 packets per cycle in bursts of packed 64-byte packets against the target of 2; about a third of them take two granules and two granule reads a cycle cap the output. Sustained rate is 1.46 against 1.36. Reaching 2 needs about 2.7 granule reads a cycle and chunks that carry more than two granules a cycle to the egress scheduler; no design change has been tried yet. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle, from bank and queue RAM conflicts. |
 | `spray:flush_twice` | New. The request and credit unit lets two flushes of one VOQ use up a single sequence number when the second flush arrives while the first one's number is still owed, although every VOQ flush uses up one (the interface's sequence numbers). The run keeps the credit lane busy with a departure or a grant in almost every cycle, so an owed number can wait over 100 cycles for a free cycle, and every second flush is of the flow flushed just before. The first cell of the VOQ after the second flush carries one sequence number too few: VOQ 1498 carries 14 where 15 is due at cycle 4,591 (event-driven simulator), and VOQ 442 one below the 26 due at cycle 5,047 (Verilator). The destination still sees a gap, so the open packet is discarded either way. |
+| `sys_ci:forged` | The forged report past the grants starts a pair resync, which covers the whole pair rather than one class, so cells of 0->1 in flight are dropped as unsynchronized and the test, which expects no loss, fails (Verilator). |
+| `sys_ci:mc_rate_64` | The run delivers 64-byte copies to 4 destinations at 12.0 cycles a packet, which the specification's replay rule gives; the test still expects the 9 cycles of the earlier segmenter note. |
 | `sys_ci:a2a_64` | All-to-all at 64 bytes delivers 1,534 Gb/s (event-driven simulator) and 1,538 Gb/s (Verilator) of the offered 1,600 (96 %, target 99 %) over its short window in the full build, with every packet byte-exact and in order and no admission refusal (`make test`, run of the CI script on this landing). Probes of the testbench found control cells carrying 1.6 to 1.7 messages each in 8 to 9 % of link slots, most of them in slots data left empty, and the sources short of credit: the spray scheduler finds no flow with a dequeue token in about a fifth of its link turns, and the egress credit schedulers have no reported demand to grant in 43 to 68 % of cycles. The report and grant granularity and the spray pointers are where the rest lies; no fix has been tried yet. |
 | `sys_ci:a2a_1500` | All-to-all at 1,500 bytes delivers 1,438 Gb/s (event-driven simulator) and 1,539 Gb/s (Verilator) of the 1,600 offered (90 to 96 %, target 99 %) over its short window in the full build, with no loss (`make test`, run of the CI script on this landing). The limit is the credit at the sources, as for `sys_ci:a2a_64`. |
 | `sys_ci:a2a_imix` | All-to-all IMIX delivers 1,571 Gb/s (event-driven simulator) and 1,557 Gb/s (Verilator) of the offered 1,600 (97 to 98 %, target 99 %) over its short window in the full build, with every packet byte-exact and in order (`make test`, run of the CI script on this landing). The limit is the credit at the sources, as for `sys_ci:a2a_64`. |
