@@ -506,27 +506,36 @@ same constraints. It completes on the project's machine (23 GB).
      - 3,292,262
      - -10,568
      - 19 min, 6.2 GB, 2 threads
-   * - this landing
+   * - multicast search in one stage
      - 2,057,605
      - 2,939
      - 3,325,277
      - -9,703
      - 16 min, 8.2 GB, 4 threads
+   * - registered flush and parse stage, before the egress check
+     - 2,106,382
+     - 2,968
+     - 3,340,154
+     - -1,665
+     - 7.5 min, 8.2 GB, 4 threads
 
-In both runs the worst path runs in the segmenter from ``u_beats.rd_ptr_q`` to the
-multicast destination list of parse (``u_parse.mc_dests_q``), and the 20 worst
+In the first two runs the worst path runs in the segmenter from ``u_beats.rd_ptr_q`` to
+the multicast destination list of parse (``u_parse.mc_dests_q``), and the 20 worst
 endpoints of the second run are the closes of the pool's allocation stage
 (``u_pool.u_alloc.close_q``). Once one path misses by that much, synthesis aims at what
 it can reach for the whole block, so these runs say little about the paths of the other
 units, which meet the clock alone (``make synth-units``).
 
-``make synth`` of the current RTL (multicast destinations in a stage of their own,
-lookup request registered, port delays on ``clk_io``) was started three times with 4
-threads and was stopped each time by the kernel for want of memory, at 8.5 GB after 26
-minutes, at 7.4 GB after 27 minutes and at 3.2 GB after 16 minutes, while other jobs
-held 14 to 16 GB of the machine. So there is no whole-block figure for this RTL, and
-the paths between units have not been timed in full. The run needs about 9 GB free
-for its whole length.
+The last run took the RTL with the flush registered at the segmenter's port, the stage
+between parse and the request stage, the separate receive slots and control receive
+queue, and the credit loop changes, but not yet the arrival check of the egress credit
+scheduler (``chb_egress_check``) or the split of ``chb_egress_credit``. Its worst path
+is the segmenter pool's placement, from ``u_segmenter.u_pool.u_stage.rd_ptr_q`` to
+``u_segmenter.u_pool.u_place.open_q[38]``, at -1,665 ps, the same path that misses in
+the segmenter alone (-1,546 ps). Synthesis reports only the worst path of the block, so
+paths between units that miss by less are not shown by this run. It needs about 8.2 GB
+and was stopped three times by the kernel for want of memory while other jobs held
+14 to 16 GB of the machine, so it must run with about 9 GB free.
 
 Layout
 ------
