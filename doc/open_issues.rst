@@ -1,0 +1,175 @@
+Open issues
+===========
+
+These notes hold the detail behind the known issues of the README: the runs that fail or
+were not run, the targets still missed and the weaknesses found by tests, probes or
+reasoning. Each figure names the run that measured it. A run listed here stays in its
+suite, and the test runner reports it as an expected failure.
+
+Short system runs
+-----------------
+
+The short set (``dv/sys_ci``) runs in ``make test``, each run in one simulator, and in
+both simulators in ``make test-system``.
+
+``sys_ci:a2a_64``
+   All-to-all at 64 bytes over four adapters. Every packet arrives byte-exact and in
+   order with no loss, and with the credit loop changes (reports on every applied grant,
+   control cells spaced per destination and sent in the next owed slot, caps of 160
+   grants) a run alone in the event-driven simulator delivered 1,599.9 of 1,600 Gb/s at a
+   control spacing of 288 cycles. The spacing is now 352 cycles, and the row stays until
+   the run passes in CI in Verilator, its CI simulator.
+
+``sys_ci:a2a_skew_237``
+   All-to-all at 237 bytes with plane delays spread from 0 to 1,150 cycles (2 us). No
+   loss and no admission refusal, but 1,502 of 1,600 Gb/s (93.9 %) over the 3,000-cycle
+   window in a run alone in the event-driven simulator. No source reached its cap (at
+   most 34 outstanding grants against 160), and 54 to 73 % of the VOQ-cycles with cells
+   had no dequeue token, so the missing load is sources waiting for credit. The measured
+   mean round trip is 1,799 to 2,005 cycles against 2,907 in the budget of the credit
+   note. The backlog is likely still building toward the round trip inside the short
+   window; a longer warm-up was not tried. Second attempt at this figure.
+
+``sys_ci:load90``
+   At 90 % uniform load the p99 delay above the ideal output-queued switch is 2.27 to
+   2.87 us in classes 0 to 6 and 3.09 us in class 7, against 3 us (run alone in the
+   event-driven simulator, about 420 packets a class). Class 7 has the fewest packets
+   and sits near the target in every run so far.
+
+``sys_ci:fault_pull``
+   With 1e-5 corrupt cells, control-cell loss and plane 5 pulled at full load, every loss
+   counter is exact, but 400 Gb/s is not back within 20 us, because the rate before the
+   pull is itself under 99 % in this window. Not rerun alone on this RTL.
+
+``sys_ci:pull_jumbo``
+   Passes in the event-driven simulator. In Verilator every loss counter is exact, but
+   the rate before the pull was 93 % of the offered 1,200 Gb/s on the earlier RTL, so no
+   2,048-cycle window after the pull reaches 99 %.
+
+``sys_ci:forged``
+   A forged report past the grants issued now starts a pair resync, as the specification
+   asks of a report too far ahead. The resync covers the whole pair rather than the class
+   of the report, so cells of 0->1 in flight in other classes are dropped as
+   unsynchronized (35 in Verilator), and the test, which expects no loss, fails. A resync
+   of one class is not built.
+
+``sys_ci:mc_rate_64``
+   Adapter 0 offering 64-byte multicast to 4 destinations delivers 102.6 Gb/s of copies
+   at 12.0 cycles a packet with the host held off 95.8 % of its cycles. The
+   specification now states the replay rule (``6 + b + (n - 1) * b`` cycles for a packet
+   of ``b`` beats and ``n`` destinations), which gives the 12 cycles seen, while the test
+   still expects the 9 cycles of the earlier segmenter note.
+
+Full-length system runs
+-----------------------
+
+None of the full-length runs of ``make test-system`` (``dv/sys``) was run on this RTL.
+Their last results, all in the event-driven simulator and on earlier RTL, were:
+
+* ``sys:a2a_64`` lost packets of 2->1 from cycle 11,125 with no fault injected.
+* ``sys:a2a_1500`` delivered 94.3 % and refused 32 packets at admission.
+* ``sys:host_errors``, ``sys:faults``, ``sys:fault_mix`` and ``sys:ctrl_loss`` counted
+  receive overruns with no fault injected (1, 3, 8 and 1), which became gaps. Control
+  cells could then take the slot a data cell needed, which the separate data and
+  control slots now rule out, but the runs were not repeated.
+* ``sys:seq_wrap`` (Verilator) counted 30 receive overruns at adapter 1 after the wrap
+  and lost three packets sent just after it. The cause is not isolated. A crowded bank
+  of the egress buffer and stalls of the resequencer's arrival port are the suspects.
+* ``sys:skew`` and ``sys:a2a_skew_1500`` refused packets at admission at 2 us skew in
+  the pnr build, before the caps were raised.
+* ``sys:xoff`` refused 136 packets at admission with 40 % receive bubbles on two planes.
+* ``sys:share`` counted receive overruns on every adapter before the third receive slot.
+* ``sys:plane_pull`` and ``sys:load90`` were ended by the machine's memory limit.
+* The multicast runs (``sys:mc_*``), ``sys:flap``, ``sys:forged``,
+  ``sys:grant_beyond``, ``sys:flush_grant``, ``sys:pull_jumbo``, ``sys:fault_pull``,
+  the skewed all-to-all runs at 64, 65, 237 and 9,216 bytes, and the runs of the
+  builds without packing or multicast in Verilator were never run at full length.
+
+Proofs, coverage and mutants
+----------------------------
+
+``formal:credit-bmc``
+   Undecided. Bounded model checking stops at step 16, the first step at which a
+   departure reaches the check, also with the lane's sequence RAM and the time base cut.
+   The inductive invariant over the tokened cells is described in ``doc/formal.rst``.
+
+Every cover point of the RTL is hit or, where the sizing rules it out, replaced by an
+assertion with its reason (``a_spare_before_head`` in ``chb_reasm_queues``). Mutation
+rows 20, 31 and 32 are shown equivalent by the equivalence check of ``make mutants``.
+
+Timing and layout
+-----------------
+
+``synth:segmenter``
+   The segmenter misses 1,739 ps alone by 1,546 ps, from the pool's stage pointer
+   (``u_pool.u_stage.rd_ptr_q``) through placement's three operations to the free list.
+   Each operation's fill must be worked out a stage ahead, with the flush kept in order
+   with the operations. Fourth attempt; every path to and from a port now meets. The
+   whole block misses by 1,665 ps on the same path (``doc/timing.rst``).
+
+``pnr:units``
+   ``make pnr`` lays the block out unit by unit. ``chb_link_tx`` and
+   ``chb_plane_health`` pass. ``chb_regs`` misses setup at the slow corner by 32.9 ps
+   from ``paddr_i`` to ``prdata_o``, ``chb_link_rx`` misses output hold at the fast
+   corner by 51.6 ps, because the port clock has one latency for both corners, and
+   ``chb_reseq`` was stopped in detailed routing with 5,098 violations from congestion
+   between its 88 macros. The other units were not laid out.
+
+``gate-sim:top``
+   The netlist test of the top (``syn/tb_gate.sv``) passes on the RTL but has not run on
+   a netlist of the top. The unit test ``regs:map`` passed on the synthesized and routed
+   netlists of ``chb_regs`` from unknown state.
+
+Weaknesses
+----------
+
+* **Reassembler intake.** The cell writer takes a data cell within 8 cycles in the
+  reassembler's directed runs (``reasm:turn64``, ``reasm:turn1500``), against the 16 of
+  the receive slots, but by rate and not by construction. The free-buffer check counts
+  every free granule rather than the worst bank, the writer waits on the resequencer's
+  arrival port, and rebuild waits on discard reclaim. There is no test at the fullest
+  fill that credit allows with free granules crowded into few banks, or with more cut
+  multi-piece open packets than the reclaim queues hold. Taking granules from the banks
+  with the most free granules and reporting eight times the smallest bank's free count
+  to credit would keep every bank usable while a grant is reserved. Not built.
+* **Control intake.** The control receive queue holds 8 cells and is served at one full
+  cell per 16 cycles, twice the guaranteed share of the eight links. A longer flood
+  drops cells, each counted as a control overrun (``ctrl_engine:flood``). The top-level
+  flood test with data at full rate is not written.
+* **Pair resync.** One serve or adoption runs at a time, class by class, so a reset
+  adapter in a 256-adapter system needs about 255 times 8 operations after the quiet
+  time. A fresh context moves to the peer's next send sequence through skip cascades of
+  up to a window each and holds the resequencer's lookup lane meanwhile. A resync
+  started by a report too far ahead covers the whole pair.
+* **Resequencer lookup lane.** One cascade runs at a time, so a context whose next
+  expected cell is stored waits while another context cascades, up to 4,096 cycles
+  behind a skip across the whole window. Contexts do not yet keep a stored-cell count,
+  so an empty stretch is walked rather than set in one step.
+* **Catch-up step.** A report ahead of the grants issued is caught up by at most 16
+  grants (``CatchMax``), independent of the cap of 160. Cells that spend forged credit
+  are dropped on arrival by the check against the grants issued.
+* **Forged grant behind a paused port.** Tested in ``ecs_water:forged_pause`` at the
+  unit; the top-level test is not written.
+* **Control share.** At full load in the four-adapter runs control stays under 1 slot in
+  32 in the runs measured alone (2.0 to 2.7 %), and four links of ``a2a_64`` carried
+  3.2 % at the earlier spacing of 288 cycles.
+* **Segmenter latency at the top.** ``sys_ci:latency`` waits 258 to 288 cycles for each
+  grant, so its start-of-packet to first-cell figure runs from the grant and does not
+  show the segmenter's 16 to 21 cycles in the worst case of packing hold and multicast.
+* **Fault rate of the system runs.** At 1e-5 corrupt cells per link a full-length run
+  sees about one corrupt cell, so exact counting of corrupt cells rests mostly on
+  ``fault_mix`` (1e-4 of each kind) and on the forged and pulled cells of the fault
+  tests.
+* **Resequencer loss inference.** Evidence bits clear whenever next expected moves, so a
+  gap whose later cells all arrived before next expected reached it, from a source whose
+  window is then full, is skipped only by its gap timeout.
+* **Egress length bound.** The egress scheduler charges a requested packet at the
+  longest packet its queue has held since it was last empty, so a queue that mixes short
+  and long packets and never empties gets fewer packets in flight (110 bytes per cycle
+  in ``egress_sched:imix``).
+* **Reassembler bursts.** Packed 64-byte packets leave in bursts at 1.44 packets per
+  cycle against 2 (``reasm:perf64_burst``), 1.8 without packing, because a third of them
+  take two granules and two granule reads a cycle cap the output.
+* **Low-buffer watermark.** Tested in the egress credit scheduler alone
+  (``ecs_water:directed``). The jumbo incast of design review R2 has not been run at the
+  top level.
