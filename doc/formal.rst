@@ -442,12 +442,47 @@ drives only the report triggers. Steps 1 to 15 took 39 s, and step 16 had not fi
 after 6 minutes, on a machine with a load average near 65, so the cuts do not make the
 bounded proof decide.
 
-The invariant the induction needs is, per VOQ, that the committed credit covers the
-charges of the first cells, as many as the lane's tokens, of the list made of the cells
-dequeued and not yet departed at the lane followed by the queued cells. Stating it also
-needs the mirror of each VOQ (head, backlog and cells) as a prefix of the same list, and
-the scheduler's tokens plus the tokens and dequeues in flight equal to the lane's, across
-the update lag, the forwarding stages and the flush voids. It is not written.
+The harness now states the invariant that an induction needs. Per VOQ, the cells the unit
+may still charge form one list: the departures in flight, oldest first (lane stage 1, the
+two answer stages and the two update stages), then the queued cells. The assertions are:
+
+* ``a_credit``: the lane's credit for the VOQ (stage 2 result, else the credit RAM) covers
+  the first cells of the list, as many as the lane's tokens after voids, except while a
+  flush void is still in the update lag;
+* ``a_tokens``: the scheduler's tokens, the tokens on ``elig_o`` and being issued, and the
+  dequeues not yet applied by the lane are at most the lane's tokens;
+* ``a_prefix``: the mirror and each update held in the lag are a prefix of the list
+  without the departures that overtook them (cells at most its length, backlog equal to
+  the sum of those cells, head equal to its first charge), unless a flush of the VOQ is
+  newer than the snapshot;
+* ``a_mirror_tokens`` and ``a_chain``: the lane's tokens are at most the mirror's cells
+  plus the departures that overtook it, and that count never falls from an older snapshot
+  to a newer one, except at a flush update;
+* ``a_void``: while a flush void is in the lag, the VOQ has no token or dequeue anywhere;
+* ``a_queue``, ``a_idle``, ``a_flush_age``, ``a_flush_step``: the queue shadow agrees with
+  its counts and bytes and holds charges of at most 236, a VOQ without traffic holds
+  nothing, and a flush fences dequeues, splices and gives its notice in its own steps;
+* ``a_forward``, ``a_phase``, ``a_pairs``: stage 1 reads the state above, every stage keeps
+  its slot phase, a departure travels beside its own update, an enqueue is reported with a
+  dequeue of its VOQ in the same slot, and the hush follows the lag.
+
+With these, ``a_credit_covers`` follows from ``a_credit`` in the cycle of a departure, and
+``a_deq_found`` from ``a_tokens``, ``a_mirror_tokens`` and ``a_prefix``. The same
+assertions run as concurrent SVA in the simulation twin. ``props:credit`` passes with
+them in Verilator on seeds 7, 8 and 9 (about 5,300 departures a run), and the planted
+fault of the credit harness fires ``a_credit`` before ``a_credit_covers``.
+
+The task is now ``credit-prove``: k-induction by smtbmc with Yices, depth 2, on the
+word-level netlist, with the lane's sequence RAM and the second credit RAM (which feeds
+only the update lane's report and eval flags) cut. Both cuts leave their read data free,
+which over-approximates the unit. The base case passes in about 10 s. In our runs the
+one-step induction query was answered in seconds with counterexamples, and we closed each
+of those by the invariants above, but the two-step query did not finish: it ran 8 minutes
+with Yices (no cuts) and was then stopped, and the run with the cuts is recorded in the
+results. With Bitwuzla it was stopped after a minute. So the property is still not
+established by a proof. The invariants hold in every simulated run, so the next step is to
+find which fact the one-step query lacks, which would make the proof both decided and
+fast.
 
 Cases found
 -----------
@@ -544,8 +579,9 @@ What was not run
 * A proof that every stored cell of the hashed resequencer leaves within a bound.
 * Unbounded proofs of the resequencer and of plane balance after the merge.
 * An unbounded proof of the VOQ manager, which needs invariants over the link RAM.
-* A decided proof of the credit property, bounded or unbounded. The bounded proof stops
-  at the first departure (step 16), also with the sequence RAM and the time base cut.
+* A decided proof of the credit property, bounded or unbounded. The bounded proof stopped
+  at the first departure (step 16), also with the sequence RAM and the time base cut, and
+  the induction with the written invariants does not finish its two-step query.
 * A trace of the longest wait of the progress proof. The bound of 67 cycles is proved, and
   the simulation reached 62.
 * ``make props-faults`` is not part of CI.

@@ -1,6 +1,9 @@
 // Proof harness of the request and credit unit: a departure never exceeds the credit held.
 module chb_formal_credit
   import chb_pkg::*;
+  import chb_credit_pkg::OpDep;
+  import chb_credit_pkg::credit_state_t;
+  import chb_credit_pkg::mirror_t;
 (
   input logic clk_i,
   input logic rst_ni,
@@ -370,6 +373,278 @@ module chb_formal_credit
       grant_msg_i.mtype == MsgGrant && grant_step != '0 && grant_step <= 16'd3 &&
       !grant_body.sync && grant_body.reserved == '0;
 
+
+  // PROOF INVARIANTS
+  // Per VOQ, the cells the unit may still charge form one list: the departures in flight,
+  // oldest first (lane stage 1, the answer stages, the update stages), then the queued
+  // cells. Every snapshot of the VOQ (the lane's mirror and the updates held by the lag) is
+  // a prefix of that list without the departures that have overtaken it.
+  localparam int unsigned Stages = 5;  // in-flight stages 2 to 6, by cycles since the dequeue
+  localparam int unsigned ListW = 8;
+  localparam int unsigned SumW = 16;
+
+  typedef struct packed {
+    logic [ListW-1:0] len;
+    logic [SumW-1:0] sum;
+    logic [7:0] first;
+  } list_t;
+
+  // Length, first charge and sum of the first n charges of a list
+  function automatic list_t list_of(input logic [Stages-1:0] mask,
+                                    input logic [Stages-1:0][7:0] fly,
+                                    input logic [MaxCells-1:0][7:0] queue,
+                                    input logic [CellsW-1:0] queued, input logic [ListW-1:0] n);
+    list_t r;
+    r = '0;
+    for (int a = Stages - 1; a >= 0; a--) begin
+      if (mask[a]) begin
+        if (r.len == '0) r.first = fly[a];
+        if (r.len < n) r.sum = r.sum + SumW'(fly[a]);
+        r.len = r.len + 1'b1;
+      end
+    end
+    for (int k = 0; k < MaxCells; k++) begin
+      if (CellsW'(k) < queued) begin
+        if (r.len == '0) r.first = queue[k];
+        if (r.len < n) r.sum = r.sum + SumW'(queue[k]);
+        r.len = r.len + 1'b1;
+      end
+    end
+    return r;
+  endfunction
+
+  // In-flight departures: stage a - 2 of these arrays is a cycles past its dequeue
+  logic [Stages-1:0] fly_valid;
+  logic [Stages-1:0][VoqW-1:0] fly_voq;
+  logic [Stages-1:0][7:0] fly_charge;
+  logic s1_deq;
+
+  assign fly_valid = {u_credit.u_lane.o1_valid && u_credit.u_lane.o1_op == OpDep,
+                      rsp_valid_q[5], rsp_valid_q[4], deq_upd_q[1], deq_upd_q[0]};
+  assign fly_voq = {u_credit.u_lane.o1_voq, rsp_voq_q[5], rsp_voq_q[4], deq_upd_voq_q[1],
+                    deq_upd_voq_q[0]};
+  assign fly_charge = {u_credit.u_lane.o1_charge, rsp_charge_q[5], rsp_charge_q[4],
+                       deq_charge_q[1], deq_charge_q[0]};
+  assign s1_deq = s1_deq_q && !slot_start;
+
+  // Lane state of every VOQ as stage 1 would read it now, and its snapshots
+  credit_state_t [NumVoqs-1:0] lane_cred;
+  logic [NumVoqs-1:0][DeqTokenW-1:0] lane_tokens;
+  mirror_t [NumVoqs-1:0] lane_mirror;
+  logic [1:0] lag_valid;
+  voq_upd_t [1:0] lag_upd;
+  logic [1:0] lag_flush;
+  logic issue_valid;
+  logic [1:0] issue_count;
+
+  always_comb begin
+    for (int v = 0; v < NumVoqs; v++) begin
+      if (u_credit.u_lane.o2_valid && u_credit.u_lane.o2_voq == VoqW'(v))
+        lane_cred[v] = u_credit.u_lane.o2_cred_w;
+      else if (u_credit.u_lane.credit_valid_q[v])
+        lane_cred[v] = credit_state_t'(u_credit.u_lane.u_credit_a_ram.g_flops.mem_q[v]);
+      else lane_cred[v] = '0;
+      lane_tokens[v] = lane_cred[v].tokens;
+      if (u_credit.u_lane.void_q[v] && !(u_credit.u_lane.o2_valid &&
+          u_credit.u_lane.o2_voq == VoqW'(v) && u_credit.u_lane.o2_void))
+        lane_tokens[v] = '0;
+      lane_mirror[v] = u_credit.u_lane.mirror_valid_q[v] ?
+          mirror_t'(u_credit.u_lane.u_mirror_ram.g_flops.mem_q[v]) : '0;
+    end
+    for (int j = 0; j < 2; j++) begin
+      lag_valid[j] = u_credit.g_lag.upd_valid_q[j];
+      lag_upd[j] = u_credit.g_lag.upd_q[j];
+      lag_flush[j] = u_credit.g_lag.flush_valid_q[j] &&
+          u_credit.g_lag.flush_voq_q[j] == u_credit.g_lag.upd_q[j].voq;
+    end
+  end
+
+  assign issue_valid = u_credit.u_lane.tok_valid_o;
+  assign issue_count = u_credit.u_lane.tok_count_o;
+
+  // Tokens held by the scheduler or spent on dequeues the lane has not applied
+  logic [NumVoqs-1:0][4:0] sched_tokens;
+  logic [NumVoqs-1:0] void_pending;
+  logic [NumVoqs-1:0] flow_voq;
+  logic [NumVoqs-1:0] inv_idle;
+
+  always_comb begin
+    for (int v = 0; v < NumVoqs; v++) begin
+      sched_tokens[v] = 5'(tokens_q[v]) + 5'(s1_deq && s1_deq_voq_q == VoqW'(v));
+      if (elig_valid && elig.voq == VoqW'(v)) sched_tokens[v] += 5'(elig.tokens);
+      if (issue_valid && u_credit.u_lane.o2_voq == VoqW'(v)) sched_tokens[v] += 5'(issue_count);
+      for (int a = 0; a < Stages; a++) begin
+        if (fly_valid[a] && fly_voq[a] == VoqW'(v)) sched_tokens[v] += 5'd1;
+      end
+      void_pending[v] = (u_credit.g_lag.flush_valid_q[0] && u_credit.g_lag.flush_voq_q[0] == VoqW'(v))
+          || (u_credit.g_lag.flush_valid_q[1] && u_credit.g_lag.flush_voq_q[1] == VoqW'(v));
+      flow_voq[v] = flows_i[0] == VoqW'(v) || flows_i[1] == VoqW'(v);
+      // A VOQ without traffic holds nothing anywhere
+      inv_idle[v] = flow_voq[v] || (sched_tokens[v] == '0 && lane_tokens[v] == '0 &&
+          lane_mirror[v].cells == '0 && cells_q[v] == '0 && backlog_q[v] == '0 && head_q[v] == '0 &&
+          !(lag_valid[0] && lag_upd[0].voq == VoqW'(v)) && !(lag_valid[1] && lag_upd[1].voq == VoqW'(v)) &&
+          !(s1_enq_q && s1_enq_voq_q == VoqW'(v)) && !(enq_upd_q && enq_upd_voq_q == VoqW'(v)));
+    end
+  end
+
+  // Per traffic VOQ
+  logic [1:0] inv_queue;
+  logic [1:0] inv_tokens;
+  logic [1:0] inv_credit;
+  logic [1:0] inv_mirror_tokens;
+  logic [1:0] inv_chain;
+  logic [1:0] inv_prefix;
+  logic [1:0] inv_void;
+  logic [1:0] inv_flush_age;
+
+  always_comb begin
+    for (int j = 0; j < 2; j++) begin
+      logic [VoqW-1:0] v;
+      logic lane;
+      logic [Stages-1:0] mine;
+      logic [SumW-1:0] sum;
+      logic notice_now;
+      logic [1:0] lag_mine;
+      logic [1:0] stale;
+      logic stale_mirror;
+      list_t all;
+      list_t base_mirror;
+      list_t base_lag1;
+      list_t base_lag0;
+      logic [ListW-1:0] w_mirror;
+      logic [ListW-1:0] w_lag1;
+      logic [ListW-1:0] w_lag0;
+      logic [ListW-1:0] w_last;
+
+      v = flows_i[j];
+      lane = v != flows_i[0];
+      for (int a = 0; a < Stages; a++) mine[a] = fly_valid[a] && fly_voq[a] == v;
+
+      // queue shadow
+      sum = '0;
+      inv_queue[j] = cells_q[v] <= CellsW'(MaxCells) && head_q[v] == ((cells_q[v] != '0) ?
+          charges_q[lane][0] : 8'd0);
+      for (int k = 0; k < MaxCells; k++) begin
+        if (CellsW'(k) < cells_q[v]) begin
+          sum = sum + SumW'(charges_q[lane][k]);
+          if (charges_q[lane][k] > 8'(MaxCharge)) inv_queue[j] = 1'b0;
+        end
+      end
+      if (backlog_q[v] != 24'(sum)) inv_queue[j] = 1'b0;
+      if (s1_enq_q && s1_enq_voq_q == v && (s1_enq_charge_q > 8'(MaxCharge) ||
+          cells_q[v] >= CellsW'(MaxCells)))
+        inv_queue[j] = 1'b0;
+      for (int a = 0; a < Stages; a++) begin
+        if (mine[a] && fly_charge[a] > 8'(MaxCharge)) inv_queue[j] = 1'b0;
+      end
+
+      // lists from stage 6, 5, 4 and 3 on
+      all = list_of(mine, fly_charge, charges_q[lane], cells_q[v], ListW'(lane_tokens[v]));
+      base_mirror = list_of(mine & 5'b01111, fly_charge, charges_q[lane], cells_q[v],
+                            ListW'(lane_mirror[v].cells));
+      base_lag1 = list_of(mine & 5'b00111, fly_charge, charges_q[lane], cells_q[v],
+                          ListW'(lag_upd[1].cells));
+      base_lag0 = list_of(mine & 5'b00011, fly_charge, charges_q[lane], cells_q[v],
+                          ListW'(lag_upd[0].cells));
+
+      inv_tokens[j] = sched_tokens[v] <= 5'(lane_tokens[v]);
+      inv_credit[j] = void_pending[v] || lane_cred[v].credit >= 24'(all.sum);
+
+      // A snapshot older than a flush of its VOQ still shows the cells the flush removed.
+      notice_now = notice && flush_voq_q == v;
+      for (int k = 0; k < 2; k++) lag_mine[k] = lag_valid[k] && lag_upd[k].voq == v;
+      stale[0] = notice_now;
+      stale[1] = notice_now || (lag_mine[0] && lag_flush[0]);
+      stale_mirror = stale[1] || (lag_mine[1] && lag_flush[1]);
+
+      // Cells a snapshot accounts for, counting the departures that overtook it
+      w_mirror = ListW'(lane_mirror[v].cells) + all.len - base_mirror.len;
+      w_lag1 = ListW'(lag_upd[1].cells) + all.len - base_lag1.len;
+      w_lag0 = ListW'(lag_upd[0].cells) + all.len - base_lag0.len;
+      inv_mirror_tokens[j] = ListW'(lane_tokens[v]) <= w_mirror;
+
+      inv_chain[j] = 1'b1;
+      w_last = w_mirror;
+      if (lag_mine[1]) begin
+        if (!lag_flush[1] && w_last > w_lag1) inv_chain[j] = 1'b0;
+        w_last = w_lag1;
+      end
+      if (lag_mine[0]) begin
+        if (!lag_flush[0] && w_last > w_lag0) inv_chain[j] = 1'b0;
+      end
+
+      inv_prefix[j] = 1'b1;
+      if (!stale_mirror && (ListW'(lane_mirror[v].cells) > base_mirror.len ||
+          lane_mirror[v].backlog != 24'(base_mirror.sum) ||
+          (lane_mirror[v].cells != '0 && lane_mirror[v].head != base_mirror.first)))
+        inv_prefix[j] = 1'b0;
+      if (lag_mine[1] && !stale[1] && (ListW'(lag_upd[1].cells) > base_lag1.len ||
+          lag_upd[1].backlog != 24'(base_lag1.sum) ||
+          (lag_upd[1].cells != '0 && lag_upd[1].head_charge != base_lag1.first)))
+        inv_prefix[j] = 1'b0;
+      if (lag_mine[0] && !stale[0] && (ListW'(lag_upd[0].cells) > base_lag0.len ||
+          lag_upd[0].backlog != 24'(base_lag0.sum) ||
+          (lag_upd[0].cells != '0 && lag_upd[0].head_charge != base_lag0.first)))
+        inv_prefix[j] = 1'b0;
+
+      inv_void[j] = !void_pending[v] || sched_tokens[v] == '0;
+
+      // Dequeues of a VOQ being flushed stop from its second slot on.
+      inv_flush_age[j] = 1'b1;
+      if (flush_busy_q && flush_voq_q == v) begin
+        if (s1_deq && s1_deq_voq_q == v && flush_step_q > 4'd1) inv_flush_age[j] = 1'b0;
+        for (int a = 0; a < Stages; a++) begin
+          if (mine[a] && flush_step_q > 4'(a + 2)) inv_flush_age[j] = 1'b0;
+        end
+      end
+    end
+  end
+
+  logic inv_flush_step;
+
+  assign inv_flush_step = !flush_busy_q || (flush_step_q != '0 && flush_step_q <= 4'(FlushSteps)
+      && phase_q == flush_step_q[0] && flow_voq[flush_voq_q]
+      && !(flush_step_q == 4'd7 && s1_enq_q && s1_enq_voq_q == flush_voq_q)
+      && !(flush_step_q == 4'(FlushSteps) && (cells_q[flush_voq_q] != '0 ||
+           backlog_q[flush_voq_q] != '0 || head_q[flush_voq_q] != '0)));
+
+  // Pipeline facts the induction needs: stage 1 reads the state above, the stages keep
+  // their slot phase, a departure travels beside its own update, an enqueue of a slot with
+  // a dequeue of its VOQ is reported with the dequeue, and the hush follows the lag.
+  logic inv_forward;
+  logic inv_phase;
+  logic inv_pairs;
+
+  assign inv_forward = !u_credit.u_lane.o1_valid || (
+      u_credit.u_lane.cred_fwd.credit == lane_cred[u_credit.u_lane.o1_voq].credit &&
+      u_credit.u_lane.cred_fwd.tokens == lane_tokens[u_credit.u_lane.o1_voq] &&
+      u_credit.u_lane.mir_fwd == lane_mirror[u_credit.u_lane.o1_voq]);
+
+  assign inv_phase = !(s1_deq_q && slot_start) && !(s1_enq_q && slot_start) &&
+      !(deq_upd_q[0] && !slot_start) && !(deq_upd_q[1] && slot_start) &&
+      !(rsp_valid_q[4] && !slot_start) && !(rsp_valid_q[5] && slot_start) &&
+      !(fly_valid[4] && !slot_start) && !(enq_upd_q && !slot_start);
+
+  always_comb begin
+    inv_pairs = 1'b1;
+    if (rsp_valid_q[4] && !(lag_valid[0] && lag_upd[0].voq == rsp_voq_q[4] &&
+        !u_credit.g_lag.flush_valid_q[0]))
+      inv_pairs = 1'b0;
+    if (rsp_valid_q[5] && !(lag_valid[1] && lag_upd[1].voq == rsp_voq_q[5] &&
+        !u_credit.g_lag.flush_valid_q[1]))
+      inv_pairs = 1'b0;
+    if (enq_upd_q && deq_upd_q[0] && enq_upd_voq_q == deq_upd_voq_q[0]) inv_pairs = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      if (u_credit.g_lag.flush_valid_q[k] && !(lag_valid[k] &&
+          lag_upd[k].voq == u_credit.g_lag.flush_voq_q[k] && lag_upd[k].cells == '0))
+        inv_pairs = 1'b0;
+      if (u_credit.u_lane.hush_valid_q[k] != u_credit.g_lag.flush_valid_q[k] ||
+          (u_credit.g_lag.flush_valid_q[k] &&
+           u_credit.u_lane.hush_voq_q[k] != u_credit.g_lag.flush_voq_q[k]))
+        inv_pairs = 1'b0;
+    end
+  end
+
   // PROPERTIES
   // The credit a departure meets in the unit covers its charge, and a dequeue against a
   // token finds a cell.
@@ -412,6 +687,19 @@ module chb_formal_credit
     if (rst_ni) begin
       a_credit_covers : assert (credit_covers);
       a_deq_found : assert (deq_found);
+      a_idle : assert (&inv_idle);
+      a_queue : assert (&inv_queue);
+      a_tokens : assert (&inv_tokens);
+      a_credit : assert (&inv_credit);
+      a_mirror_tokens : assert (&inv_mirror_tokens);
+      a_chain : assert (&inv_chain);
+      a_prefix : assert (&inv_prefix);
+      a_void : assert (&inv_void);
+      a_flush_age : assert (&inv_flush_age);
+      a_flush_step : assert (inv_flush_step);
+      a_forward : assert (inv_forward);
+      a_phase : assert (inv_phase);
+      a_pairs : assert (inv_pairs);
     end
   end
 
@@ -439,6 +727,20 @@ module chb_formal_credit
       dep_valid |-> ##1 u_credit.u_lane.cred_fwd.credit >= 24'(u_credit.u_lane.o1_charge));
   a_deq_found : assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_start && deq_valid && !fenced |=> cells_q[$past(deq_voq)] != '0);
+
+  a_idle : assert property (@(posedge clk_i) disable iff (!rst_ni) &inv_idle);
+  a_queue : assert property (@(posedge clk_i) disable iff (!rst_ni) &inv_queue);
+  a_tokens : assert property (@(posedge clk_i) disable iff (!rst_ni) &inv_tokens);
+  a_credit : assert property (@(posedge clk_i) disable iff (!rst_ni) &inv_credit);
+  a_mirror_tokens : assert property (@(posedge clk_i) disable iff (!rst_ni) &inv_mirror_tokens);
+  a_chain : assert property (@(posedge clk_i) disable iff (!rst_ni) &inv_chain);
+  a_prefix : assert property (@(posedge clk_i) disable iff (!rst_ni) &inv_prefix);
+  a_void : assert property (@(posedge clk_i) disable iff (!rst_ni) &inv_void);
+  a_flush_age : assert property (@(posedge clk_i) disable iff (!rst_ni) &inv_flush_age);
+  a_flush_step : assert property (@(posedge clk_i) disable iff (!rst_ni) inv_flush_step);
+  a_forward : assert property (@(posedge clk_i) disable iff (!rst_ni) inv_forward);
+  a_phase : assert property (@(posedge clk_i) disable iff (!rst_ni) inv_phase);
+  a_pairs : assert property (@(posedge clk_i) disable iff (!rst_ni) inv_pairs);
 `endif
 
 endmodule

@@ -1,16 +1,16 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 21
+prove: mode prove
+prove: depth 2
 cover: mode cover
 cover: depth 12
 cover: vcd off
 
 [engines]
-bmc: abc bmc3
+prove: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]
@@ -22,8 +22,17 @@ if task == "cover":
     output("chformal -assert -remove")
 --pycode-end--
 cutpoint -blackbox
+--pycode-begin--
+# Sequence state and the update lane's copy of the credit feed no credit check, so their
+# read data is left free.
+if task == "prove":
+    output("cutpoint */u_seq_ram */u_credit_b_ram")
+--pycode-end--
 flatten
-techmap
+--pycode-begin--
+if task == "cover":
+    output("techmap")
+--pycode-end--
 opt -fast
 setundef -anyseq
 
