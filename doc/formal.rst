@@ -200,6 +200,14 @@ shared with other jobs (load average 40 to 65), took 12.5 minutes:
 Run alone by their make targets on the same machine, ``spray_progress-prove`` passed in
 12 s and ``spray_progress-cover`` in 23 s.
 
+On the landing that states the credit invariants, ``credit-bmc`` became ``credit-prove``
+(k-induction, depth 2). On a machine shared with other jobs (load average near 63), its
+base case passed in about 10 s and its induction query was still open when the run was
+stopped at 900 s, so the task ends in TIMEOUT at the 600 s limit. A trial with at most 4
+cells per VOQ in the harness was also still open after 11 minutes. ``credit-cover`` passed
+in 63 s by its make target, and ``make test TESTS=dv/unit/props`` passed every run in both
+simulators.
+
 Cover tasks keep their traces as Yosys witness files and write no VCD (``vcd off``),
 because writing a VCD of a whole harness took 35 s to 2.5 minutes a trace, most of the
 task's time. A witness replays in Yosys's ``sim`` when a waveform is wanted. On the same
@@ -475,14 +483,15 @@ fault of the credit harness fires ``a_credit`` before ``a_credit_covers``.
 The task is now ``credit-prove``: k-induction by smtbmc with Yices, depth 2, on the
 word-level netlist, with the lane's sequence RAM and the second credit RAM (which feeds
 only the update lane's report and eval flags) cut. Both cuts leave their read data free,
-which over-approximates the unit. The base case passes in about 10 s. In our runs the
-one-step induction query was answered in seconds with counterexamples, and we closed each
-of those by the invariants above, but the two-step query did not finish: it ran 8 minutes
-with Yices (no cuts) and was then stopped, and the run with the cuts is recorded in the
-results. With Bitwuzla it was stopped after a minute. So the property is still not
-established by a proof. The invariants hold in every simulated run, so the next step is to
-find which fact the one-step query lacks, which would make the proof both decided and
-fast.
+which over-approximates the unit. The harness's assertions are sampled at the clock edge,
+so depth 2 gives one step of induction from a state that meets every invariant. The base
+case passes in about 10 s. The shorter induction queries were answered in seconds with
+counterexamples from states the invariants did not yet exclude, and we closed each of them
+by an invariant above. The query of the one full step did not finish: it ran 8 minutes
+with Yices without the cuts and 15 minutes with them, and Bitwuzla was stopped after a
+minute. So the property is still not established by a proof. Whether that query fails
+(an invariant still missing) or is only slow for the solvers, which must relate sums of
+charges over lists whose positions move with the pipelines, was not found.
 
 Cases found
 -----------

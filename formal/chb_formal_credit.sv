@@ -373,7 +373,6 @@ module chb_formal_credit
       grant_msg_i.mtype == MsgGrant && grant_step != '0 && grant_step <= 16'd3 &&
       !grant_body.sync && grant_body.reserved == '0;
 
-
   // PROOF INVARIANTS
   // Per VOQ, the cells the unit may still charge form one list: the departures in flight,
   // oldest first (lane stage 1, the answer stages, the update stages), then the queued
