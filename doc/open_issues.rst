@@ -88,10 +88,14 @@ Their last results, all in the event-driven simulator and on earlier RTL, were:
 Proofs, coverage and mutants
 ----------------------------
 
-``formal:credit-bmc``
-   Undecided. Bounded model checking stops at step 16, the first step at which a
-   departure reaches the check, also with the lane's sequence RAM and the time base cut.
-   The inductive invariant over the tokened cells is described in ``doc/formal.rst``.
+``formal:credit-prove``
+   Undecided. The harness states the per-VOQ invariants (the lane's credit covers the
+   first tokened cells, the token counts agree, the mirror and the held updates are a
+   prefix of the VOQ's cells), which pass as concurrent SVA in both simulators, and the
+   base case of the induction passes in about 10 s, but the one-step induction query did
+   not finish with Yices (15 minutes in a trial) or Bitwuzla, so the property is not
+   established by proof. Whether an invariant is still missing or the query is only too
+   slow is not known. The task takes its full 600 s in CI.
 
 Every cover point of the RTL is hit or, where the sizing rules it out, replaced by an
 assertion with its reason (``a_spare_before_head`` in ``chb_reasm_queues``). Mutation

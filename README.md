@@ -179,7 +179,7 @@ the weaknesses found by tests, probes or reasoning, are in
 | `sys:mc_pull` | Full-length run, never run. |
 | `sys:mc_rate_64` | Full-length run, never run; expects the earlier replay figure. |
 | `sys:mc_rate_1500` | Full-length run, never run. |
-| `formal:credit-bmc` | Undecided: bounded model checking stops at step 16, and the inductive invariant is not written. |
+| `formal:credit-prove` | Undecided: the per-VOQ credit, token and mirror invariants pass in simulation, but the one-step induction query does not finish within 600 s. |
 | `synth:segmenter` | The segmenter's placement misses 1,739 ps by 1,546 ps alone and by 1,665 ps in the whole block. |
 | `pnr:units` | Of five units laid out, `chb_regs` misses setup, `chb_link_rx` misses hold at the fast corner and `chb_reseq` does not route. |
 | `gate-sim:top` | The netlist test of the top has not run on a netlist of the top. |
