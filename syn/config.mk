@@ -31,6 +31,14 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
+# The resequencer's 88 register-file macros left the router too few tracks between
+# them with a 2 um halo, so that unit gets a wider halo for channels between the
+# macros and a lower utilization for the die that these need.
+ifeq ($(UNIT),chb_reseq)
+export MACRO_PLACE_HALO = 5 5
+export CORE_UTILIZATION = 25
+endif
+
 # A unit has thousands of ports, more than every second track of a small die gives.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
