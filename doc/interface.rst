@@ -541,7 +541,8 @@ out as follows:
 Registers
 ---------
 
-The APB4 port has a 16-bit address and 32-bit data. Accesses take no wait states.
+The APB4 port has a 16-bit address and 32-bit data. Accesses take no wait states, and
+a read returns the register's value in the setup cycle.
 ``pslverr_o`` is raised for an unmapped address and for a write to a read-only
 register. The register map, the counters and the interrupts are specified in the
 register note (registers.rst).

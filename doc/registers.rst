@@ -10,6 +10,11 @@ in the map below, including an address that is not a multiple of four, and for a
 to a read-only register. Such a write changes nothing. ``pprot_i`` is ignored. Reads of write-only bits return zero, and
 bits not listed in a register are reserved, read as zero and ignored on write.
 
+Read data and ``pslverr_o`` are decoded from the address in the setup phase and
+registered at its end, so no path runs from the address to the read data. A read
+returns the value that the register held in the setup cycle. An update made at the end
+of that cycle or in the access phase is returned by the next read.
+
 The APB port answers from the first cycle after reset. Configuration written during
 init takes effect at once.
 

@@ -131,6 +131,9 @@ module chb_regs
   logic read;
   logic [31:0] wmask;
   logic [31:0] rdata;
+  logic [31:0] rdata_q;
+  logic mapped_q;
+  logic read_only_q;
   logic [31:0] written;  // register value after a write with the strobes applied
   logic mapped;
   logic read_only;
@@ -539,8 +542,24 @@ module chb_regs
     endcase
   end
 
-  assign prdata_o = read ? rdata : '0;
-  assign pslverr_o = access && (!mapped || (pwrite_i && read_only));
+  // READ DATA
+  // The read data is taken at the end of the setup phase, where the address is already
+  // stable, so that no path runs from the address to prdata_o. A read therefore returns
+  // the value of the setup cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_q <= '0;
+      mapped_q <= 1'b0;
+      read_only_q <= 1'b0;
+    end else if (psel_i && !penable_i) begin
+      rdata_q <= rdata;
+      mapped_q <= mapped;
+      read_only_q <= read_only;
+    end
+  end
+
+  assign prdata_o  = read ? rdata_q : '0;
+  assign pslverr_o = access && (!mapped_q || (pwrite_i && read_only_q));
 
   // pprot is accepted and ignored: every access is allowed.
   logic unused_prot;
