@@ -108,12 +108,10 @@ Timing and layout
    whole block misses by 1,665 ps on the same path (``doc/timing.rst``).
 
 ``pnr:units``
-   ``make pnr`` lays the block out unit by unit. ``chb_link_tx`` and
-   ``chb_plane_health`` pass. ``chb_regs`` misses setup at the slow corner by 32.9 ps
-   from ``paddr_i`` to ``prdata_o``, ``chb_link_rx`` misses output hold at the fast
-   corner by 51.6 ps, because the port clock has one latency for both corners, and
-   ``chb_reseq`` was stopped in detailed routing with 5,098 violations from congestion
-   between its 88 macros. The other units were not laid out.
+   ``make pnr`` lays the block out unit by unit. ``chb_link_tx``, ``chb_link_rx``,
+   ``chb_plane_health`` and ``chb_regs`` pass. ``chb_reseq`` does not route: detailed
+   routing ends with 9,022 violations at the pin edges of its 88 register-file macros,
+   also with a wider halo and a lower utilization. The other units were not laid out.
 
 ``gate-sim:top``
    The netlist test of the top (``syn/tb_gate.sv``) passes on the RTL but has not run on

@@ -111,7 +111,9 @@ silent source flag and the split of both into smaller modules, with the script o
 was taken once more, the same way, after reports from sources at or above
 ``adapter_count`` were dropped. The rows of the reassembler and ``chb_reseq`` were taken
 again, the same way, after the reassembler's discards were split into a piece engine and
-a chain engine and the resequencer's inference mask got its hold. The worst path of
+a chain engine and the resequencer's inference mask got its hold. The row of
+``chb_regs`` was taken again, the same way (two threads), after its read data was
+registered. The worst path of
 ``chb_spray`` is the departure strobe, which passes the
 dequeue answer straight through and so spends both port budgets. The worst path of
 ``chb_reseq`` runs from the cycle count through the compare of the oldest gap timer and
@@ -185,12 +187,12 @@ the choice of the next operation to the stash match of the table.
      - ``u_writer.p_q[4533]/QN``
      - ``u_writer.p_q[6814]/D``
    * - ``chb_regs``
-     - 30,784
+     - 31,935
      - 0
-     - 4,666
-     - 3
-     - ``paddr_i[6]``
-     - ``prdata_o[1]``
+     - 4,741
+     - 12
+     - ``paddr_i[1]``
+     - ``counter_q[789]/D``
    * - ``chb_req_credit``
      - 126,311
      - 112
@@ -546,13 +548,15 @@ synthesized as ``make synth-units`` does it, taken through the stock
 OpenROAD-flow-scripts flow on ASAP7 with ``syn/config.mk`` and ``syn/chb.sdc``, and
 its routed netlist is proved equal to its RTL. The ports of a unit take the port
 budgets of the block, as in ``make synth-units``. The settings are the same for every
-unit:
+unit but ``chb_reseq``:
 
 * the core is square, 45% full, with a margin of 2 um, and placement aims at a density
   of 0.60;
 * pins may take every track, because a unit has up to about 4,000 ports;
 * the flow runs at the slow corner (WC) and reads the fast corner (BC) as well, and
   the RAM macros, with a halo of 2 um, take their one Liberty corner at both;
+* ``chb_reseq`` has a halo of 5 um around its macros and a utilization of 25%, to
+  leave channels between its 88 register-file macros;
 * after the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with up to 40%
   of buffers, because the stock repair stops at its limit on the port bits;
 * after routing, ``syn/final_checks.tcl`` reports setup and hold at each corner on
@@ -568,9 +572,10 @@ routed netlist (buffers and taps included).
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 8 8 8 8 8 8 6 7 9 12
+   :widths: 16 7 8 7 7 7 7 7 6 7 8 12
 
    * - unit
+     - attempt
      - cells
      - area
      - setup WC
@@ -582,6 +587,7 @@ routed netlist (buffers and taps included).
      - proof
      - result
    * - ``chb_link_tx``
+     - 1
      - 41,238
      - 4,986
      - 0.6
@@ -593,17 +599,19 @@ routed netlist (buffers and taps included).
      - proved
      - pass
    * - ``chb_link_rx``
-     - 47,868
-     - 5,616
-     - 44.4
-     - 20.7
-     - 541.9
-     - -51.6
+     - 2
+     - 65,543
+     - 7,431
+     - 29.0
+     - 18.4
+     - 528.8
+     - 16.8
      - 0
      - 0
      - proved
-     - hold at BC missed
+     - pass
    * - ``chb_plane_health``
+     - 1
      - 43,030
      - 5,088
      - 201.9
@@ -615,33 +623,38 @@ routed netlist (buffers and taps included).
      - proved
      - pass
    * - ``chb_regs``
-     - 44,739
-     - 5,801
-     - -32.9
-     - 21.6
-     - 262.4
-     - 3.4
+     - 2
+     - 43,592
+     - 5,693
+     - 58.2
+     - 11.5
+     - 310.9
+     - 9.4
      - 0
      - 0
      - proved
-     - setup at WC missed
+     - pass
    * - ``chb_reseq``
+     - 2
      - -
      - -
      - -
      - -
      - -
      - -
-     - 5,098
+     - 9,022
      - -
      - -
-     - stopped in detailed routing
+     - detailed routing failed
 
-A unit took 8 to 20 minutes from synthesis to proof with 2 cores for layout, on a
-machine with a load of 15 to 60. Each miss below is the best figure of the layouts run of
-that unit. The row of ``chb_plane_health`` is its second layout, with the hold hook,
-and the rows of ``chb_link_tx``, ``chb_link_rx`` and ``chb_regs`` come from layouts
-made before the hook was added.
+The column attempt tells which of two rounds of ``make pnr`` a row comes from. In the
+first, a unit took 8 to 20 minutes from synthesis to proof with 2 cores for layout, on a
+machine with a load of 15 to 60. The row of ``chb_plane_health`` is its second layout
+of that round, with the hold hook, and the row of ``chb_link_tx`` comes from a layout
+made before the hook was added. The second round laid out ``chb_link_rx``,
+``chb_regs`` and ``chb_reseq`` again, one at a time with 2 cores, after the changes
+below. ``chb_link_rx`` took 3 minutes, ``chb_regs`` 4 and ``chb_reseq`` 10 up to the
+end of detailed routing.
 
 Every proof ran in mode ``replace`` with the stages of synthesis as hints and ended
 with exit 0. The references of ``chb_link_tx`` and ``chb_link_rx`` hold an x
@@ -649,30 +662,34 @@ constant, so their proofs let an x of the RTL take any value (``golden_x:
 dont_care``). Those of ``chb_regs`` and ``chb_plane_health`` hold none and ran with
 ``golden_x: free``.
 
-* ``chb_link_rx`` misses hold at the fast corner by 51.6 ps, on outputs only
-  (``data_cell_o``), and the first layout of ``chb_plane_health`` missed by 46.2 ps
-  on ``ev_o`` and ``reach_o``. The virtual clock of the ports takes one latency for
-  both corners, that of the slow corner's tree (about 160 ps against about 100 ps at
-  BC), so at BC an output is checked against a neighbour whose clock comes later
-  than its own would. The stock hold repair after the clock tree had stopped at its
-  buffer limit on the input bits. ``syn/hold_repair.tcl`` now repairs hold once more
-  with up to 40% of buffers, and the second layout of ``chb_plane_health`` met hold at
-  both corners (table). The second layout of ``chb_link_rx``, with the hook, stopped
-at the clock tree, where the hook's repair reached its own buffer limit (RSZ-0060),
-which was an error of the step. The hook now catches that error and lets the flow
-go on, and it has not been run again since, so the figure of ``chb_link_rx`` is that
-of its first layout.
-* ``chb_regs`` misses setup at the slow corner by 32.9 ps from ``paddr_i`` to
-  ``prdata_o`` (worst ``prdata_o[19]``). The read data is decoded from the address in
-  the access phase, and the path spends both port budgets (1,040 ps of 1,739 ps).
-  The APB port of the block connects straight to ``chb_regs``, so this is a path of
-  the block as well, and the read select must be shortened in the RTL of
-  ``chb_regs``. Accesses take no wait states, so registering the read data is no fix.
-* ``chb_reseq`` (35,912 cells and 88 RAM macros after synthesis) was stopped after
-  36 minutes, with 5,098 DRC violations left after the sixth pass of detailed
-  routing. Global routing had reported wires short of tracks between the macros,
-  which the macro placer had foretold. A second attempt needs more room between the
-  macro columns (a larger halo or a lower utilization).
+* ``chb_link_rx`` missed hold at the fast corner by 51.6 ps in the first round, on
+  outputs only (``data_cell_o``), and the first layout of ``chb_plane_health`` missed
+  by 46.2 ps on ``ev_o`` and ``reach_o``. The virtual clock of the ports takes one
+  latency for both corners, that of the slow corner's tree (about 160 ps against about
+  100 ps at BC), so at BC an output is checked against a neighbour whose clock comes
+  later than its own would. The stock hold repair after the clock tree stopped at its
+  buffer limit on the input bits, and ``syn/hold_repair.tcl`` repairs hold once more
+  with up to 40% of buffers. In the second round that repair added 17,051 hold buffers
+  to the 8,000 of the stock repair, and ``chb_link_rx`` met hold at both corners. The
+  buffers cost area (65,543 cells and 7,431 um2, against 47,868 and 5,616 in the first
+  round). Port delays per corner were not needed to meet hold and were not made.
+* ``chb_regs`` missed setup at the slow corner by 32.9 ps in the first round, from
+  ``paddr_i`` to ``prdata_o``. The read data was decoded from the address in the access
+  phase, so the path spent both port budgets (1,040 ps of 1,739 ps). The read data
+  and the error flag are now decoded in the setup phase and registered at its end
+  (register note), which keeps accesses free of wait states. In the second round the
+  worst setup path at WC is the command strobe ``mcg_req_valid_o`` (58.2 ps), and
+  ``prdata_o`` meets with 81.3 ps.
+* ``chb_reseq`` (35,912 cells and 88 register-file macros after synthesis) was stopped
+  in the first round after 36 minutes, with 5,098 DRC violations after the sixth pass
+  of detailed routing, and global routing had reported wires short of tracks between
+  the macros. With the wider halo and the lower utilization the die is 349 um square,
+  and global routing found no edge short of tracks. Detailed routing still ended after
+  four passes with 9,022 violations and unrouted nets, which the router placed at
+  fixed shapes. Nearly all of them (8,991) lie within 0.5 um of a macro, on the edge
+  that holds its pins (M4 spacing, end-of-line and shorts against the pins and the
+  obstruction of the macro), so more room between the macros did not cure them. Pin
+  access of the register-file macros has not been looked into further.
 * ``chb_voq_mgr`` and ``chb_ctrl_resync`` were in the list but were not laid out in
   the time available, and ``chb_voq_mgr`` was stopped at its floorplan. The other
   units (``chb_segmenter``, ``chb_reasm``, ``chb_spray``, ``chb_egress_sched``,
@@ -695,9 +712,9 @@ on a netlist of the top, because ``make synth`` did not complete (Whole block).
 
 In its place, the unit test of the register block (``dv/unit/regs``, run ``map``,
 seed 1) passed on the netlist of ``chb_regs`` in the pnr build, both as synthesized and
-as routed by ``make pnr``, from unknown state. Its checks compare with ``!==``, so an
-unknown value on a checked output fails it. That is a unit test and not a test of the
-top.
+as routed by ``make pnr``, from unknown state, in both rounds of layout. Its checks
+compare with ``!==``, so an unknown value on a checked output fails it. That is a unit
+test and not a test of the top.
 
 Design read
 -----------
