@@ -115,6 +115,7 @@ module sys_host_src
     logic [127:0] word;
     if (cur == null && pending.size() == 0) return null;
     b = new();
+    if (cur != null) cur.beats++;
     for (int i = 0; i < HostBits / 32; i++) b.data[32*i+:32] = $urandom;
     b.seg = '0;
     for (int s = 0; s < HostSegs; s++) begin
@@ -130,6 +131,7 @@ module sys_host_src
           if (p.kind != KindNoEop && l + lanes <= SegLanes) continue;
           void'(pending.pop_front());
           cur = p;
+          cur.beats = 1;
           cur_sent = 0;
           has_start = 1'b1;
           b.seg[s].sop = 1'b1;

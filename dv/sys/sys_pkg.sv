@@ -160,6 +160,7 @@ package sys_pkg;
     bit mcast;
     int group;
     int wire_dest = -1;  // destination field of a multicast start
+    int beats;  // host beats the packet touches as placed
     sys_pkt copies[SysAdapters];
     sys_pkt parent;
     logic [SysAdapters-1:0] versions[$];

@@ -16,6 +16,7 @@
   localparam int unsigned GroupMoving = 20;  // rewritten while its packets are in flight
   localparam int unsigned GroupRefuse = 9;  // adapters 1 to 3
   localparam int unsigned LookupCycles = 5;  // a multicast start waits for its group
+  localparam int unsigned ReplayWaitCycles = 1;  // before the first replayed copy
   localparam int unsigned RewritePeriod = 400;
   localparam int unsigned RefuseDest = 3;
   localparam int unsigned RefuseClass = 1;
@@ -327,24 +328,38 @@
     endcase
   endtask
 
-  // The segmenter takes a multicast start LookupCycles after it reaches parse and then
-  // passes one beat a cycle, the first copy as it arrives and the others replayed, so
-  // a packet of B beats with N copies holds parse for LookupCycles + N * B cycles. The
+  // A multicast packet of b beats with n copies holds the bus for the lookup, its own b
+  // beats, a wait of a cycle and b cycles for each further copy. Packets that share a
+  // beat count it once each, since the next lookup waits until the copies are done. The
   // ingress cell rate of one cell every 2 cycles caps the copies too.
   function automatic void mc_rate_check();
-    longint cycles, shift, taken;
-    int copies, beats, cells;
-    real accepted, delivered, held, stated, cell_cap, bound, per_packet;
-    copies = $countones(env.mc_dests(0, GroupAll));
-    beats = (env.fixed_size + HostBytes - 1) / HostBytes;
+    longint cycles, shift, taken, stated_bytes, stated_cycles, beats;
+    int cells;
+    real accepted, delivered, held, stated, cell_cap, bound, per_packet, stated_per_packet;
     cycles = env.win_end - env.win_start;
     shift = (env.lat_count > 0) ? env.lat_sum / env.lat_count : 0;
+
+    // Stated hold of each packet taken
     taken = 0;
-    foreach (env.pkts[id]) if (env.pkts[id].mcast && env.in_window(env.pkts[id].sop_in)) taken++;
+    beats = 0;
+    stated_bytes = 0;
+    stated_cycles = 0;
+    foreach (env.pkts[id]) begin
+      sys_pkt p = env.pkts[id];
+      int copies;
+      if (!p.mcast || !env.in_window(p.sop_in)) continue;
+      copies = $countones(env.mc_dests(p.src, p.group));
+      taken++;
+      beats += p.beats;
+      stated_bytes += longint'(copies) * p.wire_len;
+      stated_cycles += LookupCycles + ReplayWaitCycles + p.beats + (copies - 1) * p.beats;
+    end
+
+    // Measured and stated rates
     accepted = gbps(env.acc_bytes[0], cycles);
     delivered = gbps(env.bytes_between(env.win_start + shift, env.win_end + shift), cycles);
     held = (env.src_valid_cycles[0] > 0) ? real'(env.src_held_cycles[0]) / real'(env.src_valid_cycles[0]) : 0.0;
-    stated = gbps(longint'(copies) * env.fixed_size, LookupCycles + copies * beats);
+    stated = gbps(stated_bytes, stated_cycles);
     if (Packing) cell_cap = 0.5 * real'(PayloadBytes) * real'(env.fixed_size) / real'(env.fixed_size + IchBytes);
     else begin
       cells = (env.fixed_size + IchBytes + PayloadBytes - 1) / PayloadBytes;
@@ -353,9 +368,14 @@
     cell_cap = gbps(longint'(cell_cap * 1000.0), 1000);
     bound = (stated < cell_cap) ? stated : cell_cap;
     per_packet = (taken > 0) ? real'(cycles) / real'(taken) : 0.0;
-    $display("RESULT mc_rate size=%0d copies=%0d host_accepted_gbps=%.2f copies_delivered_gbps=%.2f cycles_per_packet=%.2f stated_cycles_per_packet=%0d stated_replay_gbps=%.2f cell_rate_gbps=%.2f host_held_off=%.3f",
-             env.fixed_size, copies, accepted, delivered, per_packet, LookupCycles + copies * beats, stated,
-             cell_cap, held);
+    stated_per_packet = (taken > 0) ? real'(stated_cycles) / real'(taken) : 0.0;
+    $display("RESULT mc_rate size=%0d copies=%0d packets=%0d beats_per_packet=%.3f host_accepted_gbps=%.2f copies_delivered_gbps=%.2f cycles_per_packet=%.2f stated_cycles_per_packet=%.2f stated_replay_gbps=%.2f cell_rate_gbps=%.2f host_held_off=%.3f",
+             env.fixed_size, $countones(env.mc_dests(0, GroupAll)), taken,
+             (taken > 0) ? real'(beats) / real'(taken) : 0.0, accepted, delivered, per_packet,
+             stated_per_packet, stated, cell_cap, held);
+
+    // Checks
+    if (taken == 0) env.fail("no multicast packet was taken in the window");
     if (delivered < McRateFraction * bound)
       env.fail($sformatf("multicast copies delivered at %.2f Gb/s, below %.0f %% of the %.2f Gb/s the stated replay and cell rates give",
                          delivered, 100.0 * McRateFraction, bound));
