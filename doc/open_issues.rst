@@ -53,13 +53,6 @@ both simulators in ``make test-system``.
    unsynchronized (35 in Verilator), and the test, which expects no loss, fails. A resync
    of one class is not built.
 
-``sys_ci:mc_rate_64``
-   Adapter 0 offering 64-byte multicast to 4 destinations delivers 102.6 Gb/s of copies
-   at 12.0 cycles a packet with the host held off 95.8 % of its cycles. The
-   specification now states the replay rule (``6 + b + (n - 1) * b`` cycles for a packet
-   of ``b`` beats and ``n`` destinations), which gives the 12 cycles seen, while the test
-   still expects the 9 cycles of the earlier segmenter note.
-
 Full-length system runs
 -----------------------
 

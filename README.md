@@ -97,6 +97,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | SOP in to first cell on a link, 1,500 bytes, empty system | 23 to 39 cycles (Verilator) | 48 | same (`latency`) |
 | last cell in to EOP out, same packets | 41 to 44 cycles (Verilator) | 64 plus the skew (0) | same |
 | multicast at the top: every group kind, rewrites in flight, a refused copy, a plane pull | every copy once, byte-exact, in order, none outside its group | | same (`mc_mix`, `mc_rewrite`, `mc_refuse`, `mc_pull`, `mc_r5`) |
+| multicast copies, 64-byte packets to 4 destinations, host held off 95.8 % of its cycles | 93.45 Gb/s at 12.00 cycles a packet (event-driven simulator) | 90 % of the 98.13 Gb/s the replay rule of `doc/interface.rst` gives | same (`mc_rate_64`) |
 | builds without packing, without multicast and without both | one packet per cell; every multicast start counted as an empty group | as specified | `make test` (`sys_nopack`, `sys_nomc`, `sys_nopack_nomc`) |
 | segmenter, start of a 1,500-byte packet to first cell: unicast, behind a held packet, first multicast copy | 16, 16 and 21 cycles | 21 (share in `doc/interface.rst`) | `make test TESTS=dv/unit/segmenter` (`latency`) |
 | packing of 64-byte packets, up to 32 and at 64 active VOQs | 475 to 483 and 293 to 298 Gb/s | stated in `doc/segmenter.rst` | same (`rate`) |
@@ -134,7 +135,6 @@ the weaknesses found by tests, probes or reasoning, are in
 | `sys_ci:fault_pull` | 400 Gb/s not back within 20 us, because the rate before the pull is under 99 % in its window. |
 | `sys_ci:pull_jumbo` | In Verilator the rate before the pull is under 99 %, so no window after it reaches 99 %. |
 | `sys_ci:forged` | A forged report too far ahead starts a resync of the whole pair, which drops cells of the pair's other classes. |
-| `sys_ci:mc_rate_64` | The test expects 9 cycles a multicast packet from an earlier note; the specification's replay rule gives the 12 seen. |
 | `sys:a2a_64` | Full-length run, not run on this RTL; lost packets of 2->1 on earlier RTL. |
 | `sys:a2a_65` | Full-length run, not run on this RTL. |
 | `sys:a2a_237` | Full-length run, not run on this RTL. |
@@ -177,7 +177,7 @@ the weaknesses found by tests, probes or reasoning, are in
 | `sys:mc_rewrite` | Full-length run, never run. |
 | `sys:mc_refuse` | Full-length run, never run. |
 | `sys:mc_pull` | Full-length run, never run. |
-| `sys:mc_rate_64` | Full-length run, never run; expects the earlier replay figure. |
+| `sys:mc_rate_64` | Full-length run, never run. |
 | `sys:mc_rate_1500` | Full-length run, never run. |
 | `formal:credit-prove` | Undecided: the per-VOQ credit, token and mirror invariants pass in simulation, but the one-step induction query does not finish within 600 s. |
 | `synth:segmenter` | The segmenter's placement misses 1,739 ps by 1,546 ps alone and by 1,665 ps in the whole block. |
