@@ -467,6 +467,11 @@
     forge(1, 2, control_cell(2, 3, 1, 1, msgs), "grant beyond requests");
     env.count_floor[3]["report_bad"] = 1'b1;
     env.count_floor[3]["release_bad"] = 1'b1;
+
+    // Cells that spend the forged credit before the catch-up are dropped on arrival, so
+    // the forged flow alone may lose packets, each a counted gap.
+    env.tolerate_stream(2, 3, 1, env.win_end + env.drain);
+    env.count_floor[3]["gap_skip"] = 1'b1;
     while (env.now < env.win_end) @(posedge clk);
     sources(1'b0);
   endtask
