@@ -40,6 +40,9 @@ Plane model
   transmit beats until the next start, and a receive cell it cut short is followed by
   a new start, which the adapter must count as one framing error. A test can also put
   forged control cells ahead of a plane's queue, and hold back a grant in its plane.
+  In a control flood every plane fills each idle slot toward one adapter with a full
+  control cell of 8 stale grants and 6 stale reports, whose counts lie 1,000 behind the
+  newest seen. The host sink can also hold one port in pause for as long as a test asks.
 
 A run can also aim two faults at one flow by sequence number: drops of chosen cells,
 and a duplicate of another cell whose copy waits an extra delay in a side queue before
@@ -149,8 +152,8 @@ took from then on. Cells of the reset adapter that had reached a plane are parse
 the reset, across the sequence numbers that the reset cut off, since their packets can
 still be delivered.
 
-The fault tests (``fault_pull``, ``pull_jumbo``, ``flap``, ``forged``, ``grant_beyond``
-and ``flush_grant``) compare exactly, with a pulled plane taken into account. The plane model counts the data
+The fault tests (``fault_pull``, ``pull_jumbo``, ``flap``, ``forged``, ``grant_beyond``,
+``flush_grant``, ``ctrl_flood``, ``forged_far`` and ``forged_pause``) compare exactly, with a pulled plane taken into account. The plane model counts the data
 cells lost inside it and takes back the faults of cells it lost, and the parser counts
 the sequence numbers that never reached a plane, so gaps skipped are exact. Packets
 accepted, tail drops (each drop of a packet not in flight at a pull still fails on its
@@ -293,6 +296,27 @@ Tests
      - as ``flush``, but a grant for the VOQ is held in its plane until the flush has
        taken effect; the next report must acknowledge the grant count, and no grant,
        report or release may be counted as bad
+   * - ``ctrl_flood``
+     - all-to-all at 400 Gb/s, and a control flood toward adapter 1 for 2,000 cycles;
+       zero loss, no receive overrun, every flood cell either taken (8 stale grants and
+       6 stale reports counted) or counted as a control overrun, at least the flood
+       cells beyond one per 16 cycles plus a full queue counted, overruns of other
+       control cells only up to those delivered in the flood and 256 cycles after it,
+       and 99 % of the offered load back within 20 us of its end
+   * - ``forged_far``
+     - all-to-all at 300 Gb/s, two classes, and one forged cell of three grants from
+       adapter 3 to 2 for class 1, each 12 ahead of the one before, so the source ends 36
+       ahead of the last grant seen, past the catch-up limit of 16; one pair resync
+       counted at adapter 3 and none elsewhere, a bad report counted, the flow back
+       (8 packets delivered) after the resync, losses only between adapters 2 and 3,
+       and drops on arrival no more than the cells the model saw beyond every grant
+       that adapter 3 sent
+   * - ``forged_pause``
+     - all-to-all at 300 Gb/s, two classes, port 1 of adapter 2 paused for 3,500
+       cycles, and 500 cycles into the pause a forged grant from adapter 2 to 0 for
+       class 0, 12 ahead of the last one seen; losses only on that flow, no buffer or
+       handle shortage, and drops on arrival at adapter 2 at most the cells beyond every
+       grant it sent, of which there must be at least one
    * - ``skew``
      - plane delays spread from 0 to 1,150 cycles (2 us); zero loss and 99 %
    * - ``load90``

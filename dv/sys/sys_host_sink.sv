@@ -120,9 +120,14 @@ module sys_host_sink
     // READY AND PAUSE
     ready_o <= ($urandom % 1000) < env.ready_permille;
     for (int p = 0; p < NumPorts; p++) begin
-      if (pause_left[p] > 0) begin
+      if (env.held_port[Adapter][p]) begin
+        if (!pause_o[p]) pause_since[p] = env.now;
+        pause_o[p] <= 1'b1;
+      end else if (pause_left[p] > 0) begin
         pause_left[p]--;
         if (pause_left[p] == 0) pause_o[p] <= 1'b0;
+      end else if (pause_o[p]) begin
+        pause_o[p] <= 1'b0;
       end else if (env.pause_ppm > 0 && ($urandom % 1000000) < env.pause_ppm) begin
         pause_left[p] = env.pause_min + $urandom % (env.pause_max - env.pause_min + 1);
         pause_since[p] = env.now;

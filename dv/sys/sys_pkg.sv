@@ -11,6 +11,7 @@ package sys_pkg;
   localparam longint SettleCycles = 200;  // cycles to learn a flow's first sequence after a reset
   localparam int unsigned MaxReports = 40;
   localparam int unsigned BinCycles = 16;
+  localparam longint FloodDrain = 256;  // a full control receive queue empties within this
   localparam int unsigned MaxSkewCycles = 1150;  // 2 us
   // Sorting in the Verilator model treats int queues as unsigned, so delay excesses
   // are kept offset by this bias and are never negative while sorted.
@@ -342,6 +343,15 @@ package sys_pkg;
     logic [15:0] last_grant[int unsigned];  // by stream_key(receiver, sender, class)
     logic [15:0] last_report[int unsigned];
     logic [15:0] last_report_grant[int unsigned];
+    int flood_to = -1;  // adapter that gets control cells in every idle slot
+    longint flood_from, flood_until;
+    longint flood_sent[SysAdapters];  // flood cells delivered
+    longint ctrl_during[SysAdapters];  // other control cells delivered in the flood and its drain
+    bit held_port[SysAdapters][NumPorts];  // ports paused by the test
+    int watch_src = -1, watch_dst, watch_cls;  // flow whose cells on forged credit are counted
+    logic [15:0] real_grant;  // newest grant of the watched flow that a destination sent
+    bit real_grant_seen;
+    longint forged_credit_cells;  // watched cells beyond every grant the destination sent
 
     // MULTICAST
     int mc_permille[SysAdapters];  // share of a source's packets that are multicast
@@ -1063,6 +1073,9 @@ package sys_pkg;
       cell_hdr_t h;
       h = frame[127:0];
       if (h.ctype == CellControl && h.msg_count <= MaxMsgs) track_counts(d, frame);
+      if (h.ctype == CellData && h.src == watch_src && h.dest == watch_dst && h.cls == watch_cls && real_grant_seen &&
+          longint'(real_grant) * GrantBytes < longint'(h.credit_cum))
+        forged_credit_cells++;
       if (h.ctype == CellData && track_cells) cell_arrival[cell_key(h.src, h.dest, h.cls, h.seq)] = now + 1;
       if (h.ctype == CellControl && track_cells && h.msg_count <= MaxMsgs) begin
         for (int m = 0; m < h.msg_count; m++) begin
@@ -1106,6 +1119,78 @@ package sys_pkg;
       logic [15:0] diff;
       diff = a - b;
       return diff != 0 && !diff[15];
+    endfunction
+
+    // Flood cells hold one stale grant per class and six stale reports, all well formed,
+    // so every message the engine checks is dropped and counted as stale. The counts lie
+    // far enough behind to stay stale when the newest real ones are lost to overruns.
+    function bit flooding(int d);
+      return d == flood_to && now >= flood_from && now < flood_until;
+    endfunction
+
+    // Grants that left a plane's output queue were sent by their destination, unlike
+    // the cells the test forges.
+    function void real_cell(int d, cell_t frame);
+      cell_hdr_t h;
+      ctrl_msg_t msg;
+      grant_body_t grant;
+      h = frame[127:0];
+      if (h.ctype != CellControl || d != watch_src || h.msg_count > MaxMsgs) return;
+      for (int m = 0; m < h.msg_count; m++) begin
+        msg = frame[128+128*m+:128];
+        grant = msg.body;
+        if (msg.mtype == MsgGrant && msg.sender == watch_dst && msg.cls == watch_cls &&
+            (!real_grant_seen || count_ahead(grant.grant_cum, real_grant))) begin
+          real_grant = grant.grant_cum;
+          real_grant_seen = 1'b1;
+        end
+      end
+    endfunction
+
+    function bit in_flood_drain(int d, cell_t frame);
+      cell_hdr_t h;
+      h = frame[127:0];
+      return d == flood_to && now >= flood_from && now < flood_until + FloodDrain && h.ctype == CellControl;
+    endfunction
+
+    function cell_t flood_cell(int plane, int d);
+      cell_hdr_t h;
+      logic [PayloadBits-1:0] payload;
+      ctrl_msg_t msg;
+      grant_body_t grant;
+      report_body_t report;
+      int unsigned k;
+      int s;
+      s = (d + 1 + plane % (SysAdapters - 1)) % SysAdapters;
+      h = '0;
+      h.ctype = CellControl;
+      h.dest = 8'(d);
+      h.src = 8'(s);
+      h.plane = 3'(plane);
+      h.first_offset = OffsetNone;
+      h.msg_count = 4'(MaxMsgs);
+      payload = '0;
+      for (int m = 0; m < MaxMsgs; m++) begin
+        msg = '0;
+        msg.sender = 8'(s);
+        if (m < NumClasses) begin
+          msg.cls = 3'(m);
+          k = stream_key(d, s, m);
+          grant = '0;
+          grant.grant_cum = (last_grant.exists(k) ? last_grant[k] : 16'd0) - 16'd1000;
+          msg.mtype = MsgGrant;
+          msg.body = grant;
+        end else begin
+          msg.cls = 3'(m - NumClasses);
+          k = stream_key(d, s, m - NumClasses);
+          report = '0;
+          report.report_seq = (last_report.exists(k) ? last_report[k] : 16'd0) - 16'd1000;
+          msg.mtype = MsgReport;
+          msg.body = report;
+        end
+        payload[128*m+:128] = msg;
+      end
+      return make_cell(h, payload);
     endfunction
 
     // A grant the test holds back in its plane, so that it arrives after a flush.

@@ -45,6 +45,7 @@ module sys_plane
   bit out_queued[SysAdapters];
   bit out_cut[SysAdapters];  // a cell was cut short on the receive link by the pull
   bit await_start[SysAdapters];  // transmit beats are discarded until a start after a pull
+  bit out_flood[SysAdapters];
 
   // CELL BUILDING
   function automatic cell_t local_cell(cell_type_e ctype, int dest);
@@ -247,6 +248,7 @@ module sys_plane
     end
     mature(d);
     if (out_beat[d] >= CellBeats) begin
+      out_flood[d] = 1'b0;
       if (local_q[d].size() > 0) begin
         out_cell[d] = local_q[d].pop_front();
         out_beat[d] = 0;
@@ -263,6 +265,11 @@ module sys_plane
           out_entry[d] = e;
           out_queued[d] = 1'b1;
         end
+      end else if (env.flooding(d)) begin
+        out_cell[d] = env.flood_cell(Plane, d);
+        out_beat[d] = 0;
+        out_queued[d] = 1'b0;
+        out_flood[d] = 1'b1;
       end else if (env.idle_cells) begin
         out_cell[d] = local_cell(CellIdle, d);
         out_beat[d] = 0;
@@ -274,7 +281,12 @@ module sys_plane
       rx_start_o[d] <= (out_beat[d] == 0);
       rx_data_o[d] <= out_cell[d][BeatBits*out_beat[d]+:BeatBits];
       out_beat[d]++;
-      if (out_beat[d] == CellBeats) env.rx_cell(d, Plane, out_cell[d]);
+      if (out_beat[d] == CellBeats) begin
+        env.rx_cell(d, Plane, out_cell[d]);
+        if (out_queued[d]) env.real_cell(d, out_cell[d]);
+        if (out_flood[d]) env.flood_sent[d]++;
+        else if (env.in_flood_drain(d, out_cell[d])) env.ctrl_during[d]++;
+      end
     end else begin
       rx_valid_o[d] <= 1'b0;
       rx_start_o[d] <= 1'b0;

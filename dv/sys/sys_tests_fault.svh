@@ -11,6 +11,22 @@
   localparam int unsigned GrantStaleCount = 33;
   localparam int unsigned ReportStaleCount = 35;
   localparam int unsigned GapDiscardCount = 67;
+  localparam int unsigned CtrlOverrunCount = 43;
+  localparam int unsigned FarResyncCount = 45;
+  localparam int unsigned FloodAdapter = 1;
+  localparam longint FloodCycles = 2000;
+  localparam longint FloodCellCycles = 16;  // 8 grants and 6 reports, from the engine's rate
+  localparam int unsigned FarSrc = 2;
+  localparam int unsigned FarDst = 3;
+  localparam int unsigned FarCls = 1;
+  localparam int unsigned FarStep = 12;
+  localparam int unsigned FarGrants = 3;
+  localparam int unsigned CatchLimit = 16;
+  localparam int unsigned HeldSrc = 0;
+  localparam int unsigned HeldDst = 2;
+  localparam int unsigned HeldPort = 1;
+  localparam int unsigned HeldCls = 0;
+  localparam longint HeldCycles = 3000;
   localparam int unsigned PulledPlane = 5;
   localparam int unsigned FlapPlane = 3;
   localparam int unsigned JoinSlack = 200;  // keepalive arrival, link up and status poll
@@ -31,9 +47,14 @@
   int expected_joins[NumPlanes];
   sys_pkt pull_victim;
   int flushes;
+  longint flood_base[3];
+  longint forged_at = -1;
+  longint far_seen = -1;
+  longint far_back = -1;
 
   function automatic bit is_fault_test();
-    return env.test inside {"fault_pull", "pull_jumbo", "flap", "forged", "grant_beyond", "flush_grant"};
+    return env.test inside {"fault_pull", "pull_jumbo", "flap", "forged", "grant_beyond", "flush_grant",
+                        "ctrl_flood", "forged_far", "forged_pause"};
   endfunction
 
   // PLANE EVENT COUNTERS
@@ -162,6 +183,22 @@
         env.measure = 20000;
         size = "1500";
       end
+      "ctrl_flood": begin
+        env.measure = 12000;
+        size = "1500";
+      end
+      "forged_far": begin
+        set_all_to_all(300.0, 4, 2);
+        env.allow_src_gap = 1'b1;
+        env.measure = 20000;
+        size = "1500";
+      end
+      "forged_pause": begin
+        set_all_to_all(300.0, 4, 2);
+        env.allow_adm_drop = 1'b1;
+        env.measure = 20000;
+        size = "1500";
+      end
       "flush_grant": begin
         set_all_to_all(200.0, 4, 1);
         for (int a = 1; a < SysAdapters; a++) env.src_ports[a] = {1, 2, 3};
@@ -186,6 +223,9 @@
       "forged": test_forged();
       "grant_beyond": test_grant_beyond();
       "flush_grant": test_flush_grant();
+      "ctrl_flood": test_ctrl_flood();
+      "forged_far": test_forged_far();
+      "forged_pause": test_forged_pause();
       default: ;
     endcase
   endtask
@@ -538,6 +578,183 @@
     sources(1'b0);
   endtask
 
+  // CONTROL FLOOD
+  // Every idle slot of every link to one adapter carries a full control cell of stale
+  // messages, while data runs at full rate everywhere.
+  task automatic test_ctrl_flood();
+    longint flood_end;
+    env.win_start = env.now + env.warm;
+    env.win_end = env.win_start + env.measure;
+    sources(1'b1);
+    repeat (env.warm + env.measure / 4) @(posedge clk);
+    read_count(FloodAdapter, GrantStaleCount, flood_base[0]);
+    read_count(FloodAdapter, ReportStaleCount, flood_base[1]);
+    read_count(FloodAdapter, CtrlOverrunCount, flood_base[2]);
+    env.flood_from = env.now;
+    env.flood_until = env.now + FloodCycles;
+    env.flood_to = FloodAdapter;
+    env.injected("control flood");
+    while (env.now < env.flood_until) @(posedge clk);
+    flood_end = env.now;
+    while (env.now < env.win_end) @(posedge clk);
+    sources(1'b0);
+    report_recovery(flood_end);
+  endtask
+
+  // Every flood cell is either taken, and then all its 14 messages are counted stale,
+  // or dropped as a control overrun, and real control cells in the flood may be overrun
+  // too. The stale counters also count real messages reordered across planes, so they
+  // bound the flood cells taken from above only.
+  task automatic flood_check();
+    longint grants, reports, overruns, least_taken, floor_cells, sent, others;
+    int unsigned reports_per_cell;
+    reports_per_cell = MaxMsgs - NumClasses;
+    read_count(FloodAdapter, GrantStaleCount, grants);
+    read_count(FloodAdapter, ReportStaleCount, reports);
+    grants -= flood_base[0];
+    reports -= flood_base[1];
+    overruns = env.got_cnt[FloodAdapter]["ctrl_overrun"] - flood_base[2];
+    sent = env.flood_sent[FloodAdapter];
+    others = env.ctrl_during[FloodAdapter];
+    least_taken = sent - overruns;
+    floor_cells = sent - (FloodCycles / FloodCellCycles + CtrlRxDepth + 1);
+    if (floor_cells < 0) floor_cells = 0;
+    $display("RESULT ctrl_flood adapter=%0d cycles=%0d flood_cells=%0d other_control_cells=%0d overruns=%0d overrun_floor=%0d stale_grants=%0d stale_reports=%0d",
+             FloodAdapter, FloodCycles, sent, others, overruns, floor_cells, grants, reports);
+    if (sent <= FloodCycles / FloodCellCycles + CtrlRxDepth + 1)
+      env.fail($sformatf("the flood delivered %0d cells, no more than the engine takes", sent));
+    if (overruns < floor_cells)
+      env.fail($sformatf("%0d control overruns counted, but %0d flood cells exceed the engine rate", overruns,
+                         floor_cells));
+    if (grants < NumClasses * least_taken || reports < reports_per_cell * least_taken)
+      env.fail($sformatf("%0d flood cells not counted as overruns, but only %0d stale grants and %0d stale reports",
+                         least_taken, grants, reports));
+    if (overruns > sent + others)
+      env.fail($sformatf("%0d overruns counted, but only %0d flood and %0d other control cells delivered", overruns,
+                         sent, others));
+    env.expect_more(FloodAdapter, "ctrl_overrun", floor_cells);
+    env.count_floor[FloodAdapter]["ctrl_overrun"] = 1'b1;
+  endtask
+
+  // FORGED CREDIT
+  // Losses of the pair are counted, in counters that the model bounds from below only.
+  function automatic void tolerate_pair(int x, int y, bit both_ways, longint end_cycle);
+    string names[$];
+    names = {"report_bad", "release_bad", "unsynced", "ahead_drop", "dup_late", "gap_skip", "bad_discard"};
+    for (int c = 0; c < NumClasses; c++) begin
+      env.tolerate_stream(x, y, c, end_cycle);
+      if (both_ways) env.tolerate_stream(y, x, c, end_cycle);
+    end
+    foreach (names[k]) begin
+      env.count_floor[x][names[k]] = 1'b1;
+      env.count_floor[y][names[k]] = 1'b1;
+    end
+  endfunction
+
+  function automatic longint flow_bytes(int src, int dst, int cls);
+    longint sum;
+    sum = 0;
+    for (int p = 0; p < NumPorts; p++)
+      if (env.del_flow_bytes.exists(flow_key(src, dst, p, cls))) sum += env.del_flow_bytes[flow_key(src, dst, p, cls)];
+    return sum;
+  endfunction
+
+  // Grants that together put the source past the catch-up limit, in one cell so that no
+  // report of the source can catch up between them.
+  task automatic test_forged_far();
+    ctrl_msg_t msgs[$];
+    logic [15:0] g;
+    longint value, base, limit;
+    env.win_start = env.now + env.warm;
+    env.win_end = env.win_start + env.measure;
+    env.watch_src = FarSrc;
+    env.watch_dst = FarDst;
+    env.watch_cls = FarCls;
+    sources(1'b1);
+    repeat (env.warm + 2000) @(posedge clk);
+    wait_counts(FarSrc, FarDst, FarCls);
+    g = env.last_grant[stream_key(FarSrc, FarDst, FarCls)];
+    for (int k = 1; k <= FarGrants; k++) msgs.push_back(grant_msg(FarDst, FarCls, g + 16'(k * FarStep)));
+    tolerate_pair(FarSrc, FarDst, 1'b1, env.win_end + env.drain);
+    forge(2, FarSrc, control_cell(FarSrc, FarDst, 2, FarGrants, msgs), "grants past the catch-up limit");
+    forged_at = env.now;
+    env.expect_more(FarDst, "report_bad", 1);
+    $display("RESULT forged_far cycle=%0d grant_cum_seen=%0d forged_to=%0d steps=%0d catch_limit=%0d", forged_at, g,
+             g + 16'(FarGrants * FarStep), FarGrants, CatchLimit);
+
+    // pair resync, then the flow's packets again
+    while (env.now < env.win_end && far_seen < 0) begin
+      repeat (64) @(posedge clk);
+      read_count(FarDst, FarResyncCount, value);
+      if (value != 0) far_seen = env.now;
+    end
+    base = flow_bytes(FarSrc, FarDst, FarCls);
+    limit = env.win_end;
+    while (far_seen >= 0 && env.now < limit && far_back < 0) begin
+      @(posedge clk);
+      if (flow_bytes(FarSrc, FarDst, FarCls) >= base + 8 * 1500) far_back = env.now;
+    end
+    $display("RESULT forged_far resync_seen_after=%0d flow_back_after=%0d", far_seen < 0 ? -1 : far_seen - forged_at,
+             far_back < 0 ? -1 : far_back - forged_at);
+    if (far_seen < 0) env.fail("no pair resync was counted for the report past the catch-up limit");
+    else if (far_back < 0) env.fail($sformatf("flow %0d>%0d class %0d did not deliver 8 packets after its pair resync",
+                                              FarSrc, FarDst, FarCls));
+    while (env.now < env.win_end) @(posedge clk);
+    sources(1'b0);
+  endtask
+
+  // A grant within the catch-up limit for a flow whose egress port is paused. Its
+  // cells may only cost the flow's own packets.
+  task automatic test_forged_pause();
+    ctrl_msg_t msgs[$];
+    logic [15:0] g;
+    env.win_start = env.now + env.warm;
+    env.win_end = env.win_start + env.measure;
+    env.watch_src = HeldSrc;
+    env.watch_dst = HeldDst;
+    env.watch_cls = HeldCls;
+    sources(1'b1);
+    repeat (env.warm + 2000) @(posedge clk);
+    wait_counts(HeldSrc, HeldDst, HeldCls);
+    env.held_port[HeldDst][HeldPort] = 1'b1;
+    repeat (500) @(posedge clk);
+    g = env.last_grant[stream_key(HeldSrc, HeldDst, HeldCls)] + 16'(FarStep);
+    msgs = {grant_msg(HeldDst, HeldCls, g)};
+    tolerate_pair(HeldSrc, HeldDst, 1'b0, env.win_end + env.drain);
+    forge(3, HeldSrc, control_cell(HeldSrc, HeldDst, 3, 1, msgs), "grant behind a paused port");
+    forged_at = env.now;
+    $display("RESULT forged_pause cycle=%0d port=%0d grant_cum=%0d", forged_at, HeldPort, g);
+    repeat (HeldCycles) @(posedge clk);
+    env.held_port[HeldDst][HeldPort] = 1'b0;
+    while (env.now < env.win_end) @(posedge clk);
+    sources(1'b0);
+  endtask
+
+  // Only cells beyond every real grant may fail the arrival check.
+  task automatic forged_credit_check();
+    int unsigned dst;
+    longint drops;
+    dst = env.watch_dst;
+    drops = env.got_cnt[dst]["grant_drop"];
+    $display("RESULT forged_credit flow=%0d>%0d.c%0d cells_beyond_real_grants=%0d grant_drops=%0d", env.watch_src,
+             dst, env.watch_cls, env.forged_credit_cells, drops);
+    if (env.forged_credit_cells == 0) env.fail("no cell of the flow was sent on forged credit");
+    if (drops > env.forged_credit_cells)
+      env.fail($sformatf("adapter %0d dropped %0d cells on arrival, but only %0d were beyond the grants it sent", dst,
+                         drops, env.forged_credit_cells));
+    for (int a = 0; a < SysAdapters; a++) begin
+      longint want;
+      want = (env.test == "forged_far" && a == FarDst) ? 1 : 0;
+      $display("RESULT counter adapter=%0d name=far_resync expected=%0d read=%0d", a, want, env.got_cnt[a]["far_resync"]);
+      if (env.got_cnt[a]["far_resync"] != want)
+        env.fail($sformatf("adapter %0d counted %0d pair resyncs for reports too far ahead, expected %0d", a,
+                           env.got_cnt[a]["far_resync"], want));
+      if (a != dst && env.got_cnt[a]["grant_drop"] != 0)
+        env.fail($sformatf("adapter %0d dropped %0d cells on arrival with no forged grant toward it", a,
+                           env.got_cnt[a]["grant_drop"]));
+    end
+  endtask
+
   // COUNTS OF THE FAULT TESTS
   // A lost data cell is skipped once at its destination, whether a plane faulted it, a
   // pull lost it inside the plane, or it never reached a plane.
@@ -553,7 +770,7 @@
       env.count_floor[a]["tx_down_drop"] = 1'b1;
       // Packets in flight at a pull may be refused at admission too, and each refusal
       // outside the tolerance fails on its own at fabric entry.
-      if (!(env.test inside {"forged", "grant_beyond"})) begin
+      if (!(env.test inside {"forged", "grant_beyond", "ctrl_flood", "forged_far", "forged_pause"})) begin
         env.count_floor[a]["pkts"] = 1'b1;
         env.count_floor[a]["ingress_drop"] = 1'b1;
       end
@@ -588,5 +805,7 @@
           env.fail($sformatf("adapter %0d counted %0d stale reports, %0d forged", a, value, forged_stale_reports[a]));
       end
     end
+    if (env.test == "ctrl_flood") flood_check();
+    if (env.test inside {"forged_far", "forged_pause"}) forged_credit_check();
     check_plane_counts();
   endtask

@@ -368,6 +368,8 @@ module tb_sys;
     env.got_cnt[a]["report_bad"] = c[36];
     env.got_cnt[a]["release_bad"] = c[37];
     env.got_cnt[a]["ctrl_overrun"] = c[43];
+    env.got_cnt[a]["grant_drop"] = c[44];
+    env.got_cnt[a]["far_resync"] = c[45];
     env.got_cnt[a]["dup_late"] = c[48] + c[49] + c[50];
     env.got_cnt[a]["ahead_drop"] = c[51];
     env.got_cnt[a]["unsynced"] = c[52];
