@@ -429,7 +429,8 @@ A Verilator model is built only when a selected run needs it.
   ``flush_grant``.
 * Event-driven simulator: ``latency``, ``reset_one``, ``rand_init`` (the only run that
   starts every flop from a random two-state value), ``xoff``, ``pause``,
-  ``pack_edge_228`` and ``pack_edge_110``.
+  ``pack_edge_228``, ``pack_edge_110``, ``ctrl_flood``, ``forged_far`` and
+  ``forged_pause``.
 
 The all-to-all runs at 1,500 bytes and IMIX and the converging run are left to
 ``make test-system``, which runs them at full length. ``seq_wrap`` stays in the
