@@ -312,9 +312,11 @@ Tests
        and drops on arrival no more than the cells the model saw beyond every grant
        that adapter 3 sent
    * - ``forged_pause``
-     - all-to-all at 300 Gb/s, two classes, port 1 of adapter 2 paused for 3,500
-       cycles, and 500 cycles into the pause a forged grant from adapter 2 to 0 for
-       class 0, 12 ahead of the last one seen; losses only on that flow, no buffer or
+     - all-to-all at 300 Gb/s, two classes, on ports 0, 2 and 3, while adapter 0
+       sends only to port 1 of adapter 2, in class 0, at 150 Gb/s against a port rate
+       of 100 Gb/s; port 1 of adapter 2 paused for 3,500 cycles, and 500 cycles into
+       the pause a forged grant from adapter 2 to 0 for class 0, 8 ahead of the newest
+       grant of the flow that entered a plane; losses only on that flow, no buffer or
        handle shortage, and drops on arrival at adapter 2 at most the cells beyond every
        grant it sent, of which there must be at least one
    * - ``skew``

@@ -351,6 +351,8 @@ package sys_pkg;
     int watch_src = -1, watch_dst, watch_cls;  // flow whose cells on forged credit are counted
     logic [15:0] real_grant;  // newest grant of the watched flow that a destination sent
     bit real_grant_seen;
+    logic [15:0] sent_grant;  // newest grant of the watched flow that entered a plane
+    bit sent_grant_seen;
     longint forged_credit_cells;  // watched cells beyond every grant the destination sent
 
     // MULTICAST
@@ -1143,6 +1145,23 @@ package sys_pkg;
             (!real_grant_seen || count_ahead(grant.grant_cum, real_grant))) begin
           real_grant = grant.grant_cum;
           real_grant_seen = 1'b1;
+        end
+      end
+    endfunction
+
+    function void sent_cell(int a, cell_t frame);
+      cell_hdr_t h;
+      ctrl_msg_t msg;
+      grant_body_t grant;
+      h = frame[127:0];
+      if (h.ctype != CellControl || a != watch_dst || h.dest != watch_src || h.msg_count > MaxMsgs) return;
+      for (int m = 0; m < h.msg_count; m++) begin
+        msg = frame[128+128*m+:128];
+        grant = msg.body;
+        if (msg.mtype == MsgGrant && msg.cls == watch_cls &&
+            (!sent_grant_seen || count_ahead(grant.grant_cum, sent_grant))) begin
+          sent_grant = grant.grant_cum;
+          sent_grant_seen = 1'b1;
         end
       end
     endfunction

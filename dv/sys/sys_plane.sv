@@ -219,6 +219,7 @@ module sys_plane
     in_beat[a]++;
     if (in_beat[a] == CellBeats) begin
       in_beat[a] = 0;
+      env.sent_cell(a, in_cell[a]);
       switch_cell(a, in_cell[a], in_start[a]);
     end
   endfunction

@@ -27,6 +27,7 @@
   localparam int unsigned HeldPort = 1;
   localparam int unsigned HeldCls = 0;
   localparam longint HeldCycles = 3000;
+  localparam int unsigned HeldAhead = 8;
   localparam int unsigned PulledPlane = 5;
   localparam int unsigned FlapPlane = 3;
   localparam int unsigned JoinSlack = 200;  // keepalive arrival, link up and status poll
@@ -195,6 +196,12 @@
       end
       "forged_pause": begin
         set_all_to_all(300.0, 4, 2);
+        for (int a = 0; a < SysAdapters; a++) env.src_ports[a] = {0, 2, 3};
+        env.src_dests[HeldSrc] = {HeldDst};
+        env.src_ports[HeldSrc] = {HeldPort};
+        env.src_classes[HeldSrc] = {HeldCls};
+        env.src_gbps[HeldSrc] = 150.0;
+        env.port_gbps[HeldPort] = 100.0;
         env.allow_adm_drop = 1'b1;
         env.measure = 20000;
         size = "1500";
@@ -703,8 +710,9 @@
     sources(1'b0);
   endtask
 
-  // A grant within the catch-up limit for a flow whose egress port is paused. Its
-  // cells may only cost the flow's own packets.
+  // A grant within the catch-up limit for a flow whose egress port is paused. The flow
+  // alone feeds its port, above the port rate, so that it has backlog to spend the
+  // forged credit on. Its cells may only cost the flow's own packets.
   task automatic test_forged_pause();
     ctrl_msg_t msgs[$];
     logic [15:0] g;
@@ -718,7 +726,10 @@
     wait_counts(HeldSrc, HeldDst, HeldCls);
     env.held_port[HeldDst][HeldPort] = 1'b1;
     repeat (500) @(posedge clk);
-    g = env.last_grant[stream_key(HeldSrc, HeldDst, HeldCls)] + 16'(FarStep);
+    // Grants already on their way would cover a grant forged past the last one seen, so
+    // the forged count is taken from the newest grant that entered a plane.
+    g = (env.sent_grant_seen ? env.sent_grant : env.last_grant[stream_key(HeldSrc, HeldDst, HeldCls)]) +
+        16'(HeldAhead);
     msgs = {grant_msg(HeldDst, HeldCls, g)};
     tolerate_pair(HeldSrc, HeldDst, 1'b0, env.win_end + env.drain);
     forge(3, HeldSrc, control_cell(HeldSrc, HeldDst, 3, 1, msgs), "grant behind a paused port");
