@@ -366,7 +366,7 @@ therefore advances by 2 when one or more flushes came between them, and by 1 oth
 
 A data cell whose ``credit_cum`` lies beyond the grant bytes the destination has issued
 to its context (``grant count x 2,048 - credit_cum`` negative, modulo 2^32) is dropped
-on arrival, before it takes buffer or a cell handle, and counted (counter 43). The
+on arrival, before it takes buffer or a cell handle, and counted (counter 44). The
 resequencer then treats its sequence number as lost. A forged grant can therefore cost
 only the cells of its own flow.
 

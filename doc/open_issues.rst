@@ -13,38 +13,53 @@ The short set (``dv/sys_ci``) runs in ``make test``, each run in one simulator, 
 both simulators in ``make test-system``.
 
 ``sys_ci:a2a_64``
-   All-to-all at 64 bytes over four adapters. Every packet arrives byte-exact and in
-   order with no loss, and with the credit loop changes (reports on every applied grant,
-   control cells spaced per destination and sent in the next owed slot, caps of 160
-   grants) a run alone in the event-driven simulator delivered 1,599.9 of 1,600 Gb/s at a
-   control spacing of 288 cycles. The spacing is now 352 cycles, and the row stays until
-   the run passes in CI in Verilator, its CI simulator.
+   All-to-all at 64 bytes over four adapters. In the CI script's Verilator run, adapter 1
+   counted one receive overrun with no fault injected, which became a gap and lost four
+   packets of 2->1, and 1,590.2 of 1,600 Gb/s was delivered. Before the last merges the
+   same run alone in the event-driven simulator delivered 1,599.9 Gb/s with no overrun.
+   The suspect, not shown by a run, is the arrival check of the egress credit scheduler
+   (``chb_egress_check``), which now sits between the link receive buffers and the cell
+   writer. It checks one head cell a cycle through three stages, so a received cell can
+   wait up to about ten cycles before the writer sees it, on top of the writer's own turn
+   of up to 8 cycles, against the 16 cycles that the receive slots cover. Starting the
+   check at the cell's header beat would take it off that path.
+
+``sys_ci:single``, ``sys_ci:flap`` and ``sys_ci:mc_refuse``
+   These passed on their own branches and fail in Verilator in the CI script's run of the
+   merged RTL: one flow delivers 393.7 of 400 Gb/s, the flap run sees one or two cells per
+   adapter skipped as gaps and then arriving late (``dup_late`` 1 or 2, ``gap_skip`` one or
+   two above the cells lost in the planes), and copies to uncongested destinations are
+   refused at admission. Their causes are not analysed. The longer receive path through
+   the arrival check is a suspect for the late cells of ``flap``.
 
 ``sys_ci:a2a_skew_237``
    All-to-all at 237 bytes with plane delays spread from 0 to 1,150 cycles (2 us). No
-   loss and no admission refusal, but 1,502 of 1,600 Gb/s (93.9 %) over the 3,000-cycle
-   window in a run alone in the event-driven simulator. No source reached its cap (at
-   most 34 outstanding grants against 160), and 54 to 73 % of the VOQ-cycles with cells
-   had no dequeue token, so the missing load is sources waiting for credit. The measured
-   mean round trip is 1,799 to 2,005 cycles against 2,907 in the budget of the credit
-   note. The backlog is likely still building toward the round trip inside the short
-   window; a longer warm-up was not tried. Second attempt at this figure.
+   loss and no admission refusal, but 1,521 of 1,600 Gb/s (95.1 %) over the 3,000-cycle
+   window in Verilator. No source reached its cap (at most 34 outstanding grants against
+   160), and on the credit-loop branch 54 to 73 % of the VOQ-cycles with cells had no
+   dequeue token, so the missing load is sources waiting for credit. The measured mean
+   round trip is 1,769 to 2,103 cycles against 2,907 in the budget of the credit note.
+   The backlog is likely still building toward the round trip inside the short window; a
+   longer warm-up was not tried. Second attempt at this figure.
 
 ``sys_ci:load90``
-   At 90 % uniform load the p99 delay above the ideal output-queued switch is 2.27 to
-   2.87 us in classes 0 to 6 and 3.09 us in class 7, against 3 us (run alone in the
-   event-driven simulator, about 420 packets a class). Class 7 has the fewest packets
-   and sits near the target in every run so far.
+   At 90 % uniform load the p99 delay above the ideal output-queued switch is 2.19 to
+   2.77 us in six classes, 3.11 us in class 3 and 3.25 us in class 7, against 3 us
+   (Verilator, about 420 packets a class). Alone in the event-driven simulator on the
+   credit-loop branch only class 7 missed, at 3.09 us.
 
 ``sys_ci:fault_pull``
-   With 1e-5 corrupt cells, control-cell loss and plane 5 pulled at full load, every loss
-   counter is exact, but 400 Gb/s is not back within 20 us, because the rate before the
-   pull is itself under 99 % in this window. Not rerun alone on this RTL.
+   With 1e-5 corrupt cells, control-cell loss and plane 5 pulled at full load, 400 Gb/s
+   is not back within 20 us, and the rate before the pull (1,550 Gb/s) was regained
+   4.8 us after it. The run also reports 12 sequence numbers that never reached a plane
+   against 8 cells dropped by the links and none flushed, an accounting mismatch that is
+   not analysed.
 
-``sys_ci:pull_jumbo``
-   Passes in the event-driven simulator. In Verilator every loss counter is exact, but
-   the rate before the pull was 93 % of the offered 1,200 Gb/s on the earlier RTL, so no
-   2,048-cycle window after the pull reaches 99 %.
+``sys_ci:grant_beyond``
+   The arrival check drops the cell that spends the forged credit before the catch-up
+   (counter 44 reads 1), so the forged flow loses one packet as a counted gap. The test
+   now allows the forged flow alone to lose packets. It passes in the event-driven
+   simulator and was not rerun in Verilator, its CI simulator.
 
 ``sys_ci:forged``
    A forged report past the grants issued now starts a pair resync, as the specification
@@ -90,8 +105,13 @@ Proofs, coverage and mutants
    established by proof. Whether an invariant is still missing or the query is only too
    slow is not known. The task takes its full 600 s in CI.
 
-Every cover point of the RTL is hit or, where the sizing rules it out, replaced by an
-assertion with its reason (``a_spare_before_head`` in ``chb_reasm_queues``). Mutation
+``coverage:cover``
+   69 of 72 cover points are hit. ``c_recent_full`` (``chb_ctrl_tx``, the spacing list
+   full), ``c_grant_after_catch`` (``chb_egress_apply``) and ``c_pass_all``
+   (``chb_egress_check``) are new and have no case in the Verilator runs. The top-level
+   forged and flood runs, which could reach the last two, run in the event-driven
+   simulator in CI. The cover point that the sizing of the reassembler's queues rules
+   out is now an assertion with its reason (``a_spare_before_head``). Mutation
 rows 20, 31 and 32 are shown equivalent by the equivalence check of ``make mutants``.
 
 Timing and layout
@@ -129,8 +149,9 @@ Weaknesses
   to credit would keep every bank usable while a grant is reserved. Not built.
 * **Control intake.** The control receive queue holds 8 cells and is served at one full
   cell per 16 cycles, twice the guaranteed share of the eight links. A longer flood
-  drops cells, each counted as a control overrun (``ctrl_engine:flood``). The top-level
-  flood test with data at full rate is not written.
+  drops cells, each counted as a control overrun (``ctrl_engine:flood``,
+  ``sys_ci:ctrl_flood``). The flood run checks the overrun count by bounds, because the
+  stale-message counters also count real messages reordered across planes.
 * **Pair resync.** One serve or adoption runs at a time, class by class, so a reset
   adapter in a 256-adapter system needs about 255 times 8 operations after the quiet
   time. A fresh context moves to the peer's next send sequence through skip cascades of
@@ -143,8 +164,9 @@ Weaknesses
 * **Catch-up step.** A report ahead of the grants issued is caught up by at most 16
   grants (``CatchMax``), independent of the cap of 160. Cells that spend forged credit
   are dropped on arrival by the check against the grants issued.
-* **Forged grant behind a paused port.** Tested in ``ecs_water:forged_pause`` at the
-  unit; the top-level test is not written.
+* **Forged grants at the top.** ``forged_far``, ``forged_pause`` and ``ctrl_flood`` ran
+  only in the event-driven simulator. No bound is stated for how long a flow takes to
+  return after a pair resync started by a report too far ahead.
 * **Control share.** At full load in the four-adapter runs control stays under 1 slot in
   32 in the runs measured alone (2.0 to 2.7 %), and four links of ``a2a_64`` carried
   3.2 % at the earlier spacing of 288 cycles.

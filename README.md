@@ -88,15 +88,16 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 
 | figure | measured | target | measured by |
 |---|---|---|---|
-| all-to-all, four adapters, 64-byte packets, 400 Gb/s offered by each | 1,599.9 Gb/s of 1,600 delivered, no loss (event-driven simulator, run alone) | 99 %, zero loss | `make test TESTS=dv/sys_ci` (`a2a_64`) |
-| the same at 237 bytes with plane delays spread over 2 us | 1,502 Gb/s (93.9 %), no loss, no refusal (event-driven simulator, run alone) | 99 %, zero loss | same (`a2a_skew_237`) |
-| one flow, 1,500-byte packets | 399.1 Gb/s of 400 (event-driven simulator, run alone) | 400 Gb/s | same (`single`) |
-| p99 delay above the ideal output-queued switch, 90 % load, per class | 2.27 to 2.87 us in classes 0 to 6, 3.09 us in class 7 (event-driven simulator, run alone) | 3 us | same (`load90`) |
-| credit loop round trip, mean by Little's law | 618 to 638 cycles at equal delays, 1,799 to 2,005 at 2 us skew | budget 707 and 2,907 (`doc/credit.rst`) | same (`a2a_64`, `a2a_skew_237`) |
-| control cells per link at full load | 2.0 to 2.7 % of slots | under 1 in 32 | same (`a2a_skew_237`, `load90`) |
-| SOP in to first cell on a link, 1,500 bytes, empty system | 23 to 39 cycles (Verilator) | 48 | same (`latency`) |
-| last cell in to EOP out, same packets | 41 to 44 cycles (Verilator) | 64 plus the skew (0) | same |
+| all-to-all, four adapters, 64-byte packets, 400 Gb/s offered by each | 1,590.2 Gb/s of 1,600 and 4 packets lost after one receive overrun (Verilator, CI script); 1,599.9 Gb/s with no loss before the last merges (event-driven simulator, run alone) | 99 %, zero loss | `make test TESTS=dv/sys_ci` (`a2a_64`) |
+| the same at 237 bytes with plane delays spread over 2 us | 1,521 Gb/s (95.1 %), no loss, no refusal (Verilator, CI script) | 99 %, zero loss | same (`a2a_skew_237`) |
+| one flow, 1,500-byte packets | 393.7 Gb/s of 400 (Verilator, CI script); 399.1 before the last merges (event-driven simulator) | 400 Gb/s | same (`single`) |
+| p99 delay above the ideal output-queued switch, 90 % load, per class | 2.19 to 2.77 us in six classes, 3.11 us in class 3 and 3.25 us in class 7 (Verilator, CI script) | 3 us | same (`load90`) |
+| credit loop round trip, mean by Little's law | 708 to 736 cycles at equal delays, 1,769 to 2,103 at 2 us skew (Verilator) | budget 707 and 2,907 (`doc/credit.rst`) | same (`a2a_64`, `a2a_skew_237`) |
+| control cells per link at full load | 2.1 to 2.7 % of slots (Verilator) | under 1 in 32 | same (`a2a_skew_237`, `load90`) |
+| SOP in to first cell on a link, 1,500 bytes, empty system, from the grant | 39 cycles (event-driven simulator) | 48 | same (`latency`) |
+| last cell in to EOP out, same packets | 43 to 52 cycles (event-driven simulator) | 64 plus the skew (0) | same |
 | multicast at the top: every group kind, rewrites in flight, a refused copy, a plane pull | every copy once, byte-exact, in order, none outside its group | | same (`mc_mix`, `mc_rewrite`, `mc_refuse`, `mc_pull`, `mc_r5`) |
+| 99 % of 1,200 Gb/s back after a plane is pulled under a 9,216-byte packet | 6.2 us (Verilator) | 20 us | same (`pull_jumbo`) |
 | multicast copies, 64-byte packets to 4 destinations, host held off 95.8 % of its cycles | 93.45 Gb/s at 12.00 cycles a packet (event-driven simulator) | 90 % of the 98.13 Gb/s the replay rule of `doc/interface.rst` gives | same (`mc_rate_64`) |
 | builds without packing, without multicast and without both | one packet per cell; every multicast start counted as an empty group | as specified | `make test` (`sys_nopack`, `sys_nomc`, `sys_nopack_nomc`) |
 | segmenter, start of a 1,500-byte packet to first cell: unicast, behind a held packet, first multicast copy | 16, 16 and 21 cycles | 21 (share in `doc/interface.rst`) | `make test TESTS=dv/unit/segmenter` (`latency`) |
@@ -104,17 +105,19 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | spray scheduler, single flow over 8 and 7 planes | 0.5 and 0.4375 cells per cycle | 400 Gb/s | `make test TESTS=dv/unit/spray` (`single_flow`) |
 | reassembler, 64-byte packets sustained, and 1,500-byte packets | 1.46 packets and 214 bytes per cycle | 1.36 packets, 128 bytes | `make test TESTS=dv/unit/reasm` (`perf64`, `perf1500`) |
 | cell writer's turn after a cell arrives, 64 and 1,500 bytes | within 8 cycles | 16 (receive slots) | same (`turn64`, `turn1500`) |
+| control flood at the top: full control cells on every link into one adapter, data at full rate | no data lost, 129 control overruns counted, 99 % back 3.6 us after the flood (event-driven simulator) | zero data loss, every overrun counted | `make test TESTS=dv/sys_ci` (`ctrl_flood`) |
+| forged grants past the catch-up step, and behind a paused port | pair resync counted and the flow back; only the forged flow loses cells | no other flow loses a cell | same (`forged_far`, `forged_pause`) |
 | control flood: full control cells at twice the share, and on every slot | none dropped; every dropped cell counted as a control overrun | | `make test TESTS=dv/unit/ctrl_engine` (`flood`) |
 | control message latency of a hot pair, 255 destinations pending | 412 cycles worst | 600 (stated bound) | same (`hot_pair`) |
 | host transmit, 1,500-byte and 64-byte packets | 127.7 bytes and 2.00 packets per cycle | 128 bytes, 2 packets | `make test TESTS=dv/unit/egress_sched` (`tput1500`, `tput64`) |
 | latest start after pause, behind jumbo packets | 37 cycles | 64 | same (`pause_jumbo`) |
 | spray progress bound, proved by induction | 67 cycles (waits of up to 62 seen in simulation) | a stated bound | `make formal` |
 | credit message model, resequencer pipeline model | 1,922,493 and 1,149,713 states, no error | | `make model` |
-| RTL line and branch coverage | LINES and BRANCHES | 90 % | `make coverage` |
-| mutants | MUTANTS | 30, at most 2 waived | `make mutants` |
+| RTL line and branch coverage | 98.9 % and 94.9 %; 69 of 72 cover points | 90 % | `make coverage` |
+| mutants | 25 killed, 3 shown equivalent, 2 waived, 0 surviving | 30, at most 2 waived | `make mutants` |
 | whole block at the slow corner, full build | 2,106,382 cells, 2,968 macros, 3.34 mm2, -1,665 ps (segmenter placement) | no negative slack at 575 MHz | `make synth` (before the egress check, `doc/timing.rst`) |
 | layout, unit by unit, pnr build | 4 of 5 units laid out pass (`chb_link_tx`, `chb_link_rx`, `chb_plane_health`, `chb_regs`), each routed netlist proved equal to its RTL; `chb_reseq` does not route | every net routed, no DRC, no negative slack at both corners | `make pnr` |
-| CI script on a clean clone | CITIME | 90 minutes on 2 cores | `.ci/run` |
+| CI script on a clean clone | 48 minutes to the end of `make test` on 6 cores beside another run (lint 54 s, elaboration 28 s), coverage and mutants 9 minutes more; on 2 cores lint took 246 s and elaboration 57 s, and the run was stopped in `make test`, so the 2-core total is projected at about 97 minutes, not measured | 90 minutes on 2 cores | `.ci/run` |
 
 ## Known issues
 
@@ -129,11 +132,14 @@ the weaknesses found by tests, probes or reasoning, are in
 |---|---|
 | `reasm:perf64_burst` | Packed 64-byte packets leave in bursts at 1.44 packets per cycle against 2, capped by two granule reads a cycle. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle. |
-| `sys_ci:a2a_64` | Delivers 1,599.9 of 1,600 Gb/s alone in the event-driven simulator, not yet shown in Verilator at the final control spacing. |
-| `sys_ci:a2a_skew_237` | 93.9 % of offered load at 2 us skew, with sources waiting for credit in the short window. |
-| `sys_ci:load90` | Class 7 at 3.09 us against 3 us. |
-| `sys_ci:fault_pull` | 400 Gb/s not back within 20 us, because the rate before the pull is under 99 % in its window. |
-| `sys_ci:pull_jumbo` | In Verilator the rate before the pull is under 99 %, so no window after it reaches 99 %. |
+| `sys_ci:a2a_64` | One receive overrun at adapter 1 with no fault injected lost 4 packets, and 1,590.2 of 1,600 Gb/s was delivered (Verilator). |
+| `sys_ci:single` | 393.7 of 400 Gb/s in Verilator after the last merges, against 99 %. |
+| `sys_ci:flap` | After the last merges, one or two cells per adapter in Verilator were skipped as gaps and then arrived late. |
+| `sys_ci:mc_refuse` | After the last merges, copies to uncongested destinations were refused at admission in Verilator. |
+| `sys_ci:a2a_skew_237` | 95.1 % of offered load at 2 us skew, with sources waiting for credit in the short window. |
+| `sys_ci:load90` | Classes 3 and 7 at 3.11 and 3.25 us against 3 us (Verilator). |
+| `sys_ci:fault_pull` | 400 Gb/s not back within 20 us, and 12 sequence numbers never reached a plane against 8 cells dropped by links. |
+| `sys_ci:grant_beyond` | The test now lets the forged flow lose the cells the arrival check drops; passes in the event-driven simulator, not rerun in Verilator. |
 | `sys_ci:forged` | A forged report too far ahead starts a resync of the whole pair, which drops cells of the pair's other classes. |
 | `sys:a2a_64` | Full-length run, not run on this RTL; lost packets of 2->1 on earlier RTL. |
 | `sys:a2a_65` | Full-length run, not run on this RTL. |
@@ -179,6 +185,7 @@ the weaknesses found by tests, probes or reasoning, are in
 | `sys:mc_pull` | Full-length run, never run. |
 | `sys:mc_rate_64` | Full-length run, never run. |
 | `sys:mc_rate_1500` | Full-length run, never run. |
+| `coverage:cover` | 69 of 72 cover points hit: `c_recent_full` (`chb_ctrl_tx`), `c_grant_after_catch` (`chb_egress_apply`) and `c_pass_all` (`chb_egress_check`) have no case in the Verilator runs. |
 | `formal:credit-prove` | Undecided: the per-VOQ credit, token and mirror invariants pass in simulation, but the one-step induction query does not finish within 600 s. |
 | `synth:segmenter` | The segmenter's placement misses 1,739 ps by 1,546 ps alone and by 1,665 ps in the whole block. |
 | `pnr:units` | Of five units laid out, `chb_reseq` does not route (9,022 violations at its macros' pin edges), and the other units were not laid out. |
