@@ -55,12 +55,6 @@ both simulators in ``make test-system``.
    against 8 cells dropped by the links and none flushed, an accounting mismatch that is
    not analysed.
 
-``sys_ci:grant_beyond``
-   The arrival check drops the cell that spends the forged credit before the catch-up
-   (counter 44 reads 1), so the forged flow loses one packet as a counted gap. The test
-   now allows the forged flow alone to lose packets. It passes in the event-driven
-   simulator and was not rerun in Verilator, its CI simulator.
-
 ``sys_ci:forged``
    A forged report past the grants issued now starts a pair resync, as the specification
    asks of a report too far ahead. The resync covers the whole pair rather than the class
@@ -109,8 +103,8 @@ Proofs, coverage and mutants
    69 of 72 cover points are hit. ``c_recent_full`` (``chb_ctrl_tx``, the spacing list
    full), ``c_grant_after_catch`` (``chb_egress_apply``) and ``c_pass_all``
    (``chb_egress_check``) are new and have no case in the Verilator runs. The top-level
-   forged and flood runs, which could reach the last two, run in the event-driven
-   simulator in CI. The cover point that the sizing of the reassembler's queues rules
+   flood and paused-port runs, which could reach the last two, now run in Verilator in
+   CI; whether they hit them was not measured. The cover point that the sizing of the reassembler's queues rules
    out is now an assertion with its reason (``a_spare_before_head``). Mutation
 rows 20, 31 and 32 are shown equivalent by the equivalence check of ``make mutants``.
 
@@ -164,8 +158,8 @@ Weaknesses
 * **Catch-up step.** A report ahead of the grants issued is caught up by at most 16
   grants (``CatchMax``), independent of the cap of 160. Cells that spend forged credit
   are dropped on arrival by the check against the grants issued.
-* **Forged grants at the top.** ``forged_far``, ``forged_pause`` and ``ctrl_flood`` ran
-  only in the event-driven simulator. No bound is stated for how long a flow takes to
+* **Forged grants at the top.** ``forged_far`` ran only in the event-driven simulator,
+  and ``forged_pause`` and ``ctrl_flood`` in both. No bound is stated for how long a flow takes to
   return after a pair resync started by a report too far ahead.
 * **Control share.** At full load in the four-adapter runs control stays under 1 slot in
   32 in the runs measured alone (2.0 to 2.7 %), and four links of ``a2a_64`` carried

@@ -139,7 +139,6 @@ the weaknesses found by tests, probes or reasoning, are in
 | `sys_ci:a2a_skew_237` | 95.1 % of offered load at 2 us skew, with sources waiting for credit in the short window. |
 | `sys_ci:load90` | Classes 3 and 7 at 3.11 and 3.25 us against 3 us (Verilator). |
 | `sys_ci:fault_pull` | 400 Gb/s not back within 20 us, and 12 sequence numbers never reached a plane against 8 cells dropped by links. |
-| `sys_ci:grant_beyond` | The test now lets the forged flow lose the cells the arrival check drops; passes in the event-driven simulator, not rerun in Verilator. |
 | `sys_ci:forged` | A forged report too far ahead starts a resync of the whole pair, which drops cells of the pair's other classes. |
 | `sys:a2a_64` | Full-length run, not run on this RTL; lost packets of 2->1 on earlier RTL. |
 | `sys:a2a_65` | Full-length run, not run on this RTL. |
