@@ -96,7 +96,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | control cells per link at full load | 2.1 to 2.7 % of slots (Verilator) | under 1 in 32 | same (`a2a_skew_237`, `load90`) |
 | SOP in to first cell on a link, 1,500 bytes, empty system, from the grant | 39 cycles (event-driven simulator) | 48 | same (`latency`) |
 | last cell in to EOP out, same packets | 43 to 52 cycles (event-driven simulator) | 64 plus the skew (0) | same |
-| multicast at the top: every group kind, rewrites in flight, a refused copy, a plane pull | every copy once, byte-exact, in order, none outside its group | | same (`mc_mix`, `mc_rewrite`, `mc_refuse`, `mc_pull`, `mc_r5`) |
+| multicast at the top: every group kind, rewrites in flight, a plane pull, jumbo and short packets sharing beats | every copy once, byte-exact, in order, none outside its group; the refused-copy run fails in Verilator (listed) | | same (`mc_mix`, `mc_rewrite`, `mc_pull`, `mc_r5`, `mc_refuse`) |
 | 99 % of 1,200 Gb/s back after a plane is pulled under a 9,216-byte packet | 6.2 us (Verilator) | 20 us | same (`pull_jumbo`) |
 | multicast copies, 64-byte packets to 4 destinations, host held off 95.8 % of its cycles | 93.45 Gb/s at 12.00 cycles a packet (event-driven simulator) | 90 % of the 98.13 Gb/s the replay rule of `doc/interface.rst` gives | same (`mc_rate_64`) |
 | builds without packing, without multicast and without both | one packet per cell; every multicast start counted as an empty group | as specified | `make test` (`sys_nopack`, `sys_nomc`, `sys_nopack_nomc`) |
