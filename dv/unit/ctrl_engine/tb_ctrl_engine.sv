@@ -7,6 +7,7 @@ module tb_ctrl_engine;
   localparam int unsigned SlotCycles = 16;  // one cell per 16 beats on a link
   localparam int unsigned CtrlShare = 16;  // control owed one slot in 16 under full data load
   localparam int unsigned StreamDelay = 2;
+  localparam int unsigned SpacingRun = 64;  // spacing of the spacing run, 16 cycles
   // Hot pair bound: the hold, two cell builds (one in progress, then its own), one control
   // share period for a link buffer to free, since a buffer frees when its link has just
   // used its control slot, and one more period for that link's next slot.
@@ -125,6 +126,7 @@ module tb_ctrl_engine;
   bit delivered[int unsigned];
   int unsigned made_dest[int unsigned];
   int unsigned made_time[int unsigned];
+  int unsigned build_of_msg[int unsigned];  // read cycle of each message, plus one
   bit hot_msg[int unsigned];
   int unsigned hot_count = 0;
   int unsigned hot_max = 0;
@@ -199,6 +201,7 @@ module tb_ctrl_engine;
       m = make_msg(is_grant ? MsgGrant : MsgReport, dest, k, serial);
       made_dest[serial] = dest;
       made_time[serial] = cycle;
+      build_of_msg[serial] = cycle + 1;
       delivered[serial] = 1'b0;
       made_msgs++;
       if (is_grant) gnt_stream.push_back(m);
@@ -685,6 +688,71 @@ module tb_ctrl_engine;
     end
   end
 
+  // SPACING MODEL
+  // The destinations in their spacing, in order of placement, at most SpacingSlots of
+  // them. A build is seen to start at its reads and its first cell to be placed a cycle
+  // before the cell shows on its link. Cells of one build carry messages of the same read.
+  localparam int unsigned SpacingSlots = 16;
+  localparam int unsigned SpacingSlack = 2;  // cycles of the queue's own pop and push
+  bit spacing_mode = 1'b0;
+  int unsigned spacing_cycles = 0;
+  int unsigned space_dest[$];
+  int unsigned space_due[$];
+  int unsigned space_full = 0;
+  int unsigned space_early = 0;
+  int unsigned space_builds = 0;
+  int unsigned space_last[NumAdapters];
+
+  function automatic void space_expire(input int unsigned now);
+    while (space_due.size() != 0 && space_due[0] + SpacingSlack <= now) begin
+      void'(space_due.pop_front());
+      void'(space_dest.pop_front());
+    end
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (rst_ni && spacing_mode && rpt_rd_valid) begin
+      int unsigned d;
+      d = rpt_rd_dest;
+      space_expire(cycle);
+      foreach (space_dest[i]) begin
+        if (space_dest[i] == d && space_due[i] > cycle + SpacingSlack) begin
+          $error("build for %0d started %0d cycles before its spacing ends", d,
+                 space_due[i] - cycle);
+          space_early++;
+          errors++;
+        end
+      end
+    end
+  end
+
+  // The first cell of a build on any link starts its spacing.
+  always @(posedge clk_i) begin
+    if (rst_ni && spacing_mode) begin
+      for (int l = 0; l < NumPlanes; l++) begin
+        if (tx_valid[l] && !tx_valid_seen[l]) begin
+          int unsigned d;
+          int unsigned first_msg;
+          int unsigned build;
+          d = tx_cell[l].dest;
+          first_msg = msg_id(tx_cell[l].payload[127:0]);
+          build = build_of_msg.exists(first_msg) ? build_of_msg[first_msg] : 0;
+          if (build != 0 && build != space_last[d]) begin
+            space_last[d] = build;
+            space_builds++;
+            space_expire(cycle - 1);
+            if (space_dest.size() >= SpacingSlots) begin
+              space_full++;
+            end else begin
+              space_dest.push_back(d);
+              space_due.push_back(cycle - 1 + spacing_cycles);
+            end
+          end
+        end
+      end
+    end
+  end
+
   // WATCHDOG
   int unsigned max_cycles = 400000;
   always @(posedge clk_i) begin
@@ -768,6 +836,16 @@ module tb_ctrl_engine;
       background_on = 1'b0;
       hot_on = 1'b0;
       wait_cycles(20000);
+    end else if (test == "spacing") begin
+      // Spacing long enough that more destinations are in it than the queue holds
+      cfg.spacing = 8'(SpacingRun);
+      spacing_cycles = SpacingRun * SlotCycles;
+      spacing_mode = 1'b1;
+      for (int d = 0; d < NumAdapters; d++) owe(d, 1'b0, d % 2 == 1);
+      background_on = 1'b1;
+      wait_cycles(30000);
+      background_on = 1'b0;
+      wait_cycles(30000);
     end else if (test == "malformed") begin
       for (int k = 0; k < 400; k++) begin
         inject_cell($urandom_range(0, NumPlanes - 1), $urandom_range(0, 9) == 0);
@@ -818,6 +896,22 @@ module tb_ctrl_engine;
       end
       if (lost != 0) begin
         $error("%0d messages never sent", lost);
+        errors++;
+      end
+    end else if (test == "spacing") begin
+      int unsigned lost;
+      lost = 0;
+      foreach (delivered[id]) if (!delivered[id]) lost++;
+      $display("spacing %0d cycles: %0d builds placed, %0d with the queue full, %0d early", spacing_cycles,
+               space_builds, space_full, space_early);
+      $display("cells %0d, messages %0d built %0d, not delivered %0d", sent_cells, sent_msgs,
+               made_msgs, lost);
+      if (lost != 0) begin
+        $error("%0d messages never sent", lost);
+        errors++;
+      end
+      if (space_full == 0) begin
+        $error("the spacing queue never filled");
         errors++;
       end
     end else if (test == "malformed") begin

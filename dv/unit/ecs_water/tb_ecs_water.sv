@@ -7,6 +7,9 @@ module tb_ecs_water;
   localparam int unsigned Backlog = 1000000;  // bytes reported by every context
   localparam int unsigned ReleaseDelay = 24;
   localparam int unsigned GrantCap = 16;
+  localparam int unsigned HoldCycles = 12;  // writer held off while a round is checked
+  localparam int unsigned CatchDemand = 60;  // grants asked by each busy source
+  localparam int unsigned CatchReports = 40;
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -597,6 +600,143 @@ module tb_ecs_water;
     end
   endtask
 
+  // Cells on every link at once, held back by the writer until each has its answer. A
+  // cell within the grants issued to its context must wait as passed, a cell beyond them
+  // must be dropped, and the passed cells are then taken exactly once.
+  task automatic offer_all(input int unsigned ctx[NumPlanes], input int unsigned cum[NumPlanes],
+                           input bit pass[NumPlanes], input string what);
+    bit taken[NumPlanes];
+    bit dropped[NumPlanes];
+    bit waiting[NumPlanes];
+    int waited;
+    @(negedge clk_i);
+    for (int l = 0; l < NumPlanes; l++) begin
+      rx_cell[l] = '0;
+      rx_cell[l].hdr.ctype = CellData;
+      rx_cell[l].hdr.src = AdapterIdW'(ctx[l] / NumClasses);
+      rx_cell[l].hdr.cls = ClassIdW'(ctx[l] % NumClasses);
+      rx_cell[l].hdr.credit_cum = 32'(cum[l]);
+      cell_valid[l] = 1'b1;
+      writer_ready[l] = 1'b0;
+      taken[l] = 1'b0;
+      dropped[l] = 1'b0;
+    end
+    waited = 0;
+    do begin
+      @(posedge clk_i);
+      for (int l = 0; l < NumPlanes; l++) begin
+        if (cell_valid[l]) begin
+          taken[l] = writer_valid[l] && writer_ready[l];
+          dropped[l] = cell_ready[l] && !taken[l];
+          waiting[l] = writer_valid[l] && !writer_ready[l];
+        end
+      end
+      @(negedge clk_i);
+      waited++;
+      for (int l = 0; l < NumPlanes; l++) begin
+        if (taken[l] || dropped[l]) cell_valid[l] = 1'b0;
+        // The writer stays away until every cell has been checked.
+        if (waited > HoldCycles && cell_valid[l]) writer_ready[l] = $urandom_range(1);
+        else writer_ready[l] = 1'b0;
+      end
+      if (waited == HoldCycles) begin
+        for (int l = 0; l < NumPlanes; l++) begin
+          if (waiting[l] != pass[l] || dropped[l] == pass[l]) begin
+            $error("%s: link %0d %s after %0d cycles, expected %s", what, l,
+                   waiting[l] ? "waiting as passed" : dropped[l] ? "dropped" : "unchecked",
+                   HoldCycles, pass[l] ? "pass" : "drop");
+            errors++;
+          end
+        end
+      end
+    end while (cell_valid != '0 && waited < HoldCycles + 60);
+    for (int l = 0; l < NumPlanes; l++) begin
+      if (cell_valid[l] || taken[l] != pass[l]) begin
+        $error("%s: link %0d cell %s, expected %s", what, l,
+               cell_valid[l] ? "left waiting" : taken[l] ? "taken" : "dropped",
+               pass[l] ? "taken" : "dropped");
+        errors++;
+      end
+      cell_valid[l] = 1'b0;
+      writer_ready[l] = 1'b0;
+    end
+  endtask
+
+  // Rounds of cells on every link, some all within the grants issued and some with one
+  // cell past them.
+  task automatic run_pass_all();
+    int unsigned ctx[NumPlanes];
+    int unsigned cum[NumPlanes];
+    bit pass[NumPlanes];
+    int unsigned granted;
+    int unsigned drops;
+    cfg.low_water = 16'd0;
+    for (int l = 0; l < NumPlanes; l++) begin
+      ctx[l] = ctx_of(l % NumAdapters, l % NumClasses);
+      report_full(ctx[l], 1, 0, 0, 4 * GrantBytes);
+    end
+    wait_cycles(600);
+    for (int l = 0; l < NumPlanes; l++) expect_issued(ctx[l], 4, "demand on every link");
+    drops = 0;
+    for (int r = 0; r < 24; r++) begin
+      int unsigned odd;
+      odd = (r % 3 == 2) ? $urandom_range(0, NumPlanes - 1) : NumPlanes;
+      for (int l = 0; l < NumPlanes; l++) begin
+        granted = issued[ctx[l]] * GrantBytes;
+        if (l == odd) begin
+          cum[l] = granted + 1 + $urandom_range(0, 3 * GrantBytes);
+          pass[l] = 1'b0;
+          drops++;
+        end else begin
+          cum[l] = $urandom_range(0, granted);
+          pass[l] = 1'b1;
+        end
+      end
+      offer_all(ctx, cum, pass, $sformatf("round %0d", r));
+      wait_cycles($urandom_range(0, 4));
+    end
+    wait_cycles(4);
+    if (drop_seen != drops) begin
+      $error("%0d cells dropped, expected %0d", drop_seen, drops);
+      errors++;
+    end
+  endtask
+
+  // Catch-ups of one source land while the other sources are granted without a break. A
+  // grant that meets a catch-up in the lane is asked again, so every context ends with
+  // exactly the grants it asked for, every catch-up is counted and reserved, and every
+  // reservation comes back.
+  task automatic run_catch_issue();
+    int unsigned z;
+    int unsigned seq;
+    int unsigned busy[3];
+    z = ctx_of(3, 1);
+    cfg.low_water = 16'd0;
+    for (int s = 0; s < 3; s++) begin
+      busy[s] = ctx_of(s, s % NumClasses);
+      report_full(busy[s], 1, 0, 0, CatchDemand * GrantBytes);
+    end
+    seq = 1;
+    wait_cycles(40);
+    for (int k = 0; k < CatchReports; k++) begin
+      while (issued[z] - released[z] >= 4) wait_cycles(1);
+      wait_cycles($urandom_range(0, 30));
+      seq++;
+      report_full(z, seq, issued[z] + 1, issued[z] * GrantBytes, 0);
+      // The source spends the caught-up grant only after its report has landed.
+      wait_cycles(4);
+      issued[z]++;
+    end
+    wait_cycles(CatchDemand * (ReleaseDelay + 2) + 400);
+    expect_counts(0, CatchReports, "catch-ups beside grants");
+    for (int s = 0; s < 3; s++) expect_issued(busy[s], CatchDemand, "grants beside catch-ups");
+    for (int s = 0; s < NumAdapters; s++) expect_reserved(s, 0, "after the catch-ups");
+    if (relbad_seen != 0 || far_seen != 0) begin
+      $error("%0d releases beyond the grants and %0d resync requests", relbad_seen, far_seen);
+      errors++;
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "directed";
     glb = '{enable: 1'b1, adapter_count: 9'(NumAdapters)};
@@ -619,8 +759,11 @@ module tb_ecs_water;
     rst_ni = 1'b1;
     wait_cycles(4);
 
-    if (test inside {"catch_up", "past_count", "forged_far", "forged_pause"}) begin
+    if (test inside {"catch_up", "past_count", "forged_far", "forged_pause", "pass_all",
+                     "catch_issue"}) begin
       if (test == "catch_up") run_catch_up();
+      else if (test == "pass_all") run_pass_all();
+      else if (test == "catch_issue") run_catch_issue();
       else if (test == "forged_far") run_forged_far();
       else if (test == "forged_pause") run_forged_pause();
       else run_past_count();
