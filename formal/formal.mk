@@ -12,9 +12,15 @@ FORMAL_RUNS := $(foreach f,$(wildcard formal/*.sby),$(addprefix \
 formal: $(FORMAL_RUNS:%=formal-%)
 	@bash formal/summary.sh $(FORMAL_RUNS:%=$(FORMAL_OUT)/%.result)
 
+# Wall-clock limit of a task in seconds. The induction query of credit-prove stayed
+# open for 15 minutes with Yices and Bitwuzla and 30 with abc pdr, so the task is given
+# the time of its base case and ends as a TIMEOUT rather than spend the whole limit.
+FORMAL_TIMEOUT ?= 600
+BUDGET_credit-prove := 120
+
 $(FORMAL_RUNS:%=formal-%): formal-%:
 	@rm -f $(FORMAL_OUT)/$*.result
-	@bash formal/run_sby.sh $* $(FORMAL_OUT)
+	@FORMAL_TIMEOUT=$(or $(BUDGET_$*),$(FORMAL_TIMEOUT)) bash formal/run_sby.sh $* $(FORMAL_OUT)
 
 # PLANTED FAULTS
 props-faults:
