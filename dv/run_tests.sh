@@ -1,12 +1,18 @@
 #!/usr/bin/env bash
 # Runs test folders (by default every dv/sys_* and dv/unit/* folder) in both simulators.
 # Usage: run_tests.sh BUILD_DIR SIM_SCRIPT [FOLDER...]
-# JOBS runs in parallel (one a core); RUN_LIMIT is the wall-clock limit of one run in
+# JOBS runs in parallel (one a core), of which at most SYSTEM_SIM_JOBS (3) are system
+# runs in the event-driven simulator; RUN_LIMIT is the wall-clock limit of one run in
 # seconds (1200), and a run that reaches it fails.
 # A folder holds NAME.f with the top tb_NAME, or a file model that names the folder whose
 # build it runs. A run line may hold the word ci=verilator or ci=sim, which keeps the run
 # to that simulator unless BOTH_SIMS=1.
 set -u
+# One build or one run, as a job of the schedule below
+if [ "${1:-}" = --job ]; then
+  job_mode=1
+  shift
+fi
 build=$1
 sim=$2
 shift 2
@@ -17,6 +23,7 @@ fi
 export JOBS=${JOBS:-$(nproc)}
 export RUN_LIMIT=${RUN_LIMIT:-1200}
 export BOTH_SIMS=${BOTH_SIMS:-0}
+export SYSTEM_SIM_JOBS=${SYSTEM_SIM_JOBS:-3}
 export build sim
 known=$(grep -o '^| *`[a-z0-9_]*:[a-z0-9_]*`' README.md 2>/dev/null | sed 's/[|` ]//g')
 mkdir -p "$build"
@@ -40,10 +47,13 @@ build_folder() {
   name=$(basename "$dir")
   out="$build/$name"
   mkdir -p "$out"
-  # A folder may add Verilator options in verilator.flags.
+  # A folder may add Verilator options in verilator.flags, which come last and so override
+  # the optimization below. Compiling the C++ takes most of a unit build and the unit runs
+  # are short, so only the model's fast path is optimized, as for the system model.
   if verilator --binary --timing --assert --coverage-line --coverage-user -j 2 \
       -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique --top-module "tb_$name" \
+      -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
       $(cat "$dir/verilator.flags" 2>/dev/null) \
       -Mdir "$out/obj" -o sim dv/coverage/rtl_only.vlt -f "$dir/$name.f" \
       >"$out/build.log" 2>&1; then
@@ -80,7 +90,16 @@ run_one() {
   cost "$log.times"
   echo "$([ $rc -eq 0 ] && echo PASS || echo FAIL) $name:$run:$kind $log $spent"
 }
-export -f cost model_of build_folder run_one
+if [ -n "${job_mode:-}" ]; then
+  case "${folders[0]}" in
+    build) build_folder "${folders[1]}" ;;
+    run)
+      IFS=$'\t' read -r d r k a < <(sed -n "${folders[1]}p" "$build/runs.txt")
+      run_one "$d" "$r" "$k" "$a"
+      ;;
+  esac
+  exit 0
+fi
 
 list=()
 for dir in "${folders[@]}"; do
@@ -103,11 +122,46 @@ for dir in "${list[@]}"; do
   done <"$dir/runs"
 done >"$build/runs.txt"
 
-# Only models that a Verilator run needs are built.
-awk -F'\t' '$3 == "verilator" {print $1}' "$build/runs.txt" | while read -r dir; do model_of "$dir"; done |
-  awk '!seen[$0]++' | xargs -P 4 -I{} bash -c 'build_folder {}' >"$build/results.txt"
-xargs -P "$JOBS" -d '\n' -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r d r k a <<<"{}"; run_one "$d" "$r" "$k" "$a"' \
-  <"$build/runs.txt" >>"$build/results.txt"
+# SCHEDULE
+# One make run holds every build and run. Only models that a Verilator run needs are
+# built, and each Verilator run waits for its own model alone. The event-driven runs
+# need no build, so they are listed before the Verilator runs and keep the cores busy
+# while the models build. Folders keep their order, so long system runs start first.
+self=$(realpath "$0")
+{
+  printf 'SHELL := bash\n.PHONY: all\n'
+  models=$(awk -F'\t' '$3 == "verilator" {print $1}' "$build/runs.txt" |
+    while read -r dir; do model_of "$dir"; done | awk '!seen[$0]++')
+  goals=""
+  for model in $models; do
+    goals+=" build-$(basename "$model")"
+    printf 'build-%s:\n\t@bash %s --job %s %s build %s >>%s/results.txt\n' "$(basename "$model")" \
+      "$self" "$build" "$sim" "$model" "$build"
+  done
+  for kind in sim verilator; do
+    awk -F'\t' -v kind="$kind" '$3 == kind {print NR "\t" $1}' "$build/runs.txt" | {
+      lanes=()
+      while IFS=$'\t' read -r number dir; do
+        need=""
+        [ "$kind" = verilator ] && need="build-$(basename "$(model_of "$dir")")"
+        # An event-driven system run takes 3 to 4 GB, so they run in SYSTEM_SIM_JOBS
+        # lanes, each run after the one before it in its lane.
+        case "$kind:$(model_of "$dir")" in
+          sim:dv/sys*)
+            [ ${#lanes[@]} -ge "$SYSTEM_SIM_JOBS" ] && need="run-${lanes[-$SYSTEM_SIM_JOBS]}"
+            lanes+=("$number")
+            ;;
+        esac
+        printf 'run-%s: %s\n\t@bash %s --job %s %s run %s >>%s/results.txt\n' "$number" "$need" \
+          "$self" "$build" "$sim" "$number" "$build"
+      done
+    }
+    goals+=" $(awk -F'\t' -v kind="$kind" '$3 == kind {printf " run-%d", NR}' "$build/runs.txt")"
+  done
+  printf 'all:%s\n' "$goals"
+} >"$build/jobs.mk"
+: >"$build/results.txt"
+env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -s -k -j "$JOBS" -f "$build/jobs.mk" all
 
 passed=0
 failed=0
