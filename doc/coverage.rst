@@ -127,6 +127,47 @@ place. A spare can therefore wait only while the free list offers no block, whic
 ``a_blocks_left`` asserts. The point needs an exclusion with this reason, or an assertion
 in its place, which are the RTL owner's to make.
 
+Later, three cover points were still not hit in the Verilator runs: ``c_recent_full``
+(``chb_ctrl_tx``), ``c_grant_after_catch`` (``chb_egress_apply``) and ``c_pass_all``
+(``chb_egress_check``). Each now has a directed unit run whose expected values come from
+the bench's own model:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - cover point
+     - run and stimulus
+     - hits
+   * - ``c_recent_full``
+     - ``ctrl_engine:spacing``. The spacing is set to 64 (1,024 cycles) with every
+       destination pending, so more destinations are in their spacing than the queue of
+       16 holds. The bench keeps its own queue of the destinations in their spacing,
+       filled from the first cell of each build on the links, and checks that no build
+       starts for a destination in that queue, that every message is sent once in a cell
+       for its destination, and that the queue was found full at least once.
+     - 582 (Verilator), with the bench's queue full at 586 placements. The bench's queue
+       lets an entry go up to two cycles late, so it is never emptier than the unit's.
+   * - ``c_grant_after_catch``
+     - ``ecs_water:catch_issue``. Three sources are granted 60 grants each without a
+       break while a fourth sends 40 reports, each one grant ahead of its grants issued.
+       The bench checks that every report is counted and caught up, that each busy
+       context ends with exactly the 60 grants it asked for (so a grant cancelled by a
+       catch-up is asked again), and that every reservation comes back to zero with no
+       release beyond the grants.
+     - 13 (Verilator)
+   * - ``c_pass_all``
+     - ``ecs_water:pass_all``. Cells arrive on every link at once while the writer is held
+       off for 12 cycles, in 24 rounds. In two rounds of three every cell lies within its
+       context's grants and must wait as passed, and in the third one random cell lies
+       beyond them and must be dropped. The writer then takes the passed cells at random,
+       each exactly once.
+     - 129 (Verilator)
+
+The counts come from ``make coverage`` after ``make test TESTS="dv/unit/ctrl_engine
+dv/unit/ecs_water"``, in which all 14 runs of the two folders passed in both simulators.
+A whole ``make test`` with ``make coverage`` was not run with these runs in it.
+
 What was not run
 ----------------
 
@@ -261,3 +302,36 @@ run). The split of ``chb_egress_credit`` moved row 9 (the reset
 branch of the reservation counters) into ``chb_egress_reserve.sv``, where it is kept
 with the same text and test, and ``mutants.py run --ids 9`` killed it there in
 ``ctrl:sparse``.
+
+CI run
+------
+
+``.ci/run`` runs lint, elaboration, ``make test``, ``make coverage`` and ``make
+mutants`` in turn, with ``make -j2 formal`` beside them from the start. It must finish
+on a clean clone within 90 minutes on 2 cores, which is about 25 minutes on 8.
+
+``dv/run_tests.sh`` writes every Verilator build and every run of ``make test`` as a
+job of one makefile (``jobs.mk`` in the test folder) and runs it with ``make -j JOBS``.
+A Verilator run waits only for the build of its own model. The event-driven runs need no
+build, so they come first in the list and take the cores that used to stand idle while
+the system model built, which took about 10 minutes of the 24 on 8 cores. Folders keep
+their order, so the system runs start first within each simulator. A build counts as
+one job although it compiles with two threads.
+
+Unit models are compiled with ``OPT_FAST=-O1`` and ``-O0`` elsewhere, as the system
+model already was, unless the folder's ``verilator.flags`` sets other values. Compiling
+the C++ takes most of a unit build, and the unit runs are short. In two runs of ``make
+test`` on the same loaded machine, the ``ecs_water`` model took 47 s of CPU to build at
+Verilator's default and 36 s with these values, and each of its runs took under a second
+of CPU either way. The other folders were not measured.
+
+At most ``SYSTEM_SIM_JOBS`` (3) system runs of the event-driven simulator run at once,
+because each takes 3 to 4 GB and the event-driven runs now start together.
+
+``credit-prove`` is given 120 s instead of the 600 s of the other proof tasks, because
+its induction query has not finished in any limit tried (``doc/formal.rst``). That
+saves about 480 s of CPU in every run.
+
+No run of the CI script was made on 2 cores with these changes, so the 2-core total is
+not measured.
+

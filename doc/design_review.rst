@@ -247,6 +247,10 @@ yet.
        included. The system top is built once, at ``-O1`` for its fast code, each short
        system run runs in one simulator in CI and in both in ``make test-system``, and
        runs with short plane delays start traffic sooner after reset
-       (``doc/system_test.rst``, section CI budget).
+       (``doc/system_test.rst``, section CI budget). Event-driven runs start while the
+       Verilator models build, unit models are compiled at ``-O1`` for their fast code,
+       and the undecided credit proof has a limit of 120 s (``doc/coverage.rst``,
+       section CI run).
      - the CI script run on 2 cores of a clean clone; not run yet, and projected at about
-       97 minutes from CPU seconds (``doc/system_test.rst``, section CI budget)
+       97 minutes from CPU seconds before the changes of ``doc/coverage.rst``, section CI
+       run (``doc/system_test.rst``, section CI budget)

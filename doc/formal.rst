@@ -493,6 +493,15 @@ minute. So the property is still not established by a proof. Whether that query 
 (an invariant still missing) or is only slow for the solvers, which must relate sums of
 charges over lists whose positions move with the pipelines, was not found.
 
+Two more engines were tried on the task as committed, each alone in its own folder on a
+machine shared with other jobs (load average 20 to 45). abc pdr, which needs none of the
+written invariants, ran for 30 minutes and reached frame 10 with 5 of the harness's
+assertions proved and the others still open. Bitwuzla's induction query (smtbmc, depth 2)
+had no answer after 24 minutes. Neither decided the property, so ``credit-prove`` stays a
+failure. Because its query does not finish in any limit we tried, the task now has a
+limit of 120 s, enough for its base case, and ends as a TIMEOUT without spending the
+600 s of the other tasks.
+
 Cases found
 -----------
 
@@ -580,7 +589,9 @@ each in its own folder under ``build/formal``, and prints one line per task: nam
 result, reach and seconds. Anything but PASS fails the target, except a FAIL or a
 TIMEOUT that the README lists as a known issue (``formal:NAME-TASK``), which is printed
 as a known issue and never as a pass. An error always fails. Each task has a
-limit of 600 s (``FORMAL_TIMEOUT``). CI runs ``make -j2 formal``.
+limit of 600 s (``FORMAL_TIMEOUT``), except ``credit-prove``, whose limit is 120 s
+(``BUDGET_credit-prove`` in ``formal/formal.mk``). CI runs ``make -j2 formal`` beside
+its other steps.
 
 What was not run
 ----------------
