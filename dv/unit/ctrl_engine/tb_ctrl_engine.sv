@@ -8,6 +8,7 @@ module tb_ctrl_engine;
   localparam int unsigned CtrlShare = 16;  // control owed one slot in 16 under full data load
   localparam int unsigned StreamDelay = 2;
   localparam int unsigned SpacingRun = 64;  // spacing of the spacing run, 16 cycles
+  localparam int unsigned SpacingSpan = 24;  // destinations kept pending in the spacing run
   // Hot pair bound: the hold, two cell builds (one in progress, then its own), one control
   // share period for a link buffer to free, since a buffer frees when its link has just
   // used its control slot, and one more period for that link's next slot.
@@ -132,6 +133,7 @@ module tb_ctrl_engine;
   int unsigned hot_max = 0;
   longint unsigned hot_sum = 0;
   bit background_on = 1'b0;
+  int unsigned background_span = NumAdapters;  // destinations the background pends to
   bit hot_on = 1'b0;
 
   // pend requests waiting for the one-per-cycle port
@@ -381,7 +383,7 @@ module tb_ctrl_engine;
   always @(posedge clk_i) begin
     if (rst_ni && background_on && (cycle % 4 == 0)) begin
       int unsigned d;
-      d = $urandom_range(0, NumAdapters - 1);
+      d = $urandom_range(0, background_span - 1);
       if (d != Hot) owe(d, 1'b0, $urandom_range(0, 1) == 1);
     end
     if (rst_ni && hot_on && hot_open == 0 && $urandom_range(0, 199) == 0) begin
@@ -690,10 +692,10 @@ module tb_ctrl_engine;
 
   // SPACING MODEL
   // The destinations in their spacing, in order of placement, at most SpacingSlots of
-  // them. A build is seen to start at its reads and its first cell to be placed a cycle
-  // before the cell shows on its link. Cells of one build carry messages of the same read.
+  // them. A build starts a cycle before its reads, and its first cell is placed a cycle
+  // before the cell shows on its link. A destination leaves the queue in the cycle after
+  // its spacing ends. Cells of one build carry messages of the same read.
   localparam int unsigned SpacingSlots = 16;
-  localparam int unsigned SpacingSlack = 2;  // cycles of the queue's own pop and push
   bit spacing_mode = 1'b0;
   int unsigned spacing_cycles = 0;
   int unsigned space_dest[$];
@@ -704,7 +706,7 @@ module tb_ctrl_engine;
   int unsigned space_last[NumAdapters];
 
   function automatic void space_expire(input int unsigned now);
-    while (space_due.size() != 0 && space_due[0] + SpacingSlack <= now) begin
+    while (space_due.size() != 0 && space_due[0] < now) begin
       void'(space_due.pop_front());
       void'(space_dest.pop_front());
     end
@@ -714,11 +716,11 @@ module tb_ctrl_engine;
     if (rst_ni && spacing_mode && rpt_rd_valid) begin
       int unsigned d;
       d = rpt_rd_dest;
-      space_expire(cycle);
+      space_expire(cycle - 1);
       foreach (space_dest[i]) begin
-        if (space_dest[i] == d && space_due[i] > cycle + SpacingSlack) begin
+        if (space_dest[i] == d) begin
           $error("build for %0d started %0d cycles before its spacing ends", d,
-                 space_due[i] - cycle);
+                 space_due[i] - cycle + 2);
           space_early++;
           errors++;
         end
@@ -837,13 +839,17 @@ module tb_ctrl_engine;
       hot_on = 1'b0;
       wait_cycles(20000);
     end else if (test == "spacing") begin
-      // Spacing long enough that more destinations are in it than the queue holds
+      // Spacing long enough that more destinations are in it than the queue holds. First
+      // every destination is pending, then a few more than the queue holds, so that
+      // round robin comes back to a destination within its spacing.
       cfg.spacing = 8'(SpacingRun);
       spacing_cycles = SpacingRun * SlotCycles;
       spacing_mode = 1'b1;
       for (int d = 0; d < NumAdapters; d++) owe(d, 1'b0, d % 2 == 1);
       background_on = 1'b1;
-      wait_cycles(30000);
+      wait_cycles(15000);
+      background_span = SpacingSpan;
+      wait_cycles(15000);
       background_on = 1'b0;
       wait_cycles(30000);
     end else if (test == "malformed") begin
