@@ -140,14 +140,17 @@ the bench's own model:
      - run and stimulus
      - hits
    * - ``c_recent_full``
-     - ``ctrl_engine:spacing``. The spacing is set to 64 (1,024 cycles) with every
-       destination pending, so more destinations are in their spacing than the queue of
-       16 holds. The bench keeps its own queue of the destinations in their spacing,
-       filled from the first cell of each build on the links, and checks that no build
-       starts for a destination in that queue, that every message is sent once in a cell
-       for its destination, and that the queue was found full at least once.
-     - 582 (Verilator), with the bench's queue full at 586 placements. The bench's queue
-       lets an entry go up to two cycles late, so it is never emptier than the unit's.
+     - ``ctrl_engine:spacing``. The spacing is set to 64 (1,024 cycles), first with
+       every destination pending and then with 23 of them kept pending, so that more
+       destinations are in their spacing than the queue of 16 holds and round robin comes
+       back to a destination within its spacing. The bench keeps its own queue of the
+       destinations in their spacing, cycle by cycle from the first cell of each build on
+       the links, and checks that no build starts for a destination in that queue, that
+       every message is sent once in a cell for its destination, and that the queue was
+       found full at least once.
+     - 417 (Verilator), and the bench found its queue full at the same 417 of
+       892 placements. With the spacing check of the normal pick taken out of a
+       copy of the unit, the run reports 91 builds started early.
    * - ``c_grant_after_catch``
      - ``ecs_water:catch_issue``. Three sources are granted 60 grants each without a
        break while a fourth sends 40 reports, each one grant ahead of its grants issued.
