@@ -947,28 +947,69 @@ lies below the worst case of the table.
      - mean round trip by destination
      - budget
      - measured by
-   * - ``a2a_64``, no skew, spacing 288 cycles
-     - 618 to 638
-     - 643
-     - ``sys_ci:a2a_64`` run alone in the event-driven simulator
+   * - ``a2a_237``, no skew
+     - 660 to 695
+     - 707
+     - ``sys:a2a_237`` in Verilator
+   * - ``a2a_64``, no skew
+     - 687 to 701
+     - 707
+     - ``sys:a2a_64``, the same way
    * - ``a2a_skew_237``, 2 us skew
-     - 1,799 to 2,005
+     - 2,087 to 2,494
      - 2,907
-     - ``sys_ci:a2a_skew_237``, the same way
+     - ``sys:a2a_skew_237``, the same way
+   * - ``a2a_skew_64``, 2 us skew
+     - 2,149 to 2,466
+     - 2,907
+     - ``sys:a2a_skew_64``, the same way
+   * - ``single``, no skew, one flow
+     - 696
+     - 707
+     - ``sys:single``, the same way
+   * - ``single_skew``, 2 us skew, one flow
+     - 2,250
+     - 2,907
+     - ``sys:single_skew``, the same way
    * - ``load90``, no skew, 8 classes
      - 747 to 836
      - 707
-     - ``sys_ci:load90``, the same way
-   * - ``single``, no skew, one flow
-     - 619
-     - 707
-     - ``sys_ci:single``, the same way
+     - ``sys_ci:load90`` run alone in the event-driven simulator
 
-The ``a2a_64`` figure was taken with a spacing of 288 cycles, before the reset value
-was raised to 352, and that run was not repeated. The budget is that of one flow at 400 Gb/s. In ``load90`` 32 flows share each
+The budget is that of one flow at 400 Gb/s. In ``load90`` 32 flows share each
 destination at about 11 Gb/s each, so a flow takes far longer to spend a grant of
 2,048 bytes and the mean lies above the budget, while each flow needs only a few grants.
-No run put a source at its cap (at most 9, 34, 15 and 36 grants outstanding).
+No run put a source at its cap. The most outstanding at one source was 43 grants in the
+all-to-all runs and 118 in ``single_skew``.
+
+At 2 us skew the loop does not keep up with the offered load. The full-length runs in
+Verilator deliver 96.0 % at 64 bytes, 98.3 % at 65, 97.1 % at 237, 99.5 % at 1,500 and
+97.0 % at 9,216 bytes, with no loss, and a single flow of 1,500-byte packets gets
+97.8 %. We read the following from the prints of these runs:
+
+* The shortfall is not the start of the run. With a warm-up of 6,000 cycles instead of
+  1,500 the short run of ``a2a_skew_237`` delivers 94.1 % rather than 95.1 %, and the
+  mean packet delay keeps growing, so the sources' backlog keeps building.
+* The destinations grant all the demand they know of. The system runs print, per
+  destination, the cycles in which it wanted to grant and what held it back
+  (``RESULT grant_wait``). In the short ``a2a_skew_237`` run in the event-driven
+  simulator a destination wanted to grant in 670 to 780 of the 3,000 cycles, and the
+  free buffer, the watermark and the pacing never held it back.
+* The sources wait for demand that has not reached the destination. Of the cycles in
+  which a VOQ held cells without a dequeue token, 94 to 96 % fell where its destination
+  had no demand left for that context. No source reached its cap (at most 43 grants
+  outstanding), and links were rarely idle while a flow held a token.
+
+So the missing load is demand that has not reached the destination. The grants cover
+every byte reported, and the backlog that the sources hold was reported late. A
+destination hears of new backlog up to one spacing (352 cycles) and one control plane
+delay (up to 1,150 cycles) after it arrives. Why this lag makes the backlog grow rather
+than settle has not been found. A fix must let the grants run ahead of the reported
+backlog by about the arrivals of one round trip, and none has been built.
+
+Without skew the loop delivers the offered load at every size except 9,216 bytes, where
+``a2a_9216`` delivers 97.3 % and one destination issued 1,117 grants against 1,338 to
+1,371 at the others. That run has not been looked into further.
 
 The same runs print the control share of every link (``RESULT slots``).
 
@@ -979,18 +1020,17 @@ The same runs print the control share of every link (``RESULT slots``).
    * - run
      - control cells per link slot
      - target
-   * - ``a2a_64``, spacing 288 cycles
-     - 2.67 to 3.21 %
+   * - ``a2a_64``, ``a2a_237``, ``a2a_imix``, ``a2a_skew_64``, ``a2a_skew_237``, full length
+     - 2.13 to 2.24 %
      - under 3.125 % (1 in 32)
-   * - ``a2a_skew_237``
-     - 2.13 to 2.66 %
-     - same
-   * - ``load90``
+   * - ``load90``, short run in the event-driven simulator
      - 2.00 to 2.40 %
      - same
 
-At 288 cycles four links of ``a2a_64`` carried 6 control cells in their 187 slots,
-which is over 1 in 32, and so the spacing resets to 352 cycles.
+The full-length figures were taken from the runs of ``dv/sys`` in Verilator, one at a
+time (``make test TESTS=dv/sys``). With a
+spacing of 288 cycles four links of ``a2a_64`` carried 6 control cells in their 187
+slots, which is over 1 in 32, and so the spacing resets to 352 cycles.
 
 Hot pair latency
 ----------------

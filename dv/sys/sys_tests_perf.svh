@@ -100,6 +100,14 @@
   longint voq_wait[SysAdapters];
   longint idle_tokened[SysAdapters][NumPlanes];
   int unsigned voq_cells[SysAdapters][SysAdapters][NumClasses];
+  bit voq_waiting[SysAdapters][SysAdapters][NumClasses];  // cells and no dequeue token
+  longint ctx_waiting[SysAdapters];
+  longint ctx_unwanted[SysAdapters];
+  longint gnt_wanted[SysAdapters];
+  longint gnt_buffer_low[SysAdapters];
+  longint gnt_below_water[SysAdapters];
+  longint gnt_paced[SysAdapters];
+  longint gnt_busy[SysAdapters];
 
   for (genvar a = 0; a < SysAdapters; a++) begin : g_loop_probe
     always @(posedge clk) begin
@@ -124,6 +132,28 @@
               voq_busy[a]++;
               if (g_adapter[a].u_adapter.u_spray.token_q[c][d] == '0) voq_wait[a]++;
             end
+          end
+
+          // Where a waiting source's demand stands at its destination
+          for (int d = 0; d < SysAdapters; d++) begin
+            for (int c = 0; c < NumClasses; c++) begin
+              voq_waiting[a][d][c] = voq_cells[a][d][c] != 0 &&
+                  g_adapter[a].u_adapter.u_spray.token_q[c][d] == '0;
+            end
+          end
+          for (int s = 0; s < SysAdapters; s++) begin
+            for (int c = 0; c < NumClasses; c++) begin
+              if (!voq_waiting[s][a][c]) continue;
+              ctx_waiting[a]++;
+              if (!g_adapter[a].u_adapter.u_egress_credit.wants_q[s*NumClasses+c]) ctx_unwanted[a]++;
+            end
+          end
+          if (g_adapter[a].u_adapter.u_egress_credit.wants_q != '0) begin
+            gnt_wanted[a]++;
+            if (!g_adapter[a].u_adapter.u_egress_credit.buffer_ok_q) gnt_buffer_low[a]++;
+            else if (!g_adapter[a].u_adapter.u_egress_credit.normal_ok_q) gnt_below_water[a]++;
+            if (g_adapter[a].u_adapter.u_egress_credit.u_sched.tokens_q < 0) gnt_paced[a]++;
+            if (g_adapter[a].u_adapter.u_egress_credit.u_sched.state_q != 0) gnt_busy[a]++;
           end
           for (int p = 0; p < NumPlanes; p++) begin
             cell_hdr_t h;
@@ -161,6 +191,9 @@
                a, voq_busy[a], voq_wait[a],
                voq_busy[a] == 0 ? 0.0 : real'(voq_wait[a]) / real'(voq_busy[a]),
                idle_sum);
+      $display("RESULT grant_wait dest=%0d waiting_context_cycles=%0d not_wanted=%0d cycles_wanting=%0d buffer_low=%0d below_water=%0d paced=%0d scheduler_busy=%0d",
+               a, ctx_waiting[a], ctx_unwanted[a], gnt_wanted[a], gnt_buffer_low[a],
+               gnt_below_water[a], gnt_paced[a], gnt_busy[a]);
     end
   endfunction
 
