@@ -1028,9 +1028,9 @@ The same runs print the control share of every link (``RESULT slots``).
      - same
 
 The full-length figures were taken from the runs of ``dv/sys`` in Verilator, one at a
-time (``make test TESTS=dv/sys``). With a
-spacing of 288 cycles four links of ``a2a_64`` carried 6 control cells in their 187
-slots, which is over 1 in 32, and so the spacing resets to 352 cycles.
+time (``make test TESTS=dv/sys``). With a spacing of 288 cycles four links of
+``a2a_64`` carried 6 control cells in their 187 slots, which is over 1 in 32, and so the
+spacing resets to 352 cycles.
 
 Hot pair latency
 ----------------
