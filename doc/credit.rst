@@ -984,8 +984,8 @@ all-to-all runs and 118 in ``single_skew``.
 
 At 2 us skew the loop does not keep up with the offered load. The full-length runs in
 Verilator deliver 96.0 % at 64 bytes, 98.3 % at 65, 97.1 % at 237, 99.5 % at 1,500 and
-97.0 % at 9,216 bytes, with no loss, and a single flow of 1,500-byte packets gets
-97.8 %. We read the following from the prints of these runs:
+97.0 % at 9,216 bytes and 98.3 % for the IMIX (``skew``), with no loss, and a single
+flow of 1,500-byte packets gets 97.8 %. We read the following from the prints of these runs:
 
 * The shortfall is not the start of the run. With a warm-up of 6,000 cycles instead of
   1,500 the short run of ``a2a_skew_237`` delivers 94.1 % rather than 95.1 %, and the
