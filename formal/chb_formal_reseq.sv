@@ -142,7 +142,7 @@ module chb_formal_reseq
         due_valid_q[out.ctx] <= 1'b1;
         due_q[out.ctx] <= held_seq_q[out.handle] + 1'b1;
       end
-      if (gap_item) due_q[out.ctx] <= due_q[out.ctx] + 1'b1;
+      if (gap_item) due_q[out.ctx] <= due_q[out.ctx] + SeqW'(out.credit_cum) + 1'b1;
       drop_items_q <= drop_items_q + CountW'(drop_item);
       drop_events_q <= drop_events_q + CountW'(drop_event);
     end
@@ -166,7 +166,7 @@ module chb_formal_reseq
   logic release_in_order;  // and carries the sequence number due next
   logic drop_held;
   logic drop_counted;  // no more drop items than counted drops
-  logic gap_clean;
+  logic gap_clean;  // a gap names no handle and a run of at most one window
   logic done_matches;
 
   assign release_held = !release_item ||
@@ -176,10 +176,10 @@ module chb_formal_reseq
   assign drop_held = !drop_item || (held_q[out.handle] && held_ctx_q[out.handle] == out.ctx);
   assign drop_counted = drop_items_q + CountW'(drop_item) <=
       drop_events_q + CountW'(drop_event);
-  assign gap_clean = !gap_item || out.handle == '0;
+  assign gap_clean = !gap_item || (out.handle == '0 && out.credit_cum < SeqWindow);
   assign done_matches = done_valid == (release_item || gap_item) &&
       (!done_valid || (done.ctx == out.ctx && done.skipped == gap_item &&
-                       (gap_item || done.credit_cum == out_cum)));
+                       done.credit_cum == (gap_item ? out.credit_cum : out_cum)));
 
 `ifdef FORMAL
   logic first_q = 1'b1;
@@ -241,12 +241,11 @@ module chb_formal_reseq
   a_drop_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
       drop_item |-> held_q[out.handle] && held_ctx_q[out.handle] == out.ctx);
   a_drop_counted : assert property (@(posedge clk_i) disable iff (!rst_ni) drop_counted);
-  a_gap_clean : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      gap_item |-> out.handle == '0);
+  a_gap_clean : assert property (@(posedge clk_i) disable iff (!rst_ni) gap_clean);
   a_done_matches : assert property (@(posedge clk_i) disable iff (!rst_ni)
       done_valid == (release_item || gap_item) and
       (done_valid |-> done.ctx == out.ctx && done.skipped == gap_item &&
-       (gap_item || done.credit_cum == held_cum_q[out.handle])));
+       done.credit_cum == (gap_item ? out.credit_cum : held_cum_q[out.handle])));
   a_out_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid && !out_ready_i |=> out_valid && $stable(out));
 `endif

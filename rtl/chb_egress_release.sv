@@ -148,6 +148,7 @@ module chb_egress_release
   dop_e d1_op;
   logic [CtxW-1:0] d1_ctx;
   logic d1_skipped;
+  logic [SeqW-1:0] d1_run;  // sequence numbers the notice completes
   logic d1_set;
   logic [31:0] d1_cum;
   logic d1_rel_valid;
@@ -182,7 +183,7 @@ module chb_egress_release
   // sequence number below its next_seq is done, and the current release position.
   always_comb begin
     rel_new = rel_fwd;
-    next_after = (d1_op == DopDone) ? rel_fwd.done_next + 1'b1 : rel_fwd.done_next;
+    next_after = (d1_op == DopDone) ? rel_fwd.done_next + d1_run : rel_fwd.done_next;
     quiet_diff = next_after - copy_in.next;
     quiet = !quiet_diff[SeqW-1];
     cell_ahead = (d1_op == DopDone) && !d1_skipped && ahead32(d1_cum, rel_fwd.released);
@@ -215,6 +216,7 @@ module chb_egress_release
       d1_op <= DopNone;
       d1_ctx <= '0;
       d1_skipped <= 1'b0;
+      d1_run <= '0;
       d1_set <= 1'b0;
       d1_cum <= '0;
       d1_rel_valid <= 1'b0;
@@ -234,6 +236,8 @@ module chb_egress_release
       d1_op <= d0_op;
       d1_ctx <= d0_ctx;
       d1_skipped <= done_i.skipped;
+      // A gap notice covers a run of skipped numbers, given less one in credit_cum.
+      d1_run <= done_i.skipped ? SeqW'(done_i.credit_cum) + 1'b1 : SeqW'(1);
       d1_set <= (d0_op == DopResync) && rsy_i.set;
       d1_cum <= (d0_op == DopResync) ? rsy_i.released : done_i.credit_cum;
       d1_rel_valid <= rel_valid_i[d0_ctx];

@@ -351,7 +351,7 @@ package chb_pkg;
     rsq_kind_e kind;
     logic [CtxW-1:0] ctx;
     logic [HandleW-1:0] handle;
-    logic [31:0] credit_cum;  // the cell's count, with a release
+    logic [31:0] credit_cum;  // the cell's count, or with a gap its run of numbers less one
   } rsq_out_t;
 
   typedef struct packed {
@@ -367,7 +367,7 @@ package chb_pkg;
   typedef struct packed {
     logic [CtxW-1:0] ctx;
     logic skipped;
-    logic [31:0] credit_cum;  // valid when not skipped
+    logic [31:0] credit_cum;  // the cell's count, or when skipped the run of numbers less one
   } seq_done_t;
 
   // OPEN PACKET OF A CONTEXT, REASSEMBLER TO EGRESS CREDIT SCHEDULER
@@ -559,6 +559,8 @@ package chb_pkg;
     logic far_resync;  // pair resyncs started by a report too far ahead of the grants
   } ctrl_ev_t;
 
+  localparam int unsigned SkipCountW = $clog2(SeqWindow) + 1;
+
   typedef struct packed {
     logic duplicate;
     logic late;
@@ -566,7 +568,7 @@ package chb_pkg;
     logic ahead_drop;  // in window but ahead of next, in-order form only
     logic [3:0] unsynced;  // data cells of unsynchronized pairs, up to one per link
     logic stash_full;
-    logic gap_skip;
+    logic [SkipCountW-1:0] gap_skip;  // skipped sequence numbers
   } rsq_ev_t;
 
   typedef struct packed {

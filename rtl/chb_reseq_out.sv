@@ -20,7 +20,8 @@ module chb_reseq_out
   input logic out_ready_i,
   output rsq_out_t out_o,
   output logic done_valid_o,
-  output seq_done_t done_o
+  output seq_done_t done_o,
+  output logic [SkipCountW-1:0] skip_count_o  // numbers skipped by the item taken last cycle
 );
   `include "chb_assert.svh"
 
@@ -58,6 +59,18 @@ module chb_reseq_out
   assign done_valid_o = pop && (head.kind != RsqDrop);
   assign done_o = '{ctx: head.ctx, skipped: (head.kind == RsqGap), credit_cum: head.credit_cum};
 
+  // SKIP COUNT
+  logic [SkipCountW-1:0] skip_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) skip_count_q <= '0;
+    else if (pop && head.kind == RsqGap) skip_count_q <= SkipCountW'(head.credit_cum) + 1'b1;
+    else skip_count_q <= '0;
+  end
+
+  assign skip_count_o = skip_count_q;
+
+  `CHB_ASSERT(a_gap_run, out_valid_o && head.kind == RsqGap |-> head.credit_cum < SeqWindow)
   `CHB_ASSERT(a_out_hold, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o))
   `CHB_ASSERT(a_no_overflow, 32'(count_q) + 32'(lane_valid_i) + 32'(arr_valid_i) <= Depth)
   `CHB_ASSERT_KNOWN(a_out_valid_known, out_valid_o)

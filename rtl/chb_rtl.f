@@ -23,9 +23,13 @@ rtl/chb_link_tx.sv
 rtl/chb_link_rx_slots.sv
 rtl/chb_link_rx.sv
 rtl/chb_plane_health.sv
+rtl/chb_reseq_pkg.sv
 rtl/chb_reseq_queue.sv
 rtl/chb_reseq_table.sv
 rtl/chb_reseq_out.sv
+rtl/chb_reseq_select.sv
+rtl/chb_reseq_lane.sv
+rtl/chb_reseq_classify.sv
 rtl/chb_reseq.sv
 rtl/chb_reasm_pkg.sv
 rtl/chb_reasm_fifo2.sv

@@ -16,9 +16,13 @@ rtl/chb_credit_pkg.sv
 rtl/chb_credit_lane.sv
 rtl/chb_credit_report.sv
 rtl/chb_req_credit.sv
+rtl/chb_reseq_pkg.sv
 rtl/chb_reseq_queue.sv
 rtl/chb_reseq_table.sv
 rtl/chb_reseq_out.sv
+rtl/chb_reseq_select.sv
+rtl/chb_reseq_lane.sv
+rtl/chb_reseq_classify.sv
 rtl/chb_reseq.sv
 formal/chb_formal_reseq.sv
 formal/chb_formal_voq.sv
