@@ -6,9 +6,28 @@ order and recovers from lost cells. A context is a source adapter and class,
 ``{src, cls}``, so there are ``NumContexts`` of them (2,048 in the full build). The
 reassembler hands over one cell handle per arrival, and the resequencer answers with
 release, drop and gap items in an order the reassembler can rebuild packets from. The
-egress credit scheduler gets one notice per sequence number, released or skipped. The
-hashed table (``chb_reseq_table``), the timer and start queues (``chb_reseq_queue``) and
-the output queue with its release notice (``chb_reseq_out``) are submodules.
+egress credit scheduler gets one notice per released sequence number and one per run of
+skipped numbers. The submodules follow the pipeline:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - module
+     - stage
+   * - ``chb_reseq_select``
+     - operation select, with the timer and start queues (``chb_reseq_queue``)
+   * - ``chb_reseq_table``
+     - hashed table and stash, insert and lookup ports
+   * - ``chb_reseq_classify``
+     - outcome and new state of the operation in the classify stage
+   * - ``chb_reseq_lane``
+     - lookup lane, its cascade context and the lane handover
+   * - ``chb_reseq_out``
+     - output queue, release notice and skip count
+
+``chb_reseq`` holds the context RAM, the pipeline registers between them and the init
+walk, and ``chb_reseq_pkg`` the context state and its helper functions.
 
 Cells that arrive ahead of their turn are stored in a hashed table with a small stash.
 Each release looks up the following sequence number, so stored cells leave in a cascade
@@ -114,18 +133,20 @@ Outputs
    * - ``RsqRelease {ctx, handle}``
      - the cell at next expected, at arrival or found by a lookup
      - ``skipped`` 0, the cell's ``credit_cum``
-   * - ``RsqGap {ctx}``
-     - a skipped sequence number (``handle`` is 0)
-     - ``skipped`` 1
+   * - ``RsqGap {ctx, credit_cum}``
+     - a run of skipped sequence numbers (``handle`` is 0, ``credit_cum`` is the length
+       of the run less one, 0 to ``W - 1``)
+     - ``skipped`` 1, ``credit_cum`` as the item
    * - ``RsqDrop {ctx, handle}``
      - a dropped arrival
      - none
 
 Every arrival gives exactly one release or drop item, and every skipped sequence number
-gives one gap item. ``done_valid_o`` pulses in the cycle a release or gap item is taken
+is covered by exactly one gap item. ``done_valid_o`` pulses in the cycle a release or gap item is taken
 (``out_valid_o && out_ready_i``), with the item's context. Release and gap items of one
 context leave in strictly increasing sequence order (modulo ``2^14``), one per sequence
-number, so ``done_o`` follows sequence order too. Drop items and items of different
+number or run, so ``done_o`` follows sequence order too. The egress credit scheduler
+advances its count of done sequence numbers by the length of the run. Drop items and items of different
 contexts have no order guarantee beyond this.
 
 A flush or report gives no item of its own.
@@ -156,23 +177,51 @@ One lookup lane serves one context at a time, the cascade context. A lookup of
 its set, the stash, the insert written at the end of ``u`` and the arrival being
 classified in ``u + 1``. A match is a hit: the cell is released and its entry freed, or
 the arriving cell is taken out before it is stored. In the same cycle ``u + 1`` the
-lookup of ``next + 1`` is issued, so a cascade releases one cell per cycle until its
-first miss. A miss ends the cascade unless a skip is pending (below).
+lookup of ``next + 1`` is issued, so a cascade releases one cell per cycle. Each context
+keeps its stored count (``count``), which every store raises and every hit from the
+table lowers. The cascade ends at its first miss, or at the hit that leaves the count at
+zero, which then issues no further lookup. A miss with a skip pending goes on (below).
 
 A context needs a cascade when next expected moves while it has stored cells, or when a
-skip is pending. The lane holds the state of its context in registers, and one more
+skip is pending while it has stored cells. The lane holds the state of its context in registers, and one more
 context can wait beside it in a second register. The waiting context takes the lane in
-the first cycle the lane is free (its lookup missed without a skip, or it has none to
-compare), unless the operation being classified in that cycle writes the context RAM, in
+the first cycle the lane is free (no compare of the lane gives an item and no lookup
+waits to be issued), unless the operation being classified in that cycle writes the context RAM, in
 which case it moves at the next such chance. A
 context that needs the lane while both registers are taken joins the start queue (one
 entry per context at most). A queued start is taken into the arrival lane only while the
 waiting register is empty, and it is queued again if the lane is still busy when it is
 classified.
 
-A cascade keeps the lane until it misses, so a waiting context has no fixed bound on its
-wait. A skip cascade over the whole window (a flush or timeout to ``next + W``) holds
-the lane for 4,096 cycles.
+Moves over sequence numbers that hold nothing take one step. A skip, a flush or a resync
+move of a context whose count is zero sets next expected to the target in the classify
+stage and gives one gap item for the whole run, without the lookup lane. When the
+context is the lane context, the lane does the same at its next compare. A skip cascade
+whose count reaches zero before the target ends with one gap item for the rest of the
+run. The lane is held, with ``out_ready_i`` high, for at most:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - move of a context
+     - cycles the lookup lane is held
+   * - skip, flush or resync move, count zero, not the lane context
+     - 0 (gap item enters the output queue at the end of the classify cycle)
+   * - skip, flush or resync move, count zero, the lane context
+     - 2 (one lookup and its compare)
+   * - cascade of ``k`` stored cells in a row, no skip
+     - ``k`` (the last hit leaves the count at zero)
+   * - skip or cascade with cells stored up to ``next + d``
+     - ``d + 2``, at most ``W + 1`` (4,097)
+
+A waiting context therefore waits at most the hold of the cascades ahead of it, and a
+cascade is long only when it releases or steps over numbers below a cell that is
+actually stored. ``reseq:move_flush`` and ``reseq:move_timer`` check the one-step moves
+(`make test TESTS=dv/unit/reseq`): a flush of a fresh context across a whole window
+reaches its target 6 cycles after the flush is presented, a timeout skip across a whole
+empty window is one gap item, and a cascade of 9 cells of another context started beside
+either move completes in 14 cycles.
 
 Within a cycle the lookup lane acts first and the arrival lane sees its result. An
 arrival on the cascade context is classified against next expected after the cycle's
@@ -186,11 +235,12 @@ Gap recovery
 ------------
 
 A context has a gap when its highest seen is at or above next expected. Two rules skip
-a gap, and a flush uses the same mechanism. A skip sets a target ``T`` (exclusive). The
-cascade then looks up every sequence number from next expected up to ``T - 1``,
-releasing the stored ones and skipping the missing ones with a gap item, a ``done_o``
-with ``skipped`` set and a ``gap_skip`` count. Past ``T`` it goes on as a normal
-cascade. A new target replaces a pending one only when it is further ahead.
+a gap, and a flush uses the same mechanism. A skip sets a target ``T`` (exclusive). With
+nothing stored, next expected moves to ``T`` at once with one gap item. Otherwise the
+cascade looks up every sequence number from next expected on, releasing the stored ones
+and skipping each missing one with its own gap item, until the count reaches zero, and
+skips the rest of the run up to ``T - 1`` with one gap item. Past ``T`` it goes on as a
+normal cascade. A new target replaces a pending one only when it is further ahead.
 
 * Loss inference. When a stored arrival leaves the evidence bits covering every plane
   of ``rx_live_i`` (and ``rx_live_i`` is not 0), the target is ``next + 1``. Planes
@@ -215,7 +265,8 @@ The timer counts in cycles. ``gap_timeout`` resets to 2,300 (4 us at 575 MHz). A
 started by the operation classified in cycle ``s`` leaves the queue in cycle
 ``s + gap_timeout`` at the earliest. It then waits behind due timers ahead of it (the
 queue gives one every other cycle), takes the arrival lane and is classified two cycles
-later, and its skip cascade starts when its context gets the lookup lane (above). A gap
+later, where a context with nothing stored moves at once, and one with stored cells starts
+its skip cascade when it gets the lookup lane (above). A gap
 that forms while an earlier timer of its context runs is covered by the next timer, so
 it is skipped within twice the timeout plus these waits.
 
@@ -225,7 +276,8 @@ Timing
 An arrival taken in cycle ``t`` is classified in ``t + 2``. Its drop or release item
 enters the output queue at the end of ``t + 2`` and is offered from ``t + 3``. A lookup
 issued in ``u`` releases in ``u + 1``, offered from ``u + 2``. A flush is classified two
-cycles after it is taken, and a report three cycles after it is taken.
+cycles after it is taken, and a report three cycles after it is taken. A one-step move
+in the classify cycle ``t + 2`` gives its gap item from ``t + 3``.
 
 The arrival lane takes one operation per cycle, chosen in the order: report, due timer,
 queued cascade start, flush, arrival. A report is taken into a holding register in the
@@ -241,8 +293,8 @@ taken every cycle.
 
 Every stored cell is released through the lookup lane, so under reordering the
 sustained arrival rate depends on how many arrivals find stored cells behind them and on
-the length of each cascade. A lane change costs the miss that ends a cascade and one
-cycle to issue the next context's first lookup.
+the length of each cascade. A lane change costs the cycle after the cascade's last item
+and one cycle to issue the next context's first lookup.
 
 Reset and init
 --------------
@@ -272,6 +324,8 @@ Where requests meet
      - stored, and released by the lookup in the next cycle
    * - an arrival of a sequence number being skipped in the same cycle
      - the cascade compares with the arrival first, so it is released, not skipped
+   * - an arrival of a number inside a run skipped in one step in the same cycle
+     - classified after the move, so dropped as late
    * - an arrival taken after the cascade skipped its sequence number
      - dropped as late
    * - a flush while the context is cascading
@@ -279,6 +333,8 @@ Where requests meet
        way and missing ones skipped
    * - a timer expiring while the context is cascading
      - same as a flush to the timer's target
+   * - a flush or timer of a context with nothing stored while another context cascades
+     - next expected moves in the classify stage and the cascade is not delayed
    * - a report and an arrival taken in one cycle
      - the arrival is classified first, the report one cycle later
 
@@ -286,7 +342,7 @@ Counters
 --------
 
 ``ev_o`` pulses once per event. A drop is counted in the cycle its arrival is
-classified, and a skip one cycle after the compare of its lookup.
+classified, and skipped numbers in the cycle after their gap item is taken.
 
 .. list-table::
    :header-rows: 1
@@ -315,7 +371,9 @@ Assertions
 
 The RTL carries concurrent assertions for: stable inputs and output while waiting,
 releases and skips strictly increasing per context, every arrival ending as exactly one
-item, the stored count of the cascade context never negative, table and stash occupancy
+item, the stored count of the cascade context never negative and equal to the stores
+less the table hits of its context, a pending skip outside the lookup lane only with
+cells stored, a gap run of at most one window, table and stash occupancy
 equal to inserts less removals, every report entering the arrival lane in the cycle
 after it is taken, and no overflow of the output queue, the timer queue or the start
 queue.

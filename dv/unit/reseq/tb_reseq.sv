@@ -762,6 +762,87 @@ module tb_reseq;
     end
   endtask
 
+  // One-step moves of a context with nothing stored: a flush across up to a whole window,
+  // as pair resync moves a fresh context, or the gap timer after a report one window
+  // ahead. Another context completes a cascade meanwhile, which must not wait behind it.
+  localparam int MoveBound = 12;  // flush presented to its target taken
+  localparam int CascadeCells = 8;
+  localparam int CascadeBound = 2 * CascadeCells + 16;
+
+  task automatic test_move(bit by_timer);
+    for (int r = 0; r < 4; r++) begin
+      int a;
+      int b;
+      int ma;
+      int mb;
+      int target;
+      longint t0;
+      longint t_first;
+      longint t_move;
+      longint t_b;
+      longint t_cascade;
+      t_move = 0;
+      t_cascade = 0;
+      a = ctx_base + (2 * r + 1) % num_ctx;
+      b = ctx_base + (2 * r) % num_ctx;
+      ma = model.next[a];
+      mb = model.next[b];
+      target = seq_add(ma, (by_timer || r < 2) ? Win : 1 + rnd(Win - 1));
+      if (model.held_n[a] != 0 || model.held_n[b] != 0) fail("move test starts with cells stored");
+      t0 = cycle;
+      if (by_timer) begin
+        rpt_q.push_back('{ctx: a, seq: target, t: cycle});
+        while (cycle < t0 + model.timeout - 40) @(negedge clk);
+      end
+      for (int i = CascadeCells; i >= 1; i--) put(b, mb + i, i % (NumPlanes - 1), cycle);
+      while (traffic_left()) @(negedge clk);
+      repeat (4) @(negedge clk);
+      if (!by_timer) begin
+        t0 = cycle;
+        flush_q.push_back('{ctx: a, seq: target, t: cycle});
+        put(b, mb, 0, cycle);
+        t_b = cycle;
+      end
+
+      // the move
+      while (model.next[a] == ma && cycle < t0 + model.timeout + model.expiry_slack + 4 * Win) begin
+        @(negedge clk);
+      end
+      t_first = cycle;
+      if (model.next[a] == target) t_move = cycle;
+      if (by_timer) begin
+        put(b, mb, 0, cycle);
+        t_b = cycle;
+      end
+      while ((model.next[a] != target || model.next[b] != seq_add(mb, CascadeCells + 1))
+             && cycle < t_first + 2 * Win) begin
+        @(negedge clk);
+        if (model.next[a] == target && t_move == 0) t_move = cycle;
+        if (model.next[b] == seq_add(mb, CascadeCells + 1) && t_cascade == 0) t_cascade = cycle;
+      end
+      $display("move %0d of ctx %0d by %s across %0d: first gap %0d cycles after the start, target after %0d more; cascade of ctx %0d took %0d cycles",
+               r, a, by_timer ? "timer" : "flush", seq_dist(target, ma), t_first - t0, t_move - t_first,
+               b, t_cascade - t_b);
+      if (model.next[a] != target) begin
+        fail($sformatf("ctx %0d: move to %0d stopped at %0d", a, target, model.next[a]));
+      end
+      if (!by_timer && t_move - t0 > MoveBound) begin
+        fail($sformatf("ctx %0d: flush across %0d took %0d cycles, bound %0d", a, seq_dist(target, ma),
+                       t_move - t0, MoveBound));
+      end
+      if (by_timer && t_move - t_first > 4) begin
+        fail($sformatf("ctx %0d: timeout skip across %0d took %0d cycles after its first gap item, bound 4",
+                       a, seq_dist(target, ma), t_move - t_first));
+      end
+      if (t_cascade == 0 || t_cascade - t_b > CascadeBound) begin
+        fail($sformatf("ctx %0d: cascade of %0d cells took %0d cycles beside the move of ctx %0d, bound %0d",
+                       b, CascadeCells + 1, (t_cascade == 0 ? cycle : t_cascade) - t_b, a, CascadeBound));
+      end
+      wait_idle(3 * model.timeout + 4 * Win);
+    end
+    if (model.dropped != 0) fail("a cell was dropped in the move test");
+  endtask
+
   // Throughput: in-order cells, swapped pairs, and a long cascade
   task automatic measure(string what, longint n, longint t0, longint t1, real target);
     real rate;
@@ -938,7 +1019,8 @@ module tb_reseq;
         num_ctx = NumContexts < 512 ? NumContexts : 512;
         if (test_name == "timeouts_default") cfg.gap_timeout = 16'd2300;
       end
-      "r1", "dup_next", "edges", "flush", "report", "tput", "stash", "report_burst": begin
+      "r1", "dup_next", "edges", "flush", "report", "tput", "stash", "report_burst", "move_flush",
+          "move_timer": begin
         pct_send = 0;
         pct_ready = 100;
         // The long cascade of the throughput test is stored within one timeout.
@@ -987,6 +1069,8 @@ module tb_reseq;
       "report": test_report();
       "report_burst": test_report_burst();
       "tput": test_tput();
+      "move_flush": test_move(1'b0);
+      "move_timer": test_move(1'b1);
       "stash": test_stash();
       default: run_random();
     endcase

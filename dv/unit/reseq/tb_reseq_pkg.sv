@@ -152,6 +152,7 @@ package tb_reseq_pkg;
     longint cause_count[NumCauses];
     longint skip_kind_count[NumSkipKinds];
     longint ev_gap;
+    longint gap_items;
     longint wraps;
     longint dup_before;
     longint dup_after;
@@ -167,6 +168,7 @@ package tb_reseq_pkg;
       dropped = 0;
       skipped = 0;
       ev_gap = 0;
+      gap_items = 0;
       wraps = 0;
       dup_before = 0;
       dup_after = 0;
@@ -267,6 +269,21 @@ package tb_reseq_pkg;
       return lag;
     endfunction
 
+    // How far the design's next expected may be ahead of the model's: the items in flight,
+    // and a skip that may already have moved it to its target in one step
+    function int reach_of(int c);
+      int span;
+      span = 0;
+      if (target_on[c] && seq_dist(target[c], next[c]) > span) span = seq_dist(target[c], next[c]);
+      if (flush_on[c] && seq_dist(flush_target[c], next[c]) > span) span = seq_dist(flush_target[c], next[c]);
+      foreach (timers[c][i]) begin
+        int d;
+        d = seq_dist(timers[c][i].target, next[c]);
+        if (timers[c][i].t_start + timeout <= now && d <= Win && d > span) span = d;
+      end
+      return lag_of(c) + span;
+    endfunction
+
     // CLASSIFY, two cycles after the arrival was taken
     function void classify(arrival a, int cause);
       int c;
@@ -276,6 +293,7 @@ package tb_reseq_pkg;
       bit may_oow;
       bit may_store;
       bit copy_held;
+      int reach;
       string what;
       c = a.ctx;
       s = a.seq;
@@ -283,7 +301,8 @@ package tb_reseq_pkg;
       may_late = 1'b0;
       may_oow = 1'b0;
       may_store = 1'b0;
-      for (int k = 0; k <= lag_of(c); k++) begin
+      reach = reach_of(c);
+      for (int k = 0; k <= reach; k++) begin
         int d;
         d = seq_dist(d_lo, k);
         if (d >= SeqMod - Win) may_late = 1'b1;
@@ -357,7 +376,7 @@ package tb_reseq_pkg;
       if (!gap_open(c) || d > seq_dist(hi[c], next[c])) hi[c] = a.seq;
       raise_restarts(c);
       stored_q[c].push_back('{t: now, plane: a.plane, seq: a.seq});
-      timer_on_op(c, d > lag_of(c));
+      timer_on_op(c, d > reach_of(c));
       if (inference_covers(c, next[c], now, 1'b1)) infer_due[c] = 1'b1;
     endfunction
 
@@ -455,7 +474,7 @@ package tb_reseq_pkg;
       h = seq_add(next_seq, SeqMod - 1);
       if (!gap_open(c) || seq_dist(h, next[c]) > seq_dist(hi[c], next[c])) hi[c] = h;
       raise_restarts(c);
-      timer_on_op(c, d > lag_of(c) + 1 && d + lag_of(c) <= Win);
+      timer_on_op(c, d > reach_of(c) + 1 && d + reach_of(c) <= Win);
     endfunction
 
     function void flush(int c, int seq);
@@ -468,7 +487,7 @@ package tb_reseq_pkg;
       end
       raise_restarts(c);
       set_target(c, seq, SkipFlush);
-      if (d > lag_of(c) && d + lag_of(c) <= Win) begin
+      if (d > reach_of(c) && d + reach_of(c) <= Win) begin
         flush_on[c] = 1'b1;
         flush_target[c] = seq;
         flush_due[c] = now;
@@ -539,15 +558,36 @@ package tb_reseq_pkg;
           by_handle.delete(int'(o.handle));
         end
         released++;
+        pass(c, m);
       end else begin
-        if (o.handle != '0) fail($sformatf("gap item of ctx %0d with handle %0d", c, o.handle));
-        if (is_held(c, m)) begin
-          fail($sformatf("ctx %0d: sequence %0d skipped while its cell (handle %0d) is stored", c, m,
-                         held[key(c, m)][0].handle));
+        int n;
+        // A gap item stands for a run of skipped sequence numbers, one more than its
+        // credit_cum field.
+        n = 1;
+        if ($isunknown(o.credit_cum) || d.credit_cum !== o.credit_cum) begin
+          fail($sformatf("gap item of ctx %0d with span field %h, done %h", c, o.credit_cum, d.credit_cum));
+        end else if (o.credit_cum >= 32'(Win)) begin
+          fail($sformatf("gap item of ctx %0d spans %0d sequence numbers", c, o.credit_cum + 1));
+        end else begin
+          n = int'(o.credit_cum) + 1;
         end
-        skip_cause(c, m);
-        skipped++;
+        if (o.handle != '0) fail($sformatf("gap item of ctx %0d with handle %0d", c, o.handle));
+        gap_items++;
+        for (int i = 0; i < n; i++) begin
+          m = next[c];
+          if (is_held(c, m)) begin
+            fail($sformatf("ctx %0d: sequence %0d skipped while its cell (handle %0d) is stored", c, m,
+                           held[key(c, m)][0].handle));
+          end
+          skip_cause(c, m);
+          skipped++;
+          pass(c, m);
+        end
       end
+    endfunction
+
+    // Next expected of the model passes sequence m.
+    function void pass(int c, int m);
       passed_at[key(c, m)] = now;
       next[c] = seq_add(m, 1);
       if (next[c] == 0) wraps++;
@@ -615,7 +655,7 @@ package tb_reseq_pkg;
 
     // COUNTER EVENTS, every cycle
     function void ev(rsq_ev_t e);
-      if (e.gap_skip) ev_gap++;
+      ev_gap += longint'(e.gap_skip);
     endfunction
 
     // EVERY CYCLE, after the items and arrivals of the cycle
