@@ -233,6 +233,7 @@ module chb_reseq
 
   // CLASSIFY
   ctx_state_t cur;
+  ctx_state_t cur_off_lane;
   logic do_release;
   logic is_full;
   logic is_duplicate;
@@ -242,17 +243,19 @@ module chb_reseq
   rsq_out_t a_item;
 
   always_comb begin
-    if (a2_on_c) cur = c_after_l;
-    else if (a2_on_p) cur = p_state;
-    else if (last_wr_valid_q && last_wr_ctx_q == a2_q.ctx) cur = last_wr_state_q;
-    else cur = a2_state_q;
+    if (a2_on_p) cur_off_lane = p_state;
+    else if (last_wr_valid_q && last_wr_ctx_q == a2_q.ctx) cur_off_lane = last_wr_state_q;
+    else cur_off_lane = a2_state_q;
   end
+
+  assign cur = a2_on_c ? c_after_l : cur_off_lane;
 
   chb_reseq_classify u_classify (
     .rx_live_i      (rx_live_i),
     .valid_i        (a2_valid_q),
     .op_i           (a2_q),
     .cur_i          (cur),
+    .cur_off_lane_i (cur_off_lane),
     .on_lane_i      (a2_on_c),
     .hit_arrival_i  (l_hit_arrival),
     .issue_on_lane_i(issue_on_c),
@@ -311,6 +314,7 @@ module chb_reseq
                                      ({l_hit_arrival, do_release, do_store, is_full, is_duplicate,
                                        is_late, is_outside}))
   `CHB_ASSERT(a_skip_needs_count, a2_valid_q && !a2_on_c && ns.skip |-> ns.count != '0)
+  `CHB_ASSERT(a_skip_had_count, a2_valid_q && !a2_on_c && cur.skip |-> cur.count != '0)
   `CHB_ASSERT_KNOWN(a_arr_ready_known, arr_ready_o)
   `CHB_ASSERT_KNOWN(a_a2_known, a2_valid_q ? {a2_q.ctx, a2_q.seq, cur.next, cur.count} : '0)
 

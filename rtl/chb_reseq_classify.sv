@@ -7,6 +7,7 @@ module chb_reseq_classify
   input logic valid_i,
   input op_t op_i,
   input ctx_state_t cur_i,
+  input ctx_state_t cur_off_lane_i,  // the same without the lookup lane's forward
   input logic on_lane_i,  // the context is held by the lookup lane
   input logic hit_arrival_i,  // the lane takes this arrival as its hit
   input logic issue_on_lane_i,
@@ -38,7 +39,48 @@ module chb_reseq_classify
   logic new_skip;
   logic jump_here;
   ctx_state_t ns;
-  ctx_state_t skipped;
+  ctx_state_t updated;
+
+  // Report, flush, timer or start on a context state. The functions read only a few
+  // fields of the state and the operation.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ctx_state_t control_op(ctx_state_t s, op_t op);
+    ctx_state_t r;
+    logic [SeqW-1:0] seen;
+    r = s;
+    seen = s.highest - (s.next - 1'b1);
+    case (op.kind)
+      OpReport: begin
+        if (ahead(op.seq, s.next) && SeqW'(op.seq - s.next) > seen) begin
+          r.highest = op.seq - 1'b1;
+        end
+      end
+      OpFlush: begin
+        if (ahead(op.seq, s.next)) begin
+          if (SeqW'(op.seq - s.next) > seen) r.highest = op.seq - 1'b1;
+          r = add_skip(r, op.seq);
+        end
+      end
+      OpTimer: begin
+        r.timer = 1'b0;
+        if (ahead(s.timer_to, s.next)) begin
+          r = add_skip(r, s.timer_to);
+        end
+      end
+      OpStart: begin
+        r.start = 1'b0;
+      end
+      default: ;
+    endcase
+    return r;
+  endfunction
+
+  // The operation sets a skip target.
+  function automatic logic control_skip(ctx_state_t s, op_t op);
+    return (op.kind == OpFlush && ahead(op.seq, s.next)) ||
+        (op.kind == OpTimer && ahead(s.timer_to, s.next));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ARRIVAL OUTCOME
   assign arrival = valid_i && (op_i.kind == OpArrival) && !hit_arrival_i;
@@ -54,65 +96,70 @@ module chb_reseq_classify
 
   // NEW STATE
   always_comb begin
-    skipped = cur_i;
-    new_skip = 1'b0;
+    updated = control_op(cur_i, op_i);
+    new_skip = control_skip(cur_i, op_i);
     moved = 1'b0;
-    case (op_i.kind)
-      OpArrival: begin
-        if (do_release) begin
-          skipped = advance(cur_i);
-          moved = 1'b1;
-        end else if (do_store) begin
-          skipped.count = cur_i.count + 1'b1;
-          if (distance != '0) begin
-            if (SeqW'(op_i.seq - base) > high_offset) skipped.highest = op_i.seq;
-            skipped.evidence = cur_i.evidence | (NumPlanes'(1) << op_i.plane);
-            if (rx_live_i != '0 && (skipped.evidence & rx_live_i) == rx_live_i) begin
-              skipped = add_skip(skipped, cur_i.next + 1'b1);
-              new_skip = 1'b1;
-            end
+    if (op_i.kind == OpArrival) begin
+      if (do_release) begin
+        updated = advance(cur_i);
+        moved = 1'b1;
+      end else if (do_store) begin
+        updated.count = cur_i.count + 1'b1;
+        if (distance != '0) begin
+          if (SeqW'(op_i.seq - base) > high_offset) updated.highest = op_i.seq;
+          updated.evidence = cur_i.evidence | (NumPlanes'(1) << op_i.plane);
+          if (rx_live_i != '0 && (updated.evidence & rx_live_i) == rx_live_i) begin
+            updated = add_skip(updated, cur_i.next + 1'b1);
+            new_skip = 1'b1;
           end
         end
       end
-      OpReport: begin
-        if (ahead(op_i.seq, cur_i.next) && SeqW'(op_i.seq - cur_i.next) > high_offset) begin
-          skipped.highest = op_i.seq - 1'b1;
-        end
-      end
-      OpFlush: begin
-        if (ahead(op_i.seq, cur_i.next)) begin
-          if (SeqW'(op_i.seq - cur_i.next) > high_offset) skipped.highest = op_i.seq - 1'b1;
-          skipped = add_skip(skipped, op_i.seq);
-          new_skip = 1'b1;
-        end
-      end
-      OpTimer: begin
-        skipped.timer = 1'b0;
-        if (ahead(cur_i.timer_to, cur_i.next)) begin
-          skipped = add_skip(skipped, cur_i.timer_to);
-          new_skip = 1'b1;
-        end
-      end
-      OpStart: begin
-        skipped.start = 1'b0;
-      end
-      default: ;
-    endcase
+    end
   end
 
-  // A skip of a context with nothing stored sets next expected here in one step, unless
-  // the lookup lane holds the context, which then does it on its next compare.
-  assign jump_here = valid_i && (op_i.kind != OpArrival) && !on_lane_i && skipped.skip &&
-      (skipped.count == '0);
+  // ONE-STEP MOVE
+  // A flush or timer of a context with nothing stored sets next expected to its target
+  // here, unless the lookup lane holds the context, which then does it on its next
+  // compare. Outside the lane a context with nothing stored has no pending skip, so the
+  // target is the operation's own. The move is worked out from the state without the
+  // lane's forward and with its compares side by side, to keep it off the long path to
+  // the context RAM.
+  logic [SeqW-1:0] target;
+  logic [SeqW-1:0] off_base;
+  logic beyond;
+  logic restart;
+  ctx_state_t moved_state;
+
+  assign target = (op_i.kind == OpFlush) ? op_i.seq : cur_off_lane_i.timer_to;
+  assign off_base = cur_off_lane_i.next - 1'b1;
+  assign beyond = SeqW'(cur_off_lane_i.highest - off_base) >= SeqW'(target - off_base);
+  assign restart = beyond && ((op_i.kind == OpTimer) || !cur_off_lane_i.timer);
+  assign jump_here = valid_i && (op_i.kind inside {OpFlush, OpTimer}) && !on_lane_i &&
+      ahead(target, cur_off_lane_i.next) && (cur_off_lane_i.count == '0);
 
   always_comb begin
-    ns = jump_here ? jump(skipped) : skipped;
+    moved_state = cur_off_lane_i;
+    moved_state.next = target;
+    moved_state.highest = beyond ? cur_off_lane_i.highest : target - 1'b1;
+    moved_state.evidence = '0;
+    moved_state.skip = 1'b0;
+    if (op_i.kind == OpTimer) moved_state.timer = 1'b0;
+    if (restart) begin
+      moved_state.timer = 1'b1;
+      moved_state.timer_to = cur_off_lane_i.highest + 1'b1;
+    end
+  end
+
+  always_comb begin
+    ns = updated;
 
     // a gap without a timer starts one
     if (ns.highest != ns.next - 1'b1 && !ns.timer) begin
       ns.timer = 1'b1;
       ns.timer_to = ns.highest + 1'b1;
     end
+
+    if (jump_here) ns = moved_state;
   end
 
   assign need_lane_o = valid_i && (ns.count != '0 || ns.skip) &&
@@ -121,7 +168,7 @@ module chb_reseq_classify
   // ITEM
   always_comb begin
     if (jump_here) begin
-      item_o = gap_item(op_i.ctx, skipped.skip_to - cur_i.next - 1'b1);
+      item_o = gap_item(op_i.ctx, target - cur_off_lane_i.next - 1'b1);
     end else begin
       item_o = '0;
       item_o.kind = do_release ? RsqRelease : RsqDrop;

@@ -115,11 +115,14 @@ module chb_reseq_lane
 
   // The lookup of the following number is issued speculatively and dropped by the next
   // cycle's validity when this one misses. A cascade with nothing left stored and no skip
-  // ends here, without a lookup that must miss.
-  assign more = (c_after.count != '0) || c_after.skip;
+  // ends here, without a lookup that must miss. The lane is handed over only in a cycle
+  // without an item, so the write-back takes the state from registers and not from this
+  // cycle's compare, which would not meet timing.
+  assign more = (hit_table ? (c_state_q.count > CountW'(1)) : (c_state_q.count != '0)) ||
+      (c_state_q.skip && c_state_q.skip_to != c_state_q.next + 1'b1);
   assign issue_req = (step && more) || c_want_q;
   assign lk_issue = issue_req && space_ok_i;
-  assign c_free = !(step && more) && !c_want_q;
+  assign c_free = !step && !jump_run && !c_want_q;
 
   // LANE HANDOVER
   // A context that needs the lane while it is busy waits in the next register, and moves
@@ -140,8 +143,7 @@ module chb_reseq_lane
   assign start_push = a2_elsewhere && need_lane_i && !take_lane && !to_next &&
       (!ns_i.start || a2_i.kind == OpStart);
 
-  // Context write: the classified context, or the old lane context when it is replaced,
-  // which may still have had a hit in this cycle.
+  // Context write: the classified context, or the old lane context when it is replaced.
   always_comb begin
     ctx_wr_en_o = 1'b0;
     ctx_wr_ctx_o = a2_i.ctx;
@@ -150,7 +152,7 @@ module chb_reseq_lane
     if (take_lane || move_next) begin
       ctx_wr_en_o = c_own_q;
       ctx_wr_ctx_o = c_ctx_q;
-      ctx_wr_state_o = c_after;
+      ctx_wr_state_o = c_state_q;
     end else if (a2_elsewhere && !to_next) begin
       ctx_wr_en_o = 1'b1;
     end
