@@ -238,7 +238,7 @@ module tb_regs;
         3: rsq_ev_i.ahead_drop = 1'(amount);
         4: rsq_ev_i.unsynced = 4'(amount);
         5: rsq_ev_i.stash_full = 1'(amount);
-        default: rsq_ev_i.gap_skip = 1'(amount);
+        default: rsq_ev_i.gap_skip = SkipCountW'(amount);
       endcase
       EvReasm:
       case (e.index)
