@@ -496,12 +496,14 @@ Release
 The outstanding grants of a context are ``issued - floor(released / 2048)``. They never
 go negative, and every issued grant is outstanding from the cycle it is issued.
 
-The resequencer sends one ``done_i`` per sequence number, in sequence order per context.
-Each advances ``done_next``. One that is not skipped carries the cell's ``credit_cum``.
+The resequencer sends one ``done_i`` per released sequence number and one per run of
+skipped numbers, in sequence order per context. A release advances ``done_next`` by one,
+and a skip by the length of its run, which its ``credit_cum`` field carries less one. One
+that is not skipped carries the cell's ``credit_cum``.
 If that is ahead of ``released`` and within the grant bytes issued it becomes
 ``released``. If it is beyond the grant bytes issued nothing is released and
-``release_bad`` is counted. A skipped sequence number releases nothing itself, since the
-next cell's count covers it.
+``release_bad`` is counted. A skipped run releases nothing itself, since the next cell's
+count covers it.
 
 Returned credit reaches the scheduler only in reports. Once ``done_next`` has reached
 the ``next_seq`` of the last kept report, every cell charged in that report has been

@@ -235,13 +235,15 @@ number, until its release or drop item leaves, and keeps per context the sequenc
 due next at the output, known from the context's first release on. It checks:
 
 * a release item names a held cell of its context and carries the sequence number due
-  next, and a gap item moves that number on by one, so releases and gaps of a context
+  next, and a gap item moves that number on by the length of its run, so releases and
+  gaps of a context
   leave in strictly increasing order with no number twice;
 * a drop item names a held cell of its context, and the drop items never outnumber the
   drops counted in ``ev_o`` (``duplicate``, ``late``, ``out_of_window``, ``ahead_drop``,
   ``unsynced``, ``stash_full``);
 * ``done_valid_o`` pulses exactly when a release or gap item is taken, with its context,
-  ``skipped`` for a gap and the cell's ``credit_cum`` for a release;
+  ``skipped`` and the run length for a gap, and the cell's ``credit_cum`` for a release;
+* a gap names no handle and a run of at most one window;
 * an output item held while ``out_ready_i`` is low keeps its value.
 
 Assumptions: the three inputs hold their data until taken, an arrival never carries a
