@@ -198,7 +198,8 @@ move of a context whose count is zero sets next expected to the target in the cl
 stage and gives one gap item for the whole run, without the lookup lane. When the
 context is the lane context, the lane does the same at its next compare. A skip cascade
 whose count reaches zero before the target ends with one gap item for the rest of the
-run. The lane is held, with ``out_ready_i`` high, for at most:
+run. Counted from its first lookup to the last cycle before another context can take
+it, the lane is held, with ``out_ready_i`` high, for at most:
 
 .. list-table::
    :header-rows: 1
@@ -211,14 +212,14 @@ run. The lane is held, with ``out_ready_i`` high, for at most:
    * - skip, flush or resync move, count zero, the lane context
      - 2 (one lookup and its compare)
    * - cascade of ``k`` stored cells in a row, no skip
-     - ``k`` (the last hit leaves the count at zero)
+     - ``k + 1`` (the last hit leaves the count at zero)
    * - skip or cascade with cells stored up to ``next + d``
-     - ``d + 2``, at most ``W + 1`` (4,097)
+     - ``d + 3``, at most ``W + 2`` (4,098)
 
 A waiting context therefore waits at most the hold of the cascades ahead of it, and a
 cascade is long only when it releases or steps over numbers below a cell that is
 actually stored. ``reseq:move_flush`` and ``reseq:move_timer`` check the one-step moves
-(`make test TESTS=dv/unit/reseq`): a flush of a fresh context across a whole window
+(``make test TESTS=dv/unit/reseq``): a flush of a fresh context across a whole window
 reaches its target 6 cycles after the flush is presented, a timeout skip across a whole
 empty window is one gap item, and a cascade of 9 cells of another context started beside
 either move completes in 14 cycles.
