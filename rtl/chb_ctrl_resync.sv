@@ -1,4 +1,4 @@
-// Pair resync: handshake per peer adapter and adoption of the peer's counts.
+// Pair and class resync: handshake per peer adapter and adoption of the peer's counts.
 module chb_ctrl_resync
   import chb_pkg::*;
 (
@@ -17,6 +17,10 @@ module chb_ctrl_resync
   // REPORTS AHEAD OF THE GRANTS ISSUED PAST A CATCH-UP
   input logic far_valid_i,
   input logic [AdapterW-1:0] far_src_i,
+  input logic [ClassW-1:0] far_cls_i,
+  output logic class_busy_o,  // data cells of this source and class are dropped
+  output logic [AdapterW-1:0] class_src_o,
+  output logic [ClassW-1:0] class_cls_o,
 
   // CONTROL-CELL ENGINE
   input logic rx_valid_i,
@@ -59,7 +63,7 @@ module chb_ctrl_resync
   output logic adopted_o,
   output logic ignored_o,
   output logic silent_o,
-  output logic far_o  // pair resync started by a report
+  output logic far_o  // class resync started by a report
 );
   `include "chb_assert.svh"
 
@@ -73,6 +77,7 @@ module chb_ctrl_resync
   } phase_e;
 
   typedef struct packed {
+    logic single;  // class resync
     logic [AdapterW-1:0] peer;
     logic [ClassW-1:0] cls;
     resync_answer_t body;
@@ -106,6 +111,23 @@ module chb_ctrl_resync
   logic [NumAdapters-1:0] silent_q;
   logic [NumAdapters-1:0][1:0] age_q;  // silent periods since the source was last heard
   logic [NumAdapters-1:0] pend_q;
+
+  // CLASS RESYNC SLOTS
+  // One class resync runs at a time as requester. A report that finds the slot taken
+  // starts nothing, and the next report of its source tries again.
+  logic cr_busy_q;
+  logic [AdapterW-1:0] cr_peer_q;
+  logic [ClassW-1:0] cr_cls_q;
+  logic [EpochW-1:0] cr_tag_q;
+  logic cr_tx_q;  // class commit owed
+  logic cr_sent_q;  // class commit sent in this retry period
+  logic cr_taken_q;  // answer taken for adoption
+  // One class commit waits at a time as responder. A later one from another peer is
+  // ignored, and its requester sends it again after a retry period.
+  logic cs_valid_q;
+  logic [AdapterW-1:0] cs_peer_q;
+  logic [ClassW-1:0] cs_cls_q;
+  logic [EpochW-1:0] cs_tag_q;
 
   for (genvar p = 0; p < NumAdapters; p++) begin : g_synced
     assign pair_synced_o[p] = (phase_q[p] == PhSynced) || (AdapterW'(p) == self);
@@ -149,6 +171,7 @@ module chb_ctrl_resync
   logic is_hello;
   logic is_offer;
   logic is_commit;
+  logic is_class_req;
   logic is_answer;
   logic peer_in_resync;
   logic hello_ok;
@@ -157,6 +180,8 @@ module chb_ctrl_resync
   logic commit_again;
   logic answer_room;
   logic answer_ok;
+  logic class_req_ok;
+  logic class_answer_ok;
   logic rx_ignored;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -175,7 +200,10 @@ module chb_ctrl_resync
   assign rx_ans = resync_answer_t'(rx_msg_q.body);
   assign is_hello = rx_valid_q && rx_msg_q.mtype == MsgResyncReq && rx_req.step == StepHello;
   assign is_offer = rx_valid_q && rx_msg_q.mtype == MsgResyncReq && rx_req.step == StepOffer;
-  assign is_commit = rx_valid_q && rx_msg_q.mtype == MsgResyncReq && rx_req.step == StepCommit;
+  assign is_commit = rx_valid_q && rx_msg_q.mtype == MsgResyncReq &&
+      rx_req.step == StepCommit && !rx_req.single;
+  assign is_class_req = rx_valid_q && rx_msg_q.mtype == MsgResyncReq &&
+      rx_req.step == StepCommit && rx_req.single;
   assign is_answer = rx_valid_q && rx_msg_q.mtype == MsgResyncAck;
   assign peer_in_resync = phase_q[rx_peer] != PhSynced;
 
@@ -188,10 +216,17 @@ module chb_ctrl_resync
   assign commit_serve = is_commit && open_q[rx_peer] && rx_req.epoch == offer_epoch_q[rx_peer];
   assign commit_again = is_commit && !open_q[rx_peer] && rx_req.epoch != '0 &&
       rx_req.epoch == offer_epoch_q[rx_peer];
-  assign answer_ok = is_answer && phase_q[rx_peer] == PhCommit &&
+  assign answer_ok = is_answer && !rx_ans.single && phase_q[rx_peer] == PhCommit &&
       rx_ans.epoch == commit_epoch_q[rx_peer] && !taken_q[rx_peer][rx_cls] && answer_room;
+
+  // Class resync messages are taken only between synchronized pairs.
+  assign class_req_ok = is_class_req && rx_peer != self && phase_q[rx_peer] == PhSynced &&
+      (!cs_valid_q || cs_peer_q == rx_peer);
+  assign class_answer_ok = is_answer && rx_ans.single && cr_busy_q && !cr_taken_q &&
+      rx_peer == cr_peer_q && rx_cls == cr_cls_q && rx_ans.epoch == cr_tag_q &&
+      phase_q[rx_peer] == PhSynced && answer_room;
   assign rx_ignored = rx_valid_q && !hello_ok && !offer_ok && !commit_serve && !commit_again &&
-      !answer_ok;
+      !answer_ok && !class_req_ok && !class_answer_ok;
 
   // ANSWERS TO ADOPT
   logic adopt_valid;
@@ -200,7 +235,7 @@ module chb_ctrl_resync
   adopt_t adopt_head;
   logic [$clog2(AnswerDepth):0] unused_adopt_count;
 
-  assign adopt_in = '{peer: rx_peer, cls: rx_cls, body: rx_ans};
+  assign adopt_in = '{single: rx_ans.single, peer: rx_peer, cls: rx_cls, body: rx_ans};
 
   chb_fifo #(
     .T    (adopt_t),
@@ -209,7 +244,7 @@ module chb_ctrl_resync
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .flush_i    (1'b0),
-    .in_valid_i (answer_ok),
+    .in_valid_i (answer_ok || class_answer_ok),
     .in_ready_o (answer_room),
     .in_data_i  (adopt_in),
     .out_valid_o(adopt_valid),
@@ -245,6 +280,8 @@ module chb_ctrl_resync
 
   // JOB ENGINE
   logic job_start_serve;
+  logic job_start_class;
+  logic job_single;
   logic adopt_finish;
   logic serve_finish;
   logic stream_answers;
@@ -254,6 +291,7 @@ module chb_ctrl_resync
   logic answers_valid;
   logic [AdapterW-1:0] answers_peer;
   resync_answer_t [NumClasses-1:0] answers;
+  logic [NumClasses-1:0] answers_mask;
   logic [ClassW-1:0] job_cls;
 
   chb_ctrl_resync_job u_job (
@@ -264,6 +302,7 @@ module chb_ctrl_resync
     .adopt_pop_o     (adopt_pop),
     .adopt_peer_i    (adopt_head.peer),
     .adopt_cls_i     (adopt_head.cls),
+    .adopt_single_i  (adopt_head.single),
     .adopt_body_i    (adopt_head.body),
     .serve_valid_i   (serve_cand_valid_q &&
                       (serve_q[serve_cand_q] || reanswer_q[serve_cand_q] || silent_q[serve_cand_q])),
@@ -272,6 +311,11 @@ module chb_ctrl_resync
     .silent_flag_i   (silent_q[serve_cand_q]),
     .serve_epoch_i   (offer_epoch_q[serve_cand_q]),
     .job_start_serve_o(job_start_serve),
+    .class_valid_i   (cs_valid_q),
+    .class_peer_i    (cs_peer_q),
+    .class_cls_i     (cs_cls_q),
+    .class_tag_i     (cs_tag_q),
+    .job_start_class_o(job_start_class),
     .rc_valid_o      (rc_valid_o),
     .rc_ready_i      (rc_ready_i),
     .rc_op_o         (rc_op_o),
@@ -293,6 +337,7 @@ module chb_ctrl_resync
     .job_peer_o      (job_peer),
     .job_cls_o       (job_cls),
     .job_serve_o     (job_serve),
+    .job_single_o    (job_single),
     .adopt_finish_o  (adopt_finish),
     .serve_finish_o  (serve_finish),
     .served_o        (served_class),
@@ -300,6 +345,7 @@ module chb_ctrl_resync
     .answers_valid_o (answers_valid),
     .answers_peer_o  (answers_peer),
     .answers_o       (answers),
+    .answers_mask_o  (answers_mask),
     .answers_taken_i (stream_answers)
   );
 
@@ -317,9 +363,14 @@ module chb_ctrl_resync
     .fresh_i        (fresh_q),
     .offer_epoch_i  (offer_epoch_q),
     .commit_epoch_i (commit_epoch_q),
+    .class_tx_i     (cr_tx_q),
+    .class_peer_i   (cr_peer_q),
+    .class_cls_i    (cr_cls_q),
+    .class_tag_i    (cr_tag_q),
     .answers_valid_i(answers_valid),
     .answers_peer_i (answers_peer),
     .answers_i      (answers),
+    .answers_mask_i (answers_mask),
     .answers_taken_o(stream_answers),
     .rd_valid_i     (rd_valid_i),
     .rd_dest_i      (rd_dest_i),
@@ -328,11 +379,71 @@ module chb_ctrl_resync
     .msg_o          (msg_o)
   );
 
-  // A synchronized pair whose report is too far ahead starts a resync as after a reset.
+  // A synchronized pair whose report is too far ahead resyncs the report's class alone.
   logic far_start;
 
-  assign far_start = far_valid_i && phase_q[far_src_i] == PhSynced && far_src_i != self &&
-      (AdapterW + 1)'(far_src_i) < peer_count;
+  assign far_start = far_valid_i && !cr_busy_q && phase_q[far_src_i] == PhSynced &&
+      far_src_i != self && (AdapterW + 1)'(far_src_i) < peer_count;
+
+  // CLASS RESYNC UPDATES
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cr_busy_q <= 1'b0;
+      cr_peer_q <= '0;
+      cr_cls_q <= '0;
+      cr_tag_q <= '0;
+      cr_tx_q <= 1'b0;
+      cr_sent_q <= 1'b0;
+      cr_taken_q <= 1'b0;
+      cs_valid_q <= 1'b0;
+      cs_peer_q <= '0;
+      cs_cls_q <= '0;
+      cs_tag_q <= '0;
+    end else begin
+      // Requester
+      if (tick) begin
+        if (cr_busy_q && !cr_sent_q && !cr_taken_q) cr_tx_q <= 1'b1;
+        cr_sent_q <= 1'b0;
+      end
+      if (rd_valid_i && rd_dest_i == cr_peer_q && cr_tx_q) begin
+        cr_tx_q   <= 1'b0;
+        cr_sent_q <= 1'b1;
+      end
+      if (class_answer_ok) begin
+        cr_taken_q <= 1'b1;
+        cr_sent_q  <= 1'b1;
+      end
+      // A pair resync of the peer covers the class.
+      if ((adopt_finish && job_single && job_peer == cr_peer_q) ||
+          (silent_o && job_peer == cr_peer_q)) begin
+        cr_busy_q  <= 1'b0;
+        cr_tx_q    <= 1'b0;
+        cr_taken_q <= 1'b0;
+      end
+      if (far_start) begin
+        cr_busy_q <= 1'b1;
+        cr_peer_q <= far_src_i;
+        cr_cls_q <= far_cls_i;
+        cr_tag_q <= next_epoch(cr_tag_q);
+        cr_tx_q <= 1'b1;
+        cr_sent_q <= 1'b1;
+        cr_taken_q <= 1'b0;
+      end
+
+      // Responder
+      if (job_start_class) cs_valid_q <= 1'b0;
+      if (class_req_ok) begin
+        cs_valid_q <= 1'b1;
+        cs_peer_q  <= rx_peer;
+        cs_cls_q   <= rx_cls;
+        cs_tag_q   <= rx_req.epoch;
+      end
+    end
+  end
+
+  assign class_busy_o = cr_busy_q;
+  assign class_src_o  = cr_peer_q;
+  assign class_cls_o  = cr_cls_q;
 
   // PER-PEER UPDATES
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -380,6 +491,7 @@ module chb_ctrl_resync
           end
         end
         sent_q <= '0;
+        if (cr_busy_q && !cr_sent_q && !cr_taken_q) pend_q[cr_peer_q] <= 1'b1;
       end
 
       // Messages of the transmit stream leave their flags.
@@ -429,12 +541,7 @@ module chb_ctrl_resync
         sent_q[job_peer] <= 1'b1;
         pend_q[job_peer] <= 1'b1;
       end
-      if (far_start) begin
-        phase_q[far_src_i] <= PhHello;
-        tx_hello_q[far_src_i] <= 1'b1;
-        sent_q[far_src_i] <= 1'b1;
-        pend_q[far_src_i] <= 1'b1;
-      end
+      if (far_start) pend_q[far_src_i] <= 1'b1;
       if (serve_finish) begin
         pend_q[job_peer] <= 1'b1;
         // A served peer that was in its own resync with this adapter counts as
@@ -446,7 +553,7 @@ module chb_ctrl_resync
           finished_q[job_peer] <= '0;
         end
       end
-      if (adopt_finish) begin
+      if (adopt_finish && !job_single) begin
         finished_q[job_peer][job_cls] <= 1'b1;
         if ((finished_q[job_peer] | (NumClasses'(1) << job_cls)) == '1 &&
             phase_q[job_peer] == PhCommit) begin
@@ -484,10 +591,14 @@ module chb_ctrl_resync
 
   // ASSERTIONS
   `CHB_ASSERT(a_synced_not_taking, phase_q[rx_peer] == PhSynced |-> !answer_ok)
+  `CHB_ASSERT(a_one_answer_kind, !(answer_ok && class_answer_ok))
+  `CHB_ASSERT(a_class_tag_set, cr_busy_q |-> cr_tag_q != '0)
   `CHB_ASSERT_KNOWN(a_rx_valid_known, rx_valid_i)
   `CHB_ASSERT(a_rx_sender, rx_valid_i |-> 32'(rx_msg_i.sender) < NumAdapters)
   `CHB_COVER(c_collision_answered, hello_ok && peer_in_resync)
   `CHB_COVER(c_answer_again, commit_again)
   `CHB_COVER(c_far_resync, far_start)
+  `CHB_COVER(c_far_while_busy, far_valid_i && cr_busy_q)
+  `CHB_COVER(c_class_answer, class_answer_ok)
 
 endmodule

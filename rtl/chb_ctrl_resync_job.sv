@@ -1,4 +1,4 @@
-// Pair resync jobs: one adoption of a class, or one serve of a peer, through the credit units.
+// Resync jobs: one adoption of a class, or one serve of a peer or a class, through the credit units.
 module chb_ctrl_resync_job
   import chb_pkg::*;
 (
@@ -11,6 +11,7 @@ module chb_ctrl_resync_job
   output logic adopt_pop_o,
   input logic [AdapterW-1:0] adopt_peer_i,
   input logic [ClassW-1:0] adopt_cls_i,
+  input logic adopt_single_i,  // class resync: the egress side of the class alone
   input resync_answer_t adopt_body_i,
   input logic serve_valid_i,
   input logic [AdapterW-1:0] serve_peer_i,
@@ -18,6 +19,11 @@ module chb_ctrl_resync_job
   input logic silent_flag_i,
   input logic [EpochW-1:0] serve_epoch_i,
   output logic job_start_serve_o,
+  input logic class_valid_i,  // class commit to serve
+  input logic [AdapterW-1:0] class_peer_i,
+  input logic [ClassW-1:0] class_cls_i,
+  input logic [EpochW-1:0] class_tag_i,
+  output logic job_start_class_o,
 
   // REQUEST AND CREDIT UNIT
   output logic rc_valid_o,
@@ -47,6 +53,7 @@ module chb_ctrl_resync_job
   output logic [AdapterW-1:0] job_peer_o,
   output logic [ClassW-1:0] job_cls_o,
   output logic job_serve_o,  // the job serves a commit
+  output logic job_single_o,  // the job adopts the answer of a class resync
   output logic adopt_finish_o,
   output logic serve_finish_o,
   output logic served_o,  // a class served, before its register
@@ -54,6 +61,7 @@ module chb_ctrl_resync_job
   output logic answers_valid_o,
   output logic [AdapterW-1:0] answers_peer_o,
   output resync_answer_t [NumClasses-1:0] answers_o,
+  output logic [NumClasses-1:0] answers_mask_o,  // classes to send
   input logic answers_taken_i
 );
   `include "chb_assert.svh"
@@ -82,7 +90,8 @@ module chb_ctrl_resync_job
   typedef enum logic [1:0] {
     KindRead,   // answer a repeated commit again
     KindServe,
-    KindSilent  // discard the open packets and reservations of a silent source
+    KindSilent,  // discard the open packets and reservations of a silent source
+    KindClass    // serve the credit of one class
   } kind_e;
 
   // Sequence a is ahead of b by 1 to W.
@@ -98,6 +107,7 @@ module chb_ctrl_resync_job
   logic [AdapterW-1:0] job_peer_q;
   logic [ClassW-1:0] job_cls_q;
   kind_e job_kind_q;
+  logic job_single_q;
   logic [EpochW-1:0] job_epoch_q;
   resync_answer_t job_ans_q;  // adoption: the answer taken
   logic [SeqW-1:0] job_target_q;
@@ -106,9 +116,11 @@ module chb_ctrl_resync_job
   logic issued_q;  // the current operation was taken
   resync_answer_t [NumClasses-1:0] answers_q;
   logic answers_valid_q;
+  logic [NumClasses-1:0] answers_mask_q;
   logic [AdapterW-1:0] answers_peer_q;
   logic job_start_serve;
   logic job_start_adopt;
+  logic job_start_class;
   logic adopt_finish;
   logic serve_finish;
   logic [SeqW-1:0] flush_target;
@@ -116,6 +128,8 @@ module chb_ctrl_resync_job
   assign job_start_adopt = (job_q == JobIdle) && adopt_valid_i;
   assign job_start_serve = (job_q == JobIdle) && !adopt_valid_i && !answers_valid_q &&
       serve_valid_i;
+  assign job_start_class = (job_q == JobIdle) && !adopt_valid_i && !answers_valid_q &&
+      !serve_valid_i && class_valid_i;
   assign adopt_pop_o = job_start_adopt;
   // A context that was synchronized before is at most a window behind the peer's next send,
   // or past it after a silent source skipped a sequence number, in which case the peer's
@@ -141,7 +155,7 @@ module chb_ctrl_resync_job
       rc_op_o.seq = job_ans_q.rx_next;
       rc_op_o.report_seq = job_ans_q.report_seq_kept;
     end else begin
-      rc_op_o.op = (job_kind_q == KindServe) ? RsyServe : RsyRead;
+      rc_op_o.op = (job_kind_q == KindServe || job_kind_q == KindClass) ? RsyServe : RsyRead;
     end
 
     ec_valid_o = !issued_q && (job_q == JobAdoptEgress || job_q == JobServeEgress);
@@ -173,6 +187,7 @@ module chb_ctrl_resync_job
       job_peer_q <= '0;
       job_cls_q <= '0;
       job_kind_q <= KindRead;
+      job_single_q <= 1'b0;
       job_epoch_q <= '0;
       job_ans_q <= '0;
       job_target_q <= '0;
@@ -181,6 +196,7 @@ module chb_ctrl_resync_job
       issued_q <= 1'b0;
       answers_q <= '0;
       answers_valid_q <= 1'b0;
+      answers_mask_q <= '0;
       answers_peer_q <= '0;
     end else begin
       if ((rc_valid_o && rc_ready_i) || (ec_valid_o && ec_ready_i) || (rl_valid_o && rl_ready_i))
@@ -190,10 +206,18 @@ module chb_ctrl_resync_job
         JobIdle: begin
           issued_q <= 1'b0;
           if (job_start_adopt) begin
-            job_q <= JobAdoptCredit;
+            // A class resync leaves the credit of the own VOQ toward the peer alone.
+            job_q <= adopt_single_i ? JobAdoptRelease : JobAdoptCredit;
+            job_single_q <= adopt_single_i;
             job_peer_q <= adopt_peer_i;
             job_cls_q <= adopt_cls_i;
             job_ans_q <= adopt_body_i;
+          end else if (job_start_class) begin
+            job_q <= JobServeCredit;
+            job_peer_q <= class_peer_i;
+            job_cls_q <= class_cls_i;
+            job_kind_q <= KindClass;
+            job_epoch_q <= class_tag_i;
           end else if (job_start_serve) begin
             job_q <= JobServeEgress;
             job_peer_q <= serve_peer_i;
@@ -250,6 +274,7 @@ module chb_ctrl_resync_job
             answers_q[job_cls_q].epoch <= job_epoch_q;
             answers_q[job_cls_q].grant_cum <= ec_res_i.issued;
             answers_q[job_cls_q].report_seq_kept <= ec_res_i.report_seq;
+            answers_q[job_cls_q].single <= 1'b0;
             answers_q[job_cls_q].reserved <= '0;
             unique case (job_kind_q)
               KindServe: job_q <= JobServeFlush;
@@ -292,7 +317,15 @@ module chb_ctrl_resync_job
               answers_q[job_cls_q].tx_next <= rc_res_i.seq;
               answers_q[job_cls_q].applied_cum <= rc_res_i.credit_cum[31:GrantShift];
               answers_q[job_cls_q].report_seq <= rc_res_i.report_seq;
-              if (32'(job_cls_q) == NumClasses - 1) begin
+              if (job_kind_q == KindClass) begin
+                answers_q[job_cls_q].epoch <= job_epoch_q;
+                answers_q[job_cls_q].rx_next <= '0;
+                answers_q[job_cls_q].grant_cum <= '0;
+                answers_q[job_cls_q].report_seq_kept <= '0;
+                answers_q[job_cls_q].single <= 1'b1;
+                answers_q[job_cls_q].reserved <= '0;
+                job_q <= JobServeSend;
+              end else if (32'(job_cls_q) == NumClasses - 1) begin
                 job_q <= JobServeSend;
               end else begin
                 job_cls_q <= job_cls_q + 1'b1;
@@ -303,6 +336,7 @@ module chb_ctrl_resync_job
         end
         JobServeSend: begin
           answers_valid_q <= 1'b1;
+          answers_mask_q <= (job_kind_q == KindClass) ? NumClasses'(1) << job_cls_q : '1;
           answers_peer_q <= job_peer_q;
           job_q <= JobIdle;
         end
@@ -334,21 +368,26 @@ module chb_ctrl_resync_job
   assign job_peer_o = job_peer_q;
   assign job_cls_o = job_cls_q;
   assign job_serve_o = job_kind_q == KindServe;
+  assign job_single_o = job_single_q;
+  assign job_start_class_o = job_start_class;
   assign adopt_finish_o = adopt_finish;
   assign serve_finish_o = serve_finish;
   assign served_o = (job_q == JobServeCredit) && rc_res_valid_i && !rc_res_i.busy &&
-      (job_kind_q == KindServe);
+      (job_kind_q == KindServe || job_kind_q == KindClass);
   assign answers_valid_o = answers_valid_q;
   assign answers_peer_o = answers_peer_q;
   assign answers_o = answers_q;
+  assign answers_mask_o = answers_mask_q;
 
   logic unused_bits;
-  assign unused_bits = ^{job_ans_q.epoch, job_ans_q.reserved};
+  assign unused_bits = ^{job_ans_q.epoch, job_ans_q.single, job_ans_q.reserved};
 
   // ASSERTIONS
   `CHB_ASSERT(a_one_job_op, $onehot0({rc_valid_o, ec_valid_o, rl_valid_o, fl_valid_o}))
   `CHB_ASSERT(a_flush_hold, fl_valid_o && !fl_ready_i |=> fl_valid_o && $stable(fl_o))
   `CHB_COVER(c_adopt_flush, job_q == JobAdoptFlush && fl_ready_i)
+  `CHB_ASSERT(a_class_answer_single, answers_valid_q |-> answers_mask_q != '0)
+  `CHB_COVER(c_class_serve, job_start_class)
   `CHB_COVER(c_serve_busy, job_q == JobServeCredit && rc_res_valid_i && rc_res_i.busy)
 
 endmodule

@@ -16,9 +16,14 @@ module chb_ctrl_resync_tx
   input logic [NumAdapters-1:0] fresh_i,
   input logic [NumAdapters-1:0][EpochW-1:0] offer_epoch_i,
   input logic [NumAdapters-1:0][EpochW-1:0] commit_epoch_i,
+  input logic class_tx_i,  // class commit owed
+  input logic [AdapterW-1:0] class_peer_i,
+  input logic [ClassW-1:0] class_cls_i,
+  input logic [EpochW-1:0] class_tag_i,
   input logic answers_valid_i,  // answers of a serve wait for this peer
   input logic [AdapterW-1:0] answers_peer_i,
   input resync_answer_t [NumClasses-1:0] answers_i,
+  input logic [NumClasses-1:0] answers_mask_i,
   output logic answers_taken_o,
 
   // CONTROL-CELL ENGINE
@@ -59,11 +64,12 @@ module chb_ctrl_resync_tx
   assign pend_dest_o  = pend_cand_q;
 
   // MESSAGES
-  // A read of a peer takes its hello, offer, commit and answers, one message a cycle.
-  logic [NumClasses+2:0] out_mask_q;  // commit, offer, hello, then answers by class
+  // A read of a peer takes its hello, offer, commit, class commit and answers, one
+  // message a cycle.
+  logic [NumClasses+3:0] out_mask_q;  // hello, offer, commit, class commit, answers
   logic [AdapterW-1:0] out_peer_q;
   logic out_active_q;
-  logic [NumClasses+2:0] out_mask_new;
+  logic [NumClasses+3:0] out_mask_new;
   int unsigned out_index;
   ctrl_msg_t out_msg;
   resync_body_t out_req;
@@ -75,18 +81,19 @@ module chb_ctrl_resync_tx
     out_mask_new[0] = tx_hello_i[rd_dest_i];
     out_mask_new[1] = tx_offer_i[rd_dest_i];
     out_mask_new[2] = tx_commit_i[rd_dest_i];
-    if (answers_taken_o) out_mask_new[NumClasses+2:3] = '1;
+    out_mask_new[3] = class_tx_i && class_peer_i == rd_dest_i;
+    if (answers_taken_o) out_mask_new[NumClasses+3:4] = answers_mask_i;
   end
 
   always_comb begin
     out_index = 0;
-    for (int i = NumClasses + 2; i >= 0; i--) begin
+    for (int i = NumClasses + 3; i >= 0; i--) begin
       if (out_mask_q[i]) out_index = i;
     end
     out_req = '0;
     out_msg = '0;
     out_msg.sender = self_id_i;
-    if (out_index < 3) begin
+    if (out_index < 4) begin
       out_msg.mtype = MsgResyncReq;
       unique case (out_index)
         0: begin
@@ -97,16 +104,22 @@ module chb_ctrl_resync_tx
           out_req.step  = StepOffer;
           out_req.epoch = offer_epoch_i[out_peer_q];
         end
-        default: begin
+        2: begin
           out_req.step  = StepCommit;
           out_req.epoch = commit_epoch_i[out_peer_q];
+        end
+        default: begin
+          out_req.step = StepCommit;
+          out_req.epoch = class_tag_i;
+          out_req.single = 1'b1;
+          out_msg.cls = ClassIdW'(class_cls_i);
         end
       endcase
       out_msg.body = out_req;
     end else begin
       out_msg.mtype = MsgResyncAck;
-      out_msg.cls   = ClassIdW'(out_index - 3);
-      out_msg.body  = answers_i[ClassW'(out_index-3)];
+      out_msg.cls   = ClassIdW'(out_index - 4);
+      out_msg.body  = answers_i[ClassW'(out_index-4)];
     end
   end
 
@@ -134,9 +147,9 @@ module chb_ctrl_resync_tx
       end else if (out_active_q) begin
         out_mask_q[out_index] <= 1'b0;
         msg_valid_o <= 1'b1;
-        msg_last_o <= (out_mask_q & ~((NumClasses + 3)'(1) << out_index)) == '0;
+        msg_last_o <= (out_mask_q & ~((NumClasses + 4)'(1) << out_index)) == '0;
         msg_o <= out_msg;
-        if ((out_mask_q & ~((NumClasses + 3)'(1) << out_index)) == '0) out_active_q <= 1'b0;
+        if ((out_mask_q & ~((NumClasses + 4)'(1) << out_index)) == '0) out_active_q <= 1'b0;
       end
     end
   end

@@ -53,8 +53,9 @@ module chb_ctrl_rx
       MsgReport: body_ok = (report.reserved == '0) && (report.backlog <= MaxBacklog);
       MsgGrant: body_ok = (grant.reserved == '0);
       MsgResyncReq:
-      body_ok = (request.reserved == '0) && (request.step != StepNone) && (m.cls == '0) &&
-          !(request.step != StepHello && request.fresh);
+      body_ok = (request.reserved == '0) && (request.step != StepNone) &&
+          (m.cls == '0 || request.single) && !(request.step != StepHello && request.fresh) &&
+          !(request.single && (request.step != StepCommit || request.epoch == '0));
       MsgResyncAck: body_ok = (answer.reserved == '0);
       default: body_ok = 1'b0;
     endcase

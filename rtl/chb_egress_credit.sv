@@ -50,8 +50,9 @@ module chb_egress_credit
   output logic [CtxW-1:0] issued_ctx_o,
   output logic [IssuedW-1:0] issued_o,
   output logic [NumVoqs-1:0] issued_known_o,
-  output logic far_valid_o,  // report ahead past a catch-up: resync the pair
+  output logic far_valid_o,  // report ahead past a catch-up: resync its class
   output logic [AdapterW-1:0] far_src_o,
+  output logic [ClassW-1:0] far_cls_o,
 
   // EVENTS
   output logic report_stale_o,
@@ -568,6 +569,7 @@ module chb_egress_credit
   assign kept_o = '{ctx: m2_ctx, next_seq: m2_rpt.next};
   assign far_valid_o = m2_far;
   assign far_src_o = m2_src;
+  assign far_cls_o = m2_cls;
   assign issued_wr_o = m2_valid;
   assign issued_ctx_o = m2_ctx;
   assign issued_o = m2_rpt.issued;

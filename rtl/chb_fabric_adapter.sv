@@ -167,6 +167,10 @@ module chb_fabric_adapter
   logic [NumVoqs-1:0] issued_known;
   logic far_valid;
   logic [AdapterW-1:0] far_src;
+  logic [ClassW-1:0] far_cls;
+  logic class_busy;
+  logic [AdapterW-1:0] class_src;
+  logic [ClassW-1:0] class_cls;
   logic rsy_msg_ignored;
   logic rsy_ignored;
   logic [NumAdapters-1:0] src_busy;
@@ -462,6 +466,10 @@ module chb_fabric_adapter
     .src_busy_i    (src_busy),
     .far_valid_i   (far_valid),
     .far_src_i     (far_src),
+    .far_cls_i     (far_cls),
+    .class_busy_o  (class_busy),
+    .class_src_o   (class_src),
+    .class_cls_o   (class_cls),
     .rx_valid_i    (rsy_rx_valid),
     .rx_msg_i      (rsy_rx_msg),
     .pend_valid_o  (rsy_pend_valid),
@@ -519,12 +527,16 @@ module chb_fabric_adapter
     end
   end
 
-  // Data cells of a pair in resync are dropped before they take buffer or a handle.
+  // Data cells of a pair in resync, or of the class in class resync, are dropped before
+  // they take buffer or a handle.
   always_comb begin
     rsq_ev = rsq_core_ev;
     rsq_ev.unsynced = '0;
     for (int l = 0; l < NumPlanes; l++) begin
-      unsynced_drop[l] = rx_data_valid[l] && !pair_synced[AdapterW'(rx_data_cell[l].hdr.src)];
+      unsynced_drop[l] = rx_data_valid[l] &&
+          (!pair_synced[AdapterW'(rx_data_cell[l].hdr.src)] ||
+           (class_busy && AdapterW'(rx_data_cell[l].hdr.src) == class_src &&
+            ClassW'(rx_data_cell[l].hdr.cls) == class_cls));
       rsq_ev.unsynced  = rsq_ev.unsynced + 4'(unsynced_drop[l]);
     end
     check_cell_valid = rx_data_valid & ~unsynced_drop;
@@ -592,6 +604,7 @@ module chb_fabric_adapter
     .issued_known_o  (issued_known),
     .far_valid_o     (far_valid),
     .far_src_o       (far_src),
+    .far_cls_o       (far_cls),
     .report_stale_o  (ctrl_ev.report_stale),
     .report_bad_o    (ctrl_ev.report_bad),
     .release_bad_o   (ctrl_ev.release_bad),

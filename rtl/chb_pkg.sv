@@ -179,8 +179,9 @@ package chb_pkg;
   typedef struct packed {
     resync_step_e step;
     logic fresh;  // hello: the sender's contexts for the receiver are unsynchronized
-    logic [EpochW-1:0] epoch;  // offer and commit
-    logic [105:0] reserved;
+    logic [EpochW-1:0] epoch;  // offer and commit, or the tag of a class commit
+    logic single;  // commit: resync of the message's class alone
+    logic [104:0] reserved;
   } resync_body_t;
 
   typedef struct packed {
@@ -191,7 +192,8 @@ package chb_pkg;
     logic [GrantCumW-1:0] applied_cum;  // requester grants applied here, credit_cum / 2048
     logic [15:0] report_seq_kept;  // the requester's last report kept here
     logic [15:0] report_seq;  // own last report to the requester
-    logic [6:0] reserved;
+    logic single;  // answer to a class commit
+    logic [5:0] reserved;
   } resync_answer_t;
 
   typedef struct packed {

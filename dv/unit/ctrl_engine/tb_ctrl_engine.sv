@@ -441,7 +441,7 @@ module tb_ctrl_engine;
       KindResyncReq: m.mtype = MsgResyncReq;
       KindResyncAck: begin
         m.mtype = MsgResyncAck;
-        m.body = 113'(1) << $urandom_range(0, 6);
+        m.body = 113'(1) << $urandom_range(0, 5);
       end
       KindUnknownType: begin
         m.mtype = msg_type_e'($urandom_range(5, 15));

@@ -49,6 +49,10 @@ module tb_resync;
   logic far[Nodes];
   logic far_valid[Nodes] = '{default: 1'b0};
   logic [AdapterW-1:0] far_src[Nodes] = '{default: '0};
+  logic [ClassW-1:0] far_cls[Nodes] = '{default: '0};
+  logic class_busy[Nodes];
+  logic [AdapterW-1:0] class_src[Nodes];
+  logic [ClassW-1:0] class_cls[Nodes];
   int unsigned far_count = 0;
 
   always @(posedge clk_i) if (rst_n[0] && far[0] === 1'b1) far_count++;
@@ -68,6 +72,10 @@ module tb_resync;
       .src_busy_i    (src_busy[n]),
       .far_valid_i   (far_valid[n]),
       .far_src_i     (far_src[n]),
+      .far_cls_i     (far_cls[n]),
+      .class_busy_o  (class_busy[n]),
+      .class_src_o   (class_src[n]),
+      .class_cls_o   (class_cls[n]),
       .rx_valid_i    (rx_valid[n]),
       .rx_msg_i      (rx_msg[n]),
       .pend_valid_o  (pend_valid[n]),
@@ -428,9 +436,16 @@ module tb_resync;
   end
 
   // A serve of a pair whose requester has finished its resync would reset a finished pair.
+  // A class commit is served while both ends stay synchronized.
+  bit class_commit_seen[Nodes] = '{default: 1'b0};
+
   always @(posedge clk_i) begin
     for (int n = 0; n < Nodes; n++) begin
-      if (rst_n[n] && rst_n[1-n] && served[n] && synced[1-n][n] && now > 2) begin
+      resync_body_t body;
+      body = resync_body_t'(rx_msg[n].body);
+      if (rx_valid[n] && rx_msg[n].mtype == MsgResyncReq) class_commit_seen[n] = body.single;
+      if (rst_n[n] && rst_n[1-n] && served[n] && synced[1-n][n] && now > 2 &&
+          !class_commit_seen[n]) begin
         errors++;
         $error("node %0d served a commit of node %0d, which had finished its resync", n, 1 - n);
       end
@@ -542,6 +557,92 @@ module tb_resync;
     streaming[n] = 1'b0;
     repeat (3) @(posedge clk_i);
     rst_n[n] = 1'b1;
+  endtask
+
+  // CLASS RESYNC
+  side_t snapshot[Nodes][NumClasses];
+
+  // Source 1 applies forged grants of class c toward node 0, far ahead of the grants
+  // node 0 issued, and holds their credit.
+  task automatic forge(input int unsigned c, input int unsigned grants);
+    longint unsigned applied;
+    applied = (side[0][c].issued + grants) & 21'h1F_FFFF;
+    side[1][c].credit = side[1][c].credit +
+        (((applied - side[1][c].applied) & 21'h1F_FFFF) << GrantShift);
+    side[1][c].applied = applied;
+  endtask
+
+  task automatic wait_class(input int unsigned limit, input string what);
+    longint unsigned start;
+    start = now;
+    while (!class_busy[0] && now - start < 20) @(posedge clk_i);
+    while (class_busy[0] && now - start < limit) begin
+      @(posedge clk_i);
+      if (!both_synced()) begin
+        errors++;
+        $error("%s: pair left synchronization during a class resync", what);
+        break;
+      end
+    end
+    if (class_busy[0]) begin
+      errors++;
+      $error("%s: class resync not finished after %0d cycles", what, limit);
+    end
+    repeat (3 * Quiet) @(posedge clk_i);
+  endtask
+
+  function automatic bit same_ingress(input side_t a, input side_t b);
+    return a.seq == b.seq && a.applied == b.applied && a.cum == b.cum && a.credit == b.credit &&
+        a.report_seq == b.report_seq;
+  endfunction
+
+  function automatic bit same_egress(input side_t a, input side_t b);
+    return a.issued == b.issued && a.kept_seq == b.kept_seq && a.kept_next == b.kept_next &&
+        a.kept_cum == b.kept_cum && a.released == b.released && a.done_next == b.done_next;
+  endfunction
+
+  // The class of 1->0 agrees at both ends, with the forged credit returned and no
+  // reservation left. Everything else is as before the resync.
+  task automatic check_class(input int unsigned c, input string what);
+    side_t s, d;
+    s = side[1][c];
+    d = side[0][c];
+    if (adopt_open[0] != 0 || adopt_open[1] != 0) begin
+      errors++;
+      $error("%s: adoptions taken by the model and not reported", what);
+    end
+    if (s.credit != 0 || s.cum != ((s.applied << GrantShift) & 32'hFFFF_FFFF)) begin
+      errors++;
+      $error("%s: source credit %0d and credit_cum %0h left for %0d grants applied", what,
+             s.credit, s.cum, s.applied);
+    end
+    if (d.issued != s.applied) begin
+      errors++;
+      $error("%s: applied %0d, issued %0d", what, s.applied, d.issued);
+    end
+    if (d.released != ((d.issued << GrantShift) & 32'hFFFF_FFFF)) begin
+      errors++;
+      $error("%s: reservation %0d left", what,
+             ((d.issued << GrantShift) - d.released) & 32'hFFFF_FFFF);
+    end
+    if (d.kept_seq != s.report_seq || d.kept_next != s.seq || d.done_next != s.seq) begin
+      errors++;
+      $error("%s: kept report %0d next %0d and context %0d against report %0d next send %0d",
+             what, d.kept_seq, d.kept_next, d.done_next, s.report_seq, s.seq);
+    end
+    for (int n = 0; n < Nodes; n++) begin
+      for (int k = 0; k < NumClasses; k++) begin
+        bit ingress_free, egress_free;
+        ingress_free = (n == 1 && k == int'(c));
+        egress_free = (n == 0 && k == int'(c));
+        if ((!ingress_free && !same_ingress(side[n][k], snapshot[n][k])) ||
+            (!egress_free && !same_egress(side[n][k], snapshot[n][k]))) begin
+          errors++;
+          $error("%s: node %0d class %0d changed by the class resync of class %0d", what, n, k,
+                 c);
+        end
+      end
+    end
   endtask
 
   // TESTS
@@ -707,33 +808,67 @@ module tb_resync;
           $error("silent source raised again");
         end
       end
-      // A report too far ahead of the grants issued: the destination resyncs the pair
-      // once, a repeat while it runs and one naming the adapter itself start nothing, and
-      // the pair ends with both sides' counts in agreement.
+      // A report too far ahead of the grants issued: the destination resyncs the report's
+      // class once, a repeat while it runs and one naming the adapter itself start
+      // nothing, the pair stays synchronized, and the class ends with both sides' counts
+      // in agreement while every other class and direction is left as it was.
       "far": begin
         longint unsigned start;
+        int unsigned c;
+        c = NumClasses - 1;
         make_history();
+        forge(c, 40);
+        snapshot = side;
         start = now;
         for (int k = 0; k < 3; k++) begin
           @(negedge clk_i);
           far_valid[0] = 1'b1;
           far_src[0] = AdapterW'(k == 2 ? 0 : 1);
+          far_cls[0] = ClassW'(k == 1 ? 0 : c);
           @(negedge clk_i);
           far_valid[0] = 1'b0;
           repeat (3) @(posedge clk_i);
-          if (k == 0 && synced[0][1]) begin
+          if (k == 0 && !(class_busy[0] && class_src[0] == AdapterW'(1) &&
+                          class_cls[0] == ClassW'(c))) begin
             errors++;
-            $error("pair still synchronized after the resync request");
+            $error("no class resync of 1->0 class %0d after the report", c);
           end
         end
-        while (!synced[0][1] && now - start < 60000) @(posedge clk_i);
+        wait_class(60000, "far");
         if (far_count != 1) begin
           errors++;
-          $error("resync started %0d times by reports, expected 1", far_count);
+          $error("class resync started %0d times by reports, expected 1", far_count);
         end
-        wait_synced(50000, "far");
-        check_pair("far");
-        $display("RESULT far resync finished after %0d cycles", now - start);
+        check_class(c, "far");
+        $display("RESULT far class resync finished after %0d cycles", now - start);
+      end
+      // The same over a lossy channel with duplicates, with the responder's dequeue tokens
+      // out when the class commit arrives, for each class in turn.
+      "far_class": begin
+        loss_permille = 200;
+        dup_permille = 200;
+        delay_max = 150;
+        for (int c = 0; c < NumClasses; c++) begin
+          longint unsigned start;
+          make_history();
+          forge(c, 17 + 30 * c);
+          side[1][c].tokens = 2;
+          snapshot = side;
+          start = now;
+          @(negedge clk_i);
+          far_valid[0] = 1'b1;
+          far_src[0] = AdapterW'(1);
+          far_cls[0] = ClassW'(c);
+          @(negedge clk_i);
+          far_valid[0] = 1'b0;
+          wait_class(60000, $sformatf("far_class %0d", c));
+          check_class(c, $sformatf("far_class %0d", c));
+          $display("RESULT class %0d resync finished after %0d cycles", c, now - start);
+        end
+        if (far_count != NumClasses) begin
+          errors++;
+          $error("class resync started %0d times, expected %0d", far_count, NumClasses);
+        end
       end
       default: begin
         errors++;
