@@ -98,10 +98,12 @@ grant travels from the destination to the source and concerns the VOQ
      - 96
      - zero
 
-Pair resync uses two types. A resync request (type 3, ``resync_body_t``) is a hello,
-an offer or a commit, told apart by its step, with ``cls`` 0. A resync answer (type 4,
-``resync_answer_t``) carries the responder's counts for one class. Keeping the answer a
-type of its own means that a stale answer is never read as an offer.
+Pair resync and class resync use two types. A resync request (type 3,
+``resync_body_t``) is a hello, an offer or a commit, told apart by its step, with
+``cls`` 0. A class commit is a commit with ``single`` set, and its ``cls`` names the
+class. A resync answer (type 4, ``resync_answer_t``) carries the responder's counts for
+one class. Keeping the answer a type of its own means that a stale answer is never read
+as an offer.
 
 .. list-table:: Resync request body (``resync_body_t``), type 3
    :header-rows: 1
@@ -120,9 +122,12 @@ type of its own means that a stale answer is never read as an offer.
    * - ``epoch``
      - 4
      - offer: the responder's epoch for the requester, commit: the epoch committed to,
-       hello: 0
+       class commit: the requester's tag (1 to 15), hello: 0
+   * - ``single``
+     - 1
+     - 1 for a class commit, else 0
    * - ``reserved``
-     - 106
+     - 105
      - zero
 
 .. list-table:: Resync answer body (``resync_answer_t``), type 4
@@ -154,8 +159,12 @@ type of its own means that a stale answer is never read as an offer.
    * - ``report_seq``
      - 16
      - ``report_seq`` of the responder's last report to the requester
+   * - ``single``
+     - 1
+     - 1 for the answer to a class commit, whose ``rx_next``, ``grant_cum`` and
+       ``report_seq_kept`` are zero, else 0
    * - ``reserved``
-     - 7
+     - 6
      - zero
 
 Request and credit unit
@@ -374,15 +383,14 @@ cover a whole round trip of grants (about 160), and a forged report that far ahe
 otherwise reserve 160 grants in one cycle.
 
 A report further ahead than the catch-up limit cannot be caught up. It stays bad and
-changes nothing in the context, and it starts a pair resync with its source, counted as
-``far_resync``. The case arises when several forged grants together put the source more
-than the cap ahead. The resync clears the credit held at the source for this adapter,
-and the adoption of its answer sets issued and the release position to the source's
-applied count, so the flow returns without software. Note that the resync covers the
-whole pair, as after a reset, so the data cells of the pair's other classes that are in
-flight while it runs are dropped and counted as ``unsynced``. A pair that is already in
-resync starts no second one. The trigger leaves the scheduler two cycles after the
-report (``far_valid_o``, ``far_src_o``) and the pair resync unit registers its count.
+changes nothing in the context, and it starts a class resync of its context, counted as
+``far_resync`` (section Class resync). The case arises when several forged grants
+together put the source more than the cap ahead. The class resync clears the credit
+held at the source for this class, and the adoption of its answer sets issued and the
+release position to the source's applied count, so the flow returns without software.
+It touches no other class of the pair, and neither direction of the pair leaves
+synchronization. The trigger leaves the scheduler two cycles after the report
+(``far_valid_o``, ``far_src_o``, ``far_cls_o``).
 
 Grant check on arrival
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -703,6 +711,7 @@ Responder:
   units.
 * A responder that was in its own resync with the requester counts as synchronized once
   it has served.
+* A class commit (below) is served only while the requester is synchronized.
 
 Credit is cleared only while no dequeue token of the VOQ is out, because a token's cell
 still departs. An operation that finds tokens out leaves the state alone and is tried
@@ -714,6 +723,55 @@ A serve moves the context only up to the last report. Cells of the requester abo
 were either lost or are stored behind a gap, whose timer skips it within twice
 ``RSQ.gap_timeout``. The quiet time must cover that, or a new cell of the requester could
 meet an old stored cell with its sequence number.
+
+Class resync
+~~~~~~~~~~~~
+
+A class resync brings the counts of one flow, from a source to this adapter in one
+class, back into agreement while the pair stays synchronized. It is started by a report
+too far ahead of the grants issued (section Reports). Only the destination's egress side
+of that context and the source's VOQ toward the destination change. The reverse flow of
+the class and every other class are left alone.
+
+Requester (the destination):
+
+#. A report too far ahead of a synchronized source starts a class resync when none
+   runs. It takes the next tag (1 to 15, in rotation) and sends a class commit with the
+   class and tag. A report that finds a class resync running starts nothing, and a
+   later report of its flow tries again once the running one has finished.
+#. From the start until the adoption has finished, data cells of the source in that
+   class are dropped before they take buffer and counted as ``unsynced``. Reports and
+   grants are still taken, so a report of the flow stays bad until the adoption.
+#. Each retry period (``RESYNC.quiet``) in which nothing was sent and no answer taken,
+   the class commit is sent again.
+#. An answer with ``single`` set, for the running class, tag and peer, is taken once
+   and queued for adoption. The adoption sets ``released`` to ``applied_cum * 2048``,
+   then issued to ``applied_cum``, the kept report to no backlog with ``grant_cum``
+   acknowledged, ``report_seq`` and ``next_seq`` of the answer, with a sync grant owed.
+   The resequencer context moves to ``tx_next`` by flushes of at most one window each,
+   and stays when it is already at or past it. The own VOQ toward the source is not
+   touched.
+#. A pair resync of the source, started by a silent source or a reset, ends the class
+   resync, since it covers every class.
+
+Responder (the source): a class commit from a synchronized peer is kept in a one-entry
+slot and served once, after any waiting pair serve. The serve returns all credit of the
+VOQ toward the requester in that class (``credit_cum`` grows by it), retried every 16
+cycles while dequeue tokens are out, and answers with the VOQ's ``seq`` (``tx_next``),
+``credit_cum / 2048`` (``applied_cum``) and ``report_seq``. A class commit from another
+peer that finds the slot full is ignored and counted as ``resync_ignored``, and its
+requester sends it again. A repeated class commit is served again, which returns only the
+credit of grants applied since and is harmless. Its answer carries an old tag or comes
+after the adoption and is ignored.
+
+After the serve the source holds no credit for the class, so every cell it sent is at or
+behind ``tx_next``. Cells still in flight are dropped at the destination while the class
+resync runs, or as late once the context has moved, so only the resynced flow loses
+cells. Grants that the destination issues from its old kept report while the class
+resync runs count no further than the source's applied count in the cases we have run,
+and are ignored there as stale. Were the destination to issue past the applied count
+before the serve, the adoption would set issued behind the source, and the next report
+would be caught up or start another class resync.
 
 Silent source: ``SILENT.time`` paces a sweep. A source unheard for two whole periods
 while ``src_busy_o`` shows grants of it reserved or a packet of it open is served as above with the context
@@ -794,11 +852,11 @@ Configuration and counters
    * - ``grant_drop``
      - data cell ``credit_cum`` beyond the grant bytes issued, dropped on arrival
    * - ``far_resync``
-     - pair resync started by a report ahead of issued by more than the catch-up limit
+     - class resync started by a report ahead of issued by more than the catch-up limit
    * - ``focus_grant``
      - grant issued below the low-buffer watermark
    * - ``resync_served``
-     - resync serve of one class finished
+     - resync serve of one class finished, class commits included
    * - ``resync_adopted``
      - resync adoption of one class finished
    * - ``resync_ignored``
@@ -832,9 +890,10 @@ Loss and errors
        forged credit before the catch-up are dropped on arrival and counted
        (``grant_drop``)
    * - several forged grants, together further ahead than the catch-up limit
-     - the report is bad and cannot be caught up, so the destination starts a pair
-       resync with the source, counted (``far_resync``), after which both ends hold the
-       source's applied count and no credit
+     - the report is bad and cannot be caught up, so the destination starts a class
+       resync of the context, counted (``far_resync``), after which both ends hold the
+       source's applied count and no credit for that class, and the other classes and
+       the reverse flow are untouched
    * - data cell lost
      - the next cell's ``credit_cum`` releases its bytes, and for a flow's last cell the
        report with a larger ``next_seq`` does, once the resequencer has skipped it
@@ -1090,7 +1149,10 @@ next expected, that applied grants equal the grants issued, that credit plus
 ``credit_cum`` is the applied grant bytes, that the reservation equals the source's
 credit, and that the report sequence numbers agree. Every adoption event must end
 exactly one adoption whose egress op the model took, with none left open after a
-resync. It also fails if a serve meets a requester that has finished its resync.
+resync. It also fails if a serve of a pair commit meets a requester that has finished
+its resync. After a class resync it checks the same relations for the resynced flow,
+with no credit left at the source and no reservation at the destination, and that every
+count of the other classes and of the reverse flow is as it was before.
 
 .. list-table::
    :header-rows: 1
@@ -1117,9 +1179,12 @@ resync. It also fails if a serve meets a requester that has finished its resync.
      - a source that holds reservations stops sending: one silent source, its contexts
        one past its last report, the reservation released and the pair resynced
    * - ``resync:far``
-     - a report too far ahead of the grants issued: one pair resync started and
-       counted, none for a repeat while it runs or for a request naming the adapter
-       itself, and the pair's counts in agreement afterwards
+     - a report of the last class 40 grants too far ahead: one class resync started
+       and counted, none for a report of another class while it runs or for one naming
+       the adapter itself, the pair synchronized throughout
+   * - ``resync:far_class``
+     - a class resync of each class in turn with 20 % loss and 20 % duplication and the
+       source's dequeue tokens out, forged grants 17 and 47 ahead
 
 Model cases C4 and C5 concern the resequencer's report input and its late range, and
 are covered by its own tests. Every run passes in both simulators. The hot pair runs

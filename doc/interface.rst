@@ -470,9 +470,11 @@ The following rules hold. The source timeout of the first rule is not built yet:
   within ``ctrl.grant_cap``. The destination catches up with the source's next report
   that counts at most ``ctrl.grant_cap`` grants ahead, counts it as ``report_bad`` and
   reserves the grants it never issued, so the flow goes on without a resync (credit
-  note, section Reports). A report further ahead is dropped and counted, so forged
-  grants that together put a source more than ``ctrl.grant_cap`` ahead stop that flow
-  until a pair resync.
+  note, section Reports). A report further ahead is dropped and counted, and it starts
+  a resync of that flow's class with its source (credit note, section Class resync).
+  The source returns its credit of the class, and the destination takes its applied
+  count. The flow's cells in flight are dropped and counted as ``unsynced`` or as late,
+  and no other flow loses a cell.
 
 Pair resync
 -----------
