@@ -123,11 +123,17 @@ module chb_ctrl_resync
   logic cr_sent_q;  // class commit sent in this retry period
   logic cr_taken_q;  // answer taken for adoption
   // One class commit waits at a time as responder. A later one from another peer is
-  // ignored, and its requester sends it again after a retry period.
+  // ignored, and its requester sends it again after a retry period. A repeat of the
+  // last class commit served is answered again without a second serve.
   logic cs_valid_q;
   logic [AdapterW-1:0] cs_peer_q;
   logic [ClassW-1:0] cs_cls_q;
   logic [EpochW-1:0] cs_tag_q;
+  logic cs_again_q;
+  logic cs_last_valid_q;
+  logic [AdapterW-1:0] cs_last_peer_q;
+  logic [ClassW-1:0] cs_last_cls_q;
+  logic [EpochW-1:0] cs_last_tag_q;
 
   for (genvar p = 0; p < NumAdapters; p++) begin : g_synced
     assign pair_synced_o[p] = (phase_q[p] == PhSynced) || (AdapterW'(p) == self);
@@ -315,6 +321,7 @@ module chb_ctrl_resync
     .class_peer_i    (cs_peer_q),
     .class_cls_i     (cs_cls_q),
     .class_tag_i     (cs_tag_q),
+    .class_again_i   (cs_again_q),
     .job_start_class_o(job_start_class),
     .rc_valid_o      (rc_valid_o),
     .rc_ready_i      (rc_ready_i),
@@ -399,6 +406,11 @@ module chb_ctrl_resync
       cs_peer_q <= '0;
       cs_cls_q <= '0;
       cs_tag_q <= '0;
+      cs_again_q <= 1'b0;
+      cs_last_valid_q <= 1'b0;
+      cs_last_peer_q <= '0;
+      cs_last_cls_q <= '0;
+      cs_last_tag_q <= '0;
     end else begin
       // Requester
       if (tick) begin
@@ -431,12 +443,20 @@ module chb_ctrl_resync
       end
 
       // Responder
-      if (job_start_class) cs_valid_q <= 1'b0;
+      if (job_start_class) begin
+        cs_valid_q <= 1'b0;
+        cs_last_valid_q <= 1'b1;
+        cs_last_peer_q <= cs_peer_q;
+        cs_last_cls_q <= cs_cls_q;
+        cs_last_tag_q <= cs_tag_q;
+      end
       if (class_req_ok) begin
         cs_valid_q <= 1'b1;
-        cs_peer_q  <= rx_peer;
-        cs_cls_q   <= rx_cls;
-        cs_tag_q   <= rx_req.epoch;
+        cs_peer_q <= rx_peer;
+        cs_cls_q <= rx_cls;
+        cs_tag_q <= rx_req.epoch;
+        cs_again_q <= cs_last_valid_q && cs_last_peer_q == rx_peer && cs_last_cls_q == rx_cls &&
+            cs_last_tag_q == rx_req.epoch;
       end
     end
   end

@@ -23,6 +23,7 @@ module chb_ctrl_resync_job
   input logic [AdapterW-1:0] class_peer_i,
   input logic [ClassW-1:0] class_cls_i,
   input logic [EpochW-1:0] class_tag_i,
+  input logic class_again_i,  // answer again without a serve
   output logic job_start_class_o,
 
   // REQUEST AND CREDIT UNIT
@@ -108,6 +109,7 @@ module chb_ctrl_resync_job
   logic [ClassW-1:0] job_cls_q;
   kind_e job_kind_q;
   logic job_single_q;
+  logic job_again_q;
   logic [EpochW-1:0] job_epoch_q;
   resync_answer_t job_ans_q;  // adoption: the answer taken
   logic [SeqW-1:0] job_target_q;
@@ -155,7 +157,8 @@ module chb_ctrl_resync_job
       rc_op_o.seq = job_ans_q.rx_next;
       rc_op_o.report_seq = job_ans_q.report_seq_kept;
     end else begin
-      rc_op_o.op = (job_kind_q == KindServe || job_kind_q == KindClass) ? RsyServe : RsyRead;
+      rc_op_o.op = (job_kind_q == KindServe || (job_kind_q == KindClass && !job_again_q)) ?
+          RsyServe : RsyRead;
     end
 
     ec_valid_o = !issued_q && (job_q == JobAdoptEgress || job_q == JobServeEgress);
@@ -188,6 +191,7 @@ module chb_ctrl_resync_job
       job_cls_q <= '0;
       job_kind_q <= KindRead;
       job_single_q <= 1'b0;
+      job_again_q <= 1'b0;
       job_epoch_q <= '0;
       job_ans_q <= '0;
       job_target_q <= '0;
@@ -217,6 +221,7 @@ module chb_ctrl_resync_job
             job_peer_q <= class_peer_i;
             job_cls_q <= class_cls_i;
             job_kind_q <= KindClass;
+            job_again_q <= class_again_i;
             job_epoch_q <= class_tag_i;
           end else if (job_start_serve) begin
             job_q <= JobServeEgress;
@@ -373,7 +378,7 @@ module chb_ctrl_resync_job
   assign adopt_finish_o = adopt_finish;
   assign serve_finish_o = serve_finish;
   assign served_o = (job_q == JobServeCredit) && rc_res_valid_i && !rc_res_i.busy &&
-      (job_kind_q == KindServe || job_kind_q == KindClass);
+      (job_kind_q == KindServe || (job_kind_q == KindClass && !job_again_q));
   assign answers_valid_o = answers_valid_q;
   assign answers_peer_o = answers_peer_q;
   assign answers_o = answers_q;
