@@ -22,8 +22,8 @@ Two adapters each have one VOQ toward the other and one resequencer context and 
 credit context for it, in one class. Each adapter sends on two planes, and each plane
 holds one message in flight per sender. A plane may lose the message at its head,
 deliver it, or copy it to the tail of either plane, so messages are lost, duplicated and
-reordered across planes. Data cells, reports, grants and the four resync messages all
-travel this way.
+reordered across planes. Data cells, reports, grants, the four pair resync messages and
+the class commit and its answer all travel this way.
 
 The loop follows the credit note (section Request and credit unit and section Egress
 credit scheduler) with cell charges as the unit of bytes and ``GrantUnits`` (2) charges
@@ -49,9 +49,18 @@ per grant:
   destination's grants issued than the one before, so the source can end up past the
   cap. The destination catches up with a report ahead of its grants issued by up to
   the cap whose ``credit_cum`` is within the report's own count, and reserves the
-  difference. A report further ahead starts a pair resync at the destination, as
-  software would. A data cell whose count lies beyond the grant bytes issued is
-  dropped on arrival and becomes a gap.
+  difference. A report further ahead starts a class resync at the destination unless
+  one runs. A data cell whose count lies beyond the grant bytes issued is dropped on
+  arrival and becomes a gap.
+* A class resync sends a class commit with the destination's tag, one in flight at a
+  time, which stands for the retry timer. A synchronized source returns its credit and
+  answers with the tag, its next send sequence and its applied count. The destination
+  takes only the answer with its running tag. It sets its grants issued to the applied
+  count, clears its reservation and kept report, and moves its context forward to the
+  next send sequence when it is behind it. While the class resync runs, the
+  destination drops the source's data cells before they are stored, and a pair resync
+  ends it. The model has one class, so it checks the counts of the resynced flow and
+  not that other classes are left alone, which ``dv/unit/resync`` checks.
 
 The model checks these properties:
 
@@ -70,6 +79,7 @@ The model checks these properties:
   and in order (a ghost position per cell).
 * Liveness: from every state, with no further resync started, a state is reachable where
   every reservation is zero, every backlog has left and every adapter is synchronized.
+  From every state a state is reachable where no class resync runs.
   A reset clears everything, so the goals are checked only once the resync budget is
   spent, and a rule lets an adapter give the budget up.
 

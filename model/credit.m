@@ -25,7 +25,7 @@ type
   Slot: 0..ChanDepth-1;
 
   Phase: enum { Synced, Quiet, Hello, Commit, Respond };
-  Kind: enum { MData, MReport, MGrant, MHello, MOffer, MCommit, MAck };
+  Kind: enum { MData, MReport, MGrant, MHello, MOffer, MCommit, MAck, MClassReq, MClassAck };
   Marks: array [Node] of boolean;
 
   -- Unused fields stay undefined.
@@ -37,7 +37,7 @@ type
     count: Count;        -- grant count, report applied, answer grants issued
     applied: Count;      -- answer: grants applied by the responder
     backlog: Cells;      -- report: uncredited backlog
-    epoch: Epoch;
+    epoch: Epoch;        -- also the tag of a class commit and its answer
     fresh: boolean;      -- hello: requester context is unsynchronized
     gpos: Cells;         -- ghost: position of a data cell in its flow
     old: Marks;          -- ghost: in flight, or answering one in flight, at a quiet start
@@ -59,6 +59,9 @@ type
     epoch: Epoch;        -- epoch committed while in Commit, else 0
     offer: Epoch;        -- latest epoch offered to the peer
     served: Epoch;       -- latest epoch served for the peer
+    class_busy: boolean; -- class resync of the peer's flow under way
+    class_tag: Epoch;    -- tag of the latest class resync
+    class_served: Epoch; -- tag of the last class commit served for the peer
 
     -- INGRESS: VOQ toward the peer
     backlog: Cells;
@@ -151,7 +154,7 @@ end;
 
 function AnswerNeeded(k: Kind): boolean;
 begin
-  return k = MHello | k = MOffer | k = MCommit;
+  return k = MHello | k = MOffer | k = MCommit | k = MClassReq;
 end;
 
 function HandshakeInFlight(): boolean;
@@ -291,10 +294,41 @@ begin
   node[n].epoch := 0;
 end;
 
+-- Class resync: the source returns its credit and answers with its counts, and the
+-- destination takes them for its egress side alone.
+procedure ClassAnswer(n: Node; q: Plane; tag: Epoch; old: Marks);
+var m: Msg;
+begin
+  -- A repeat of the commit served last is answered again without a second serve.
+  if tag != node[n].class_served then
+    node[n].cum := node[n].cum + node[n].credit;
+    node[n].credit := 0;
+    node[n].class_served := tag;
+  end;
+  Blank(m, MClassAck);
+  m.old := old;
+  m.epoch := tag;
+  m.seq := node[n].tx_next;
+  m.applied := node[n].cum / GrantUnits;
+  Post(n, q, m);
+end;
+
+procedure ClassAdopt(n: Node; m: Msg);
+begin
+  node[n].issued := m.applied;
+  ClearEgress(n, m.applied * GrantUnits);
+  -- A context at or past the source's next send stays.
+  if node[n].synced & m.seq > node[n].rx_next then
+    Advance(n, m.seq);
+  end;
+  node[n].class_busy := false;
+end;
+
 procedure GoQuiet(n: Node);
 begin
   node[n].phase := Quiet;
   node[n].epoch := 0;
+  node[n].class_busy := false;
   for s: Node do for p: Plane do for i: Slot do
     if i < chan[s][p].count then chan[s][p].slot[i].old[n] := true; end;
   end end end;
@@ -304,6 +338,8 @@ procedure ResetNode(n: Node);
 begin
   node[n].offer := 0;
   node[n].served := 0;
+  node[n].class_tag := 0;
+  node[n].class_served := 0;
   node[n].backlog := 0;
   node[n].credit := 0;
   node[n].applied := 0;
@@ -339,6 +375,10 @@ begin
     if node[d].phase = Synced & node[s].phase = Synced & node[d].synced then
       assert m.seq < node[s].tx_next "cell from beyond the sender's next sequence";
     end;
+    -- Cells of a class in class resync are dropped before they take buffer.
+    if node[d].class_busy then
+      return;
+    end;
     if node[d].synced & m.seq >= node[d].rx_next & !node[d].stored[m.seq].present then
       -- A cell charged beyond the grant bytes issued is dropped on arrival, and its
       -- sequence number becomes a gap.
@@ -363,8 +403,11 @@ begin
         node[d].resv := node[d].resv + (m.count - node[d].issued) * GrantUnits;
         node[d].issued := m.count;
       elsif m.count - node[d].issued > GrantCap then
-        -- Too far ahead to catch up: the pair resyncs.
-        GoQuiet(d);
+        -- Too far ahead to catch up: the class resyncs, unless it already does.
+        if !node[d].class_busy then
+          node[d].class_busy := true;
+          node[d].class_tag := NextEpoch(node[d].class_tag);
+        end;
         return;
       end;
     end;
@@ -433,6 +476,16 @@ begin
   case MAck:
     if node[d].phase = Commit & m.epoch = node[d].epoch then
       Adopt(d, m);
+    end;
+
+  case MClassReq:
+    if node[d].phase = Synced then
+      ClassAnswer(d, q, m.epoch, m.old);
+    end;
+
+  case MClassAck:
+    if node[d].phase = Synced & node[d].class_busy & m.epoch = node[d].class_tag then
+      ClassAdopt(d, m);
     end;
   end;
 end;
@@ -580,6 +633,18 @@ ruleset n: Node do
       Post(n, p, m);
     end;
 
+    -- One class commit in flight at a time stands for the retry timer.
+    rule "send class commit"
+      node[n].class_busy & node[n].phase = Synced & chan[n][p].count < ChanDepth
+      & !InFlight(n, MClassReq)
+    ==>
+    var m: Msg;
+    begin
+      Blank(m, MClassReq);
+      m.epoch := node[n].class_tag;
+      Post(n, p, m);
+    end;
+
     rule "resend commit"
       node[n].phase = Commit & chan[n][p].count < ChanDepth & !InFlight(n, MCommit)
     ==>
@@ -659,6 +724,9 @@ begin
     node[n].epoch := 0;
     node[n].offer := 0;
     node[n].served := 0;
+    node[n].class_busy := false;
+    node[n].class_tag := 0;
+    node[n].class_served := 0;
     node[n].backlog := 0;
     node[n].credit := 0;
     node[n].applied := 0;
@@ -794,3 +862,6 @@ liveness "every backlog can leave"
 
 liveness "every resync can finish"
   NoResyncLeft() -> forall n: Node do node[n].phase = Synced & node[n].synced end;
+
+liveness "every class resync can finish"
+  forall n: Node do !node[n].class_busy end;
