@@ -760,9 +760,10 @@ VOQ toward the requester in that class (``credit_cum`` grows by it), retried eve
 cycles while dequeue tokens are out, and answers with the VOQ's ``seq`` (``tx_next``),
 ``credit_cum / 2048`` (``applied_cum``) and ``report_seq``. A class commit from another
 peer that finds the slot full is ignored and counted as ``resync_ignored``, and its
-requester sends it again. A repeated class commit is served again, which returns only the
-credit of grants applied since and is harmless. Its answer carries an old tag or comes
-after the adoption and is ignored.
+requester sends it again. A repeat of the last class commit served, with the same peer,
+class and tag, is answered again from the current state without a second serve, so a
+duplicate cannot return credit that the destination has granted since. An answer with an
+old tag, or one that comes after the adoption, is ignored.
 
 After the serve the source holds no credit for the class, so every cell it sent is at or
 behind ``tx_next``. Cells still in flight are dropped at the destination while the class
