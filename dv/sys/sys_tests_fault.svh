@@ -491,6 +491,7 @@
     msgs = {report_msg(0, 1, r, g, 24'd4096)};
     forge(0, 1, control_cell(1, 0, 0, 1, msgs), "report past the grants");
     env.expect_more(1, "report_bad", 1);
+    tolerate_class(0, 1, 1, env.win_end + env.drain);
     repeat (300) @(posedge clk);
 
     while (env.now < env.win_end) @(posedge clk);
@@ -649,6 +650,14 @@
   endtask
 
   // FORGED CREDIT
+  // A class resync loses cells of its own flow alone, each counted.
+  function automatic void tolerate_class(int src, int dst, int cls, longint end_cycle);
+    string names[$];
+    names = {"report_bad", "release_bad", "unsynced", "grant_drop", "dup_late", "gap_skip", "bad_discard"};
+    env.tolerate_stream(src, dst, cls, end_cycle);
+    foreach (names[k]) env.count_floor[dst][names[k]] = 1'b1;
+  endfunction
+
   // Losses of the pair are counted, in counters that the model bounds from below only.
   function automatic void tolerate_pair(int x, int y, bit both_ways, longint end_cycle);
     string names[$];
