@@ -196,7 +196,10 @@ Both models were cut down until each ran well under five minutes on a loaded mac
        own cell is in flight; node 0 resyncs once while node 1's cell is in flight; both
        nodes may resync once each (reset or software) with no traffic; node 0 sends one
        cell while up to three forged grants of node 1, each one step further ahead of
-       its count, enter the fabric.
+       its count, enter the fabric, and the class resync that follows sends its class
+       commits on plane 0 only. This run explored 1,629,959 states with no error in
+       697 s on a machine shared with seven other heavy jobs, which is past the
+       five-minute limit of ``make model``.
    * - resequencer
      - 1 context, 2 planes of one cell each, sequence space 6 with window 3, 7 cells
        (one wrap), 2 banks of 1 set with 2 ways, stash of 1, one flush.

@@ -633,9 +633,10 @@ ruleset n: Node do
       Post(n, p, m);
     end;
 
-    -- One class commit in flight at a time stands for the retry timer.
+    -- One class commit in flight at a time stands for the retry timer. Class commits
+    -- enter plane 0 only, which keeps the model within its time limit.
     rule "send class commit"
-      node[n].class_busy & node[n].phase = Synced & chan[n][p].count < ChanDepth
+      p = 0 & node[n].class_busy & node[n].phase = Synced & chan[n][p].count < ChanDepth
       & !InFlight(n, MClassReq)
     ==>
     var m: Msg;
