@@ -181,7 +181,9 @@ The model checks these properties:
 Sizes and what is left out
 --------------------------
 
-Both models were cut down until each ran well under five minutes on a loaded machine.
+Both models were cut down until each ran well under five minutes on a loaded machine. The
+credit model with the class resync has not yet been timed on a machine that is not shared
+(see its row).
 
 .. list-table::
    :header-rows: 1
