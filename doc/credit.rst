@@ -769,10 +769,20 @@ After the serve the source holds no credit for the class, so every cell it sent 
 behind ``tx_next``. Cells still in flight are dropped at the destination while the class
 resync runs, or as late once the context has moved, so only the resynced flow loses
 cells. Grants that the destination issues from its old kept report while the class
-resync runs count no further than the source's applied count in the cases we have run,
-and are ignored there as stale. Were the destination to issue past the applied count
-before the serve, the adoption would set issued behind the source, and the next report
-would be caught up or start another class resync.
+resync runs are ignored at the source as stale while they count below its applied count.
+
+Two limits of the adoption are known and not yet fixed:
+
+* The adoption sets issued to the source's applied count even when that is behind.
+  When the far report was forged rather than the grants, grants still in flight to the
+  source are applied there after the adoption with no reservation behind them. Their
+  cells are dropped by the grant check and counted as ``grant_drop`` until the next
+  report of the flow is caught up. Keeping issued when it is ahead would avoid this.
+* The release position is set without a release, so the grants that the context had
+  reserved before the adoption stay counted against its source's cap and the free
+  buffer. The same holds for the adoption of a pair resync whose requester was
+  synchronized before (a silent source). The leak is bounded by the grants reserved for
+  the context at the time, a few per class resync in the system runs.
 
 Silent source: ``SILENT.time`` paces a sweep. A source unheard for two whole periods
 while ``src_busy_o`` shows grants of it reserved or a packet of it open is served as above with the context
