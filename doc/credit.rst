@@ -781,8 +781,8 @@ Two limits of the adoption are known and not yet fixed:
 * The release position is set without a release, so the grants that the context had
   reserved before the adoption stay counted against its source's cap and the free
   buffer. The same holds for the adoption of a pair resync whose requester was
-  synchronized before (a silent source). The leak is bounded by the grants reserved for
-  the context at the time, a few per class resync in the system runs.
+  synchronized before (a silent source). Each adoption leaks the grants that were
+  reserved for the context at that time.
 
 Silent source: ``SILENT.time`` paces a sweep. A source unheard for two whole periods
 while ``src_busy_o`` shows grants of it reserved or a packet of it open is served as above with the context
