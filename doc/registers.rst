@@ -223,7 +223,7 @@ cycle afterwards. Counter ``n`` is at ``0x1000 + 4 * n``.
        served (per class), resync answers adopted (per class), resync messages not
        expected and credit messages of a pair in resync, silent sources, control cells
        dropped because the control receive queue was full (control overruns), data
-       cells dropped on arrival for a credit count beyond the grants issued, pair
+       cells dropped on arrival for a credit count beyond the grants issued, class
        resyncs started by a report too far ahead of the grants issued
    * - 48 to 54
      - resequencer: duplicate, late, out of window, ahead of next, unsynchronized, stash
