@@ -772,7 +772,7 @@
       want = (env.test == "forged_far" && a == FarDst) ? 1 : 0;
       $display("RESULT counter adapter=%0d name=far_resync expected=%0d read=%0d", a, want, env.got_cnt[a]["far_resync"]);
       if (env.got_cnt[a]["far_resync"] != want)
-        env.fail($sformatf("adapter %0d counted %0d pair resyncs for reports too far ahead, expected %0d", a,
+        env.fail($sformatf("adapter %0d counted %0d class resyncs for reports too far ahead, expected %0d", a,
                            env.got_cnt[a]["far_resync"], want));
       if (a != dst && env.got_cnt[a]["grant_drop"] != 0)
         env.fail($sformatf("adapter %0d dropped %0d cells on arrival with no forged grant toward it", a,
