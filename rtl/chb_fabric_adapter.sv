@@ -646,7 +646,12 @@ module chb_fabric_adapter
     .chunk_valid_o    (chunk_valid),
     .chunk_o          (chunk),
     .chunk_ready_i    (chunk_ready),
-    .free_granules_o  (free_granules),
+    // The writer admits cells against the total free count inside the unit. Credit takes the
+    // worst-bank figure.
+    /* verilator lint_off PINCONNECTEMPTY */
+    .free_granules_o  (),
+    /* verilator lint_on PINCONNECTEMPTY */
+    .bank_free_o      (free_granules),
     .init_done_o      (reasm_init_done),
     .ev_o             (reasm_ev)
   );

@@ -35,6 +35,7 @@ module chb_reasm
   input logic chunk_ready_i,
 
   output logic [GranuleW:0] free_granules_o,
+  output logic [GranuleW:0] bank_free_o,
   output logic init_done_o,
   output reasm_ev_t ev_o
 );
@@ -63,6 +64,9 @@ module chb_reasm
   logic [1:0] reclaim_free_valid;
   granule_t [1:0] reclaim_free_granule;
   logic [1:0] reclaim_free_ready;
+  logic [NumBanks-1:0][NumBanks-1:0] bank_more;
+  logic [NumBanks-1:0][NumBanks-1:0] bank_same;
+  logic [NumBanks-1:0][NumBanks-1:0] bank_one_more;
 
   chb_reasm_buffer u_buffer (
     .clk_i            (clk_i),
@@ -79,7 +83,11 @@ module chb_reasm
     .reclaim_valid_i  (reclaim_free_valid),
     .reclaim_granule_i(reclaim_free_granule),
     .reclaim_ready_o  (reclaim_free_ready),
-    .free_granules_o  (free_granules_o)
+    .bank_more_o      (bank_more),
+    .bank_same_o      (bank_same),
+    .bank_one_more_o  (bank_one_more),
+    .free_granules_o  (free_granules_o),
+    .bank_free_o      (bank_free_o)
   );
 
   // CELL WRITER
@@ -102,6 +110,9 @@ module chb_reasm
     .busy_i        (busy),
     .free_valid_i  (free_valid),
     .free_index_i  (free_index),
+    .bank_more_i   (bank_more),
+    .bank_same_i   (bank_same),
+    .bank_one_more_i(bank_one_more),
     .wr_en_o       (wr_en),
     .wr_data_o     (wr_data),
     .credit_i      (free_granules_o),
@@ -301,5 +312,6 @@ module chb_reasm
   `CHB_ASSERT_KNOWN(a_enq_known, pkt_enq_valid_o)
   `CHB_ASSERT_KNOWN(a_arr_known, arr_valid_o)
   `CHB_ASSERT_KNOWN(a_free_known, free_granules_o)
+  `CHB_ASSERT_KNOWN(a_bank_free_known, bank_free_o)
 
 endmodule

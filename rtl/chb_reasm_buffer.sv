@@ -24,7 +24,13 @@ module chb_reasm_buffer
   input granule_t [1:0] reclaim_granule_i,
   output logic [1:0] reclaim_ready_o,
 
-  output logic [GranuleW:0] free_granules_o
+  // BANK ORDER FOR THE WRITER, FROM LAST CYCLE'S FREE COUNTS
+  output logic [NumBanks-1:0][NumBanks-1:0] bank_more_o,  // [i][b]: bank i holds more than b
+  output logic [NumBanks-1:0][NumBanks-1:0] bank_same_o,
+  output logic [NumBanks-1:0][NumBanks-1:0] bank_one_more_o,  // [i][b]: exactly one more
+
+  output logic [GranuleW:0] free_granules_o,
+  output logic [GranuleW:0] bank_free_o
 );
   `include "chb_assert.svh"
 
@@ -132,12 +138,66 @@ module chb_reasm_buffer
 
   assign free_granules_o = credit_q;
 
+  // BANK ORDER
+  // The counts are compared a cycle ahead of the writer, which corrects them for its own
+  // writes of that cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_more_o <= '0;
+      bank_same_o <= '1;
+      bank_one_more_o <= '0;
+    end else begin
+      for (int i = 0; i < NumBanks; i++) begin
+        for (int b = 0; b < NumBanks; b++) begin
+          bank_more_o[i][b] <= bank_count[i] > bank_count[b];
+          bank_same_o[i][b] <= bank_count[i] == bank_count[b];
+          bank_one_more_o[i][b] <= bank_count[i] == bank_count[b] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // WORST BANK
+  // The credit scheduler grants against six times the smallest bank count, less a reserve per
+  // bank. The writer takes a cell's granules from the fullest usable banks and at most two banks
+  // are read in a cycle, so six granules written lower the smallest count by one at most. The
+  // reserve covers the cycles by which the figure trails the counts, and keeps a refilled head
+  // in every bank's free list.
+  logic [NumBanks-1:0] is_least;
+  logic [CountW-1:0] least_q;
+  logic [GranuleW:0] bank_free_q;
+
+  always_comb begin
+    is_least = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      is_least[b] = 1'b1;
+      for (int i = 0; i < NumBanks; i++) begin
+        if (bank_more_o[b][i] || (i < b && bank_same_o[b][i])) is_least[b] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      least_q <= CountW'(BankWords);
+      bank_free_q <= (GranuleW + 1)'(BankFreeScale * (BankWords - BankReserve));
+    end else begin
+      for (int b = 0; b < NumBanks; b++) if (is_least[b]) least_q <= bank_count[b];
+      bank_free_q <= (32'(least_q) > BankReserve) ?
+          (GranuleW + 1)'(BankFreeScale * (32'(least_q) - BankReserve)) : '0;
+    end
+  end
+
+  assign bank_free_o = bank_free_q;
+
   function automatic int unsigned listed(input logic [NumBanks-1:0][CountW-1:0] counts);
     int unsigned sum = 0;
     for (int b = 0; b < NumBanks; b++) sum += 32'(counts[b]);
     return sum;
   endfunction
 
+  `CHB_ASSERT(a_one_least, $onehot(is_least))
+  `CHB_ASSERT(a_bank_free_below_total, 32'(bank_free_q) <= EgressGranules)
   `CHB_ASSERT(a_credit_backed, 32'(credit_q) <= listed(bank_count))
   `CHB_ASSERT(a_reserve_covered, 32'(reserve_i) <= 32'(credit_q))
   `CHB_ASSERT(a_credit_range, 32'(credit_q) <= EgressGranules)

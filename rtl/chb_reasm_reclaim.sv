@@ -28,28 +28,34 @@ module chb_reasm_reclaim
   `include "chb_assert.svh"
 
   localparam int unsigned PieceDepth = 8;
-  localparam int unsigned ChainDepth = 8;
+  // Every waiting job holds at least one granule that is not yet free, so the chain queue never
+  // fills and rebuild never waits on a discard.
+  localparam int unsigned ChainDepth = EgressGranules;
+  localparam int unsigned ChainW = $clog2(ChainDepth);
 
   // A discard of one piece needs no link walk, so it goes to the piece engine, which frees
   // both granules of a piece in one cycle. Longer chains go to the chain engine, so a long
-  // packet discard never holds back the pieces drained behind it.
+  // packet discard never holds back the pieces drained behind it. A piece whose queue is full
+  // goes to the chain queue too, where the chain engine frees it like a chain of one piece.
   logic [1:0] is_chain;
+  logic [1:0] to_piece;
   logic [1:0] piece_can;
   logic [1:0] chain_can;
 
   for (genvar l = 0; l < 2; l++) begin : g_route
     assign is_chain[l] = (job_i[l].desc.meta.len != LenW'(job_i[l].desc.first.bytes)) ||
         (job_i[l].desc.meta.len == '0);
-    assign can_o[l] = is_chain[l] ? chain_can[l] : piece_can[l];
+    assign to_piece[l] = !is_chain[l] && piece_can[l];
+    assign can_o[l] = to_piece[l] || chain_can[l];
   end
 
   // JOB QUEUES
   logic [1:0] piece_valid;
   result_t [1:0] piece_job;
   logic [1:0] piece_pop;
-  logic [1:0] chain_valid;
-  result_t [1:0] chain_job;
-  logic [1:0] chain_pop;
+  logic chain_valid;
+  result_t chain_job;
+  logic chain_pop;
 
   for (genvar l = 0; l < 2; l++) begin : g_jobs
     /* verilator lint_off PINCONNECTEMPTY */
@@ -60,7 +66,7 @@ module chb_reasm_reclaim
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .flush_i    (1'b0),
-        .in_valid_i (push_i[l] && !is_chain[l]),
+        .in_valid_i (push_i[l] && to_piece[l]),
         .in_ready_o (piece_can[l]),
         .in_data_i  (job_i[l]),
         .out_valid_o(piece_valid[l]),
@@ -69,22 +75,91 @@ module chb_reasm_reclaim
         .count_o    ()
     );
 
-    chb_fifo #(
-        .T    (result_t),
-        .Depth(ChainDepth)
-    ) u_chains (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_valid_i (push_i[l] && is_chain[l]),
-        .in_ready_o (chain_can[l]),
-        .in_data_i  (job_i[l]),
-        .out_valid_o(chain_valid[l]),
-        .out_ready_i(chain_pop[l]),
-        .out_data_o (chain_job[l]),
-        .count_o    ()
-    );
     /* verilator lint_on PINCONNECTEMPTY */
+  end
+
+  // CHAIN QUEUE
+  // Two RAMs hold alternate entries, so both lanes can push in one cycle. An entry is read one
+  // cycle after the cycle it was written at the earliest, into a head register.
+  localparam int unsigned HalfWords = ChainDepth / 2;
+  localparam int unsigned HalfW = ChainW - 1;
+
+  logic [ChainW:0] chain_fill_q;  // entries in the RAMs, not counting the head
+  logic [ChainW-1:0] chain_wr_q;
+  logic [ChainW-1:0] chain_rd_q;
+  logic chain_read_q;
+  logic chain_bank_q;
+  logic chain_head_valid_q;
+  result_t chain_head_q;
+  logic [1:0] chain_push;
+  logic [1:0][ChainW-1:0] chain_addr;
+  logic [1:0] ram_we;
+  logic [1:0][HalfW-1:0] ram_waddr;
+  result_t [1:0] ram_wdata;
+  result_t [1:0] ram_rdata;
+  logic chain_read;
+  logic [1:0] chain_count;
+
+  assign chain_push = push_i & ~to_piece;
+  assign chain_count = 2'(chain_push[0]) + 2'(chain_push[1]);
+  assign chain_can = {2{32'(chain_fill_q) + 4 <= ChainDepth}};
+  assign chain_addr[0] = chain_wr_q;
+  assign chain_addr[1] = chain_push[0] ? chain_wr_q + 1'b1 : chain_wr_q;
+
+  always_comb begin
+    ram_we = '0;
+    ram_waddr = '0;
+    ram_wdata = '0;
+    for (int l = 0; l < 2; l++) begin
+      if (chain_push[l]) begin
+        ram_we[chain_addr[l][0]] = 1'b1;
+        ram_waddr[chain_addr[l][0]] = chain_addr[l][ChainW-1:1];
+        ram_wdata[chain_addr[l][0]] = job_i[l];
+      end
+    end
+  end
+
+  for (genvar k = 0; k < 2; k++) begin : g_chain_ram
+    chb_ram_1r1w #(
+        .Words(HalfWords),
+        .Width($bits(result_t))
+    ) u_chain_ram (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .rd_en_i  (chain_read && chain_rd_q[0] == 1'(k)),
+        .rd_addr_i(chain_rd_q[ChainW-1:1]),
+        .rd_data_o(ram_rdata[k]),
+        .wr_en_i  (ram_we[k]),
+        .wr_addr_i(ram_waddr[k]),
+        .wr_data_i(ram_wdata[k])
+    );
+  end
+
+  assign chain_read = !chain_read_q && (!chain_head_valid_q || chain_pop) && (chain_fill_q != '0);
+  assign chain_valid = chain_head_valid_q;
+  assign chain_job = chain_head_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chain_fill_q <= '0;
+      chain_wr_q <= '0;
+      chain_rd_q <= '0;
+      chain_read_q <= 1'b0;
+      chain_bank_q <= 1'b0;
+      chain_head_valid_q <= 1'b0;
+    end else begin
+      chain_fill_q <= chain_fill_q + (ChainW + 1)'(chain_count) - (ChainW + 1)'(chain_read);
+      chain_wr_q <= chain_wr_q + ChainW'(chain_count);
+      if (chain_read) chain_rd_q <= chain_rd_q + 1'b1;
+      chain_read_q <= chain_read;
+      chain_bank_q <= chain_rd_q[0];
+      if (chain_read_q) chain_head_valid_q <= 1'b1;
+      else if (chain_pop) chain_head_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (chain_read_q) chain_head_q <= ram_rdata[chain_bank_q];
   end
 
   // PIECE ENGINE
@@ -139,7 +214,6 @@ module chb_reasm_reclaim
   } step_e;
 
   step_e step_q;
-  logic chain_rr_q;
   piece_t cur_q;
   logic [LenW-1:0] remain_q;  // chain bytes from the current piece on
   logic pend_q;
@@ -151,10 +225,8 @@ module chb_reasm_reclaim
   logic chain_ready;
 
   // A chain starts only while the piece engine is idle, so the two never count in one cycle.
-  assign chain_pop[0] = (step_q == Idle) && !head_valid && chain_valid[0] &&
-      (!chain_rr_q || !chain_valid[1]);
-  assign chain_pop[1] = (step_q == Idle) && !head_valid && chain_valid[1] && !chain_pop[0];
-  assign pick = chain_pop[0] ? chain_job[0] : chain_job[1];
+  assign chain_pop = (step_q == Idle) && !head_valid && chain_valid;
+  assign pick = chain_job;
   assign after = remain_q - LenW'(cur_q.bytes);
   assign next_piece = pend_q ? link_rdata_i : next_q;
   assign chain_free = (step_q == First) || (step_q == Second);
@@ -168,15 +240,13 @@ module chb_reasm_reclaim
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_q <= Idle;
-      chain_rr_q <= 1'b0;
       remain_q <= '0;
       pend_q <= 1'b0;
     end else begin
       pend_q <= link_rd_en_o;
       unique case (step_q)
         Idle: begin
-          if (|chain_pop) begin
-            chain_rr_q <= !chain_rr_q;
+          if (chain_pop) begin
             remain_q <= pick.desc.meta.len;
             step_q <= (pick.desc.meta.len != '0) ? First : Idle;
           end
@@ -197,7 +267,7 @@ module chb_reasm_reclaim
   end
 
   always_ff @(posedge clk_i) begin
-    if (step_q == Idle && |chain_pop) cur_q <= pick.desc.first;
+    if (step_q == Idle && chain_pop) cur_q <= pick.desc.first;
     else if ((step_q == Load) || (step_q == Second && chain_ready)) cur_q <= next_piece;
     if (pend_q) next_q <= link_rdata_i;
   end
@@ -215,16 +285,21 @@ module chb_reasm_reclaim
 
   assign piece_bad = head_done && head.cause == CauseBad;
   assign piece_gap = head_done && head.cause == CauseGap;
-  assign bad_o = piece_bad || (|chain_pop && pick.cause == CauseBad);
-  assign gap_o = piece_gap || (|chain_pop && pick.cause == CauseGap);
-  assign idle_o = (step_q == Idle) && !(|chain_valid) && !head_valid;
+  assign bad_o = piece_bad || (chain_pop && pick.cause == CauseBad);
+  assign gap_o = piece_gap || (chain_pop && pick.cause == CauseGap);
+  assign idle_o = (step_q == Idle) && !chain_valid && !chain_read_q && (chain_fill_q == '0) &&
+      !head_valid;
 
   `CHB_COVER(c_chain_walk, step_q == Load)
   `CHB_COVER(c_free_blocked, |(free_valid_o & ~free_ready_i))
   `CHB_COVER(c_piece_split, head_valid && (done_q != '0))
   `CHB_ASSERT(a_piece_bytes,
               step_q == First |-> cur_q.bytes != '0 && LenW'(cur_q.bytes) <= remain_q)
-  `CHB_ASSERT(a_only_discards, |chain_pop |-> pick.discard)
+  `CHB_ASSERT(a_only_discards, chain_pop |-> pick.discard)
+  `CHB_ASSERT(a_chain_room, 32'(chain_fill_q) <= ChainDepth)
+  `CHB_ASSERT(a_chain_read_filled, chain_read_q |-> !chain_head_valid_q)
+  `CHB_COVER(c_chains_waiting, 32'(chain_fill_q) > 16)
+  `CHB_COVER(c_piece_to_chain, |(push_i & ~is_chain & ~to_piece))
   `CHB_ASSERT(a_only_discard_pieces, head_valid |-> head.discard)
   `CHB_ASSERT(
       a_single_piece,

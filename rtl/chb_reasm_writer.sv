@@ -16,6 +16,9 @@ module chb_reasm_writer
   input logic [NumBanks-1:0] busy_i,
   input logic [NumBanks-1:0] free_valid_i,
   input logic [NumBanks-1:0][IndexW-1:0] free_index_i,
+  input logic [NumBanks-1:0][NumBanks-1:0] bank_more_i,
+  input logic [NumBanks-1:0][NumBanks-1:0] bank_same_i,
+  input logic [NumBanks-1:0][NumBanks-1:0] bank_one_more_i,
   output logic [NumBanks-1:0] wr_en_o,
   output logic [NumBanks-1:0][GranuleBits-1:0] wr_data_o,
   input logic [GranuleW:0] credit_i,
@@ -99,6 +102,16 @@ module chb_reasm_writer
     return n;
   endfunction
 
+  function automatic logic strict_order(input logic [NumBanks-1:0][NumBanks-1:0] ahead_of);
+    logic ok = 1'b1;
+    for (int i = 0; i < NumBanks; i++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (i != b && (ahead_of[i][b] == ahead_of[b][i])) ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
   // Cell in the write stage
   typedef struct packed {
     rsq_arrival_t arr;  // handle filled on admission
@@ -152,6 +165,8 @@ module chb_reasm_writer
   logic writing;
   logic [NumBanks-1:0] avail;
   logic [BankW-1:0] start_q;
+  logic [NumBanks-1:0] wrote_q;
+  logic [NumBanks-1:0][NumBanks-1:0] ahead;
   logic [NumBanks-1:0][NumSlots-1:0] sel;
   logic [NumSlots-1:0] written;
   granule_t [NumSlots-1:0] gid_now;
@@ -306,6 +321,7 @@ module chb_reasm_writer
       c_admitted_q <= 1'b0;
       c_pending_q <= '0;
       start_q <= '0;
+      wrote_q <= '0;
     end else begin
       if (c_done) begin
         c_started_q <= 1'b0;
@@ -316,6 +332,7 @@ module chb_reasm_writer
         c_pending_q <= pending & ~written;
       end
       start_q <= start_q + BankW'(count_banks(wr_en_o));
+      wrote_q <= wr_en_o;
     end
   end
 
@@ -339,20 +356,44 @@ module chb_reasm_writer
   assign no_handle_o = drop_now && fits;
 
   // BANK ASSIGNMENT
-  // The n-th pending granule goes to the n-th usable bank counted from a rotating start. The
-  // rotation spreads consecutive small packets over the banks so that they can be read in pairs.
+  // The n-th pending granule goes to the n-th usable bank in order of free granules, fullest
+  // first, so no bank runs out while others have room. The order comes from last cycle's counts,
+  // and a bank written last cycle counts one granule lower. Banks with equal counts are taken
+  // from a rotating start, which spreads consecutive small packets over the banks so that they
+  // can be read in pairs.
   assign avail = free_valid_i & ~busy_i;
+
+  always_comb begin
+    for (int i = 0; i < NumBanks; i++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        logic more;
+        logic same;
+        unique case ({wrote_q[i], wrote_q[b]})
+          2'b10: begin
+            more = bank_more_i[i][b] && !bank_one_more_i[i][b];
+            same = bank_one_more_i[i][b];
+          end
+          2'b01: begin
+            more = bank_more_i[i][b] || bank_same_i[i][b];
+            same = bank_one_more_i[b][i];
+          end
+          default: begin
+            more = bank_more_i[i][b];
+            same = bank_same_i[i][b];
+          end
+        endcase
+        ahead[i][b] = (i != b) && (more || (same && (BankW'(BankW'(i) - start_q) <
+                                                     BankW'(BankW'(b) - start_q))));
+      end
+    end
+  end
 
   always_comb begin
     sel = '0;
     for (int b = 0; b < NumBanks; b++) begin
-      logic [BankW-1:0] place;
       logic [RankW-1:0] bank_rank;
-      place = BankW'(b) - start_q;
       bank_rank = '0;
-      for (int i = 0; i < NumBanks; i++) begin
-        if (BankW'(BankW'(i) - start_q) < place) bank_rank += RankW'(avail[i]);
-      end
+      for (int i = 0; i < NumBanks; i++) bank_rank += RankW'(avail[i] && ahead[i][b]);
       for (int s = 0; s < NumSlots; s++) begin
         sel[b][s] = writing && avail[b] && pending[s] && (count_below(pending, s) == bank_rank);
       end
@@ -443,6 +484,7 @@ module chb_reasm_writer
   `CHB_ASSERT(a_c_order, c_buf_valid_q[1] |-> c_buf_valid_q[0])
   `CHB_ASSERT(a_arr_hold, arr_valid_o && !arr_ready_i |=> arr_valid_o && $stable(arr_o))
   `CHB_ASSERT(a_single_accept, $onehot0(cell_ready_o))
+  `CHB_ASSERT(a_bank_order_total, strict_order(ahead))
   `CHB_COVER(c_split_write, writing && (pending & ~written) != '0)
   `CHB_COVER(c_five_granules, admit_now && c_cell.count == 3'd5)
   `CHB_COVER(c_no_buffer, no_buffer_o)

@@ -4,6 +4,7 @@ module tb_reasm;
   import tb_reasm_pkg::*;
 
   localparam int unsigned Links = NumPlanes;
+  localparam int unsigned Banks = chb_reasm_pkg::NumBanks;
   localparam int unsigned SeqMask = (1 << SeqW) - 1;
   localparam longint unsigned MaxCycles = 500_000;
   localparam int unsigned StallLimit = 20_000;
@@ -52,6 +53,7 @@ module tb_reasm;
   chunk_t [1:0] chunk;
   logic chunk_ready;
   logic [GranuleW:0] free_granules;
+  logic [GranuleW:0] bank_free;
   logic init_done;
   reasm_ev_t ev;
 
@@ -77,6 +79,7 @@ module tb_reasm;
     .chunk_o        (chunk),
     .chunk_ready_i  (chunk_ready),
     .free_granules_o(free_granules),
+    .bank_free_o    (bank_free),
     .init_done_o    (init_done),
     .open_valid_o   (open_valid),
     .open_o         (open_upd),
@@ -128,6 +131,7 @@ module tb_reasm;
   int cfg_link_count;
   int cfg_link_pct;
   int cfg_arr_ready_pct;
+  bit cfg_arr_coupled;  // arrivals wait while rebuild refuses the resequencer's output
   int cfg_rsq_idle_pct;
   int cfg_req_pct;
   int cfg_req_two_pct;
@@ -135,6 +139,7 @@ module tb_reasm;
   bit cfg_throttle;
   bit hold_release;
   bit hold_requests;
+  int drain_port;  // requests only for this port, or any port when negative
   bit predict_on;
 
   // ERRORS
@@ -585,6 +590,25 @@ module tb_reasm;
   end
 
   // ARRIVALS
+  // Coupled arrivals follow the resequencer, which stops taking arrivals while its eight-entry
+  // output queue could overflow. Every arrival adds an item and every operation that rebuild
+  // takes removes one. Arrivals held back from release are stored and add none.
+  localparam int unsigned RsqOutDepth = 8;
+  int unsigned rsq_fill;
+  int unsigned rsq_refused;
+  int unsigned rsq_refused_max;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rsq_fill = 0;
+      rsq_refused = 0;
+    end else begin
+      if (arr_valid && arr_ready && !hold_release) rsq_fill++;
+      if (rsq_valid && rsq_ready && rsq_fill > 0) rsq_fill--;
+      rsq_refused = (rsq_valid && !rsq_ready) ? rsq_refused + 1 : 0;
+      if (rsq_refused > rsq_refused_max) rsq_refused_max = rsq_refused;
+    end
+  end
 
   function automatic void infer_drop(int inst);
     cell_c c;
@@ -647,7 +671,7 @@ module tb_reasm;
       arr_ready <= 1'b0;
     end else begin
       if (arr_valid && arr_ready) take_arrival(arr);
-      arr_ready <= chance(cfg_arr_ready_pct);
+      arr_ready <= chance(cfg_arr_ready_pct) && !(cfg_arr_coupled && rsq_fill + 1 >= RsqOutDepth);
       // Cells the writer never passed on were dropped in it
       if (!arr_valid && accepted.size() > 0 && cycle - accepted_cycle[0] > 300) begin
         infer_drop(accepted.pop_front());
@@ -849,6 +873,7 @@ module tb_reasm;
     for (int i = 0; i < NumQueues; i++) begin
       int q;
       q = (start + i) % NumQueues;
+      if (drain_port >= 0 && q / NumClasses != drain_port) continue;
       if (announced[q] > requested[q]) return q;
     end
     return -1;
@@ -1180,6 +1205,7 @@ module tb_reasm;
     cfg_link_count = Links;
     cfg_link_pct = 40;
     cfg_arr_ready_pct = 80;
+    cfg_arr_coupled = 1'b0;
     cfg_rsq_idle_pct = 20;
     cfg_req_pct = 70;
     cfg_req_two_pct = 50;
@@ -1187,6 +1213,7 @@ module tb_reasm;
     cfg_throttle = 1'b1;
     hold_release = 1'b0;
     hold_requests = 1'b0;
+    drain_port = -1;
     predict_on = 1'b0;
   endtask
 
@@ -1360,6 +1387,158 @@ module tb_reasm;
       check_phase(what);
       clear_counts();
     end
+  endtask
+
+  // Every link offers its cells back to back while the writer's turn is measured.
+  task automatic check_turn(string what, int cells_offered, int least_cells);
+    $display("%s: %0d cells offered, writer's turn at most %0d cycles of valid, %0d cells past %0d",
+             what, cells_offered, turn_max, turn_late, TurnLimit);
+    if (cells_offered < least_cells)
+      fail($sformatf("%s: only %0d cells offered, the case was not reached", what, cells_offered));
+    if (turn_late != 0)
+      fail($sformatf("%s: %0d cells taken after their %0dth cycle of valid", what, turn_late,
+                     TurnLimit));
+  endtask
+
+  function automatic int need_from(int first_cell);
+    int n = 0;
+    for (int i = first_cell; i < cells.size(); i++) n += cells[i].need;
+    return n;
+  endfunction
+
+  // Fill the buffer from one link with one-granule cells whose port steps with the bank, drain
+  // the packets of port 0, and then offer packed cells on every link up to the credit figure.
+  // The free granules then sit mostly in one bank.
+  task automatic run_crowded(string what);
+    localparam int unsigned LeftPerBank = 40;
+    int fill;
+    int f;
+    int first_cell;
+    int budget;
+    int flows[Links];
+    int k;
+    cfg_pack = 1'b0;
+    cfg_close_pct = 0;
+    cfg_link_mode = 2;
+    cfg_link_base = 0;
+    cfg_link_count = 1;
+    cfg_arr_ready_pct = 100;
+    cfg_rsq_idle_pct = 0;
+    cfg_req_pct = 100;
+    cfg_req_two_pct = 100;
+    cfg_chunk_pct = 100;
+    cfg_throttle = 1'b0;
+    hold_requests = 1'b1;
+
+    // Fill
+    fill = EgressGranules - Banks * LeftPerBank;
+    f = new_flow(0, 0);
+    for (int i = 0; i < fill; i++) add_packet(f, MinPktBytes, i % Banks, 1'b0, 1'b0);
+    while (!(links_idle() && accepted.size() == 0 && held_count == 0 && all_resolved())) begin
+      @(posedge clk_i);
+      if (cycle - last_progress > StallLimit) $fatal(1, "no progress while filling for %s", what);
+    end
+    repeat (20) @(posedge clk_i);
+
+    // Drain one port
+    drain_port = 0;
+    hold_requests = 1'b0;
+    while (delivered < (fill + Banks - 1) / Banks) begin
+      @(posedge clk_i);
+      if (cycle - last_progress > StallLimit) $fatal(1, "no progress while draining for %s", what);
+    end
+    hold_requests = 1'b1;
+    repeat (20) @(posedge clk_i);
+    budget = int'(bank_free);
+    $display("%s: %0d granules free, credit figure %0d", what, free_granules, budget);
+
+    // Offer up to the credit figure
+    cfg_pack = 1'b1;
+    cfg_link_mode = 2;
+    cfg_link_count = Links;
+    first_cell = cells.size();
+    for (int l = 0; l < Links; l++) flows[l] = new_flow(1 + l, 1);
+    k = 0;
+    while (need_from(first_cell) + int'(Links * chb_reasm_pkg::MaxCellGranules) <= budget) begin
+      add_packet(flows[k % Links], MinPktBytes, 1 + $urandom_range(Banks - 2), 1'b0, 1'b0);
+      k++;
+    end
+    turn_max = 0;
+    turn_late = 0;
+    for (int l = 0; l < Links; l++) if (f_cur[flows[l]] >= 0) close_cell(flows[l]);
+    $display("%s: %0d cells of %0d granules offered", what, cells.size() - first_cell,
+             need_from(first_cell));
+    while (!(links_idle() && accepted.size() == 0)) begin
+      @(posedge clk_i);
+      if (cycle - last_progress > StallLimit) $fatal(1, "no progress while offering for %s", what);
+    end
+    check_turn(what, cells.size() - first_cell, 24);
+
+    drain_port = -1;
+    hold_requests = 1'b0;
+    wait_until_quiet(what);
+    check_phase(what);
+  endtask
+
+  // Many contexts hold an open packet of several cells when a gap cuts each of them, so rebuild
+  // sends more chain discards at once than the reclaim queues hold, while every link offers cells
+  // at its cell rate. Cells of bad packets released at the same time discard more single pieces
+  // than the piece engine returns.
+  task automatic run_cut_chains(string what, int cut);
+    int first_flow;
+    cfg_pack = 1'b1;
+    cfg_close_pct = 0;
+    cfg_link_mode = 2;
+    cfg_arr_ready_pct = 100;
+    cfg_arr_coupled = 1'b1;
+    cfg_rsq_idle_pct = 0;
+    cfg_req_pct = 100;
+    cfg_req_two_pct = 100;
+    cfg_chunk_pct = 100;
+    hold_release = 1'b1;
+
+    // Open packets, each cut by the loss of its last cell
+    for (int i = 0; i < cut; i++) begin
+      int f;
+      f = new_flow(i, 1);
+      add_packet(f, 1500, $urandom_range(NumPorts - 1), 1'b0, 1'b0);
+      cfg_lost_pct = 100;
+      close_cell(f);
+      cfg_lost_pct = 0;
+    end
+
+    // Cells of bad packets only, released back to back behind the cut packets
+    for (int i = 0; i < Links; i++) begin
+      int f;
+      f = new_flow(cut + Links + i, 3);
+      for (int k = 0; k < 24; k++) begin
+        add_packet(f, MinPktBytes, $urandom_range(NumPorts - 1), 1'b1, 1'b0);
+      end
+      if (f_cur[f] >= 0) close_cell(f);
+    end
+    while (!(links_idle() && accepted.size() == 0)) begin
+      @(posedge clk_i);
+      if (cycle - last_progress > StallLimit) $fatal(1, "no progress while cutting for %s", what);
+    end
+    repeat (20) @(posedge clk_i);
+
+    // Traffic at the cell rate while the cut packets are discarded. Half of its packets are
+    // bad, so single pieces are discarded faster than the piece engine returns them.
+    cfg_link_mode = 1;
+    cfg_len_mode = 1;
+    cfg_bad_start_pct = 50;
+    first_flow = f_src.size();
+    for (int l = 0; l < Links; l++) void'(new_flow(cut + l, 2));
+    generate_traffic(120, first_flow);
+    turn_max = 0;
+    turn_late = 0;
+    rsq_refused_max = 0;
+    hold_release = 1'b0;
+    wait_until_quiet(what);
+    check_phase(what);
+    if (ev_gap < cut) fail($sformatf("%s: %0d gap discards, %0d packets cut", what, ev_gap, cut));
+    $display("%s: rebuild refused the resequencer for at most %0d cycles", what, rsq_refused_max);
+    check_turn(what, cells.size(), cut);
   endtask
 
   task automatic run_latency();
@@ -1635,6 +1814,8 @@ module tb_reasm;
         $display("five_pieces: %0d late cells of a continuing piece and four starts", dropped_five);
         if (dropped_five != cfg_flows) fail("five_pieces: the late cells were not all generated");
       end
+      "crowded": run_crowded("crowded");
+      "cut_chains": run_cut_chains("cut_chains", 48);
       "latency": run_latency();
       default:   $fatal(1, "unknown test %s", test_name);
     endcase
