@@ -33,6 +33,13 @@ module chb_reasm_reclaim
   localparam int unsigned ChainDepth = EgressGranules;
   localparam int unsigned ChainW = $clog2(ChainDepth);
 
+  // Discards carry no source, port or class, so a chain entry keeps only these fields
+  typedef struct packed {
+    cause_e cause;
+    logic [LenW-1:0] len;
+    piece_t first;
+  } chain_entry_t;
+
   // A discard of one piece needs no link walk, so it goes to the piece engine, which frees
   // both granules of a piece in one cycle. Longer chains go to the chain engine, so a long
   // packet discard never holds back the pieces drained behind it. A piece whose queue is full
@@ -54,7 +61,7 @@ module chb_reasm_reclaim
   result_t [1:0] piece_job;
   logic [1:0] piece_pop;
   logic chain_valid;
-  result_t chain_job;
+  chain_entry_t chain_job;
   logic chain_pop;
 
   for (genvar l = 0; l < 2; l++) begin : g_jobs
@@ -90,13 +97,13 @@ module chb_reasm_reclaim
   logic chain_read_q;
   logic chain_bank_q;
   logic chain_head_valid_q;
-  result_t chain_head_q;
   logic [1:0] chain_push;
   logic [1:0][ChainW-1:0] chain_addr;
   logic [1:0] ram_we;
   logic [1:0][HalfW-1:0] ram_waddr;
-  result_t [1:0] ram_wdata;
-  result_t [1:0] ram_rdata;
+  chain_entry_t [1:0] ram_wdata;
+  chain_entry_t [1:0] ram_rdata;
+  chain_entry_t head_entry_q;
   logic chain_read;
   logic [1:0] chain_count;
 
@@ -114,7 +121,11 @@ module chb_reasm_reclaim
       if (chain_push[l]) begin
         ram_we[chain_addr[l][0]] = 1'b1;
         ram_waddr[chain_addr[l][0]] = chain_addr[l][ChainW-1:1];
-        ram_wdata[chain_addr[l][0]] = job_i[l];
+        ram_wdata[chain_addr[l][0]] = '{
+            cause: job_i[l].cause,
+            len: job_i[l].desc.meta.len,
+            first: job_i[l].desc.first
+        };
       end
     end
   end
@@ -122,7 +133,7 @@ module chb_reasm_reclaim
   for (genvar k = 0; k < 2; k++) begin : g_chain_ram
     chb_ram_1r1w #(
         .Words(HalfWords),
-        .Width($bits(result_t))
+        .Width($bits(chain_entry_t))
     ) u_chain_ram (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
@@ -137,7 +148,7 @@ module chb_reasm_reclaim
 
   assign chain_read = !chain_read_q && (!chain_head_valid_q || chain_pop) && (chain_fill_q != '0);
   assign chain_valid = chain_head_valid_q;
-  assign chain_job = chain_head_q;
+  assign chain_job = head_entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -159,7 +170,7 @@ module chb_reasm_reclaim
   end
 
   always_ff @(posedge clk_i) begin
-    if (chain_read_q) chain_head_q <= ram_rdata[chain_bank_q];
+    if (chain_read_q) head_entry_q <= ram_rdata[chain_bank_q];
   end
 
   // PIECE ENGINE
@@ -220,7 +231,7 @@ module chb_reasm_reclaim
   piece_t next_q;
   logic [LenW-1:0] after;
   piece_t next_piece;
-  result_t pick;
+  chain_entry_t pick;
   logic chain_free;
   logic chain_ready;
 
@@ -247,8 +258,8 @@ module chb_reasm_reclaim
       unique case (step_q)
         Idle: begin
           if (chain_pop) begin
-            remain_q <= pick.desc.meta.len;
-            step_q <= (pick.desc.meta.len != '0) ? First : Idle;
+            remain_q <= pick.len;
+            step_q <= (pick.len != '0) ? First : Idle;
           end
         end
         First: begin
@@ -267,7 +278,7 @@ module chb_reasm_reclaim
   end
 
   always_ff @(posedge clk_i) begin
-    if (step_q == Idle && chain_pop) cur_q <= pick.desc.first;
+    if (step_q == Idle && chain_pop) cur_q <= pick.first;
     else if ((step_q == Load) || (step_q == Second && chain_ready)) cur_q <= next_piece;
     if (pend_q) next_q <= link_rdata_i;
   end
@@ -295,7 +306,8 @@ module chb_reasm_reclaim
   `CHB_COVER(c_piece_split, head_valid && (done_q != '0))
   `CHB_ASSERT(a_piece_bytes,
               step_q == First |-> cur_q.bytes != '0 && LenW'(cur_q.bytes) <= remain_q)
-  `CHB_ASSERT(a_only_discards, chain_pop |-> pick.discard)
+  `CHB_ASSERT(a_chain_discards, |chain_push |-> (job_i[0].discard || !chain_push[0]) &&
+                                 (job_i[1].discard || !chain_push[1]))
   `CHB_ASSERT(a_chain_room, 32'(chain_fill_q) <= ChainDepth)
   `CHB_ASSERT(a_chain_read_filled, chain_read_q |-> !chain_head_valid_q)
   `CHB_COVER(c_chains_waiting, 32'(chain_fill_q) > 16)
