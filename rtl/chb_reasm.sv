@@ -64,9 +64,7 @@ module chb_reasm
   logic [1:0] reclaim_free_valid;
   granule_t [1:0] reclaim_free_granule;
   logic [1:0] reclaim_free_ready;
-  logic [NumBanks-1:0][NumBanks-1:0] bank_more;
-  logic [NumBanks-1:0][NumBanks-1:0] bank_same;
-  logic [NumBanks-1:0][NumBanks-1:0] bank_one_more;
+  logic [NumBanks-1:0][BankCountW-1:0] bank_count;
 
   chb_reasm_buffer u_buffer (
     .clk_i            (clk_i),
@@ -83,9 +81,7 @@ module chb_reasm
     .reclaim_valid_i  (reclaim_free_valid),
     .reclaim_granule_i(reclaim_free_granule),
     .reclaim_ready_o  (reclaim_free_ready),
-    .bank_more_o      (bank_more),
-    .bank_same_o      (bank_same),
-    .bank_one_more_o  (bank_one_more),
+    .bank_count_o     (bank_count),
     .free_granules_o  (free_granules_o),
     .bank_free_o      (bank_free_o)
   );
@@ -110,9 +106,7 @@ module chb_reasm
     .busy_i        (busy),
     .free_valid_i  (free_valid),
     .free_index_i  (free_index),
-    .bank_more_i   (bank_more),
-    .bank_same_i   (bank_same),
-    .bank_one_more_i(bank_one_more),
+    .bank_count_i  (bank_count),
     .wr_en_o       (wr_en),
     .wr_data_o     (wr_data),
     .credit_i      (free_granules_o),

@@ -24,17 +24,14 @@ module chb_reasm_buffer
   input granule_t [1:0] reclaim_granule_i,
   output logic [1:0] reclaim_ready_o,
 
-  // BANK ORDER FOR THE WRITER, FROM LAST CYCLE'S FREE COUNTS
-  output logic [NumBanks-1:0][NumBanks-1:0] bank_more_o,  // [i][b]: bank i holds more than b
-  output logic [NumBanks-1:0][NumBanks-1:0] bank_same_o,
-  output logic [NumBanks-1:0][NumBanks-1:0] bank_one_more_o,  // [i][b]: exactly one more
+  output logic [NumBanks-1:0][BankCountW-1:0] bank_count_o,
 
   output logic [GranuleW:0] free_granules_o,
   output logic [GranuleW:0] bank_free_o
 );
   `include "chb_assert.svh"
 
-  localparam int unsigned CountW = $clog2(BankWords + 1);
+  localparam int unsigned CountW = BankCountW;
 
   logic [NumBanks-1:0][GranuleBits-1:0] bank_rdata;
   logic [NumBanks-1:0][1:0] read_hit;
@@ -138,20 +135,21 @@ module chb_reasm_buffer
 
   assign free_granules_o = credit_q;
 
+  assign bank_count_o = bank_count;
+
   // BANK ORDER
-  // The counts are compared a cycle ahead of the writer, which corrects them for its own
-  // writes of that cycle.
+  logic [NumBanks-1:0][NumBanks-1:0] more_q;  // [i][b]: bank i holds more than bank b
+  logic [NumBanks-1:0][NumBanks-1:0] same_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bank_more_o <= '0;
-      bank_same_o <= '1;
-      bank_one_more_o <= '0;
+      more_q <= '0;
+      same_q <= '1;
     end else begin
       for (int i = 0; i < NumBanks; i++) begin
         for (int b = 0; b < NumBanks; b++) begin
-          bank_more_o[i][b] <= bank_count[i] > bank_count[b];
-          bank_same_o[i][b] <= bank_count[i] == bank_count[b];
-          bank_one_more_o[i][b] <= bank_count[i] == bank_count[b] + 1'b1;
+          more_q[i][b] <= bank_count[i] > bank_count[b];
+          same_q[i][b] <= bank_count[i] == bank_count[b];
         end
       end
     end
@@ -172,7 +170,7 @@ module chb_reasm_buffer
     for (int b = 0; b < NumBanks; b++) begin
       is_least[b] = 1'b1;
       for (int i = 0; i < NumBanks; i++) begin
-        if (bank_more_o[b][i] || (i < b && bank_same_o[b][i])) is_least[b] = 1'b0;
+        if (more_q[b][i] || (i < b && same_q[b][i])) is_least[b] = 1'b0;
       end
     end
   end

@@ -7,6 +7,7 @@ package chb_reasm_pkg;
   localparam int unsigned BankW = 3;
   localparam int unsigned BankWords = EgressGranules / NumBanks;
   localparam int unsigned IndexW = GranuleW - BankW;
+  localparam int unsigned BankCountW = $clog2(BankWords + 1);
   localparam int unsigned BankFreeScale = 6;  // banks a cell can write with two being read
   localparam int unsigned BankReserve = 8;  // granules per bank kept out of the credit figure
 

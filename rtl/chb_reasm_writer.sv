@@ -16,9 +16,7 @@ module chb_reasm_writer
   input logic [NumBanks-1:0] busy_i,
   input logic [NumBanks-1:0] free_valid_i,
   input logic [NumBanks-1:0][IndexW-1:0] free_index_i,
-  input logic [NumBanks-1:0][NumBanks-1:0] bank_more_i,
-  input logic [NumBanks-1:0][NumBanks-1:0] bank_same_i,
-  input logic [NumBanks-1:0][NumBanks-1:0] bank_one_more_i,
+  input logic [NumBanks-1:0][BankCountW-1:0] bank_count_i,
   output logic [NumBanks-1:0] wr_en_o,
   output logic [NumBanks-1:0][GranuleBits-1:0] wr_data_o,
   input logic [GranuleW:0] credit_i,
@@ -164,9 +162,8 @@ module chb_reasm_writer
   logic drop_now;
   logic writing;
   logic [NumBanks-1:0] avail;
-  logic [BankW-1:0] start_q;
-  logic [NumBanks-1:0] wrote_q;
-  logic [NumBanks-1:0][NumBanks-1:0] ahead;
+  logic [BankW-1:0] rotate_q;
+  logic [NumBanks-1:0][NumBanks-1:0] ahead_q;  // [i][b]: bank i is taken before bank b
   logic [NumBanks-1:0][NumSlots-1:0] sel;
   logic [NumSlots-1:0] written;
   granule_t [NumSlots-1:0] gid_now;
@@ -320,8 +317,6 @@ module chb_reasm_writer
       c_started_q <= 1'b0;
       c_admitted_q <= 1'b0;
       c_pending_q <= '0;
-      start_q <= '0;
-      wrote_q <= '0;
     end else begin
       if (c_done) begin
         c_started_q <= 1'b0;
@@ -331,8 +326,6 @@ module chb_reasm_writer
         c_admitted_q <= 1'b1;
         c_pending_q <= pending & ~written;
       end
-      start_q <= start_q + BankW'(count_banks(wr_en_o));
-      wrote_q <= wr_en_o;
     end
   end
 
@@ -357,33 +350,28 @@ module chb_reasm_writer
 
   // BANK ASSIGNMENT
   // The n-th pending granule goes to the n-th usable bank in order of free granules, fullest
-  // first, so no bank runs out while others have room. The order comes from last cycle's counts,
-  // and a bank written last cycle counts one granule lower. Banks with equal counts are taken
-  // from a rotating start, which spreads consecutive small packets over the banks so that they
-  // can be read in pairs.
+  // first, so that no bank runs out while others have room. The order is registered from the
+  // counts of the cycle before, so it misses the writes of the last cycle. Banks with equal
+  // counts are taken from a start that turns every cycle, which spreads consecutive small
+  // packets over the banks so that they can be read in pairs.
   assign avail = free_valid_i & ~busy_i;
 
-  always_comb begin
-    for (int i = 0; i < NumBanks; i++) begin
-      for (int b = 0; b < NumBanks; b++) begin
-        logic more;
-        logic same;
-        unique case ({wrote_q[i], wrote_q[b]})
-          2'b10: begin
-            more = bank_more_i[i][b] && !bank_one_more_i[i][b];
-            same = bank_one_more_i[i][b];
-          end
-          2'b01: begin
-            more = bank_more_i[i][b] || bank_same_i[i][b];
-            same = bank_one_more_i[b][i];
-          end
-          default: begin
-            more = bank_more_i[i][b];
-            same = bank_same_i[i][b];
-          end
-        endcase
-        ahead[i][b] = (i != b) && (more || (same && (BankW'(BankW'(i) - start_q) <
-                                                     BankW'(BankW'(b) - start_q))));
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rotate_q <= '0;
+      for (int i = 0; i < NumBanks; i++) begin
+        for (int b = 0; b < NumBanks; b++) ahead_q[i][b] <= (i < b);
+      end
+    end else begin
+      logic [BankW-1:0] rotate;
+      rotate = rotate_q + 1'b1;
+      rotate_q <= rotate;
+      for (int i = 0; i < NumBanks; i++) begin
+        for (int b = 0; b < NumBanks; b++) begin
+          ahead_q[i][b] <= (i != b) && ((bank_count_i[i] > bank_count_i[b]) ||
+              ((bank_count_i[i] == bank_count_i[b]) &&
+               (BankW'(BankW'(i) - rotate) < BankW'(BankW'(b) - rotate))));
+        end
       end
     end
   end
@@ -393,7 +381,7 @@ module chb_reasm_writer
     for (int b = 0; b < NumBanks; b++) begin
       logic [RankW-1:0] bank_rank;
       bank_rank = '0;
-      for (int i = 0; i < NumBanks; i++) bank_rank += RankW'(avail[i] && ahead[i][b]);
+      for (int i = 0; i < NumBanks; i++) bank_rank += RankW'(avail[i] && ahead_q[i][b]);
       for (int s = 0; s < NumSlots; s++) begin
         sel[b][s] = writing && avail[b] && pending[s] && (count_below(pending, s) == bank_rank);
       end
@@ -484,7 +472,7 @@ module chb_reasm_writer
   `CHB_ASSERT(a_c_order, c_buf_valid_q[1] |-> c_buf_valid_q[0])
   `CHB_ASSERT(a_arr_hold, arr_valid_o && !arr_ready_i |=> arr_valid_o && $stable(arr_o))
   `CHB_ASSERT(a_single_accept, $onehot0(cell_ready_o))
-  `CHB_ASSERT(a_bank_order_total, strict_order(ahead))
+  `CHB_ASSERT(a_bank_order_total, strict_order(ahead_q))
   `CHB_COVER(c_split_write, writing && (pending & ~written) != '0)
   `CHB_COVER(c_five_granules, admit_now && c_cell.count == 3'd5)
   `CHB_COVER(c_no_buffer, no_buffer_o)
