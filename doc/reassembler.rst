@@ -16,12 +16,28 @@ granules from a counter and afterwards recycles returned granules through a smal
 no walk over any table.
 
 Reads come from the packet reader and always get their bank. Writes go to any bank that is not read in
-that cycle and has a free granule. The writer counts banks from a rotating start, so consecutive small
-packets land in different banks and can later be read in pairs.
+that cycle and has a free granule. The writer takes a cell's granules from the usable banks with the
+most free granules. The order is registered from the bank counts of the cycle before, and banks with
+equal counts are taken from a start that turns every cycle, so consecutive small packets land in
+different banks and can later be read in pairs.
 
-``free_granules_o`` is the number of free granules less those already promised to a cell in the
-writer. It is registered, it is what the writer admits cells against, and it returns to
-``EgressGranules`` whenever the unit is idle.
+Two free counts leave the unit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Port
+     - Meaning
+   * - ``free_granules_o``
+     - Free granules less those already promised to a cell in the writer. The writer admits cells
+       against it. It returns to ``EgressGranules`` whenever the unit is idle.
+   * - ``bank_free_o``
+     - ``6 * (least - 8)``, or 0 when the smallest bank count ``least`` is 8 or less. The egress
+       credit scheduler grants against it. It reads ``6 * (EgressGranules / 8 - 8)`` when the unit
+       is idle.
+
+Both are registered. ``bank_free_o`` trails the bank counts by two cycles.
 
 Cell writer
 -----------
@@ -149,28 +165,66 @@ Receive rate
 
 The link receive buffers cannot hold the fabric back. Each link has two data slots, so a data cell
 must be taken by its 16th cycle of ``cell_valid_i``, or the next data cell but one on that link finds
-no slot and is lost as an overrun (see ``doc/link.rst``). The unit must therefore never refuse cells
-for long. It keeps up by rate:
+no slot and is lost as an overrun (see ``doc/link.rst``). The writer takes one cell a cycle in round
+robin over the links, so a waiting cell is taken within 8 cycles while nothing holds the writer. The
+table lists what can hold it.
 
-- The writer takes one cell a cycle in round robin over the links, so while the write stage moves, a
-  waiting cell is taken within eight cycles.
-- Behind the writer every stage sustains more than the 0.5 cells a cycle that eight links deliver.
-  The write stage writes a cell a cycle while six banks are usable, the resequencer takes an
-  arrival a cycle while its output has room, and rebuild keeps up with about 0.6 cells a cycle
-  with packed 64-byte packets and one a cycle with longer packets.
-- Nothing behind the writer waits on the egress side. Packet queues grow in the buffer without
-  limit, and the buffer itself is bounded by the egress credit scheduler, which grants only against
-  free granules, so a cell is never refused for lack of buffer while the credit loop works.
+.. list-table:: What can hold the writer
+   :header-rows: 1
+   :widths: 26 18 56
 
-This is a rate and not a bound. A cell whose granules find fewer than six usable banks is written
-over several cycles, the write stage waits on the resequencer's arrival port, and rebuild waits on
-discard reclaim, so a 16-cycle bound on the writer's turn is not shown at every buffer fill. The
-free-buffer figure that the egress credit scheduler grants against counts all free granules, not the
-worst bank.
+   * - Cause
+     - Hold
+     - Why
+   * - Too few usable banks for a cell
+     - none while credit holds
+     - See below. A cell is written in the cycle it reaches the head of the write stage.
+   * - No free handle or granule count
+     - none
+     - The cell is dropped and counted, not held.
+   * - Discards in rebuild
+     - none
+     - The chain queue holds every discard that can wait (Discards), so rebuild never waits on
+       reclaim.
+   * - Rebuild's packet results
+     - a few cycles
+     - The packet queues take two packets a cycle behind a four-entry buffer, and lose a cycle only
+       when two packets need the same slot RAM.
+   * - The resequencer's arrival port
+     - not bounded here
+     - The two-entry arrival queue waits on ``arr_ready_i``. The resequencer holds it for reports,
+       due timers, cascade starts and flushes, and while its output queue could overflow.
 
-Before this rate, rebuild emitted a cell of three or four results in two whole cycles. That capped
-it at 0.5 cells a cycle, exactly the link rate, and aligned cells from all eight planes then held a
-link's buffer past its second cell (seen in ``sys_ci:a2a_64``).
+Behind the writer, the header stages, the write stage and the arrival queue hold 8 cells, so the
+writer keeps taking cells for about 8 cycles of a held arrival port. The 16-cycle bound therefore
+holds while the resequencer holds its arrival port for at most 8 cycles at a time. The resequencer's
+note does not state how long that can be, so this part of the bound is still a rate.
+
+Usable banks
+~~~~~~~~~~~~
+
+A cell needs at most six granules and at most two banks are read in a cycle, so a cell is written
+in one cycle whenever every bank has a free granule at the head of its free list. The writer takes
+granules from the fullest usable banks, so a bank at the smallest count is written only when fewer
+usable banks than the cell needs are fuller. Since two banks at most are busy, we argue that the
+smallest count falls by at most one for every six granules written, plus one for the cycle by which
+the order trails the counts. The egress credit scheduler grants only while ``bank_free_o`` covers
+every grant outstanding and one more, so the granules of every credited cell are covered by six
+times the smallest count, and every bank keeps free granules while those cells are written. The
+reserve of 8 granules per bank covers the cycles by which ``bank_free_o`` trails the counts and
+keeps a head ready in every free list. This argument has not been proved formally. The runs
+``crowded`` test it at one crowded fill.
+
+Cells beyond credit (a failed credit loop) can still find fewer usable banks. They are then written
+over several cycles, and the writer's turn can pass 16 cycles.
+
+The cost is buffer that credit cannot use. With balanced banks it is a quarter of the buffer plus
+8 granules a bank (12,240 of 16,384 granules granted against in the full build). Credit needs about
+160 grants of 66 granules (10,560) at the reset cap of one source.
+
+Before this bound, the writer counted banks from a rotating start, the credit scheduler granted
+against all free granules, and rebuild waited while a reclaim queue of 8 chains was full. The runs
+``crowded`` and ``cut_chains`` fail on that design with turns of 32 and 104 cycles.
 
 Packet queues
 -------------
@@ -219,12 +273,14 @@ first when both want the same bank, and port 0 goes before port 1.
 - A longer chain (an open packet cut by a gap, a bad packet) goes to the chain engine, which walks the
   piece links and returns one granule a cycle in the cycles the piece engine leaves free.
 
-Each engine has its own queues, 8 discards deep for each of rebuild's two result lanes, so the pieces
-drained behind a long discard are not held up by its walk. Rebuild waits while the queue that a
-discard needs is full. Before this split a single engine walked every discard, one granule a cycle with an idle cycle
-between discards. After a plane pull, the discards of several open 9,216-byte packets and the pieces
-drained behind them then stopped rebuild for hundreds of cycles, the resequencer stopped taking
-arrivals and the link receive buffers overran (seen in ``sys_ci:pull_jumbo``).
+The piece engine has a queue of 8 discards for each of rebuild's two result lanes, so the pieces
+drained behind a long discard are not held up by a walk. The chain engine has one chain queue of
+``EgressGranules`` entries in two RAMs of alternate entries, so both lanes can push in one cycle. A
+piece whose queue is full goes to the chain queue, and the chain engine frees it like a chain of one
+piece. Every waiting discard holds at least one granule that is not yet free, so the chain queue
+never fills and rebuild never waits on a discard. A backlog of discards only delays the return of
+their granules, which the free counts show. A packet of length zero holds no granule, and the
+segmenter never sends one.
 
 The counters are pulsed when an engine finishes a piece or starts a chain, so they can trail the
 operation that caused them by a few cycles.
@@ -359,6 +415,9 @@ Memories
    * - Piece links, two copies
      - 2 x 16,384 x 36 bits
      - 1R1W
+   * - Chain queue
+     - 2 x 8,192 x 52 bits
+     - 1R1W
    * - Open packet records
      - 2,048 x 86 bits
      - 1R1W
@@ -388,11 +447,33 @@ recycled granules. Deep-queue runs build a few queues of hundreds of packets and
 enough rounds that queue blocks are recycled.
 
 The testbench also measures the writer's turn, the cycles of ``cell_valid_i`` before each cell is
-taken. The runs ``turn64`` (packed 64-byte packets) and ``turn1500`` offer cells on all eight links at
-their cell rate with nothing held behind the unit and fail if any cell is taken after its 16th cycle.
-Both see at most 8 cycles. No run yet offers cells at the fullest fill that credit allows with the
-free granules crowded into a few banks, or cuts more multi-piece open packets than the reclaim queues
-hold, so the bound is not shown for those cases.
+taken, and these runs fail if any cell is taken after its 16th cycle:
+
+.. list-table:: Writer's turn
+   :header-rows: 1
+   :widths: 18 58 24
+
+   * - Run
+     - Case
+     - Longest turn
+   * - ``turn64``, ``turn1500``
+     - All eight links at their cell rate with nothing held behind the unit.
+     - 8 cycles
+   * - ``crowded``
+     - The buffer is filled from one link with one-granule cells whose port follows the bank, so
+       each port's packets sit in one bank. The packets of port 0 are read out, which leaves 40 free
+       granules in seven banks and 256 in one. Packed 64-byte cells are then offered back to back
+       on all links up to ``bank_free_o`` with no reads.
+     - 8 cycles
+   * - ``cut_chains``
+     - 48 contexts each hold the first six cells of a 1,500-byte packet whose last cell is lost,
+       and 192 bad 64-byte packets wait behind them. All are released while every link
+       offers cells at its cell rate.
+     - 8 cycles
+
+In ``cut_chains`` the resequencer model takes arrivals as the resequencer does. Every arrival adds
+an item to a model of its eight-entry output queue, every operation that rebuild takes removes one,
+and arrivals wait while the queue is full. The other runs take arrivals at a set rate.
 
 Streams that break the segmenter's rules (pieces that overrun a packet, orphan continuing bytes,
 headers across cells, a fifth start) are not generated, so those branches of rebuild are not covered
