@@ -497,7 +497,11 @@ module tb_reasm;
     return held_count + accepted.size();
   endfunction
 
+  // Every link with a cell waiting offers it in the first cycle after a reset
+  bit offer_first = 1'b0;
+
   function automatic bit may_start(int l);
+    if (offer_first) return 1'b1;
     if (cfg_throttle && (free_granules < 96 || handles_in_use() > int'(CellHandles) - 32))
       return 1'b0;
     case (cfg_link_mode)
@@ -1255,10 +1259,12 @@ module tb_reasm;
       clear_models();
       make_flows(cfg_flows);
       generate_traffic(cfg_packets);
+      offer_first = 1'b1;
       @(negedge clk_i);
       rst_ni = 1'b1;
       @(posedge clk_i);
       #1;
+      offer_first = 1'b0;
       if (free_granules != (GranuleW + 1)'(EgressGranules)) fail("free count not full after reset");
       if (cell_valid == '0) fail("no cell offered in the first cycle after reset");
       last_progress = cycle;
