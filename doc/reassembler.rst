@@ -391,6 +391,31 @@ in the packet reader, from the link RAM's read data to its next read address, an
 pin timing assumed for the black-box RAM. No layout was run, and the figure is an estimate, not
 sign-off.
 
+The units changed for the writer's bound were also synthesized alone at the pnr size and 575 MHz
+(``make synth TOP=<unit> SYN_TOP_LIST=rtl/chb_pnr.f``), where every port has 520 ps of input or
+output delay:
+
+.. list-table:: Units synthesized alone
+   :header-rows: 1
+
+   * - Unit
+     - Slack
+     - Latest path
+   * - ``chb_reasm_buffer``
+     - +1 ps
+     - read granule to a free-list count
+   * - ``chb_reasm_reclaim``
+     - +30 ps
+     - discard input to the chain queue count
+   * - ``chb_reasm_writer``
+     - -120 ps
+     - ``busy_i`` and ``free_valid_i`` through the bank ranks to ``desc_o``
+
+The writer misses because a path runs from input ports to output ports in one cycle, which leaves it
+699 ps between the two 520 ps delays. The writer before the bank order missed by 137 ps on the same
+kind of path. In the unit both ends are registers of the buffer and the descriptor store, so the
+whole-unit run above is the figure that counts.
+
 Memories
 --------
 
