@@ -413,8 +413,9 @@ output delay:
 
 The writer misses because a path runs from input ports to output ports in one cycle, which leaves it
 699 ps between the two 520 ps delays. The writer before the bank order missed by 137 ps on the same
-kind of path. In the unit both ends are registers of the buffer and the descriptor store, so the
-whole-unit run above is the figure that counts.
+kind of path. In the unit, ``busy_i`` and ``free_valid_i`` come from the reader's read requests
+and the free-list head registers, and ``desc_o`` goes to the descriptor RAM. The whole unit has not
+been synthesized again since the bank order was added, so the estimate above predates it.
 
 Memories
 --------
