@@ -16,6 +16,7 @@ module chb_reasm_writer
   input logic [NumBanks-1:0] busy_i,
   input logic [NumBanks-1:0] free_valid_i,
   input logic [NumBanks-1:0][IndexW-1:0] free_index_i,
+  input logic [NumBanks-1:0][BankCountW-1:0] bank_count_i,
   output logic [NumBanks-1:0] wr_en_o,
   output logic [NumBanks-1:0][GranuleBits-1:0] wr_data_o,
   input logic [GranuleW:0] credit_i,
@@ -99,6 +100,16 @@ module chb_reasm_writer
     return n;
   endfunction
 
+  function automatic logic strict_order(input logic [NumBanks-1:0][NumBanks-1:0] ahead_of);
+    logic ok = 1'b1;
+    for (int i = 0; i < NumBanks; i++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (i != b && (ahead_of[i][b] == ahead_of[b][i])) ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
   // Cell in the write stage
   typedef struct packed {
     rsq_arrival_t arr;  // handle filled on admission
@@ -151,7 +162,8 @@ module chb_reasm_writer
   logic drop_now;
   logic writing;
   logic [NumBanks-1:0] avail;
-  logic [BankW-1:0] start_q;
+  logic [BankW-1:0] rotate_q;
+  logic [NumBanks-1:0][NumBanks-1:0] ahead_q;  // [i][b]: bank i is taken before bank b
   logic [NumBanks-1:0][NumSlots-1:0] sel;
   logic [NumSlots-1:0] written;
   granule_t [NumSlots-1:0] gid_now;
@@ -305,7 +317,6 @@ module chb_reasm_writer
       c_started_q <= 1'b0;
       c_admitted_q <= 1'b0;
       c_pending_q <= '0;
-      start_q <= '0;
     end else begin
       if (c_done) begin
         c_started_q <= 1'b0;
@@ -315,7 +326,6 @@ module chb_reasm_writer
         c_admitted_q <= 1'b1;
         c_pending_q <= pending & ~written;
       end
-      start_q <= start_q + BankW'(count_banks(wr_en_o));
     end
   end
 
@@ -339,20 +349,39 @@ module chb_reasm_writer
   assign no_handle_o = drop_now && fits;
 
   // BANK ASSIGNMENT
-  // The n-th pending granule goes to the n-th usable bank counted from a rotating start. The
-  // rotation spreads consecutive small packets over the banks so that they can be read in pairs.
+  // The n-th pending granule goes to the n-th usable bank in order of free granules, fullest
+  // first, so that no bank runs out while others have room. The order is registered from the
+  // counts of the cycle before, so it misses the writes of the last cycle. Banks with equal
+  // counts are taken from a start that turns every cycle, which spreads consecutive small
+  // packets over the banks so that they can be read in pairs.
   assign avail = free_valid_i & ~busy_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rotate_q <= '0;
+      for (int i = 0; i < NumBanks; i++) begin
+        for (int b = 0; b < NumBanks; b++) ahead_q[i][b] <= (i < b);
+      end
+    end else begin
+      logic [BankW-1:0] rotate;
+      rotate = rotate_q + 1'b1;
+      rotate_q <= rotate;
+      for (int i = 0; i < NumBanks; i++) begin
+        for (int b = 0; b < NumBanks; b++) begin
+          ahead_q[i][b] <= (i != b) && ((bank_count_i[i] > bank_count_i[b]) ||
+              ((bank_count_i[i] == bank_count_i[b]) &&
+               (BankW'(BankW'(i) - rotate) < BankW'(BankW'(b) - rotate))));
+        end
+      end
+    end
+  end
 
   always_comb begin
     sel = '0;
     for (int b = 0; b < NumBanks; b++) begin
-      logic [BankW-1:0] place;
       logic [RankW-1:0] bank_rank;
-      place = BankW'(b) - start_q;
       bank_rank = '0;
-      for (int i = 0; i < NumBanks; i++) begin
-        if (BankW'(BankW'(i) - start_q) < place) bank_rank += RankW'(avail[i]);
-      end
+      for (int i = 0; i < NumBanks; i++) bank_rank += RankW'(avail[i] && ahead_q[i][b]);
       for (int s = 0; s < NumSlots; s++) begin
         sel[b][s] = writing && avail[b] && pending[s] && (count_below(pending, s) == bank_rank);
       end
@@ -443,6 +472,7 @@ module chb_reasm_writer
   `CHB_ASSERT(a_c_order, c_buf_valid_q[1] |-> c_buf_valid_q[0])
   `CHB_ASSERT(a_arr_hold, arr_valid_o && !arr_ready_i |=> arr_valid_o && $stable(arr_o))
   `CHB_ASSERT(a_single_accept, $onehot0(cell_ready_o))
+  `CHB_ASSERT(a_bank_order_total, strict_order(ahead_q))
   `CHB_COVER(c_split_write, writing && (pending & ~written) != '0)
   `CHB_COVER(c_five_granules, admit_now && c_cell.count == 3'd5)
   `CHB_COVER(c_no_buffer, no_buffer_o)
