@@ -216,6 +216,16 @@ module tb_ctrl;
   int unsigned source_cap = 8;
   bit demand_on = 1'b0;
 
+  // URGENT PROBES
+  // A probe is one packet put into an idle VOQ of a quiet adapter. Its first report is
+  // urgent, and the cell that carries it is timed from the arrival.
+  bit probe_put[Nodes][NumVoqs];
+  longint unsigned probe_at[Nodes][NumVoqs];  // arrival cycle, 0 once its report left
+  longint unsigned last_cell_at[Nodes];
+  int unsigned probe_bound;
+  int unsigned probe_worst = 0;
+  int unsigned probes_timed = 0;
+
   function automatic int unsigned voq_of(input int unsigned dest, input int unsigned cls);
     return dest * NumClasses + cls;
   endfunction
@@ -349,6 +359,7 @@ module tb_ctrl;
       occupied[n] = 0;
       rd_dest[n]  = 0;
       rsq_rr[n]   = 0;
+      last_cell_at[n] = 0;
       for (int v = 0; v < NumVoqs; v++) begin
         vq[n][v].delete();
         vq_bytes[n][v]   = 0;
@@ -375,6 +386,8 @@ module tb_ctrl;
         ecs_seq[n][v] = 0;
         issued_seen[n][v] = 0;
         grant_allow[n][v] = 0;
+        probe_put[n][v] = 1'b0;
+        probe_at[n][v] = 0;
       end
       for (int l = 0; l < NumPlanes; l++) begin
         chan[n][l].delete();
@@ -634,6 +647,25 @@ module tb_ctrl;
       if (c.msg_count < last_count[n]) shrunk++;
       last_count[n] = c.msg_count;
     end
+    last_cell_at[n] = now;
+    for (int i = 0; i < int'(c.msg_count) && i < MaxMsgs; i++) begin
+      ctrl_msg_t m;
+      int unsigned v;
+      m = ctrl_msg_t'(c.payload[128*i+:128]);
+      v = voq_of(c.dest, m.cls);
+      if (m.mtype == MsgReport && dest < Nodes && probe_at[n][v] != 0) begin
+        int unsigned wait_time;
+        wait_time = int'(now - probe_at[n][v]);
+        probe_at[n][v] = 0;
+        probes_timed++;
+        if (wait_time > probe_worst) probe_worst = wait_time;
+        if (wait_time > probe_bound) begin
+          $error("node %0d voq %0d: urgent report left %0d cycles after the arrival, bound %0d",
+                 n, v, wait_time, probe_bound);
+          errors++;
+        end
+      end
+    end
     for (int i = 0; i < MaxMsgs; i++) begin
       if (i >= int'(c.msg_count) && c.payload[128*i+:128] != '0) begin
         $error("node %0d: control cell with %0d messages, slot %0d not zero", n, c.msg_count, i);
@@ -741,12 +773,16 @@ module tb_ctrl;
         for (int c = 0; c < NumClasses; c++) begin
           int unsigned v;
           v = voq_of(d, c);
-          if (demand_on && vq[n][v].size() < MaxQueued && $urandom_range(
+          if (probe_put[n][v] || (demand_on && vq[n][v].size() < MaxQueued && $urandom_range(
                   0, 999
-              ) < arrival_rate) begin
+              ) < arrival_rate)) begin
             int unsigned charge;
             charge = ($urandom_range(0, 3) == 0) ? PayloadBytes - 8 * $urandom_range(0, 2) :
                 $urandom_range(1, PayloadBytes);
+            if (probe_put[n][v]) begin
+              probe_put[n][v] = 1'b0;
+              probe_at[n][v]  = now;
+            end
             vq[n][v].push_back(charge);
             vq_bytes[n][v] += charge;
             demand_bytes[n] += charge;
@@ -1203,13 +1239,70 @@ module tb_ctrl;
       // send cells with fewer messages than the one before.
       ctrl_cfg.hold = 8'd120;
       arrival_rate = 80;
+    end else if (test == "urgent_order") begin
+      // Spacing at its reset value, and no traffic but the probes. Refresh and credit sync
+      // are off, because a normal build that takes an urgent destination's messages
+      // leaves its urgent entry queued, and in its spacing that entry holds back the
+      // urgent destinations behind it.
+      ctrl_cfg.spacing = 8'd22;
+      ctrl_cfg.refresh = '0;
+      ecs_cfg.sync_interval = '0;
+      arrival_rate = 0;
     end else begin
       $fatal(1, "unknown test %s", test);
     end
     ecs_cfg.source_cap = 8'(source_cap);
+    // A quiet destination is served after the hold, behind at most the build of the
+    // other one. Two builds of 20 cycles, the report's own pipeline and the testbench's
+    // random link acceptance fit in the 100 cycles beyond the hold.
+    probe_bound = int'(ctrl_cfg.hold) + 100;
+
+    // Urgent reports to two quiet destinations a few cycles apart, in both orders
+    if (test == "urgent_order") begin
+      for (int round = 0; round < 16; round++) begin
+        int unsigned quiet;
+        int unsigned first;
+        int unsigned waited;
+        bit timed;
+        quiet = 16 * int'(ctrl_cfg.spacing) + int'(ctrl_cfg.hold) + 200;
+        waited = 0;
+        while (!(drained() && settled() && now > last_cell_at[0] + quiet
+                 && now > last_cell_at[1] + quiet)) begin
+          wait_cycles(50);
+          waited += 50;
+          if (waited > 40000) $fatal(1, "urgent_order: adapters not quiet before round %0d",
+                                     round);
+        end
+        first = round % 2;
+        for (int n = 0; n < Nodes; n++) begin
+          probe_put[n][voq_of(first, $urandom_range(0, NumClasses - 1))] = 1'b1;
+        end
+        // The second report is queued before any grant for the first can come back.
+        wait_cycles($urandom_range(1, 8));
+        for (int n = 0; n < Nodes; n++) begin
+          probe_put[n][voq_of(1 - first, $urandom_range(0, NumClasses - 1))] = 1'b1;
+        end
+        waited = 0;
+        timed = 1'b0;
+        while (!timed && waited < 4000) begin
+          wait_cycles(10);
+          waited += 10;
+          timed = 1'b1;
+          for (int n = 0; n < Nodes; n++) begin
+            for (int v = 0; v < NumVoqs; v++) begin
+              if (probe_put[n][v] || probe_at[n][v] != 0) timed = 0;
+            end
+          end
+        end
+        if (!timed) begin
+          $error("urgent_order: round %0d, a probe's report never left", round);
+          errors++;
+        end
+      end
+    end
 
     // Demand in bursts, then a pause in which every VOQ goes idle
-    for (int burst = 0; burst < 4; burst++) begin
+    for (int burst = 0; burst < 4 && test != "urgent_order"; burst++) begin
       demand_on = 1'b1;
       for (int k = 0; k < 20; k++) begin
         wait_cycles(500);
@@ -1299,6 +1392,14 @@ module tb_ctrl;
     end
     $display("control: %0d cells, %0d messages; max egress occupancy %0d granules", ctrl_cells,
              ctrl_msgs, max_occupied);
+    if (test == "urgent_order") begin
+      $display("urgent_order: %0d probes timed, worst %0d cycles, bound %0d", probes_timed,
+               probe_worst, probe_bound);
+      if (probes_timed != 16 * 2 * Nodes) begin
+        $error("urgent_order: %0d of %0d probes timed", probes_timed, 16 * 2 * Nodes);
+        errors++;
+      end
+    end
     if (test == "cell_format") begin
       int unsigned counts;
       counts = 0;
