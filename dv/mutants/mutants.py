@@ -5,7 +5,10 @@ draw: picks lines with shuf from the unit RTL files, half in control logic, and 
 rows to mutants.tsv (id, file, line, old, new, test). Rows already in the table are kept.
 check: reports every row whose text is no longer on its line. A row follows its line when
 a diff from the revision the table refers to (--since) shows the line unchanged at a new
-place, or without --since, when its text is on exactly one other line of its file.
+place, or without --since, when its text is on exactly one other line of its file. With
+--fix the moved rows take their new line numbers. A row whose line was rewritten stays in
+the table and fails the check until its fault is put by hand on the line that now does
+the same job; it leaves only when its logic is gone from the design.
 run: applies each row to a copy of rtl/, builds the row's unit test in Verilator and runs
 its runs until one fails. A failing run kills the mutant. A build error or a run that
 reaches the wall-clock limit is not a kill, and the target fails on either. A row listed
@@ -276,10 +279,9 @@ def check(args):
             print(f"{row['id']}\t{row['file']}:{row['line']}\tline gone")
             gone.append(row)
     if args.fix:
-        rows = [row for row in rows if row not in gone]
         write_table(rows)
-        print(f"{len(gone)} rows removed, {len(rows)} in the table")
-    return 1 if gone and not args.fix else 0
+        print(f"{len(rows)} rows in the table, {len(gone)} to be placed by hand")
+    return 1 if gone else 0
 
 
 def sim_runs(test):
