@@ -138,12 +138,14 @@ What was not run
 Mutation runs
 -------------
 
-``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults in the RTL. Each row
+``dv/mutants/mutants.tsv`` holds 36 deliberate one-line faults in the RTL. Each row
 gives the file, the line, the old and the new text and the unit test folder that must
-catch it. The lines were drawn once with ``shuf`` (``mutants.py draw``), half of them on
-control logic, and each fault is the first match from a fixed list of operator swaps.
-``make mutants`` copies ``rtl/``, plants one row in the copy, builds the row's test
-folder in Verilator and runs its runs until one fails. The product RTL is never changed.
+catch it. Rows 1 to 30 were drawn at once with ``shuf`` (``mutants.py draw``), half of
+them on control logic, and each fault is the first match from a fixed list of operator
+swaps. Rows 31 to 36 were drawn later by the same script, and rows 37 to 42 are earlier
+rows put back (below). ``make mutants`` copies ``rtl/``, plants one row in the copy,
+builds the row's test folder in Verilator and runs its runs until one fails. The product
+RTL is never changed.
 
 A failing run, the testbench's cycle watchdog included, kills the mutant. A build error,
 a run that reaches the wall-clock limit (``RUN_LIMIT``, 900 s) and a survivor fail the
@@ -156,9 +158,91 @@ a survivor would run every run of its folder for nothing. The rows that the READ
 as surviving run every run too, so they start first, and the rest follow in table order.
 Every result line gives the seconds of the row's build and of its runs.
 
-A row leaves the table only when its line is gone or it does not build, and new rows are
-drawn to keep 30. ``mutants.py check --since REV`` follows each row's line through the
-changes since ``REV`` and reports the rows whose line is gone.
+A row stays in the table while the logic it faults is in the design. ``mutants.py check
+--since REV`` follows each row's line through the changes since ``REV``, and ``--fix``
+writes the new line numbers. A row whose line was rewritten stays and fails the check
+until its fault is put on the line that now does the same job. A row leaves only when
+its logic is gone from the design or it does not build, and row numbers are not reused.
+
+Rows put back
+~~~~~~~~~~~~~
+
+Six rows had left the table when their lines were rewritten, although the logic they
+fault stayed in the design. Rows 4, 22 and 24 left with the VOQ admission and egress
+credit changes, 16 and 33 with the credit and spray changes, and 27 when the segmenter
+pool was split into allocation and placement. Rows 31 to 36 were drawn in their place.
+No run of the whole table had recorded an outcome for any of the six, except row 27,
+which was listed as a survivor when it left. All six are back as rows 37 to 42, each
+with its original fault on the line that now does the same job, and rows 31 to 36 stay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 9 52 32
+
+   * - row
+     - earlier row
+     - fault
+     - outcome
+   * - 37
+     - 4
+     - ``chb_voq_admit.sv``, class match of an admitted cell inverted. The earlier line
+       matched both lanes in one loop, and the row now sits on the match of lane 0.
+     - killed by ``voq_mgr:random``
+   * - 38
+     - 27
+     - ``chb_seg_alloc.sv``, exclusion of the open cell's entry from allocation inverted.
+       The earlier line was the search for an empty entry in ``chb_seg_pool.sv``.
+     - killed by ``segmenter:basic``
+   * - 39
+     - 16
+     - ``chb_credit_report.sv``, urgent flag of the picked destination set instead of
+       cleared (earlier in ``chb_req_credit.sv``)
+     - killed by ``ctrl:urgent_order``, a new run (below)
+   * - 40
+     - 22
+     - ``chb_voq_admit.sv``, private total of a class decreased by an admitted cell
+     - killed by ``voq_mgr:random``
+   * - 41
+     - 24
+     - ``chb_egress_release.sv``, non-zero test of the release step inverted (earlier in
+       ``chb_egress_credit.sv``)
+     - killed by ``ctrl:loop``
+   * - 42
+     - 33
+     - ``chb_spray_thresh.sv``, class total decreased by the bytes added
+     - killed by ``spray:single_flow``
+
+The outcomes of rows 37, 38 and 40 to 42 come from ``mutants.py run --ids
+37,38,39,40,41,42`` on the RTL of this landing, before the run ``ctrl:urgent_order`` was
+added. That run changes no other run of its folder. Row 39 survived there and was run
+alone afterwards.
+
+No fault has been rewritten. Rows 9, 14 and 17 followed their lines with the same text
+when parts of ``chb_egress_credit`` moved into ``chb_egress_reserve.sv`` and
+``chb_egress_apply.sv``. Row 18 kept its fault and line, but its test folder was changed
+from ``dv/unit/ctrl`` to ``dv/unit/ecs_water`` while it was listed as a survivor of
+``dv/unit/ctrl``. ``mutants.py run --ids 18,39`` on this landing killed it in
+``ecs_water:directed`` and row 39 in ``ctrl:urgent_order``.
+
+Row 39 survived every run of ``dv/unit/ctrl``, because no run timed urgent messages.
+With the fault the picked destination stays flagged until the engine reads it, so the
+unit pends it again in the cycle after the engine's urgent queue lets it go. The new
+entry waits out the destination's spacing at the head of the queue and holds back the
+urgent destinations behind it. The run ``ctrl:urgent_order`` puts one packet into an idle
+VOQ of each quiet adapter for one destination and, 1 to 8 cycles later, one for the
+other, 16 times and in both orders, with the spacing at its reset value (352 cycles).
+Each urgent report must leave on a link within ``hold`` + 100 cycles of its packet's
+arrival, which covers the hold, the build of the other destination, its own build and
+the testbench's random link acceptance. Over 60 seeds the product's worst was 57 cycles
+in Verilator, and over 7 seeds 61 cycles in the event-driven simulator. With row 39
+planted a report left 383 cycles after its arrival.
+
+Refresh and credit sync are off in that run. With them on and gaps of up to 40 cycles,
+6 of 40 seeds showed waits of 184 to 211 cycles in the product. A normal build took an
+urgent destination's messages, its urgent entry stayed queued, and in its spacing it
+held back the next urgent destination until a refresh let a normal build serve that one.
+The loop budget of ``doc/credit.rst`` counts one spacing of such a wait, so this is
+within the specification.
 
 Row 3 (``chb_ctrl_tx.sv``, a message slot past the count filled) survived its test
 folder at first, because the credit loop test did not check the control cell layout.
@@ -167,10 +251,8 @@ zero payload bytes 224 to 235, and the new run ``ctrl:cell_format`` gathers cell
 several message counts. The row is killed by ``ctrl:loop`` and by ``ctrl:cell_format``
 alone.
 
-The last run of the whole table, made row by row on the current table with the
-script of ``make mutants`` on a machine shared with other jobs, killed 22 of the 30
-rows. Of the eight survivors, five have since been dealt with, each run alone with
-``mutants.py run --ids N`` after the change:
+Earlier survivors were settled as follows, each run alone with ``mutants.py run --ids
+N`` after the change:
 
 .. list-table::
    :header-rows: 1
@@ -187,13 +269,14 @@ rows. Of the eight survivors, five have since been dealt with, each run alone wi
        ``reasm:two_links`` offers cells back to back on two neighbouring links, where the
        fault starves one of them.
    * - 17
-     - ``chb_egress_credit.sv``, reset value of ``m2_bad`` set
+     - ``chb_egress_apply.sv``, reset value of ``m2_bad`` set
      - waived in ``dv/mutants/waived``. The register is loaded at every clock out of
        reset, and its only reader is qualified by ``m2_valid``, which resets low and is
        loaded in the same clock.
    * - 18
      - ``chb_ctrl_grant_sched.sv``, the strict class search never finds a class
-     - killed by ``ctrl:strict``, the first run with strict classes
+     - killed by ``ecs_water:directed``, in the folder the row now names. An earlier
+       kill by ``ctrl:strict`` was recorded while the row named ``dv/unit/ctrl``.
    * - 19
      - ``chb_voq_mgr.sv``, reset value of ``upd_enq_q`` set
      - waived, for the same reason as row 17 (its reader is qualified by
@@ -208,6 +291,11 @@ rows. Of the eight survivors, five have since been dealt with, each run alone wi
        never reaches the CRC. ``mutants.py run --ids 31`` passed in 76 s on a loaded
        machine. A copy with the bound tightened by one bit instead, which drops a payload
        bit from the CRC, is not shown equivalent by the same check.
+   * - 36
+     - ``chb_ctrl_resync.sv``, reset value of the adoption event set
+     - killed by ``resync:basic``. The resync testbench counted serves but not adoption
+       events. It now counts every egress adoption its model takes and requires exactly
+       one adoption event for each, and none without one.
 
 A row listed in ``dv/mutants/equivalent`` is not simulated. ``make mutants`` instead
 checks the planted copy against the product, the row's module alone in the full build,
@@ -226,7 +314,8 @@ value, stay waived with their reasons.
 
    * - row
      - module
-     - equivalence through the hook, ``mutants.py run --ids 20,31,32`` on this landing
+     - equivalence through the hook, ``mutants.py run --ids 20,31,32`` on an earlier
+       landing
    * - 20
      - ``chb_voq_mgr``
      - shown equivalent in 204 s
@@ -244,20 +333,90 @@ the flag the later passes of the loop look at the same piece and make the same r
 Yosys's check of the row had been stopped by a 30-minute limit with 405 of 11,682 signal
 pairs proven. Through the hook the check also proved it equal by hand, in 3 minutes at a
 lower load and in 15.6 minutes (857 s in the checker) at a load average near 65. The run
-of the three rows above was made at a load average of 40 to 65. Row 32 therefore leaves
-the known issues.
+of the three rows above was made at a load average of 40 to 65.
 
-Three rows left the table when the VOQ admission and egress credit changes took their
-lines out (4, 22 and 24), and rows 31 to 33 were drawn. Two more left with the credit
-and spray changes (16, and 33 on the spray threshold unit), and rows 34 and 35 were
-drawn. Row numbers are not reused.
+The split of ``chb_egress_credit`` moved row 9 (the reset branch of the reservation
+counters) into ``chb_egress_reserve.sv``, where it is kept with the same text and test,
+and ``mutants.py run --ids 9`` killed it there in ``ctrl:sparse``.
 
-Row 36 (``chb_ctrl_resync.sv``, reset value of the adoption event set) survived
-``dv/unit/resync``, whose testbench counted serves but not adoption events. The
-testbench now counts every egress adoption its model takes and requires exactly one
-adoption event for each, and none without one. ``mutants.py run --ids 36`` then killed
-the row in ``resync:basic``, and again on this landing (build 21 s, killed in the first
-run). The split of ``chb_egress_credit`` moved row 9 (the reset
-branch of the reservation counters) into ``chb_egress_reserve.sv``, where it is kept
-with the same text and test, and ``mutants.py run --ids 9`` killed it there in
-``ctrl:sparse``.
+Run of the whole table
+~~~~~~~~~~~~~~~~~~~~~~
+
+A run of the whole table on this landing (``make mutants MUTANT_JOBS=2``) was stopped
+after 20 of its 36 rows, when the time for this landing ran out. The machine was
+shared with other builds at a load average of about 33, and a row took 1 to 11 minutes
+to build. Every row it reached was killed, shown equivalent or waived:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 32 60
+
+   * - row
+     - file
+     - outcome, build and run seconds
+   * - 1
+     - ``chb_req_credit.sv``
+     - killed by ``ctrl:loop``, build 203 s, runs 1 s
+   * - 2
+     - ``chb_reasm_writer.sv``
+     - killed by ``reasm:basic``, build 579 s, runs 4 s
+   * - 3
+     - ``chb_ctrl_tx.sv``
+     - killed by ``ctrl:loop``, build 168 s, runs 1 s
+   * - 5
+     - ``chb_seg_request.sv``
+     - killed by ``segmenter:admission``, build 473 s, runs 5 s
+   * - 6
+     - ``chb_egress_credit.sv``
+     - killed by ``ctrl:loop``, build 116 s, runs 0 s
+   * - 7
+     - ``chb_seg_parse.sv``
+     - killed by ``segmenter:reset``, build 484 s, runs 6 s
+   * - 8
+     - ``chb_ctrl_grant_sched.sv``
+     - killed by ``ctrl:sparse``, build 119 s, runs 9 s
+   * - 9
+     - ``chb_egress_reserve.sv``
+     - killed by ``ctrl:sparse``, build 107 s, runs 10 s
+   * - 10
+     - ``chb_reasm_writer.sv``
+     - killed by ``reasm:basic``, build 503 s, runs 3 s
+   * - 11
+     - ``chb_reasm_writer.sv``
+     - killed by ``reasm:basic``, build 559 s, runs 3 s
+   * - 12
+     - ``chb_link_rx.sv``
+     - killed by ``link:basic``, build 193 s, runs 6 s
+   * - 13
+     - ``chb_segmenter.sv``
+     - killed by ``segmenter:basic``, build 638 s, runs 1 s
+   * - 14
+     - ``chb_egress_apply.sv``
+     - killed by ``ctrl:loop``, build 144 s, runs 0 s
+   * - 15
+     - ``chb_ctrl_tx.sv``
+     - killed by ``ctrl:loop``, build 165 s, runs 1 s
+   * - 17
+     - ``chb_egress_apply.sv``
+     - waived, not run
+   * - 18
+     - ``chb_ctrl_grant_sched.sv``
+     - killed by ``ecs_water:directed``, build 70 s, runs 1 s
+   * - 19
+     - ``chb_voq_mgr.sv``
+     - waived, not run
+   * - 20
+     - ``chb_voq_mgr.sv``
+     - shown equivalent, 249 s
+   * - 21
+     - ``chb_seg_parse.sv``
+     - killed by ``segmenter:multicast``, build 448 s, runs 9 s
+   * - 23
+     - ``chb_reasm_reader.sv``
+     - killed by ``reasm:basic``, build 362 s, runs 1 s
+
+Rows 25, 26, 28 to 32 and 34 to 42 were not reached, so no single run of the 36 rows is
+recorded on this landing. Rows 31, 32, 36 and 37 to 42 have the outcomes given above.
+Rows 25, 26, 28 to 30, 34 and 35 were killed in the last recorded run of the table of
+30 rows, whose counts the README gave before this landing (25 killed, 3 shown
+equivalent, 2 waived). ``make mutants`` in CI runs every row and prints the counts.
