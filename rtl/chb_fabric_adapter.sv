@@ -177,6 +177,11 @@ module chb_fabric_adapter
   logic [NumPlanes-1:0] rx_data_valid;
   logic [NumPlanes-1:0] rx_data_ready;
   rxcell_t [NumPlanes-1:0] rx_data_cell;
+  logic [NumPlanes-1:0] rx_data_beyond;
+  logic [NumPlanes-1:0] rx_check_valid;
+  rx_check_t [NumPlanes-1:0] rx_check;
+  logic [NumPlanes-1:0] rx_verdict_valid;
+  rx_verdict_t rx_verdict;
   logic arr_valid;
   logic arr_ready;
   rsq_arrival_t arr;
@@ -380,6 +385,11 @@ module chb_fabric_adapter
       .data_valid_o (rx_data_valid[l]),
       .data_ready_i (rx_data_ready[l]),
       .data_cell_o  (rx_data_cell[l]),
+      .data_beyond_o(rx_data_beyond[l]),
+      .check_valid_o(rx_check_valid[l]),
+      .check_o      (rx_check[l]),
+      .verdict_valid_i(rx_verdict_valid[l]),
+      .verdict_i    (rx_verdict),
       .ctrl_valid_o (rx_ctrl_valid[l]),
       .ctrl_ready_i (rx_ctrl_ready[l]),
       .ctrl_cell_o  (rx_ctrl_cell[l]),
@@ -540,10 +550,13 @@ module chb_fabric_adapter
     .issued_ctx_i  (issued_ctx),
     .issued_i      (issued),
     .issued_known_i(issued_known),
+    .check_valid_i (rx_check_valid),
+    .check_i       (rx_check),
+    .verdict_valid_o(rx_verdict_valid),
+    .verdict_o     (rx_verdict),
     .cell_valid_i  (check_cell_valid),
+    .cell_beyond_i (rx_data_beyond),
     .cell_ready_o  (check_cell_ready),
-    .cell_i        (rx_data_cell),
-    .cell_cut_i    (unsynced_drop),
     .cell_valid_o  (reasm_cell_valid),
     .cell_ready_i  (reasm_cell_ready),
     .drop_o        (ctrl_ev.grant_drop)

@@ -15,6 +15,11 @@ module chb_link_rx
     output logic data_valid_o,
     input logic data_ready_i,
     output rxcell_t data_cell_o,
+    output logic data_beyond_o,
+    output logic check_valid_o,
+    output rx_check_t check_o,
+    input logic verdict_valid_i,
+    input rx_verdict_t verdict_i,
     output logic ctrl_valid_o,
     input logic ctrl_ready_i,
     output rxcell_t ctrl_cell_o,
@@ -166,6 +171,8 @@ module chb_link_rx
   logic slot_keep_ctrl;
   logic slot_free_data;
   logic slot_free_ctrl;
+  logic data_taken;
+  logic verdict_hit;
 
   assign start_live = start_beat && init_done_i;
   assign data_start = start_live && (in_hdr.ctype == CellData);
@@ -208,9 +215,11 @@ module chb_link_rx
       .beat_data_i (rx_data_i),
       .keep_i      (slot_keep_data),
       .free_i      (slot_free_data),
+      .mark_i      (verdict_hit && !verdict_i.ok),
       .valid_o     (data_valid_o),
       .ready_i     (data_ready_i),
-      .cell_o      (data_cell_o)
+      .cell_o      (data_cell_o),
+      .mark_o      (data_beyond_o)
   );
 
   chb_link_rx_slots #(
@@ -226,10 +235,48 @@ module chb_link_rx
       .beat_data_i (rx_data_i),
       .keep_i      (slot_keep_ctrl),
       .free_i      (slot_free_ctrl),
+      .mark_i      (1'b0),
       .valid_o     (ctrl_valid_o),
       .ready_i     (ctrl_ready_i),
-      .cell_o      (ctrl_cell_o)
+      .cell_o      (ctrl_cell_o),
+      .mark_o      (ctrl_mark)
   );
+
+  // GRANT CHECK
+  // The header of a data cell that took a slot goes to the egress credit scheduler's grant
+  // check a cycle after its first beat, and the verdict comes back while the cell still
+  // fills, so the check adds no wait in the slot. The tag tells a verdict of a cut cell
+  // from one of the cell that replaced it.
+  logic check_wait_q;  // verdict of the filling data cell not yet back
+  logic [CheckTagW-1:0] check_tag_q;
+  logic ctrl_mark;
+
+  assign data_taken = data_start && data_stored;
+  assign verdict_hit = verdict_valid_i && check_wait_q && (verdict_i.tag == check_tag_q)
+      && !data_taken;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid_o <= 1'b0;
+      check_wait_q <= 1'b0;
+      check_tag_q <= '0;
+    end else begin
+      check_valid_o <= data_taken;
+      if (verdict_hit || (in_data_q && cut)) check_wait_q <= 1'b0;
+      if (data_taken) begin
+        check_wait_q <= 1'b1;
+        check_tag_q <= check_tag_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (data_taken) begin
+      check_o.tag <= check_tag_q + 1'b1;
+      check_o.ctx <= {AdapterW'(in_hdr.src), ClassW'(in_hdr.cls)};
+      check_o.credit_cum <= in_hdr.credit_cum;
+    end
+  end
 
   // REACHABILITY CAPTURE
   // The bitmap of a fabric cell is kept from its first payload beats, so fabric cells need no slot.
@@ -308,5 +355,9 @@ module chb_link_rx
   `CHB_ASSERT(a_one_slot, !(in_data_q && in_ctrl_q))
   `CHB_ASSERT(a_kind_slot, in_data_q |-> ctype_q == CellData)
   `CHB_ASSERT(a_ctrl_kind_slot, in_ctrl_q |-> ctype_q == CellControl)
+  `CHB_ASSERT(a_verdict_in_time, slot_keep_data |-> !check_wait_q)
+  `CHB_ASSERT(a_no_ctrl_mark, ctrl_valid_o |-> !ctrl_mark)
+  `CHB_COVER(c_verdict_stale, verdict_valid_i && !verdict_hit)
+  `CHB_COVER(c_beyond, data_valid_o && data_beyond_o)
 
 endmodule

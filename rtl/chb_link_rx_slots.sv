@@ -17,11 +17,13 @@ module chb_link_rx_slots
     input logic [BeatBits-1:0] beat_data_i,
     input logic keep_i,  // newest cell passed its checks
     input logic free_i,  // newest cell failed or was cut
+    input logic mark_i,  // flag the newest cell, which is still busy
 
     // CONSUMER
     output logic valid_o,
     input logic ready_i,
-    output rxcell_t cell_o
+    output rxcell_t cell_o,
+    output logic mark_o
 );
   `include "chb_assert.svh"
 
@@ -98,13 +100,18 @@ module chb_link_rx_slots
   // Slot contents need no reset, since the slot state covers them.
   cell_hdr_t hdr_q[Slots];
   logic [PayloadBits-1:0] pay_q[Slots];
+  logic [Slots-1:0] mark_q;
   logic [SlotW-1:0] fill_slot;
 
   assign fill_slot = prev_slot(wr_d);
 
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < Slots; s++) begin
-      if (stored_o && (fill_slot == SlotW'(s))) hdr_q[s] <= cell_hdr_t'(header_i);
+      if (mark_i && (newest == SlotW'(s))) mark_q[s] <= 1'b1;
+      if (stored_o && (fill_slot == SlotW'(s))) begin
+        hdr_q[s] <= cell_hdr_t'(header_i);
+        mark_q[s] <= 1'b0;
+      end
       if (beat_i && (newest == SlotW'(s))) begin
         for (int k = 1; k < LastBeat; k++) begin
           if (beat_index_i == 4'(k)) pay_q[s][BeatBits*(k-1)+:BeatBits] <= beat_data_i;
@@ -117,6 +124,7 @@ module chb_link_rx_slots
   end
 
   assign cell_o = (32'(rd_q) < Slots) ? rxcell_t'{hdr: hdr_q[rd_q], payload: pay_q[rd_q]} : '0;
+  assign mark_o = (32'(rd_q) < Slots) ? mark_q[rd_q] : 1'b0;
 
   // ASSERTIONS
   `CHB_ASSERT(a_ptr_range, 32'(rd_q) < Slots && 32'(wr_q) < Slots)
@@ -124,7 +132,8 @@ module chb_link_rx_slots
   `CHB_ASSERT(a_free_busy, free_i |-> slot_q[newest] == SlotBusy)
   `CHB_ASSERT(a_keep_or_free, !(keep_i && free_i))
   `CHB_ASSERT(a_beat_busy, beat_i |-> slot_q[newest] == SlotBusy)
-  `CHB_ASSERT(a_hold, valid_o && !ready_i |=> valid_o && $stable(cell_o))
+  `CHB_ASSERT(a_mark_busy, mark_i |-> slot_q[newest] == SlotBusy)
+  `CHB_ASSERT(a_hold, valid_o && !ready_i |=> valid_o && $stable(cell_o) && $stable(mark_o))
   `CHB_ASSERT_KNOWN(a_valid_known, valid_o)
   `CHB_COVER(c_all_ready, slot_q == {Slots{SlotReady}})
 

@@ -318,6 +318,20 @@ package chb_pkg;
     logic [PayloadBits-1:0] payload;
   } rxcell_t;
 
+  // GRANT CHECK OF A FILLING DATA CELL
+  localparam int unsigned CheckTagW = 2;
+
+  typedef struct packed {
+    logic [CheckTagW-1:0] tag;  // counts the data cells started on the link
+    logic [CtxW-1:0] ctx;
+    logic [31:0] credit_cum;
+  } rx_check_t;
+
+  typedef struct packed {
+    logic [CheckTagW-1:0] tag;
+    logic ok;  // credit count within the grant bytes issued
+  } rx_verdict_t;
+
   typedef struct packed {
     logic [PlaneW-1:0] plane;
     logic [NumAdapters-1:0] reach;

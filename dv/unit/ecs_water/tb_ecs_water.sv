@@ -43,7 +43,11 @@ module tb_ecs_water;
   logic [AdapterW-1:0] far_src;
   logic [NumPlanes-1:0] cell_valid = '0;
   logic [NumPlanes-1:0] cell_ready;
-  rxcell_t [NumPlanes-1:0] rx_cell = '0;
+  logic [NumPlanes-1:0] cell_beyond = '0;
+  logic [NumPlanes-1:0] check_valid = '0;
+  rx_check_t [NumPlanes-1:0] check = '0;
+  logic [NumPlanes-1:0] verdict_valid;
+  rx_verdict_t verdict;
   logic [NumPlanes-1:0] writer_valid;
   logic [NumPlanes-1:0] writer_ready = '0;
   logic grant_drop;
@@ -109,10 +113,13 @@ module tb_ecs_water;
     .issued_ctx_i  (issued_ctx),
     .issued_i      (issued_count),
     .issued_known_i(issued_known),
+    .check_valid_i (check_valid),
+    .check_i       (check),
+    .verdict_valid_o(verdict_valid),
+    .verdict_o     (verdict),
     .cell_valid_i  (cell_valid),
+    .cell_beyond_i (cell_beyond),
     .cell_ready_o  (cell_ready),
-    .cell_i        (rx_cell),
-    .cell_cut_i    ('0),
     .cell_valid_o  (writer_valid),
     .cell_ready_i  (writer_ready),
     .drop_o        (grant_drop)
@@ -447,20 +454,36 @@ module tb_ecs_water;
   endtask
 
 
-  // A data cell on link l, offered until the check drops it or the writer, ready half the
-  // time, takes it. Whether it passes is the model's: within the grants issued to its
-  // context as counted from the grant messages and the catch-ups of the test.
+  // A data cell on link l. Its header goes to the check first, as link receive sends it,
+  // and the cell is then offered with the verdict until the check drops it or the writer,
+  // ready half the time, takes it. Whether it passes is the model's: within the grants
+  // issued to its context as counted from the grant messages and the catch-ups of the test.
   task automatic send_cell(input int unsigned l, input int unsigned ctx, input int unsigned cum,
                            input bit pass, input string what);
     int waited;
     bit taken;
     bit dropped;
+    bit judged;
     @(negedge clk_i);
-    rx_cell[l] = '0;
-    rx_cell[l].hdr.ctype = CellData;
-    rx_cell[l].hdr.src = AdapterIdW'(ctx / NumClasses);
-    rx_cell[l].hdr.cls = ClassIdW'(ctx % NumClasses);
-    rx_cell[l].hdr.credit_cum = 32'(cum);
+    check[l].tag = check[l].tag + 1'b1;
+    check[l].ctx = CtxW'(ctx);
+    check[l].credit_cum = 32'(cum);
+    check_valid[l] = 1'b1;
+    @(negedge clk_i);
+    check_valid[l] = 1'b0;
+    judged = 1'b0;
+    waited = 0;
+    while (!judged && waited < 12) begin
+      @(posedge clk_i);
+      judged = verdict_valid[l] && (verdict.tag == check[l].tag);
+      if (judged) cell_beyond[l] = !verdict.ok;
+      @(negedge clk_i);
+      waited++;
+    end
+    if (!judged) begin
+      $error("%s: no verdict for the header of ctx %0d within %0d cycles", what, ctx, waited);
+      errors++;
+    end
     cell_valid[l] = 1'b1;
     taken = 1'b0;
     dropped = 1'b0;
@@ -474,6 +497,7 @@ module tb_ecs_water;
       waited++;
     end
     cell_valid[l] = 1'b0;
+    cell_beyond[l] = 1'b0;
     writer_ready[l] = 1'b0;
     if (taken != pass || (!taken && !dropped)) begin
       $error("%s: cell of ctx %0d with credit_cum %0d %s, expected %s", what, ctx, cum,

@@ -155,6 +155,25 @@ module tb_link;
   logic rx_error;
   logic [NumEv-1:0] rx_ev;
   logic rx_overrun;
+  logic rx_data_beyond;
+  logic rx_check_valid;
+  rx_check_t rx_check;
+
+  // GRANT CHECK
+  // Every header passes, and its verdict comes back at the latest cycle that the arrival
+  // check of the adapter allows.
+  localparam int unsigned VerdictDelay = 10;
+  logic [VerdictDelay-1:0] verdict_pipe = '0;
+  logic [VerdictDelay-1:0][CheckTagW-1:0] verdict_tags = '0;
+  rx_verdict_t rx_verdict;
+
+  always @(posedge clk) begin
+    verdict_pipe <= {verdict_pipe[VerdictDelay-2:0], rx_check_valid};
+    verdict_tags <= {verdict_tags[VerdictDelay-2:0], rx_check.tag};
+  end
+
+  assign rx_verdict.tag = verdict_tags[VerdictDelay-1];
+  assign rx_verdict.ok = 1'b1;
 
   chb_link_rx #(
     .LinkId(Lk)
@@ -170,6 +189,11 @@ module tb_link;
     .data_valid_o (rx_data_valid),
     .data_ready_i (rx_data_ready),
     .data_cell_o  (rx_data_cell),
+    .data_beyond_o(rx_data_beyond),
+    .check_valid_o(rx_check_valid),
+    .check_o      (rx_check),
+    .verdict_valid_i(verdict_pipe[VerdictDelay-1]),
+    .verdict_i    (rx_verdict),
     .ctrl_valid_o (rx_ctrl_valid),
     .ctrl_ready_i (rx_ctrl_ready),
     .ctrl_cell_o  (rx_ctrl_cell),
@@ -806,6 +830,10 @@ module tb_link;
   assert property (@(posedge clk) disable iff (!rst_n)
     rx_data_valid && !rx_data_ready |=> rx_data_valid && $stable(rx_data_cell))
   else fail("receive data port dropped or changed a cell before ready");
+
+  a_rx_within_grants :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_data_valid |-> !rx_data_beyond)
+  else fail("receive data cell flagged beyond its grants, though every verdict passed");
 
   a_rx_ctrl_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
