@@ -389,25 +389,32 @@ Grant check on arrival
 
 Buffer reserved for one flow is never used by another. Cells spent from a forged grant
 were never reserved, so the grant check drops them on arrival, before the reassembler's
-cell writer gives them buffer or a cell handle. It sits between the link receive buffers
-and the writer, beside the drop of cells from unsynchronized pairs, and keeps its own
-copy of issued per context (a RAM of 2,048 x 21 bits, written by the message lane in
-stage 2, so it trails by a cycle).
+cell writer gives them buffer or a cell handle. It keeps its own copy of issued per
+context (a RAM of 2,048 x 21 bits, written by the message lane in stage 2, so it trails
+by a cycle). The check is made while a cell is still being received, so it never holds
+a cell in its receive slot.
 
-* Each cycle it picks one link whose head cell is waiting and not yet checked, round
-  robin, and reads issued for the cell's context.
-* One cycle later the read is registered, and in the next cycle the cell passes when
+* Link receive registers the context, ``credit_cum`` and a 2-bit tag of every data cell
+  that takes a receive slot, and raises ``check_valid_o`` one cycle after the first beat.
+* Each cycle the check picks one link with a header waiting, round robin, and reads
+  issued for the context. A link has at most one header waiting, so the pick comes
+  within 8 cycles.
+* One cycle later the read is registered, and in the next cycle the verdict goes back
+  to the link with the tag. The cell is within its grants when
   ``issued * 2048 - credit_cum`` is not negative in 32 bits. A context the message lane
   has never written counts as issued 0.
-* A passed cell is offered to the writer until the writer takes it. A failed cell is
-  taken from its receive buffer in that cycle and counted as ``grant_drop``, and its
-  sequence number becomes a gap at the resequencer.
+* The link stores a failing verdict with the cell in its slot. A cell cut short before
+  its verdict came back has a new tag, so its verdict is ignored.
+* At the head of the receive slots, after the drop of cells from unsynchronized pairs,
+  a cell with a passing verdict is offered to the writer. One cell with a failing
+  verdict a cycle is taken from its slot, round robin, and counted as ``grant_drop``,
+  and its sequence number becomes a gap at the resequencer.
 
-A check takes 3 cycles from the cell's valid to its offer to the writer, and the check
-pipeline takes one link a cycle, which is twice the rate at which the eight links
-complete cells. A grant is issued a whole credit loop before its cells arrive, so the
-trailing copy never drops a cell of a real grant. A cell sent on a forged grant that
-meets its own catch-up may pass or be dropped, and either is counted.
+The verdict is back at most 11 cycles after the first beat, 5 cycles before the cell
+completes, and the link asserts that no cell completes without it. A grant is issued a
+whole credit loop before its cells arrive, so the trailing copy never drops a cell of a
+real grant. A cell sent on a forged grant that meets its own catch-up may pass or be
+dropped, and either is counted.
 ``release_bad`` stays as the release lane's own check and now counts only cells that
 passed the check before a pair resync moved their context.
 

@@ -187,6 +187,62 @@ the next is received. Each consumer must therefore keep this rule:
 
 An overrun with no fault injected is therefore a consumer that broke its rule.
 
+Grant check while a cell fills
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The egress credit scheduler's grant check (``doc/credit.rst``) judges every data cell
+from its header, while the rest of the cell is still arriving, so the check adds nothing
+to the time a cell waits in its slot. A data cell that takes a slot raises
+``check_valid_o`` one cycle after its first beat, with its context, ``credit_cum`` and a
+2-bit tag that counts the data cells started on the link. ``check_o`` holds until the
+next data cell starts. A verdict on ``verdict_valid_i`` and ``verdict_i`` is kept only
+while the tag matches the cell still filling, and a failing one is stored with the cell
+and shown on ``data_beyond_o`` while the cell is at the head. A cut cell gets no verdict
+and the cell that replaced it waits for its own.
+
+The times below count from the first beat of a data cell that arrives back to back
+with the next one on the same link, with eight links aligned and the writer at its
+latest turn.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 36
+
+   * - stage
+     - cycle
+     - bound from
+   * - first beat, cell takes a slot
+     - 0
+     -
+   * - header offered to the grant check
+     - 1
+     - register in link receive
+   * - header picked by the check
+     - 1 to 8
+     - round robin, one header a link
+   * - verdict back at the link
+     - 3 to 10
+     - two check stages
+   * - last beat
+     - 15
+     -
+   * - cell valid on ``data_valid_o``, offered to the writer
+     - 17
+     - two cycles after the last beat
+   * - taken by the writer
+     - 17 to 24
+     - writer's turn of 8 cycles (``doc/reassembler.rst``)
+   * - latest take, the next cell's slot needed
+     - 32
+     - 16th cycle of ``data_valid_o``
+
+A data cell therefore waits at most 8 cycles of ``data_valid_o`` in its slot against
+the 16 allowed, and the verdict is back 5 cycles before the cell completes. A cell
+with a failing verdict is taken by the check within 8 cycles, one a cycle across the
+links. The unit bench in ``dv/unit/rxcheck`` runs this case with all eight links aligned
+and the writer model holding every cell to its 8th cycle, where it measures a wait of at
+most 15 cycles, and with random phases between the links.
+
 A good data or control cell that found no free slot of its kind at its first beat is
 dropped and counted on ``overrun_o``. Fabric, idle and keepalive cells are never overrun.
 A cell that fails a check is counted by its cause, with or without a slot.
@@ -360,6 +416,8 @@ payload bit, change the type, destination, source or plane with a correct header
 forge a whole header with a correct CRC, cut a cell short, remove or add a start flag,
 add junk beats, insert fabric cells in place of idle cells, stall the PCS ready and put
 bubbles on the receive valid.
+The grant check is modelled by the testbench, which passes every header and returns its
+verdict 10 cycles after ``check_valid_o``, the latest that the check allows.
 
 We check against models in the testbench, each with its own table-driven CRCs:
 

@@ -54,11 +54,11 @@ Grant check ahead of the writer
 The link inputs of the writer do not come from the link receive buffers directly. The
 top first drops the cells of pairs in resync, and the egress credit scheduler's grant
 check (``chb_egress_check``, described with the scheduler in ``doc/credit.rst``) then
-offers a cell to the writer only once its ``credit_cum`` is found within the grant
-bytes issued to its context. A cell beyond them is taken from its receive buffer by the
-check and never reaches the writer, so it takes no granule and no handle. The writer
-itself is unchanged, and for it the check looks like a link buffer whose cell becomes
-valid 3 cycles later.
+offers the writer only cells whose ``credit_cum`` was found within the grant bytes
+issued to their context. The verdict is reached from the header while the cell is still
+being received, so a passing cell is offered in the cycle its receive slot becomes valid.
+A cell beyond its grants is taken from its receive buffer by the check and never reaches
+the writer, so it takes no granule and no handle. The writer itself is unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -67,18 +67,25 @@ valid 3 cycles later.
    * - port of ``chb_egress_check``
      - width
      - meaning
-   * - ``cell_valid_i``, ``cell_i``
-     - 8, cells
+   * - ``check_valid_i``, ``check_i``
+     - 8, 8 x 45
+     - header of a data cell that took a receive slot (tag, context, ``credit_cum``),
+       one cycle after its first beat, held until the link's next data cell
+   * - ``verdict_valid_o``, ``verdict_o``
+     - 8, 3
+     - verdict for one link, with the tag of the header it judged
+   * - ``cell_valid_i``
+     - 8
      - head cells of the link receive buffers, less those of pairs in resync
+   * - ``cell_beyond_i``
+     - 8
+     - head cell has a failing verdict
    * - ``cell_ready_o``
      - 8
      - head cell taken: by the writer through ``cell_ready_i``, or dropped by the check
-   * - ``cell_cut_i``
-     - 8
-     - head cell taken by the drop of a pair in resync, which ends its check
    * - ``cell_valid_o``
      - 8
-     - cell checked and within its grants, offered to the writer until taken
+     - head cell with a passing verdict, offered to the writer until taken
    * - ``cell_ready_i``
      - 8
      - the writer's ready per link
@@ -91,9 +98,6 @@ valid 3 cycles later.
    * - ``drop_o``
      - 1
      - one cell dropped (``grant_drop``)
-
-A passed cell stays offered with ``cell_valid_o`` until the writer takes it, and
-``cell_ready_o`` is never raised for a link whose cell is neither passed nor dropped.
 
 Rebuild
 -------
