@@ -417,7 +417,7 @@ forge a whole header with a correct CRC, cut a cell short, remove or add a start
 add junk beats, insert fabric cells in place of idle cells, stall the PCS ready and put
 bubbles on the receive valid.
 The grant check is modelled by the testbench, which passes every header and returns its
-verdict 10 cycles after ``check_valid_o``, the latest that the check allows.
+verdict 9 cycles after ``check_valid_o``, the latest that the check allows.
 
 We check against models in the testbench, each with its own table-driven CRCs:
 

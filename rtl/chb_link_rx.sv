@@ -103,10 +103,15 @@ module chb_link_rx
   assign in_hdr = cell_hdr_t'(rx_data_i);
   assign routed = (in_hdr.ctype == CellData) || (in_hdr.ctype == CellControl);
 
+  // The header CRC is taken from the registered first beat, a cycle later, to keep the
+  // receive pins off the CRC tree. The verdict reads it 15 cycles after that.
+  logic [BeatBits-1:0] hdr_beat_q;
+
   always_ff @(posedge clk_i) begin
+    hcrc_bad_q <= crc16_header(hdr_beat_q[BeatBits-1:16]) != hdr_beat_q[15:0];
     if (start_beat) begin
+      hdr_beat_q <= rx_data_i;
       ctype_q <= in_hdr.ctype;
-      hcrc_bad_q <= crc16_header(rx_data_i[BeatBits-1:16]) != in_hdr.hcrc;
       type_bad_q <= in_hdr.ctype > CellKeepalive;
       dest_bad_q <= routed && (in_hdr.dest != self_id_i);
       src_bad_q <= routed && ({1'b0, in_hdr.src} >= glb_i.adapter_count);
@@ -173,6 +178,7 @@ module chb_link_rx
   logic slot_free_ctrl;
   logic data_taken;
   logic verdict_hit;
+  logic ctrl_mark;  // never set, control cells are not checked
 
   assign start_live = start_beat && init_done_i;
   assign data_start = start_live && (in_hdr.ctype == CellData);
@@ -249,7 +255,6 @@ module chb_link_rx
   // from one of the cell that replaced it.
   logic check_wait_q;  // verdict of the filling data cell not yet back
   logic [CheckTagW-1:0] check_tag_q;
-  logic ctrl_mark;
 
   assign data_taken = data_start && data_stored;
   assign verdict_hit = verdict_valid_i && check_wait_q && (verdict_i.tag == check_tag_q)

@@ -162,7 +162,7 @@ module tb_link;
   // GRANT CHECK
   // Every header passes, and its verdict comes back at the latest cycle that the arrival
   // check of the adapter allows.
-  localparam int unsigned VerdictDelay = 10;
+  localparam int unsigned VerdictDelay = 9;
   logic [VerdictDelay-1:0] verdict_pipe = '0;
   logic [VerdictDelay-1:0][CheckTagW-1:0] verdict_tags = '0;
   rx_verdict_t rx_verdict;
