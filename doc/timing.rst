@@ -113,7 +113,12 @@ was taken once more, the same way, after reports from sources at or above
 again, the same way, after the reassembler's discards were split into a piece engine and
 a chain engine and the resequencer's inference mask got its hold. The row of
 ``chb_regs`` was taken again, the same way (two threads), after its read data was
-registered. The worst path of
+registered. The rows of ``chb_link_rx`` and ``chb_egress_check`` were taken, the same way
+(``make synth`` on each alone, two threads), after the grant check moved to the header beat.
+With two data and two control slots the receiver missed by 38 ps from the receive pins
+through the header CRC, so the CRC is now taken from the registered first beat. The worst
+path of ``chb_egress_check`` runs from a link's header through the pick to the known bit
+of the context. The worst path of
 ``chb_spray`` is the departure strobe, which passes the
 dequeue answer straight through and so spends both port budgets. The worst path of
 ``chb_reseq`` runs from the cycle count through the compare of the oldest gap timer and
@@ -159,12 +164,19 @@ the choice of the next operation to the stash match of the table.
      - ``u_out.sop_valid_q[1]/QN``
      - ``u_arb.deficit_q[1639]/D``
    * - ``chb_link_rx``
-     - 25,104
+     - 32,516
      - 0
-     - 3,837
-     - 40
-     - ``rx_data_i[126]``
+     - 4,754
+     - 42
+     - ``ctype_q[1]/QN``
      - ``hcrc_bad_q/D``
+   * - ``chb_egress_check``
+     - 2,160
+     - 16
+     - 4,687
+     - 20
+     - ``check_valid_i[6]``
+     - ``a_known_q/D``
    * - ``chb_link_tx``
      - 22,778
      - 0
