@@ -13,24 +13,38 @@ The short set (``dv/sys_ci``) runs in ``make test``, each run in one simulator, 
 both simulators in ``make test-system``.
 
 ``sys_ci:a2a_64``
-   All-to-all at 64 bytes over four adapters. In the CI script's Verilator run, adapter 1
-   counted one receive overrun with no fault injected, which became a gap and lost four
-   packets of 2->1, and 1,590.2 of 1,600 Gb/s was delivered. Before the last merges the
-   same run alone in the event-driven simulator delivered 1,599.9 Gb/s with no overrun.
-   The suspect, not shown by a run, is the arrival check of the egress credit scheduler
-   (``chb_egress_check``), which now sits between the link receive buffers and the cell
-   writer. It checks one head cell a cycle through three stages, so a received cell can
-   wait up to about ten cycles before the writer sees it, on top of the writer's own turn
-   of up to 8 cycles, against the 16 cycles that the receive slots cover. Starting the
-   check at the cell's header beat would take it off that path.
+   All-to-all at 64 bytes over four adapters. In the CI script's Verilator run of the
+   merged RTL, adapter 1 counted one receive overrun with no fault injected, which became
+   a gap and lost four packets of 2->1 (1,590.2 of 1,600 Gb/s). The arrival grant check
+   then sat in series between the receive slots and the writer and added 3 to 10 cycles
+   to a cell's wait. The bench ``dv/unit/rxcheck``, wired to that check in a copy, lost
+   257 of 3,200 cells as overruns with eight aligned links and the writer at its latest
+   turn (slot wait up to 18 cycles against 16). The check now judges each cell from its
+   header while the cell fills (``doc/link.rst``), and the same bench passes with a wait
+   of at most 15 cycles. The event-driven simulator's run of ``a2a_64`` with the fix
+   passed with 1,601.4 Gb/s delivered, no loss and no overrun, and an instrumented copy
+   of the testbench saw a longest slot wait of 12 cycles, at adapter 1 after 11 cycles of
+   writer stalls. The Verilator run has not been repeated, because the system model could
+   not be built in the time available.
 
-``sys_ci:single``, ``sys_ci:flap`` and ``sys_ci:mc_refuse``
+``sys_ci:mc_refuse``
+   Copies to uncongested destinations were refused at admission in the CI script's
+   Verilator run of the merged RTL. With the grant check moved to the header beat, the
+   run passes in the event-driven simulator (119 copies refused, all to the congested VOQ
+   of adapter 3, no receive overrun). The Verilator run has not been repeated, and its
+   cause was not shown by a run, so whether the receive path caused it is not known.
+
+``sys_ci:single`` and ``sys_ci:flap``
    These passed on their own branches and fail in Verilator in the CI script's run of the
-   merged RTL: one flow delivers 393.7 of 400 Gb/s, the flap run sees one or two cells per
-   adapter skipped as gaps and then arriving late (``dup_late`` 1 or 2, ``gap_skip`` one or
-   two above the cells lost in the planes), and copies to uncongested destinations are
-   refused at admission. Their causes are not analysed. The longer receive path through
-   the arrival check is a suspect for the late cells of ``flap``.
+   merged RTL. With the grant check moved to the header beat, they still fail in the
+   event-driven simulator, and neither counts a receive overrun.
+
+   * ``single`` delivers 393.3 of 400 Gb/s with no loss. The source's VOQ had cells but no
+     dequeue token in 19.7 % of its cycles, so the flow waits for credit. The longest
+     receive slot wait was 13 cycles.
+   * ``flap`` sees one cell at adapter 3 skipped as a gap and then arriving late
+     (``dup_late`` 1, ``gap_skip`` 28 against 27 cells lost in the planes). The longest
+     receive slot wait was 13 cycles, so the late cell was not held in a receive slot.
 
 ``sys_ci:a2a_skew_237``
    All-to-all at 237 bytes with plane delays spread from 0 to 1,150 cycles (2 us). No
