@@ -21,7 +21,10 @@ both simulators in ``make test-system``.
    257 of 3,200 cells as overruns with eight aligned links and the writer at its latest
    turn (slot wait up to 18 cycles against 16). The check now judges each cell from its
    header while the cell fills (``doc/link.rst``), and the same bench passes with a wait
-   of at most 15 cycles. The event-driven simulator's run of ``a2a_64`` with the fix
+   of at most 15 cycles. In the event-driven simulator, an instrumented copy of the
+   testbench on the RTL before the fix counted no overrun but saw slot waits of up to
+   15 cycles at adapter 1, most cells waiting 10, so the margin was one cycle. The
+   event-driven simulator's run of ``a2a_64`` with the fix
    passed with 1,601.4 Gb/s delivered, no loss and no overrun, and an instrumented copy
    of the testbench saw a longest slot wait of 12 cycles, at adapter 1 after 11 cycles of
    writer stalls. The Verilator run has not been repeated, because the system model could
