@@ -624,22 +624,52 @@ module tb_ecs_water;
     end
   endtask
 
-  // Cells on every link at once, held back by the writer until each has its answer. A
-  // cell within the grants issued to its context must wait as passed, a cell beyond them
-  // must be dropped, and the passed cells are then taken exactly once.
+  // Cells on every link at once, held back by the writer. The headers are checked first
+  // while the cells fill, and each verdict must match the testbench's grant count. A cell
+  // within the grants issued to its context must then wait as passed, a cell beyond them
+  // must be dropped, and the passed cells are taken exactly once.
   task automatic offer_all(input int unsigned ctx[NumPlanes], input int unsigned cum[NumPlanes],
                            input bit pass[NumPlanes], input string what);
     bit taken[NumPlanes];
     bit dropped[NumPlanes];
     bit waiting[NumPlanes];
+    bit judged[NumPlanes];
+    int unsigned judged_count;
     int waited;
     @(negedge clk_i);
     for (int l = 0; l < NumPlanes; l++) begin
-      rx_cell[l] = '0;
-      rx_cell[l].hdr.ctype = CellData;
-      rx_cell[l].hdr.src = AdapterIdW'(ctx[l] / NumClasses);
-      rx_cell[l].hdr.cls = ClassIdW'(ctx[l] % NumClasses);
-      rx_cell[l].hdr.credit_cum = 32'(cum[l]);
+      check[l].tag = check[l].tag + 1'b1;
+      check[l].ctx = CtxW'(ctx[l]);
+      check[l].credit_cum = 32'(cum[l]);
+      check_valid[l] = 1'b1;
+      judged[l] = 1'b0;
+    end
+    @(negedge clk_i);
+    check_valid = '0;
+    judged_count = 0;
+    waited = 0;
+    while (judged_count < NumPlanes && waited < 4 * NumPlanes) begin
+      @(posedge clk_i);
+      for (int l = 0; l < NumPlanes; l++) begin
+        if (verdict_valid[l] && (verdict.tag == check[l].tag) && !judged[l]) begin
+          judged[l] = 1'b1;
+          judged_count++;
+          cell_beyond[l] = !verdict.ok;
+          if (verdict.ok != pass[l]) begin
+            $error("%s: link %0d header judged %s, expected %s", what, l,
+                   verdict.ok ? "within" : "beyond", pass[l] ? "within" : "beyond");
+            errors++;
+          end
+        end
+      end
+      @(negedge clk_i);
+      waited++;
+    end
+    for (int l = 0; l < NumPlanes; l++) begin
+      if (!judged[l]) begin
+        $error("%s: no verdict for the header on link %0d", what, l);
+        errors++;
+      end
       cell_valid[l] = 1'b1;
       writer_ready[l] = 1'b0;
       taken[l] = 1'b0;
@@ -682,6 +712,7 @@ module tb_ecs_water;
         errors++;
       end
       cell_valid[l] = 1'b0;
+      cell_beyond[l] = 1'b0;
       writer_ready[l] = 1'b0;
     end
   endtask
