@@ -92,6 +92,13 @@ beat. While ``plane_live_i`` is low the FIFO drops one cell per cycle and
 ``tx_drop_o`` pulses once for each, one cycle later. This covers cells that the spray
 scheduler pushes after the plane went down. A cell already on the wire is completed.
 
+A data cell whose first beat is held by a low ``tx_ready_i`` when ``plane_live_i`` falls
+is taken back: ``tx_valid_o`` falls in the next cycle and ``tx_drop_o`` pulses with it.
+Left in place, the cell would leave when the plane returned, long after the destination
+had skipped its sequence number, and the source would never have counted it. This is the
+one case in which a beat leaves ``tx_valid_o`` before ``tx_ready_i``. Control, keepalive
+and idle cells stay and go when the plane returns.
+
 Reset and init
 ~~~~~~~~~~~~~~
 

@@ -85,6 +85,7 @@ module chb_link_tx
   logic ctrl_owed;
   logic data_ok;
   logic drop;
+  logic withdraw;
   send_e send;
 
   assign advance   = !valid_q || tx_ready_i;
@@ -102,7 +103,7 @@ module chb_link_tx
   end
 
   // Cells already queued for a plane that left the spray mask are lost with the plane.
-  assign drop = run_q && head_valid && !plane_live_i;
+  assign drop = run_q && head_valid && !plane_live_i && !withdraw;
   assign head_pop = drop || (new_cell && (send == SendData));
   assign ctrl_ready_o = new_cell && (send == SendControl);
   assign ctrl_owed_o = ctrl_owed;
@@ -147,6 +148,11 @@ module chb_link_tx
 
   assign tail_crc = ~tail_step;
 
+  // A data cell whose first beat the plane has not taken is withdrawn once the plane is
+  // down, because it would otherwise leave when the plane returns, long after its flow
+  // has skipped its sequence number. It is counted like a queued cell, ahead of them.
+  assign withdraw = valid_q && start_q && !built_q && !tx_ready_i && !plane_live_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_q <= 1'b0;
@@ -161,12 +167,15 @@ module chb_link_tx
     end else begin
       run_q <= 1'b1;
       xoff_q <= xoff_i;
-      tx_drop_o <= drop;
+      tx_drop_o <= drop || withdraw;
 
       ka_count_q <= (ka_due || (cfg_i.keepalive_interval == '0)) ? '0 : ka_count_q + 16'd1;
       ka_pend_q <= ka_due || (ka_pend_q && !(new_cell && (send == SendKeepalive)));
 
-      if (new_cell) begin
+      if (withdraw) begin
+        valid_q <= 1'b0;
+        start_q <= 1'b0;
+      end else if (new_cell) begin
         valid_q <= 1'b1;
         start_q <= 1'b1;
         beat_q  <= '0;
@@ -227,8 +236,10 @@ module chb_link_tx
   `CHB_ASSERT_KNOWN(a_data_ready_known, data_ready_o)
   `CHB_ASSERT_KNOWN(a_ctrl_ready_known, ctrl_ready_o)
   `CHB_ASSERT_KNOWN(a_drop_known, tx_drop_o)
-  `CHB_ASSERT(a_tx_hold, tx_stall |=> tx_valid_o && $stable(tx_data_o) && $stable(tx_start_o))
-  `CHB_ASSERT(a_tx_continuous, tx_valid_o |=> tx_valid_o)
+  `CHB_ASSERT(a_tx_hold,
+              tx_stall && !withdraw |=> tx_valid_o && $stable(tx_data_o) && $stable(tx_start_o))
+  `CHB_ASSERT(a_withdraw_start, withdraw |-> tx_start_o && !plane_live_i)
+  `CHB_ASSERT(a_tx_continuous, tx_valid_o && !withdraw |=> tx_valid_o)
   `CHB_ASSERT(a_data_in_hold, data_wait |=> data_valid_i && $stable(data_cell_i))
   `CHB_ASSERT(a_ctrl_in_hold, ctrl_wait |=> ctrl_valid_i && $stable(ctrl_cell_i))
   `CHB_ASSERT(a_data_in_ok, data_valid_i |-> data_in_ok)

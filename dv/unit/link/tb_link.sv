@@ -40,6 +40,8 @@ module tb_link;
   // COUNTS
   int unsigned n_tx[8];  // cells sent by type
   int unsigned n_drop = 0;
+  int unsigned n_withdrawn = 0;  // data starts taken back while the plane was down
+  bit withdrawn_pending = 0;
   int unsigned n_pushed_data = 0;
   int unsigned n_pushed_ctrl = 0;
   int unsigned n_rx_data = 0;
@@ -69,8 +71,9 @@ module tb_link;
   endfunction
 
   function automatic void report();
-    $display("cells sent: idle %0d data %0d control %0d keepalive %0d, data dropped %0d",
-             n_tx[CellIdle], n_tx[CellData], n_tx[CellControl], n_tx[CellKeepalive], n_drop);
+    $display("cells sent: idle %0d data %0d control %0d keepalive %0d, data dropped %0d (%0d taken back)",
+             n_tx[CellIdle], n_tx[CellData], n_tx[CellControl], n_tx[CellKeepalive], n_drop,
+             n_withdrawn);
     $display("received: data %0d control %0d fabric %0d keepalive %0d, overruns %0d", n_rx_data,
              n_rx_ctrl, n_rx_reach, obs[EvKeepalive], obs_overrun);
     $display("errors: framing %0d header %0d payload %0d type %0d self %0d source %0d plane %0d",
@@ -763,6 +766,17 @@ module tb_link;
     bit new_start;
     if (tx_valid && !txm_seen_valid && !tx_start) fail("first beat after reset not a start");
     if (tx_valid) txm_seen_valid = 1'b1;
+    // A data start that the plane never took may be taken back while the plane is down,
+    // and its drop pulse comes in the same cycle. Its cell was popped at its first showing.
+    if (txm_stalled_start && !tx_valid) begin
+      if (txm_kind != CellData) fail("transmit start other than data taken back");
+      if (prev_live) fail("transmit start taken back while the plane was live");
+      if (!tx_drop) fail("transmit start taken back without a drop");
+      withdrawn_pending = 1'b1;
+      txm_kind = CellIdle;
+    end
+    if (tx_valid && tx_start && (tx_hdr.ctype == CellData) && (live_low_cycles >= 4))
+      fail("data cell start held for a plane that is down");
     new_start = tx_valid && tx_start && !txm_stalled_start;
     txm_stalled_start = tx_valid && tx_start && !tx_ready;
     if (new_start) tx_cell_start(tx_hdr);
@@ -779,7 +793,11 @@ module tb_link;
       if (txm_count == CellBeats) tx_cell_done();
     end
 
-    if (tx_drop) begin
+    if (tx_drop && withdrawn_pending) begin
+      withdrawn_pending = 1'b0;
+      n_withdrawn++;
+      n_drop++;
+    end else if (tx_drop) begin
       if (prev_live) fail("transmit drop while the plane was live");
       if (new_start && (tx_hdr.ctype == CellData)) fail("drop and start together");
       if (tx_data_exp.size() == 0) fail("transmit drop with no cell queued");
@@ -842,7 +860,8 @@ module tb_link;
 
   a_tx_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tx_valid && !tx_ready |=> tx_valid && $stable(tx_data) && $stable(tx_start))
+    tx_valid && !tx_ready |=> (tx_valid && $stable(tx_data) && $stable(tx_start))
+        || (!tx_valid && tx_drop))
   else fail("transmit beat changed before ready");
 
   // PLANE HEALTH MODEL
@@ -1322,6 +1341,19 @@ module tb_link;
     require(n_rx_data > 200, "data cells delivered");
   endtask
 
+  // The plane leaves while its PCS holds ready low under a data start, and comes back.
+  task automatic test_plane_held();
+    data_pm = 1000;
+    ctrl_pm = 50;
+    stall_pm = 700;
+    live_random = 1'b1;
+    cycles(200000);
+    stall_pm = 0;
+    drain();
+    require(n_withdrawn > 5, "data starts taken back with the plane");
+    require(n_rx_data > 200, "data cells delivered");
+  endtask
+
   task automatic test_overrun();
     // A held data port keeps exactly its data slots, and control cells still flow.
     int unsigned held_base;
@@ -1639,6 +1671,7 @@ module tb_link;
       "share": test_share();
       "xoff": test_xoff();
       "plane_down": test_plane_down();
+      "plane_held": test_plane_held();
       "overrun": test_overrun();
       "turn": test_turn();
       "reset": test_reset();
