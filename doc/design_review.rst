@@ -182,8 +182,11 @@ yet.
        full cell per 16 cycles.
      - ``link:turn`` (no overrun with every cell taken in its 16th cycle),
        ``link:turn_late`` (overruns one cycle later, each counted), ``link:overrun``,
-       ``ctrl_engine:flood``; the reassembler's bound on the writer's turn and the
-       full-length system runs with no fault injected are not shown yet
+       ``ctrl_engine:flood``, ``rxcheck:*`` (eight receivers with the grant check at
+       back-to-back cells), ``reasm:crowded`` and ``reasm:cut_chains`` (the writer's
+       turn with free granules in few banks and with the discard queue full); the
+       resequencer's arrival port has no stated bound, and the full-length system runs
+       have run in Verilator only (``doc/open_issues.rst``)
    * - V2
      - Reports only when the backlog moves by a grant. A steady flow whose arrivals
        match its grants keeps its demand within a grant of the last report, no report
@@ -222,12 +225,14 @@ yet.
        credited cells, which are then dropped.
      - medium
      - A grant check ahead of the cell writer drops and counts a data cell whose
-       ``credit_cum`` lies beyond the grant bytes issued to its context. A report
-       ahead of the grants issued by more than the catch-up limit starts a pair resync,
-       counted, so the flow returns without software.
-     - ``ecs_water:forged_pause`` and ``ecs_water:forged_far`` in the unit, credit
-       message model with three forged grants; the top-level forged-grant test behind
-       a paused port is not written yet
+       ``credit_cum`` lies beyond the grant bytes issued to its context, judged from
+       the cell's header beat while the cell fills. A report ahead of the grants issued
+       by more than the catch-up limit starts a resync of that class alone, counted, so
+       the flow returns without software.
+     - ``ecs_water:forged_pause``, ``ecs_water:forged_far`` and ``resync:far_class`` in
+       the units, ``link:*`` and ``rxcheck:*`` for the check at the header beat, the
+       credit message model with three forged grants and the class resync, and
+       ``sys_ci:forged``, ``sys_ci:forged_far`` and ``sys_ci:forged_pause`` at the top
    * - V6
      - Every flush uses up a sequence number even while an earlier one is owed, so
        back-to-back flushes make as many gaps, and past 4,096 the next cell is out of

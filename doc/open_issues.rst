@@ -149,15 +149,16 @@ Timing and layout
 Weaknesses
 ----------
 
-* **Reassembler intake.** The cell writer takes a data cell within 8 cycles in the
-  reassembler's directed runs (``reasm:turn64``, ``reasm:turn1500``), against the 16 of
-  the receive slots, but by rate and not by construction. The free-buffer check counts
-  every free granule rather than the worst bank, the writer waits on the resequencer's
-  arrival port, and rebuild waits on discard reclaim. There is no test at the fullest
-  fill that credit allows with free granules crowded into few banks, or with more cut
-  multi-piece open packets than the reclaim queues hold. Taking granules from the banks
-  with the most free granules and reporting eight times the smallest bank's free count
-  to credit would keep every bank usable while a grant is reserved. Not built.
+* **Reassembler intake.** Bank choice and discard reclaim can no longer hold the cell
+  writer while credit holds (``doc/reassembler.rst``): granules come from the banks with
+  the most free granules, credit is given six times the smallest bank's free count above
+  8, and discards wait in a queue that cannot fill (``reasm:crowded``,
+  ``reasm:cut_chains``). The six-granule step is an argument checked at one fill, not a
+  proof. The resequencer's arrival port, which the writer also waits on, has no stated
+  bound, so that part of the 16-cycle bound still rests on rate.
+* **Credit in the proof build.** The worst-bank figure of the proof build is 48
+  granules, below one grant of 66, so a proof-size top could never issue a grant. No test
+  runs a proof-size top; the proofs take units alone.
 * **Control intake.** The control receive queue holds 8 cells and is served at one full
   cell per 16 cycles, twice the guaranteed share of the eight links. A longer flood
   drops cells, each counted as a control overrun (``ctrl_engine:flood``,
@@ -165,19 +166,32 @@ Weaknesses
   stale-message counters also count real messages reordered across planes.
 * **Pair resync.** One serve or adoption runs at a time, class by class, so a reset
   adapter in a 256-adapter system needs about 255 times 8 operations after the quiet
-  time. A fresh context moves to the peer's next send sequence through skip cascades of
-  up to a window each and holds the resequencer's lookup lane meanwhile. A resync
-  started by a report too far ahead covers the whole pair.
-* **Resequencer lookup lane.** One cascade runs at a time, so a context whose next
-  expected cell is stored waits while another context cascades, up to 4,096 cycles
-  behind a skip across the whole window. Contexts do not yet keep a stored-cell count,
-  so an empty stretch is walked rather than set in one step.
+  time. A report too far ahead now resyncs its own class alone, one class resync at a
+  time per adapter.
+* **Adoption after a forged report.** Found by reasoning, not fixed (credit note, Class
+  resync). When the report itself was forged, adoption moves the grants issued back to
+  the source's real count, so grants still in flight arrive with no reservation behind
+  them and their cells are dropped as ``grant_drop`` until the next report catches up.
+  Setting the release position at adoption releases nothing at the reservation unit, so
+  the grants the context had reserved stay counted against the source's cap and the
+  free buffer, which also holds for the resync of a silent source.
+* **Resequencer lookup lane.** A move of a context with nothing stored now takes one
+  step, and a cascade ends when the stored count reaches zero (``reseq:move_flush``,
+  ``reseq:move_timer``). With cells stored far ahead, a skip cascade still walks up to
+  the last stored cell and holds the lane for up to 4,098 cycles (the bound table of
+  ``doc/resequencer.rst``). The pipeline model (``model/reseq.m``) still steps through
+  skips one number at a time and has no stored count.
+* **Urgent report order.** Found while writing ``ctrl:urgent_order``. A normal build can
+  take an urgent destination's messages while its urgent entry stays queued, and in its
+  spacing that stale entry holds back the next urgent destination until a refresh lets a
+  normal build serve it. With refresh on, 6 of 40 seeds waited 184 to 211 cycles, within
+  the one spacing that the loop budget allows.
 * **Catch-up step.** A report ahead of the grants issued is caught up by at most 16
   grants (``CatchMax``), independent of the cap of 160. Cells that spend forged credit
   are dropped on arrival by the check against the grants issued.
-* **Forged grants at the top.** ``forged_far`` ran only in the event-driven simulator,
-  and ``forged_pause`` and ``ctrl_flood`` in both. No bound is stated for how long a flow takes to
-  return after a pair resync started by a report too far ahead.
+* **Forged grants at the top.** No bound is stated for how long a flow takes to return
+  after the class resync that a report too far ahead starts (2,424 cycles in
+  ``forged_far``, event-driven simulator).
 * **Control share.** At full load in the four-adapter runs control stays under 1 slot in
   32 in the runs measured alone (2.0 to 2.7 %), and four links of ``a2a_64`` carried
   3.2 % at the earlier spacing of 288 cycles.
