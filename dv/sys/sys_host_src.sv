@@ -61,7 +61,9 @@ module sys_host_src
         p.decl_len = 20 + $urandom % 44;
         p.wire_len = p.decl_len;
       end
-      KindShort: p.wire_len = 16 + $urandom % (len - 16);
+      // A packet of one lane would start and end in one segment, which the bus cannot
+      // carry, so a short packet keeps at least two lanes.
+      KindShort: p.wire_len = LaneBytes + 1 + $urandom % (len - LaneBytes - 1);
       KindLong: p.wire_len = len + 1 + $urandom % 32;
       default: ;
     endcase

@@ -933,6 +933,10 @@ module tb_sys;
         env.fail({"packet ", flush_victim.name(), " was delivered although the flush met it in progress"});
     end
     if (env.test == "xoff" && env.xoff_rises == 0) env.fail("the planes never raised xoff");
+    if (env.test == "host_errors")
+      foreach (env.offer_lost[a])
+        if (env.offer_lost[a] > 0)
+          env.fail($sformatf("source %0d could not offer %0d packets", a, env.offer_lost[a]));
     fault_check();
     mcast_check();
     exact = env.test != "reset_one" && env.test != "plane_pull" && env.test != "flush";
