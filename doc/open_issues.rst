@@ -65,27 +65,221 @@ both simulators in ``make test-system``.
 Full-length system runs
 -----------------------
 
-None of the full-length runs of ``make test-system`` (``dv/sys``) was run on this RTL.
-Their last results, all in the event-driven simulator and on earlier RTL, were:
+We ran the full-length runs of ``dv/sys/runs`` below one at a time in Verilator, with
+the model that ``make test`` builds (fast code at ``-O1``, line and user coverage on),
+``+verilator+rand+reset+2`` and each run's own seed. The machine was shared at a load
+average of 25 to 45 and its memory was full, so the model took 54 minutes to build and
+the wall times are those of a loaded machine. Delivered and offered
+are summed over the four adapters for the run's measurement window. Packets lost where
+tolerated are those in flight at a plane pull or an adapter reset, or cut by a flush.
 
-* ``sys:a2a_64`` lost packets of 2->1 from cycle 11,125 with no fault injected.
-* ``sys:a2a_1500`` delivered 94.3 % and refused 32 packets at admission.
-* ``sys:host_errors``, ``sys:faults``, ``sys:fault_mix`` and ``sys:ctrl_loss`` counted
-  receive overruns with no fault injected (1, 3, 8 and 1), which became gaps. Control
-  cells could then take the slot a data cell needed, which the separate data and
-  control slots now rule out, but the runs were not repeated.
-* ``sys:seq_wrap`` (Verilator) counted 30 receive overruns at adapter 1 after the wrap
-  and lost three packets sent just after it. The cause is not isolated. A crowded bank
-  of the egress buffer and stalls of the resequencer's arrival port are the suspects.
-* ``sys:skew`` and ``sys:a2a_skew_1500`` refused packets at admission at 2 us skew in
-  the pnr build, before the caps were raised.
-* ``sys:xoff`` refused 136 packets at admission with 40 % receive bubbles on two planes.
-* ``sys:share`` counted receive overruns on every adapter before the third receive slot.
-* ``sys:plane_pull`` and ``sys:load90`` were ended by the machine's memory limit.
-* The multicast runs (``sys:mc_*``), ``sys:flap``, ``sys:forged``,
-  ``sys:grant_beyond``, ``sys:flush_grant``, ``sys:pull_jumbo``, ``sys:fault_pull``,
-  the skewed all-to-all runs at 64, 65, 237 and 9,216 bytes, and the runs of the
-  builds without packing or multicast in Verilator were never run at full length.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 18 10 10 10 10 9 9
+
+   * - run (Verilator)
+     - result
+     - delivered of offered (Gb/s)
+     - packets lost to faults
+     - packets lost where tolerated
+     - receive overruns
+     - cycles
+     - cycles per second
+     - wall (s)
+   * - ``sys:seq_wrap``
+     - pass
+     - 512.5 of 560.0
+     - 2
+     - 0
+     - 0
+     - 61,791
+     - 522
+     - 119
+   * - ``sys:faults``
+     - pass
+     - 1600.5 of 1600.0
+     - 1
+     - 0
+     - 0
+     - 53,426
+     - 337
+     - 160
+   * - ``sys:fault_mix``
+     - pass
+     - 1198.7 of 1200.0
+     - 16
+     - 0
+     - 0
+     - 28,426
+     - 246
+     - 117
+   * - ``sys:ctrl_loss``
+     - pass
+     - 1601.1 of 1600.0
+     - 0
+     - 0
+     - 0
+     - 28,682
+     - 213
+     - 136
+   * - ``sys:host_errors``
+     - pass
+     - 569.1 of 1200.0
+     - 0
+     - 0
+     - 0
+     - 26,885
+     - 250
+     - 109
+   * - ``sys:share``
+     - pass
+     - 1814.8 of 2320.0
+     - 0
+     - 0
+     - 0
+     - 33,977
+     - 290
+     - 118
+   * - ``sys:xoff``
+     - pass
+     - 1021.4 of 1200.0
+     - 0
+     - 0
+     - 0
+     - 29,433
+     - 407
+     - 74
+   * - ``sys:pause``
+     - pass
+     - 1212.0 of 1200.0
+     - 0
+     - 0
+     - 0
+     - 27,653
+     - 345
+     - 82
+   * - ``sys:plane_pull``
+     - pass
+     - 1591.9 of 1600.0
+     - 0
+     - 52
+     - 0
+     - 43,426
+     - 263
+     - 167
+   * - ``sys:pull_jumbo``
+     - pass
+     - 1182.6 of 1200.0
+     - 0
+     - 7
+     - 0
+     - 35,413
+     - 325
+     - 110
+   * - ``sys:flap``
+     - pass
+     - 1189.5 of 1200.0
+     - 0
+     - 91
+     - 0
+     - 74,447
+     - 295
+     - 254
+   * - ``sys:reset_one``
+     - pass
+     - 1172.2 of 1200.0
+     - 0
+     - 190
+     - 0
+     - 43,426
+     - 380
+     - 115
+   * - ``sys:rand_init``
+     - pass
+     - 313.3 of 316.0
+     - 0
+     - 0
+     - 0
+     - 26,571
+     - 502
+     - 53
+   * - ``sys_ci:mc_r5`` (short)
+     - pass
+     - 733.0 of 450.0
+     - 0
+     - 0
+     - 0
+     - 16,245
+     - 478
+     - 36
+   * - ``sys:flush``
+     - pass
+     - 700.4 of 680.0
+     - 0
+     - 4
+     - 0
+     - 28,682
+     - 491
+     - 59
+   * - ``sys:flush_grant``
+     - pass
+     - 699.5 of 680.0
+     - 0
+     - 4
+     - 0
+     - 35,154
+     - 525
+     - 68
+   * - ``sys:forged``
+     - fail
+     - 1196.0 of 1200.0
+     - 3
+     - 0
+     - 0
+     - 34,410
+     - 441
+     - 78
+   * - ``sys:grant_beyond``
+     - pass
+     - 1196.4 of 1200.0
+     - 0
+     - 1
+     - 0
+     - 34,386
+     - 486
+     - 72
+
+Every run in the table but ``sys:forged`` passed its checks, with no receive overrun, no
+control overrun and no packet lost with no fault injected. The results that need a note:
+
+* ``sys:forged`` fails as ``sys_ci:forged`` does. The forged report 300 grants ahead
+  from adapter 0 to 1 in class 1 starts a pair resync at adapter 1 (one counted), which
+  covers the whole pair, so 53 data cells of 0->1 in both classes are dropped as
+  unsynchronized and 55 gaps are skipped against the 2 that the planes caused. Nine
+  packets of 0->1 are lost from cycle 17,247.
+* ``sys:host_errors`` passed, but source 0 took nothing in the window and sources 1
+  and 2 stopped inside it (0, 123 and 157 of 300 Gb/s accepted, with 16,321, 8,579
+  and 6,800 offers held back). The testbench itself was at fault. Its generator could
+  make a short packet of 16 bytes, which fills one lane and so cannot start and end in
+  one segment (interface specification, section Host receive bus), and the source
+  then waited on it for good. A short packet now keeps at least two lanes, and the run
+  fails when a source cannot offer its load. The changed testbench has not been run,
+  because the model could not be rebuilt in the time left.
+* ``sys:xoff`` delivered 1,021 of 1,200 Gb/s inside its window, and every packet in the
+  drain, with p99 excess delays of 5.4 and 14.2 us in classes 0 and 1. The run checks
+  the xoff bound and loss, not throughput.
+* ``sys_ci:mc_r5`` counts every copy as delivered, so it delivers more than the
+  sources offer. A jumbo packet ended and the next multicast packet started in one
+  segment 11 times, 4 of them at lanes 1 and 2.
+
+Not run on this RTL at full length: ``sys:overload``, ``sys:pack_edge_228``,
+``sys:pack_edge_110``, ``sys:mc_mix``, ``sys:mc_r5``, ``sys:mc_rewrite``,
+``sys:mc_refuse``, ``sys:mc_pull``, ``sys:mc_rate_64``, ``sys:mc_rate_1500``,
+``sys:ctrl_flood``, ``sys:forged_far``, ``sys:forged_pause``, ``sys:latency`` and
+``sys:fault_pull``. The Verilator models of ``dv/sys_nopack``, ``dv/sys_nomc`` and
+``dv/sys_nopack_nomc`` were not built, so their ``mc_mix`` runs were not run in
+Verilator either. The throughput runs (``a2a_*``, ``converge``, ``single``, ``load90``
+and ``skew``) are run apart and are not in this table.
 
 Proofs, coverage and mutants
 ----------------------------
