@@ -248,6 +248,33 @@ tolerated are those in flight at a plane pull or an adapter reset, or cut by a f
      - 34,386
      - 486
      - 72
+   * - ``sys:overload``
+     - pass
+     - 395.4 of 750.0
+     - 0
+     - 2067
+     - 0
+     - 33,029
+     - 435
+     - 77
+   * - ``sys:pack_edge_228``
+     - pass
+     - 1197.4 of 1200.0
+     - 0
+     - 0
+     - 0
+     - 26,629
+     - 419
+     - 65
+   * - ``sys:pack_edge_110``
+     - pass
+     - 1196.1 of 1200.0
+     - 0
+     - 0
+     - 0
+     - 26,629
+     - 422
+     - 64
 
 Every run in the table but ``sys:forged`` passed its checks, with no receive overrun, no
 control overrun and no packet lost with no fault injected. The results that need a note:
@@ -272,8 +299,7 @@ control overrun and no packet lost with no fault injected. The results that need
   sources offer. A jumbo packet ended and the next multicast packet started in one
   segment 11 times, 4 of them at lanes 1 and 2.
 
-Not run on this RTL at full length: ``sys:overload``, ``sys:pack_edge_228``,
-``sys:pack_edge_110``, ``sys:mc_mix``, ``sys:mc_r5``, ``sys:mc_rewrite``,
+Not run on this RTL at full length: ``sys:mc_mix``, ``sys:mc_r5``, ``sys:mc_rewrite``,
 ``sys:mc_refuse``, ``sys:mc_pull``, ``sys:mc_rate_64``, ``sys:mc_rate_1500``,
 ``sys:ctrl_flood``, ``sys:forged_far``, ``sys:forged_pause``, ``sys:latency`` and
 ``sys:fault_pull``. The Verilator models of ``dv/sys_nopack``, ``dv/sys_nomc`` and
