@@ -275,6 +275,33 @@ tolerated are those in flight at a plane pull or an adapter reset, or cut by a f
      - 26,629
      - 422
      - 64
+   * - ``sys:mc_mix``
+     - pass
+     - 982.7 of 800.0
+     - 0
+     - 0
+     - 0
+     - 27,965
+     - 448
+     - 63
+   * - ``sys:mc_r5``
+     - pass
+     - 584.0 of 450.0
+     - 0
+     - 0
+     - 0
+     - 27,965
+     - 538
+     - 53
+   * - ``sys:mc_rewrite``
+     - pass
+     - 926.5 of 800.0
+     - 0
+     - 0
+     - 0
+     - 27,965
+     - 577
+     - 50
 
 Every run in the table but ``sys:forged`` passed its checks, with no receive overrun, no
 control overrun and no packet lost with no fault injected. The results that need a note:
@@ -295,17 +322,17 @@ control overrun and no packet lost with no fault injected. The results that need
 * ``sys:xoff`` delivered 1,021 of 1,200 Gb/s inside its window, and every packet in the
   drain, with p99 excess delays of 5.4 and 14.2 us in classes 0 and 1. The run checks
   the xoff bound and loss, not throughput.
-* ``sys_ci:mc_r5`` counts every copy as delivered, so it delivers more than the
-  sources offer. A jumbo packet ended and the next multicast packet started in one
-  segment 11 times, 4 of them at lanes 1 and 2.
+* The multicast runs count every copy as delivered, so they deliver more than the
+  sources offer. In ``sys:mc_r5`` and ``sys_ci:mc_r5`` a jumbo packet ended and the next
+  multicast packet started in one segment 11 times, 4 of them at lanes 1 and 2.
 
-Not run on this RTL at full length: ``sys:mc_mix``, ``sys:mc_r5``, ``sys:mc_rewrite``,
-``sys:mc_refuse``, ``sys:mc_pull``, ``sys:mc_rate_64``, ``sys:mc_rate_1500``,
-``sys:ctrl_flood``, ``sys:forged_far``, ``sys:forged_pause``, ``sys:latency`` and
-``sys:fault_pull``. The Verilator models of ``dv/sys_nopack``, ``dv/sys_nomc`` and
-``dv/sys_nopack_nomc`` were not built, so their ``mc_mix`` runs were not run in
-Verilator either. The throughput runs (``a2a_*``, ``converge``, ``single``, ``load90``
-and ``skew``) are run apart and are not in this table.
+Not run on this RTL at full length: ``sys:mc_refuse``, ``sys:mc_pull``,
+``sys:mc_rate_64``, ``sys:mc_rate_1500``, ``sys:ctrl_flood``, ``sys:forged_far``,
+``sys:forged_pause``, ``sys:latency`` and ``sys:fault_pull``. The Verilator models of
+``dv/sys_nopack``, ``dv/sys_nomc`` and ``dv/sys_nopack_nomc`` were not built, so their
+``mc_mix`` runs were not run in Verilator either. The throughput runs (``a2a_*``,
+``converge``, ``single``, ``load90`` and ``skew``) are run apart and are not in this
+table.
 
 Proofs, coverage and mutants
 ----------------------------
