@@ -10,346 +10,324 @@ Short system runs
 -----------------
 
 The short set (``dv/sys_ci``) runs in ``make test``, each run in one simulator, and in
-both simulators in ``make test-system``.
+both simulators in ``make test-system``. On this RTL ``make test`` passed every short
+run but the four below. The runs that failed after the last landing's merges now pass:
+``flap`` lost its late cells when the link transmitter began to take back a data cell
+whose first beat a pulled plane had not taken (``doc/link.rst``), ``forged`` passes with
+the class resync, and ``mc_refuse`` and ``load90`` pass in Verilator. ``a2a_64``,
+``flap``, ``forged``, ``host_errors``, ``load90`` and ``mc_refuse`` also passed alone in
+the event-driven simulator.
 
 ``sys_ci:a2a_64``
-   All-to-all at 64 bytes over four adapters. In the CI script's Verilator run of the
-   merged RTL, adapter 1 counted one receive overrun with no fault injected, which became
-   a gap and lost four packets of 2->1 (1,590.2 of 1,600 Gb/s). The arrival grant check
-   then sat in series between the receive slots and the writer and added 3 to 10 cycles
-   to a cell's wait. The bench ``dv/unit/rxcheck``, wired to that check in a copy, lost
-   257 of 3,200 cells as overruns with eight aligned links and the writer at its latest
-   turn (slot wait up to 18 cycles against 16). The check now judges each cell from its
-   header while the cell fills (``doc/link.rst``), and the same bench passes with a wait
-   of at most 15 cycles. In the event-driven simulator, an instrumented copy of the
-   testbench on the RTL before the fix counted no overrun but saw slot waits of up to
-   15 cycles at adapter 1, most cells waiting 10, so the margin was one cycle. The
-   event-driven simulator's run of ``a2a_64`` with the fix
-   passed with 1,601.4 Gb/s delivered, no loss and no overrun, and an instrumented copy
-   of the testbench saw a longest slot wait of 12 cycles, at adapter 1 after 11 cycles of
-   writer stalls. The Verilator run has not been repeated, because the system model could
-   not be built in the time available.
+   All-to-all at 64 bytes over four adapters delivers 1,582.0 of 1,600 Gb/s (98.9 %) in
+   Verilator, with no loss, no receive overrun and no control overrun, against 99 %. The
+   same run passes in the event-driven simulator, and the full-length run passes in
+   Verilator at 1,600.8 Gb/s. The receive overrun that lost four packets on the last
+   landing is gone: the grant check now judges a cell from its header beat while the
+   cell fills, and ``dv/unit/rxcheck``, wired to the old check in a copy, lost 257 of
+   3,200 cells as overruns. Where the missing 1.1 % goes in the short window was not
+   analysed.
 
-``sys_ci:mc_refuse``
-   Copies to uncongested destinations were refused at admission in the CI script's
-   Verilator run of the merged RTL. With the grant check moved to the header beat, the
-   run passes in the event-driven simulator (119 copies refused, all to the congested VOQ
-   of adapter 3, no receive overrun). The Verilator run has not been repeated, and its
-   cause was not shown by a run, so whether the receive path caused it is not known.
-
-``sys_ci:single`` and ``sys_ci:flap``
-   These passed on their own branches and fail in Verilator in the CI script's run of the
-   merged RTL. With the grant check moved to the header beat, they still fail in the
-   event-driven simulator, and neither counts a receive overrun.
-
-   * ``single`` delivers 393.3 of 400 Gb/s with no loss. The source's VOQ had cells but no
-     dequeue token in 19.7 % of its cycles, so the flow waits for credit. The longest
-     receive slot wait was 13 cycles.
-   * ``flap`` sees one cell at adapter 3 skipped as a gap and then arriving late
-     (``dup_late`` 1, ``gap_skip`` 28 against 27 cells lost in the planes). The longest
-     receive slot wait was 13 cycles, so the late cell was not held in a receive slot.
+``sys_ci:single``
+   One flow delivers 391.6 of 400 Gb/s in Verilator with no loss (393.3 in the
+   event-driven simulator before the last fixes). The source's VOQ had cells but no
+   dequeue token in 19.7 % of its cycles, so the flow waits for credit. The full-length
+   run passes at 399.7 Gb/s.
 
 ``sys_ci:a2a_skew_237``
-   All-to-all at 237 bytes with plane delays spread from 0 to 1,150 cycles (2 us). No
-   loss and no admission refusal, but 1,521 of 1,600 Gb/s (95.1 %) over the 3,000-cycle
-   window in Verilator. No source reached its cap (at most 34 outstanding grants against
-   160), and on the credit-loop branch 54 to 73 % of the VOQ-cycles with cells had no
-   dequeue token, so the missing load is sources waiting for credit. The measured mean
-   round trip is 1,769 to 2,103 cycles against 2,907 in the budget of the credit note.
-   The backlog is likely still building toward the round trip inside the short window; a
-   longer warm-up was not tried. Second attempt at this figure.
-
-``sys_ci:load90``
-   At 90 % uniform load the p99 delay above the ideal output-queued switch is 2.19 to
-   2.77 us in six classes, 3.11 us in class 3 and 3.25 us in class 7, against 3 us
-   (Verilator, about 420 packets a class). Alone in the event-driven simulator on the
-   credit-loop branch only class 7 missed, at 3.09 us.
+   All-to-all at 237 bytes with plane delays spread from 0 to 1,150 cycles (2 us)
+   delivers 1,520 of 1,600 Gb/s (95.0 %) with no loss or refusal. A probe of the
+   destinations showed them wanting to grant in only 670 to 780 of 3,000 cycles, never
+   held back by the free buffer, the watermark or pacing, while in 94 to 96 % of the
+   cycles in which a VOQ held cells without a token its destination had no demand left
+   for that context. The loop is short of demand, not of grants: a destination hears of
+   new backlog up to one spacing (352 cycles) plus one control plane delay after it
+   arrives. A warm-up of 6,000 cycles instead of 1,500 gave 94.1 %. Third attempt at
+   this figure, with no RTL change (credit note, section on the 2 us skew shortfall).
 
 ``sys_ci:fault_pull``
-   With 1e-5 corrupt cells, control-cell loss and plane 5 pulled at full load, 400 Gb/s
-   is not back within 20 us, and the rate before the pull (1,550 Gb/s) was regained
-   4.8 us after it. The run also reports 12 sequence numbers that never reached a plane
-   against 8 cells dropped by the links and none flushed, an accounting mismatch that is
-   not analysed.
-
-``sys_ci:forged``
-   A forged report past the grants issued now starts a pair resync, as the specification
-   asks of a report too far ahead. The resync covers the whole pair rather than the class
-   of the report, so cells of 0->1 in flight in other classes are dropped as
-   unsynchronized (35 in Verilator), and the test, which expects no loss, fails. A resync
-   of one class is not built.
+   With 1e-5 corrupt cells, control-cell loss and plane 5 pulled at full load, the rate
+   before the pull is 1,550 Gb/s in the short window and is back 4.8 us after the pull,
+   but 99 % of 1,600 Gb/s is not reached, and the window ends about 7 us after the pull,
+   short of the 20 us the target allows. The full-length run passes, back at 99 % of
+   1,600 Gb/s 5.45 us after the pull. The mismatch of the last landing (12 sequence
+   numbers that never reached a plane against 8 cells dropped) came from a data cell
+   held in a pulled link's beat register, neither sent nor counted. The link now takes
+   it back and counts it (``link:plane_held``), and the run reports no mismatch.
 
 Full-length system runs
 -----------------------
 
-We ran the full-length runs of ``dv/sys/runs`` below one at a time in Verilator, with
-the model that ``make test`` builds (fast code at ``-O1``, line and user coverage on),
-``+verilator+rand+reset+2`` and each run's own seed. The machine was shared at a load
-average of 25 to 45 and its memory was full, so the model took 54 minutes to build and
-the wall times are those of a loaded machine. Delivered and offered
-are summed over the four adapters for the run's measurement window. Packets lost where
-tolerated are those in flight at a plane pull or an adapter reset, or cut by a flush.
+We ran every full-length run of ``dv/sys/runs`` but ``host_errors`` in Verilator on this
+RTL, five at a time, with each run's own seed and ``+verilator+rand+reset+2``. None
+counted a receive overrun, a control overrun or a packet lost with no fault injected.
+None was run in the event-driven simulator on this RTL.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 8 18 10 10 10 10 9 9
+   :widths: 22 10 30 14 12
 
    * - run (Verilator)
      - result
      - delivered of offered (Gb/s)
-     - packets lost to faults
-     - packets lost where tolerated
-     - receive overruns
      - cycles
      - cycles per second
-     - wall (s)
-   * - ``sys:seq_wrap``
+   * - ``sys:a2a_64``
      - pass
-     - 512.5 of 560.0
-     - 2
-     - 0
-     - 0
-     - 61,791
-     - 522
-     - 119
-   * - ``sys:faults``
-     - pass
-     - 1600.5 of 1600.0
-     - 1
-     - 0
-     - 0
-     - 53,426
-     - 337
-     - 160
-   * - ``sys:fault_mix``
-     - pass
-     - 1198.7 of 1200.0
-     - 16
-     - 0
-     - 0
-     - 28,426
-     - 246
-     - 117
-   * - ``sys:ctrl_loss``
-     - pass
-     - 1601.1 of 1600.0
-     - 0
-     - 0
-     - 0
-     - 28,682
-     - 213
-     - 136
-   * - ``sys:host_errors``
-     - pass
-     - 569.1 of 1200.0
-     - 0
-     - 0
-     - 0
+     - 1,600.8 of 1,600
      - 26,885
-     - 250
-     - 109
-   * - ``sys:share``
+     - 101
+   * - ``sys:a2a_65``
      - pass
-     - 1814.8 of 2320.0
-     - 0
-     - 0
-     - 0
-     - 33,977
-     - 290
-     - 118
-   * - ``sys:xoff``
+     - 1,600.3 of 1,600
+     - 26,885
+     - 94
+   * - ``sys:a2a_237``
      - pass
-     - 1021.4 of 1200.0
-     - 0
-     - 0
-     - 0
-     - 29,433
-     - 407
-     - 74
-   * - ``sys:pause``
+     - 1,602.3 of 1,600
+     - 26,629
+     - 99
+   * - ``sys:a2a_1500``
      - pass
-     - 1212.0 of 1200.0
-     - 0
-     - 0
-     - 0
-     - 27,653
-     - 345
-     - 82
-   * - ``sys:plane_pull``
+     - 1,600.8 of 1,600
+     - 27,141
+     - 100
+   * - ``sys:a2a_9216``
+     - fail
+     - 1,553.8 of 1,600
+     - 44,701
+     - 130
+   * - ``sys:a2a_imix``
      - pass
-     - 1591.9 of 1600.0
-     - 0
-     - 52
-     - 0
-     - 43,426
-     - 263
-     - 167
-   * - ``sys:pull_jumbo``
+     - 1,602.9 of 1,600
+     - 26,885
+     - 307
+   * - ``sys:converge``
      - pass
-     - 1182.6 of 1200.0
-     - 0
-     - 7
-     - 0
-     - 35,413
-     - 325
-     - 110
-   * - ``sys:flap``
+     - 361.8 of 360
+     - 26,885
+     - 322
+   * - ``sys:latency``
      - pass
-     - 1189.5 of 1200.0
-     - 0
-     - 91
-     - 0
-     - 74,447
-     - 295
-     - 254
+     - -
+     - 27,354
+     - 317
    * - ``sys:reset_one``
      - pass
-     - 1172.2 of 1200.0
-     - 0
-     - 190
-     - 0
+     - -
      - 43,426
-     - 380
-     - 115
+     - 415
    * - ``sys:rand_init``
      - pass
-     - 313.3 of 316.0
-     - 0
-     - 0
-     - 0
+     - -
      - 26,571
-     - 502
-     - 53
-   * - ``sys_ci:mc_r5`` (short)
+     - 641
+   * - ``sys:xoff``
      - pass
-     - 733.0 of 450.0
-     - 0
-     - 0
-     - 0
-     - 16,245
-     - 478
-     - 36
+     - -
+     - 29,433
+     - 600
+   * - ``sys:pause``
+     - pass
+     - -
+     - 27,653
+     - 568
+   * - ``sys:faults``
+     - pass
+     - 1,600.4 of 1,600
+     - 53,426
+     - 496
+   * - ``sys:fault_mix``
+     - pass
+     - -
+     - 28,426
+     - 500
+   * - ``sys:ctrl_loss``
+     - pass
+     - 1,594.8 of 1,600
+     - 28,682
+     - 489
+   * - ``sys:plane_pull``
+     - pass
+     - -
+     - 43,426
+     - 474
+   * - ``sys:skew``
+     - fail
+     - 1,572.5 of 1,600
+     - 34,900
+     - 519
+   * - ``sys:load90``
+     - fail
+     - -
+     - 52,141
+     - 351
+   * - ``sys:single``
+     - pass
+     - 400.3 of 400
+     - 26,885
+     - 616
+   * - ``sys:single_skew``
+     - fail
+     - 391.0 of 400
+     - 34,900
+     - 428
    * - ``sys:flush``
      - pass
-     - 700.4 of 680.0
-     - 0
-     - 4
-     - 0
+     - -
      - 28,682
-     - 491
-     - 59
-   * - ``sys:flush_grant``
-     - pass
-     - 699.5 of 680.0
-     - 0
-     - 4
-     - 0
-     - 35,154
-     - 525
-     - 68
-   * - ``sys:forged``
-     - fail
-     - 1196.0 of 1200.0
-     - 3
-     - 0
-     - 0
-     - 34,410
-     - 441
-     - 78
-   * - ``sys:grant_beyond``
-     - pass
-     - 1196.4 of 1200.0
-     - 0
-     - 1
-     - 0
-     - 34,386
-     - 486
-     - 72
+     - 404
    * - ``sys:overload``
      - pass
-     - 395.4 of 750.0
-     - 0
-     - 2067
-     - 0
+     - -
      - 33,029
-     - 435
-     - 77
+     - 310
    * - ``sys:pack_edge_228``
      - pass
-     - 1197.4 of 1200.0
-     - 0
-     - 0
-     - 0
+     - -
      - 26,629
-     - 419
-     - 65
+     - 281
    * - ``sys:pack_edge_110``
      - pass
-     - 1196.1 of 1200.0
-     - 0
-     - 0
-     - 0
-     - 26,629
-     - 422
-     - 64
+     - -
+     - 26,885
+     - 354
+   * - ``sys:fault_pull``
+     - pass
+     - -
+     - 44,642
+     - 357
+   * - ``sys:pull_jumbo``
+     - pass
+     - -
+     - 35,413
+     - 473
+   * - ``sys:flap``
+     - pass
+     - -
+     - 74,447
+     - 432
+   * - ``sys:forged``
+     - pass
+     - -
+     - 34,410
+     - 473
+   * - ``sys:flush_grant``
+     - pass
+     - -
+     - 35,154
+     - 445
+   * - ``sys:grant_beyond``
+     - pass
+     - -
+     - 34,386
+     - 428
+   * - ``sys:a2a_skew_64``
+     - fail
+     - 1,541.5 of 1,600
+     - 35,412
+     - 410
+   * - ``sys:a2a_skew_65``
+     - fail
+     - 1,573.1 of 1,600
+     - 34,900
+     - 396
+   * - ``sys:a2a_skew_237``
+     - fail
+     - 1,553.2 of 1,600
+     - 35,156
+     - 384
+   * - ``sys:a2a_skew_1500``
+     - pass
+     - 1,591.6 of 1,600
+     - 34,900
+     - 426
+   * - ``sys:a2a_skew_9216``
+     - fail
+     - 1,551.3 of 1,600
+     - 52,716
+     - 419
+   * - ``sys:share``
+     - pass
+     - -
+     - 33,977
+     - 400
+   * - ``sys:seq_wrap``
+     - pass
+     - -
+     - 61,791
+     - 465
    * - ``sys:mc_mix``
      - pass
-     - 982.7 of 800.0
-     - 0
-     - 0
-     - 0
+     - -
      - 27,965
-     - 448
-     - 63
+     - 451
    * - ``sys:mc_r5``
      - pass
-     - 584.0 of 450.0
-     - 0
-     - 0
-     - 0
+     - -
      - 27,965
-     - 538
-     - 53
+     - 474
    * - ``sys:mc_rewrite``
      - pass
-     - 926.5 of 800.0
-     - 0
-     - 0
-     - 0
+     - -
      - 27,965
-     - 577
-     - 50
+     - 519
+   * - ``sys:mc_refuse``
+     - fail
+     - -
+     - 29,808
+     - 443
+   * - ``sys:mc_pull``
+     - pass
+     - -
+     - 29,506
+     - 380
+   * - ``sys:mc_rate_64``
+     - pass
+     - -
+     - 28,477
+     - 348
+   * - ``sys:mc_rate_1500``
+     - pass
+     - -
+     - 31,549
+     - 330
+   * - ``sys:ctrl_flood``
+     - pass
+     - -
+     - 26,648
+     - 287
+   * - ``sys:forged_far``
+     - pass
+     - -
+     - 34,130
+     - 358
+   * - ``sys:forged_pause``
+     - pass
+     - -
+     - 48,466
+     - 462
 
-Every run in the table but ``sys:forged`` passed its checks, with no receive overrun, no
-control overrun and no packet lost with no fault injected. The results that need a note:
+The runs that fail:
 
-* ``sys:forged`` fails as ``sys_ci:forged`` does. The forged report 300 grants ahead
-  from adapter 0 to 1 in class 1 starts a pair resync at adapter 1 (one counted), which
-  covers the whole pair, so 53 data cells of 0->1 in both classes are dropped as
-  unsynchronized and 55 gaps are skipped against the 2 that the planes caused. Nine
-  packets of 0->1 are lost from cycle 17,247.
-* ``sys:host_errors`` passed, but source 0 took nothing in the window and sources 1
-  and 2 stopped inside it (0, 123 and 157 of 300 Gb/s accepted, with 16,321, 8,579
-  and 6,800 offers held back). The testbench itself was at fault. Its generator could
-  make a short packet of 16 bytes, which fills one lane and so cannot start and end in
-  one segment (interface specification, section Host receive bus), and the source
-  then waited on it for good. A short packet now keeps at least two lanes, and the run
-  fails when a source cannot offer its load. The changed testbench has not been run,
-  because the model could not be rebuilt in the time left.
-* ``sys:xoff`` delivered 1,021 of 1,200 Gb/s inside its window, and every packet in the
-  drain, with p99 excess delays of 5.4 and 14.2 us in classes 0 and 1. The run checks
-  the xoff bound and loss, not throughput.
-* The multicast runs count every copy as delivered, so they deliver more than the
-  sources offer. In ``sys:mc_r5`` and ``sys_ci:mc_r5`` a jumbo packet ended and the next
-  multicast packet started in one segment 11 times, 4 of them at lanes 1 and 2.
+* ``sys:a2a_9216`` (97.1 %), the skewed all-to-all runs at 64, 65, 237 and 9,216 bytes
+  (96.3 to 98.3 %), ``sys:skew`` (IMIX at 2 us skew, 98.3 %) and ``sys:single_skew``
+  (391.0 of 400 Gb/s) miss 99 % with no loss. At 2 us skew the cause is the shortage of
+  demand at the destinations described above. At 9,216 bytes destination 0 issued
+  fewer grants than the others on the credit-loop branch, which was not looked into.
+* ``sys:load90`` has class 7 at 3.16 us above the ideal switch against 3 us, the other
+  classes at 2.18 to 2.91 us.
+* ``sys:mc_refuse`` refuses copies to the uncongested adapters 1 and 2 (group 9, class
+  1) at adapter 0 while the short run passes in both simulators. Its cause is not known.
 
-Not run on this RTL at full length: ``sys:mc_refuse``, ``sys:mc_pull``,
-``sys:mc_rate_64``, ``sys:mc_rate_1500``, ``sys:ctrl_flood``, ``sys:forged_far``,
-``sys:forged_pause``, ``sys:latency`` and ``sys:fault_pull``. The Verilator models of
-``dv/sys_nopack``, ``dv/sys_nomc`` and ``dv/sys_nopack_nomc`` were not built, so their
-``mc_mix`` runs were not run in Verilator either. The throughput runs (``a2a_*``,
-``converge``, ``single``, ``load90`` and ``skew``) are run apart and are not in this
-table.
+Not run: ``sys:host_errors``, whose testbench now fails the run when a source cannot
+offer its load. Its generator could make a 16-byte packet, which fills one lane and
+cannot start and end in one segment (interface specification, section Host receive
+bus), and a source then waited on it for good. A short packet now keeps at least two
+lanes, and the short run passes in both simulators. ``sys:xoff`` checks the xoff bound
+and loss, not throughput. The multicast runs count every copy as delivered, so they
+deliver more than the sources offer. The builds without packing or multicast run their
+short ``mc_mix`` in the event-driven simulator only.
 
 Proofs, coverage and mutants
 ----------------------------
@@ -358,19 +336,27 @@ Proofs, coverage and mutants
    Undecided. The harness states the per-VOQ invariants (the lane's credit covers the
    first tokened cells, the token counts agree, the mirror and the held updates are a
    prefix of the VOQ's cells), which pass as concurrent SVA in both simulators, and the
-   base case of the induction passes in about 10 s, but the one-step induction query did
-   not finish with Yices (15 minutes in a trial) or Bitwuzla, so the property is not
-   established by proof. Whether an invariant is still missing or the query is only too
-   slow is not known. The task takes its full 600 s in CI.
+   base case of the induction passes in about 10 s. The one-step induction query did not
+   finish in 15 minutes with Yices or 24 with Bitwuzla, and abc pdr reached frame 10 in
+   30 minutes with 5 of the 15 assertions proved (``doc/formal.rst``). Whether an
+   invariant is missing or the query is only too slow is not known. The task has a limit
+   of 120 s in ``make formal`` and ends as a time-out.
 
 ``coverage:cover``
-   69 of 72 cover points are hit. ``c_recent_full`` (``chb_ctrl_tx``, the spacing list
-   full), ``c_grant_after_catch`` (``chb_egress_apply``) and ``c_pass_all``
-   (``chb_egress_check``) are new and have no case in the Verilator runs. The top-level
-   flood and paused-port runs, which could reach the last two, now run in Verilator in
-   CI; whether they hit them was not measured. The cover point that the sizing of the reassembler's queues rules
-   out is now an assertion with its reason (``a_spare_before_head``). Mutation
-rows 20, 31 and 32 are shown equivalent by the equivalence check of ``make mutants``.
+   79 of 80 cover points are hit in ``make test``. ``c_split_write``
+   (``chb_reasm_writer``) marks a cell written over two cycles because fewer banks are
+   usable than it needs. Since granules come from the fullest banks and credit counts
+   the smallest bank, no run reaches it. The three points missing on the last landing
+   are hit by ``ctrl_engine:spacing``, ``ecs_water:catch_issue`` and
+   ``ecs_water:pass_all``. The cover point that the sizing of the reassembler's queues
+   rules out is an assertion with its reason (``a_spare_before_head``).
+
+Mutation rows 20, 31 and 32 are shown equivalent by the equivalence check of ``make
+mutants``, and rows 17 and 19 are waived (``doc/coverage.rst``).
+
+``model:credit``
+   The credit message model with the class resync has 1,629,959 states and no error,
+   but took 697 s on the shared machine against the 300 s limit of ``make model``.
 
 Timing and layout
 -----------------

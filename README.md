@@ -36,8 +36,9 @@ registers (APB4): configuration, counters and interrupts of every unit
 - 4 MB ingress cell buffer with 2,048 linked-list VOQs, class reservations and tail drop.
 - End-to-end byte credit with idempotent reports and cumulative grants, and a low-buffer
   watermark below which only the oldest open packet is granted.
-- Pair resync after the reset of one adapter, with counts adopted from the peer, and
-  recovery from a source that falls silent.
+- Pair resync after the reset of one adapter, with counts adopted from the peer,
+  recovery from a source that falls silent, and a resync of one class after a report
+  too far ahead.
 - Per-flow spraying over the live planes, strict class priority, dynamic threshold and
   round robin.
 - Per-source resequencing, 2 MB egress buffer, reassembly and an egress scheduler with
@@ -88,33 +89,35 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 
 | figure | measured | target | measured by |
 |---|---|---|---|
-| all-to-all, four adapters, 64-byte packets, 400 Gb/s offered by each | 1,590.2 Gb/s of 1,600 and 4 packets lost after one receive overrun (Verilator, CI script); 1,599.9 Gb/s with no loss before the last merges (event-driven simulator, run alone) | 99 %, zero loss | `make test TESTS=dv/sys_ci` (`a2a_64`) |
-| the same at 237 bytes with plane delays spread over 2 us | 1,521 Gb/s (95.1 %), no loss, no refusal (Verilator, CI script) | 99 %, zero loss | same (`a2a_skew_237`) |
-| one flow, 1,500-byte packets | 393.7 Gb/s of 400 (Verilator, CI script); 399.1 before the last merges (event-driven simulator) | 400 Gb/s | same (`single`) |
-| p99 delay above the ideal output-queued switch, 90 % load, per class | 2.19 to 2.77 us in six classes, 3.11 us in class 3 and 3.25 us in class 7 (Verilator, CI script) | 3 us | same (`load90`) |
-| credit loop round trip, mean by Little's law | 708 to 736 cycles at equal delays, 1,769 to 2,103 at 2 us skew (Verilator) | budget 707 and 2,907 (`doc/credit.rst`) | same (`a2a_64`, `a2a_skew_237`) |
-| control cells per link at full load | 2.1 to 2.7 % of slots (Verilator) | under 1 in 32 | same (`a2a_skew_237`, `load90`) |
-| SOP in to first cell on a link, 1,500 bytes, empty system, from the grant | 39 cycles (event-driven simulator) | 48 | same (`latency`) |
+| all-to-all, four adapters, 400 Gb/s offered by each, at 64, 65, 237, 1,500 bytes and IMIX | 1,600.4 to 1,602.9 Gb/s with no loss or overrun at full length (Verilator); 9,216 bytes 1,553.8 (97.1 %); the short 64-byte run 1,582.0 (98.9 %) in Verilator and a pass in the event-driven simulator | 99 %, zero loss | `make test-system` (`sys:a2a_*`), `make test` (`sys_ci:a2a_64`) |
+| the same with plane delays spread over 2 us | 96.3 to 99.5 % at full length, no loss (Verilator); 95.0 % in the short 237-byte run | 99 %, zero loss | `make test-system` (`sys:a2a_skew_*`, `sys:skew`), `make test` (`sys_ci:a2a_skew_237`) |
+| one flow, 1,500-byte packets | 399.7 Gb/s at full length and 391.6 in the short run (Verilator); 391.0 at 2 us skew | 400 Gb/s | `make test-system` (`sys:single`, `sys:single_skew`), `make test` (`sys_ci:single`) |
+| p99 delay above the ideal output-queued switch, 90 % load, per class | short run: 2.26 to 2.95 us (Verilator) and a pass in the event-driven simulator; full length: 2.18 to 2.91 us in seven classes and 3.16 us in class 7 (Verilator) | 3 us | `make test` (`sys_ci:load90`), `make test-system` (`sys:load90`) |
+| credit loop round trip, mean by Little's law | 660 to 701 cycles at equal delays, 2,087 to 2,494 at 2 us skew (Verilator, full length, before this landing's receive-path changes) | budget 707 and 2,907 (`doc/credit.rst`) | `make test-system` (`sys:a2a_*`) |
+| control cells per link at full load | 2.13 to 2.24 % of slots (Verilator, full length, before this landing's receive-path changes) | under 1 in 32 | same |
+| SOP in to first cell on a link, 1,500 bytes, empty system, from the grant | 39 cycles (event-driven simulator) | 48 | `make test` (`sys_ci:latency`) |
 | last cell in to EOP out, same packets | 43 to 52 cycles (event-driven simulator) | 64 plus the skew (0) | same |
-| multicast at the top: every group kind, rewrites in flight, a plane pull, jumbo and short packets sharing beats | every copy once, byte-exact, in order, none outside its group; the refused-copy run fails in Verilator (listed) | | same (`mc_mix`, `mc_rewrite`, `mc_pull`, `mc_r5`, `mc_refuse`) |
-| 99 % of 1,200 Gb/s back after a plane is pulled under a 9,216-byte packet | 6.2 us (Verilator) | 20 us | same (`pull_jumbo`) |
-| multicast copies, 64-byte packets to 4 destinations, host held off 95.8 % of its cycles | 93.45 Gb/s at 12.00 cycles a packet (event-driven simulator) | 90 % of the 98.13 Gb/s the replay rule of `doc/interface.rst` gives | same (`mc_rate_64`) |
+| multicast at the top: every group kind, rewrites in flight, a refused copy, a plane pull, jumbo and short packets sharing beats | every copy once, byte-exact, in order, none outside its group, in the short runs of both simulators; the full-length refused-copy run fails in Verilator (listed) | | `make test` (`sys_ci:mc_*`), `make test-system` (`sys:mc_*`) |
+| back to 99 % of the offered load after a plane is pulled at full load | 5.45 us with 1e-5 corrupt cells and control loss, 5.07 us under a 9,216-byte packet, 5.92 us with no fault (Verilator, full length) | 20 us | `make test-system` (`sys:fault_pull`, `sys:pull_jumbo`, `sys:plane_pull`) |
+| multicast copies, 64-byte packets to 4 destinations, host held off 95.8 % of its cycles | 93.45 Gb/s at 12.00 cycles a packet (event-driven simulator) | 90 % of the 98.13 Gb/s the replay rule of `doc/interface.rst` gives | `make test` (`sys_ci:mc_rate_64`) |
 | builds without packing, without multicast and without both | one packet per cell; every multicast start counted as an empty group | as specified | `make test` (`sys_nopack`, `sys_nomc`, `sys_nopack_nomc`) |
 | segmenter, start of a 1,500-byte packet to first cell: unicast, behind a held packet, first multicast copy | 16, 16 and 21 cycles | 21 (share in `doc/interface.rst`) | `make test TESTS=dv/unit/segmenter` (`latency`) |
 | packing of 64-byte packets, up to 32 and at 64 active VOQs | 475 to 483 and 293 to 298 Gb/s | stated in `doc/segmenter.rst` | same (`rate`) |
 | spray scheduler, single flow over 8 and 7 planes | 0.5 and 0.4375 cells per cycle | 400 Gb/s | `make test TESTS=dv/unit/spray` (`single_flow`) |
 | reassembler, 64-byte packets sustained, and 1,500-byte packets | 1.46 packets and 214 bytes per cycle | 1.36 packets, 128 bytes | `make test TESTS=dv/unit/reasm` (`perf64`, `perf1500`) |
-| cell writer's turn after a cell arrives, 64 and 1,500 bytes | within 8 cycles | 16 (receive slots) | same (`turn64`, `turn1500`) |
+| cell writer's turn after a cell arrives: 64 and 1,500 bytes, the fullest credit fill with free granules in few banks, 48 cut packets | within 8 cycles | 16 (receive slots) | `make test TESTS=dv/unit/reasm` (`turn64`, `turn1500`, `crowded`, `cut_chains`) |
+| data cell's wait in a link receive slot, eight links at back-to-back cells, writer at its latest turn | at most 15 cycles | 16 | `make test TESTS=dv/unit/rxcheck` |
+| resequencer move of a fresh context across 4,096 numbers, and a cascade beside it | 6 cycles after the flush, one gap item; cascade 14 cycles | bound table of `doc/resequencer.rst` | `make test TESTS=dv/unit/reseq` (`move_flush`, `move_timer`) |
 | control flood at the top: full control cells on every link into one adapter, data at full rate | no data lost, 129 control overruns counted, 99 % back 3.6 us after the flood (event-driven simulator) | zero data loss, every overrun counted | `make test TESTS=dv/sys_ci` (`ctrl_flood`) |
-| forged grants past the catch-up step, and behind a paused port | pair resync counted and the flow back; only the forged flow loses cells | no other flow loses a cell | same (`forged_far`, `forged_pause`) |
+| forged grants past the catch-up step, a forged report, and a forged grant behind a paused port | class resync counted and the flow back; only the forged flow loses cells, each counted (both simulators) | no other flow loses a cell | `make test` (`sys_ci:forged`, `forged_far`, `forged_pause`) |
 | control flood: full control cells at twice the share, and on every slot | none dropped; every dropped cell counted as a control overrun | | `make test TESTS=dv/unit/ctrl_engine` (`flood`) |
 | control message latency of a hot pair, 255 destinations pending | 412 cycles worst | 600 (stated bound) | same (`hot_pair`) |
 | host transmit, 1,500-byte and 64-byte packets | 127.7 bytes and 2.00 packets per cycle | 128 bytes, 2 packets | `make test TESTS=dv/unit/egress_sched` (`tput1500`, `tput64`) |
 | latest start after pause, behind jumbo packets | 37 cycles | 64 | same (`pause_jumbo`) |
 | spray progress bound, proved by induction | 67 cycles (waits of up to 62 seen in simulation) | a stated bound | `make formal` |
-| credit message model, resequencer pipeline model | 1,922,493 and 1,149,713 states, no error | | `make model` |
-| RTL line and branch coverage | 98.9 % and 94.9 %; 69 of 72 cover points | 90 % | `make coverage` |
-| mutants | 25 killed, 3 shown equivalent, 2 waived, 0 surviving | 30, at most 2 waived | `make mutants` |
+| credit message model, resequencer pipeline model | 1,629,959 (with the class resync) and 1,149,713 states, no error | | `make model` |
+| RTL line and branch coverage | 98.9 % and 95.2 %; 79 of 80 cover points | 90 % | `make coverage` |
+| mutants | 36 rows: 31 killed, 3 shown equivalent, 2 waived, 0 surviving, from separate runs of the rows (`doc/coverage.rst`) | 30, at most 2 waived | `make mutants` |
 | whole block at the slow corner, full build | 2,106,382 cells, 2,968 macros, 3.34 mm2, -1,665 ps (segmenter placement) | no negative slack at 575 MHz | `make synth` (before the egress check, `doc/timing.rst`) |
 | layout, unit by unit, pnr build | 4 of 5 units laid out pass (`chb_link_tx`, `chb_link_rx`, `chb_plane_health`, `chb_regs`), each routed netlist proved equal to its RTL; `chb_reseq` does not route | every net routed, no DRC, no negative slack at both corners | `make pnr` |
 | CI script on a clean clone | 33 minutes on 8 cores alone (lint 39 s, elaboration 25 s, `make test` 24 minutes with 467 runs passing, coverage 10 s, mutants 8 minutes, proofs beside); on 2 cores lint took 246 s and elaboration 57 s in a run stopped in `make test`, and the 2-core total is projected at about 97 minutes from CPU seconds, not measured | 90 minutes on 2 cores, about 25 on 8 | `.ci/run` |
@@ -132,60 +135,60 @@ the weaknesses found by tests, probes or reasoning, are in
 |---|---|
 | `reasm:perf64_burst` | Packed 64-byte packets leave in bursts at 1.44 packets per cycle against 2, capped by two granule reads a cycle. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle. |
-| `sys_ci:a2a_64` | One receive overrun at adapter 1 with no fault injected lost 4 packets, and 1,590.2 of 1,600 Gb/s was delivered (Verilator). |
-| `sys_ci:single` | 393.7 of 400 Gb/s in Verilator after the last merges, against 99 %. |
-| `sys_ci:flap` | After the last merges, one or two cells per adapter in Verilator were skipped as gaps and then arrived late. |
-| `sys_ci:mc_refuse` | After the last merges, copies to uncongested destinations were refused at admission in Verilator. |
-| `sys_ci:a2a_skew_237` | 95.1 % of offered load at 2 us skew, with sources waiting for credit in the short window. |
-| `sys_ci:load90` | Classes 3 and 7 at 3.11 and 3.25 us against 3 us (Verilator). |
-| `sys_ci:fault_pull` | 400 Gb/s not back within 20 us, and 12 sequence numbers never reached a plane against 8 cells dropped by links. |
-| `sys_ci:forged` | A forged report too far ahead starts a resync of the whole pair, which drops cells of the pair's other classes. |
-| `sys:a2a_64` | Full-length run, not run on this RTL; lost packets of 2->1 on earlier RTL. |
-| `sys:a2a_65` | Full-length run, not run on this RTL. |
-| `sys:a2a_237` | Full-length run, not run on this RTL. |
-| `sys:a2a_1500` | Full-length run, not run on this RTL; 94.3 % and 32 refusals on earlier RTL. |
-| `sys:a2a_9216` | Full-length run, not run on this RTL. |
-| `sys:a2a_imix` | Full-length run, not run on this RTL. |
-| `sys:converge` | Full-length run, not run on this RTL; passed on earlier RTL. |
-| `sys:latency` | Full-length run, not run on this RTL; passed on earlier RTL. |
-| `sys:reset_one` | Full-length run, not run on this RTL. |
-| `sys:rand_init` | Full-length run, not run on this RTL. |
-| `sys:host_errors` | Full-length run, not run on this RTL; one receive overrun with no fault on earlier RTL. |
-| `sys:xoff` | Full-length run, not run on this RTL; 136 admission refusals on earlier RTL. |
-| `sys:pause` | Full-length run, not run on this RTL. |
-| `sys:faults` | Full-length run, not run on this RTL; three receive overruns with no fault on earlier RTL. |
-| `sys:fault_mix` | Full-length run, not run on this RTL; eight receive overruns with no fault on earlier RTL. |
-| `sys:ctrl_loss` | Full-length run, not run on this RTL; one receive overrun with no fault on earlier RTL. |
-| `sys:plane_pull` | Full-length run, not run on this RTL; ended by the machine's memory limit on earlier RTL. |
-| `sys:skew` | Full-length run, not run on this RTL; admission refusals at 2 us skew on earlier RTL. |
-| `sys:load90` | Full-length run, not run on this RTL; ended by the machine's memory limit on earlier RTL. |
-| `sys:single` | Full-length run, not run on this RTL; passed on earlier RTL. |
-| `sys:flush` | Full-length run, not run on this RTL. |
-| `sys:overload` | Full-length run, not run on this RTL. |
-| `sys:pack_edge_228` | Full-length run, not run on this RTL. |
-| `sys:pack_edge_110` | Full-length run, not run on this RTL. |
-| `sys:fault_pull` | Full-length run, not run on this RTL. |
-| `sys:pull_jumbo` | Full-length run, never run. |
-| `sys:flap` | Full-length run, never run. |
-| `sys:forged` | Full-length run, never run. |
-| `sys:grant_beyond` | Full-length run, never run. |
-| `sys:flush_grant` | Full-length run, never run. |
-| `sys:share` | Full-length run, not run on this RTL; receive overruns on earlier RTL. |
-| `sys:a2a_skew_64` | Full-length run, never run. |
-| `sys:a2a_skew_65` | Full-length run, never run. |
-| `sys:a2a_skew_237` | Full-length run, never run. |
-| `sys:a2a_skew_1500` | Full-length run, not run on this RTL; admission refusals on earlier RTL. |
-| `sys:a2a_skew_9216` | Full-length run, never run. |
-| `sys:seq_wrap` | Full-length run, not run on this RTL; 30 receive overruns and three packets lost after the wrap on earlier RTL. |
-| `sys:mc_mix` | Full-length run, never run. |
-| `sys:mc_r5` | Full-length run, never run. |
-| `sys:mc_rewrite` | Full-length run, never run. |
-| `sys:mc_refuse` | Full-length run, never run. |
-| `sys:mc_pull` | Full-length run, never run. |
-| `sys:mc_rate_64` | Full-length run, never run. |
-| `sys:mc_rate_1500` | Full-length run, never run. |
-| `coverage:cover` | 69 of 72 cover points hit: `c_recent_full` (`chb_ctrl_tx`), `c_grant_after_catch` (`chb_egress_apply`) and `c_pass_all` (`chb_egress_check`) have no case in the Verilator runs. |
-| `formal:credit-prove` | Undecided: the per-VOQ credit, token and mirror invariants pass in simulation, but the one-step induction query does not finish within 600 s. |
+| `sys_ci:a2a_64` | 1,582 of 1,600 Gb/s (98.9 %) in Verilator with no loss and no overrun, against 99 %; passes in the event-driven simulator and at full length. |
+| `sys_ci:single` | 391.6 of 400 Gb/s in Verilator with no loss; the source waits for credit in about a fifth of its cycles. |
+| `sys_ci:a2a_skew_237` | 1,520 of 1,600 Gb/s (95.0 %) at 2 us skew with no loss; the destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
+| `sys_ci:fault_pull` | The rate before the pull has not settled at 1,600 Gb/s in the short window (1,550), and the window ends 7 us after the pull; the full-length run passes. |
+| `sys:a2a_64` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:a2a_65` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:a2a_237` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:a2a_1500` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:a2a_9216` | 1,553.8 of 1,600 Gb/s (97.1 %) with no loss (Verilator). |
+| `sys:a2a_imix` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:converge` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:latency` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:reset_one` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:rand_init` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:host_errors` | Testbench changed to fail when a source cannot offer its load; the short run passes in both simulators, the full-length run was not run. |
+| `sys:xoff` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:pause` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:faults` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:fault_mix` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:ctrl_loss` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:plane_pull` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:skew` | IMIX at 2 us skew, 1,572.5 of 1,600 Gb/s (98.3 %) with no loss (Verilator). |
+| `sys:load90` | Class 7 p99 above the ideal switch 3.16 us against 3 us, the other classes 2.18 to 2.91 (Verilator). |
+| `sys:single` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:single_skew` | One flow at 2 us skew, 391.0 of 400 Gb/s with no loss (Verilator). |
+| `sys:flush` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:overload` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:pack_edge_228` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:pack_edge_110` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:fault_pull` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:pull_jumbo` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:flap` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:forged` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:flush_grant` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:grant_beyond` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:a2a_skew_64` | 1,541.5 of 1,600 Gb/s (96.3 %) at 2 us skew with no loss (Verilator); destinations lack demand. |
+| `sys:a2a_skew_65` | 1,573.1 of 1,600 Gb/s (98.3 %) at 2 us skew with no loss (Verilator); destinations lack demand. |
+| `sys:a2a_skew_237` | 1,553.2 of 1,600 Gb/s (97.1 %) at 2 us skew with no loss (Verilator); destinations lack demand. |
+| `sys:a2a_skew_1500` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:a2a_skew_9216` | 1,551.3 of 1,600 Gb/s (97.0 %) at 2 us skew with no loss (Verilator); destinations lack demand. |
+| `sys:share` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:seq_wrap` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:mc_mix` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:mc_r5` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:mc_rewrite` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:mc_refuse` | Copies to the uncongested adapters 1 and 2 refused at admission (Verilator); the short run passes in both simulators. |
+| `sys:mc_pull` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:mc_rate_64` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:mc_rate_1500` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:ctrl_flood` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:forged_far` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:forged_pause` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `coverage:cover` | 79 of 80 cover points hit: `c_split_write` (`chb_reasm_writer`, a cell written over two cycles because fewer banks are usable than it needs), which the worst-bank credit figure now keeps rare, has no case in the Verilator runs. |
+| `formal:credit-prove` | Undecided: the one-step induction query did not finish in 15 minutes with Yices or 24 with Bitwuzla, and abc pdr was still open after 30 minutes; the task has a 120 s limit in CI. |
 | `synth:segmenter` | The segmenter's placement misses 1,739 ps by 1,546 ps alone and by 1,665 ps in the whole block. |
 | `pnr:units` | Of five units laid out, `chb_reseq` does not route (9,022 violations at its macros' pin edges), and the other units were not laid out. |
 | `gate-sim:top` | The netlist test of the top has not run on a netlist of the top. |
