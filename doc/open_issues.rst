@@ -11,10 +11,11 @@ Short system runs
 
 The short set (``dv/sys_ci``) runs in ``make test``, each run in one simulator, and in
 both simulators in ``make test-system``. On this RTL ``make test`` passed every short
-run but the four below. The runs that failed after the last landing's merges now pass:
+run but the four below. The runs that failed after the last landing's merges now pass.
 ``flap`` lost its late cells when the link transmitter began to take back a data cell
-whose first beat a pulled plane had not taken (``doc/link.rst``), ``forged`` passes with
-the class resync, and ``mc_refuse`` and ``load90`` pass in Verilator. ``a2a_64``,
+whose first beat a pulled plane had not taken (``doc/link.rst``). ``forged`` passes with
+the class resync and ``load90`` in Verilator. ``mc_refuse`` passes with the test's VOQ
+limit raised above the backlog a copy VOQ holds while it waits for credit. ``a2a_64``,
 ``flap``, ``forged``, ``host_errors``, ``load90`` and ``mc_refuse`` also passed alone in
 the event-driven simulator.
 
@@ -317,8 +318,13 @@ The runs that fail:
   fewer grants than the others on the credit-loop branch, which was not looked into.
 * ``sys:load90`` has class 7 at 3.16 us above the ideal switch against 3 us, the other
   classes at 2.18 to 2.91 us.
-* ``sys:mc_refuse`` refuses copies to the uncongested adapters 1 and 2 (group 9, class
-  1) at adapter 0 while the short run passes in both simulators. Its cause is not known.
+* ``sys:mc_refuse`` refused copies to the uncongested adapters 1 and 2 (group 9, class
+  1) in the run of the table. Each refusal matched one admission refusal of VOQ 0->1 or
+  0->2 class 1 with 57 to 63 cells queued against the test's VOQ limit of 64, as the
+  admission rule of ``doc/voq_spray.rst`` requires: a VOQ at about 61 Gb/s holds about
+  60 cells while it waits one report spacing and one loop round trip for credit. The
+  test now sets the limit to 256, and the full-length run then passes in both
+  simulators (456 and 460 copies refused, all to adapter 3).
 
 Not run: ``sys:host_errors``, whose testbench now fails the run when a source cannot
 offer its load. Its generator could make a 16-byte packet, which fills one lane and

@@ -97,7 +97,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | control cells per link at full load | 2.13 to 2.24 % of slots (Verilator, full length, before this landing's receive-path changes) | under 1 in 32 | same |
 | SOP in to first cell on a link, 1,500 bytes, empty system, from the grant | 39 cycles (event-driven simulator) | 48 | `make test` (`sys_ci:latency`) |
 | last cell in to EOP out, same packets | 43 to 52 cycles (event-driven simulator) | 64 plus the skew (0) | same |
-| multicast at the top: every group kind, rewrites in flight, a refused copy, a plane pull, jumbo and short packets sharing beats | every copy once, byte-exact, in order, none outside its group, in the short runs of both simulators; the full-length refused-copy run fails in Verilator (listed) | | `make test` (`sys_ci:mc_*`), `make test-system` (`sys:mc_*`) |
+| multicast at the top: every group kind, rewrites in flight, a refused copy, a plane pull, jumbo and short packets sharing beats | every copy once, byte-exact, in order, none outside its group, in the short runs of both simulators and at full length in Verilator; copies refused only at the congested VOQ | | `make test` (`sys_ci:mc_*`), `make test-system` (`sys:mc_*`) |
 | back to 99 % of the offered load after a plane is pulled at full load | 5.45 us with 1e-5 corrupt cells and control loss, 5.07 us under a 9,216-byte packet, 5.92 us with no fault (Verilator, full length) | 20 us | `make test-system` (`sys:fault_pull`, `sys:pull_jumbo`, `sys:plane_pull`) |
 | multicast copies, 64-byte packets to 4 destinations, host held off 95.8 % of its cycles | 93.45 Gb/s at 12.00 cycles a packet (event-driven simulator) | 90 % of the 98.13 Gb/s the replay rule of `doc/interface.rst` gives | `make test` (`sys_ci:mc_rate_64`) |
 | builds without packing, without multicast and without both | one packet per cell; every multicast start counted as an empty group | as specified | `make test` (`sys_nopack`, `sys_nomc`, `sys_nopack_nomc`) |
@@ -180,7 +180,6 @@ the weaknesses found by tests, probes or reasoning, are in
 | `sys:mc_mix` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
 | `sys:mc_r5` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
 | `sys:mc_rewrite` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:mc_refuse` | Copies to the uncongested adapters 1 and 2 refused at admission (Verilator); the short run passes in both simulators. |
 | `sys:mc_pull` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
 | `sys:mc_rate_64` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
 | `sys:mc_rate_1500` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
