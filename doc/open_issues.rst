@@ -30,13 +30,6 @@ both simulators in ``make test-system``.
    writer stalls. The Verilator run has not been repeated, because the system model could
    not be built in the time available.
 
-``sys_ci:mc_refuse``
-   Copies to uncongested destinations were refused at admission in the CI script's
-   Verilator run of the merged RTL. With the grant check moved to the header beat, the
-   run passes in the event-driven simulator (119 copies refused, all to the congested VOQ
-   of adapter 3, no receive overrun). The Verilator run has not been repeated, and its
-   cause was not shown by a run, so whether the receive path caused it is not known.
-
 ``sys_ci:single`` and ``sys_ci:flap``
    These passed on their own branches and fail in Verilator in the CI script's run of the
    merged RTL. With the grant check moved to the header beat, they still fail in the

@@ -393,9 +393,12 @@ long as all its copies follow the same one.
        one contents for all its copies, zero loss
    * - ``mc_refuse``
      - adapter 0 sends unicast to adapter 3 and multicast to adapters 1 to 3, all in
-       class 1, with ``VOQ_LIMIT`` 64, and adapter 3 paces its grants at 2 Gb/s per port,
-       so copies to adapter 3 are refused while the other copies of the same packets
-       are delivered; refusals only in that VOQ, each counted
+       class 1, with ``VOQ_LIMIT`` 256, and adapter 3 paces its grants at 2 Gb/s per
+       port, so copies to adapter 3 are refused while the other copies of the same
+       packets are delivered; refusals only in that VOQ, each counted. The limit holds
+       for every VOQ, and the copy VOQs to adapters 1 and 2 hold the arrivals of a report
+       spacing and a loop round trip (about 60 cells), so a limit of 64 refuses some of
+       their copies as the admission rule requires
    * - ``mc_pull``
      - all-to-all at 250 Gb/s, 1,500 bytes, 30 % multicast, plane 5 pulled at a third
        of the window; counters as in ``fault_pull``

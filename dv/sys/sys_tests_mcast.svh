@@ -20,7 +20,10 @@
   localparam int unsigned RewritePeriod = 400;
   localparam int unsigned RefuseDest = 3;
   localparam int unsigned RefuseClass = 1;
-  localparam logic [31:0] RefuseVoqLimit = 64;
+  // The limit holds for every VOQ. The copy VOQs to adapters 1 and 2 wait for credit over
+  // a report spacing and a loop round trip, about 1,100 cycles, which at their rate is some
+  // 60 cells, so the limit stays well above that and only the paced VOQ fills.
+  localparam logic [31:0] RefuseVoqLimit = 256;
   localparam real RefuseGrantGbps = 2.0;  // per port, so grants of the destination crawl
   localparam real McRateFraction = 0.9;
 
