@@ -326,6 +326,26 @@ The runs that fail:
   test now sets the limit to 256, and the full-length run then passes in both
   simulators (456 and 460 copies refused, all to adapter 3).
 
+In the event-driven simulator we ran the twenty throughput and recovery runs on the same
+RTL, four at a time (``a2a_*``, ``converge``, ``single``, ``single_skew``, ``load90``,
+``skew``, ``fault_pull``, ``pull_jumbo``, ``plane_pull`` and ``latency``). ``a2a_65``,
+``a2a_237``, ``a2a_imix``, ``a2a_skew_237``, ``converge``, ``single``, ``latency`` and
+the three pull runs passed. The throughput misses were 96.2 % for ``a2a_1500``, 89.9 %
+for ``a2a_9216``, 96.7 to 98.9 % for the other skewed runs and 391.0 Gb/s for
+``single_skew``, all with no loss.
+
+Two runs lost packets with no fault injected, each after one receive overrun:
+``sys:a2a_64`` at adapter 1 (4 packets of 1->1) and ``sys:load90`` at adapter 3 (2
+packets of 0->3 class 6). So the receive slots can still overflow in the event-driven
+simulator, although the grant check no longer adds to the wait. The suspect, found by
+reading and not shown by a run, is the resequencer's arrival port. Its select stage
+takes every report into a holding register that goes ahead of arrivals in the next
+cycle, and a control cell can carry 14 reports, so a burst of reports can hold the
+writer's arrivals for up to 14 cycles on top of its own turn. The writer absorbs about 8
+cycles of such a stall, and the receive slots cover 16. A bound needs the reports to
+yield to arrivals (a small report queue with arrivals first), sized from the control
+engine's rate of one full cell per 16 cycles. Not built.
+
 Not run: ``sys:host_errors``, whose testbench now fails the run when a source cannot
 offer its load. Its generator could make a 16-byte packet, which fills one lane and
 cannot start and end in one segment (interface specification, section Host receive

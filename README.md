@@ -89,16 +89,16 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 
 | figure | measured | target | measured by |
 |---|---|---|---|
-| all-to-all, four adapters, 400 Gb/s offered by each, at 64, 65, 237, 1,500 bytes and IMIX | 1,600.4 to 1,602.9 Gb/s with no loss or overrun at full length (Verilator); 9,216 bytes 1,553.8 (97.1 %); the short 64-byte run 1,582.0 (98.9 %) in Verilator and a pass in the event-driven simulator | 99 %, zero loss | `make test-system` (`sys:a2a_*`), `make test` (`sys_ci:a2a_64`) |
-| the same with plane delays spread over 2 us | 96.3 to 99.5 % at full length, no loss (Verilator); 95.0 % in the short 237-byte run | 99 %, zero loss | `make test-system` (`sys:a2a_skew_*`, `sys:skew`), `make test` (`sys_ci:a2a_skew_237`) |
-| one flow, 1,500-byte packets | 399.7 Gb/s at full length and 391.6 in the short run (Verilator); 391.0 at 2 us skew | 400 Gb/s | `make test-system` (`sys:single`, `sys:single_skew`), `make test` (`sys_ci:single`) |
-| p99 delay above the ideal output-queued switch, 90 % load, per class | short run: 2.26 to 2.95 us (Verilator) and a pass in the event-driven simulator; full length: 2.18 to 2.91 us in seven classes and 3.16 us in class 7 (Verilator) | 3 us | `make test` (`sys_ci:load90`), `make test-system` (`sys:load90`) |
+| all-to-all, four adapters, 400 Gb/s offered by each, at 64, 65, 237, 1,500 bytes and IMIX | 1,600.3 to 1,602.9 Gb/s with no loss or overrun at full length in Verilator, and 9,216 bytes at 1,553.8 (97.1 %); in the event-driven simulator 65, 237 bytes and IMIX pass, 1,500 bytes reach 96.2 %, 9,216 bytes 89.9 %, and 64 bytes lost 4 packets after one receive overrun; the short 64-byte run 1,582.0 (98.9 %) in Verilator and a pass in the event-driven simulator | 99 %, zero loss | `make test-system` (`sys:a2a_*`), `make test` (`sys_ci:a2a_64`) |
+| the same with plane delays spread over 2 us | 96.3 to 99.5 % in Verilator and 96.7 to 99.1 % in the event-driven simulator at full length, no loss; 95.0 % in the short 237-byte run | 99 %, zero loss | `make test-system` (`sys:a2a_skew_*`, `sys:skew`), `make test` (`sys_ci:a2a_skew_237`) |
+| one flow, 1,500-byte packets | 399.7 (Verilator) and 400.2 Gb/s (event-driven simulator) at full length, 391.6 in the short run (Verilator); 391.0 at 2 us skew in both | 400 Gb/s | `make test-system` (`sys:single`, `sys:single_skew`), `make test` (`sys_ci:single`) |
+| p99 delay above the ideal output-queued switch, 90 % load, per class | short run: 2.26 to 2.95 us (Verilator) and a pass in the event-driven simulator; full length: 2.18 to 2.91 us in seven classes and 3.16 us in class 7 (Verilator), and a receive overrun with 2 packets lost in the event-driven simulator | 3 us | `make test` (`sys_ci:load90`), `make test-system` (`sys:load90`) |
 | credit loop round trip, mean by Little's law | 660 to 701 cycles at equal delays, 2,087 to 2,494 at 2 us skew (Verilator, full length, before this landing's receive-path changes) | budget 707 and 2,907 (`doc/credit.rst`) | `make test-system` (`sys:a2a_*`) |
 | control cells per link at full load | 2.13 to 2.24 % of slots (Verilator, full length, before this landing's receive-path changes) | under 1 in 32 | same |
 | SOP in to first cell on a link, 1,500 bytes, empty system, from the grant | 39 cycles (event-driven simulator) | 48 | `make test` (`sys_ci:latency`) |
 | last cell in to EOP out, same packets | 43 to 52 cycles (event-driven simulator) | 64 plus the skew (0) | same |
 | multicast at the top: every group kind, rewrites in flight, a refused copy, a plane pull, jumbo and short packets sharing beats | every copy once, byte-exact, in order, none outside its group, in the short runs of both simulators and at full length in Verilator; copies refused only at the congested VOQ | | `make test` (`sys_ci:mc_*`), `make test-system` (`sys:mc_*`) |
-| back to 99 % of the offered load after a plane is pulled at full load | 5.45 us with 1e-5 corrupt cells and control loss, 5.07 us under a 9,216-byte packet, 5.92 us with no fault (Verilator, full length) | 20 us | `make test-system` (`sys:fault_pull`, `sys:pull_jumbo`, `sys:plane_pull`) |
+| back to 99 % of the offered load after a plane is pulled at full load | 5.45 us with 1e-5 corrupt cells and control loss, 5.07 us under a 9,216-byte packet, 5.92 us with no fault (Verilator, full length); the three runs also pass in the event-driven simulator | 20 us | `make test-system` (`sys:fault_pull`, `sys:pull_jumbo`, `sys:plane_pull`) |
 | multicast copies, 64-byte packets to 4 destinations, host held off 95.8 % of its cycles | 93.45 Gb/s at 12.00 cycles a packet (event-driven simulator) | 90 % of the 98.13 Gb/s the replay rule of `doc/interface.rst` gives | `make test` (`sys_ci:mc_rate_64`) |
 | builds without packing, without multicast and without both | one packet per cell; every multicast start counted as an empty group | as specified | `make test` (`sys_nopack`, `sys_nomc`, `sys_nopack_nomc`) |
 | segmenter, start of a 1,500-byte packet to first cell: unicast, behind a held packet, first multicast copy | 16, 16 and 21 cycles | 21 (share in `doc/interface.rst`) | `make test TESTS=dv/unit/segmenter` (`latency`) |
@@ -139,14 +139,9 @@ the weaknesses found by tests, probes or reasoning, are in
 | `sys_ci:single` | 391.6 of 400 Gb/s in Verilator with no loss; the source waits for credit in about a fifth of its cycles. |
 | `sys_ci:a2a_skew_237` | 1,520 of 1,600 Gb/s (95.0 %) at 2 us skew with no loss; the destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
 | `sys_ci:fault_pull` | The rate before the pull has not settled at 1,600 Gb/s in the short window (1,550), and the window ends 7 us after the pull; the full-length run passes. |
-| `sys:a2a_64` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:a2a_65` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:a2a_237` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:a2a_1500` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:a2a_9216` | 1,553.8 of 1,600 Gb/s (97.1 %) with no loss (Verilator). |
-| `sys:a2a_imix` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:converge` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:latency` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:a2a_64` | Passes in Verilator (1,600.8 Gb/s); in the event-driven simulator one receive overrun at adapter 1 with no fault injected lost 4 packets of 1->1. |
+| `sys:a2a_1500` | Passes in Verilator (1,600.8 Gb/s); 1,538.5 Gb/s (96.2 %) with no loss in the event-driven simulator. |
+| `sys:a2a_9216` | 1,553.8 Gb/s (97.1 %) in Verilator and 1,438.4 (89.9 %) in the event-driven simulator, with no loss. |
 | `sys:reset_one` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
 | `sys:rand_init` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
 | `sys:host_errors` | Testbench changed to fail when a source cannot offer its load; the short run passes in both simulators, the full-length run was not run. |
@@ -155,26 +150,22 @@ the weaknesses found by tests, probes or reasoning, are in
 | `sys:faults` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
 | `sys:fault_mix` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
 | `sys:ctrl_loss` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:plane_pull` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:skew` | IMIX at 2 us skew, 1,572.5 of 1,600 Gb/s (98.3 %) with no loss (Verilator). |
-| `sys:load90` | Class 7 p99 above the ideal switch 3.16 us against 3 us, the other classes 2.18 to 2.91 (Verilator). |
-| `sys:single` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:single_skew` | One flow at 2 us skew, 391.0 of 400 Gb/s with no loss (Verilator). |
+| `sys:skew` | IMIX at 2 us skew, 98.3 % in Verilator and 98.9 % in the event-driven simulator, with no loss. |
+| `sys:load90` | Class 7 at 3.16 us against 3 us in Verilator; in the event-driven simulator one receive overrun at adapter 3 with no fault injected lost 2 packets, and classes 6 and 7 were at 3.13 and 3.72 us. |
+| `sys:single_skew` | One flow at 2 us skew, 391.0 of 400 Gb/s with no loss in both simulators. |
 | `sys:flush` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
 | `sys:overload` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
 | `sys:pack_edge_228` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
 | `sys:pack_edge_110` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:fault_pull` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:pull_jumbo` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
 | `sys:flap` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
 | `sys:forged` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
 | `sys:flush_grant` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
 | `sys:grant_beyond` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:a2a_skew_64` | 1,541.5 of 1,600 Gb/s (96.3 %) at 2 us skew with no loss (Verilator); destinations lack demand. |
-| `sys:a2a_skew_65` | 1,573.1 of 1,600 Gb/s (98.3 %) at 2 us skew with no loss (Verilator); destinations lack demand. |
-| `sys:a2a_skew_237` | 1,553.2 of 1,600 Gb/s (97.1 %) at 2 us skew with no loss (Verilator); destinations lack demand. |
-| `sys:a2a_skew_1500` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:a2a_skew_9216` | 1,551.3 of 1,600 Gb/s (97.0 %) at 2 us skew with no loss (Verilator); destinations lack demand. |
+| `sys:a2a_skew_64` | 96.3 % in Verilator and 97.6 % in the event-driven simulator at 2 us skew, with no loss. |
+| `sys:a2a_skew_65` | 98.3 % in Verilator and 98.4 % in the event-driven simulator at 2 us skew, with no loss. |
+| `sys:a2a_skew_237` | 97.1 % at 2 us skew in Verilator with no loss; passes in the event-driven simulator (99.1 %). |
+| `sys:a2a_skew_1500` | Passes in Verilator (99.5 %); 96.7 % at 2 us skew with no loss in the event-driven simulator. |
+| `sys:a2a_skew_9216` | 97.0 % at 2 us skew in Verilator with no loss; the event-driven run had not finished when this was written. |
 | `sys:share` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
 | `sys:seq_wrap` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
 | `sys:mc_mix` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
@@ -188,6 +179,7 @@ the weaknesses found by tests, probes or reasoning, are in
 | `sys:forged_pause` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
 | `coverage:cover` | 79 of 80 cover points hit: `c_split_write` (`chb_reasm_writer`, a cell written over two cycles because fewer banks are usable than it needs), which the worst-bank credit figure now keeps rare, has no case in the Verilator runs. |
 | `formal:credit-prove` | Undecided: the one-step induction query did not finish in 15 minutes with Yices or 24 with Bitwuzla, and abc pdr was still open after 30 minutes; the task has a 120 s limit in CI. |
+| `model:credit` | The credit message model with the class resync (1,629,959 states, no error) takes over the 300 s limit of `make model`. |
 | `synth:segmenter` | The segmenter's placement misses 1,739 ps by 1,546 ps alone and by 1,665 ps in the whole block. |
 | `pnr:units` | Of five units laid out, `chb_reseq` does not route (9,022 violations at its macros' pin edges), and the other units were not laid out. |
 | `gate-sim:top` | The netlist test of the top has not run on a netlist of the top. |
