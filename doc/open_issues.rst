@@ -334,7 +334,7 @@ the three pull runs passed. The throughput misses were 96.2 % for ``a2a_1500``, 
 for ``a2a_9216``, 96.7 to 98.9 % for the other skewed runs and 391.0 Gb/s for
 ``single_skew``, all with no loss.
 
-Two runs lost packets with no fault injected, each after one receive overrun:
+Two runs lost packets with no fault injected after one receive overrun each:
 ``sys:a2a_64`` at adapter 1 (4 packets of 1->1) and ``sys:load90`` at adapter 3 (2
 packets of 0->3 class 6). So the receive slots can still overflow in the event-driven
 simulator, although the grant check no longer adds to the wait. The suspect, found by
@@ -345,6 +345,12 @@ writer's arrivals for up to 14 cycles on top of its own turn. The writer absorbs
 cycles of such a stall, and the receive slots cover 16. A bound needs the reports to
 yield to arrivals (a small report queue with arrivals first), sized from the control
 engine's rate of one full cell per 16 cycles. Not built.
+
+A third run, ``sys:a2a_skew_9216``, lost 2 jumbo packets at adapter 3 in the
+event-driven simulator with no fault injected and no receive overrun: the resequencer's
+store was full twice (``stash_full``), so two cells were dropped and skipped as gaps.
+At 2 us skew a flow's cells can arrive far out of order, and with 9,216-byte packets the
+store did not hold them. Its sizing against the skew was not analysed.
 
 Not run: ``sys:host_errors``, whose testbench now fails the run when a source cannot
 offer its load. Its generator could make a 16-byte packet, which fills one lane and

@@ -165,7 +165,7 @@ the weaknesses found by tests, probes or reasoning, are in
 | `sys:a2a_skew_65` | 98.3 % in Verilator and 98.4 % in the event-driven simulator at 2 us skew, with no loss. |
 | `sys:a2a_skew_237` | 97.1 % at 2 us skew in Verilator with no loss; passes in the event-driven simulator (99.1 %). |
 | `sys:a2a_skew_1500` | Passes in Verilator (99.5 %); 96.7 % at 2 us skew with no loss in the event-driven simulator. |
-| `sys:a2a_skew_9216` | 97.0 % at 2 us skew in Verilator with no loss; the event-driven run had not finished when this was written. |
+| `sys:a2a_skew_9216` | 97.0 % at 2 us skew in Verilator with no loss; in the event-driven simulator adapter 3's resequencer store was full twice (`stash_full`) with no fault injected, and 2 jumbo packets were lost (88.5 %). |
 | `sys:share` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
 | `sys:seq_wrap` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
 | `sys:mc_mix` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
