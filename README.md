@@ -90,7 +90,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | figure | measured | target | measured by |
 |---|---|---|---|
 | all-to-all, four adapters, 400 Gb/s offered by each, at 64, 65, 237, 1,500 bytes and IMIX | 1,600.3 to 1,602.9 Gb/s with no loss or overrun at full length in Verilator, and 9,216 bytes at 1,553.8 (97.1 %); in the event-driven simulator 65, 237 bytes and IMIX pass, 1,500 bytes reach 96.2 %, 9,216 bytes 89.9 %, and 64 bytes lost 4 packets after one receive overrun; the short 64-byte run 1,582.0 (98.9 %) in Verilator and a pass in the event-driven simulator | 99 %, zero loss | `make test-system` (`sys:a2a_*`), `make test` (`sys_ci:a2a_64`) |
-| the same with plane delays spread over 2 us | 96.3 to 99.5 % in Verilator and 96.7 to 99.1 % in the event-driven simulator at full length, no loss; 95.0 % in the short 237-byte run | 99 %, zero loss | `make test-system` (`sys:a2a_skew_*`, `sys:skew`), `make test` (`sys_ci:a2a_skew_237`) |
+| the same with plane delays spread over 2 us | 96.3 to 99.5 % in Verilator with no loss, and 96.7 to 99.1 % in the event-driven simulator, where 9,216 bytes reached 88.5 % and lost 2 packets when a resequencer store filled; 95.0 % in the short 237-byte run | 99 %, zero loss | `make test-system` (`sys:a2a_skew_*`, `sys:skew`), `make test` (`sys_ci:a2a_skew_237`) |
 | one flow, 1,500-byte packets | 399.7 (Verilator) and 400.2 Gb/s (event-driven simulator) at full length, 391.6 in the short run (Verilator); 391.0 at 2 us skew in both | 400 Gb/s | `make test-system` (`sys:single`, `sys:single_skew`), `make test` (`sys_ci:single`) |
 | p99 delay above the ideal output-queued switch, 90 % load, per class | short run: 2.26 to 2.95 us (Verilator) and a pass in the event-driven simulator; full length: 2.18 to 2.91 us in seven classes and 3.16 us in class 7 (Verilator), and a receive overrun with 2 packets lost in the event-driven simulator | 3 us | `make test` (`sys_ci:load90`), `make test-system` (`sys:load90`) |
 | credit loop round trip, mean by Little's law | 660 to 701 cycles at equal delays, 2,087 to 2,494 at 2 us skew (Verilator, full length, before this landing's receive-path changes) | budget 707 and 2,907 (`doc/credit.rst`) | `make test-system` (`sys:a2a_*`) |
