@@ -386,10 +386,10 @@ and ``mutants.py run --ids 9`` killed it there in ``ctrl:sparse``.
 Run of the whole table
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A run of the whole table on this landing (``make mutants MUTANT_JOBS=2``) was stopped
-after 20 of its 36 rows, when the time for this landing ran out. The machine was
-shared with other builds at a load average of about 33, and a row took 1 to 11 minutes
-to build. Every row it reached was killed, shown equivalent or waived:
+The whole table of 36 rows ran in one ``make mutants MUTANT_JOBS=3`` on a clean clone of
+the merged RTL, on a machine shared with other runs, in about 20 minutes. It killed 31
+rows, showed 3 equivalent through the equivalence hook and skipped the 2 waived rows,
+with none surviving:
 
 .. list-table::
    :header-rows: 1
@@ -400,70 +400,112 @@ to build. Every row it reached was killed, shown equivalent or waived:
      - outcome, build and run seconds
    * - 1
      - ``chb_req_credit.sv``
-     - killed by ``ctrl:loop``, build 203 s, runs 1 s
+     - killed by loop, build 88 s, runs 0 s
    * - 2
      - ``chb_reasm_writer.sv``
-     - killed by ``reasm:basic``, build 579 s, runs 4 s
+     - killed by basic, build 513 s, runs 6 s
    * - 3
      - ``chb_ctrl_tx.sv``
-     - killed by ``ctrl:loop``, build 168 s, runs 1 s
+     - killed by loop, build 90 s, runs 0 s
    * - 5
      - ``chb_seg_request.sv``
-     - killed by ``segmenter:admission``, build 473 s, runs 5 s
+     - killed by admission, build 448 s, runs 3 s
    * - 6
      - ``chb_egress_credit.sv``
-     - killed by ``ctrl:loop``, build 116 s, runs 0 s
+     - killed by loop, build 78 s, runs 0 s
    * - 7
      - ``chb_seg_parse.sv``
-     - killed by ``segmenter:reset``, build 484 s, runs 6 s
+     - killed by reset, build 431 s, runs 4 s
    * - 8
      - ``chb_ctrl_grant_sched.sv``
-     - killed by ``ctrl:sparse``, build 119 s, runs 9 s
+     - killed by sparse, build 58 s, runs 8 s
    * - 9
      - ``chb_egress_reserve.sv``
-     - killed by ``ctrl:sparse``, build 107 s, runs 10 s
+     - killed by sparse, build 52 s, runs 8 s
    * - 10
      - ``chb_reasm_writer.sv``
-     - killed by ``reasm:basic``, build 503 s, runs 3 s
+     - killed by basic, build 185 s, runs 1 s
    * - 11
      - ``chb_reasm_writer.sv``
-     - killed by ``reasm:basic``, build 559 s, runs 3 s
+     - killed by basic, build 172 s, runs 1 s
    * - 12
      - ``chb_link_rx.sv``
-     - killed by ``link:basic``, build 193 s, runs 6 s
+     - killed by basic, build 52 s, runs 2 s
    * - 13
      - ``chb_segmenter.sv``
-     - killed by ``segmenter:basic``, build 638 s, runs 1 s
+     - killed by basic, build 148 s, runs 0 s
    * - 14
      - ``chb_egress_apply.sv``
-     - killed by ``ctrl:loop``, build 144 s, runs 0 s
+     - killed by loop, build 28 s, runs 0 s
    * - 15
      - ``chb_ctrl_tx.sv``
-     - killed by ``ctrl:loop``, build 165 s, runs 1 s
+     - killed by loop, build 28 s, runs 0 s
    * - 17
      - ``chb_egress_apply.sv``
      - waived, not run
    * - 18
      - ``chb_ctrl_grant_sched.sv``
-     - killed by ``ecs_water:directed``, build 70 s, runs 1 s
+     - killed by directed, build 16 s, runs 0 s
    * - 19
      - ``chb_voq_mgr.sv``
      - waived, not run
    * - 20
      - ``chb_voq_mgr.sv``
-     - shown equivalent, 249 s
+     - equivalent to the product (chb_voq_mgr), 83 s
    * - 21
      - ``chb_seg_parse.sv``
-     - killed by ``segmenter:multicast``, build 448 s, runs 9 s
+     - killed by multicast, build 133 s, runs 4 s
    * - 23
      - ``chb_reasm_reader.sv``
-     - killed by ``reasm:basic``, build 362 s, runs 1 s
-
-Rows 25, 26, 28 to 32 and 34 to 42 were not reached, so no single run of the 36 rows is
-recorded on this landing. Rows 31, 32, 36 and 37 to 42 have the outcomes given above.
-Rows 25, 26, 28 to 30, 34 and 35 were killed in the last recorded run of the table of
-30 rows, whose counts the README gave before this landing (25 killed, 3 shown
-equivalent, 2 waived). ``make mutants`` in CI runs every row and prints the counts.
+     - killed by basic, build 149 s, runs 1 s
+   * - 25
+     - ``chb_seg_parse.sv``
+     - killed by multicast, build 129 s, runs 4 s
+   * - 26
+     - ``chb_reasm_reader.sv``
+     - killed by basic, build 144 s, runs 1 s
+   * - 28
+     - ``chb_egress_credit.sv``
+     - killed by loop, build 26 s, runs 0 s
+   * - 29
+     - ``chb_reasm_writer.sv``
+     - killed by basic, build 130 s, runs 1 s
+   * - 30
+     - ``chb_link_rx.sv``
+     - killed by basic, build 31 s, runs 0 s
+   * - 31
+     - ``chb_seg_crc.sv``
+     - equivalent to the product (chb_seg_crc), 15 s
+   * - 32
+     - ``chb_seg_parse.sv``
+     - equivalent to the product (chb_seg_parse), 147 s
+   * - 34
+     - ``chb_reseq_table.sv``
+     - killed by random, build 20 s, runs 0 s
+   * - 35
+     - ``chb_spray.sv``
+     - killed by full_load, build 51 s, runs 17 s
+   * - 36
+     - ``chb_ctrl_resync.sv``
+     - killed by basic, build 14 s, runs 0 s
+   * - 37
+     - ``chb_voq_admit.sv``
+     - killed by random, build 84 s, runs 0 s
+   * - 38
+     - ``chb_seg_alloc.sv``
+     - killed by basic, build 122 s, runs 0 s
+   * - 39
+     - ``chb_credit_report.sv``
+     - killed by urgent_order, build 26 s, runs 5 s
+   * - 40
+     - ``chb_voq_admit.sv``
+     - killed by random, build 75 s, runs 0 s
+   * - 41
+     - ``chb_egress_release.sv``
+     - killed by loop, build 22 s, runs 2 s
+   * - 42
+     - ``chb_spray_thresh.sv``
+     - killed by single_flow, build 58 s, runs 1 s
 
 CI run
 ------

@@ -117,7 +117,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | spray progress bound, proved by induction | 67 cycles (waits of up to 62 seen in simulation) | a stated bound | `make formal` |
 | credit message model, resequencer pipeline model | 1,629,959 (with the class resync) and 1,149,713 states, no error | | `make model` |
 | RTL line and branch coverage | 98.9 % and 95.2 %; 79 of 80 cover points | 90 % | `make coverage` |
-| mutants | 36 rows: 31 killed, 3 shown equivalent, 2 waived, 0 surviving, from separate runs of the rows (`doc/coverage.rst`) | 30, at most 2 waived | `make mutants` |
+| mutants | 36 rows: 31 killed, 3 shown equivalent, 2 waived, 0 surviving, in one run of the whole table | 30, at most 2 waived | `make mutants` |
 | whole block at the slow corner, full build | 2,106,382 cells, 2,968 macros, 3.34 mm2, -1,665 ps (segmenter placement) | no negative slack at 575 MHz | `make synth` (before the egress check, `doc/timing.rst`) |
 | layout, unit by unit, pnr build | 4 of 5 units laid out pass (`chb_link_tx`, `chb_link_rx`, `chb_plane_health`, `chb_regs`), each routed netlist proved equal to its RTL; `chb_reseq` does not route | every net routed, no DRC, no negative slack at both corners | `make pnr` |
 | CI script on a clean clone | 33 minutes on 8 cores alone (lint 39 s, elaboration 25 s, `make test` 24 minutes with 467 runs passing, coverage 10 s, mutants 8 minutes, proofs beside); on 2 cores lint took 246 s and elaboration 57 s in a run stopped in `make test`, and the 2-core total is projected at about 97 minutes from CPU seconds, not measured | 90 minutes on 2 cores, about 25 on 8 | `.ci/run` |
