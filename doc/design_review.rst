@@ -256,6 +256,5 @@ yet.
        Verilator models build, unit models are compiled at ``-O1`` for their fast code,
        and the undecided credit proof has a limit of 120 s (``doc/coverage.rst``,
        section CI run).
-     - the CI script run on 2 cores of a clean clone; not run yet, and projected at about
-       97 minutes from CPU seconds before the changes of ``doc/coverage.rst``, section CI
-       run (``doc/system_test.rst``, section CI budget)
+     - the CI script run on 2 cores of a clean clone: 88 minutes (``doc/coverage.rst``,
+       section CI run)

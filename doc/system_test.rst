@@ -496,9 +496,10 @@ and the mutation runs take one job a core. The script prints the time of each st
 and its total, and ``make test`` prints the wall-clock and CPU seconds of every build
 and run, with their sums.
 
-The budget below is a projection from CPU seconds, since the shared machine ran at a
-load average of 60 to 90 during this work and wall-clock times on 2 of its cores were
-several times those of a machine of their own. CPU seconds were measured for the
+The measured run of the script on 2 cores is given in ``doc/coverage.rst``, section CI
+run. The budget below is the earlier projection from CPU seconds, since the shared
+machine ran at a load average of 60 to 90 during this work and wall-clock times on 2 of
+its cores were several times those of a machine of their own. CPU seconds were measured for the
 system model and runs (above), eight unit builds (26 to 156 s each) and single unit
 runs (2 to 4 s each in the event-driven simulator). The other rows are estimates from the
 step times of the last run of the CI script on 8 cores and of this branch's proof run.

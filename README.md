@@ -120,7 +120,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | mutants | 36 rows: 31 killed, 3 shown equivalent, 2 waived, 0 surviving, in one run of the whole table | 30, at most 2 waived | `make mutants` |
 | whole block at the slow corner, full build | 2,106,382 cells, 2,968 macros, 3.34 mm2, -1,665 ps (segmenter placement) | no negative slack at 575 MHz | `make synth` (before the egress check, `doc/timing.rst`) |
 | layout, unit by unit, pnr build | 4 of 5 units laid out pass (`chb_link_tx`, `chb_link_rx`, `chb_plane_health`, `chb_regs`), each routed netlist proved equal to its RTL; `chb_reseq` does not route | every net routed, no DRC, no negative slack at both corners | `make pnr` |
-| CI script on a clean clone | 33 minutes on 8 cores alone (lint 39 s, elaboration 25 s, `make test` 24 minutes with 467 runs passing, coverage 10 s, mutants 8 minutes, proofs beside); on 2 cores lint took 246 s and elaboration 57 s in a run stopped in `make test`, and the 2-core total is projected at about 97 minutes from CPU seconds, not measured | 90 minutes on 2 cores, about 25 on 8 | `.ci/run` |
+| CI script on a clean clone | 88 minutes on 2 cores (`taskset -c 0,1`, the other cores busy with other runs): lint 218 s, elaboration 41 s, `make test` 53 minutes with 502 runs passing, coverage 11 s, mutants 31 minutes, proofs beside; 33 minutes on 8 cores before this landing's changes | 90 minutes on 2 cores, about 25 on 8 | `.ci/run` |
 
 ## Known issues
 
