@@ -171,6 +171,62 @@ The counts come from ``make coverage`` after ``make test TESTS="dv/unit/ctrl_eng
 dv/unit/ecs_water"``, in which all 14 runs of the two folders passed in both simulators.
 A whole ``make test`` with ``make coverage`` was not run with these runs in it.
 
+Split writes
+------------
+
+``c_split_write`` (``chb_reasm_writer``) marks a cell that finds fewer usable banks than
+it needs and is written over more than one cycle. A bank is usable when it is not read
+in that cycle and the head of its free list is ready. At most two banks are read in a
+cycle and a cell needs at most six granules, so a cell is split only when some bank has
+no ready head. A returned granule reaches the head two cycles after the count shows
+it, so once a free list has held two heads its head is missing only while its count is
+2 or less. Every list holds two heads before the first cell reaches the write stage
+after reset.
+
+Credit keeps every bank above that count. The writer takes granules from the fullest
+usable banks, so the smallest count falls by about one for every six granules written,
+and the egress credit scheduler grants against six times the smallest count less 8 a
+bank (``bank_free_o``). The 8 granules a bank that the figure leaves out cover the
+cycles by which the bank order and the figure trail the counts. A cell within the credit
+figure is therefore never split, and a split write needs cells beyond the figure, as
+after a failed credit loop. This argument has not been proved formally.
+
+The cover point stays, because the writer must still write such a cell whole. Two
+directed runs take the two sides of the case, and ``crowded`` now also fails on a split
+write:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - run
+     - stimulus and checks
+     - result
+   * - ``reasm:split_credit``, ``split_credit_2``
+     - The buffer is filled with one-granule packets whose port follows the bank, so
+       that every bank keeps 40 free granules (credit figure 192). Packed 64-byte cells
+       are then offered on every link up to the figure while the packets of ports 1 and
+       2 are read, two a cycle, so banks 1 and 2 are busy and the cells go to the other
+       six. The run fails if a cell is split or taken after its 16th cycle of valid.
+     - no cell split and every turn within 8 cycles in both simulators; the smallest
+       bank count fell from 40 to 7 in ``split_credit`` in the event-driven simulator
+       and to 8 in the other three runs
+   * - ``reasm:split_beyond``
+     - Every bank keeps 2 free granules, and the packets of port 0 are then read out,
+       so that the free granules sit in bank 0 and the credit figure is 0. Packed cells
+       of 96 granules are offered on every link. The run fails unless a cell is split, and the bench
+       predicts that every cell is admitted and checks every packet byte for byte and in
+       order. The writer's turn is printed and not checked, because the reassembler note
+       allows it to pass 16 cycles beyond credit.
+     - 18 cells split, each written over two cycles, and ``c_split_write`` hit 18 times
+       (Verilator); every cell admitted and every packet delivered in both simulators,
+       with turns of at most 14 cycles
+
+The count comes from ``make coverage`` after ``make test TESTS=dv/unit/reasm``, in which
+all 37 runs of the folder passed in both simulators apart from the two burst runs listed
+as known issues. All 21 cover points of the reassembler were hit in that run. A whole
+``make test`` with ``make coverage`` was not run with these runs in it.
+
 What was not run
 ----------------
 

@@ -137,9 +137,10 @@ module tb_reasm;
   int cfg_req_two_pct;
   int cfg_chunk_pct;
   bit cfg_throttle;
+  bit cfg_pair_ports;  // the two requests of a cycle go to different ports
   bit hold_release;
   bit hold_requests;
-  int drain_port;  // requests only for this port, or any port when negative
+  logic [NumPorts-1:0] drain_ports;  // requests only for these ports
   bit predict_on;
 
   // ERRORS
@@ -593,6 +594,42 @@ module tb_reasm;
     end
   end
 
+  // SPLIT WRITES
+  // A cell whose granules find fewer usable banks than they need is written over more than one
+  // cycle. The bank counts are watched for the smallest one seen.
+  int unsigned split_cycles;
+  int unsigned split_cells;
+  int unsigned write_cycles;
+  int unsigned write_cycles_max;
+  int unsigned least_count;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      write_cycles = 0;
+    end else begin
+      if (dut.u_writer.writing) begin
+        write_cycles++;
+        if (write_cycles > write_cycles_max) write_cycles_max = write_cycles;
+        if ((dut.u_writer.pending & ~dut.u_writer.written) != '0) begin
+          split_cycles++;
+          if (!dut.u_writer.c_started_q) split_cells++;
+        end
+      end
+      if (dut.u_writer.c_done) write_cycles = 0;
+      for (int b = 0; b < Banks; b++) begin
+        if (int'(dut.u_buffer.bank_count[b]) < least_count)
+          least_count = int'(dut.u_buffer.bank_count[b]);
+      end
+    end
+  end
+
+  task automatic clear_split();
+    split_cycles = 0;
+    split_cells = 0;
+    write_cycles_max = 0;
+    least_count = chb_reasm_pkg::BankWords;
+  endtask
+
   // ARRIVALS
   // Coupled arrivals follow the resequencer, which stops taking arrivals while its eight-entry
   // output queue could overflow. Every arrival adds an item and every operation that rebuild
@@ -871,13 +908,13 @@ module tb_reasm;
 
   // EGRESS MODEL
 
-  function automatic int pick_queue();
+  function automatic int pick_queue(int skip_port = -1);
     int start;
     start = $urandom_range(NumQueues - 1);
     for (int i = 0; i < NumQueues; i++) begin
       int q;
       q = (start + i) % NumQueues;
-      if (drain_port >= 0 && q / NumClasses != drain_port) continue;
+      if (!drain_ports[q/NumClasses] || q / NumClasses == skip_port) continue;
       if (announced[q] > requested[q]) return q;
     end
     return -1;
@@ -1011,7 +1048,8 @@ module tb_reasm;
           req_queue[0] <= QueueW'(q0);
           req_valid <= 2'b01;
           if (chance(cfg_req_two_pct)) begin
-            q1 = (announced[q0] > requested[q0] && chance(50)) ? q0 : pick_queue();
+            if (cfg_pair_ports) q1 = pick_queue(q0 / NumClasses);
+            else q1 = (announced[q0] > requested[q0] && chance(50)) ? q0 : pick_queue();
             if (q1 >= 0) begin
               if (q1 == q0) cov_two_requests_same++;
               requested[q1]++;
@@ -1215,9 +1253,10 @@ module tb_reasm;
     cfg_req_two_pct = 50;
     cfg_chunk_pct = 75;
     cfg_throttle = 1'b1;
+    cfg_pair_ports = 1'b0;
     hold_release = 1'b0;
     hold_requests = 1'b0;
-    drain_port = -1;
+    drain_ports = '1;
     predict_on = 1'b0;
   endtask
 
@@ -1412,17 +1451,10 @@ module tb_reasm;
     return n;
   endfunction
 
-  // Fill the buffer from one link with one-granule cells whose port steps with the bank, drain
-  // the packets of port 0, and then offer packed cells on every link up to the credit figure.
-  // The free granules then sit mostly in one bank.
-  task automatic run_crowded(string what);
-    localparam int unsigned LeftPerBank = 40;
-    int fill;
+  // Fill the buffer from one link with one-granule cells whose port steps with the bank, so that
+  // each port's packets sit in one bank, and leave left_per_bank granules free in every bank.
+  task automatic fill_by_bank(string what, int left_per_bank, output int fill);
     int f;
-    int first_cell;
-    int budget;
-    int flows[Links];
-    int k;
     cfg_pack = 1'b0;
     cfg_close_pct = 0;
     cfg_link_mode = 2;
@@ -1435,9 +1467,7 @@ module tb_reasm;
     cfg_chunk_pct = 100;
     cfg_throttle = 1'b0;
     hold_requests = 1'b1;
-
-    // Fill
-    fill = EgressGranules - Banks * LeftPerBank;
+    fill = EgressGranules - Banks * left_per_bank;
     f = new_flow(0, 0);
     for (int i = 0; i < fill; i++) add_packet(f, MinPktBytes, i % Banks, 1'b0, 1'b0);
     while (!(links_idle() && accepted.size() == 0 && held_count == 0 && all_resolved())) begin
@@ -1445,16 +1475,79 @@ module tb_reasm;
       if (cycle - last_progress > StallLimit) $fatal(1, "no progress while filling for %s", what);
     end
     repeat (20) @(posedge clk_i);
+  endtask
 
-    // Drain one port
-    drain_port = 0;
+  // Read out the packets of one port
+  task automatic drain_one_port(string what, int port, int packets);
+    drain_ports = '0;
+    drain_ports[port] = 1'b1;
     hold_requests = 1'b0;
-    while (delivered < (fill + Banks - 1) / Banks) begin
+    while (delivered < packets) begin
       @(posedge clk_i);
       if (cycle - last_progress > StallLimit) $fatal(1, "no progress while draining for %s", what);
     end
     hold_requests = 1'b1;
     repeat (20) @(posedge clk_i);
+  endtask
+
+  // Granules of the cells from first_cell on, the open ones included
+  function automatic int need_open(int first_cell);
+    int n = 0;
+    for (int i = first_cell; i < cells.size(); i++) begin
+      foreach (cells[i].piece_bytes[p]) begin
+        n += (cells[i].piece_bytes[p] + GranuleBytes - 1) / GranuleBytes;
+      end
+    end
+    return n;
+  endfunction
+
+  // Packed 64-byte packets, one flow a link, to ports 1 to 7 until their cells hold budget
+  // granules. A packet adds at most two granules, one in the cell it starts in and one in the
+  // next.
+  task automatic offer_packed(int budget, output int first_cell);
+    int flows[Links];
+    int k;
+    cfg_pack = 1'b1;
+    cfg_link_mode = 2;
+    cfg_link_count = Links;
+    first_cell = cells.size();
+    for (int l = 0; l < Links; l++) flows[l] = new_flow(1 + l, 1);
+    k = 0;
+    while (need_open(first_cell) + 2 <= budget) begin
+      add_packet(flows[k % Links], MinPktBytes, 1 + $urandom_range(Banks - 2), 1'b0, 1'b0);
+      k++;
+    end
+    turn_max = 0;
+    turn_late = 0;
+    clear_split();
+    for (int l = 0; l < Links; l++) if (f_cur[flows[l]] >= 0) close_cell(flows[l]);
+  endtask
+
+  task automatic wait_offered(string what);
+    while (!(links_idle() && accepted.size() == 0)) begin
+      @(posedge clk_i);
+      if (cycle - last_progress > StallLimit) $fatal(1, "no progress while offering for %s", what);
+    end
+  endtask
+
+  task automatic report_split(string what);
+    $display("%s: %0d cells written over more than one cycle in %0d cycles, longest write %0d",
+             what, split_cells, split_cycles, write_cycles_max);
+    $display("%s: smallest bank count %0d", what, least_count);
+  endtask
+
+  // Fill the buffer with the ports following the banks, drain the packets of port 0, and then
+  // offer packed cells on every link up to the credit figure. The free granules then sit mostly
+  // in one bank.
+  task automatic run_crowded(string what);
+    localparam int unsigned LeftPerBank = 40;
+    int fill;
+    int first_cell;
+    int budget;
+    int flows[Links];
+    int k;
+    fill_by_bank(what, LeftPerBank, fill);
+    drain_one_port(what, 0, (fill + Banks - 1) / Banks);
     budget = int'(bank_free);
     $display("%s: %0d granules free, credit figure %0d", what, free_granules, budget);
 
@@ -1471,16 +1564,82 @@ module tb_reasm;
     end
     turn_max = 0;
     turn_late = 0;
+    clear_split();
     for (int l = 0; l < Links; l++) if (f_cur[flows[l]] >= 0) close_cell(flows[l]);
     $display("%s: %0d cells of %0d granules offered", what, cells.size() - first_cell,
              need_from(first_cell));
-    while (!(links_idle() && accepted.size() == 0)) begin
-      @(posedge clk_i);
-      if (cycle - last_progress > StallLimit) $fatal(1, "no progress while offering for %s", what);
-    end
+    wait_offered(what);
     check_turn(what, cells.size() - first_cell, 24);
+    report_split(what);
+    if (split_cycles != 0) fail($sformatf("%s: a cell within the credit figure was split", what));
 
-    drain_port = -1;
+    drain_ports = '1;
+    hold_requests = 1'b0;
+    wait_until_quiet(what);
+    check_phase(what);
+  endtask
+
+  // Every bank is left with the same free granules, and packed cells are offered on every link
+  // up to the credit figure while the packets of ports 1 and 2 are read out. Reads keep banks 1
+  // and 2 busy, so the cells go to the six other banks, which credit counts at one granule of the
+  // smallest bank for every six. No cell may find too few usable banks.
+  task automatic run_split_credit(string what);
+    localparam int unsigned LeftPerBank = 40;
+    int fill;
+    int first_cell;
+    int budget;
+    fill_by_bank(what, LeftPerBank, fill);
+    budget = int'(bank_free);
+    $display("%s: %0d granules free, credit figure %0d", what, free_granules, budget);
+    drain_ports = '0;
+    drain_ports[1] = 1'b1;
+    drain_ports[2] = 1'b1;
+    cfg_pair_ports = 1'b1;
+    hold_requests = 1'b0;
+    offer_packed(budget, first_cell);
+    $display("%s: %0d cells of %0d granules offered", what, cells.size() - first_cell,
+             need_from(first_cell));
+    if (need_from(first_cell) > budget)
+      fail($sformatf("%s: more offered than credit allows", what));
+    wait_offered(what);
+    check_turn(what, cells.size() - first_cell, 24);
+    report_split(what);
+    if (split_cycles != 0) fail($sformatf("%s: a cell within the credit figure was split", what));
+
+    drain_ports = '1;
+    wait_until_quiet(what);
+    check_phase(what);
+  endtask
+
+  // Cells beyond the credit figure, as after a failed credit loop. Every bank but bank 0 is left
+  // with two free granules, so packed cells soon find bank 0 alone usable and are written over
+  // several cycles. Every cell must be admitted and its packets delivered whole and in order.
+  task automatic run_split_beyond(string what, int granules);
+    localparam int unsigned LeftPerBank = 2;
+    int fill;
+    int first_cell;
+    fill_by_bank(what, LeftPerBank, fill);
+    drain_one_port(what, 0, (fill + Banks - 1) / Banks);
+    $display("%s: %0d granules free, credit figure %0d", what, free_granules, bank_free);
+    pred_free = int'(free_granules);
+    pred_handles = int'(CellHandles) - handles_in_use();
+    pred_no_buffer = 0;
+    pred_no_handle = 0;
+    predict_on = 1'b1;
+    offer_packed(granules, first_cell);
+    $display("%s: %0d cells of %0d granules offered", what, cells.size() - first_cell,
+             need_from(first_cell));
+    if (need_from(first_cell) > pred_free) fail($sformatf("%s: more offered than is free", what));
+    wait_offered(what);
+    repeat (8) @(posedge clk_i);
+    predict_on = 1'b0;
+    $display("%s: %0d cells offered, writer's turn at most %0d cycles of valid", what,
+             cells.size() - first_cell, turn_max);
+    report_split(what);
+    if (split_cells == 0) fail($sformatf("%s: no cell was written over more than one cycle", what));
+    if (ev_no_buffer + ev_no_handle != 0) fail($sformatf("%s: cells dropped in the writer", what));
+
+    drain_ports = '1;
     hold_requests = 1'b0;
     wait_until_quiet(what);
     check_phase(what);
@@ -1821,6 +1980,8 @@ module tb_reasm;
         if (dropped_five != cfg_flows) fail("five_pieces: the late cells were not all generated");
       end
       "crowded": run_crowded("crowded");
+      "split_credit": run_split_credit("split_credit");
+      "split_beyond": run_split_beyond("split_beyond", 96);
       "cut_chains": run_cut_chains("cut_chains", 48);
       "latency": run_latency();
       default:   $fatal(1, "unknown test %s", test_name);
