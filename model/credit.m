@@ -13,6 +13,7 @@ const
   EpochCount: 4;     -- epochs 1 to 4 in rotation, 0 for none
   ResvMax: 12;
   CreditMax: 12;
+  Start: 0;          -- start state checked by this run, 0 to 4
 
 type
   Node: 0..1;
@@ -760,44 +761,35 @@ begin
   forged := false;
 end;
 
--- Credit loop in depth: node 0 sends, flushes and sees every loss, node 1 only grants.
-startstate "credit loop"
+-- The five start states are checked in separate runs, one per value of Start, so each
+-- run stays within the time limit. A state reachable from several is checked in each.
+startstate "scenario"
 begin
   Init();
-  node[0].host_left := HostCells;
-  node[0].flush_left := 1;
-end;
-
--- Node 0 resyncs while its own cell, grants for it and their reports are in flight.
-startstate "resync with outgoing traffic"
-begin
-  Init();
-  node[0].host_left := 1;
-  node[0].resync_left := 1;
-end;
-
--- Node 0 resyncs while cells, grants and reports of node 1's flow are in flight.
-startstate "resync with incoming traffic"
-begin
-  Init();
-  node[1].host_left := 1;
-  node[0].resync_left := 1;
-end;
-
--- Node 1 sends up to ForgeMax forged grants, each a step further ahead of its grants
--- issued, while node 0 sends one cell.
-startstate "forged grants"
-begin
-  Init();
-  node[0].host_left := 1;
-  node[1].forge_left := ForgeMax;
-end;
-
--- Both nodes may reset or resync once, so their requests can collide.
-startstate "collision"
-begin
-  Init();
-  for n: Node do node[n].resync_left := 1; end;
+  switch Start
+  case 0:
+    -- Credit loop in depth: node 0 sends, flushes and sees every loss, node 1 only grants.
+    node[0].host_left := HostCells;
+    node[0].flush_left := 1;
+  case 1:
+    -- Node 0 resyncs while its own cell, grants for it and their reports are in flight.
+    node[0].host_left := 1;
+    node[0].resync_left := 1;
+  case 2:
+    -- Node 0 resyncs while cells, grants and reports of node 1's flow are in flight.
+    node[1].host_left := 1;
+    node[0].resync_left := 1;
+  case 3:
+    -- Node 1 sends up to ForgeMax forged grants, each a step further ahead of its
+    -- grants issued, while node 0 sends one cell.
+    node[0].host_left := 1;
+    node[1].forge_left := ForgeMax;
+  case 4:
+    -- Both nodes may reset or resync once, so their requests can collide.
+    for n: Node do node[n].resync_left := 1; end;
+  else
+    error "no such start state";
+  end;
 end;
 
 -- PROPERTIES
