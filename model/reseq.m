@@ -57,7 +57,7 @@ var
   -- CONTEXT
   next: Seq;
   top: Seq;                              -- highest sequence seen plus one
-  stored: 0..2*Ways+1;
+  count: 0..2*Ways+1;                    -- cells stored in the table and stash
   evidence: array [Plane] of boolean;    -- plane delivered a cell above next
   timer_run: boolean;
   timer_top: Seq;                        -- top recorded when the timer started
@@ -77,6 +77,7 @@ var
 
   -- GHOST
   next_abs: Abs;
+  idle_skip: 0..3;                       -- cycles a skip has waited with nothing stored
 
 function Dist(s: Seq; base: Seq): Seq;
 begin
@@ -122,7 +123,7 @@ begin
   if stash.owner = Ours & stash.seq = s then
     FreeSlot(stash);
   end;
-  stored := stored - 1;
+  count := count - 1;
 end;
 
 -- Moves next on by one, releasing a cell of that position or skipping it.
@@ -145,6 +146,29 @@ begin
   if Dist(top, next) > Window then
     top := next;
   end;
+end;
+
+-- Moves next over a run that holds nothing in one step, with one gap item.
+procedure Jump(target: Seq);
+var run: Seq;
+begin
+  run := Dist(target, next);
+  assert run > 0 "empty move";
+  assert count = 0 "one-step move over stored cells";
+  if Dist(top, next) <= run then
+    top := target;
+  end;
+  if timer_run & Dist(timer_top, next) <= run then
+    timer_run := false;
+    undefine timer_top;
+  end;
+  if skip_run & Dist(skip_end, next) <= run then
+    skip_run := false;
+    undefine skip_end;
+  end;
+  next := target;
+  next_abs := next_abs + run;
+  for p: Plane do evidence[p] := false; end;
 end;
 
 procedure Empty(var stage: Insert);
@@ -176,12 +200,13 @@ var
   done: boolean;
   placed: boolean;
   abs_of: Abs;
+  hit: boolean;
   held: 0..2*Ways+3;   -- cells stored or in the pipeline at the start of the cycle
   arrived: 0..1;
   released: 0..2;
   dropped: 0..1;
 begin
-  held := stored + (i2.valid ? 1 : 0) + (i3.valid ? 1 : 0);
+  held := Occupied() + (i2.valid ? 1 : 0) + (i3.valid ? 1 : 0);
   arrived := 0;
   released := 0;
   dropped := 0;
@@ -192,6 +217,7 @@ begin
   -- LOOKUP COMPARE: table read, then the write it missed, then the insert being written
   if lookup.valid then
     assert lookup.seq = next "cascade lookup not at next";
+    hit := true;
     if lookup.hit then
       abs_of := 0;
       for w: Way do
@@ -202,18 +228,27 @@ begin
       if stash.owner = Ours & stash.seq = next then abs_of := stash.abs; end;
       Remove(next);
       Step(true, abs_of);
-      released := released + 1;
-      issue := true;
     elsif written.valid & written.seq = next then
       Remove(next);
       Step(true, written.abs);
-      released := released + 1;
-      issue := true;
     elsif i3.valid & i3.seq = next then
       -- A pending match is a hit and the insert is taken out of the pipeline.
       Step(true, i3.abs);
-      released := released + 1;
       Empty(i3);
+    else
+      hit := false;
+    end;
+    if hit then
+      released := released + 1;
+    end;
+
+    -- The cascade ends at its first miss or when nothing is left stored. A pending skip
+    -- then takes the rest of its run in one step.
+    if count = 0 then
+      if skip_run then
+        Jump(skip_end);
+      end;
+    elsif hit then
       issue := true;
     elsif skip_run then
       assert !(i3.valid & i3.seq = next) "skip discards a cell in the write stage";
@@ -230,18 +265,16 @@ begin
       dropped := 1;                         -- duplicate or late
     elsif d >= Window then
       dropped := 1;                         -- out of window
-    else
-      if Dist(top, next) <= d then top := Succ(i3.seq); end;
-      if d > 0 then evidence[i3.plane] := true; end;
-      if i3.seen | (written.valid & written.seq = i3.seq) then
-        dropped := 1;                       -- key already stored
-      elsif d = 0 & !issue & !start then
-        Step(true, i3.abs);                           -- released instead of stored
-        released := released + 1;
+    elsif i3.seen | (written.valid & written.seq = i3.seq) then
+      dropped := 1;                         -- key already stored
+    elsif d = 0 & !issue & !start then
+      Step(true, i3.abs);                   -- released instead of stored
+      released := released + 1;
+      if count > 0 then
         start_next := true;
-      else
-        done := false;
       end;
+    else
+      done := false;
     end;
     if !done then
       placed := false;
@@ -260,8 +293,16 @@ begin
         placed := true;
       end;
       if placed then
-        stored := stored + 1;
+        count := count + 1;
         wrote := i3;
+        if Dist(top, next) <= d then top := Succ(i3.seq); end;
+        if d > 0 then
+          evidence[i3.plane] := true;
+          -- Loss inference: every plane has delivered a cell above next.
+          if forall p: Plane do evidence[p] end then
+            StartSkip(Succ(next));
+          end;
+        end;
       else
         dropped := 1;                       -- set and stash full
       end;
@@ -269,13 +310,9 @@ begin
     Empty(i3);
   end;
 
-  -- LOSS INFERENCE, TIMEOUT AND FLUSH
-  if !issue & !start & !start_next & Dist(top, next) > 0 & !skip_run
-     & forall p: Plane do evidence[p] end then
-    StartSkip(Succ(next));
-  end;
+  -- TIMEOUT AND FLUSH
   if expire & timer_run then
-    -- Every sequence still missing up to the recorded top is skipped in one cascade.
+    -- Every sequence still missing up to the recorded top is skipped in one move.
     StartSkip(timer_top);
     timer_run := false;
     undefine timer_top;
@@ -285,6 +322,17 @@ begin
     if Dist(tx % SeqCount, next) > Dist(top, next) then top := tx % SeqCount; end;
     StartSkip(top);
   end;
+
+  -- A skip of a context outside the lookup lane moves in one step when nothing is stored,
+  -- and otherwise starts a cascade.
+  if skip_run & !issue & !start & !start_next then
+    if count = 0 then
+      Jump(skip_end);
+    else
+      start_next := true;
+    end;
+  end;
+
   if Dist(top, next) = 0 then
     timer_run := false;
     undefine timer_top;
@@ -292,12 +340,16 @@ begin
     timer_run := true;
     timer_top := top;
   end;
-  if !issue & !start & !start_next & skip_run then
-    start_next := true;
+
+  if skip_run & count = 0 then
+    idle_skip := idle_skip + 1;
+  else
+    idle_skip := 0;
   end;
 
   -- LOOKUP ISSUE: the read sees writes of earlier cycles only
   if issue | start then
+    assert count > 0 | skip_run "lookup issued with nothing stored";
     lookup.valid := true;
     lookup.seq := next;
     lookup.hit := Present(next) & !(wrote.valid & wrote.seq = next);
@@ -331,7 +383,7 @@ begin
     arrived := 1;
   end;
 
-  assert stored + (i2.valid ? 1 : 0) + (i3.valid ? 1 : 0) + released + dropped = held + arrived
+  assert Occupied() + (i2.valid ? 1 : 0) + (i3.valid ? 1 : 0) + released + dropped = held + arrived
     "accepted cell neither released, dropped nor held";
 end;
 
@@ -428,7 +480,7 @@ begin
   flush_left := 1;
   next := 0;
   top := 0;
-  stored := 0;
+  count := 0;
   for p: Plane do evidence[p] := false; end;
   timer_run := false;
   undefine timer_top;
@@ -446,12 +498,16 @@ begin
   undefine lookup.hit;
   start := false;
   next_abs := 0;
+  idle_skip := 0;
 end;
 
 -- PROPERTIES
 
-invariant "stored count matches the table"
-  stored = Occupied();
+invariant "stored count equals the cells stored"
+  count = Occupied();
+
+invariant "a skip with nothing stored moves within one lookup and its compare"
+  idle_skip <= 2;
 
 invariant "every entry lies in the window at its own position"
   (forall b: Bank do forall w: Way do
@@ -466,7 +522,7 @@ invariant "an entry at next always has its lookup coming"
   Present(next) -> ((lookup.valid & lookup.seq = next) | start);
 
 liveness "stored cells drain"
-  stored = 0 & !i2.valid & !i3.valid;
+  count = 0 & !i2.valid & !i3.valid;
 
 liveness "context catches up with the source"
   next_abs = tx;
