@@ -442,10 +442,12 @@ Weaknesses
   free buffer, which also holds for the resync of a silent source.
 * **Resequencer lookup lane.** A move of a context with nothing stored now takes one
   step, and a cascade ends when the stored count reaches zero (``reseq:move_flush``,
-  ``reseq:move_timer``). With cells stored far ahead, a skip cascade still walks up to
-  the last stored cell and holds the lane for up to 4,098 cycles (the bound table of
-  ``doc/resequencer.rst``). The pipeline model (``model/reseq.m``) still steps through
-  skips one number at a time and has no stored count.
+  ``reseq:move_timer``, and the pipeline model ``model/reseq.m``). With cells stored far
+  ahead, a skip cascade still walks up to the last stored cell and holds the lane for up
+  to 4,098 cycles (the bound table of ``doc/resequencer.rst``). The pipeline model has
+  one context, so the waits of other contexts for the lane, and with them the rows of
+  that table for a waiting context, are not model-checked. It also leaves out the
+  select order of the arrival lane (``doc/protocol_models.rst``).
 * **Urgent report order.** Found while writing ``ctrl:urgent_order``. A normal build can
   take an urgent destination's messages while its urgent entry stays queued, and in its
   spacing that stale entry holds back the next urgent destination until a refresh lets a

@@ -4,9 +4,12 @@ Protocol models
 Two Murphi models check the protocols whose ordering rules carry the design before their
 full RTL is written. ``model/credit.m`` is a message model of the credit loop and pair
 resync between two adapters over two lossy planes. ``model/reseq.m`` is a cycle model of
-the resequencer pipeline with its table, stash and gap skipping. ``make model`` builds
-and runs both with rumur in ``build/model``. It fails on any error and on a run longer
-than five minutes, and it is not part of CI.
+the resequencer pipeline with its table, stash, stored count and gap skipping. ``make
+model`` builds the verifiers with rumur in ``build/model``. It checks the credit model in
+five runs, one per start state (``model-credit_loop``, ``model-credit_resync_out``,
+``model-credit_resync_in``, ``model-credit_forged`` and ``model-credit_collision``), and
+the resequencer model in one (``model-reseq``). Every run fails on any error and on a run
+time over five minutes, and none is part of CI.
 
 Each model is written at the smallest size where requests collide. Every message kind
 is handled in every state, since the fabric can repeat or delay any message. A message
@@ -137,42 +140,57 @@ ways per set, and a one-entry stash. Other contexts are represented by their occ
 They hold both ways of bank 0 for the whole run and take and free the stash at any time,
 so even sequence numbers go to the stash and are dropped when it is full.
 
-The pipeline, with only the stalls and bypasses of the plan:
+The pipeline, with only the stalls and bypasses of the plan, follows the timing of the
+resequencer specification (sections Release cascade, Gap recovery and Timing) with two
+ways per bank:
 
 * An arrival is taken in cycle ``t`` and reads its table set in ``t + 1``. In ``t + 2`` it
   is classified against next expected as it is after this cycle's release: late or out
   of window is dropped, a key found by its read or in the write register is dropped as
   a duplicate, and a cell equal to next expected is released when no lookup for next is
   issued in that cycle. Any other cell is written to a free way, to the stash, or
-  dropped when both are full.
-* A release or skip makes the following cycle issue a lookup of the new next expected,
-  and a hit or skip issues the next lookup in the cycle it is found, so the cascade moves
-  one sequence number per cycle. A lookup reads the table in its issue cycle and
-  compares in the next one.
+  dropped when both are full. A store adds one to the context's stored count
+  (``count``), raises the highest seen and sets the evidence bit of the arrival's plane.
+* A release at arrival makes the following cycle issue a lookup of the new next
+  expected when the count is above zero. A hit, or a skip with cells stored, issues the
+  next lookup in the cycle it is found, so the cascade moves one sequence number per
+  cycle. A lookup reads the table in its issue cycle and compares in the next one.
 * The compare also looks at the write register (the insert written in the issue cycle,
   which the read could not see) and at the insert in its write stage. A match there is a
-  hit, and the insert is taken out of the pipeline.
-* A miss stops the cascade, unless a skip is running, in which case the sequence number
-  is skipped and the cascade goes on. A skip runs up to an exclusive target and is
-  ignored unless the target is ahead of next expected.
-* Loss inference: an arrival above next expected sets the evidence bit of its plane,
-  and every bit clears when next expected moves. With every plane's bit set and no
-  lookup running, next expected is skipped.
+  hit, and the insert is taken out of the pipeline. A hit in the table or the write
+  register lowers the count.
+* The cascade ends at a miss while no skip is pending, and at a compare that leaves the
+  count at zero. A skip still pending then moves next expected to its target in one
+  step. Otherwise a miss with a skip pending skips that sequence number and the cascade
+  goes on. A skip runs up to an exclusive target and is ignored unless the target is
+  ahead of next expected.
+* A skip that finds no lookup of the context issued or about to be issued moves next
+  expected to its target at once when the count is zero, and starts a cascade
+  otherwise. The model has one context, so it is the lane context exactly while a lookup
+  is on its way.
+* Loss inference: when a store leaves the evidence bits of both planes set, the skip
+  target is next expected plus one. Every bit clears when next expected moves.
 * Gap timer: it starts when something above next expected has been seen and no skip is
   running, and records the highest sequence seen. It stops when next expected reaches
-  the recorded value or no gap remains. On expiry every sequence number still missing up
-  to the recorded value is skipped in one cascade.
-* A flush moves the context through the skip cascade to the source's next send
-  sequence. A report's next send sequence raises the highest seen at any time.
+  or passes the recorded value or no gap remains. On expiry every sequence number still
+  missing up to the recorded value is skipped in one move.
+* A flush moves the context to the source's next send sequence in the same way. A
+  report's next send sequence raises the highest seen at any time.
 
 The model checks these properties:
 
 * Every release is the cell at next expected, so releases are strictly increasing per
   context and no stale entry is released after a wrap.
-* In every cycle the cells stored or in the pipeline equal those at the start of the
-  cycle plus the arrival, less releases and counted drops.
-* The stored count equals the table occupancy, and every entry lies in the window at its
-  own position, so no entry is stranded behind next expected.
+* In every cycle the cells in the table and stash or in the pipeline equal those at the
+  start of the cycle plus the arrival, less releases and counted drops.
+* The stored count equals the cells in the table and stash.
+* A lookup is issued only while the count is above zero or a skip is pending, so a
+  cascade ends when the count reaches zero.
+* A skip with nothing stored waits at most two cycles (one lookup and its compare) and
+  then moves next expected in one step, so no move spends cycles on sequence numbers
+  that hold nothing.
+* Every entry lies in the window at its own position, so no entry is stranded behind
+  next expected.
 * An entry at next expected always has its lookup issued or starting.
 * A skip never discards the cell in the write stage.
 * Liveness: from every state the stored cells can drain and next expected can reach the
@@ -181,9 +199,18 @@ The model checks these properties:
 Sizes and what is left out
 --------------------------
 
-Both models were cut down until each ran well under five minutes on a loaded machine. The
-credit model with the class resync has not yet been timed on a machine that is not shared
-(see its row).
+Both models were cut down until each run ended well under five minutes on a loaded
+machine.
+
+The credit model with all five start states in one run took 697 s on a machine shared
+with seven other heavy jobs, and 115 s at a load average of about 30 on 8 cores. Its
+start states are therefore checked in separate runs, which leaves each run a wide margin
+on a loaded machine.
+``model/credit.m`` picks one with the constant ``Start`` (0 to 4), and ``make model``
+writes a copy of the model for each value. A state reached from several start states is
+explored in each run that reaches it, and every invariant and liveness property is a
+property of a state and of the states reachable from it. The five runs therefore check
+the same properties over the same states as one run, with no behaviour left out.
 
 .. list-table::
    :header-rows: 1
@@ -193,15 +220,17 @@ credit model with the class resync has not yet been timed on a machine that is n
      - sizes
    * - credit
      - 2 adapters, 2 planes, 1 class. Grant of 2 cell charges, outstanding cap 2,
-       sequence numbers 0 to 4, epochs 1 to 4 in rotation. Five start states:
-       node 0 sends 2 cells with one flush and no resync; node 0 resyncs once while its
-       own cell is in flight; node 0 resyncs once while node 1's cell is in flight; both
-       nodes may resync once each (reset or software) with no traffic; node 0 sends one
-       cell while up to three forged grants of node 1, each one step further ahead of
-       its count, enter the fabric, and the class resync that follows sends its class
-       commits on plane 0 only. This run explored 1,629,959 states with no error in
-       697 s on a machine shared with seven other heavy jobs, which is past the
-       five-minute limit of ``make model``.
+       sequence numbers 0 to 4, epochs 1 to 4 in rotation. Five start states, each
+       checked in its own run:
+
+       * ``loop``: node 0 sends 2 cells with one flush and no resync;
+       * ``resync_out``: node 0 resyncs once while its own cell is in flight;
+       * ``resync_in``: node 0 resyncs once while node 1's cell is in flight;
+       * ``forged``: node 0 sends one cell while up to three forged grants of node 1,
+         each one step further ahead of its count, enter the fabric on either plane,
+         and the class resync that follows runs;
+       * ``collision``: both nodes may resync once each (reset or software) with no
+         traffic.
    * - resequencer
      - 1 context, 2 planes of one cell each, sequence space 6 with window 3, 7 cells
        (one wrap), 2 banks of 1 set with 2 ways, stash of 1, one flush.
@@ -209,7 +238,8 @@ credit model with the class resync has not yet been timed on a machine that is n
 The credit model leaves out:
 
 * a flow with two cells both ways at once, and traffic during a collision of two
-  resyncs (each alone exceeded the time limit);
+  resyncs (each alone took the model past the time limit when its start states still
+  ran together);
 * ``report_seq``. Reports are accepted in any order, which includes every order the
   real check allows;
 * more than one report of a flow in flight. A refresh, a credit sync, a repeated hello or
@@ -218,15 +248,25 @@ The credit model leaves out:
 * malformed messages, forged messages other than grants ahead of the grants issued,
   pacing, the source cap across classes, the low-buffer watermark and packing;
 * a flush merged into one still owed, since the model sends one flush per run;
-* a second cell beside three forged grants, and forged grants on the second plane
-  (with both the model ran past the time limit, at 2.8 million states after 280 s);
+* a second cell beside three forged grants (the ``forged`` run with it passed 5.6
+  million states and was stopped at the time limit);
 * the other classes of a pair that a resync started by a report also resyncs;
 * a flush during resync, and more than one resync per adapter.
 
-The resequencer model leaves out more than one context, hashing over several sets,
-a plane leaving the receive-live mask, output backpressure, the pending-gap FIFO (one
-context has one timer) and port conflicts between an insert read and a lookup read in
-one bank, which the plan's one insert and one lookup per cycle rules out.
+The resequencer model leaves out:
+
+* more than one context, so a context never waits for the lookup lane and the rows of
+  the lane's hold bound that concern a waiting context are not checked;
+* hashing over several sets, and more than two ways a bank;
+* a plane leaving the receive-live mask, output backpressure and the output items (a
+  one-step move is checked as next expected reaching its target in one cycle, not as one
+  gap item);
+* the pending-gap FIFO (one context has one timer);
+* the select order of the arrival lane. A flush or a timer expiry acts in any cycle,
+  also beside an arrival in its classify stage, where the RTL takes one operation a
+  cycle, so the model allows more orders than the RTL and none of its select waits;
+* port conflicts between an insert read and a lookup read in one bank, which the plan's
+  one insert and one lookup per cycle rules out.
 
 The RTL departs from the model where many contexts share the pipeline, and these parts
 are not model-checked:
@@ -288,33 +328,60 @@ returned its credit, and the requester takes ``credit_cum`` as that count times
 Results
 -------
 
-Measured by ``make model`` with 2 verifier threads, on a machine shared with other jobs
-(load average 16 on 8 cores, and about 60 for the credit row, which is from the model
-with three forged grants), so the times are long. Compiling each verifier takes about
-30 s more.
+Measured by one ``make model`` run at ``nice -n 10`` with 2 verifier threads, each
+model run alone, on a machine shared with other jobs (1-minute load average 17 to 31
+on 8 cores). Compiling each verifier takes about 30 s more. ``make model`` passed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 20 20 20
+   :widths: 24 19 19 19 19
 
    * - model
      - states
      - rules fired
      - run time
      - result
-   * - credit
-     - 1,922,493
-     - 17,140,010
-     - 162 s
+   * - credit, ``loop``
+     - 187,620
+     - 1,581,856
+     - 12 s
+     - no error
+   * - credit, ``resync_out``
+     - 305,830
+     - 2,783,642
+     - 20 s
+     - no error
+   * - credit, ``resync_in``
+     - 352,954
+     - 3,244,236
+     - 27 s
+     - no error
+   * - credit, ``forged``
+     - 607,019
+     - 5,019,493
+     - 42 s
+     - no error
+   * - credit, ``collision``
+     - 212,509
+     - 2,052,714
+     - 22 s
      - no error
    * - resequencer
-     - 1,149,713
-     - 10,214,033
-     - 128 s
+     - 551,363
+     - 4,857,997
+     - 44 s
      - no error
 
-To show that the checks can fail, we ran seven one-line changes of the models. Each was
-caught.
+Before the forged grants and class commits were let onto both planes, the five credit
+runs explored 1,634,690 states together, against 1,629,959 in one run, since a few
+states are reached from more than one start state. The resequencer model has fewer
+states than before its stored count (1,149,713). Moves over numbers that hold nothing
+now take one step, and only stored cells set evidence bits and the highest seen.
+
+To show that the checks can fail, we ran small changes of the models, each on a copy
+that is not kept. Each was caught. The four credit rows were run on the credit model
+before its start states were split, and the six resequencer rows on the model with its
+stored count.
 
 .. list-table::
    :header-rows: 1
@@ -336,6 +403,12 @@ caught.
      - entry at next has its lookup
    * - lookup compare without the insert in its write stage
      - skip never discards the write stage
+   * - stored count not lowered on a hit
+     - stored count equals the cells stored
+   * - cascade goes on after a hit that leaves the count at zero
+     - lookup issued only with cells stored or a skip pending
+   * - a skip with nothing stored steps through its run one number a cycle
+     - a skip with nothing stored waits at most two cycles
 
 Without the pending match of the last row, the release at write time still catches an
 arrival equal to next expected, but a running skip cascade passes that cell and it is

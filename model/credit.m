@@ -634,10 +634,9 @@ ruleset n: Node do
       Post(n, p, m);
     end;
 
-    -- One class commit in flight at a time stands for the retry timer. Class commits
-    -- enter plane 0 only, which keeps the model within its time limit.
+    -- One class commit in flight at a time stands for the retry timer.
     rule "send class commit"
-      p = 0 & node[n].class_busy & node[n].phase = Synced & chan[n][p].count < ChanDepth
+      node[n].class_busy & node[n].phase = Synced & chan[n][p].count < ChanDepth
       & !InFlight(n, MClassReq)
     ==>
     var m: Msg;
@@ -659,9 +658,8 @@ ruleset n: Node do
 
     -- Grants one step further ahead of the grants issued each, which pass every message
     -- check. Each is within the cap of the one before, so together they can pass it.
-    -- They enter plane 0 only, which keeps the model within its time limit.
     rule "forged grant"
-      p = 0 & node[n].forge_left > 0 & node[n].phase = Synced & chan[n][p].count < ChanDepth
+      node[n].forge_left > 0 & node[n].phase = Synced & chan[n][p].count < ChanDepth
       & node[n].issued + node[n].forge_ahead < CountMax
     ==>
     var m: Msg;
