@@ -386,10 +386,6 @@ Proofs, coverage and mutants
 Mutation rows 20, 31 and 32 are shown equivalent by the equivalence check of ``make
 mutants``, and rows 17 and 19 are waived (``doc/coverage.rst``).
 
-``model:credit``
-   The credit message model with the class resync has 1,629,959 states and no error,
-   but took 697 s on the shared machine against the 300 s limit of ``make model``.
-
 Timing and layout
 -----------------
 

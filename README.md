@@ -115,7 +115,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | host transmit, 1,500-byte and 64-byte packets | 127.7 bytes and 2.00 packets per cycle | 128 bytes, 2 packets | `make test TESTS=dv/unit/egress_sched` (`tput1500`, `tput64`) |
 | latest start after pause, behind jumbo packets | 37 cycles | 64 | same (`pause_jumbo`) |
 | spray progress bound, proved by induction | 67 cycles (waits of up to 62 seen in simulation) | a stated bound | `make formal` |
-| credit message model, resequencer pipeline model | 1,629,959 (with the class resync) and 1,149,713 states, no error | | `make model` |
+| credit message model (five start-state runs), resequencer pipeline model | 1,665,932 and 551,363 states, no error; longest run 44 s against the 300 s limit | | `make model` |
 | RTL line and branch coverage | 98.9 % and 95.2 %; 79 of 80 cover points | 90 % | `make coverage` |
 | mutants | 36 rows: 31 killed, 3 shown equivalent, 2 waived, 0 surviving, in one run of the whole table | 30, at most 2 waived | `make mutants` |
 | whole block at the slow corner, full build | 2,106,382 cells, 2,968 macros, 3.34 mm2, -1,665 ps (segmenter placement) | no negative slack at 575 MHz | `make synth` (before the egress check, `doc/timing.rst`) |
@@ -179,7 +179,6 @@ the weaknesses found by tests, probes or reasoning, are in
 | `sys:forged_pause` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
 | `coverage:cover` | 79 of 80 cover points hit: `c_split_write` (`chb_reasm_writer`, a cell written over two cycles because fewer banks are usable than it needs), which the worst-bank credit figure now keeps rare, has no case in the Verilator runs. |
 | `formal:credit-prove` | Undecided: the one-step induction query did not finish in 15 minutes with Yices or 24 with Bitwuzla, and abc pdr was still open after 30 minutes; the task has a 120 s limit in CI. |
-| `model:credit` | The credit message model with the class resync (1,629,959 states, no error) takes over the 300 s limit of `make model`. |
 | `synth:segmenter` | The segmenter's placement misses 1,739 ps by 1,546 ps alone and by 1,665 ps in the whole block. |
 | `pnr:units` | Of five units laid out, `chb_reseq` does not route (9,022 violations at its macros' pin edges), and the other units were not laid out. |
 | `gate-sim:top` | The netlist test of the top has not run on a netlist of the top. |
