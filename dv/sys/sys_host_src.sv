@@ -18,6 +18,7 @@ module sys_host_src
   int unsigned counter;
   sys_pkt pending[$];
   sys_pkt cur;
+  sys_pkt last_made;
   int cur_sent;
   sys_beat beat;
 
@@ -72,9 +73,25 @@ module sys_host_src
 
   function automatic void arrivals();
     real gap;
+    int len;
     sys_pkt p;
     while (env.inject[Adapter].size() > 0) pending.push_back(env.inject[Adapter].pop_front());
     if (!env.src_on[Adapter] || env.src_dests[Adapter].size() == 0) begin
+      // A missing end is seen only at the next start, so a source that stops after one
+      // sends a good packet to close it.
+      if (was_on && last_made != null && last_made.kind == KindNoEop &&
+          env.src_dests[Adapter].size() > 0) begin
+        len = pick_size();
+        p = make_packet(env.src_dests[Adapter][0], env.src_ports[Adapter][0],
+                        env.src_classes[Adapter][0], len);
+        p.kind = KindGood;
+        p.decl_len = len;
+        p.wire_len = len;
+        p.offered = real'(env.now);
+        env.offer(p);
+        pending.push_back(p);
+      end
+      last_made = null;
       was_on = 1'b0;
       return;
     end
@@ -100,6 +117,7 @@ module sys_host_src
       p.offered = next_arrival;
       env.offer(p);
       pending.push_back(p);
+      last_made = p;
       gap = real'(p.wire_len) / bytes_per_cycle(env.src_gbps[Adapter]);
       if (env.poisson) gap = -gap * $ln(1.0 - real'($urandom % 1000000) / 1000000.0);
       next_arrival += gap;
