@@ -59,10 +59,10 @@ the event-driven simulator.
 Full-length system runs
 -----------------------
 
-We ran every full-length run of ``dv/sys/runs`` but ``host_errors`` in Verilator on this
-RTL, five at a time, with each run's own seed and ``+verilator+rand+reset+2``. None
-counted a receive overrun, a control overrun or a packet lost with no fault injected.
-None was run in the event-driven simulator on this RTL.
+We ran every full-length run of ``dv/sys/runs`` in Verilator on this RTL, five at a time,
+with each run's own seed and ``+verilator+rand+reset+2``, and ``host_errors`` later on its
+own. None counted a receive overrun, a control overrun or a packet lost with no fault
+injected. The runs in the event-driven simulator follow the first table.
 
 .. list-table::
    :header-rows: 1
@@ -123,6 +123,11 @@ None was run in the event-driven simulator on this RTL.
      - -
      - 26,571
      - 641
+   * - ``sys:host_errors``
+     - pass, after a testbench fix
+     - -
+     - 26,885
+     - 871
    * - ``sys:xoff``
      - pass
      - -
@@ -352,14 +357,186 @@ store was full twice (``stash_full``), so two cells were dropped and skipped as 
 At 2 us skew a flow's cells can arrive far out of order, and with 9,216-byte packets the
 store did not hold them. Its sizing against the skew was not analysed.
 
-Not run: ``sys:host_errors``, whose testbench now fails the run when a source cannot
-offer its load. Its generator could make a 16-byte packet, which fills one lane and
-cannot start and end in one segment (interface specification, section Host receive
-bus), and a source then waited on it for good. A short packet now keeps at least two
-lanes, and the short run passes in both simulators. ``sys:xoff`` checks the xoff bound
-and loss, not throughput. The multicast runs count every copy as delivered, so they
-deliver more than the sources offer. The builds without packing or multicast run their
-short ``mc_mix`` in the event-driven simulator only.
+We ran the other 27 full-length runs in the event-driven simulator on the RTL of the
+main branch, before the resequencer changes of this landing, two at a time on a shared
+machine, with the seed and plusargs that ``make test-system`` gives each run. A run took
+71 to 418 s. None counted a receive overrun, a stash overflow, a buffer or handle
+shortage or a lost packet with no fault injected, and the only control overruns were
+those of the flood in ``ctrl_flood`` (141 against a floor of 100).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 30 14 12
+
+   * - run (event-driven simulator)
+     - result
+     - delivered of offered (Gb/s)
+     - cycles
+     - cycles per second
+   * - ``sys:reset_one``
+     - pass
+     - -
+     - 43,426
+     - 124
+   * - ``sys:rand_init``
+     - pass
+     - -
+     - 26,996
+     - 306
+   * - ``sys:host_errors``
+     - pass, after a testbench fix
+     - -
+     - 26,885
+     - 372
+   * - ``sys:xoff``
+     - pass
+     - -
+     - 32,060
+     - 133
+   * - ``sys:pause``
+     - pass
+     - -
+     - 29,189
+     - 127
+   * - ``sys:faults``
+     - pass
+     - 1,599.6 of 1,600
+     - 53,682
+     - 230
+   * - ``sys:fault_mix``
+     - pass
+     - -
+     - 28,682
+     - 157
+   * - ``sys:ctrl_loss``
+     - fail
+     - 1,571.9 of 1,600
+     - 29,450
+     - 80
+   * - ``sys:flush``
+     - pass
+     - -
+     - 28,938
+     - 132
+   * - ``sys:overload``
+     - pass
+     - -
+     - 62,469
+     - 377
+   * - ``sys:pack_edge_228``
+     - pass
+     - -
+     - 26,885
+     - 265
+   * - ``sys:pack_edge_110``
+     - pass
+     - -
+     - 26,885
+     - 191
+   * - ``sys:flap``
+     - pass
+     - -
+     - 74,444
+     - 181
+   * - ``sys:forged``
+     - pass
+     - -
+     - 34,666
+     - 211
+   * - ``sys:flush_grant``
+     - pass
+     - -
+     - 35,410
+     - 174
+   * - ``sys:grant_beyond``
+     - pass
+     - -
+     - 35,154
+     - 402
+   * - ``sys:share``
+     - pass
+     - -
+     - 33,977
+     - 190
+   * - ``sys:seq_wrap``
+     - pass
+     - -
+     - 61,535
+     - 317
+   * - ``sys:mc_mix``
+     - pass
+     - -
+     - 27,965
+     - 208
+   * - ``sys:mc_r5``
+     - pass
+     - -
+     - 27,965
+     - 412
+   * - ``sys:mc_rewrite``
+     - pass
+     - -
+     - 27,965
+     - 291
+   * - ``sys:mc_pull``
+     - pass
+     - -
+     - 30,018
+     - 330
+   * - ``sys:mc_rate_64``
+     - pass
+     - -
+     - 28,477
+     - 230
+   * - ``sys:mc_rate_1500``
+     - pass
+     - -
+     - 31,549
+     - 325
+   * - ``sys:ctrl_flood``
+     - pass
+     - -
+     - 27,928
+     - 310
+   * - ``sys:forged_far``
+     - pass
+     - -
+     - 34,898
+     - 324
+   * - ``sys:forged_pause``
+     - pass
+     - -
+     - 48,466
+     - 321
+
+``sys:ctrl_loss`` misses 99 % with no loss and exact counters. Its rate per destination
+ran from 362.6 to 431.1 Gb/s and the mean packet delay was 1,482 cycles. The run drew
+one corrupted control cell toward adapter 3 at cycle 12,182 and one dropped control cell
+toward adapter 1 at cycle 23,366, while adapter 1 had been short from about cycle
+12,300. Since ``sys:a2a_1500`` misses in the same simulator without control faults, we
+take it for the shortage of demand described above. A copy of the testbench with the
+credit-loop probes of the all-to-all runs showed VOQs with cells and no dequeue token in
+35 to 40 % of VOQ-cycles, with the destination holding no demand for that context in 85
+to 87 % of them, never short of buffer and never paced. The mean loop round trip was 729
+to 754 cycles against the budget's worst case of 707.
+
+``sys:host_errors`` hung on the testbench as it stood. Source 1's last packet had no
+end, so with no start after it the segmenter kept it open (interface specification,
+section Host errors), and the tail of the packet before it waited in the same open cell.
+A source that stops after such a packet now sends one good packet to close it. With that
+change the run passes with its own seed in both simulators (26,885 cycles, 871 cycles
+per second in Verilator). Before it, the Verilator run failed for the same reason at
+source 0, as far as its counters show: missing ends and packets accepted at adapter 0
+and bad packets discarded at adapter 2 were each one short.
+
+Two runs check less than their names say. At 1e-5 per cell ``sys:faults`` expects fewer
+than one corrupt cell in its window, and with its own seed it drew none.
+``sys:ctrl_loss`` drew one control drop and one corruption at 1e-3. Neither rate was
+changed.
+
+``sys:xoff`` checks the xoff bound and loss, not throughput. The multicast runs count
+every copy as delivered, so they deliver more than the sources offer. The builds without
+packing or multicast run their short ``mc_mix`` in the event-driven simulator only.
 
 Proofs, coverage and mutants
 ----------------------------
