@@ -513,12 +513,14 @@ those of the flood in ``ctrl_flood`` (141 against a floor of 100).
 ran from 362.6 to 431.1 Gb/s and the mean packet delay was 1,482 cycles. The run drew
 one corrupted control cell toward adapter 3 at cycle 12,182 and one dropped control cell
 toward adapter 1 at cycle 23,366, while adapter 1 had been short from about cycle
-12,300. Since ``sys:a2a_1500`` misses in the same simulator without control faults, we
-take it for the shortage of demand described above. A copy of the testbench with the
-credit-loop probes of the all-to-all runs showed VOQs with cells and no dequeue token in
-35 to 40 % of VOQ-cycles, with the destination holding no demand for that context in 85
-to 87 % of them, never short of buffer and never paced. The mean loop round trip was 729
-to 754 cycles against the budget's worst case of 707.
+12,300. Run as ``a2a`` at 1,500 bytes with the same seed and no control fault, the
+system delivered 1,569.4 Gb/s with the same spread (360.5 to 431.6), so the control
+faults play no part, and the miss is that of ``sys:a2a_1500`` in this simulator. The
+credit-loop probes of that run, and of a copy of the testbench that adds them to
+``ctrl_loss``, showed VOQs with cells and no dequeue token in 35 to 40 % of VOQ-cycles,
+with the destination holding no demand for that context in 85 to 91 % of them, never
+short of buffer and never paced: the shortage of demand described above. The mean loop
+round trip was 725 to 764 cycles against the budget's worst case of 707.
 
 ``sys:host_errors`` hung on the testbench as it stood. Source 1's last packet had no
 end, so with no start after it the segmenter kept it open (interface specification,
