@@ -520,7 +520,10 @@ credit-loop probes of that run, and of a copy of the testbench that adds them to
 ``ctrl_loss``, showed VOQs with cells and no dequeue token in 35 to 40 % of VOQ-cycles,
 with the destination holding no demand for that context in 85 to 91 % of them, never
 short of buffer and never paced: the shortage of demand described above. The mean loop
-round trip was 725 to 764 cycles against the budget's worst case of 707.
+round trip was 725 to 764 cycles against the budget's worst case of 707. In Verilator
+the same ``a2a`` run delivers 1,593.6 Gb/s and passes, with a similar share of waiting
+VOQ-cycles (37 to 42 %) and a mean delay of 1,124 cycles against 1,491. The simulators
+draw different random streams from one seed, so the gap between them is not explained.
 
 ``sys:host_errors`` hung on the testbench as it stood. Source 1's last packet had no
 end, so with no start after it the segmenter kept it open (interface specification,
