@@ -1,4 +1,4 @@
-// Resequencer cell table: two banks of two hashed ways, a stash, an insert port and a lookup port.
+// Resequencer cell table: two banks of four hashed ways, a stash, an insert port and a lookup port.
 module chb_reseq_table
   import chb_pkg::*;
 (
@@ -24,7 +24,8 @@ module chb_reseq_table
   `include "chb_assert.svh"
 
   localparam int unsigned Banks = 2;
-  localparam int unsigned Ways = 2;
+  localparam int unsigned Ways = 4;
+  localparam int unsigned WayW = $clog2(Ways);
   localparam int unsigned Sets = ReseqEntries / (Banks * Ways);
   localparam int unsigned SetW = $clog2(Sets);
   localparam int unsigned StashEntries = 64;
@@ -47,7 +48,7 @@ module chb_reseq_table
 
   typedef struct packed {
     logic stash;
-    logic way;
+    logic [WayW-1:0] way;
     logic bank;
     logic [SetW-1:0] set;
     logic [SlotW-1:0] slot;
@@ -56,13 +57,15 @@ module chb_reseq_table
   localparam int unsigned KeyW = $bits(key_t);
   localparam int unsigned EntryW = $bits(entry_t);
 
+  // Context bit i lands on set bit SetW-1-(i mod SetW), so the classes of one source, and
+  // then its low source bits, move its sequence window by the largest steps.
   function automatic logic [SetW-1:0] set_of(key_t key);
-    logic [SetW-1:0] swapped;
-    swapped = '0;
-    for (int i = 0; i < SetW; i++) begin
-      if (i < CtxW) swapped[i] = key.ctx[CtxW-1-i];
+    logic [SetW-1:0] spread;
+    spread = '0;
+    for (int i = 0; i < CtxW; i++) begin
+      spread[SetW-1-(i%SetW)] = spread[SetW-1-(i%SetW)] ^ key.ctx[i];
     end
-    return SetW'(key.seq >> 1) ^ swapped;
+    return SetW'(key.seq >> 1) ^ spread;
   endfunction
 
   // LAST INSERT
@@ -98,7 +101,8 @@ module chb_reseq_table
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     for (genvar w = 0; w < Ways; w++) begin : g_way
       logic table_wr;
-      assign table_wr = wr_en && !wr_loc.stash && (wr_loc.bank == 1'(b)) && (wr_loc.way == 1'(w));
+      assign table_wr = wr_en && !wr_loc.stash && (wr_loc.bank == 1'(b)) &&
+                        (wr_loc.way == WayW'(w));
 
       chb_ram_1r1w #(
         .Words(Sets),
@@ -136,19 +140,20 @@ module chb_reseq_table
   logic [SetW-1:0] a1_set_q;
   logic [StashEntries-1:0] a1_stash_match_q;
   logic [Ways-1:0] a1_busy;
+  logic [Ways-1:0] a1_way_match;
   logic a1_found;
 
   always_comb begin
-    a1_found = wr_valid_q && (wr_key_q == a1_key_q);
-    a1_found = a1_found || (a1_stash_match_q != '0);
     for (int w = 0; w < Ways; w++) begin
       a1_busy[w] = valid_q[a1_key_q.seq[0]][w][a1_set_q];
-      // a way written last cycle has a stale tag in this read, and is compared above
-      if (a1_busy[w] && !(wr_valid_q && !wr_loc_q.stash && wr_loc_q.bank == a1_key_q.seq[0] &&
-                          wr_loc_q.set == a1_set_q && wr_loc_q.way == 1'(w))) begin
-        a1_found = a1_found || (key_t'(ins_rd_data[a1_key_q.seq[0]][w]) == a1_key_q);
-      end
+      // a way written last cycle has a stale tag in this read, and is compared below
+      a1_way_match[w] = a1_busy[w] &&
+          !(wr_valid_q && !wr_loc_q.stash && wr_loc_q.bank == a1_key_q.seq[0] &&
+            wr_loc_q.set == a1_set_q && wr_loc_q.way == WayW'(w)) &&
+          (key_t'(ins_rd_data[a1_key_q.seq[0]][w]) == a1_key_q);
     end
+    a1_found = wr_valid_q && (wr_key_q == a1_key_q);
+    a1_found = a1_found || (a1_stash_match_q != '0) || (a1_way_match != '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -173,6 +178,8 @@ module chb_reseq_table
   logic a2_found_q;
   logic [Ways-1:0] a2_busy_q;
   logic [Ways-1:0] busy;
+  logic way_room;
+  logic [WayW-1:0] free_way;
   logic stash_room;
   logic [SlotW-1:0] stash_free_slot;
 
@@ -194,7 +201,15 @@ module chb_reseq_table
     for (int w = 0; w < Ways; w++) begin
       busy[w] = a2_busy_q[w] || (wr_valid_q && !wr_loc_q.stash &&
                                  wr_loc_q.bank == a2_key_q.seq[0] && wr_loc_q.set == a2_set_q &&
-                                 wr_loc_q.way == 1'(w));
+                                 wr_loc_q.way == WayW'(w));
+    end
+    way_room = 1'b0;
+    free_way = '0;
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (!busy[w]) begin
+        way_room = 1'b1;
+        free_way = WayW'(w);
+      end
     end
     stash_room = 1'b0;
     stash_free_slot = '0;
@@ -207,11 +222,11 @@ module chb_reseq_table
   end
 
   assign ins_found_o = a2_found_q || (wr_valid_q && (wr_key_q == a2_key_q));
-  assign ins_room_o = !busy[0] || !busy[1] || stash_room;
+  assign ins_room_o = way_room || stash_room;
 
   always_comb begin
-    wr_loc.stash = busy[0] && busy[1];
-    wr_loc.way = busy[0];
+    wr_loc.stash = !way_room;
+    wr_loc.way = free_way;
     wr_loc.bank = a2_key_q.seq[0];
     wr_loc.set = a2_set_q;
     wr_loc.slot = stash_free_slot;
@@ -244,8 +259,10 @@ module chb_reseq_table
   logic [Ways-1:0] l1_valid_bits_q;
   logic [StashEntries-1:0] l1_stash_match_q;
   logic [Ways-1:0] hit_way;
+  logic [WayW-1:0] hit_way_index;
   logic hit_last;
   logic hit_stash;
+  payload_t way_payload;
   payload_t stash_payload;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -272,6 +289,14 @@ module chb_reseq_table
     for (int w = 0; w < Ways; w++) begin
       hit_way[w] = l1_valid_bits_q[w] && (lk_entries[w].key == l1_key_q);
     end
+    hit_way_index = '0;
+    way_payload = '0;
+    for (int w = 0; w < Ways; w++) begin
+      if (hit_way[w]) begin
+        hit_way_index = hit_way_index | WayW'(w);
+        way_payload = way_payload | lk_entries[w].payload;
+      end
+    end
     hit_last = wr_valid_q && (wr_key_q == l1_key_q);
     hit_stash = (l1_stash_match_q != '0);
     stash_payload = '0;
@@ -283,21 +308,23 @@ module chb_reseq_table
   assign lk_hit_o = l1_valid_q && (hit_way != '0 || hit_last || hit_stash);
 
   always_comb begin
-    if (hit_last) lk_handle_o = wr_payload_q.handle;
-    else if (hit_way[0]) lk_handle_o = lk_entries[0].payload.handle;
-    else if (hit_way[1]) lk_handle_o = lk_entries[1].payload.handle;
-    else lk_handle_o = stash_payload.handle;
-    if (hit_last) lk_credit_o = wr_payload_q.credit;
-    else if (hit_way[0]) lk_credit_o = lk_entries[0].payload.credit;
-    else if (hit_way[1]) lk_credit_o = lk_entries[1].payload.credit;
-    else lk_credit_o = stash_payload.credit;
+    if (hit_last) begin
+      lk_handle_o = wr_payload_q.handle;
+      lk_credit_o = wr_payload_q.credit;
+    end else if (hit_way != '0) begin
+      lk_handle_o = way_payload.handle;
+      lk_credit_o = way_payload.credit;
+    end else begin
+      lk_handle_o = stash_payload.handle;
+      lk_credit_o = stash_payload.credit;
+    end
   end
 
   // VALID BITS AND STASH
   logic remove;
   logic remove_stash;
   logic remove_bank;
-  logic remove_way;
+  logic [WayW-1:0] remove_way;
   logic [SetW-1:0] remove_set;
   logic [StashEntries-1:0] remove_slots;
 
@@ -306,7 +333,7 @@ module chb_reseq_table
   always_comb begin
     remove_stash = 1'b0;
     remove_bank = l1_key_q.seq[0];
-    remove_way = !hit_way[0];
+    remove_way = hit_way_index;
     remove_set = l1_set_q;
     remove_slots = '0;
     if (hit_last) begin
@@ -357,6 +384,7 @@ module chb_reseq_table
   `CHB_ASSERT(a_remove_slot_held, remove |-> remove_slot_held)
   `CHB_ASSERT(a_one_stash_match, l1_valid_q |-> $onehot0(l1_stash_match_q))
   `CHB_ASSERT(a_one_place, l1_valid_q |-> $onehot0({hit_way, hit_last, hit_stash}))
+  `CHB_ASSERT(a_one_way_match, a1_valid_q |-> $onehot0(a1_way_match))
   `CHB_ASSERT(a_no_same_bit, !(wr_en && remove && same_bit))
 
 `ifndef SYNTHESIS

@@ -892,19 +892,18 @@ module tb_reseq;
     measure("cascade, releases", rels, first_rel, last_rel, 0.95);
   endtask
 
-  // Stash overflow: contexts whose next cell is missing each store one cell in the
-  // same set of bank 0 until both ways and the stash are full.
+  // Stash overflow: contexts whose next cell is missing each store one cell in set 0
+  // of bank 0 until every way and the stash are full.
   task automatic test_stash();
     int placed;
     model.exact_stash = 1'b1;
     placed = 0;
-    // The context whose bit-reversed number is r stores sequence 2r in set 0 of bank 0.
-    for (int r = 1; r < NumContexts && placed < Ways + StashEntries + 8; r++) begin
-      int c;
-      c = 0;
-      for (int i = 0; i < CtxW; i++) if (r[i]) c |= 1 << (CtxW - 1 - i);
-      if (model.next[c] != 0 || 2 * r >= Win || set_of(c, 2 * r) != 0) continue;
-      put(c, 2 * r, 0, cycle);
+    for (int c = 0; c < NumContexts && placed < Ways + StashEntries + 8; c++) begin
+      int s;
+      s = 2 * set_of(c, 0);
+      if (s == 0) s = 2 * Sets;
+      if (model.next[c] != 0 || s >= Win || set_of(c, s) != 0) continue;
+      put(c, s, 0, cycle);
       placed++;
     end
     while (traffic_left()) @(negedge clk);
@@ -915,6 +914,44 @@ module tb_reseq;
     if (placed < Ways + StashEntries + 1) fail("not enough contexts to fill the stash");
     if (model.cause_count[CauseStashFull] != placed - Ways - StashEntries) fail("stash overflow count");
     wait_idle(3 * model.timeout + 4 * Win);
+  endtask
+
+  // Store bound: one context per way, each missing its next cell and holding every
+  // number up to the stated reach, all windows at the same sequence numbers. This is
+  // the pattern of four sources at skew after a common start, taken to the limit.
+  task automatic test_skew_fill();
+    int reach;
+    int contexts[Ways];
+    int first[Ways];
+    reach = 2 * Sets - 4;
+    model.exact_stash = 1'b1;
+    for (int w = 0; w < Ways; w++) begin
+      contexts[w] = (w % NumAdapters) << ClassW | (w / NumAdapters);
+      first[w] = model.next[contexts[w]];
+    end
+    for (int d = 1; d <= reach; d++) begin
+      for (int w = 0; w < Ways; w++) put(contexts[w], first[w] + d, 0, cycle);
+    end
+    while (traffic_left()) @(negedge clk);
+    repeat (8) @(negedge clk);
+    $display("skew fill: %0d contexts hold %0d cells each, stash holds %0d, %0d dropped as stash full",
+             Ways, reach, model.stash_count, model.cause_count[CauseStashFull]);
+    for (int w = 0; w < Ways; w++) begin
+      if (model.held_n[contexts[w]] != reach) fail($sformatf("context %0d holds %0d cells",
+                                                             contexts[w], model.held_n[contexts[w]]));
+    end
+    if (model.stash_count != 0) fail("the stash is used within the bound");
+    if (model.cause_count[CauseStashFull] != 0) fail("a cell within the bound was dropped as stash full");
+    model.exact_stash = 1'b0;
+
+    // Release
+    for (int w = 0; w < Ways; w++) put(contexts[w], first[w], 0, cycle);
+    wait_idle(4 * Ways * reach);
+    for (int w = 0; w < Ways; w++) begin
+      if (model.next[contexts[w]] != ((first[w] + reach + 1) & (SeqMod - 1))) begin
+        fail($sformatf("context %0d ended at %0d", contexts[w], model.next[contexts[w]]));
+      end
+    end
   endtask
 
   // SETUP
@@ -1020,12 +1057,14 @@ module tb_reseq;
         if (test_name == "timeouts_default") cfg.gap_timeout = 16'd2300;
       end
       "r1", "dup_next", "edges", "flush", "report", "tput", "stash", "report_burst", "move_flush",
-          "move_timer": begin
+          "move_timer", "skew_fill": begin
         pct_send = 0;
         pct_ready = 100;
         // The long cascade of the throughput test is stored within one timeout.
         if (test_name == "tput") cfg.gap_timeout = 16'd2300;
         if (test_name == "report_burst") pct_ready = 40;
+        // The fill takes longer than the default timeout, and no gap may be skipped in it.
+        if (test_name == "skew_fill") cfg.gap_timeout = 16'd60000;
       end
       default: fail({"unknown test ", test_name});
     endcase
@@ -1072,6 +1111,7 @@ module tb_reseq;
       "move_flush": test_move(1'b0);
       "move_timer": test_move(1'b1);
       "stash": test_stash();
+      "skew_fill": test_skew_fill();
       default: run_random();
     endcase
 

@@ -4,10 +4,10 @@ package tb_reseq_pkg;
 
   localparam int SeqMod = 1 << SeqW;
   localparam int Win = SeqWindow;
-  localparam int Sets = ReseqEntries / 4;
+  localparam int Sets = ReseqEntries / 8;
   localparam int SetW = $clog2(Sets);
   localparam int StashEntries = 64;
-  localparam int Ways = 2;
+  localparam int Ways = 4;
   localparam int OutDepth = 8;
 
   typedef enum int {
@@ -43,10 +43,10 @@ package tb_reseq_pkg;
 
   // Set of a key
   function automatic int set_of(int ctx, int seq);
-    int rev;
-    rev = 0;
-    for (int i = 0; i < CtxW; i++) if (ctx[CtxW-1-i]) rev |= 1 << i;
-    return ((seq >> 1) ^ rev) & (Sets - 1);
+    int spread;
+    spread = 0;
+    for (int i = 0; i < CtxW; i++) if (ctx[i]) spread ^= 1 << (SetW - 1 - i % SetW);
+    return ((seq >> 1) ^ spread) & (Sets - 1);
   endfunction
 
   function automatic string cause_name(int c);
