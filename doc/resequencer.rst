@@ -156,24 +156,65 @@ Table and stash
 
 A stored cell is kept as its key ``{ctx, seq}``, handle and ``credit_cum``. The table
 has ``ReseqEntries`` entries (8,192 in the full build) in two banks, bank ``seq[0]``,
-and two ways per bank. Each way of each bank is a RAM of ``Sets = ReseqEntries / 4``
-words, kept twice (one copy read by arrivals, one by lookups, both written by every
-insert), and its valid bits are flops. The set of a key is
+and four ways per bank, so a bank has ``Sets = ReseqEntries / 8`` sets (1,024 in the
+full build). Each way is a RAM of ``2 * Sets`` words addressed by bank and set, kept
+twice (one copy read by arrivals, one by lookups, both written by every insert), and
+its valid bits are flops. The set of a key is
 
-``set = seq[SetW:1] ^ rev(ctx)``, where ``SetW = log2(Sets)`` and bit ``i`` of
-``rev(ctx)`` is ``ctx[CtxW-1-i]`` for ``i < CtxW`` and 0 above.
+``set = seq[SetW:1] ^ spread(ctx)``, where ``SetW = log2(Sets)`` and bit ``j`` of
+``spread(ctx)`` is the exclusive OR of every ``ctx[i]`` with ``SetW - 1 - (i mod SetW) = j``.
 
-An insert takes way 0 if it is free, else way 1, else the lowest free stash entry (64
-entries in flops). The ways count as occupied when they were occupied in the cycle
-after the arrival was taken, so an entry freed in the two cycles before the insert is
-not yet reused. Keys are compared in full in both ways and in every stash entry, and a
-stash match vector is registered before it is used.
+The classes of a source and the low source bits therefore move a context's window by
+the largest steps, so contexts whose sequence numbers run side by side, as after a
+common start, fall in different sets for as long as their stored cells span less than
+that step.
+
+An insert takes the lowest free way, else the lowest free stash entry (64 entries in
+flops). The ways count as occupied when they were occupied in the cycle after the
+arrival was taken, so an entry freed in the two cycles before the insert is not yet
+reused. Keys are compared in full in every way and in every stash entry, and a stash
+match vector is registered before it is used.
+
+We size the store by the following bound.
+
+* One context never has two cells in a set of a bank while its stored cells lie within
+  ``next + 1`` to ``next + 2 * Sets - 4`` (2,044 in the full build). Within that reach its
+  sequence numbers of one bank give distinct sets, and the margin covers the entries
+  released in the two cycles before an insert.
+* So with at most four contexts holding cells, each within that reach, no set overflows
+  and the stash stays empty, whatever their sequence numbers are.
+* With more contexts, the stash holds at most the cells of all contexts except the four
+  that hold the most. No cell is dropped while those cells number 64 or fewer.
+
+A cell is stored only while an earlier cell of its context is still in the fabric. With
+a latency spread ``L`` between the fastest and slowest path through the planes (plane
+delay plus queueing), every stored cell arrived within the last ``L`` cycles. A
+destination receives at most one cell every 2 cycles and a source sends at most one, so
+at most ``L / 2`` cells are stored in total and a context's stored cells lie within
+``L / 2 + 1`` numbers of next expected. At the specified skew of 2 us (1,150 cycles)
+this is 575 cells plus half the queueing spread, and the reach of 2,044 holds up to
+``L`` = 4,086 cycles (7.1 us). A gap that waits for the default gap timeout adds up to
+1,150 numbers and stays within the reach at 2 us skew.
+
+The four-adapter system has four contexts per destination for each class in use, so
+every target run with one class is within the bound at any fill of the table. Beyond
+the bound (five or more contexts holding cells whose overflow exceeds the stash, or a
+context reaching past 2,044 numbers) a cell that finds its set and the stash full is
+dropped and counted in ``stash_full``. It becomes a gap like any lost cell, and its
+packet is discarded. No set function can keep five windows out of one set for every
+choice of their sequence numbers, so larger systems with many contexts storing at once
+rely on the spread of the set function and the stash.
+
+``reseq:skew_fill`` and ``reseq_full:skew_fill`` fill the table to this bound. Four
+contexts (sources 0 to 3 of class 0) each miss their next cell and store every number up
+to the reach, with their windows at the same sequence numbers, which in the full build
+is 8,176 cells with the stash empty. The cells are then released in order.
 
 Release cascade
 ---------------
 
 One lookup lane serves one context at a time, the cascade context. A lookup of
-``{ctx, next}`` is issued in cycle ``u`` and compared in ``u + 1`` with the two ways of
+``{ctx, next}`` is issued in cycle ``u`` and compared in ``u + 1`` with the four ways of
 its set, the stash, the insert written at the end of ``u`` and the arrival being
 classified in ``u + 1``. A match is a hit: the cell is released and its entry freed, or
 the arriving cell is taken out before it is stored. In the same cycle ``u + 1`` the
@@ -358,7 +399,8 @@ classified, and skipped numbers in the cycle after their gap item is taken.
    * - ``out_of_window``
      - arrivals too far ahead or behind
    * - ``stash_full``
-     - arrivals dropped because their set and the stash were full
+     - arrivals dropped because their set and the stash were full, never within the
+       bound of section Table and stash
    * - ``gap_skip``
      - skipped sequence numbers
    * - ``ahead_drop``, ``unsynced``

@@ -86,8 +86,8 @@ module chb_reseq_table
   key_t lk_key;
   logic [SetW-1:0] ins_set;
   logic [SetW-1:0] lk_set;
-  logic [Banks-1:0][Ways-1:0][KeyW-1:0] ins_rd_data;
-  logic [Banks-1:0][Ways-1:0][EntryW-1:0] lk_rd_data;
+  logic [Ways-1:0][KeyW-1:0] ins_rd_data;
+  logic [Ways-1:0][EntryW-1:0] lk_rd_data;
   entry_t [Ways-1:0] lk_entries;
   logic wr_en;
   loc_t wr_loc;
@@ -98,40 +98,39 @@ module chb_reseq_table
   assign ins_set = set_of(ins_key);
   assign lk_set = set_of(lk_key);
 
-  for (genvar b = 0; b < Banks; b++) begin : g_bank
-    for (genvar w = 0; w < Ways; w++) begin : g_way
-      logic table_wr;
-      assign table_wr = wr_en && !wr_loc.stash && (wr_loc.bank == 1'(b)) &&
-                        (wr_loc.way == WayW'(w));
+  // Both banks of a way share one RAM, addressed by bank and set, because each port
+  // reads one bank a cycle and an insert writes one entry.
+  for (genvar w = 0; w < Ways; w++) begin : g_way
+    logic table_wr;
+    assign table_wr = wr_en && !wr_loc.stash && (wr_loc.way == WayW'(w));
 
-      chb_ram_1r1w #(
-        .Words(Sets),
+    chb_ram_1r1w #(
+        .Words(Banks * Sets),
         .Width(KeyW)
-      ) u_insert_copy (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .rd_en_i  (ins_rd_en_i && (ins_seq_i[0] == 1'(b))),
-        .rd_addr_i(ins_set),
-        .rd_data_o(ins_rd_data[b][w]),
-        .wr_en_i  (table_wr),
-        .wr_addr_i(wr_loc.set),
-        .wr_data_i(wr_entry.key)
-      );
+    ) u_insert_copy (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_en_i  (ins_rd_en_i),
+      .rd_addr_i({ins_seq_i[0], ins_set}),
+      .rd_data_o(ins_rd_data[w]),
+      .wr_en_i  (table_wr),
+      .wr_addr_i({wr_loc.bank, wr_loc.set}),
+      .wr_data_i(wr_entry.key)
+    );
 
-      chb_ram_1r1w #(
-        .Words(Sets),
+    chb_ram_1r1w #(
+        .Words(Banks * Sets),
         .Width(EntryW)
-      ) u_lookup_copy (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .rd_en_i  (lk_rd_en_i && (lk_seq_i[0] == 1'(b))),
-        .rd_addr_i(lk_set),
-        .rd_data_o(lk_rd_data[b][w]),
-        .wr_en_i  (table_wr),
-        .wr_addr_i(wr_loc.set),
-        .wr_data_i(wr_entry)
-      );
-    end
+    ) u_lookup_copy (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_en_i  (lk_rd_en_i),
+      .rd_addr_i({lk_seq_i[0], lk_set}),
+      .rd_data_o(lk_rd_data[w]),
+      .wr_en_i  (table_wr),
+      .wr_addr_i({wr_loc.bank, wr_loc.set}),
+      .wr_data_i(wr_entry)
+    );
   end
 
   // INSERT A1
@@ -150,7 +149,7 @@ module chb_reseq_table
       a1_way_match[w] = a1_busy[w] &&
           !(wr_valid_q && !wr_loc_q.stash && wr_loc_q.bank == a1_key_q.seq[0] &&
             wr_loc_q.set == a1_set_q && wr_loc_q.way == WayW'(w)) &&
-          (key_t'(ins_rd_data[a1_key_q.seq[0]][w]) == a1_key_q);
+          (key_t'(ins_rd_data[w]) == a1_key_q);
     end
     a1_found = wr_valid_q && (wr_key_q == a1_key_q);
     a1_found = a1_found || (a1_stash_match_q != '0) || (a1_way_match != '0);
@@ -282,7 +281,7 @@ module chb_reseq_table
   end
 
   always_comb begin
-    for (int w = 0; w < Ways; w++) lk_entries[w] = entry_t'(lk_rd_data[l1_key_q.seq[0]][w]);
+    for (int w = 0; w < Ways; w++) lk_entries[w] = entry_t'(lk_rd_data[w]);
   end
 
   always_comb begin

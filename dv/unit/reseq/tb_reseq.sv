@@ -898,12 +898,16 @@ module tb_reseq;
     int placed;
     model.exact_stash = 1'b1;
     placed = 0;
-    for (int c = 0; c < NumContexts && placed < Ways + StashEntries + 8; c++) begin
-      int s;
-      s = 2 * set_of(c, 0);
-      if (s == 0) s = 2 * Sets;
-      if (model.next[c] != 0 || s >= Win || set_of(c, s) != 0) continue;
-      put(c, s, 0, cycle);
+    // The context whose set of sequence 0 is r stores sequence 2r in set 0 of bank 0, so
+    // the skips that later clear the contexts stay short.
+    for (int r = 1; r < Sets && 2 * r < Win && placed < Ways + StashEntries + 8; r++) begin
+      int c;
+      c = -1;
+      for (int k = 0; k < NumContexts && c < 0; k++) begin
+        if (set_of(k, 0) == r && model.next[k] == 0) c = k;
+      end
+      if (c < 0 || set_of(c, 2 * r) != 0) continue;
+      put(c, 2 * r, 0, cycle);
       placed++;
     end
     while (traffic_left()) @(negedge clk);
