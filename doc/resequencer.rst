@@ -189,15 +189,19 @@ We size the store by the following bound.
 A cell is stored only while an earlier cell of its context is still in the fabric. With
 a latency spread ``L`` between the fastest and slowest path through the planes (plane
 delay plus queueing), every stored cell arrived within the last ``L`` cycles. A
-destination receives at most one cell every 2 cycles and a source sends at most one, so
+destination receives at most one cell every 2 cycles, and a source sends no faster, so
 at most ``L / 2`` cells are stored in total and a context's stored cells lie within
 ``L / 2 + 1`` numbers of next expected. At the specified skew of 2 us (1,150 cycles)
 this is 575 cells plus half the queueing spread, and the reach of 2,044 holds up to
-``L`` = 4,086 cycles (7.1 us). A gap that waits for the default gap timeout adds up to
-1,150 numbers and stays within the reach at 2 us skew.
+``L`` = 4,086 cycles (7.1 us). A gap that waits for the default gap timeout (2,300
+cycles) adds up to 1,150 numbers, which stays within the reach at 2 us skew while the
+queueing spread is below 630 cycles.
 
-The four-adapter system has four contexts per destination for each class in use, so
-every target run with one class is within the bound at any fill of the table. Beyond
+In the four-adapter system a destination has four contexts for each class in use (every
+adapter sends to itself through the planes too), so every system run with one class per
+source is within the bound at any fill of the table. The full-length
+``sys:a2a_skew_9216`` (``make test-system``), which filled the stash of the earlier
+two-way table, counts no ``stash_full``. Beyond
 the bound (five or more contexts holding cells whose overflow exceeds the stash, or a
 context reaching past 2,044 numbers) a cell that finds its set and the stash full is
 dropped and counted in ``stash_full``. It becomes a gap like any lost cell, and its
@@ -416,7 +420,7 @@ The RTL carries concurrent assertions for: stable inputs and output while waitin
 releases and skips strictly increasing per context, every arrival ending as exactly one
 item, the stored count of the cascade context never negative and equal to the stores
 less the table hits of its context, a pending skip outside the lookup lane only with
-cells stored, a gap run of at most one window, table and stash occupancy
-equal to inserts less removals, every report entering the arrival lane in the cycle
-after it is taken, and no overflow of the output queue, the timer queue or the start
-queue.
+cells stored, a gap run of at most one window, table and stash occupancy equal to
+inserts less removals, a key held in at most one way, every report entering the arrival
+lane in the cycle after it is taken, and no overflow of the output queue, the timer
+queue or the start queue.
