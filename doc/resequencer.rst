@@ -183,8 +183,9 @@ We size the store by the following bound.
   released in the two cycles before an insert.
 * So with at most four contexts holding cells, each within that reach, no set overflows
   and the stash stays empty, whatever their sequence numbers are.
-* With more contexts, the stash holds at most the cells of all contexts except the four
-  that hold the most. No cell is dropped while those cells number 64 or fewer.
+* With more contexts, a cell goes to the stash only when four other contexts hold a cell
+  in its set, and it stays there until it is released. No cell is dropped while fewer
+  than 64 such cells are held.
 
 A cell is stored only while an earlier cell of its context is still in the fabric. With
 a latency spread ``L`` between the fastest and slowest path through the planes (plane
