@@ -13,7 +13,13 @@ export SDC_FILE = $(SYN_DIR)/chb.sdc
 # The RAM macros are those that syn/models has a simulation model of. They have no
 # GDS and one Liberty corner, which both corners read.
 CHB_MACRO_NAMES := $(basename $(notdir $(wildcard $(SYN_DIR)/models/*.sv)))
-export ADDITIONAL_LEFS = $(foreach macro,$(CHB_MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+
+# Layout reads the views of the macros that syn/macro_lef.py writes into
+# MACRO_LEF_DIR, with their obstructions over the whole outline.
+ifeq ($(MACRO_LEF_DIR),)
+$(error MACRO_LEF_DIR is not set)
+endif
+export ADDITIONAL_LEFS = $(foreach macro,$(CHB_MACRO_NAMES),$(MACRO_LEF_DIR)/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(CHB_MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
