@@ -38,10 +38,11 @@ synthesize() {
 layout() {
   local unit=$1
   local dir=$build/$unit
-  rm -rf "$dir/flow"
+  rm -rf "$dir/flow" "$dir/lef"
   mkdir -p "$dir/flow"
+  python3 syn/macro_lef.py "$platform/lef" "$dir/lef" $(basename -s .sv syn/models/*.sv) || return 1
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" UNIT="$unit" \
-    UNIT_NETLIST="$dir/syn/$unit.v" WORK_HOME="$dir/flow" NUM_CORES="$cores" \
+    UNIT_NETLIST="$dir/syn/$unit.v" MACRO_LEF_DIR="$dir/lef" WORK_HOME="$dir/flow" NUM_CORES="$cores" \
     OPENROAD_EXE="$(command -v laypnr)" POST_FLOORPLAN_TCL="$root/tools/pnr_clocks.tcl" >"$dir/flow.log" 2>&1
 }
 
