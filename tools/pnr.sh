@@ -57,8 +57,22 @@ prove() {
   [[ -s $results/6_final.v ]] || return 5
   cp "$results/6_final.v" "$dir/in/net.v"
   cp -r "$build/$unit/syn/stages" "$dir/in/stages"
-  gatesyn ref --top "$unit" --ignore-assertions -o "$dir/in/ref.v" --findings "$dir/in/findings.txt" \
-    -f "$file_list" +define+CHB_MACROS >"$dir/ref.log" 2>&1 || return 4
+
+  # The macros are black boxes, compared at their pins.
+  local boxes=()
+  local model
+  for model in syn/models/*.sv; do
+    boxes+=(--blackbox "$(basename "$model" .sv)")
+  done
+  gatesyn ref --top "$unit" --ignore-assertions "${boxes[@]}" -o "$dir/in/ref.v" \
+    --findings "$dir/in/findings.txt" -f "$file_list" syn/models/*.sv +define+CHB_MACROS \
+    >"$dir/ref.log" 2>&1 || return 4
+
+  # The stages of synthesis name the macros too, and read them from the same boxes.
+  local stage
+  for stage in "$dir"/in/stages/*.v; do
+    cat "$dir/in/ref.v.boxes" >>"$stage"
+  done
 
   # An x of the RTL may take any value only where the reference has one.
   local golden_x=free
