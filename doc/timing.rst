@@ -567,6 +567,8 @@ unit but ``chb_reseq``:
 * pins may take every track, because a unit has up to about 4,000 ports;
 * the flow runs at the slow corner (WC) and reads the fast corner (BC) as well, and
   the RAM macros, with a halo of 2 um, take their one Liberty corner at both;
+* the macros are read through views that ``syn/macro_lef.py`` writes for each unit,
+  in which the obstructions of a macro cover its whole outline (``chb_reseq`` below);
 * ``chb_reseq`` has a halo of 5 um around its macros and a utilization of 25%, to
   leave channels between its 88 register-file macros;
 * after the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with up to 40%
@@ -646,33 +648,68 @@ routed netlist (buffers and taps included).
      - 0
      - proved
      - pass
+   * - ``chb_ctrl_resync``
+     - 3
+     - 84,985
+     - 11,275
+     - 54.8
+     - 33.3
+     - 289.8
+     - 13.9
+     - 0
+     - 0
+     - proved
+     - pass
+   * - ``chb_voq_mgr``
+     - 3
+     - 137,458
+     - 121,810
+     - 60.4
+     - 18.3
+     - 425.6
+     - 6.7
+     - 0
+     - 0
+     - proved
+     - pass
    * - ``chb_reseq``
-     - 2
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - 9,022
-     - -
-     - -
-     - detailed routing failed
+     - 3
+     - 77,792
+     - 31,633
+     - -13.3
+     - 52.3
+     - 281.9
+     - 13.4
+     - 0
+     - 0
+     - proved
+     - setup missed at WC
 
-The column attempt tells which of two rounds of ``make pnr`` a row comes from. In the
+The column attempt tells which of three rounds of ``make pnr`` a row comes from. In the
 first, a unit took 8 to 20 minutes from synthesis to proof with 2 cores for layout, on a
 machine with a load of 15 to 60. The row of ``chb_plane_health`` is its second layout
 of that round, with the hold hook, and the row of ``chb_link_tx`` comes from a layout
 made before the hook was added. The second round laid out ``chb_link_rx``,
 ``chb_regs`` and ``chb_reseq`` again, one at a time with 2 cores, after the changes
 below. ``chb_link_rx`` took 3 minutes, ``chb_regs`` 4 and ``chb_reseq`` 10 up to the
-end of detailed routing.
+end of detailed routing. The third round laid out ``chb_ctrl_resync``, ``chb_voq_mgr``
+and ``chb_reseq``, one at a time with 2 cores, on the RTL of commit 4b82405 (the last
+change to ``rtl/`` before that round). From synthesis to proof ``chb_ctrl_resync``
+took 6 minutes, ``chb_voq_mgr`` 9 without its proof and ``chb_reseq`` 9. The area of ``chb_voq_mgr`` and
+``chb_reseq`` includes their macros (104 and 88).
 
 Every proof ran in mode ``replace`` with the stages of synthesis as hints and ended
 with exit 0. The references of ``chb_link_tx`` and ``chb_link_rx`` hold an x
 constant, so their proofs let an x of the RTL take any value (``golden_x:
 dont_care``). Those of ``chb_regs`` and ``chb_plane_health`` hold none and ran with
-``golden_x: free``.
+``golden_x: free``. In the third round the references of ``chb_ctrl_resync`` and
+``chb_reseq`` hold an x constant and that of ``chb_voq_mgr`` none. The macros are
+black boxes in the reference and in the stages of synthesis, so a proof compares them
+at their pins and says nothing of their contents. The proof of ``chb_reseq`` ran before
+the stages were given the boxes, so the checker read no hints there, and it still
+ended with exit 0. In the layout of ``chb_voq_mgr`` the reference could not be written,
+because it did not yet read the macros (exit 4), and the proof was run again on the
+same routed netlist once it did.
 
 * ``chb_link_rx`` missed hold at the fast corner by 51.6 ps in the first round, on
   outputs only (``data_cell_o``), and the first layout of ``chb_plane_health`` missed
@@ -700,14 +737,37 @@ dont_care``). Those of ``chb_regs`` and ``chb_plane_health`` hold none and ran w
   four passes with 9,022 violations and unrouted nets, which the router placed at
   fixed shapes. Nearly all of them (8,991) lie within 0.5 um of a macro, on the edge
   that holds its pins (M4 spacing, end-of-line and shorts against the pins and the
-  obstruction of the macro), so more room between the macros did not cure them. Pin
-  access of the register-file macros has not been looked into further.
-* ``chb_voq_mgr`` and ``chb_ctrl_resync`` were in the list but were not laid out in
-  the time available, and ``chb_voq_mgr`` was stopped at its floorplan. The other
-  units (``chb_segmenter``, ``chb_reasm``, ``chb_spray``, ``chb_egress_sched``,
-  ``chb_egress_credit``, ``chb_req_credit`` and ``chb_ctrl_engine``, 110,000 to
-  355,000 cells each) have not been laid out, and ``chb_segmenter`` still misses the
-  clock in synthesis.
+  obstruction of the macro), so more room between the macros did not cure them.
+* The first layout of ``chb_voq_mgr`` in the third round (72 register-file macros and
+  32 RAM macros) showed the same fault, and it was stopped in detailed routing at 5,461
+  violations. Of the 6,691 left after the fifth pass, 6,378 lay within 0.5 um of a
+  register-file macro and 7 at the RAM macros. 5,416 of them were on M4 within 0.2 um
+  of the pin edge, and 3,417 of these at the 78 pins of each macro (of 210) that lie
+  next to a supply rail. Both kinds of macro have their pins on M4 at one edge and
+  wide supply rails on M4 that end 0.048 um inside it. The M4 obstruction of the RAM
+  macros covers their whole outline, but that of the register file starts 0.1 um
+  inside the pin edge. The router took that strip as free, and its wires there came
+  within the 0.072 um that the rails need as wide metal. ``syn/macro_lef.py``
+  therefore writes views in which every obstruction covers the outline, as the RAM
+  macros have it, and layout reads these. The pins stay reachable from the edge, as
+  those of the RAM macros are.
+* With those views ``chb_voq_mgr`` routed with no violation (57 s of detailed
+  routing), and so did ``chb_reseq`` with its halo of 5 um and utilization of 25%.
+  ``chb_reseq`` misses setup at WC by 13.3 ps on outputs (``ev_o``) and by 6.0 ps on
+  write data of its context RAM. The output path runs from a read of a table macro,
+  whose clock arrives 277 ps after the source against 137 ps for the virtual clock of
+  the ports, through about 25 cells. A second layout with a higher price of area in
+  the timing repair gave the same figures, and its repair log kept the default price,
+  so the flow had not taken the setting up and it was dropped. A third, with the
+  common halo of 2 um and utilization of 45% (a die of 261 um against 349 um), also
+  routed with no violation, but missed setup at WC by 14.3 ps
+  (``ev_o`` and ``done_valid_o``) and hold at BC by 53.2 ps on ``arr_ready_o`` and
+  ``flush_ready_o``, so the wider halo and lower utilization stay. The output path of
+  ``chb_reseq`` must be shortened in its RTL, and that is open.
+* The other units (``chb_segmenter``, ``chb_reasm``, ``chb_spray``,
+  ``chb_egress_sched``, ``chb_egress_credit``, ``chb_req_credit`` and
+  ``chb_ctrl_engine``, 110,000 to 355,000 cells each in synthesis) are not in
+  ``PNR_UNITS`` and have not been laid out.
 
 Netlist simulation
 ------------------
