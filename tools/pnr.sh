@@ -42,8 +42,9 @@ layout() {
   mkdir -p "$dir/flow"
   python3 syn/macro_lef.py "$platform/lef" "$dir/lef" $(basename -s .sv syn/models/*.sv) || return 1
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" UNIT="$unit" \
-    UNIT_NETLIST="$dir/syn/$unit.v" MACRO_LEF_DIR="$dir/lef" WORK_HOME="$dir/flow" NUM_CORES="$cores" \
-    OPENROAD_EXE="$(command -v laypnr)" POST_FLOORPLAN_TCL="$root/tools/pnr_clocks.tcl" >"$dir/flow.log" 2>&1
+    UNIT_NETLIST="$dir/syn/$unit.v" MACRO_LEF_DIR="$dir/lef" WORK_HOME="$dir/flow" \
+    NUM_CORES="$cores" OPENROAD_EXE="$(command -v laypnr)" \
+    POST_FLOORPLAN_TCL="$root/tools/pnr_clocks.tcl" >"$dir/flow.log" 2>&1
 }
 
 # EQUIVALENCE
