@@ -694,9 +694,10 @@ made before the hook was added. The second round laid out ``chb_link_rx``,
 below. ``chb_link_rx`` took 3 minutes, ``chb_regs`` 4 and ``chb_reseq`` 10 up to the
 end of detailed routing. The third round laid out ``chb_ctrl_resync``, ``chb_voq_mgr``
 and ``chb_reseq``, one at a time with 2 cores, on the RTL of commit 4b82405 (the last
-change to ``rtl/`` before that round). From synthesis to proof ``chb_ctrl_resync``
-took 6 minutes, ``chb_voq_mgr`` 9 without its proof and ``chb_reseq`` 9. The area of
-``chb_voq_mgr`` and ``chb_reseq`` includes their macros (104 and 88).
+change to ``rtl/`` before that round). The rows come from one call of ``make pnr``
+with these three units and the scripts as they are now, which took 290 s, 386 s and
+196 s from synthesis to proof, and gave the same figures as the first layouts of the
+round. The area of ``chb_voq_mgr`` and ``chb_reseq`` includes their macros (104 and 88).
 
 Every proof ran in mode ``replace`` with the stages of synthesis as hints and ended
 with exit 0. The references of ``chb_link_tx`` and ``chb_link_rx`` hold an x
@@ -705,11 +706,9 @@ dont_care``). Those of ``chb_regs`` and ``chb_plane_health`` hold none and ran w
 ``golden_x: free``. In the third round the references of ``chb_ctrl_resync`` and
 ``chb_reseq`` hold an x constant and that of ``chb_voq_mgr`` none. The macros are
 black boxes in the reference and in the stages of synthesis, so a proof compares them
-at their pins and says nothing of their contents. In the first runs of ``chb_voq_mgr``
-and ``chb_reseq`` the reference step did not yet read the macros (exit 4 for
-``chb_voq_mgr``) or the stages did not yet carry the boxes, so the checker read no
-hints (``chb_reseq``, still exit 0). Both proofs were run again on the same routed
-netlists with the script as it is now, and ended with exit 0.
+at their pins and says nothing of their contents. In the first layout of
+``chb_voq_mgr`` with the new macro views, the reference could not be written because
+it did not yet read the macros (exit 4).
 
 * ``chb_link_rx`` missed hold at the fast corner by 51.6 ps in the first round, on
   outputs only (``data_cell_o``), and the first layout of ``chb_plane_health`` missed
