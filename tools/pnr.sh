@@ -38,11 +38,13 @@ synthesize() {
 layout() {
   local unit=$1
   local dir=$build/$unit
-  rm -rf "$dir/flow"
+  rm -rf "$dir/flow" "$dir/lef"
   mkdir -p "$dir/flow"
+  python3 syn/macro_lef.py "$platform/lef" "$dir/lef" $(basename -s .sv syn/models/*.sv) || return 1
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" UNIT="$unit" \
-    UNIT_NETLIST="$dir/syn/$unit.v" WORK_HOME="$dir/flow" NUM_CORES="$cores" \
-    OPENROAD_EXE="$(command -v laypnr)" POST_FLOORPLAN_TCL="$root/tools/pnr_clocks.tcl" >"$dir/flow.log" 2>&1
+    UNIT_NETLIST="$dir/syn/$unit.v" MACRO_LEF_DIR="$dir/lef" WORK_HOME="$dir/flow" \
+    NUM_CORES="$cores" OPENROAD_EXE="$(command -v laypnr)" \
+    POST_FLOORPLAN_TCL="$root/tools/pnr_clocks.tcl" >"$dir/flow.log" 2>&1
 }
 
 # EQUIVALENCE
@@ -56,8 +58,22 @@ prove() {
   [[ -s $results/6_final.v ]] || return 5
   cp "$results/6_final.v" "$dir/in/net.v"
   cp -r "$build/$unit/syn/stages" "$dir/in/stages"
-  gatesyn ref --top "$unit" --ignore-assertions -o "$dir/in/ref.v" --findings "$dir/in/findings.txt" \
-    -f "$file_list" +define+CHB_MACROS >"$dir/ref.log" 2>&1 || return 4
+
+  # The macros are black boxes, compared at their pins.
+  local boxes=()
+  local model
+  for model in syn/models/*.sv; do
+    boxes+=(--blackbox "$(basename "$model" .sv)")
+  done
+  gatesyn ref --top "$unit" --ignore-assertions "${boxes[@]}" -o "$dir/in/ref.v" \
+    --findings "$dir/in/findings.txt" -f "$file_list" syn/models/*.sv +define+CHB_MACROS \
+    >"$dir/ref.log" 2>&1 || return 4
+
+  # The stages of synthesis name the macros too, and read them from the same boxes.
+  local stage
+  for stage in "$dir"/in/stages/*.v; do
+    cat "$dir/in/ref.v.boxes" >>"$stage"
+  done
 
   # An x of the RTL may take any value only where the reference has one.
   local golden_x=free
