@@ -34,6 +34,7 @@ module chb_ctrl_engine
   // EGRESS CREDIT SCHEDULER
   output logic report_valid_o,
   output ctrl_msg_t report_msg_o,
+  input logic report_room_i,
   input logic gnt_pend_valid_i,
   input logic [AdapterW-1:0] gnt_pend_src_i,
   input logic gnt_pend_urgent_i,
@@ -127,6 +128,7 @@ chb_ctrl_tx u_tx (
     .grant_msg_o   (grant_msg_o),
     .report_valid_o(report_valid_o),
     .report_msg_o  (report_msg_o),
+    .report_room_i (report_room_i),
     .pair_synced_i (pair_synced_i),
     .rsy_valid_o   (rsy_valid_o),
     .rsy_msg_o     (rsy_msg_o),

@@ -15,6 +15,7 @@ module chb_ctrl_rx
   output ctrl_msg_t grant_msg_o,
   output logic report_valid_o,
   output ctrl_msg_t report_msg_o,
+  input logic report_room_i,  // the resequencer has room for every report in flight
 
   // PAIR RESYNC
   input logic [NumAdapters-1:0] pair_synced_i,
@@ -108,7 +109,7 @@ module chb_ctrl_rx
   logic deliver;
 
   // Grants are spaced by a cycle to leave the credit lane room for departures, and reports
-  // fill the cycles between them. Grants and reports go to different units and may pass each
+  // fill the cycles between them while the resequencer has room for them. Grants and reports go to different units and may pass each
   // other, but nothing passes a resync message, which can change whether the pair's credit
   // messages are taken.
   logic [MaxMsgs-1:0] before_resync;
@@ -117,6 +118,7 @@ module chb_ctrl_rx
   logic [SlotW-1:0] report_slot;
   logic grant_found;
   logic report_found;
+  logic report_go;
   logic first_resync;
 
   always_comb begin
@@ -149,12 +151,13 @@ module chb_ctrl_rx
     if (first_resync) slot = first_slot;
     else if (grant_found && !grant_sent_q) slot = grant_slot;
     else slot = report_slot;
+    report_go = report_found && report_room_i;
     slot_msg = (32'(slot) < MaxMsgs) ? msgs_q[slot] : '0;
     slot_is_grant = (slot_msg.mtype == MsgGrant);
     slot_is_resync = (slot_msg.mtype == MsgResyncReq) || (slot_msg.mtype == MsgResyncAck);
     slot_synced = pair_synced_i[AdapterW'(slot_msg.sender)];
     deliver = (state_q == Deliver) && (first_resync || (grant_found && !grant_sent_q)
-        || report_found);
+        || report_go);
   end
 
   assign last_deliver = deliver && $onehot(good_q);
@@ -228,5 +231,6 @@ module chb_ctrl_rx
   `CHB_COVER(c_malformed, malformed_o != '0)
   `CHB_COVER(c_full_cell, state_q == Check && cell_i.msg_count == 4'(MaxMsgs) && good == '1)
   `CHB_COVER(c_report_passes, deliver && !slot_is_grant && grant_found && slot > grant_slot)
+  `CHB_COVER(c_report_held, state_q == Deliver && report_found && !report_room_i)
 
 endmodule

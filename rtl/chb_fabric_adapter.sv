@@ -59,6 +59,7 @@ module chb_fabric_adapter
   logic rsq_init_done;
   logic rsq_flush_ready;
   logic rsq_rpt_ready;
+  logic rsq_rpt_room;
   logic reasm_init_done;
 
   seg_ev_t seg_ev;
@@ -440,6 +441,7 @@ module chb_fabric_adapter
     .rpt_msg_i       (rpt_msg),
     .report_valid_o  (report_valid),
     .report_msg_o    (report_msg),
+    .report_room_i   (rsq_rpt_room),
     .gnt_pend_valid_i(gnt_pend_valid),
     .gnt_pend_src_i  (gnt_pend_src),
     .gnt_pend_urgent_i(gnt_pend_urgent),
@@ -638,6 +640,7 @@ module chb_fabric_adapter
     .flush_i      (rsy_fl),
     .rpt_valid_i  (rpt_kept_valid && rsq_rpt_ready),
     .rpt_ready_o  (rsq_rpt_ready),
+    .rpt_room_o   (rsq_rpt_room),
     .rpt_i        (rpt_kept),
     .out_valid_o  (rsq_valid),
     .out_ready_i  (rsq_ready),
@@ -759,8 +762,8 @@ module chb_fabric_adapter
   );
 
   // ASSERTIONS
-  // The link receivers hold cells back until every init walk has ended, so no report is
-  // kept while the resequencer cannot take it.
+  // The engine sends a report only while the resequencer's report queue has room for every
+  // report in flight, and the link receivers hold cells back until every init walk has ended.
   `CHB_ASSERT(a_kept_report_taken, rpt_kept_valid |-> rsq_rpt_ready)
 
 endmodule

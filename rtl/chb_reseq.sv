@@ -15,6 +15,7 @@ module chb_reseq
   input rsq_flush_t flush_i,
   input logic rpt_valid_i,
   output logic rpt_ready_o,
+  output logic rpt_room_o,  // room for the reports the engine may have sent
   input rsq_report_t rpt_i,
   output logic out_valid_o,
   input logic out_ready_i,
@@ -90,6 +91,7 @@ module chb_reseq
     .flush_i          (flush_i),
     .rpt_valid_i      (rpt_valid_i),
     .rpt_ready_o      (rpt_ready_o),
+    .rpt_room_o       (rpt_room_o),
     .rpt_i            (rpt_i),
     .timer_push_i     (timer_push),
     .start_push_i     (start_push),

@@ -133,6 +133,7 @@ module tb_ctrl;
         .rpt_msg_i        (rpt_msg[n]),
         .report_valid_o   (report_valid[n]),
         .report_msg_o     (report_msg[n]),
+        .report_room_i    (1'b1),
         .gnt_pend_valid_i (gnt_pend_valid[n]),
         .gnt_pend_src_i   (gnt_pend_src[n]),
         .gnt_pend_urgent_i(gnt_pend_urgent[n]),

@@ -84,6 +84,7 @@ module tb_ctrl_engine;
     .rpt_msg_i        (rpt_msg),
     .report_valid_o   (report_valid),
     .report_msg_o     (report_msg),
+    .report_room_i    (1'b1),
     .gnt_pend_valid_i (gnt_pend_valid),
     .gnt_pend_src_i   (gnt_pend_src),
     .gnt_pend_urgent_i(gnt_pend_urgent),

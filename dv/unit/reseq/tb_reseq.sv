@@ -33,6 +33,7 @@ module tb_reseq;
   rsq_flush_t flush;
   logic rpt_valid;
   logic rpt_ready;
+  logic rpt_room;
   rsq_report_t rpt;
   logic out_valid;
   logic out_ready;
@@ -55,6 +56,7 @@ module tb_reseq;
     .flush_i      (flush),
     .rpt_valid_i  (rpt_valid),
     .rpt_ready_o  (rpt_ready),
+    .rpt_room_o   (rpt_room),
     .rpt_i        (rpt),
     .out_valid_o  (out_valid),
     .out_ready_i  (out_ready),
@@ -123,6 +125,23 @@ module tb_reseq;
   int waited_init;  // arrivals taken in the first cycle after init
   logic [31:0] driven_cum;
   int driven_plane;
+
+  // Report engine and arrival waits of the flood test
+  localparam int LinkBurst = 8;
+  localparam int CellTime = 16;
+  localparam int FloodCells = 8;
+  localparam int EngineDelay = 2;
+  localparam int WaitBound = 1;  // cycles an arrival waits for other work
+  localparam int BurstBound = LinkBurst + LinkBurst / 2;  // two arrivals for each other operation
+  op_t engine_q[$];
+  bit engine_check;  // the engine checks the next cell in this cycle
+  int engine_sent;
+  longint room_low;
+  longint refused;
+  longint arr_wait;
+  longint arr_wait_max;
+  longint arr_due;
+  longint burst_latency_max;
 
   // Arrival timestamps for the throughput figures
   longint first_take;
@@ -276,7 +295,7 @@ module tb_reseq;
       if (!init_done && (arr_ready || flush_ready || rpt_ready || out_valid || done_valid)) begin
         fail("a port is active before init has ended");
       end
-      if (init_done && !rpt_ready) fail("report input not ready after init");
+      if (test_name == "flood" && rpt_valid && !rpt_ready) refused++;
 
       if (trace) begin
         if (arr_valid && arr_ready) $display("[%0d] take ctx %0d seq %0d handle %0d plane %0d", cycle, arr.ctx, arr.seq, arr.handle, arr.plane);
@@ -287,12 +306,14 @@ module tb_reseq;
       end
 
       // CLASSIFY STAGE
-      if (flush_pipe.size() > 0 && flush_pipe[0].t + 2 == cycle) begin
+      // A flush waits a cycle in its holding register before it takes the arrival slot.
+      if (flush_pipe.size() > 0 && flush_pipe[0].t + 3 == cycle) begin
         op_t f;
         f = flush_pipe.pop_front();
         model.flush(f.ctx, f.seq);
       end
-      // A report waits a cycle in its holding register before it takes the arrival slot.
+      // A report waits a cycle in its queue before it takes the arrival slot, or longer
+      // while arrivals have their turns, so the model sees it no later than the design.
       if (rpt_pipe.size() > 0 && rpt_pipe[0].t + 3 == cycle) begin
         op_t r;
         r = rpt_pipe.pop_front();
@@ -323,6 +344,11 @@ module tb_reseq;
         last_take = cycle;
         takes++;
         last_progress = cycle;
+        if (arr_wait > arr_wait_max) arr_wait_max = arr_wait;
+        if (cycle - arr_due > burst_latency_max) burst_latency_max = cycle - arr_due;
+        arr_wait = 0;
+      end else if (arr_valid && init_done) begin
+        arr_wait++;
       end
       if (flush_valid && flush_ready) flush_pipe.push_back('{ctx: int'(flush.ctx), seq: int'(flush.seq), t: cycle});
       if (rpt_valid && rpt_ready) rpt_pipe.push_back('{ctx: int'(rpt.ctx), seq: int'(rpt.next_seq), t: cycle});
@@ -347,10 +373,30 @@ module tb_reseq;
             arr.plane <= PlaneW'(fabric_cell.plane);
             arr.credit_cum <= fabric_cell.cum;
             arr_valid <= 1'b1;
+            arr_due = fabric_cell.due;
           end
         end
       end else if (generating) begin
         generate_traffic();
+      end
+
+      // REPORT ENGINE
+      // Full cells of MaxMsgs reports, one report a cycle and a check cycle before each cell.
+      // A report is sent only while the room output is high, and reaches the report input
+      // EngineDelay cycles later, as through the egress credit scheduler.
+      if (engine_q.size() > 0) begin
+        if (engine_check) begin
+          engine_check = 1'b0;
+        end else if (rpt_room) begin
+          op_t r;
+          r = engine_q.pop_front();
+          r.t = cycle + EngineDelay;
+          rpt_q.push_back(r);
+          engine_sent++;
+          if (engine_sent % MaxMsgs == 0) engine_check = 1'b1;
+        end else begin
+          room_low++;
+        end
       end
 
       // DRIVE FLUSHES AND REPORTS
@@ -429,11 +475,6 @@ module tb_reseq;
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
     done_valid |-> done.ctx == out.ctx && done.skipped == (out.kind == RsqGap))
   else $error("done pulse does not match its item");
-
-  ap_one_op :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-    $onehot0({arr_valid && arr_ready, flush_valid && flush_ready}))
-  else $error("an arrival and a flush taken in one cycle");
 
   ap_init_quiet :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
@@ -917,6 +958,57 @@ module tb_reseq;
     wait_idle(3 * model.timeout + 4 * Win);
   endtask
 
+  // Arrivals at the rate of eight links, a burst of one cell from every link each cell time,
+  // beside a flood of full report cells and the burst of due timers that their gaps start.
+  // Every report names a context of its own with a lost tail, so a lost report leaves a
+  // context short of its target.
+  task automatic test_flood();
+    int rpt_ctx[$];
+    int rpt_target[$];
+    int data_ctx;
+    int bursts;
+    longint t0;
+    data_ctx = 64;
+    bursts = (int'(model.timeout) + 4 * FloodCells * MaxMsgs + 400) / CellTime;
+    t0 = cycle + 8;
+    for (int b = 0; b < bursts; b++) begin
+      for (int l = 0; l < LinkBurst; l++) begin
+        int c;
+        c = ctx_base + (b * LinkBurst + l) % data_ctx;
+        put(c, send_seq[c], l % NumPlanes, t0 + longint'(b * CellTime));
+        send_seq[c] = seq_add(send_seq[c], 1);
+      end
+    end
+    for (int k = 0; k < FloodCells * MaxMsgs; k++) begin
+      int c;
+      c = ctx_base + NumContexts / 2 + k;
+      rpt_ctx.push_back(c);
+      rpt_target.push_back(seq_add(model.next[c], 2 + rnd(3)));
+      engine_q.push_back('{ctx: c, seq: rpt_target[k], t: 0});
+    end
+    arr_wait_max = 0;
+    burst_latency_max = 0;
+    engine_check = 1'b1;
+    engine_sent = 0;
+    wait_idle(3 * model.timeout + 4 * Win);
+    for (int k = 0; k < rpt_ctx.size(); k++) begin
+      int c;
+      c = rpt_ctx[k];
+      for (int i = 0; i < 3 * model.timeout && model.next[c] != rpt_target[k]; i++) @(negedge clk);
+      if (model.next[c] != rpt_target[k]) begin
+        fail($sformatf("ctx %0d: report to %0d lost, next %0d", c, rpt_target[k], model.next[c]));
+      end
+    end
+    $display("flood: %0d reports in %0d cells beside %0d link bursts, room low %0d cycles, %0d reports refused",
+             engine_sent, FloodCells, bursts, room_low, refused);
+    $display("flood: longest wait of an arrival %0d cycles (bound %0d), last of a link burst taken %0d cycles after it was ready (bound %0d)",
+             arr_wait_max, WaitBound, burst_latency_max, BurstBound);
+    if (refused != 0) fail("a report sent while the room output was high was not taken at once");
+    if (arr_wait_max > WaitBound) fail("an arrival waited longer than its bound");
+    if (burst_latency_max > BurstBound) fail("a link burst was taken later than its bound");
+    if (model.skip_kind_count[SkipTimeout] < rpt_ctx.size()) fail("not every report gap was skipped by its timer");
+  endtask
+
   // SETUP
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -952,6 +1044,14 @@ module tb_reseq;
     takes = 0;
     rels = 0;
     plane_rr = 0;
+    engine_check = 1'b0;
+    engine_sent = 0;
+    room_low = 0;
+    refused = 0;
+    arr_wait = 0;
+    arr_wait_max = 0;
+    arr_due = 0;
+    burst_latency_max = 0;
 
     num_ctx = NumContexts;
     ctx_base = 0;
@@ -1020,7 +1120,7 @@ module tb_reseq;
         if (test_name == "timeouts_default") cfg.gap_timeout = 16'd2300;
       end
       "r1", "dup_next", "edges", "flush", "report", "tput", "stash", "report_burst", "move_flush",
-          "move_timer": begin
+          "move_timer", "flood": begin
         pct_send = 0;
         pct_ready = 100;
         // The long cascade of the throughput test is stored within one timeout.
@@ -1072,6 +1172,7 @@ module tb_reseq;
       "move_flush": test_move(1'b0);
       "move_timer": test_move(1'b1);
       "stash": test_stash();
+      "flood": test_flood();
       default: run_random();
     endcase
 
