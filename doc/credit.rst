@@ -622,10 +622,14 @@ of one cell reach different units, and they are delivered in this order:
   delivered no grant.
 * Otherwise the first report before any resync message goes.
 
-Grants keep their slot order among themselves, and so do reports. The next cell is taken
-from the queue in the cycle its last good message is delivered and is checked in the
-cycle after. A cell of ``n`` messages of which ``g`` are grants therefore takes
-1 + max(``n``, 2 ``g`` - 1) cycles.
+Grants keep their slot order among themselves, and so do reports. A report is delivered
+only while the resequencer's ``rpt_room_o`` is high, which says that its report queue
+has room for the report and every report already in flight (resequencer note, section
+Timing). While it is low, the cell's grants and resync messages still go and its reports
+wait. The next cell is taken from the queue in the cycle its last good message is
+delivered and is checked in the cycle after. A cell of ``n`` messages of which ``g`` are
+grants therefore takes 1 + max(``n``, 2 ``g`` - 1) cycles while ``rpt_room_o`` stays
+high.
 
 Receive rates
 ~~~~~~~~~~~~~
@@ -657,12 +661,16 @@ whole even when the engine has just started another cell.
    * - control cells from all links taken without overrun
      - 1 per 16 cycles, after a burst of 8
 
-Control beyond these rates, for example when data stops on every link and control
-takes the idle slots, fills the queue, and the cells that find it full are counted as
-control overruns. The unit test ``ctrl_engine:flood`` sends full cells from every link at
-once, first at twice the guaranteed share (no overrun allowed) and then in every slot,
-and checks that every cell is delivered whole or dropped whole, with the dropped cells
-equal to the overrun count.
+These rates hold while the resequencer has room for reports. It takes reports in turns
+with arrivals, so beside data at the full link rate a burst of report cells is delivered
+at the rate the resequencer's lane leaves for its other work (at least one cycle in
+three, shared with due timers, cascade starts and flushes), and the cells behind it wait
+in the queue. Control beyond these rates, for example when data stops on every link and
+control takes the idle slots, fills the queue, and the cells that find it full are
+counted as control overruns. The unit test ``ctrl_engine:flood`` sends full cells from
+every link at once, first at twice the guaranteed share (no overrun allowed) and then in
+every slot, and checks that every cell is delivered whole or dropped whole, with the
+dropped cells equal to the overrun count.
 
 Pair resync
 -----------
@@ -933,7 +941,8 @@ The resequencer takes no report during its init walk after reset. None is kept t
 because the link receivers store no cell until the init walks of the resequencer, the
 reassembler and the VOQ manager have ended, and pair resync and the silent source sweep
 act only on received messages or on reservations and open packets, of which there are
-none after reset. The top asserts that every kept report is taken
+none after reset. After it, the engine delivers a report only while the resequencer has
+room for it and every report in flight. The top asserts that every kept report is taken
 (``a_kept_report_taken``).
 
 Loop budget

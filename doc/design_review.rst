@@ -184,9 +184,10 @@ yet.
        ``link:turn_late`` (overruns one cycle later, each counted), ``link:overrun``,
        ``ctrl_engine:flood``, ``rxcheck:*`` (eight receivers with the grant check at
        back-to-back cells), ``reasm:crowded`` and ``reasm:cut_chains`` (the writer's
-       turn with free granules in few banks and with the discard queue full); the
-       resequencer's arrival port has no stated bound, and the full-length system runs
-       have run in Verilator only (``doc/open_issues.rst``)
+       turn with free granules in few banks and with the discard queue full),
+       ``reseq_full:flood`` (an arrival waits at most one cycle for the resequencer's
+       other work); the resequencer's output space still follows rebuild's rate
+       (``doc/open_issues.rst``)
    * - V2
      - Reports only when the backlog moves by a grant. A steady flow whose arrivals
        match its grants keeps its demand within a grant of the last report, no report

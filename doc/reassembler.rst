@@ -195,14 +195,19 @@ table lists what can hold it.
      - The packet queues take two packets a cycle behind a four-entry buffer, and lose a cycle only
        when two packets need the same slot RAM.
    * - The resequencer's arrival port
-     - not bounded here
-     - The two-entry arrival queue waits on ``arr_ready_i``. The resequencer holds it for reports,
-       due timers, cascade starts and flushes, and while its output queue could overflow.
+     - one cycle after every two arrivals
+     - The two-entry arrival queue waits on ``arr_ready_i``. The resequencer takes two arrivals for
+       each report, due timer, cascade start or flush while both wait (resequencer note, section
+       Timing). It also holds the port while its output queue could overflow, which follows
+       rebuild's rate.
 
-Behind the writer, the header stages, the write stage and the arrival queue hold 8 cells, so the
-writer keeps taking cells for about 8 cycles of a held arrival port. The 16-cycle bound therefore
-holds while the resequencer holds its arrival port for at most 8 cycles at a time. The resequencer's
-note does not state how long that can be, so this part of the bound is still a rate.
+Behind the writer, the header stages, the write stage and the arrival queue hold 8 cells. A cell
+checked in cycle ``t`` is taken once at most 8 arrivals have left the resequencer's port, and
+the port takes 8 waiting arrivals within 12 cycles whatever its other work does, so the cell
+leaves its slot by ``t + 13``. The output space of the resequencer is the part of the bound
+that is still a rate. Rebuild empties that queue at two results a cycle, so with packing a cell
+of 64-byte packets (four results at most) costs up to two cycles, which is the link rate of one
+cell in two cycles across the eight links.
 
 Usable banks
 ~~~~~~~~~~~~

@@ -52,8 +52,11 @@ Ports
      - move a context to sequence ``seq`` through the skip cascade
    * - ``rpt_valid_i``, ``rpt_ready_o``, ``rpt_i``
      - ``rsq_report_t``
-     - a report's next send sequence ``next_seq`` for a context, taken in every cycle
-       after the init walk
+     - a report's next send sequence ``next_seq`` for a context, into the report queue
+   * - ``rpt_room_o``
+     - bit
+     - the report queue has room for every report the control-cell engine may have
+       sent (below)
    * - ``out_valid_o``, ``out_ready_i``, ``out_o``
      - ``rsq_out_t``
      - release, drop or gap item
@@ -74,10 +77,10 @@ Ports
      - receive-live mask from plane health
 
 The three inputs are valid/ready. Once ``valid`` is high it stays high with stable data
-until ``ready``. ``out_valid_o`` obeys the same rule. ``rpt_ready_o`` is high in every
-cycle after the init walk, so a report never has to wait. At the top level the report
-input takes every report that the egress credit scheduler keeps (``kept_o``), and pair
-resync drives the flush input (credit note, section Pair resync).
+until ``ready``. ``out_valid_o`` obeys the same rule. At the top level the report
+input takes every report that the egress credit scheduler keeps (``kept_o``), the
+control-cell engine delivers reports only while ``rpt_room_o`` is high, and pair resync
+drives the flush input (credit note, section Pair resync).
 
 Classification
 --------------
@@ -265,7 +268,8 @@ normal cascade. A new target replaces a pending one only when it is further ahea
 The timer counts in cycles. ``gap_timeout`` resets to 2,300 (4 us at 575 MHz). A timer
 started by the operation classified in cycle ``s`` leaves the queue in cycle
 ``s + gap_timeout`` at the earliest. It then waits behind due timers ahead of it (the
-queue gives one every other cycle), takes the arrival lane and is classified two cycles
+queue gives one every other cycle) and at most two arrivals, takes the arrival lane and
+is classified two cycles
 later, where a context with nothing stored moves at once, and one with stored cells starts
 its skip cascade when it gets the lookup lane (above). A gap
 that forms while an earlier timer of its context runs is covered by the next timer, so
@@ -276,21 +280,81 @@ Timing
 
 An arrival taken in cycle ``t`` is classified in ``t + 2``. Its drop or release item
 enters the output queue at the end of ``t + 2`` and is offered from ``t + 3``. A lookup
-issued in ``u`` releases in ``u + 1``, offered from ``u + 2``. A flush is classified two
-cycles after it is taken, and a report three cycles after it is taken. A one-step move
-in the classify cycle ``t + 2`` gives its gap item from ``t + 3``.
+issued in ``u`` releases in ``u + 1``, offered from ``u + 2``. A flush is taken into a
+holding register and a report into the report queue in the cycle they are presented, and
+each is classified three cycles after it is taken at the earliest. A one-step move in the
+classify cycle ``t + 2`` gives its gap item from ``t + 3``.
 
-The arrival lane takes one operation per cycle, chosen in the order: report, due timer,
-queued cascade start, flush, arrival. A report is taken into a holding register in the
-cycle it is presented and enters the arrival lane in the next cycle, so reports can come
-every cycle. A report gives no item, so it does not wait for output space, and a run of
-reports holds off the other operations for as long as it lasts. A flush is first noted
-in a register, so it is taken one cycle after it is presented at the earliest, and from
-then on it holds off arrivals until it is taken. All three readies come from registers.
-The lookup lane issues one lookup per cycle. Both lanes stop taking other work when the
-eight-entry output queue could overflow with the items in flight, so with
-``out_ready_i`` held high and no report, timer, start or flush waiting, one arrival is
-taken every cycle.
+The arrival lane takes one operation per cycle. Other work (a due timer, a queued cascade
+start, a held flush and a queued report, in this order) takes turns with arrivals:
+
+* While other work waits, arrivals are taken two in a row and then one other operation
+  goes. With no other work waiting, an arrival is taken every cycle.
+* An arrival or other work that finds the other side idle goes at once.
+* Arrivals, timers, starts and flushes wait while the eight-entry output queue could
+  overflow with the items in flight. A report gives no item, so it does not wait for
+  output space.
+
+All readies and ``rpt_room_o`` come from registers, never from the same cycle's valid
+inputs. The lookup lane issues one lookup per cycle and stops under the same output
+space rule.
+
+Bounds, while the output queue has space:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - figure
+     - value
+   * - cycles an arrival at the port waits for other work
+     - at most 1
+   * - arrivals taken in any 3 cycles in which arrivals wait
+     - at least 2
+   * - cycles other work at the head waits for arrivals
+     - at most 2
+   * - report queue (``RptDepth``)
+     - 16 entries
+   * - ``rpt_room_o`` high while the queue holds at most
+     - 11 reports (``RptDepth - RptInFlight``)
+
+The engine decides to deliver a report in the cycle it sees ``rpt_room_o``, and the
+report reaches the report queue at most four cycles later (one cycle in the engine and
+two in the egress credit scheduler, plus the queue's own write), so five places cover
+every report in flight and a kept report is always taken (``a_kept_report_taken``).
+
+Rates. The lane gives one operation a cycle. The eight links deliver at most one data
+cell each per 16 cycles, so arrivals need at most half of the lane over any stretch
+longer than one burst, and other work gets the rest. A control cell built by this
+design carries at most one report per class (8), and the engine delivers them one a
+cycle. At the guaranteed control share (one cell per 32 cycles over the eight links)
+reports need at most a quarter of the lane, and at twice that share half, while data
+cells then fill 14 of 16 slots (0.44 of the lane). A context has at most one timer and
+one start queued, and due timers leave their queue one every other cycle. A burst of
+report cells beside data at the full link rate can still outrun the lane. The queue
+then fills to 11, the engine waits with the cell it is delivering, the control receive
+queue holds the cells behind it, and a control cell that finds that queue full is
+dropped and counted as a control overrun, which the credit loop recovers (credit note,
+section Receive rates). Cells with more reports than this design builds, up to 14, are
+taken the same way.
+
+Fit with the cell writer. The writer takes one data cell a cycle in round robin over the
+links, and its header stages, write stage and arrival queue hold 8 cells (reassembler
+note, section Receive rate). A data cell that is checked in cycle ``t`` has at most 7
+cells of other links ahead of it in the round robin and at most 8 cells in those stages,
+so it is taken once at most 8 arrivals have left the port. The port takes 8 waiting
+arrivals within 8 + 4 = 12 cycles whatever the other work does, so the cell leaves its
+link slot by ``t + 13``, inside the 16 cycles that the two data slots give. This holds
+while the output queue has space. When rebuild takes the resequencer's items more slowly
+than cells arrive, the port also waits for output space, and that wait is bounded by
+rebuild's rate, not here.
+
+``reseq_full:flood`` (``make test TESTS=dv/unit/reseq_full``) offers arrivals as eight
+links do, one cell from every link at once each 16 cycles, beside 8 full cells of 14
+reports delivered one a cycle by an engine that obeys ``rpt_room_o``, and the burst of
+112 due timers that their gaps start. An arrival waited at most 1 cycle, the last cell of
+each burst was taken at most 11 cycles after it was ready (bound 12), ``rpt_room_o`` was
+low for 82 cycles, no report was refused, and every report's gap was skipped.
 
 Every stored cell is released through the lookup lane, so under reordering the
 sustained arrival rate depends on how many arrivals find stored cells behind them and on
@@ -375,6 +439,7 @@ releases and skips strictly increasing per context, every arrival ending as exac
 item, the stored count of the cascade context never negative and equal to the stores
 less the table hits of its context, a pending skip outside the lookup lane only with
 cells stored, a gap run of at most one window, table and stash occupancy
-equal to inserts less removals, every report entering the arrival lane in the cycle
-after it is taken, and no overflow of the output queue, the timer queue or the start
-queue.
+equal to inserts less removals, one operation a cycle, an arrival that waits with output
+space being taken in the next cycle, other work served whenever no arrival is taken,
+and no overflow of the output queue, the timer queue or the start queue. The top asserts
+that every kept report is taken.
