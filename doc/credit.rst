@@ -629,7 +629,9 @@ Timing). While it is low, the cell's grants and resync messages still go and its
 wait. The next cell is taken from the queue in the cycle its last good message is
 delivered and is checked in the cycle after. A cell of ``n`` messages of which ``g`` are
 grants therefore takes 1 + max(``n``, 2 ``g`` - 1) cycles while ``rpt_room_o`` stays
-high.
+high. The unit test ``ctrl_engine:report_room`` holds the room low for 16 cycles of every
+32 and checks that no report is delivered unless the room was high in the cycle before,
+and that every good message is still delivered.
 
 Receive rates
 ~~~~~~~~~~~~~

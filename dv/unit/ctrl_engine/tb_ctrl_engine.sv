@@ -44,6 +44,7 @@ module tb_ctrl_engine;
   ctrl_msg_t rpt_msg;
   logic report_valid;
   ctrl_msg_t report_msg;
+  logic report_room;
   logic gnt_pend_valid;
   logic [AdapterW-1:0] gnt_pend_src;
   logic gnt_pend_urgent;
@@ -84,7 +85,7 @@ module tb_ctrl_engine;
     .rpt_msg_i        (rpt_msg),
     .report_valid_o   (report_valid),
     .report_msg_o     (report_msg),
-    .report_room_i    (1'b1),
+    .report_room_i    (report_room),
     .gnt_pend_valid_i (gnt_pend_valid),
     .gnt_pend_src_i   (gnt_pend_src),
     .gnt_pend_urgent_i(gnt_pend_urgent),
@@ -630,6 +631,23 @@ module tb_ctrl_engine;
     end
   endfunction
 
+  // REPORT ROOM
+  // With +room_low=N the resequencer's room is low for N cycles of every 32, and a report
+  // may be delivered only in the cycle after room was seen high.
+  int unsigned room_low = 0;
+  int unsigned room_phase = 0;
+  logic room_seen;
+
+  always @(posedge clk_i) begin
+    room_phase <= (room_phase + 1) % 32;
+    report_room <= (room_phase + 1) % 32 >= room_low;
+    room_seen <= report_room;
+    if (rst_ni && report_valid && !room_seen) begin
+      $error("report delivered while the resequencer had no room");
+      errors++;
+    end
+  end
+
   // Receive inputs change only on the clock edge, after the design has sampled them.
   always @(posedge clk_i) begin
     for (int l = 0; l < NumPlanes; l++) begin
@@ -794,6 +812,9 @@ module tb_ctrl_engine;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test)) test = "hot_pair";
+    if (!$value$plusargs("room_low=%d", room_low)) room_low = 0;
+    report_room = room_low == 0;
+    room_seen = report_room;
     void'($urandom(seed));
     glb = '0;
     glb.enable = 1'b1;
