@@ -401,7 +401,10 @@ Where requests meet
    * - a flush or timer of a context with nothing stored while another context cascades
      - next expected moves in the classify stage and the cascade is not delayed
    * - a report and an arrival taken in one cycle
-     - the arrival is classified first, the report one cycle later
+     - the arrival is classified first, the report one cycle later at the earliest
+   * - an arrival taken after a flush or report that still waits
+     - they enter the arrival lane in the turn order of section Timing, so the arrival
+       can be classified first
 
 Counters
 --------
