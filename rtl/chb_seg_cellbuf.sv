@@ -8,6 +8,7 @@ module chb_seg_cellbuf
 
   // WRITES AND CLOSES FROM PLACEMENT
   input logic [HostBits-1:0] data_i,
+  input seg_wr_t [2:0] rot_i,  // offsets of every op of the group, placed or not
   input seg_wr_t [2:0] wr_i,
   input seg_patch_t [2:0] patch_i,
   input logic [CloseSlots-1:0] close_valid_i,
@@ -66,6 +67,8 @@ module chb_seg_cellbuf
 
   // ROTATE
   // The beat is turned so that its first data byte lands at the op's offset in the cell.
+  // The offsets come from planning and do not wait for placement to pick the ops that
+  // go on, which only the registered writes carry.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rot_q <= '0;
@@ -77,15 +80,15 @@ module chb_seg_cellbuf
       for (int j = 0; j < Slots; j++) begin
         logic [PayloadBits-1:0] value;
         logic [9:0] amount;
-        value = wr_i[j].zero ? '0 : PayloadBits'(data_i);
-        amount = 10'(wr_i[j].pos) + (wr_i[j].ich_en ? 10'(IchBytes) : 10'd0) +
-                 10'(CellEnd) - 10'(wr_i[j].src);
+        value = rot_i[j].zero ? '0 : PayloadBits'(data_i);
+        amount = 10'(rot_i[j].pos) + (rot_i[j].ich_en ? 10'(IchBytes) : 10'd0) +
+                 10'(CellEnd) - 10'(rot_i[j].src);
         if (amount >= 10'(CellEnd)) amount = amount - 10'(CellEnd);
         if (amount >= 10'(CellEnd)) amount = amount - 10'(CellEnd);
         value = (value << (8 * int'(amount))) | (value >> (PayloadBits - 8 * int'(amount)));
-        if (wr_i[j].ich_en) begin
-          value = (value & ~byte_mask(9'(wr_i[j].pos), 9'(wr_i[j].pos) + 9'(IchBytes))) |
-              (PayloadBits'(wr_i[j].ich) << (8 * int'(wr_i[j].pos)));
+        if (rot_i[j].ich_en) begin
+          value = (value & ~byte_mask(9'(rot_i[j].pos), 9'(rot_i[j].pos) + 9'(IchBytes))) |
+              (PayloadBits'(rot_i[j].ich) << (8 * int'(rot_i[j].pos)));
         end
         rot_q[j] <= FrameBits'(value);
       end

@@ -73,6 +73,22 @@ package chb_seg_pkg;
     logic [HostBits-1:0] data;
   } seg_alloc_t;
 
+  // An op's cell as planning finds and leaves it
+  typedef struct packed {
+    logic place;  // its bytes go into the cell
+    logic empty;  // no cell is open at the op
+    logic spill;
+    logic full;
+    logic end_fill;  // the cell closes when the packet completes in this op
+    logic [7:0] fill;
+    logic [7:0] after;  // fill once the op is placed, before any close at the end
+  } seg_plan_t;
+
+  typedef struct packed {
+    seg_alloc_t grp;
+    seg_plan_t [2:0] plan;
+  } seg_planned_t;
+
   typedef struct packed {
     logic valid;
     logic [EntryW-1:0] entry;

@@ -1,4 +1,4 @@
-// Segmenter placement: packet bytes into the open cells of their entries, and cell closing.
+// Segmenter placement: planned ops into the open cells of their entries, and cell closing.
 module chb_seg_place
   import chb_pkg::*;
   import chb_seg_pkg::*;
@@ -6,9 +6,10 @@ module chb_seg_place
   input logic clk_i,
   input logic rst_ni,
 
-  // OPS FROM ALLOCATION
+  // PLANNED OPS
   input logic in_valid_i,
-  input seg_alloc_t in_i,
+  input seg_planned_t in_i,
+  input logic [2:0] in_cut_i,  // starts of a VOQ flushed since they were planned
   output logic in_pop_o,
   input logic [NumEntries-1:0] ent_valid_i,
   input logic [NumEntries-1:0][VoqW-1:0] ent_voq_i,
@@ -39,6 +40,7 @@ module chb_seg_place
   input logic done_valid_i,
   input logic [BufW-1:0] done_buf_i,
   output logic [HostBits-1:0] data_o,
+  output seg_wr_t [2:0] rot_o,  // each op's offsets, for the rotation of the beat
   output seg_wr_t [2:0] wr_o,
   output seg_patch_t [2:0] patch_o,
   output logic [1:0] close_valid_o,
@@ -97,11 +99,13 @@ module chb_seg_place
   logic [1:0][BufW-1:0] freed;
 
   // OUTPUTS
-  logic [HostBits-1:0] data_q;
-  seg_wr_t [2:0] wr_q, wr_d;
-  seg_patch_t [2:0] patch_q, patch_d;
-  logic [1:0] close_valid_q, close_valid_d;
-  seg_close_t [1:0] close_q, close_d;
+  // Writes, marks and closes go to the cell buffer's first stage unregistered, because
+  // the beat is rotated there from the planned offsets in the same cycle.
+  seg_wr_t [2:0] wr_d;
+  seg_wr_t [2:0] rot;
+  seg_patch_t [2:0] patch_d;
+  logic [1:0] close_valid_d;
+  seg_close_t [1:0] close_d;
   logic [1:0] ret_valid_q, ret_valid_d;
   adm_ret_t [1:0] ret_q, ret_d;
   logic used_left;
@@ -112,16 +116,20 @@ module chb_seg_place
   logic [1:0] nclose;
 
   // PLACEMENT
-  // Every op is worked out as if the ops before it in the cycle went on, which they must
-  // for it to go on at all. The chain from op to op so carries no feasibility, and the
-  // ops that went on are picked at the end.
+  // Planning has worked out the fill of every op, so an op here only takes its buffers
+  // and closes in order and stops the group where the free list, the close credit or the
+  // return queue runs short.
   always_comb begin
     logic go;
-    logic [2:0] at;
+    // The quotient and remainder of an op served planning only.
+    /* verilator lint_off UNUSEDSIGNAL */
     seg_op_t op;
+    /* verilator lint_on UNUSEDSIGNAL */
+    seg_plan_t plan;
     logic ok;
     logic place;
-    logic mismatch;
+    logic drop;
+    logic cut;
     logic feasible;
     logic [EntryW-1:0] e;
     logic [7:0] f;
@@ -135,14 +143,8 @@ module chb_seg_place
     logic end_close;
     logic [7:0] fill_after;
     logic [1:0] need;
-    logic [6:0] cells;
-    logic [7:0] unused_left;
     logic [63:0] ich;
     logic [7:0] head_bytes;
-    logic [3:0] valid4;
-    seg_op_t [3:0] ops4;
-    logic [3:0] ok4;
-    logic [3:0][EntryW-1:0] entry4;
     logic [2:0] flush_ends;
     logic [7:0] cell_fill;
     logic [BufW-1:0] cell_buf;
@@ -167,6 +169,7 @@ module chb_seg_place
     freed = '0;
     open_d = open_q;
     wr_d = '0;
+    rot = '0;
     patch_d = '0;
     close_valid_d = '0;
     close_d = '0;
@@ -186,11 +189,12 @@ module chb_seg_place
     released = '0;
     go = in_valid_i;
     idx_d = idx_q;
-    at = '0;
     op = '0;
+    plan = '0;
     ok = 1'b0;
     place = 1'b0;
-    mismatch = 1'b0;
+    drop = 1'b0;
+    cut = 1'b0;
     feasible = 1'b0;
     e = '0;
     f = '0;
@@ -204,8 +208,6 @@ module chb_seg_place
     end_close = 1'b0;
     fill_after = '0;
     need = '0;
-    cells = '0;
-    unused_left = '0;
     ich = '0;
     head_bytes = '0;
     flush_ends = '0;
@@ -219,10 +221,6 @@ module chb_seg_place
     res_fill = '0;
     res_buf = '0;
     res_acc = '0;
-    valid4 = {1'b0, in_i.valid};
-    ops4 = {seg_op_t'('0), in_i.op};
-    ok4 = {1'b0, in_i.ok};
-    entry4 = {EntryW'(0), in_i.entry};
 
     // FLUSH
     // The open cell of a flushed VOQ is dropped on the spot. Its writes still in flight
@@ -258,67 +256,54 @@ module chb_seg_place
     ret_run = 1'b0;
 
     // OPS
-    for (int it = 0; it < 3; it++) begin
-      // Op it sits at idx_q + it, because the ops before it in this cycle all went on.
-      at = 3'(idx_q) + 3'(it);
-      if (at < 3'd3 && valid4[at[1:0]]) begin
-        op = ops4[at[1:0]];
-        ok = ok4[at[1:0]];
-        place = 1'b0;
-        mismatch = 1'b0;
-        f = '0;
+    // Ops below the index went on in earlier cycles.
+    for (int k = 0; k < 3; k++) begin
+      op = in_i.grp.op[k];
+      plan = in_i.plan[k];
+      n = op.bytes + (op.sop ? 8'(IchBytes) : 8'd0);
+
+      // in-cell header, marked bad at once when the whole packet is here
+      ich = '0;
+      ich[LenW-1:0] = op.len;
+      ich[LenW+:PortW] = op.port;
+      ich[LenW+PortW+:ClassIdW] = op.cls;
+      if (op.sop && op.endev && op.cause != CauseNone && !plan.spill && !plan.full) begin
+        ich[LenW+PortW+ClassIdW] = 1'b1;
+      end
+      rot[k].pos = plan.fill;
+      rot[k].total = n;
+      rot[k].ich_en = op.sop;
+      rot[k].ich = ich;
+      rot[k].src = op.src;
+      rot[k].zero = op.zero;
+
+      if (in_valid_i && in_i.grp.valid[k] && 2'(k) >= idx_q) begin
+        ok = in_i.grp.ok[k];
+        e = in_i.grp.entry[k];
+        f = plan.fill;
+        spill = plan.spill;
+        full = plan.full;
+        fill_after = plan.after;
         need = '0;
         feasible = 1'b1;
-        n = op.bytes + (op.sop ? 8'(IchBytes) : 8'd0);
 
-        // the op's entry, from allocation for a start, else that of the last start
+        // A start planned before a flush of its VOQ found a cell that the flush dropped.
+        cut = op.sop && (in_cut_i[k] || (flush_valid_i && flush_voq_i == op.voq));
         if (op.sop) begin
-          e = entry4[at[1:0]];
+          place = ok && plan.place && !cut;
+          drop = !place;
+          complete = op.last && op.endev;
         end else begin
-          e = open_q.entry;
-          for (int k = 0; k < it; k++) begin
-            if (ops4[2'(idx_q)+2'(k)].sop) e = entry4[2'(idx_q)+2'(k)];
-          end
+          place = plan.place && open_run.active && !open_run.dropped;
+          drop = 1'b0;
+          complete = (open_run.last || op.last) && (open_run.endev || op.endev);
         end
-
-        // its open cell, as the ops before left it
-        cell_fill = ent_fill_d[e];
-        cell_buf  = ent_buf_d[e];
-        cell_acc  = ent_acc_d[e];
-        for (int k = 0; k < it; k++) begin
-          if (res_valid[k] && res_entry[k] == e) begin
-            cell_fill = res_fill[k];
-            cell_buf  = res_buf[k];
-            cell_acc  = res_acc[k];
-          end
-        end
-
-        // fill at the start, and the count the request stage worked out from it
-        if (op.sop) begin
-          if (ok) begin
-            if (Packing) begin
-              f = cell_fill;
-              {cells, unused_left} = cell_count(f, op.quot, op.rem);
-              mismatch = (cells != op.cells);
-            end
-            place = !mismatch;
-          end
-        end else begin
-          place = open_run.active && !open_run.dropped;
-          f = cell_fill;
-        end
-
-        spill = (9'(f) + 9'(n) > 9'(CellEnd));
-        full = !spill && n != '0 && (f + n == CellEnd) && !op.last;
-        need_buf = place && ((f == '0) || spill);
-        fill_after = spill ? 8'(9'(f) + 9'(n) - 9'(CellEnd)) : (full ? 8'd0 : f + n);
-        complete = op.sop ? (op.last && op.endev) :
-                   ((open_run.last || op.last) && (open_run.endev || op.endev));
-        end_close = complete && (!Packing || fill_after == CellEnd || fill_after > 8'(IchLastPos));
+        need_buf = place && (plan.empty || spill);
+        end_close = complete && plan.end_fill;
         nxt = free_next[taken_run];
 
         // buffers and close credit the op needs
-        if (op.sop && ok && mismatch && op.cells != '0 && (ret_run || !ret_room_i)) begin
+        if (op.sop && ok && drop && op.cells != '0 && (ret_run || !ret_room_i)) begin
           feasible = 1'b0;
         end
         if (place && (spill || full)) need = need + 2'd1;
@@ -327,10 +312,21 @@ module chb_seg_place
         if (nclose_run + need > close_room_i) feasible = 1'b0;
         go = go && feasible;
 
+        // its open cell, as the ops before left it
+        cell_fill = f;
+        cell_buf  = ent_buf_d[e];
+        cell_acc  = ent_acc_d[e];
+        for (int j = 0; j < k; j++) begin
+          if (res_valid[j] && res_entry[j] == e) begin
+            cell_buf = res_buf[j];
+            cell_acc = res_acc[j];
+          end
+        end
+
         // a start that cannot be placed
-        if (op.sop && (!ok || mismatch)) begin
+        if (op.sop && drop) begin
           if (go) begin
-            if (!ok || !(tbl_flushed_i[op.tbl] || (flush_valid_i && flush_voq_i == op.voq))) begin
+            if (!ok || !(tbl_flushed_i[op.tbl] || cut)) begin
               adm_n = adm_n + 2'd1;
             end else begin
               cut_n = cut_n + 3'd1;
@@ -353,39 +349,25 @@ module chb_seg_place
         if (place) begin
           // a fresh cell takes a buffer, a spill takes one for the next cell
           cur = cell_buf;
-          if (f == '0) begin
+          if (plan.empty) begin
             cur = nxt;
             cell_buf = nxt;
             cell_acc = acc_empty();
           end
-          if (go && (f == '0 || spill || full)) fresh[e] = 1'b1;
+          if (go && (plan.empty || spill || full)) fresh[e] = 1'b1;
           if (go) touched[e] = 1'b1;
 
-          // in-cell header, marked bad at once when the whole packet is here
-          ich = '0;
-          ich[LenW-1:0] = op.len;
-          ich[LenW+:PortW] = op.port;
-          ich[LenW+PortW+:ClassIdW] = op.cls;
-          if (op.sop && op.endev && op.cause != CauseNone && !spill && !full) begin
-            ich[LenW+PortW+ClassIdW] = 1'b1;
-          end
-
           if (go) begin
-            wr_d[it].valid = 1'b1;
-            wr_d[it].entry = e;
-            wr_d[it].buffer = cur;
-            wr_d[it].spill = nxt;
-            wr_d[it].pos = f;
-            wr_d[it].total = n;
-            wr_d[it].ich_en = op.sop;
-            wr_d[it].ich = ich;
-            wr_d[it].src = op.src;
-            wr_d[it].zero = op.zero;
+            wr_d[k] = rot[k];
+            wr_d[k].valid = 1'b1;
+            wr_d[k].entry = e;
+            wr_d[k].buffer = cur;
+            wr_d[k].spill = nxt;
           end
 
           // cell accounting
           if (op.sop && cell_acc.first_offset == OffsetNone) cell_acc.first_offset = f;
-          head_bytes = spill ? CellEnd - f : n;
+          head_bytes = spill ? 8'(PayloadBytes) - f : n;
           cell_acc.charge = cell_acc.charge + head_bytes - (op.sop ? 8'(IchBytes) : 8'd0);
           if (op.sop) begin
             open_run = '0;
@@ -431,9 +413,9 @@ module chb_seg_place
           if (op.cause != CauseNone && !(op.sop && !spill && !full)) begin
             if (open_run.ich_open) begin
               if (go) begin
-                patch_d[it].valid = 1'b1;
-                patch_d[it].buffer = open_run.ich_buf;
-                patch_d[it].pos = open_run.ich_pos;
+                patch_d[k].valid = 1'b1;
+                patch_d[k].buffer = open_run.ich_buf;
+                patch_d[k].pos = open_run.ich_pos;
               end
             end else begin
               open_run.mark_cb = 1'b1;
@@ -464,24 +446,24 @@ module chb_seg_place
             end
             if (go && open_run.owns) released[open_run.entry] = 1'b1;
             if (go && Packing) begin
-              rel_valid_d[it] = 1'b1;
-              rel_tbl_d[it]   = open_run.tbl;
+              rel_valid_d[k] = 1'b1;
+              rel_tbl_d[k]   = open_run.tbl;
             end
             open_run.active = 1'b0;
           end
         end
 
-        res_valid[it] = place;
-        res_entry[it] = e;
-        res_fill[it]  = cell_fill;
-        res_buf[it]   = cell_buf;
-        res_acc[it]   = cell_acc;
+        res_valid[k] = place;
+        res_entry[k] = e;
+        res_fill[k]  = cell_fill;
+        res_buf[k]   = cell_buf;
+        res_acc[k]   = cell_acc;
         if (go) begin
-          res_done[it] = 1'b1;
+          res_done[k] = 1'b1;
           open_d = open_run;
           taken = taken_run;
           nclose = nclose_run;
-          idx_d = 2'(at + 3'd1);
+          idx_d = 2'(k + 1);
         end
       end
     end
@@ -513,7 +495,7 @@ module chb_seg_place
 
     // the group is done when no valid op is left after the last one that went on
     in_pop_o = 1'b0;
-    if (in_valid_i && (idx_d == 2'd3 || !valid4[idx_d])) begin
+    if (in_valid_i && (idx_d == 2'd3 || !in_i.grp.valid[idx_d])) begin
       in_pop_o = 1'b1;
       idx_d = '0;
     end
@@ -537,11 +519,6 @@ module chb_seg_place
       for (int i = 0; i < NumEntries; i++) ent_acc_q[i] <= acc_empty();
       open_q <= '0;
       idx_q <= '0;
-      data_q <= '0;
-      wr_q <= '0;
-      patch_q <= '0;
-      close_valid_q <= '0;
-      close_q <= '0;
       rel_valid_q <= '0;
       rel_tbl_q <= '0;
       ret_valid_q <= '0;
@@ -552,11 +529,6 @@ module chb_seg_place
       ent_acc_q <= ent_acc_d;
       open_q <= open_d;
       idx_q <= idx_d;
-      data_q <= in_i.data;
-      wr_q <= wr_d;
-      patch_q <= patch_d;
-      close_valid_q <= close_valid_d;
-      close_q <= close_d;
       rel_valid_q <= rel_valid_d;
       rel_tbl_q <= rel_tbl_d;
       ret_valid_q <= ret_valid_d;
@@ -564,11 +536,12 @@ module chb_seg_place
     end
   end
 
-  assign data_o = data_q;
-  assign wr_o = wr_q;
-  assign patch_o = patch_q;
-  assign close_valid_o = close_valid_q;
-  assign close_o = close_q;
+  assign data_o = in_i.grp.data;
+  assign rot_o = rot;
+  assign wr_o = wr_d;
+  assign patch_o = patch_d;
+  assign close_valid_o = close_valid_d;
+  assign close_o = close_d;
   assign nclose_o = nclose;
   assign rel_valid_o = rel_valid_q;
   assign rel_tbl_o = rel_tbl_q;
@@ -590,7 +563,7 @@ module chb_seg_place
 
   `CHB_ASSERT(
       a_cont_has_open,
-      in_valid_i && idx_q != 2'd3 && in_i.valid[idx_q] && !in_i.op[idx_q].sop |-> open_q.active)
+      in_valid_i && idx_q != 2'd3 && in_i.grp.valid[idx_q] && !in_i.grp.op[idx_q].sop |-> open_q.active)
   // A packet that completes has opened exactly the cells it was admitted for.
   `CHB_ASSERT(a_cells_used, !used_left)
   `CHB_ASSERT(a_close_room, nclose <= close_room_i)
@@ -606,7 +579,7 @@ module chb_seg_place
   `CHB_ASSERT(a_clear_apart, (clear_i & touched) == '0)
   `CHB_ASSERT(
       a_start_entry,
-      in_valid_i && idx_q != 2'd3 && in_i.valid[idx_q] && in_i.op[idx_q].sop && in_i.ok[idx_q] |-> ent_valid_i[in_i.entry[idx_q]])
+      in_valid_i && idx_q != 2'd3 && in_i.grp.valid[idx_q] && in_i.grp.op[idx_q].sop && in_i.grp.ok[idx_q] |-> ent_valid_i[in_i.grp.entry[idx_q]])
   for (genvar i = 0; i < NumEntries; i++) begin : g_entry_check
     `CHB_ASSERT(a_fill_range, ent_fill_q[i] <= CellEnd)
   end

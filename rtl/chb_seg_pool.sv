@@ -1,4 +1,4 @@
-// Segmenter pool of open cells: allocation, then placement one cycle or more later.
+// Segmenter pool of open cells: allocation, planning and placement in their own cycles.
 module chb_seg_pool
   import chb_pkg::*;
   import chb_seg_pkg::*;
@@ -34,6 +34,7 @@ module chb_seg_pool
   input logic done_valid_i,
   input logic [BufW-1:0] done_buf_i,
   output logic [HostBits-1:0] data_o,
+  output seg_wr_t [2:0] rot_o,
   output seg_wr_t [2:0] wr_o,
   output seg_patch_t [2:0] patch_o,
   output logic [CloseSlots-1:0] close_valid_o,
@@ -127,11 +128,11 @@ module chb_seg_pool
     .ent_voq_o      (ent_voq)
   );
 
-  // Two groups between the stages let allocation go on while placement takes the
-  // group ahead, with a ready that comes from the count alone.
-  logic place_valid;
-  logic place_pop;
-  seg_alloc_t place_in;
+  // Two groups between the stages let allocation go on while planning takes the group
+  // ahead, with a ready that comes from the count alone.
+  logic plan_valid;
+  logic plan_pop;
+  seg_alloc_t plan_in;
   logic [1:0] alloc_count;
 
   chb_fifo #(
@@ -144,10 +145,33 @@ module chb_seg_pool
     .in_valid_i (alloc_valid),
     .in_ready_o (alloc_room_out),
     .in_data_i  (alloc_out),
-    .out_valid_o(place_valid),
-    .out_ready_i(place_pop),
-    .out_data_o (place_in),
+    .out_valid_o(plan_valid),
+    .out_ready_i(plan_pop),
+    .out_data_o (plan_in),
     .count_o    (alloc_count)
+  );
+
+  // PLANNING
+  logic place_valid;
+  logic place_pop;
+  seg_planned_t place_in;
+  logic [2:0] place_cut;
+
+  chb_seg_plan u_plan (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .in_valid_i   (plan_valid),
+    .in_i         (plan_in),
+    .in_pop_o     (plan_pop),
+    .ent_valid_i  (ent_valid),
+    .ent_voq_i    (ent_voq),
+    .clear_i      (clear),
+    .flush_valid_i(flush_valid_i),
+    .flush_voq_i  (flush_voq_i),
+    .out_valid_o  (place_valid),
+    .out_o        (place_in),
+    .out_cut_o    (place_cut),
+    .out_pop_i    (place_pop)
   );
 
   // PLACEMENT
@@ -156,6 +180,7 @@ module chb_seg_pool
     .rst_ni        (rst_ni),
     .in_valid_i    (place_valid),
     .in_i          (place_in),
+    .in_cut_i      (place_cut),
     .in_pop_o      (place_pop),
     .ent_valid_i   (ent_valid),
     .ent_voq_i     (ent_voq),
@@ -178,6 +203,7 @@ module chb_seg_pool
     .done_valid_i  (done_valid_i),
     .done_buf_i    (done_buf_i),
     .data_o        (data_o),
+    .rot_o         (rot_o),
     .wr_o          (wr_o),
     .patch_o       (patch_o),
     .close_valid_o (close_valid_o[3:2]),

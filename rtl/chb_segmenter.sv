@@ -230,6 +230,7 @@ module chb_segmenter
   logic done_valid;
   logic [BufW-1:0] done_buf;
   logic [HostBits-1:0] wr_data;
+  seg_wr_t [2:0] rot;
   seg_wr_t [2:0] wr;
   seg_patch_t [2:0] patch;
   logic [CloseSlots-1:0] close_valid;
@@ -264,6 +265,7 @@ module chb_segmenter
     .done_valid_i   (done_valid),
     .done_buf_i     (done_buf),
     .data_o         (wr_data),
+    .rot_o          (rot),
     .wr_o           (wr),
     .patch_o        (patch),
     .close_valid_o  (close_valid),
@@ -304,6 +306,7 @@ module chb_segmenter
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .data_i       (wr_data),
+    .rot_i        (rot),
     .wr_i         (wr),
     .patch_i      (patch),
     .close_valid_i(close_valid),

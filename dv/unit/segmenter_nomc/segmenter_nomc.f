@@ -13,6 +13,7 @@ rtl/chb_seg_request.sv
 rtl/chb_seg_timers.sv
 rtl/chb_seg_free.sv
 rtl/chb_seg_alloc.sv
+rtl/chb_seg_plan.sv
 rtl/chb_seg_place.sv
 rtl/chb_seg_pool.sv
 rtl/chb_seg_ret.sv
