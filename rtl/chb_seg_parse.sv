@@ -56,8 +56,6 @@ module chb_seg_parse
   logic [LenW-1:0] hp_len_q, hp_len_d;
   logic [PortW-1:0] hp_port_q, hp_port_d;
   logic [ClassIdW-1:0] hp_cls_q, hp_cls_d;
-  logic [6:0] hp_quot_q, hp_quot_d;
-  logic [7:0] hp_rem_q, hp_rem_d;
   logic [RcvW-1:0] hp_rcv_q, hp_rcv_d;
 
   // BEAT PROGRESS
@@ -184,8 +182,6 @@ module chb_seg_parse
     hp_len_d = hp_len_q;
     hp_port_d = hp_port_q;
     hp_cls_d = hp_cls_q;
-    hp_quot_d = hp_quot_q;
-    hp_rem_d = hp_rem_q;
     hp_rcv_d = hp_rcv_q;
     cur_d = cur_q;
     beat_open_d = beat_open_q;
@@ -241,8 +237,6 @@ module chb_seg_parse
           op.len = hp_len_q;
           op.port = hp_port_q;
           op.cls = hp_cls_q;
-          op.quot = hp_quot_q;
-          op.rem = hp_rem_q;
           group.data = rb_rdata[ReplWidth-1:15];
           group.op[0] = op;
           group.valid[0] = 1'b1;
@@ -279,8 +273,6 @@ module chb_seg_parse
                 hp_len_d = pc.meta.len;
                 hp_port_d = pc.meta.port;
                 hp_cls_d = pc.meta.cls;
-                {hp_quot_d, hp_rem_d} =
-                    div_payload((LenW + 1)'(pc.meta.len) + (LenW + 1)'(IchBytes));
                 dest = pc.meta.dest[AdapterW-1:0];
                 if (runt) begin
                   hp_drop_d = 1'b1;
@@ -327,8 +319,6 @@ module chb_seg_parse
               op.len = hp_len_d;
               op.port = hp_port_d;
               op.cls = hp_cls_d;
-              op.quot = hp_quot_d;
-              op.rem = hp_rem_d;
               if (pc.kind != EndOpen) begin
                 op.endev = 1'b1;
                 if (pc.kind == EndMissing) op.cause = CauseMissingEop;
@@ -468,8 +458,6 @@ module chb_seg_parse
       hp_len_q <= '0;
       hp_port_q <= '0;
       hp_cls_q <= '0;
-      hp_quot_q <= '0;
-      hp_rem_q <= '0;
       hp_rcv_q <= '0;
       cur_q <= '0;
       beat_open_q <= 1'b0;
@@ -497,8 +485,6 @@ module chb_seg_parse
       hp_len_q <= hp_len_d;
       hp_port_q <= hp_port_d;
       hp_cls_q <= hp_cls_d;
-      hp_quot_q <= hp_quot_d;
-      hp_rem_q <= hp_rem_d;
       hp_rcv_q <= hp_rcv_d;
       cur_q <= cur_d;
       beat_open_q <= beat_open_d;
@@ -524,7 +510,20 @@ module chb_seg_parse
   end
 
   assign out_valid_o = out_valid_q;
-  assign out_group_o = out_group_q;
+
+  // A start's length is divided by the payload size behind the output register, where the
+  // divide has the cycle to itself. Only a start's quotient is read later.
+  always_comb begin
+    out_group_o = out_group_q;
+    for (int k = 0; k < 3; k++) begin
+      out_group_o.op[k].quot = '0;
+      out_group_o.op[k].rem  = '0;
+      if (out_group_q.op[k].sop) begin
+        {out_group_o.op[k].quot, out_group_o.op[k].rem} =
+            div_payload((LenW + 1)'(out_group_q.op[k].len) + (LenW + 1)'(IchBytes));
+      end
+    end
+  end
 
   `CHB_ASSERT(
       a_end_first,
@@ -532,6 +531,10 @@ module chb_seg_parse
   `CHB_ASSERT(
       a_end_first_1,
       in_valid_i |-> !(in_seg_i[1].sop && in_seg_i[1].eop && in_seg_i[1].eop_lane >= in_seg_i[1].sop_lane))
+  for (genvar k = 0; k < 3; k++) begin : g_len_check
+    `CHB_ASSERT(a_start_len, out_valid_o && out_group_q.op[k].sop |->
+                32'(out_group_q.op[k].len) <= MaxPktBytes)
+  end
   `CHB_ASSERT(a_out_stable, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_group_o))
   `CHB_ASSERT(a_repl_room, rb_wr |-> 32'(rb_waddr) < ReplBeats)
   `CHB_ASSERT(a_lookup_pending, lk_wait_q |-> lk_pend_q)

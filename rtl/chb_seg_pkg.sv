@@ -145,19 +145,26 @@ package chb_seg_pkg;
   endfunction
 
   // ARITHMETIC
-  // Quotient and remainder of a stream length by the payload size, by reciprocal.
+  // Quotient and remainder of a stream length by the payload size, from a compare with
+  // every multiple of it up to that of the largest packet. Lengths beyond it are never
+  // divided.
+  localparam int unsigned MaxQuot = (MaxPktBytes + IchBytes) / PayloadBytes;
+
   function automatic logic [14:0] div_payload(input logic [LenW:0] bytes);
-    logic [26:0] product;
+    logic [MaxQuot+1:0] reached;
     logic [6:0] quot;
-    logic [LenW:0] rem;
-    product = 27'(bytes) * 27'd4443;
-    quot = 7'(product >> 20);
-    rem = bytes - (LenW + 1)'(quot) * (LenW + 1)'(PayloadBytes);
-    if (rem >= (LenW + 1)'(PayloadBytes)) begin
-      quot = quot + 7'd1;
-      rem  = rem - (LenW + 1)'(PayloadBytes);
+    logic [LenW:0] base;
+    reached = '0;
+    for (int k = 0; k <= MaxQuot; k++) reached[k] = bytes >= (LenW + 1)'(k * PayloadBytes);
+    quot = '0;
+    base = '0;
+    for (int k = 1; k <= MaxQuot; k++) begin
+      if (reached[k] && !reached[k+1]) begin
+        quot = quot | 7'(k);
+        base = base | (LenW + 1)'(k * PayloadBytes);
+      end
     end
-    return {quot, rem[7:0]};
+    return {quot, 8'(bytes - base)};
   endfunction
 
   // New cells a packet opens at fill fill_at, and the fill it leaves behind.

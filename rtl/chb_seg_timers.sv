@@ -20,6 +20,7 @@ module chb_seg_timers
   logic [NumEntries-1:0][TimerW-1:0] idle_q, idle_d;
   logic [NumEntries-1:0][TimerW-1:0] hold_q, hold_d;
   logic [NumEntries-1:0] credit_q;
+  seg_cfg_t cfg_q;  // taken a cycle late, so the port budget is not spent on the closes
 
   always_comb begin
     for (int i = 0; i < NumEntries; i++) begin
@@ -32,8 +33,8 @@ module chb_seg_timers
       end
       if (touch_i[i] || fresh_i[i]) idle_d[i] = '0;
       if (fresh_i[i]) hold_d[i] = '0;
-      expired_o[i] = (cfg_i.pack_idle != '0 && idle_q[i] >= cfg_i.pack_idle) ||
-                     (cfg_i.pack_hold != '0 && hold_q[i] >= cfg_i.pack_hold);
+      expired_o[i] = (cfg_q.pack_idle != '0 && idle_q[i] >= cfg_q.pack_idle) ||
+                     (cfg_q.pack_hold != '0 && hold_q[i] >= cfg_q.pack_hold);
     end
   end
 
@@ -42,7 +43,9 @@ module chb_seg_timers
       idle_q   <= '0;
       hold_q   <= '0;
       credit_q <= '0;
+      cfg_q <= '0;
     end else begin
+      cfg_q <= cfg_i;
       idle_q <= idle_d;
       hold_q <= hold_d;
       for (int i = 0; i < NumEntries; i++) credit_q[i] <= credit_idle_i[voq_i[i]];
