@@ -25,18 +25,34 @@ A host beat goes through these stages in order:
   entry of its VOQ in the pool of open cells or takes a new one, closes the cell of an
   entry it takes over, and closes cells on their timers (``chb_seg_timers``);
 * a queue of two groups, so that allocation sees a ready from a register;
-* placement (``chb_seg_place``), which places header and data bytes in the open cells of
-  their entries, opens and closes cells, takes buffers from a free list
-  (``chb_seg_free``), and gives back admitted cells it will not use (``chb_seg_ret``);
-* cell storage (``chb_seg_cellbuf``), where the bytes are turned to their offset and
-  written into lane RAMs, and closed cells wait to be read out;
+* planning (``chb_seg_plan``), which works out the fill each op finds and leaves in the
+  open cell of its entry, where it spills into a new cell, fills its cell or closes it
+  at the packet's end, and whether a start still opens the cells it asked for;
+* a queue of two groups, so that planning sees a ready from a count;
+* placement (``chb_seg_place``), which takes the planned ops in order while buffers,
+  close credit and return room last, takes buffers from a free list (``chb_seg_free``),
+  closes cells, and gives back admitted cells it will not use (``chb_seg_ret``);
+* cell storage (``chb_seg_cellbuf``), where the beat is turned to each op's offset in
+  the cycle of placement, the bytes are written into lane RAMs, and closed cells wait
+  to be read out;
 * the CRC stage (``chb_seg_crc``) and an output queue of two cells.
 
 Each cycle one group of up to three pieces moves between stages, so the unit takes two
-packet starts and 128 bytes per cycle. ``chb_seg_pool`` holds allocation, the queue,
-placement and the timers, and shares the close credit between the two stages. A flush
-is taken into a register at the port, and the request stage, allocation and placement
-all see it in the next cycle.
+packet starts and 128 bytes per cycle. ``chb_seg_pool`` holds allocation, planning,
+placement, the queues between them and the timers, and shares the close credit between
+allocation and placement. A flush is taken into a register at the port, and the request
+stage, allocation, planning and placement all see it in the next cycle.
+
+Planning keeps its own fill of every entry and updates it for a whole group at once,
+as if every op of the group went on. Placement never reorders or skips an op, it only
+holds it back, and both stages apply a flush in the same cycle, so placement reaches
+the same fills later. Each op's spill, full and
+close points and a start's cell count are compares of the fill with values of the op
+alone, so an op adds compares and a select to the chain from op to op and no sum.
+Placement keeps the buffers, the running totals of the open cells and the packet in
+progress, and stops a group at the first op whose buffers, closes or return do not
+fit. Its writes, bad marks and closes enter the cell buffer's first stage without a
+register of their own.
 
 Ports
 -----
@@ -129,11 +145,11 @@ its VOQ has no open cell.
 The request stage works out ``f`` before the packets ahead of it are admitted, so it
 assumes they all are. It reads each start's VOQ in its table of packets in flight and
 in the pool, both as they stand at the start of the cycle, and a second start of the
-same VOQ in one group takes the fill that the first leaves. When a request for a VOQ is refused, or the VOQ is flushed, the
-VOQ takes no new request until its earlier packets have completed at placement. A
-packet already requested whose count no longer matches the cells it would open is
-dropped at placement. It is counted as an admission drop, or as a flush cut when its
-VOQ was flushed. Only requests for the refused VOQ issued up to ``AdmLatency + 1``
+same VOQ in one group takes the fill that the first leaves. When a request for a VOQ
+is refused, or the VOQ is flushed, the VOQ takes no new request until its earlier
+packets have completed at placement. A packet already requested whose count no longer
+matches the cells it would open at the fill planning finds is dropped at placement. It
+is counted as an admission drop, or as a flush cut when its VOQ was flushed. Only requests for the refused VOQ issued up to ``AdmLatency + 1``
 cycles after the refused request, or for the flushed VOQ up to the cycle after the
 flush, can be dropped this way.
 
@@ -211,13 +227,13 @@ back to back, and the unit test checks them.
      - rate
      - checked against
    * - 1 to 32 active VOQs, random order
-     - 475 to 483 Gb/s
+     - 476 to 484 Gb/s
      - 400 Gb/s
    * - 32 active VOQs in strict turn
-     - 438 Gb/s
+     - 445 Gb/s
      - 400 Gb/s
    * - 64 active VOQs, random order
-     - 293 to 298 Gb/s
+     - 293 to 296 Gb/s
      - 250 Gb/s
    * - 64 active VOQs in strict turn
      - 147 Gb/s (one cell per packet)
@@ -266,9 +282,13 @@ group, and group table reads answer zero.
 Flush
 -----
 
-A flush of a VOQ takes effect at placement in the cycle after it is announced. The VOQ's
-packet in progress there has the rest of its bytes dropped and is counted as a flush
-cut, and the VOQ's open cell is dropped. Packets that had completed in that cell are
+A flush of a VOQ takes effect at planning and placement in the cycle after it is
+announced. The VOQ's packet in progress at placement has the rest of its bytes dropped
+and is counted as a flush cut, and the VOQ's open cell is dropped. Planning empties the
+VOQ's cell and drops its own packet in progress of the VOQ, so ops planned after the
+flush find the cell empty. A start of the VOQ that was planned before the flush and is
+not yet placed was planned into the dropped cell, so placement drops it whole, counts it
+as a flush cut and gives its cells back. It was requested before the flush. Packets that had completed in that cell are
 counted as flush cuts too. The dropped cell and the cells the packet in progress had
 not opened are given back in one return. Cells already closed are sent. Packets of the
 VOQ requested before the flush and placed after it go into a new cell, unless their
@@ -328,7 +348,7 @@ Performance
    * - 9,216-byte packets, without and with packing
      - 530 and 546 Gb/s
    * - IMIX (7:4:1 of 64, 576 and 1,500 bytes) with packing
-     - 527 to 533 Gb/s
+     - 527 to 536 Gb/s
 
 The rates are taken with the host sending back to back and the VOQ manager taking a cell
 every other cycle, so every large-packet figure is the cell rate of the VOQ manager. A
@@ -349,13 +369,13 @@ start to the cycle its first cell is on ``cell_o``:
      - 3
    * - request, the admission answer (``AdmLatency``) and the answer taken in
      - 4
-   * - allocation and placement of the first beat
-     - 2
+   * - allocation, planning, and placement of the first beat with its rotation
+     - 3
    * - placement of the second beat, which every 1,500-byte packet needs to fill its
        first cell
      - 1
-   * - rotation, write, RAM read and lane select of the cell buffer
-     - 4
+   * - write, RAM read and lane select of the cell buffer
+     - 3
    * - CRC stage and output queue
      - 2
    * - group lookup and destination walk, multicast only
@@ -382,8 +402,8 @@ Up to four closes a cycle enter the queue, two from allocation (evictions and ti
 and two from placement. Both stages work from the credit at the start of the cycle.
 Placement may take two closes of it, and allocation only what is left beyond those two.
 Without packing, an entry is held from the allocation of its packet's start to the
-packet's end at placement, and the four entries bound the starts in flight between the
-two stages.
+packet's end at placement, and the four entries bound the starts in flight between
+allocation and placement.
 
 The buffers are held in RAMs that take no byte mask, so a cell is split into 15 lanes
 of 16 bytes and every write covers whole lanes. Each of the three write slots of a
@@ -457,11 +477,11 @@ Timing
 ------
 
 Timing at 575 MHz has not been closed. Synthesis of the whole unit at the slow corner
-(the segmenter's run of ``make synth-units``) misses the 1,739 ps clock by 1.5 ns, in
-placement, from the queue in front of it through its three ops to the free list. Every
-path from and to a port meets the clock. The flush is registered at the port, the
-request stage reads its table and the pool by one-hot OR, and the group table's software
-access is registered (timing note, section Segmenter flush and request). Placement still
-works out its ops in series, each from the fill the op before it left, and decides from
-all three which of them the free list and close credit let go on. Closing the clock needs
-the fills worked out a stage ahead of placement, with the flush in order with the ops.
+(the segmenter's run of ``make synth-units``, made alone with two threads) misses the
+1,739 ps clock by 0.86 ns. Its worst path runs through the request stage, which works
+out its three starts in series, from the register stage in front of it to the push into
+the group queue. Parse's choice of a replay read misses by 0.79 ns into the address of
+the replication RAM. Placement's path through its three ops, which missed by 1.5 ns,
+is gone from the worst paths since the fills are planned a cycle ahead, and the divide
+of a start's length and the close timers' settings no longer show either (timing note,
+section Segmenter planning).

@@ -109,7 +109,8 @@ again after the catch-up of reports ahead of the grants issued, the open packets
 silent source flag and the split of both into smaller modules, with the script of
 ``make synth-units`` run on each alone (one thread). The row of ``chb_egress_credit``
 was taken once more, the same way, after reports from sources at or above
-``adapter_count`` were dropped. The rows of the reassembler and ``chb_reseq`` were taken
+``adapter_count`` were dropped. The row of ``chb_segmenter`` was taken again, the same
+way (two threads), after its placement was planned a cycle ahead (Segmenter planning). The rows of the reassembler and ``chb_reseq`` were taken
 again, the same way, after the reassembler's discards were split into a piece engine and
 a chain engine and the resequencer's inference mask got its hold. The row of
 ``chb_regs`` was taken again, the same way (two threads), after its read data was
@@ -220,12 +221,12 @@ the choice of the next operation to the stash match of the table.
      - ``now_q[0]/QN``
      - ``u_table.a1_stash_match_q[41]/D``
    * - ``chb_segmenter``
-     - 355,628
+     - 367,041
      - 255
-     - 437,633
-     - -1,546
-     - ``u_pool.u_stage.rd_ptr_q/QN``
-     - ``u_pool.u_place.u_free.count_q[5]/D``
+     - 439,724
+     - -859
+     - ``u_ask.rd_ptr_q/QN``
+     - ``u_groups.ram_cnt_q[3]/D``
    * - ``chb_spray``
      - 166,082
      - 32
@@ -247,10 +248,12 @@ Paths that miss the clock
 Each of these must be fixed in the RTL of its unit. The logic named is what lies on
 the worst path.
 
-* ``chb_segmenter``: placement works out its three ops in series, so its worst path
-  runs from the op index (``u_pool.u_place.idx_q``) through the ops' fills and the
-  buffers and close credit they take to the group's pop, the free list and the close
-  credit (1.5 ns over). See Segmenter flush and request.
+* ``chb_segmenter``: the request stage works out its three starts in series, so its
+  worst path runs from the register stage in front of it (``u_ask.rd_ptr_q``) through
+  the table and pool lookups and the starts that wait to the push into the group queue
+  (0.86 ns over). Parse's choice of a replay read, from the input buffer through the
+  pieces of a beat to the address of the replication RAM, misses by 0.79 ns. See
+  Segmenter planning.
 
 Registers held in flops
 -----------------------
@@ -496,6 +499,71 @@ from the queue in front of placement (``u_pool.u_stage.rd_ptr_q``) through its t
 to the free list's count. Closing it needs each op's fill and the buffers and closes it
 takes worked out a stage ahead of placement, with the flush put in order with the ops,
 so that placement only checks the free list and close credit and writes.
+
+Segmenter planning
+------------------
+
+Placement worked out its three ops in series, each from the fill the op before it
+left, and decided from all three which of them the free list and close credit let go
+on. A planning stage (``chb_seg_plan``) now sits between the queue after allocation and
+placement, with a queue of two groups of its own. It keeps a fill per entry and works
+out every op of a group at once, as if all of them went on, from compares of the fill
+with values of the op alone (spill, full and close points and a start's cell count).
+Placement takes the planned ops in order and only checks the free list, the close
+credit and the return queue. Its writes and closes go to the cell buffer without a
+register, and the beat is rotated there from the planned offsets in the same cycle, so
+the latency from a start to its first cell is unchanged (segmenter note, section
+Performance). With placement out of the way, parse's divide of a start's length by the
+payload size was the worst path. It now works by compares with the multiples of the
+payload size on parse's output register. The close timers take their settings from a
+register, because the path from ``cfg_i`` to allocation's closes missed by 0.8 ns.
+
+Runs of the segmenter alone with ``make synth TOP=chb_segmenter
+SYN_TOP_LIST=rtl/chb_pnr.f SYN_THREADS=2``, which is the segmenter's run of ``make
+synth-units`` on its own:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - ``chb_segmenter``
+     - cells
+     - area
+     - slack
+     - worst path to
+   * - three ops in series at placement
+     - 358,156
+     - 437,850
+     - -1,547
+     - ``u_pool.u_place.u_free.count_q``
+   * - placement planned a cycle ahead
+     - 369,722
+     - 439,886
+     - -1,069
+     - ``u_parse.hp_quot_q``
+   * - divide behind the parse register, timer settings registered
+     - 367,041
+     - 439,724
+     - -859
+     - ``u_groups.ram_cnt_q``
+
+Each run took 4 to 5 minutes on a machine with a load of 30 to 40. In the second run the
+worst paths ran from the input buffer through parse's pieces and the divide to the
+packet state and the output register, and from ``cfg_i`` through the timers to
+allocation's closes (-0.80 ns). No path through placement or planning was among the
+worst paths reported. In the last run the worst path runs through the request stage
+(above), parse's replay read address misses by 0.79 ns, and ``cell_ready_i`` misses by
+15 ps into the output head, which met by 54 ps in an earlier run. Synthesis reports
+only a few of the worst paths of a unit, and it does not aim at the clock while a path
+misses by that much, so these runs do not show whether planning and placement meet the
+clock in the segmenter. A run of ``chb_seg_pool`` alone after the planning stage, with
+the same command and two threads (115,975 cells, area 15,623), misses by 1,120 ps on
+paths from port to port that spend both port budgets. Placement's writes and closes
+leave the pool without a register, so in that run they end at ports, whose budget they
+miss by up to 0.86 ns, where in the segmenter they end at the cell buffer's first
+register. The worst path between registers that ends in planning has 61 ps to spare,
+and the worst path between registers misses by 56 ps, from allocation's VOQ of an entry
+through the select of ``credit_idle_i`` to the timers.
 
 Whole block
 -----------
