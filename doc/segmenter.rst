@@ -478,10 +478,11 @@ Timing
 
 Timing at 575 MHz has not been closed. Synthesis of the whole unit at the slow corner
 (the segmenter's run of ``make synth-units``, made alone with two threads) misses the
-1,739 ps clock by 0.86 ns. Its worst path runs through the request stage, which works
-out its three starts in series, from the register stage in front of it to the push into
-the group queue. Parse's choice of a replay read misses by 0.79 ns into the address of
-the replication RAM. Placement's path through its three ops, which missed by 1.5 ns,
-is gone from the worst paths since the fills are planned a cycle ahead, and the divide
-of a start's length and the close timers' settings no longer show either (timing note,
-section Segmenter planning).
+1,739 ps clock by 0.74 ns. Its worst path runs from the input buffer through parse's
+pieces of a beat to the read enable and address of the replication RAM, because parse
+chooses a replay read in the same cycle. The request stage works out its three starts
+in series, and its path to the push into the group queue missed by 0.86 ns in the run
+before. Placement's path through its three ops, which missed by 1.5 ns, is gone from
+the worst paths since the fills are planned a cycle ahead, and the divide of a start's
+length and the close timers' settings no longer show either (timing note, section
+Segmenter planning).

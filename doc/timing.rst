@@ -221,12 +221,12 @@ the choice of the next operation to the stash match of the table.
      - ``now_q[0]/QN``
      - ``u_table.a1_stash_match_q[41]/D``
    * - ``chb_segmenter``
-     - 367,041
+     - 369,391
      - 255
-     - 439,724
-     - -859
-     - ``u_ask.rd_ptr_q/QN``
-     - ``u_groups.ram_cnt_q[3]/D``
+     - 440,023
+     - -740
+     - ``u_beats.rd_ptr_q/QN``
+     - ``u_parse.g_repl.u_repl`` RAM, ``ren_in``
    * - ``chb_spray``
      - 166,082
      - 32
@@ -248,12 +248,12 @@ Paths that miss the clock
 Each of these must be fixed in the RTL of its unit. The logic named is what lies on
 the worst path.
 
-* ``chb_segmenter``: the request stage works out its three starts in series, so its
-  worst path runs from the register stage in front of it (``u_ask.rd_ptr_q``) through
-  the table and pool lookups and the starts that wait to the push into the group queue
-  (0.86 ns over). Parse's choice of a replay read, from the input buffer through the
-  pieces of a beat to the address of the replication RAM, misses by 0.79 ns. See
-  Segmenter planning.
+* ``chb_segmenter``: parse chooses a replay read in the cycle that takes the pieces of
+  a beat, so its worst path runs from the input buffer (``u_beats.rd_ptr_q``) through
+  the pieces to the read enable and address of the replication RAM (0.74 ns over). The
+  request stage works out its three starts in series, and in the run before the last
+  its path from the register stage in front of it through the lookups to the push into
+  the group queue missed by 0.86 ns. See Segmenter planning.
 
 Registers held in flops
 -----------------------
@@ -546,17 +546,27 @@ synth-units`` on its own:
      - 439,724
      - -859
      - ``u_groups.ram_cnt_q``
+   * - end of a group read within its valid bits
+     - 369,391
+     - 440,023
+     - -740
+     - ``u_parse.g_repl.u_repl`` RAM
 
-Each run took 4 to 5 minutes on a machine with a load of 30 to 40. In the second run the
+Each run took 4 to 5 minutes on a machine with a load of 20 to 40. In the second run the
 worst paths ran from the input buffer through parse's pieces and the divide to the
 packet state and the output register, and from ``cfg_i`` through the timers to
 allocation's closes (-0.80 ns). No path through placement or planning was among the
-worst paths reported. In the last run the worst path runs through the request stage
-(above), parse's replay read address misses by 0.79 ns, and ``cell_ready_i`` misses by
-15 ps into the output head, which met by 54 ps in an earlier run. Synthesis reports
-only a few of the worst paths of a unit, and it does not aim at the clock while a path
-misses by that much, so these runs do not show whether planning and placement meet the
-clock in the segmenter. A run of ``chb_seg_pool`` alone after the planning stage, with
+worst paths reported. In the third run the worst path ran through the request stage
+(above), parse's replay read address missed by 0.79 ns, and ``cell_ready_i`` missed by
+15 ps into the output head. The last run differs from it only in the read that ends a
+group at placement, which synthesis had reported as able to pass the end of the
+group's valid bits. Its worst path is parse's replay read (-740 ps), the software
+access of the group table misses by 104 ps into its first-write flag, and
+``cell_ready_i`` meets with 29 ps to spare. The request stage is not among its worst
+paths, which shows how far the netlist shifts while the clock is out of reach.
+Synthesis reports only a few of the worst paths of a unit, and it does not aim at the
+clock while a path misses by that much, so these runs do not show whether planning and
+placement meet the clock in the segmenter. A run of ``chb_seg_pool`` alone after the planning stage, with
 the same command and two threads (115,975 cells, area 15,623), misses by 1,120 ps on
 paths from port to port that spend both port budgets. Placement's writes and closes
 leave the pool without a register, so in that run they end at ports, whose budget they

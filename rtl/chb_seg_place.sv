@@ -121,6 +121,7 @@ module chb_seg_place
   // return queue runs short.
   always_comb begin
     logic go;
+    logic [3:0] valid4;
     // The quotient and remainder of an op served planning only.
     /* verilator lint_off UNUSEDSIGNAL */
     seg_op_t op;
@@ -188,6 +189,7 @@ module chb_seg_place
     fresh = '0;
     released = '0;
     go = in_valid_i;
+    valid4 = '0;
     idx_d = idx_q;
     op = '0;
     plan = '0;
@@ -494,8 +496,9 @@ module chb_seg_place
     freed[0] = done_buf_i;
 
     // the group is done when no valid op is left after the last one that went on
+    valid4 = {1'b0, in_i.grp.valid};
     in_pop_o = 1'b0;
-    if (in_valid_i && (idx_d == 2'd3 || !in_i.grp.valid[idx_d])) begin
+    if (in_valid_i && !valid4[idx_d]) begin
       in_pop_o = 1'b1;
       idx_d = '0;
     end
