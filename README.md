@@ -91,8 +91,8 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 |---|---|---|---|
 | all-to-all, four adapters, 400 Gb/s offered by each, at 64, 65, 237, 1,500 bytes and IMIX | 1,600.3 to 1,602.9 Gb/s with no loss or overrun at full length in Verilator, and 9,216 bytes at 1,553.8 (97.1 %); in the event-driven simulator 65, 237 bytes and IMIX pass, 1,500 bytes reach 96.2 %, 9,216 bytes 89.9 %, and 64 bytes lost 4 packets after one receive overrun; the short 64-byte run 1,582.0 (98.9 %) in Verilator and a pass in the event-driven simulator | 99 %, zero loss | `make test-system` (`sys:a2a_*`), `make test` (`sys_ci:a2a_64`) |
 | the same with plane delays spread over 2 us | 96.3 to 99.5 % in Verilator with no loss, and 96.7 to 99.1 % in the event-driven simulator, where 9,216 bytes reached 88.5 % and lost 2 packets when a resequencer store filled; 95.0 % in the short 237-byte run | 99 %, zero loss | `make test-system` (`sys:a2a_skew_*`, `sys:skew`), `make test` (`sys_ci:a2a_skew_237`) |
-| one flow, 1,500-byte packets | 399.7 (Verilator) and 400.2 Gb/s (event-driven simulator) at full length, 391.6 in the short run (Verilator); 391.0 at 2 us skew in both | 400 Gb/s | `make test-system` (`sys:single`, `sys:single_skew`), `make test` (`sys_ci:single`) |
-| p99 delay above the ideal output-queued switch, 90 % load, per class | short run: 2.26 to 2.95 us (Verilator) and a pass in the event-driven simulator; full length: 2.18 to 2.91 us in seven classes and 3.16 us in class 7 (Verilator), and a receive overrun with 2 packets lost in the event-driven simulator | 3 us | `make test` (`sys_ci:load90`), `make test-system` (`sys:load90`) |
+| one flow, 1,500-byte packets | 399.7 (Verilator) and 400.2 Gb/s (event-driven simulator) at full length, 394.6 in the short run (Verilator); 391.0 at 2 us skew in both | 400 Gb/s | `make test-system` (`sys:single`, `sys:single_skew`), `make test` (`sys_ci:single`) |
+| p99 delay above the ideal output-queued switch, 90 % load, per class | short run: class 7 at 3.07 to 3.11 us (Verilator) and a pass in the event-driven simulator; full length: 2.18 to 2.91 us in seven classes and 3.16 us in class 7 (Verilator), and a receive overrun with 2 packets lost in the event-driven simulator | 3 us | `make test` (`sys_ci:load90`), `make test-system` (`sys:load90`) |
 | credit loop round trip, mean by Little's law | 660 to 701 cycles at equal delays, 2,087 to 2,494 at 2 us skew (Verilator, full length, before this landing's receive-path changes) | budget 707 and 2,907 (`doc/credit.rst`) | `make test-system` (`sys:a2a_*`) |
 | control cells per link at full load | 2.13 to 2.24 % of slots (Verilator, full length, before this landing's receive-path changes) | under 1 in 32 | same |
 | SOP in to first cell on a link, 1,500 bytes, empty system, from the grant | 39 cycles (event-driven simulator) | 48 | `make test` (`sys_ci:latency`) |
@@ -136,7 +136,8 @@ the weaknesses found by tests, probes or reasoning, are in
 | `reasm:perf64_burst` | Packed 64-byte packets leave in bursts at 1.44 packets per cycle against 2, capped by two granule reads a cycle. |
 | `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle. |
 | `sys_ci:a2a_64` | 1,582 of 1,600 Gb/s (98.9 %) in Verilator with no loss and no overrun, against 99 %; passes in the event-driven simulator and at full length. |
-| `sys_ci:single` | 391.6 of 400 Gb/s in Verilator with no loss; the source waits for credit in about a fifth of its cycles. |
+| `sys_ci:single` | 394.6 of 400 Gb/s in Verilator with no loss; the source waits for credit in part of its cycles. |
+| `sys_ci:load90` | Class 7's p99 delay above the ideal switch is 3.07 to 3.11 us in Verilator against 3 us, with no loss; the run passed at 2.95 us before this landing's resequencer turns and segmenter planning, and at seeds 20 and 21 the RTL before them also missed in one class. |
 | `sys_ci:a2a_skew_237` | 1,520 of 1,600 Gb/s (95.0 %) at 2 us skew with no loss; the destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
 | `sys_ci:fault_pull` | The rate before the pull has not settled at 1,600 Gb/s in the short window (1,550), and the window ends 7 us after the pull; the full-length run passes. |
 | `sys:a2a_64` | Passes in Verilator (1,600.8 Gb/s); in the event-driven simulator one receive overrun at adapter 1 with no fault injected lost 4 packets of 1->1. |
