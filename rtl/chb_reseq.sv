@@ -185,55 +185,92 @@ module chb_reseq
   );
 
   // LOOKUP LANE
-  ctx_state_t ns;
+  // Classify cases, below
+  localparam int unsigned OffLane = 0;
+  localparam int unsigned LaneMiss = 1;
+  localparam int unsigned LaneHit = 2;
+
+  ctx_state_t [2:0] ns_by_case;
   logic need_lane;
+  ctx_state_t lane_ns;
+  logic lane_need;
   logic a2_on_c;
   logic a2_on_p;
   logic l_hit_arrival;
+  logic l_hit_arrival_miss;
   logic l_hit_table;
-  logic issue_on_c;
+  logic [1:0] issue_on_c;
+  // The lane state after the compare is read only by the shadow checks.
+  /* verilator lint_off UNUSEDSIGNAL */
   ctx_state_t c_after_l;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ctx_state_t [1:0] c_after_by_hit;
   ctx_state_t p_state;
   logic [SeqW-1:0] lk_seq_q;
   logic l_item_valid;
   rsq_out_t l_item;
 
   chb_reseq_lane u_lane (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .space_ok_i     (space_ok),
-    .a2_valid_i     (a2_valid_q),
-    .a2_i           (a2_q),
-    .a2_found_i     (ins_found),
-    .ns_i           (ns),
-    .need_lane_i    (need_lane),
-    .a2_on_lane_o   (a2_on_c),
-    .a2_on_next_o   (a2_on_p),
-    .hit_arrival_o  (l_hit_arrival),
-    .issue_on_lane_o(issue_on_c),
-    .lane_state_o   (c_after_l),
-    .next_state_o   (p_state),
-    .next_busy_o    (next_busy),
-    .lk_issue_o     (lk_issue),
-    .lk_ctx_o       (lk_ctx),
-    .lk_seq_o       (lk_issue_seq),
-    .tbl_hit_i      (tbl_hit),
-    .tbl_handle_i   (tbl_handle),
-    .tbl_credit_i   (tbl_credit),
-    .lk_valid_o     (lk_valid),
-    .hit_table_o    (l_hit_table),
-    .lk_seq_q_o     (lk_seq_q),
-    .ctx_wr_en_o    (ctx_wr_en),
-    .ctx_wr_ctx_o   (ctx_wr_ctx),
-    .ctx_wr_state_o (ctx_wr_state),
-    .start_push_o   (start_push),
-    .item_valid_o   (l_item_valid),
-    .item_o         (l_item)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .space_ok_i         (space_ok),
+    .a2_valid_i         (a2_valid_q),
+    .a2_i               (a2_q),
+    .a2_found_i         (ins_found),
+    .ns_i               (ns_by_case[OffLane]),
+    .need_lane_i        (need_lane),
+    .lane_ns_i          (lane_ns),
+    .lane_need_i   (lane_need),
+    .a2_on_lane_o       (a2_on_c),
+    .a2_on_next_o       (a2_on_p),
+    .hit_arrival_o      (l_hit_arrival),
+    .miss_arrival_o (l_hit_arrival_miss),
+    .issue_on_lane_o    (issue_on_c),
+    .lane_state_o       (c_after_l),
+    .lane_states_o(c_after_by_hit),
+    .next_state_o       (p_state),
+    .next_busy_o        (next_busy),
+    .lk_issue_o         (lk_issue),
+    .lk_ctx_o           (lk_ctx),
+    .lk_seq_o           (lk_issue_seq),
+    .tbl_hit_i          (tbl_hit),
+    .tbl_handle_i       (tbl_handle),
+    .tbl_credit_i       (tbl_credit),
+    .lk_valid_o         (lk_valid),
+    .hit_table_o        (l_hit_table),
+    .lk_seq_q_o         (lk_seq_q),
+    .ctx_wr_en_o        (ctx_wr_en),
+    .ctx_wr_ctx_o       (ctx_wr_ctx),
+    .ctx_wr_state_o     (ctx_wr_state),
+    .start_push_o       (start_push),
+    .item_valid_o       (l_item_valid),
+    .item_o             (l_item)
   );
 
   // CLASSIFY
-  ctx_state_t cur;
+  // The operation is classified three times: off the lane, and on the lane state after a
+  // table miss or after a hit. The lookup's compare arrives late from the table RAM, so it
+  // only selects among the outcomes, and the context RAM takes the write of another
+  // context from the first one alone.
   ctx_state_t cur_off_lane;
+  ctx_state_t [2:0] cur_by_case;
+  logic [2:0] hit_arrival_by_case;
+  logic [2:0] issue_by_case;
+  logic [2:0] need_lane_by_case;
+  logic [2:0] release_by_case;
+  logic [2:0] store_by_case;
+  logic [2:0] full_by_case;
+  logic [2:0] duplicate_by_case;
+  logic [2:0] late_by_case;
+  logic [2:0] outside_by_case;
+  logic [2:0] item_valid_by_case;
+  rsq_out_t [2:0] item_by_case;
+  logic [1:0] pick;
+  // The timer push and the assertions read a few fields of the selected states.
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_state_t cur;
+  ctx_state_t ns;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic do_release;
   logic is_full;
   logic is_duplicate;
@@ -248,30 +285,49 @@ module chb_reseq
     else cur_off_lane = a2_state_q;
   end
 
-  assign cur = a2_on_c ? c_after_l : cur_off_lane;
+  assign cur_by_case = {c_after_by_hit[1], c_after_by_hit[0], cur_off_lane};
+  assign hit_arrival_by_case = {1'b0, l_hit_arrival_miss, 1'b0};
+  assign issue_by_case = {issue_on_c, 1'b0};
 
-  chb_reseq_classify u_classify (
-    .rx_live_i      (rx_live_i),
-    .valid_i        (a2_valid_q),
-    .op_i           (a2_q),
-    .cur_i          (cur),
-    .cur_off_lane_i (cur_off_lane),
-    .on_lane_i      (a2_on_c),
-    .hit_arrival_i  (l_hit_arrival),
-    .issue_on_lane_i(issue_on_c),
-    .ins_found_i    (ins_found),
-    .ins_room_i     (ins_room),
-    .ns_o           (ns),
-    .need_lane_o    (need_lane),
-    .release_o      (do_release),
-    .store_o        (do_store),
-    .full_o         (is_full),
-    .duplicate_o    (is_duplicate),
-    .late_o         (is_late),
-    .outside_o      (is_outside),
-    .item_valid_o   (a_item_valid),
-    .item_o         (a_item)
-  );
+  for (genvar k = 0; k < 3; k++) begin : g_classify
+    chb_reseq_classify u_classify (
+      .rx_live_i      (rx_live_i),
+      .valid_i        (a2_valid_q),
+      .op_i           (a2_q),
+      .cur_i          (cur_by_case[k]),
+      .cur_off_lane_i (cur_off_lane),
+      .on_lane_i      (k != OffLane),
+      .hit_arrival_i  (hit_arrival_by_case[k]),
+      .issue_on_lane_i(issue_by_case[k]),
+      .ins_found_i    (ins_found),
+      .ins_room_i     (ins_room),
+      .ns_o           (ns_by_case[k]),
+      .need_lane_o    (need_lane_by_case[k]),
+      .release_o      (release_by_case[k]),
+      .store_o        (store_by_case[k]),
+      .full_o         (full_by_case[k]),
+      .duplicate_o    (duplicate_by_case[k]),
+      .late_o         (late_by_case[k]),
+      .outside_o      (outside_by_case[k]),
+      .item_valid_o   (item_valid_by_case[k]),
+      .item_o         (item_by_case[k])
+    );
+  end
+
+  assign pick = !a2_on_c ? 2'(OffLane) : (l_hit_table ? 2'(LaneHit) : 2'(LaneMiss));
+  assign cur = cur_by_case[pick];
+  assign lane_ns = l_hit_table ? ns_by_case[LaneHit] : ns_by_case[LaneMiss];
+  assign lane_need = l_hit_table ? need_lane_by_case[LaneHit] : need_lane_by_case[LaneMiss];
+  assign ns = ns_by_case[pick];
+  assign need_lane = need_lane_by_case[OffLane];
+  assign do_release = release_by_case[pick];
+  assign do_store = store_by_case[pick];
+  assign is_full = full_by_case[pick];
+  assign is_duplicate = duplicate_by_case[pick];
+  assign is_late = late_by_case[pick];
+  assign is_outside = outside_by_case[pick];
+  assign a_item_valid = item_valid_by_case[pick];
+  assign a_item = item_by_case[pick];
 
   assign timer_push = a2_valid_q && ns.timer && !(cur.timer && a2_q.kind != OpTimer);
 

@@ -14,13 +14,17 @@ module chb_reseq_lane
   input op_t a2_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input logic a2_found_i,
-  input ctx_state_t ns_i,
+  input ctx_state_t ns_i,  // outcome of an operation on another context
   input logic need_lane_i,
+  input ctx_state_t lane_ns_i,  // outcome of an operation on the lane context
+  input logic lane_need_i,
   output logic a2_on_lane_o,
   output logic a2_on_next_o,
   output logic hit_arrival_o,
-  output logic issue_on_lane_o,  // the lane issues a lookup of its own context
+  output logic miss_arrival_o,  // the lane takes this arrival if the table misses
+  output logic [1:0] issue_on_lane_o,  // a lookup of the lane context, after a miss and a hit
   output ctx_state_t lane_state_o,  // lane context after this cycle's compare
+  output ctx_state_t [1:0] lane_states_o,  // the same after a miss and a hit
   output ctx_state_t next_state_o,
   output logic next_busy_o,
 
@@ -63,16 +67,27 @@ module chb_reseq_lane
   // COMPARE
   // The lane acts first in a cycle. An arrival of the compared key in its classify stage
   // is a hit, since the table cannot hold it yet.
+  // Every outcome is worked out for a table miss and for a table hit side by side, and
+  // the compare of the table only selects one at the end. The table answer arrives late,
+  // so nothing but this select lies after it.
   logic a2_arrival;
   logic a2_on_c;
   logic a2_on_p;
   logic hit_table;
+  logic hit_arrival_miss;
+  logic [1:0] hit_arrival_by;
+  logic [1:0] miss_skip_by;
+  logic [1:0] jump_run_by;
+  logic [1:0] skip_one_by;
+  logic [1:0] step_by;
+  logic [1:0] more_by;
+  logic [1:0] issue_req_by;
+  logic [1:0] lk_issue_by;
+  ctx_state_t [1:0] c_after_by;
   logic hit_arrival;
-  logic miss_skip;
   logic jump_run;
   logic skip_one;
   logic step;
-  logic more;
   logic issue_req;
   logic lk_issue;
   logic c_free;
@@ -83,21 +98,43 @@ module chb_reseq_lane
   assign a2_on_c = a2_valid_i && c_own_q && (c_ctx_q == a2_i.ctx);
   assign a2_on_p = a2_valid_i && p_own_q && (p_ctx_q == a2_i.ctx);
   assign hit_table = lk_valid_q && tbl_hit_i;
-  assign hit_arrival = lk_valid_q && !tbl_hit_i && a2_arrival && a2_on_c &&
-      (a2_i.seq == lk_seq_q) && !a2_found_i;
-  assign miss_skip = lk_valid_q && !hit_table && !hit_arrival && c_state_q.skip;
+  assign hit_arrival_miss = lk_valid_q && a2_arrival && a2_on_c && (a2_i.seq == lk_seq_q) &&
+      !a2_found_i;
 
-  // With nothing stored, a missed skip ends in one step at its target.
-  assign jump_run = miss_skip && (c_state_q.count == '0);
-  assign skip_one = miss_skip && !jump_run;
-  assign step = hit_table || hit_arrival || skip_one;
+  // With nothing stored, a missed skip ends in one step at its target. The lookup of the
+  // following number is issued speculatively and dropped by the next cycle's validity
+  // when this one misses. A cascade with nothing left stored and no skip ends here,
+  // without a lookup that must miss.
+  for (genvar h = 0; h < 2; h++) begin : g_by_hit
+    logic table_hit;
 
-  always_comb begin
-    c_after = c_state_q;
-    if (step) c_after = advance(c_state_q);
-    if (hit_table) c_after.count = c_state_q.count - 1'b1;
-    if (jump_run) c_after = jump(c_state_q);
+    assign table_hit = lk_valid_q && (h == 1);
+    assign hit_arrival_by[h] = (h == 0) && hit_arrival_miss;
+    assign miss_skip_by[h] = lk_valid_q && !table_hit && !hit_arrival_by[h] && c_state_q.skip;
+    assign jump_run_by[h] = miss_skip_by[h] && (c_state_q.count == '0);
+    assign skip_one_by[h] = miss_skip_by[h] && !jump_run_by[h];
+    assign step_by[h] = table_hit || hit_arrival_by[h] || skip_one_by[h];
+
+    always_comb begin
+      c_after_by[h] = c_state_q;
+      if (step_by[h]) c_after_by[h] = advance(c_state_q);
+      if (table_hit) c_after_by[h].count = c_state_q.count - 1'b1;
+      if (jump_run_by[h]) c_after_by[h] = jump(c_state_q);
+    end
+
+    assign more_by[h] = (table_hit ? (c_state_q.count > CountW'(1)) : (c_state_q.count != '0))
+        || (c_state_q.skip && c_state_q.skip_to != c_state_q.next + 1'b1);
+    assign issue_req_by[h] = (step_by[h] && more_by[h]) || c_want_q;
+    assign lk_issue_by[h] = issue_req_by[h] && space_ok_i;
   end
+
+  assign hit_arrival = hit_arrival_by[hit_table];
+  assign jump_run = jump_run_by[hit_table];
+  assign skip_one = skip_one_by[hit_table];
+  assign step = step_by[hit_table];
+  assign c_after = c_after_by[hit_table];
+  assign issue_req = issue_req_by[hit_table];
+  assign lk_issue = lk_issue_by[hit_table];
 
   always_comb begin
     item = '0;
@@ -113,15 +150,8 @@ module chb_reseq_lane
     end
   end
 
-  // The lookup of the following number is issued speculatively and dropped by the next
-  // cycle's validity when this one misses. A cascade with nothing left stored and no skip
-  // ends here, without a lookup that must miss. The lane is handed over only in a cycle
-  // without an item, so the write-back takes the state from registers and not from this
-  // cycle's compare, which would not meet timing.
-  assign more = (hit_table ? (c_state_q.count > CountW'(1)) : (c_state_q.count != '0)) ||
-      (c_state_q.skip && c_state_q.skip_to != c_state_q.next + 1'b1);
-  assign issue_req = (step && more) || c_want_q;
-  assign lk_issue = issue_req && space_ok_i;
+  // The lane is handed over only in a cycle without an item, so the write-back takes the
+  // state from registers and not from this cycle's compare, which would not meet timing.
   assign c_free = !step && !jump_run && !c_want_q;
 
   // LANE HANDOVER
@@ -168,7 +198,7 @@ module chb_reseq_lane
     end else begin
       lk_valid_q <= lk_issue;
       if (take_lane || move_next) c_own_q <= 1'b1;
-      c_want_q <= !lk_issue && (issue_req || (a2_on_c && need_lane_i) || take_lane || move_next);
+      c_want_q <= !lk_issue && (issue_req || (a2_on_c && lane_need_i) || take_lane || move_next);
       if (to_next) p_own_q <= 1'b1;
       else if (move_next) p_own_q <= 1'b0;
     end
@@ -183,7 +213,7 @@ module chb_reseq_lane
       c_ctx_q <= p_ctx_q;
       c_state_q <= a2_on_p ? ns_i : p_state_q;
     end else if (a2_on_c) begin
-      c_state_q <= ns_i;
+      c_state_q <= lane_ns_i;
     end else begin
       c_state_q <= c_after;
     end
@@ -199,8 +229,10 @@ module chb_reseq_lane
   assign a2_on_lane_o = a2_on_c;
   assign a2_on_next_o = a2_on_p;
   assign hit_arrival_o = hit_arrival;
-  assign issue_on_lane_o = a2_on_c && lk_issue;
+  assign miss_arrival_o = hit_arrival_miss;
+  assign issue_on_lane_o = {a2_on_c && lk_issue_by[1], a2_on_c && lk_issue_by[0]};
   assign lane_state_o = c_after;
+  assign lane_states_o = c_after_by;
   assign next_state_o = p_state_q;
   assign next_busy_o = p_own_q;
   assign lk_issue_o = lk_issue;

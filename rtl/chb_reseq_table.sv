@@ -134,10 +134,12 @@ module chb_reseq_table
   end
 
   // INSERT A1
+  // The stash is compared here and not in A0, to keep it off the operation select. An
+  // entry written at the end of A0 is then seen both here and in the last insert.
   logic a1_valid_q;
   key_t a1_key_q;
   logic [SetW-1:0] a1_set_q;
-  logic [StashEntries-1:0] a1_stash_match_q;
+  logic [StashEntries-1:0] a1_stash_match;
   logic [Ways-1:0] a1_busy;
   logic [Ways-1:0] a1_way_match;
   logic a1_found;
@@ -151,8 +153,11 @@ module chb_reseq_table
             wr_loc_q.set == a1_set_q && wr_loc_q.way == WayW'(w)) &&
           (key_t'(ins_rd_data[w]) == a1_key_q);
     end
+    for (int i = 0; i < StashEntries; i++) begin
+      a1_stash_match[i] = stash_valid_q[i] && (stash_key_q[i] == a1_key_q);
+    end
     a1_found = wr_valid_q && (wr_key_q == a1_key_q);
-    a1_found = a1_found || (a1_stash_match_q != '0) || (a1_way_match != '0);
+    a1_found = a1_found || (a1_stash_match != '0) || (a1_way_match != '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -164,9 +169,6 @@ module chb_reseq_table
     if (ins_rd_en_i) begin
       a1_key_q <= ins_key;
       a1_set_q <= ins_set;
-      for (int i = 0; i < StashEntries; i++) begin
-        a1_stash_match_q[i] <= stash_valid_q[i] && (stash_key_q[i] == ins_key);
-      end
     end
   end
 
