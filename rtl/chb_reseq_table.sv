@@ -251,13 +251,15 @@ module chb_reseq_table
   end
 
   // LOOKUP
-  // The read and the valid bits are taken in the issue cycle, so they agree. Only the
-  // insert written in that cycle is missing, and it is compared from the last-insert
-  // register.
+  // The stash is compared in the issue cycle and the valid bits are read in the compare
+  // cycle, to keep their read off the issue of the next lookup. The valid bit set by the
+  // insert written at the end of the issue cycle is left out, so the valid bits agree with
+  // the RAM read, and that insert is compared from the last-insert register. The removal
+  // at the end of the issue cycle is of another key.
   logic l1_valid_q;
   key_t l1_key_q;
   logic [SetW-1:0] l1_set_q;
-  logic [Ways-1:0] l1_valid_bits_q;
+  logic [Ways-1:0] l1_valid_bits;
   logic [StashEntries-1:0] l1_stash_match_q;
   logic [Ways-1:0] hit_way;
   logic [WayW-1:0] hit_way_index;
@@ -275,10 +277,17 @@ module chb_reseq_table
     if (lk_rd_en_i) begin
       l1_key_q <= lk_key;
       l1_set_q <= lk_set;
-      for (int w = 0; w < Ways; w++) l1_valid_bits_q[w] <= valid_q[lk_seq_i[0]][w][lk_set];
       for (int i = 0; i < StashEntries; i++) begin
         l1_stash_match_q[i] <= stash_valid_q[i] && (stash_key_q[i] == lk_key);
       end
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      l1_valid_bits[w] = valid_q[l1_key_q.seq[0]][w][l1_set_q] &&
+          !(wr_valid_q && !wr_loc_q.stash && wr_loc_q.bank == l1_key_q.seq[0] &&
+            wr_loc_q.set == l1_set_q && wr_loc_q.way == WayW'(w));
     end
   end
 
@@ -288,7 +297,7 @@ module chb_reseq_table
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
-      hit_way[w] = l1_valid_bits_q[w] && (lk_entries[w].key == l1_key_q);
+      hit_way[w] = l1_valid_bits[w] && (lk_entries[w].key == l1_key_q);
     end
     hit_way_index = '0;
     way_payload = '0;
