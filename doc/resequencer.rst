@@ -172,8 +172,11 @@ that step.
 An insert takes the lowest free way, else the lowest free stash entry (64 entries in
 flops). The ways count as occupied when they were occupied in the cycle after the
 arrival was taken, so an entry freed in the two cycles before the insert is not yet
-reused. Keys are compared in full in every way and in every stash entry, and a stash
-match vector is registered before it is used.
+reused. Keys are compared in full in every way and in every stash entry. An insert
+compares the stash in its second stage. A lookup compares the stash in its issue cycle
+and registers the match vector, and it reads the valid bits of its set in its compare
+cycle, leaving out the entry written at the end of the issue cycle, which the RAM read
+did not see and which is compared from the last-insert register.
 
 We size the store by the following bound.
 
@@ -277,6 +280,12 @@ lookup lane issues its lookup of that sequence in the same cycle, and the lookup
 finds it in the next cycle. State of a context is forwarded between the two lanes and
 between back-to-back operations, so operations on one context take effect in the order
 they reach the classify stage, one cycle apart.
+
+The compare in ``u + 1`` comes late from the table RAM, so the operation in the classify
+stage is worked out three times in that cycle: on its own context state, on the lane
+state after a miss and on the lane state after a hit. The compare only selects among the
+three outcomes. The context RAM is written from the first alone, because an operation on
+the lane context updates the lane registers and not the RAM.
 
 Gap recovery
 ------------

@@ -120,9 +120,18 @@ through the header CRC, so the CRC is now taken from the registered first beat. 
 path of ``chb_egress_check`` runs from a link's header through the pick to the known bit
 of the context. The worst path of
 ``chb_spray`` is the departure strobe, which passes the
-dequeue answer straight through and so spends both port budgets. The worst path of
-``chb_reseq`` runs from the cycle count through the compare of the oldest gap timer and
-the choice of the next operation to the stash match of the table.
+dequeue answer straight through and so spends both port budgets. The row of
+``chb_reseq`` was taken again, the same way (two threads), after its classify stage was
+worked out ahead of the lookup compare. Its worst path runs from the classified operation
+through the classify stage to the state of the lane context.
+
+At full size (8,192 table entries, 2,048 contexts) ``chb_reseq`` alone meets the clock
+with 26 ps of slack (87,335 cells, 256 macros, area 82,911), measured by
+``make synth TOP=chb_reseq SYN_THREADS=2``. Its worst path runs from the lane context through the
+classify stage to the lane's state. Before that change it missed by 234 ps, from the
+lookup copy of the table RAM through the compare and the lane's count and next update to
+the write data of the context RAM. That miss was not seen in the whole-block run, which
+reports only the worst path of the block.
 
 .. list-table::
    :header-rows: 1
@@ -213,12 +222,12 @@ the choice of the next operation to the stash match of the table.
      - ``u_lane.o2_valid/QN``
      - ``u_lane.o2_seq[25]/D``
    * - ``chb_reseq``
-     - 35,902
+     - 39,237
      - 88
-     - 29,311
+     - 29,545
      - 22
-     - ``now_q[0]/QN``
-     - ``u_table.a1_stash_match_q[41]/D``
+     - ``a2_q[68]/QN``
+     - ``u_lane.c_state_q[20]/D``
    * - ``chb_segmenter``
      - 355,628
      - 255
