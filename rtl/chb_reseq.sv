@@ -185,7 +185,7 @@ module chb_reseq
   );
 
   // LOOKUP LANE
-  // Classify cases, below
+  // classify outcomes
   localparam int unsigned OffLane = 0;
   localparam int unsigned LaneMiss = 1;
   localparam int unsigned LaneHit = 2;
