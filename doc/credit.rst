@@ -553,6 +553,13 @@ three live cell buffers are free, so that an urgent cell always finds one. A rip
 with no live plane is moved to the normal level. A build reads every message owed to its
 destination at either level, so it clears the destination's normal flag as well.
 
+The start of a build sees the plane masks one cycle late. Its liveness tests (the live
+planes of the urgent head and of each normal destination, and the count of free live
+buffers) read ``spray_mask_i`` and ``reach_i`` as registered in the cycle before, while
+the placement of a cell reads their current values. A plane that comes up is thus used
+for a start one cycle later, and a build that starts in the cycle after the last plane
+to its destination went down is dropped at placement (below).
+
 Messages coalesce per destination. When the first cell of a build is placed, its
 destination starts a spacing of ``spacing * 16`` cycles, during which no further build
 for it starts. Messages pended meanwhile wait and go together in the next cell, and
@@ -580,8 +587,8 @@ control slot of any such plane. Among those it takes the next plane after the on
 last. When no such link is owed, it takes the next free live plane in the same order. The rotation of each adapter is offset by its adapter number
 (modulo the planes), so that adapters reset together do not send to one destination on
 the same plane in step. Link transmit then sends it within the control share. If every
-plane to the destination goes down while the cell waits for a buffer, the cell is
-dropped, and the refresh and credit sync send its counts again.
+plane to the destination is down when the cell is to be placed, the cell is dropped,
+and the refresh and credit sync send its counts again.
 
 Receive
 ~~~~~~~

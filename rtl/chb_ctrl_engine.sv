@@ -63,7 +63,7 @@ module chb_ctrl_engine
 );
   `include "chb_assert.svh"
 
-chb_ctrl_tx u_tx (
+  chb_ctrl_tx u_tx (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .hold_i           (cfg_i.hold),

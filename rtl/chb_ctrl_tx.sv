@@ -74,6 +74,23 @@ module chb_ctrl_tx
     else now_q <= now_q + 1'b1;
   end
 
+  // LIVE PLANES
+  // The choice of a destination reads the plane masks a cycle late, because the
+  // 256-way pick behind them does not fit after a port. A cell is still placed only on
+  // a plane live at that time.
+  logic [NumPlanes-1:0] mask_q;
+  logic [NumAdapters-1:0][NumPlanes-1:0] live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_q <= '0;
+      live_q <= '0;
+    end else begin
+      mask_q <= spray_mask_i;
+      for (int d = 0; d < NumAdapters; d++) live_q[d] <= spray_mask_i & reach_i[d];
+    end
+  end
+
   // LINK BUFFERS
   logic [NumPlanes-1:0] link_valid_q;
   ctrl_cell_t [NumPlanes-1:0] link_cell_q;
@@ -86,7 +103,7 @@ module chb_ctrl_tx
   always_comb begin
     free_count = '0;
     for (int l = 0; l < NumPlanes; l++) begin
-      free_count = free_count + $bits(free_count)'(link_free[l] && spray_mask_i[l]);
+      free_count = free_count + $bits(free_count)'(link_free[l] && mask_q[l]);
     end
   end
 
@@ -115,7 +132,7 @@ module chb_ctrl_tx
   assign head = urg_dest_q[urg_rd_q];
   assign head_age = now_q - urg_time_q[urg_rd_q];
   assign head_ripe = (urg_count_q != '0) && (head_age >= TimeW'(hold_i)) && !recent_q[head];
-  assign head_live = spray_mask_i & reach_i[head];
+  assign head_live = live_q[head];
 
   // RECENT DESTINATIONS
   // A destination that was sent a cell waits out the spacing before its next one, so that
@@ -156,8 +173,7 @@ module chb_ctrl_tx
 
   always_comb begin
     for (int d = 0; d < NumAdapters; d++) begin
-      dest_ready[d] = norm_q[d] && !recent_q[d]
-                    && ((spray_mask_i & reach_i[d] & link_free) != '0);
+      dest_ready[d] = norm_q[d] && !recent_q[d] && ((live_q[d] & link_free) != '0);
     end
   end
 
