@@ -107,8 +107,17 @@ module chb_ctrl_grant_sched
   logic pick_new_round;
   logic pick_strict;
 
-  assign strict_any = class_any & class_strict_i;
-  assign shared_any = class_any & ~class_strict_i;
+  // The strict classes are taken into a register, since the class choice and the source
+  // pick behind it leave no room for a port's budget. A change applies a cycle later.
+  logic [NumClasses-1:0] class_strict_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) class_strict_q <= '0;
+    else class_strict_q <= class_strict_i;
+  end
+
+  assign strict_any = class_any & class_strict_q;
+  assign shared_any = class_any & ~class_strict_q;
 
   // Higher class numbers go first among the strict classes.
   always_comb begin
