@@ -109,23 +109,46 @@ module chb_link_tx
   assign ctrl_owed_o = ctrl_owed;
 
   // HEADER
+  // Each kind of header takes its CRC before the choice of cell, which would otherwise
+  // lead from the ports through the CRC into the first beat.
+  cell_hdr_t data_hdr;
+  cell_hdr_t ctrl_hdr;
+  cell_hdr_t keepalive_hdr;
+  cell_hdr_t idle_hdr;
   cell_hdr_t hdr;
 
   always_comb begin
-    hdr = '0;
-    hdr.src = self_id_i;
-    hdr.plane = PlaneIdW'(LinkId);
+    data_hdr = head.hdr;
+    data_hdr.hcrc = crc16_header(data_hdr[BeatBits-1:16]);
+
+    ctrl_hdr = '0;
+    ctrl_hdr.src = self_id_i;
+    ctrl_hdr.plane = PlaneIdW'(LinkId);
+    ctrl_hdr.ctype = CellControl;
+    ctrl_hdr.dest = ctrl_cell_i.dest;
+    ctrl_hdr.msg_count = ctrl_cell_i.msg_count;
+    ctrl_hdr.hcrc = crc16_header(ctrl_hdr[BeatBits-1:16]);
+
+    keepalive_hdr = '0;
+    keepalive_hdr.src = self_id_i;
+    keepalive_hdr.plane = PlaneIdW'(LinkId);
+    keepalive_hdr.ctype = CellKeepalive;
+    keepalive_hdr.hcrc = crc16_header(keepalive_hdr[BeatBits-1:16]);
+
+    idle_hdr = '0;
+    idle_hdr.src = self_id_i;
+    idle_hdr.plane = PlaneIdW'(LinkId);
+    idle_hdr.ctype = CellIdle;
+    idle_hdr.hcrc = crc16_header(idle_hdr[BeatBits-1:16]);
+  end
+
+  always_comb begin
     unique case (send)
-      SendData: hdr = head.hdr;
-      SendControl: begin
-        hdr.ctype = CellControl;
-        hdr.dest = ctrl_cell_i.dest;
-        hdr.msg_count = ctrl_cell_i.msg_count;
-      end
-      SendKeepalive: hdr.ctype = CellKeepalive;
-      default: hdr.ctype = CellIdle;
+      SendData: hdr = data_hdr;
+      SendControl: hdr = ctrl_hdr;
+      SendKeepalive: hdr = keepalive_hdr;
+      default: hdr = idle_hdr;
     endcase
-    hdr.hcrc = crc16_header(hdr[BeatBits-1:16]);
   end
 
   // BEAT PIPELINE
