@@ -64,10 +64,10 @@ ideal edge, every input bit would need the whole insertion delay of the tree (ab
 ran out of them at 6,000 endpoints. Synthesis times a virtual clock from the edge at
 the registers too. With the port delays on ``clk`` it had counted them from the clock
 source, which gave every input path the depth of the estimated tree (about 50 ps) and
-took it from every output path. The unit rows below were taken that way, so an input
-path in them is about 50 ps better, and an output path worse, than a run with the
-current constraints gives (``chb_link_tx`` went from 21 ps to -69 ps, on its path
-from ``cfg_i``, and meets the clock after layout).
+took it from every output path. The row of ``chb_reseq`` below was taken that way, so
+an input path in it is about 50 ps better, and an output path worse, than a run with the
+current constraints gives. The rows of the other units but ``chb_segmenter`` were taken
+with the current constraints.
 
 The reset and the strap ``adapter_id_i`` take the same delays as data. The release
 of ``rst_ni`` is synchronous to ``clk_i``, so its recovery and removal checks are
@@ -94,35 +94,30 @@ Results by unit
 ---------------
 
 The figures below are from ``make synth-units``. Area is in square microns and
-includes the macros. Slack is the worst setup slack in ps. The rows of the link units,
-the reassembler, the control-cell engine, the egress scheduler, ``chb_voq_mgr``, ``chb_egress_credit``,
-``chb_plane_health``, ``chb_req_credit``, ``chb_spray``, ``chb_reseq``, ``chb_ctrl_resync``,
-``chb_regs`` and ``chb_segmenter`` come from runs of those units alone with the same script, file list and
-settings, made after their last changes on the branch that changed them. The reassembler,
-the control-cell engine, ``chb_egress_credit`` and ``chb_regs`` were each changed on two
-branches, and their rows were taken on one of them before the merge (the reassembler
-without its open-packet notices, which alone gave 351,402 cells and 32 ps; the
-control-cell engine without its faster receive intake; ``chb_egress_credit`` without the
-resync lane, which alone gave 106,229 cells and 1 ps), so only ``make synth`` below times
-the merged RTL. The rows of ``chb_ctrl_resync`` and ``chb_egress_credit`` were taken
-again after the catch-up of reports ahead of the grants issued, the open packets in the
-silent source flag and the split of both into smaller modules, with the script of
-``make synth-units`` run on each alone (one thread). The row of ``chb_egress_credit``
-was taken once more, the same way, after reports from sources at or above
-``adapter_count`` were dropped. The rows of the reassembler and ``chb_reseq`` were taken
-again, the same way, after the reassembler's discards were split into a piece engine and
-a chain engine and the resequencer's inference mask got its hold. The row of
-``chb_regs`` was taken again, the same way (two threads), after its read data was
-registered. The rows of ``chb_link_rx`` and ``chb_egress_check`` were taken, the same way
-(``make synth`` on each alone, two threads), after the grant check moved to the header beat.
-With two data and two control slots the receiver missed by 38 ps from the receive pins
-through the header CRC, so the CRC is now taken from the registered first beat. The worst
-path of ``chb_egress_check`` runs from a link's header through the pick to the known bit
-of the context. The worst path of
-``chb_spray`` is the departure strobe, which passes the
-dequeue answer straight through and so spends both port budgets. The worst path of
-``chb_reseq`` runs from the cycle count through the compare of the oldest gap timer and
-the choice of the next operation to the stash match of the table.
+includes the macros. Slack is the worst setup slack in ps. Every row but those of
+``chb_reseq`` and ``chb_segmenter`` was taken again on the current RTL of this branch,
+one unit at a time, with the script of ``make synth-units`` run on each unit alone (two
+threads) and the constraints above. Each run took 1 to 34 s. Three units missed the clock
+in the first of these runs and were changed:
+
+* ``chb_ctrl_engine`` missed by 231 ps, from ``spray_mask_i`` through the live test of
+  every destination and the pick of the next normal destination to
+  ``u_tx.gnt_done_q``. The start of a build now reads the plane masks from a register
+  (Control-cell engine in Credit loop), which gave 3,662 cells and 1,068 um2 more.
+* ``chb_egress_credit`` missed by 26 ps, from ``cfg_i.class_strict`` through the class
+  choice and the source pick to ``u_sched.req_src_q``. The strict classes are now
+  taken into a register, so a change of them applies a cycle later.
+* ``chb_link_tx`` missed by 24 ps, from ``cfg_i.ctrl_share`` through the choice of cell
+  and the header CRC to the first beat (``data_q``). The CRC of each kind of header is
+  now taken before the choice, so only a select follows it. No cycle was added.
+
+The rows of ``chb_reseq`` and ``chb_segmenter``, units that are changed on other
+branches, were not taken again. That of ``chb_reseq`` was taken after its inference mask
+got its hold and before the virtual clock of the ports, and its worst path runs from the
+cycle count through the compare of the oldest gap timer and the choice of the next
+operation to the stash match of the table. That of ``chb_segmenter`` is the last run of
+Segmenter flush and request. The worst path of ``chb_egress_check`` runs from a
+link's header through the pick to the known bit of the context.
 
 .. list-table::
    :header-rows: 1
@@ -136,33 +131,33 @@ the choice of the next operation to the stash match of the table.
      - worst path from
      - to
    * - ``chb_ctrl_engine``
-     - 110,306
-     - 0
-     - 16,708
-     - 6
-     - ``u_tx.urg_rd_q[0]/QN``
-     - ``u_tx.gnt_done_q/D``
+     - 119,208
+     - 29
+     - 26,303
+     - 28
+     - ``u_tx.link_valid_q[7]/QN``
+     - ``u_tx.rpt_done_q/D``
    * - ``chb_ctrl_resync``
-     - 66,442
+     - 68,363
      - 0
-     - 9,845
-     - 23
-     - ``rd_dest_i[1]``
-     - ``u_tx.msg_o[107]/D``
+     - 9,974
+     - 10
+     - ``rx_msg_q[122]/QN``
+     - ``phase_q[276]/D``
    * - ``chb_egress_credit``
-     - 130,516
+     - 129,543
      - 112
-     - 50,773
-     - 35
-     - ``u_release.settle_cand_q[2]/QN``
+     - 50,751
+     - 47
+     - ``u_release.settle_cand_q[1]/QN``
      - ``u_release.d1_copy_valid/D``
    * - ``chb_egress_sched``
-     - 146,028
+     - 145,222
      - 0
-     - 20,213
-     - 9
-     - ``u_out.sop_valid_q[1]/QN``
-     - ``u_arb.deficit_q[1639]/D``
+     - 20,137
+     - 8
+     - ``u_out.sop_valid_q[0]/QN``
+     - ``u_arb.base_q[16]/D``
    * - ``chb_link_rx``
      - 32,516
      - 0
@@ -178,40 +173,40 @@ the choice of the next operation to the stash match of the table.
      - ``check_valid_i[6]``
      - ``a_known_q/D``
    * - ``chb_link_tx``
-     - 22,778
+     - 23,078
      - 0
-     - 3,500
-     - 21
-     - ``cfg_i[4]``
-     - ``data_q[6]/D``
+     - 3,550
+     - 22
+     - ``u_fifo.rd_ptr_q/QN``
+     - ``data_q[14]/D``
    * - ``chb_plane_health``
-     - 20,943
+     - 20,975
      - 0
-     - 3,231
-     - 13
-     - ``window_q[5]/QN``
-     - ``hold_q[142]/D``
+     - 3,237
+     - 34
+     - ``cfg_i[9]``
+     - ``u_visits.g_flops.mem_q[110][4]/D``
    * - ``chb_reasm``
-     - 355,024
-     - 202
-     - 183,777
-     - 24
-     - ``u_writer.p_q[4533]/QN``
-     - ``u_writer.p_q[6814]/D``
+     - 357,049
+     - 218
+     - 188,439
+     - 38
+     - ``u_rebuild.s1_fwd_q/QN``
+     - ``u_rebuild.open_q[13]/D``
    * - ``chb_regs``
-     - 31,935
+     - 31,375
      - 0
-     - 4,741
-     - 12
-     - ``paddr_i[1]``
-     - ``counter_q[789]/D``
+     - 4,739
+     - 23
+     - ``paddr_i[0]``
+     - ``counter_q[8991]/D``
    * - ``chb_req_credit``
-     - 126,311
+     - 137,354
      - 112
-     - 48,934
-     - 36
-     - ``u_lane.o2_valid/QN``
-     - ``u_lane.o2_seq[25]/D``
+     - 50,618
+     - 57
+     - ``dep_valid_i``
+     - ``u_lane.o1_mirror_valid/D``
    * - ``chb_reseq``
      - 35,902
      - 88
@@ -227,19 +222,19 @@ the choice of the next operation to the stash match of the table.
      - ``u_pool.u_stage.rd_ptr_q/QN``
      - ``u_pool.u_place.u_free.count_q[5]/D``
    * - ``chb_spray``
-     - 166,082
+     - 165,528
      - 32
-     - 31,403
-     - 23
-     - ``deq_rsp_valid_i``
-     - ``dep_valid_o``
+     - 31,450
+     - 26
+     - ``link_q[0]/QN``
+     - ``u_arb.upper_q[212]/D``
    * - ``chb_voq_mgr``
-     - 43,186
+     - 43,065
      - 104
-     - 113,782
-     - 11
-     - ``u_admit.g_lane[1].u_queued.g_macro.rd_row_q[2]/QN``
-     - ``u_admit.total_q[12]/D``
+     - 113,768
+     - 17
+     - ``s1_deq_voq_q[7]/QN``
+     - ``s2_backlog_q[23]/D``
 
 Paths that miss the clock
 -------------------------
@@ -274,6 +269,10 @@ arrays of over 4,096 bits are kept in flops:
      - ``u_tx.link_cell_q``
      - 14,432
      - one control cell per link, all read at once
+   * - ``chb_regs``
+     - ``counter_q``
+     - 4,992
+     - event counters, each of which can count in every cycle
    * - ``chb_link_rx``
      - ``slot_pay_q``
      - 5,664
