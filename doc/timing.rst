@@ -95,10 +95,10 @@ Results by unit
 
 The figures below are from ``make synth-units``. Area is in square microns and
 includes the macros. Slack is the worst setup slack in ps. Every row but those of
-``chb_reseq`` and ``chb_segmenter`` was taken again on the current RTL of this branch,
-one unit at a time, with the script of ``make synth-units`` run on each unit alone (two
-threads) and the constraints above. Each run took 1 to 34 s. Three units missed the clock
-in the first of these runs and were changed:
+``chb_reseq`` and ``chb_segmenter`` was taken again on the current RTL, one unit at a
+time, with the script of ``make synth-units`` run on each unit alone (two threads) and
+the constraints above. Each run took 1 to 34 s. Three units missed the clock in the
+first of these runs and were changed:
 
 * ``chb_ctrl_engine`` missed by 231 ps, from ``spray_mask_i`` through the live test of
   every destination and the pick of the next normal destination to
@@ -111,13 +111,13 @@ in the first of these runs and were changed:
   and the header CRC to the first beat (``data_q``). The CRC of each kind of header is
   now taken before the choice, so only a select follows it. No cycle was added.
 
-The rows of ``chb_reseq`` and ``chb_segmenter``, units that are changed on other
-branches, were not taken again. That of ``chb_reseq`` was taken after its inference mask
-got its hold and before the virtual clock of the ports, and its worst path runs from the
-cycle count through the compare of the oldest gap timer and the choice of the next
-operation to the stash match of the table. That of ``chb_segmenter`` is the last run of
-Segmenter flush and request. The worst path of ``chb_egress_check`` runs from a
-link's header through the pick to the known bit of the context.
+The rows of ``chb_reseq`` and ``chb_segmenter`` were not taken again. That of
+``chb_reseq`` was taken after its inference mask got its hold and before the virtual
+clock of the ports, and its worst path runs from the cycle count through the compare of
+the oldest gap timer and the choice of the next operation to the stash match of the
+table. That of ``chb_segmenter`` is the last run of Segmenter flush and request. The
+worst path of ``chb_egress_check`` runs from a link's header through the pick to the
+known bit of the context.
 
 .. list-table::
    :header-rows: 1
