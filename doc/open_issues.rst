@@ -597,8 +597,18 @@ Weaknesses
   the most free granules, credit is given six times the smallest bank's free count above
   8, and discards wait in a queue that cannot fill (``reasm:crowded``,
   ``reasm:cut_chains``). The six-granule step is an argument checked at one fill, not a
-  proof. The resequencer's arrival port, which the writer also waits on, has no stated
-  bound, so that part of the 16-cycle bound still rests on rate.
+  proof. The resequencer's arrival port now takes 8 waiting arrivals within 12 cycles
+  whatever its reports, timers, starts and flushes do (``reseq_full:flood``), but it also
+  holds arrivals while its output queue could overflow, and that queue is emptied by
+  rebuild at two results a cycle. With packing a cell of 64-byte packets gives up to
+  four results, so at the links' full cell rate rebuild has no margin, and that part of
+  the 16-cycle bound still rests on the egress rate that credit allows. Found by a probe
+  of ``sys:a2a_64``, where rebuild took 0.45 items a cycle in the 160 cycles before the
+  receive overrun that the old select let through.
+* **Resequencer valid bits.** The table's valid bits (``u_table.valid_q``) are flops,
+  8,192 of them at full size, read by index. Storage of that size should be a RAM behind
+  the wrapper. They are flops so that reset clears them at once and a lookup reads them
+  in its compare cycle. Not changed.
 * **Credit in the proof build.** The worst-bank figure of the proof build is 48
   granules, below one grant of 66, so a proof-size top could never issue a grant. No test
   runs a proof-size top; the proofs take units alone.

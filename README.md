@@ -105,7 +105,9 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | packing of 64-byte packets, up to 32 and at 64 active VOQs | 475 to 483 and 293 to 298 Gb/s | stated in `doc/segmenter.rst` | same (`rate`) |
 | spray scheduler, single flow over 8 and 7 planes | 0.5 and 0.4375 cells per cycle | 400 Gb/s | `make test TESTS=dv/unit/spray` (`single_flow`) |
 | reassembler, 64-byte packets sustained, and 1,500-byte packets | 1.46 packets and 214 bytes per cycle | 1.36 packets, 128 bytes | `make test TESTS=dv/unit/reasm` (`perf64`, `perf1500`) |
-| cell writer's turn after a cell arrives: 64 and 1,500 bytes, the fullest credit fill with free granules in few banks, 48 cut packets | within 8 cycles | 16 (receive slots) | `make test TESTS=dv/unit/reasm` (`turn64`, `turn1500`, `crowded`, `cut_chains`) |
+| cell writer's turn after a cell arrives: 64 and 1,500 bytes, the fullest credit fill with free granules in few banks, the same fill with two banks read, 48 cut packets | within 8 cycles, no cell split | 16 (receive slots) | `make test TESTS=dv/unit/reasm` (`turn64`, `turn1500`, `crowded`, `split_credit`, `cut_chains`) |
+| cells beyond the credit figure, written over several cycles | 18 cells over two cycles, every packet whole and in order, turns up to 14 cycles | | same (`split_beyond`) |
+| resequencer arrival wait beside full report cells and a burst of due timers, arrivals at the rate of eight links | 1 cycle; the last cell of a link burst taken 11 cycles after it is ready; no report refused | 1 and 12 cycles (`doc/resequencer.rst`, inside the 16-cycle receive slot) | `make test TESTS=dv/unit/reseq_full` (`flood`) |
 | data cell's wait in a link receive slot, eight links at back-to-back cells, writer at its latest turn | at most 15 cycles | 16 | `make test TESTS=dv/unit/rxcheck` |
 | resequencer move of a fresh context across 4,096 numbers, and a cascade beside it | 6 cycles after the flush, one gap item; cascade 14 cycles | bound table of `doc/resequencer.rst` | `make test TESTS=dv/unit/reseq` (`move_flush`, `move_timer`) |
 | control flood at the top: full control cells on every link into one adapter, data at full rate | no data lost, 129 control overruns counted, 99 % back 3.6 us after the flood (event-driven simulator) | zero data loss, every overrun counted | `make test TESTS=dv/sys_ci` (`ctrl_flood`) |
@@ -118,8 +120,10 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | credit message model (five start-state runs), resequencer pipeline model | 1,665,932 and 551,363 states, no error; longest run 44 s against the 300 s limit | | `make model` |
 | RTL line and branch coverage | 98.9 % and 95.2 %; 79 of 80 cover points | 90 % | `make coverage` |
 | mutants | 36 rows: 31 killed, 3 shown equivalent, 2 waived, 0 surviving, in one run of the whole table | 30, at most 2 waived | `make mutants` |
-| whole block at the slow corner, full build | 2,106,382 cells, 2,968 macros, 3.34 mm2, -1,665 ps (segmenter placement) | no negative slack at 575 MHz | `make synth` (before the egress check, `doc/timing.rst`) |
-| layout, unit by unit, pnr build | 4 of 5 units laid out pass (`chb_link_tx`, `chb_link_rx`, `chb_plane_health`, `chb_regs`), each routed netlist proved equal to its RTL; `chb_reseq` does not route | every net routed, no DRC, no negative slack at both corners | `make pnr` |
+| whole block at the slow corner, full build | 2,106,382 cells, 2,968 macros, 3.34 mm2, -1,665 ps (segmenter placement) | no negative slack at 575 MHz | `make synth` (before the egress check and before this landing's timing changes, `doc/timing.rst`) |
+| units alone, pnr build, slow corner | 14 of 15 units meet 575 MHz (+8 to +57 ps); `chb_segmenter` misses | no negative slack at 575 MHz | `make synth-units` (`doc/timing.rst`) |
+| resequencer alone, full build, slow corner | +26 ps, 87,335 cells, 256 macros (was -234 ps) | no negative slack at 575 MHz | `make synth TOP=chb_reseq` |
+| layout, unit by unit, pnr build | 6 of 7 units laid out pass (`chb_link_tx`, `chb_link_rx`, `chb_plane_health`, `chb_regs`, `chb_ctrl_resync`, `chb_voq_mgr`), each routed netlist proved equal to its RTL; `chb_reseq` routes with no DRC violation and misses setup at the slow corner by 13.3 ps; `chb_ctrl_resync`, `chb_voq_mgr` and `chb_reseq` laid out before this landing's RTL changes to them | every net routed, no DRC, no negative slack at both corners | `make pnr` |
 | CI script on a clean clone | 88 minutes on 2 cores (`taskset -c 0,1`, the other cores busy with other runs): lint 218 s, elaboration 41 s, `make test` 53 minutes with 502 runs passing, coverage 11 s, mutants 31 minutes, proofs beside; 33 minutes on 8 cores before this landing's changes | 90 minutes on 2 cores, about 25 on 8 | `.ci/run` |
 
 ## Known issues
@@ -181,5 +185,5 @@ the weaknesses found by tests, probes or reasoning, are in
 | `coverage:cover` | 79 of 80 cover points hit: `c_split_write` (`chb_reasm_writer`, a cell written over two cycles because fewer banks are usable than it needs), which the worst-bank credit figure now keeps rare, has no case in the Verilator runs. |
 | `formal:credit-prove` | Undecided: the one-step induction query did not finish in 15 minutes with Yices or 24 with Bitwuzla, and abc pdr was still open after 30 minutes; the task has a 120 s limit in CI. |
 | `synth:segmenter` | The segmenter's placement misses 1,739 ps by 1,546 ps alone and by 1,665 ps in the whole block. |
-| `pnr:units` | Of five units laid out, `chb_reseq` does not route (9,022 violations at its macros' pin edges), and the other units were not laid out. |
+| `pnr:units` | `chb_reseq` misses setup at the slow corner by 13.3 ps after layout (`ev_o` from a table macro read, and the context RAM's write data), on its RTL before this landing's changes; `chb_segmenter`, `chb_reasm`, `chb_spray`, `chb_egress_sched`, `chb_egress_credit`, `chb_req_credit` and `chb_ctrl_engine` were not laid out. |
 | `gate-sim:top` | The netlist test of the top has not run on a netlist of the top. |
