@@ -572,11 +572,16 @@ Timing and layout
 -----------------
 
 ``synth:segmenter``
-   The segmenter misses 1,739 ps alone by 1,546 ps, from the pool's stage pointer
-   (``u_pool.u_stage.rd_ptr_q``) through placement's three operations to the free list.
-   Each operation's fill must be worked out a stage ahead, with the flush kept in order
-   with the operations. Fourth attempt; every path to and from a port now meets. The
-   whole block misses by 1,665 ps on the same path (``doc/timing.rst``).
+   The segmenter misses 1,739 ps alone by 740 ps (``make synth TOP=chb_segmenter
+   SYN_TOP_LIST=rtl/chb_pnr.f``, two threads). Placement is now planned a cycle ahead
+   (Segmenter planning in ``doc/timing.rst``) and is off the worst paths, which gave
+   -1,547, -1,069, -859 and -740 ps in turn. The worst path left runs in parse, from the
+   input buffer through a beat's pieces to the address of the replication RAM. A further
+   attempt, not merged, chose the replay read from registered state and worked out the
+   request stage's three starts side by side. It left a path of -840 to -868 ps from the
+   request stage's table through allocation's choice of victims into the group queue's
+   read, which needs the busy entries and candidates registered a cycle ahead. Fifth and
+   sixth attempts. The whole-block figure (-1,665 ps) is from before the planning stage.
 
 ``pnr:units``
    ``make pnr`` lays the block out unit by unit. ``chb_link_tx``, ``chb_link_rx``,

@@ -102,7 +102,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | multicast copies, 64-byte packets to 4 destinations, host held off 95.8 % of its cycles | 93.45 Gb/s at 12.00 cycles a packet (event-driven simulator) | 90 % of the 98.13 Gb/s the replay rule of `doc/interface.rst` gives | `make test` (`sys_ci:mc_rate_64`) |
 | builds without packing, without multicast and without both | one packet per cell; every multicast start counted as an empty group | as specified | `make test` (`sys_nopack`, `sys_nomc`, `sys_nopack_nomc`) |
 | segmenter, start of a 1,500-byte packet to first cell: unicast, behind a held packet, first multicast copy | 16, 16 and 21 cycles | 21 (share in `doc/interface.rst`) | `make test TESTS=dv/unit/segmenter` (`latency`) |
-| packing of 64-byte packets, up to 32 and at 64 active VOQs | 475 to 483 and 293 to 298 Gb/s | stated in `doc/segmenter.rst` | same (`rate`) |
+| packing of 64-byte packets, up to 32 and at 64 active VOQs | 476 to 484 and 293 to 296 Gb/s | stated in `doc/segmenter.rst` | same (`rate`) |
 | spray scheduler, single flow over 8 and 7 planes | 0.5 and 0.4375 cells per cycle | 400 Gb/s | `make test TESTS=dv/unit/spray` (`single_flow`) |
 | reassembler, 64-byte packets sustained, and 1,500-byte packets | 1.46 packets and 214 bytes per cycle | 1.36 packets, 128 bytes | `make test TESTS=dv/unit/reasm` (`perf64`, `perf1500`) |
 | cell writer's turn after a cell arrives: 64 and 1,500 bytes, the fullest credit fill with free granules in few banks, the same fill with two banks read, 48 cut packets | within 8 cycles, no cell split | 16 (receive slots) | `make test TESTS=dv/unit/reasm` (`turn64`, `turn1500`, `crowded`, `split_credit`, `cut_chains`) |
@@ -184,6 +184,6 @@ the weaknesses found by tests, probes or reasoning, are in
 | `sys:forged_pause` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
 | `coverage:cover` | 79 of 80 cover points hit: `c_split_write` (`chb_reasm_writer`, a cell written over two cycles because fewer banks are usable than it needs), which the worst-bank credit figure now keeps rare, has no case in the Verilator runs. |
 | `formal:credit-prove` | Undecided: the one-step induction query did not finish in 15 minutes with Yices or 24 with Bitwuzla, and abc pdr was still open after 30 minutes; the task has a 120 s limit in CI. |
-| `synth:segmenter` | The segmenter's placement misses 1,739 ps by 1,546 ps alone and by 1,665 ps in the whole block. |
+| `synth:segmenter` | The segmenter misses 1,739 ps by 740 ps alone, in parse's choice of a replay read; placement is planned a cycle ahead and is off the worst paths. The whole block (-1,665 ps) was not synthesized again since. |
 | `pnr:units` | `chb_reseq` misses setup at the slow corner by 13.3 ps after layout (`ev_o` from a table macro read, and the context RAM's write data), on its RTL before this landing's changes; `chb_segmenter`, `chb_reasm`, `chb_spray`, `chb_egress_sched`, `chb_egress_credit`, `chb_req_credit` and `chb_ctrl_engine` were not laid out. |
 | `gate-sim:top` | The netlist test of the top has not run on a netlist of the top. |
