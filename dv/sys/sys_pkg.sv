@@ -629,10 +629,17 @@ package sys_pkg;
       else tol_until[adapter] = end_cycle;
     endfunction
 
-    // Packets of one flow, such as a flushed VOQ, may be lost up to end_cycle.
+    // Packets of one flow, such as a flushed VOQ, may be lost up to end_cycle, those already
+    // in the fabric included.
     function void tolerate_stream(int src, int dst, int cls, longint end_cycle);
       int unsigned k;
       k = stream_key(src, dst, cls);
+      foreach (deliver_q[f]) begin
+        foreach (deliver_q[f].q[i]) begin
+          sys_pkt p = deliver_q[f].q[i];
+          if (stream_key(p.src, p.dst, p.cls) == k) p.tolerant = 1'b1;
+        end
+      end
       foreach (ingress_q[f]) begin
         foreach (ingress_q[f].q[i]) begin
           sys_pkt p = ingress_q[f].q[i];
