@@ -11,29 +11,27 @@ Short system runs
 
 The short set (``dv/sys_ci``) runs in ``make test``, each run in one simulator, and in
 both simulators in ``make test-system``. On this RTL ``make test`` passed every short
-run but the four below. The runs that failed after the last landing's merges now pass.
-``flap`` lost its late cells when the link transmitter began to take back a data cell
-whose first beat a pulled plane had not taken (``doc/link.rst``). ``forged`` passes with
-the class resync and ``load90`` in Verilator. ``mc_refuse`` passes with the test's VOQ
-limit raised above the backlog a copy VOQ holds while it waits for credit. ``a2a_64``,
-``flap``, ``forged``, ``host_errors``, ``load90`` and ``mc_refuse`` also passed alone in
-the event-driven simulator.
+run but the five below, all with no loss.
 
 ``sys_ci:a2a_64``
    All-to-all at 64 bytes over four adapters delivers 1,582.0 of 1,600 Gb/s (98.9 %) in
    Verilator, with no loss, no receive overrun and no control overrun, against 99 %. The
-   same run passes in the event-driven simulator, and the full-length run passes in
-   Verilator at 1,600.8 Gb/s. The receive overrun that lost four packets on the last
-   landing is gone: the grant check now judges a cell from its header beat while the
-   cell fills, and ``dv/unit/rxcheck``, wired to the old check in a copy, lost 257 of
-   3,200 cells as overruns. Where the missing 1.1 % goes in the short window was not
-   analysed.
+   same run passes in the event-driven simulator, and the full-length run passes in both.
+   Where the missing 1.1 % goes in the short window was not analysed.
 
 ``sys_ci:single``
-   One flow delivers 391.6 of 400 Gb/s in Verilator with no loss (393.3 in the
-   event-driven simulator before the last fixes). The source's VOQ had cells but no
-   dequeue token in 19.7 % of its cycles, so the flow waits for credit. The full-length
-   run passes at 399.7 Gb/s.
+   One flow delivers 394.6 of 400 Gb/s in Verilator with no loss (391.6 on the last
+   landing, when the source's VOQ had cells but no dequeue token in 19.7 % of its
+   cycles, so the flow waits for credit). The full-length run passes in both simulators.
+
+``sys_ci:load90``
+   At 90 % load the p99 delay above the ideal switch of class 7 is 3.07 to 3.11 us in
+   Verilator against 3 us, with no loss, and the other classes are at 2.26 to 2.74 us.
+   The run passed at 2.95 us on the last landing. Runs of the RTL before the
+   resequencer's turns and the segmenter's planning stage at seeds 20 and 21 also missed
+   in one class, and the mean over the classes did not rise, so the figure sits at the
+   target rather than moving with one change. The full-length run misses in both
+   simulators (Full-length system runs).
 
 ``sys_ci:a2a_skew_237``
    All-to-all at 237 bytes with plane delays spread from 0 to 1,150 cycles (2 us)
@@ -59,489 +57,263 @@ the event-driven simulator.
 Full-length system runs
 -----------------------
 
-We ran every full-length run of ``dv/sys/runs`` in Verilator on this RTL, five at a time,
-with each run's own seed and ``+verilator+rand+reset+2``, and ``host_errors`` later on its
-own. None counted a receive overrun, a control overrun or a packet lost with no fault
-injected. The runs in the event-driven simulator follow the first table.
+We ran every full-length run of ``dv/sys/runs`` in both simulators on the RTL of this
+landing, six at a time, through the runner of ``make test-system`` with each run's own
+seed (``+verilator+rand+reset+2`` in Verilator) and a wall-clock limit of 3,600 s. A run
+took 35 to 128 s. No run counted a receive overrun, a stash overflow or a lost packet
+with no fault injected, and the only control overruns were those of the flood in
+``ctrl_flood`` (418 and 364 against floors of 378 and 326). Every run that fails misses a
+throughput or delay target with no loss.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 30 14 12
+   :widths: 22 26 26 26
 
-   * - run (Verilator)
-     - result
-     - delivered of offered (Gb/s)
-     - cycles
-     - cycles per second
+   * - run
+     - Verilator
+     - event-driven simulator
+     - cycles (Verilator, event-driven)
    * - ``sys:a2a_64``
      - pass
-     - 1,600.8 of 1,600
-     - 26,885
-     - 101
+     - pass
+     - 26,885, 26,885
    * - ``sys:a2a_65``
      - pass
-     - 1,600.3 of 1,600
-     - 26,885
-     - 94
+     - pass
+     - 26,885, 26,885
    * - ``sys:a2a_237``
      - pass
-     - 1,602.3 of 1,600
-     - 26,629
-     - 99
+     - pass
+     - 26,629, 26,885
    * - ``sys:a2a_1500``
      - pass
-     - 1,600.8 of 1,600
-     - 27,141
-     - 100
+     - 1,538.5 of 1,600 (96.2 %)
+     - 27,141, 29,445
    * - ``sys:a2a_9216``
-     - fail
-     - 1,553.8 of 1,600
-     - 44,701
-     - 130
+     - 1,552.3 of 1,600 (97.0 %)
+     - 1,438.4 of 1,600 (89.9 %)
+     - 44,701, 50,077
    * - ``sys:a2a_imix``
      - pass
-     - 1,602.9 of 1,600
-     - 26,885
-     - 307
+     - pass
+     - 26,885, 26,885
    * - ``sys:converge``
      - pass
-     - 361.8 of 360
-     - 26,885
-     - 322
+     - pass
+     - 26,885, 26,885
    * - ``sys:latency``
      - pass
-     - -
-     - 27,354
-     - 317
+     - pass
+     - 27,354, 27,354
    * - ``sys:reset_one``
      - pass
-     - -
-     - 43,426
-     - 415
+     - pass
+     - 43,170, 43,426
    * - ``sys:rand_init``
      - pass
-     - -
-     - 26,571
-     - 641
+     - pass
+     - 26,760, 26,929
    * - ``sys:host_errors``
-     - pass, after a testbench fix
-     - -
-     - 26,885
-     - 871
+     - pass
+     - pass
+     - 26,885, 26,885
    * - ``sys:xoff``
      - pass
-     - -
-     - 29,433
-     - 600
+     - pass
+     - 29,177, 31,548
    * - ``sys:pause``
      - pass
-     - -
-     - 27,653
-     - 568
+     - pass
+     - 27,653, 29,189
    * - ``sys:faults``
      - pass
-     - 1,600.4 of 1,600
-     - 53,426
-     - 496
+     - pass
+     - 53,426, 53,682
    * - ``sys:fault_mix``
      - pass
-     - -
-     - 28,426
-     - 500
+     - pass
+     - 30,986, 28,426
    * - ``sys:ctrl_loss``
      - pass
-     - 1,594.8 of 1,600
-     - 28,682
-     - 489
+     - 1,569.0 of 1,600 (98.1 %)
+     - 28,682, 29,450
    * - ``sys:plane_pull``
      - pass
-     - -
-     - 43,426
-     - 474
+     - pass
+     - 43,426, 43,938
    * - ``sys:skew``
-     - fail
-     - 1,572.5 of 1,600
-     - 34,900
-     - 519
+     - 1,572.3 of 1,600 (98.3 %)
+     - 1,582.6 of 1,600 (98.9 %)
+     - 34,900, 34,900
    * - ``sys:load90``
-     - fail
-     - -
-     - 52,141
-     - 351
+     - p99 class 7 3.172 us
+     - p99 class 6 3.548 us, class 7 3.937 us
+     - 52,141, 52,141
    * - ``sys:single``
      - pass
-     - 400.3 of 400
-     - 26,885
-     - 616
+     - pass
+     - 26,885, 26,885
    * - ``sys:single_skew``
-     - fail
-     - 391.0 of 400
-     - 34,900
-     - 428
+     - 391.0 of 400 (97.7 %)
+     - 391.0 of 400 (97.7 %)
+     - 34,900, 34,900
    * - ``sys:flush``
      - pass
-     - -
-     - 28,682
-     - 404
+     - pass
+     - 29,194, 29,194
    * - ``sys:overload``
      - pass
-     - -
-     - 33,029
-     - 310
+     - pass
+     - 32,517, 62,213
    * - ``sys:pack_edge_228``
      - pass
-     - -
-     - 26,629
-     - 281
+     - pass
+     - 26,629, 26,885
    * - ``sys:pack_edge_110``
      - pass
-     - -
-     - 26,885
-     - 354
+     - pass
+     - 26,885, 26,885
    * - ``sys:fault_pull``
      - pass
-     - -
-     - 44,642
-     - 357
+     - pass
+     - 44,642, 45,922
    * - ``sys:pull_jumbo``
      - pass
-     - -
-     - 35,413
-     - 473
+     - pass
+     - 35,669, 37,461
    * - ``sys:flap``
      - pass
-     - -
-     - 74,447
-     - 432
+     - pass
+     - 74,703, 74,444
    * - ``sys:forged``
      - pass
-     - -
-     - 34,410
-     - 473
+     - pass after the testbench fix below (failed before it)
+     - 34,410, 34,410
    * - ``sys:flush_grant``
      - pass
-     - -
-     - 35,154
-     - 445
+     - pass
+     - 35,154, 35,666
    * - ``sys:grant_beyond``
      - pass
-     - -
-     - 34,386
-     - 428
+     - pass
+     - 34,386, 35,154
    * - ``sys:a2a_skew_64``
-     - fail
-     - 1,541.5 of 1,600
-     - 35,412
-     - 410
+     - 1,541.8 of 1,600 (96.4 %)
+     - 1,561.1 of 1,600 (97.6 %)
+     - 35,412, 34,900
    * - ``sys:a2a_skew_65``
-     - fail
-     - 1,573.1 of 1,600
-     - 34,900
-     - 396
+     - 1,570.4 of 1,600 (98.2 %)
+     - 1,573.8 of 1,600 (98.4 %)
+     - 34,900, 34,900
    * - ``sys:a2a_skew_237``
-     - fail
-     - 1,553.2 of 1,600
-     - 35,156
-     - 384
+     - 1,553.2 of 1,600 (97.1 %)
+     - pass
+     - 35,156, 34,644
    * - ``sys:a2a_skew_1500``
      - pass
-     - 1,591.6 of 1,600
-     - 34,900
-     - 426
+     - 1,546.7 of 1,600 (96.7 %)
+     - 34,900, 35,924
    * - ``sys:a2a_skew_9216``
-     - fail
-     - 1,551.3 of 1,600
-     - 52,716
-     - 419
+     - 1,548.0 of 1,600 (96.7 %)
+     - 1,415.6 of 1,600 (88.5 %)
+     - 52,716, 60,652
    * - ``sys:share``
      - pass
-     - -
-     - 33,977
-     - 400
+     - pass
+     - 34,489, 34,233
    * - ``sys:seq_wrap``
      - pass
-     - -
-     - 61,791
-     - 465
+     - pass
+     - 62,303, 62,815
    * - ``sys:mc_mix``
      - pass
-     - -
-     - 27,965
-     - 451
+     - pass
+     - 27,965, 27,965
    * - ``sys:mc_r5``
      - pass
-     - -
-     - 27,965
-     - 474
+     - pass
+     - 27,965, 27,965
    * - ``sys:mc_rewrite``
      - pass
-     - -
-     - 27,965
-     - 519
+     - pass
+     - 27,965, 27,965
    * - ``sys:mc_refuse``
-     - fail
-     - -
-     - 29,808
-     - 443
+     - pass
+     - pass
+     - 65,648, 36,208
    * - ``sys:mc_pull``
      - pass
-     - -
-     - 29,506
-     - 380
+     - pass
+     - 29,506, 29,506
    * - ``sys:mc_rate_64``
      - pass
-     - -
-     - 28,477
-     - 348
+     - pass
+     - 28,477, 28,477
    * - ``sys:mc_rate_1500``
      - pass
-     - -
-     - 31,549
-     - 330
+     - pass
+     - 31,549, 31,549
    * - ``sys:ctrl_flood``
      - pass
-     - -
-     - 26,648
-     - 287
+     - pass
+     - 26,648, 27,928
    * - ``sys:forged_far``
      - pass
-     - -
-     - 34,130
-     - 358
+     - pass
+     - 34,386, 34,898
    * - ``sys:forged_pause``
      - pass
-     - -
-     - 48,466
-     - 462
+     - pass
+     - 48,466, 48,466
 
-The runs that fail:
+The three losses with no fault injected of the last landing's event-driven runs are
+fixed:
 
-* ``sys:a2a_9216`` (97.1 %), the skewed all-to-all runs at 64, 65, 237 and 9,216 bytes
-  (96.3 to 98.3 %), ``sys:skew`` (IMIX at 2 us skew, 98.3 %) and ``sys:single_skew``
-  (391.0 of 400 Gb/s) miss 99 % with no loss. At 2 us skew the cause is the shortage of
-  demand at the destinations described above. At 9,216 bytes destination 0 issued
-  fewer grants than the others on the credit-loop branch, which was not looked into.
-* ``sys:load90`` has class 7 at 3.16 us above the ideal switch against 3 us, the other
-  classes at 2.18 to 2.91 us.
-* ``sys:mc_refuse`` refused copies to the uncongested adapters 1 and 2 (group 9, class
-  1) in the run of the table. Each refusal matched one admission refusal of VOQ 0->1 or
-  0->2 class 1 with 57 to 63 cells queued against the test's VOQ limit of 64, as the
-  admission rule of ``doc/voq_spray.rst`` requires: a VOQ at about 61 Gb/s holds about
-  60 cells while it waits one report spacing and one loop round trip for credit. The
-  test now sets the limit to 256, and the full-length run then passes in both
-  simulators (456 and 460 copies refused, all to adapter 3).
+* ``sys:a2a_64`` and ``sys:load90`` each lost packets after one receive overrun. A probe
+  of ``a2a_64`` showed the cell writer held in the 160 cycles before the overrun, by
+  rebuild's output space (0.45 items a cycle taken) and by runs of up to 9 reports that
+  went ahead of arrivals in the resequencer's select stage. Arrivals now take two turns
+  for each report, due timer, cascade start or flush while both wait, reports wait in a
+  16-entry queue, and the control-cell engine delivers a report only while that queue
+  has room (resequencer note, section Timing). ``reseq_full:flood`` fails with the old
+  select in a copy (an arrival waited 14 cycles, a link burst 117) and passes on the new
+  (1 and 11 cycles).
+* ``sys:a2a_skew_9216`` lost 2 jumbo packets when a set of the resequencer's table and
+  its stash were full. The four contexts of a destination start together, and the old
+  set function moved their windows apart by only 64 or 128 sets. The table now has four
+  ways a bank and a set function that spreads every context bit, so up to four contexts
+  holding cells within 2,044 numbers of next expected never fill a set (resequencer
+  note, section Table and stash). ``reseq_full:skew_fill`` fails on the old table at
+  about 270 cells per context and passes on the new with the stash empty.
 
-In the event-driven simulator we ran the twenty throughput and recovery runs on the same
-RTL, four at a time (``a2a_*``, ``converge``, ``single``, ``single_skew``, ``load90``,
-``skew``, ``fault_pull``, ``pull_jumbo``, ``plane_pull`` and ``latency``). ``a2a_65``,
-``a2a_237``, ``a2a_imix``, ``a2a_skew_237``, ``converge``, ``single``, ``latency`` and
-the three pull runs passed. The throughput misses were 96.2 % for ``a2a_1500``, 89.9 %
-for ``a2a_9216``, 96.7 to 98.9 % for the other skewed runs and 391.0 Gb/s for
-``single_skew``, all with no loss.
+``sys:forged`` failed in the event-driven simulator on the testbench as it stood: a packet
+of the flow named by the forged report past the grants (0->1 class 1) was lost while
+already in the fabric, which the credit note allows (class resync, adoption after a
+forged report), but the testbench tolerated only that flow's packets not yet accepted.
+It now also tolerates the flow's packets in the fabric, and the run passes with its own
+seed (34,410 cycles).
 
-Two runs lost packets with no fault injected after one receive overrun each:
-``sys:a2a_64`` at adapter 1 (4 packets of 1->1) and ``sys:load90`` at adapter 3 (2
-packets of 0->3 class 6). So the receive slots can still overflow in the event-driven
-simulator, although the grant check no longer adds to the wait. The suspect, found by
-reading and not shown by a run, is the resequencer's arrival port. Its select stage
-takes every report into a holding register that goes ahead of arrivals in the next
-cycle, and a control cell can carry 14 reports, so a burst of reports can hold the
-writer's arrivals for up to 14 cycles on top of its own turn. The writer absorbs about 8
-cycles of such a stall, and the receive slots cover 16. A bound needs the reports to
-yield to arrivals (a small report queue with arrivals first), sized from the control
-engine's rate of one full cell per 16 cycles. Not built.
+The throughput misses at 1,500 and 9,216 bytes, at 2 us skew and in ``ctrl_loss`` in the
+event-driven simulator show the same pattern: the destinations lack the demand that the
+waiting sources hold (credit note, section on the 2 us skew shortfall). A probe copy of
+the testbench in ``ctrl_loss`` showed VOQs with cells and no dequeue token in 35 to 40 %
+of VOQ-cycles, with the destination holding no demand for that context in 85 to 91 % of
+them, never short of buffer and never paced, and the same seed without control faults
+delivered the same rate. The two simulators draw different random streams from one seed,
+so the gap between them at one seed is not explained by the RTL. The p99 delay of
+``load90`` sits at the target: seven classes at 2.25 to 2.94 us and class 7 at 3.17 us in
+Verilator, and classes 6 and 7 at 3.55 and 3.94 us in the event-driven simulator.
 
-A third run, ``sys:a2a_skew_9216``, lost 2 jumbo packets at adapter 3 in the
-event-driven simulator with no fault injected and no receive overrun: the resequencer's
-store was full twice (``stash_full``), so two cells were dropped and skipped as gaps.
-At 2 us skew a flow's cells can arrive far out of order, and with 9,216-byte packets the
-store did not hold them. Its sizing against the skew was not analysed.
-
-We ran the other 27 full-length runs in the event-driven simulator on the RTL of the
-main branch, before the resequencer changes of this landing, two at a time on a shared
-machine, with the seed and plusargs that ``make test-system`` gives each run. A run took
-71 to 418 s. None counted a receive overrun, a stash overflow, a buffer or handle
-shortage or a lost packet with no fault injected, and the only control overruns were
-those of the flood in ``ctrl_flood`` (141 against a floor of 100).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 10 30 14 12
-
-   * - run (event-driven simulator)
-     - result
-     - delivered of offered (Gb/s)
-     - cycles
-     - cycles per second
-   * - ``sys:reset_one``
-     - pass
-     - -
-     - 43,426
-     - 124
-   * - ``sys:rand_init``
-     - pass
-     - -
-     - 26,996
-     - 306
-   * - ``sys:host_errors``
-     - pass, after a testbench fix
-     - -
-     - 26,885
-     - 372
-   * - ``sys:xoff``
-     - pass
-     - -
-     - 32,060
-     - 133
-   * - ``sys:pause``
-     - pass
-     - -
-     - 29,189
-     - 127
-   * - ``sys:faults``
-     - pass
-     - 1,599.6 of 1,600
-     - 53,682
-     - 230
-   * - ``sys:fault_mix``
-     - pass
-     - -
-     - 28,682
-     - 157
-   * - ``sys:ctrl_loss``
-     - fail
-     - 1,571.9 of 1,600
-     - 29,450
-     - 80
-   * - ``sys:flush``
-     - pass
-     - -
-     - 28,938
-     - 132
-   * - ``sys:overload``
-     - pass
-     - -
-     - 62,469
-     - 377
-   * - ``sys:pack_edge_228``
-     - pass
-     - -
-     - 26,885
-     - 265
-   * - ``sys:pack_edge_110``
-     - pass
-     - -
-     - 26,885
-     - 191
-   * - ``sys:flap``
-     - pass
-     - -
-     - 74,444
-     - 181
-   * - ``sys:forged``
-     - pass
-     - -
-     - 34,666
-     - 211
-   * - ``sys:flush_grant``
-     - pass
-     - -
-     - 35,410
-     - 174
-   * - ``sys:grant_beyond``
-     - pass
-     - -
-     - 35,154
-     - 402
-   * - ``sys:share``
-     - pass
-     - -
-     - 33,977
-     - 190
-   * - ``sys:seq_wrap``
-     - pass
-     - -
-     - 61,535
-     - 317
-   * - ``sys:mc_mix``
-     - pass
-     - -
-     - 27,965
-     - 208
-   * - ``sys:mc_r5``
-     - pass
-     - -
-     - 27,965
-     - 412
-   * - ``sys:mc_rewrite``
-     - pass
-     - -
-     - 27,965
-     - 291
-   * - ``sys:mc_pull``
-     - pass
-     - -
-     - 30,018
-     - 330
-   * - ``sys:mc_rate_64``
-     - pass
-     - -
-     - 28,477
-     - 230
-   * - ``sys:mc_rate_1500``
-     - pass
-     - -
-     - 31,549
-     - 325
-   * - ``sys:ctrl_flood``
-     - pass
-     - -
-     - 27,928
-     - 310
-   * - ``sys:forged_far``
-     - pass
-     - -
-     - 34,898
-     - 324
-   * - ``sys:forged_pause``
-     - pass
-     - -
-     - 48,466
-     - 321
-
-``sys:ctrl_loss`` misses 99 % with no loss and exact counters. Its rate per destination
-ran from 362.6 to 431.1 Gb/s and the mean packet delay was 1,482 cycles. The run drew
-one corrupted control cell toward adapter 3 at cycle 12,182 and one dropped control cell
-toward adapter 1 at cycle 23,366, while adapter 1 had been short from about cycle
-12,300. Run as ``a2a`` at 1,500 bytes with the same seed and no control fault, the
-system delivered 1,569.4 Gb/s with the same spread (360.5 to 431.6), so the control
-faults play no part, and the miss is that of ``sys:a2a_1500`` in this simulator. The
-credit-loop probes of that run, and of a copy of the testbench that adds them to
-``ctrl_loss``, showed VOQs with cells and no dequeue token in 35 to 40 % of VOQ-cycles,
-with the destination holding no demand for that context in 85 to 91 % of them, never
-short of buffer and never paced: the shortage of demand described above. The mean loop
-round trip was 725 to 764 cycles against the budget's worst case of 707. In Verilator
-the same ``a2a`` run delivers 1,593.6 Gb/s and passes, with a similar share of waiting
-VOQ-cycles (37 to 42 %) and a mean delay of 1,124 cycles against 1,491. The simulators
-draw different random streams from one seed, so the gap between them is not explained.
-
-``sys:host_errors`` hung on the testbench as it stood. Source 1's last packet had no
-end, so with no start after it the segmenter kept it open (interface specification,
-section Host errors), and the tail of the packet before it waited in the same open cell.
-A source that stops after such a packet now sends one good packet to close it. With that
-change the run passes with its own seed in both simulators (26,885 cycles, 871 cycles
-per second in Verilator). Before it, the Verilator run failed for the same reason at
-source 0, as far as its counters show: missing ends and packets accepted at adapter 0
-and bad packets discarded at adapter 2 were each one short.
+``sys:host_errors`` hung on the testbench of the last landing. A source whose last packet
+had no end left it open with no start after it, as the interface specification requires
+(section Host errors), so the tail of the packet before it waited in the same open cell.
+A source that stops after such a packet now sends one good packet to close it.
 
 Two runs check less than their names say. At 1e-5 per cell ``sys:faults`` expects fewer
-than one corrupt cell in its window, and with its own seed it drew none.
-``sys:ctrl_loss`` drew one control drop and one corruption at 1e-3. Neither rate was
-changed.
-
-``sys:xoff`` checks the xoff bound and loss, not throughput. The multicast runs count
-every copy as delivered, so they deliver more than the sources offer. The builds without
-packing or multicast run their short ``mc_mix`` in the event-driven simulator only.
+than one corrupt cell in its window, and ``sys:ctrl_loss`` at 1e-3 draws one or two
+control drops and corruptions. Neither rate was changed. ``sys:xoff`` checks the xoff
+bound and loss, not throughput. The multicast runs count every copy as delivered, so they
+deliver more than the sources offer.
 
 Proofs, coverage and mutants
 ----------------------------
@@ -556,14 +328,11 @@ Proofs, coverage and mutants
    invariant is missing or the query is only too slow is not known. The task has a limit
    of 120 s in ``make formal`` and ends as a time-out.
 
-``coverage:cover``
-   79 of 80 cover points are hit in ``make test``. ``c_split_write``
-   (``chb_reasm_writer``) marks a cell written over two cycles because fewer banks are
-   usable than it needs. Since granules come from the fullest banks and credit counts
-   the smallest bank, no run reaches it. The three points missing on the last landing
-   are hit by ``ctrl_engine:spacing``, ``ecs_water:catch_issue`` and
-   ``ecs_water:pass_all``. The cover point that the sizing of the reassembler's queues
-   rules out is an assertion with its reason (``a_spare_before_head``).
+Every cover point is hit in ``make test``. ``c_split_write`` (``chb_reasm_writer``, a
+cell written over two cycles) is reached only by cells beyond the credit figure
+(``reasm:split_beyond``), and ``reasm:split_credit`` checks that no cell within the
+figure is split (``doc/coverage.rst``). The cover point that the sizing of the
+reassembler's queues rules out is an assertion with its reason (``a_spare_before_head``).
 
 Mutation rows 20, 31 and 32 are shown equivalent by the equivalence check of ``make
 mutants``, and rows 17 and 19 are waived (``doc/coverage.rst``).

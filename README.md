@@ -89,16 +89,16 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 
 | figure | measured | target | measured by |
 |---|---|---|---|
-| all-to-all, four adapters, 400 Gb/s offered by each, at 64, 65, 237, 1,500 bytes and IMIX | 1,600.3 to 1,602.9 Gb/s with no loss or overrun at full length in Verilator, and 9,216 bytes at 1,553.8 (97.1 %); in the event-driven simulator 65, 237 bytes and IMIX pass, 1,500 bytes reach 96.2 %, 9,216 bytes 89.9 %, and 64 bytes lost 4 packets after one receive overrun; the short 64-byte run 1,582.0 (98.9 %) in Verilator and a pass in the event-driven simulator | 99 %, zero loss | `make test-system` (`sys:a2a_*`), `make test` (`sys_ci:a2a_64`) |
-| the same with plane delays spread over 2 us | 96.3 to 99.5 % in Verilator with no loss, and 96.7 to 99.1 % in the event-driven simulator, where 9,216 bytes reached 88.5 % and lost 2 packets when a resequencer store filled; 95.0 % in the short 237-byte run | 99 %, zero loss | `make test-system` (`sys:a2a_skew_*`, `sys:skew`), `make test` (`sys_ci:a2a_skew_237`) |
-| one flow, 1,500-byte packets | 399.7 (Verilator) and 400.2 Gb/s (event-driven simulator) at full length, 394.6 in the short run (Verilator); 391.0 at 2 us skew in both | 400 Gb/s | `make test-system` (`sys:single`, `sys:single_skew`), `make test` (`sys_ci:single`) |
-| p99 delay above the ideal output-queued switch, 90 % load, per class | short run: class 7 at 3.07 to 3.11 us (Verilator) and a pass in the event-driven simulator; full length: 2.18 to 2.91 us in seven classes and 3.16 us in class 7 (Verilator), and a receive overrun with 2 packets lost in the event-driven simulator | 3 us | `make test` (`sys_ci:load90`), `make test-system` (`sys:load90`) |
-| credit loop round trip, mean by Little's law | 660 to 701 cycles at equal delays, 2,087 to 2,494 at 2 us skew (Verilator, full length, before this landing's receive-path changes) | budget 707 and 2,907 (`doc/credit.rst`) | `make test-system` (`sys:a2a_*`) |
-| control cells per link at full load | 2.13 to 2.24 % of slots (Verilator, full length, before this landing's receive-path changes) | under 1 in 32 | same |
+| all-to-all, four adapters, 400 Gb/s offered by each, at 64, 65, 237, 1,500 bytes and IMIX | at full length 1,599.8 to 1,602.9 Gb/s in Verilator and 9,216 bytes at 1,552.4 (97.0 %); in the event-driven simulator 64, 65, 237 bytes and IMIX pass, 1,500 bytes reach 1,538.5 (96.2 %) and 9,216 bytes 1,438.4 (89.9 %); no loss and no overrun in any; the short 64-byte run 1,582.0 (98.9 %) in Verilator and a pass in the event-driven simulator | 99 %, zero loss | `make test-system` (`sys:a2a_*`), `make test` (`sys_ci:a2a_64`) |
+| the same with plane delays spread over 2 us | 96.4 to 98.3 % in Verilator and 96.7 to 98.9 % in the event-driven simulator at 64 to 1,500 bytes and IMIX (1,500 bytes passes in Verilator and 237 bytes in the event-driven simulator), 9,216 bytes at 96.7 and 88.5 %; no loss in any; 95.0 % in the short 237-byte run | 99 %, zero loss | `make test-system` (`sys:a2a_skew_*`, `sys:skew`), `make test` (`sys_ci:a2a_skew_237`) |
+| one flow, 1,500-byte packets | passes at full length in both simulators, 394.6 Gb/s in the short run (Verilator); 391.0 at 2 us skew in both | 400 Gb/s | `make test-system` (`sys:single`, `sys:single_skew`), `make test` (`sys_ci:single`) |
+| p99 delay above the ideal output-queued switch, 90 % load, per class | short run: class 7 at 3.07 to 3.11 us (Verilator) and a pass in the event-driven simulator; full length: 2.25 to 2.94 us in seven classes and 3.17 us in class 7 (Verilator), 2.06 to 2.89 us in six classes and 3.55 and 3.94 us in classes 6 and 7 (event-driven simulator), no loss | 3 us | `make test` (`sys_ci:load90`), `make test-system` (`sys:load90`) |
+| credit loop round trip, mean by Little's law | 652 to 697 cycles at equal delays, 2,084 to 2,550 at 2 us skew (Verilator, full length) | budget 707 and 2,907 (`doc/credit.rst`) | `make test-system` (`sys:a2a_*`) |
+| control cells per link at full load | 2.13 to 2.24 % of slots (Verilator, full length) | under 1 in 32 | same |
 | SOP in to first cell on a link, 1,500 bytes, empty system, from the grant | 39 cycles (event-driven simulator) | 48 | `make test` (`sys_ci:latency`) |
-| last cell in to EOP out, same packets | 43 to 52 cycles (event-driven simulator) | 64 plus the skew (0) | same |
-| multicast at the top: every group kind, rewrites in flight, a refused copy, a plane pull, jumbo and short packets sharing beats | every copy once, byte-exact, in order, none outside its group, in the short runs of both simulators and at full length in Verilator; copies refused only at the congested VOQ | | `make test` (`sys_ci:mc_*`), `make test-system` (`sys:mc_*`) |
-| back to 99 % of the offered load after a plane is pulled at full load | 5.45 us with 1e-5 corrupt cells and control loss, 5.07 us under a 9,216-byte packet, 5.92 us with no fault (Verilator, full length); the three runs also pass in the event-driven simulator | 20 us | `make test-system` (`sys:fault_pull`, `sys:pull_jumbo`, `sys:plane_pull`) |
+| last cell in to EOP out, same packets | 40 to 45 cycles (both simulators, full length) | 64 plus the skew (0) | `make test-system` (`sys:latency`) |
+| multicast at the top: every group kind, rewrites in flight, a refused copy, a plane pull, jumbo and short packets sharing beats | every copy once, byte-exact, in order, none outside its group, in the short and full-length runs of both simulators; copies refused only at the congested VOQ | | `make test` (`sys_ci:mc_*`), `make test-system` (`sys:mc_*`) |
+| back to 99 % of the offered load after a plane is pulled at full load | 5.06 us with 1e-5 corrupt cells and control loss, 5.75 us under a 9,216-byte packet, 7.70 us with no fault (Verilator, full length); 17.33, 10.42 and 9.04 us in the event-driven simulator | 20 us | `make test-system` (`sys:fault_pull`, `sys:pull_jumbo`, `sys:plane_pull`) |
 | multicast copies, 64-byte packets to 4 destinations, host held off 95.8 % of its cycles | 93.45 Gb/s at 12.00 cycles a packet (event-driven simulator) | 90 % of the 98.13 Gb/s the replay rule of `doc/interface.rst` gives | `make test` (`sys_ci:mc_rate_64`) |
 | builds without packing, without multicast and without both | one packet per cell; every multicast start counted as an empty group | as specified | `make test` (`sys_nopack`, `sys_nomc`, `sys_nopack_nomc`) |
 | segmenter, start of a 1,500-byte packet to first cell: unicast, behind a held packet, first multicast copy | 16, 16 and 21 cycles | 21 (share in `doc/interface.rst`) | `make test TESTS=dv/unit/segmenter` (`latency`) |
@@ -144,45 +144,17 @@ the weaknesses found by tests, probes or reasoning, are in
 | `sys_ci:load90` | Class 7's p99 delay above the ideal switch is 3.07 to 3.11 us in Verilator against 3 us, with no loss; the run passed at 2.95 us before this landing's resequencer turns and segmenter planning, and at seeds 20 and 21 the RTL before them also missed in one class. |
 | `sys_ci:a2a_skew_237` | 1,520 of 1,600 Gb/s (95.0 %) at 2 us skew with no loss; the destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
 | `sys_ci:fault_pull` | The rate before the pull has not settled at 1,600 Gb/s in the short window (1,550), and the window ends 7 us after the pull; the full-length run passes. |
-| `sys:a2a_64` | Passes in Verilator (1,600.8 Gb/s); in the event-driven simulator one receive overrun at adapter 1 with no fault injected lost 4 packets of 1->1. |
-| `sys:a2a_1500` | Passes in Verilator (1,600.8 Gb/s); 1,538.5 Gb/s (96.2 %) with no loss in the event-driven simulator. |
-| `sys:a2a_9216` | 1,553.8 Gb/s (97.1 %) in Verilator and 1,438.4 (89.9 %) in the event-driven simulator, with no loss. |
-| `sys:reset_one` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:rand_init` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:host_errors` | Testbench changed to fail when a source cannot offer its load; the short run passes in both simulators, the full-length run was not run. |
-| `sys:xoff` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:pause` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:faults` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:fault_mix` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:ctrl_loss` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
+| `sys:a2a_1500` | Passes in Verilator; 1,538.5 of 1,600 Gb/s (96.2 %) with no loss in the event-driven simulator. The destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
+| `sys:a2a_9216` | 1,552.4 Gb/s (97.0 %) in Verilator and 1,438.4 (89.9 %) in the event-driven simulator, with no loss. |
+| `sys:ctrl_loss` | Passes in Verilator; 1,569.0 of 1,600 Gb/s (98.1 %) with no loss in the event-driven simulator, the same shortfall of demand as `sys:a2a_1500` without control faults. |
 | `sys:skew` | IMIX at 2 us skew, 98.3 % in Verilator and 98.9 % in the event-driven simulator, with no loss. |
-| `sys:load90` | Class 7 at 3.16 us against 3 us in Verilator; in the event-driven simulator one receive overrun at adapter 3 with no fault injected lost 2 packets, and classes 6 and 7 were at 3.13 and 3.72 us. |
+| `sys:load90` | p99 delay above the ideal switch of class 7 at 3.17 us in Verilator, and of classes 6 and 7 at 3.55 and 3.94 us in the event-driven simulator, against 3 us, with no loss. |
 | `sys:single_skew` | One flow at 2 us skew, 391.0 of 400 Gb/s with no loss in both simulators. |
-| `sys:flush` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:overload` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:pack_edge_228` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:pack_edge_110` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:flap` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:forged` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:flush_grant` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:grant_beyond` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:a2a_skew_64` | 96.3 % in Verilator and 97.6 % in the event-driven simulator at 2 us skew, with no loss. |
-| `sys:a2a_skew_65` | 98.3 % in Verilator and 98.4 % in the event-driven simulator at 2 us skew, with no loss. |
-| `sys:a2a_skew_237` | 97.1 % at 2 us skew in Verilator with no loss; passes in the event-driven simulator (99.1 %). |
-| `sys:a2a_skew_1500` | Passes in Verilator (99.5 %); 96.7 % at 2 us skew with no loss in the event-driven simulator. |
-| `sys:a2a_skew_9216` | 97.0 % at 2 us skew in Verilator with no loss; in the event-driven simulator adapter 3's resequencer store was full twice (`stash_full`) with no fault injected, and 2 jumbo packets were lost (88.5 %). |
-| `sys:share` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:seq_wrap` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:mc_mix` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:mc_r5` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:mc_rewrite` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:mc_pull` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:mc_rate_64` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:mc_rate_1500` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:ctrl_flood` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:forged_far` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `sys:forged_pause` | Passes in Verilator; not run in the event-driven simulator on this RTL. |
-| `coverage:cover` | 79 of 80 cover points hit: `c_split_write` (`chb_reasm_writer`, a cell written over two cycles because fewer banks are usable than it needs), which the worst-bank credit figure now keeps rare, has no case in the Verilator runs. |
+| `sys:a2a_skew_64` | 96.4 % in Verilator and 97.6 % in the event-driven simulator at 2 us skew, with no loss. |
+| `sys:a2a_skew_65` | 98.2 % in Verilator and 98.4 % in the event-driven simulator at 2 us skew, with no loss. |
+| `sys:a2a_skew_237` | 97.1 % at 2 us skew in Verilator with no loss; passes in the event-driven simulator. |
+| `sys:a2a_skew_1500` | Passes in Verilator; 96.7 % at 2 us skew with no loss in the event-driven simulator. |
+| `sys:a2a_skew_9216` | 96.7 % in Verilator and 88.5 % in the event-driven simulator at 2 us skew, with no loss and the resequencer's stash never full. |
 | `formal:credit-prove` | Undecided: the one-step induction query did not finish in 15 minutes with Yices or 24 with Bitwuzla, and abc pdr was still open after 30 minutes; the task has a 120 s limit in CI. |
 | `synth:segmenter` | The segmenter misses 1,739 ps by 740 ps alone, in parse's choice of a replay read; placement is planned a cycle ahead and is off the worst paths. The whole block (-1,665 ps) was not synthesized again since. |
 | `pnr:units` | `chb_reseq` misses setup at the slow corner by 13.3 ps after layout (`ev_o` from a table macro read, and the context RAM's write data), on its RTL before this landing's changes; `chb_segmenter`, `chb_reasm`, `chb_spray`, `chb_egress_sched`, `chb_egress_credit`, `chb_req_credit` and `chb_ctrl_engine` were not laid out. |
