@@ -290,8 +290,9 @@ Tests
        cell delivered
    * - ``grant_beyond``
      - all-to-all at 300 Gb/s, two classes, and one forged grant from adapter 3 to 2 for
-       class 1, 12 grants ahead of the last one seen and within the cap; zero loss, with bad
-       reports and releases at adapter 3 counted as lower bounds
+       class 1, 12 grants ahead of the last one seen and within the cap; only the forged
+       flow may lose packets, each a counted gap, with bad reports and releases at
+       adapter 3 counted as lower bounds
    * - ``flush_grant``
      - as ``flush``, but a grant for the VOQ is held in its plane until the flush has
        taken effect; the next report must acknowledge the grant count, and no grant,
