@@ -67,23 +67,24 @@ does.
      - target
      - measured by
    * - lines (Verilator line points)
-     - 98.9% (2,699 of 2,730)
+     - 98.8% (2,949 of 2,984)
      - 90%
-     - ``make coverage`` after ``make test``, run of the CI script on this landing
+     - ``make coverage`` after ``make test``, run of the CI script on a clean clone of this landing (8 cores)
    * - branches
-     - 94.4% (15,336 of 16,245)
+     - 95.5% (17,095 of 17,901)
      - 90%
      - same
    * - cover points hit
-     - 59 of 62
-     - 62
+     - 83 of 83
+     - 83
      - same
    * - RTL files with no test
      - none
      - none
      - same
 
-The three cover points not hit in that run were ``c_serve_busy`` (``chb_ctrl_resync``),
+Earlier landings missed cover points, each since hit by a directed run. Three were not
+hit on an earlier landing: ``c_serve_busy`` (``chb_ctrl_resync``),
 ``c_spare_sets_next`` (``chb_reasm_queues``) and ``c_five_results`` (``chb_reasm_rebuild``).
 Two of them now have directed runs, whose stimulus follows the specification and whose
 expected values come from the bench's own model:
@@ -169,7 +170,7 @@ the bench's own model:
 
 The counts come from ``make coverage`` after ``make test TESTS="dv/unit/ctrl_engine
 dv/unit/ecs_water"``, in which all 14 runs of the two folders passed in both simulators.
-A whole ``make test`` with ``make coverage`` was not run with these runs in it.
+The whole ``make test`` of the CI script on this landing also hit them.
 
 Split writes
 ------------
@@ -224,8 +225,8 @@ write:
 
 The count comes from ``make coverage`` after ``make test TESTS=dv/unit/reasm``, in which
 all 37 runs of the folder passed in both simulators apart from the two burst runs listed
-as known issues. All 21 cover points of the reassembler were hit in that run. A whole
-``make test`` with ``make coverage`` was not run with these runs in it.
+as known issues. All 21 cover points of the reassembler were hit in that run, and the
+whole ``make test`` of the CI script on this landing hit all 83 cover points.
 
 What was not run
 ----------------

@@ -11,7 +11,7 @@ Short system runs
 
 The short set (``dv/sys_ci``) runs in ``make test``, each run in one simulator, and in
 both simulators in ``make test-system``. On this RTL ``make test`` passed every short
-run but the five below, all with no loss.
+run but the four below, all with no loss.
 
 ``sys_ci:a2a_64``
    All-to-all at 64 bytes over four adapters delivers 1,582.0 of 1,600 Gb/s (98.9 %) in
@@ -44,15 +44,8 @@ run but the five below, all with no loss.
    arrives. A warm-up of 6,000 cycles instead of 1,500 gave 94.1 %. Third attempt at
    this figure, with no RTL change (credit note, section on the 2 us skew shortfall).
 
-``sys_ci:fault_pull``
-   With 1e-5 corrupt cells, control-cell loss and plane 5 pulled at full load, the rate
-   before the pull is 1,550 Gb/s in the short window and is back 4.8 us after the pull,
-   but 99 % of 1,600 Gb/s is not reached, and the window ends about 7 us after the pull,
-   short of the 20 us the target allows. The full-length run passes, back at 99 % of
-   1,600 Gb/s 5.45 us after the pull. The mismatch of the last landing (12 sequence
-   numbers that never reached a plane against 8 cells dropped) came from a data cell
-   held in a pulled link's beat register, neither sent nor counted. The link now takes
-   it back and counts it (``link:plane_held``), and the run reports no mismatch.
+``sys_ci:fault_pull`` now passes: with 1e-5 corrupt cells, control-cell loss and plane 5
+pulled at full load it is back at 99 % of 1,600 Gb/s 5.83 us after the pull in Verilator.
 
 Full-length system runs
 -----------------------

@@ -118,7 +118,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | latest start after pause, behind jumbo packets | 37 cycles | 64 | same (`pause_jumbo`) |
 | spray progress bound, proved by induction | 67 cycles (waits of up to 62 seen in simulation) | a stated bound | `make formal` |
 | credit message model (five start-state runs), resequencer pipeline model | 1,665,932 and 551,363 states, no error; longest run 44 s against the 300 s limit | | `make model` |
-| RTL line and branch coverage | 98.9 % and 95.2 %; 79 of 80 cover points | 90 % | `make coverage` |
+| RTL line and branch coverage | 98.8 % and 95.5 %; 83 of 83 cover points | 90 % | `make coverage` |
 | mutants | 36 rows: 31 killed, 3 shown equivalent, 2 waived, 0 surviving, in one run of the whole table | 30, at most 2 waived | `make mutants` |
 | whole block at the slow corner, full build | 2,106,382 cells, 2,968 macros, 3.34 mm2, -1,665 ps (segmenter placement) | no negative slack at 575 MHz | `make synth` (before the egress check and before this landing's timing changes, `doc/timing.rst`) |
 | units alone, pnr build, slow corner | 14 of 15 units meet 575 MHz (+8 to +57 ps); `chb_segmenter` misses | no negative slack at 575 MHz | `make synth-units` (`doc/timing.rst`) |
@@ -143,7 +143,6 @@ the weaknesses found by tests, probes or reasoning, are in
 | `sys_ci:single` | 394.6 of 400 Gb/s in Verilator with no loss; the source waits for credit in part of its cycles. |
 | `sys_ci:load90` | Class 7's p99 delay above the ideal switch is 3.07 to 3.11 us in Verilator against 3 us, with no loss; the run passed at 2.95 us before this landing's resequencer turns and segmenter planning, and at seeds 20 and 21 the RTL before them also missed in one class. |
 | `sys_ci:a2a_skew_237` | 1,520 of 1,600 Gb/s (95.0 %) at 2 us skew with no loss; the destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
-| `sys_ci:fault_pull` | The rate before the pull has not settled at 1,600 Gb/s in the short window (1,550), and the window ends 7 us after the pull; the full-length run passes. |
 | `sys:a2a_1500` | Passes in Verilator; 1,538.5 of 1,600 Gb/s (96.2 %) with no loss in the event-driven simulator. The destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
 | `sys:a2a_9216` | 1,552.4 Gb/s (97.0 %) in Verilator and 1,438.4 (89.9 %) in the event-driven simulator, with no loss. |
 | `sys:ctrl_loss` | Passes in Verilator; 1,569.0 of 1,600 Gb/s (98.1 %) with no loss in the event-driven simulator, the same shortfall of demand as `sys:a2a_1500` without control faults. |
