@@ -124,7 +124,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | units alone, pnr build, slow corner | 14 of 15 units meet 575 MHz (+8 to +57 ps); `chb_segmenter` misses | no negative slack at 575 MHz | `make synth-units` (`doc/timing.rst`) |
 | resequencer alone, full build, slow corner | +26 ps, 87,335 cells, 256 macros (was -234 ps) | no negative slack at 575 MHz | `make synth TOP=chb_reseq` |
 | layout, unit by unit, pnr build | 6 of 7 units laid out pass (`chb_link_tx`, `chb_link_rx`, `chb_plane_health`, `chb_regs`, `chb_ctrl_resync`, `chb_voq_mgr`), each routed netlist proved equal to its RTL; `chb_reseq` routes with no DRC violation and misses setup at the slow corner by 13.3 ps; `chb_ctrl_resync`, `chb_voq_mgr` and `chb_reseq` laid out before this landing's RTL changes to them | every net routed, no DRC, no negative slack at both corners | `make pnr` |
-| CI script on a clean clone | 88 minutes on 2 cores (`taskset -c 0,1`, the other cores busy with other runs): lint 218 s, elaboration 41 s, `make test` 53 minutes with 502 runs passing, coverage 11 s, mutants 31 minutes, proofs beside; 33 minutes on 8 cores before this landing's changes | 90 minutes on 2 cores, about 25 on 8 | `.ci/run` |
+| CI script on a clean clone | 65 minutes on 2 cores (`taskset -c 0,1`, the other cores busy with other runs): lint 137 s, elaboration 22 s, `make test` 37 minutes with 516 runs passing, coverage 7 s, mutants 25 minutes, proofs beside, on this landing before its last timing merges; 18 minutes on 8 cores on its last RTL | 90 minutes on 2 cores, about 25 on 8 | `.ci/run` |
 
 ## Known issues
 
