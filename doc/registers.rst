@@ -90,7 +90,8 @@ address shown plus four times the index.
      - 1, 256
    * - 0x0104
      - ``SEG``
-     - [11:0] packing hold, [27:16] packing idle (cycles)
+     - [11:0] packing hold (cycles, 0 off), [27:16] packing idle (cycles, 0 closes a
+       cell at once)
      - 64, 256
    * - 0x0108
      - ``VOQ_SHARED``

@@ -69,7 +69,7 @@ Ports
      - destinations at or above it are unknown
    * - ``cfg_i.pack_hold``, ``cfg_i.pack_idle``
      - in
-     - close timers of the open-cell pool, in cycles; 0 turns a timer off
+     - close timers of the open-cell pool, in cycles (see Packing)
    * - ``init_done_i``
      - in
      - ``host_ready_o`` stays low until it is high
@@ -199,8 +199,14 @@ packet is appended at its VOQ's fill. A cell closes:
 * at a packet's end when fewer than 8 bytes are left, so an in-cell header never
   straddles two cells;
 * when its entry is taken for another VOQ, the least recently used entry first;
-* when its VOQ has shown ``credit_idle_i`` for ``pack_hold`` cycles in a row;
-* when no byte has been added for ``pack_idle`` cycles.
+* when its VOQ has shown ``credit_idle_i`` for ``pack_hold`` cycles in a row, unless
+  ``pack_hold`` is 0;
+* when no byte has been added for ``pack_idle`` cycles, or at once when ``pack_idle`` is
+  0.
+
+The idle timer cannot be turned off. A VOQ's backlog does not count its open cell, so
+the VOQ of a lone packet gets no credit and its cell would never close on the hold timer
+alone.
 
 An entry whose VOQ has packets requested or in progress is never taken and never closes
 on a timer, because the requested cell counts were worked out from its fill. The request
@@ -462,8 +468,9 @@ that a packet lost after a refusal or a flush falls in the window stated above.
    * - ``reset``
      - resets in mid-traffic and a group table read in the first cycle out of reset
    * - ``packing``
-     - the idle and hold timers, both off, the least recently used eviction, and more
-       active VOQs than entries
+     - the idle and hold timers, an idle time of 0 with hold times of 0, 64 and 4,095,
+       the hold timer off, the least recently used eviction, and more active VOQs than
+       entries
    * - ``multicast``
      - group table reads and writes, copies with errors, empty groups, multicast
        packets that start in the beat ending another, and a group with destinations on

@@ -33,7 +33,9 @@ module chb_seg_timers
       end
       if (touch_i[i] || fresh_i[i]) idle_d[i] = '0;
       if (fresh_i[i]) hold_d[i] = '0;
-      expired_o[i] = (cfg_q.pack_idle != '0 && idle_q[i] >= cfg_q.pack_idle) ||
+      // An idle time of 0 expires every open cell at once. It is never off, because the
+      // hold timer alone keeps a lone packet whose VOQ gets no credit for ever.
+      expired_o[i] = (idle_q[i] >= cfg_q.pack_idle) ||
                      (cfg_q.pack_hold != '0 && hold_q[i] >= cfg_q.pack_hold);
     end
   end

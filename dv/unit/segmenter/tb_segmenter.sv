@@ -877,6 +877,7 @@ module tb_segmenter;
   task automatic run_packing();
     int t0;
     int voq;
+    int holds[3] = '{0, 64, 4095};
     if (!Packing) begin
       $display("ERROR: packing test in a build without packing");
       errors++;
@@ -897,7 +898,7 @@ module tb_segmenter;
     end
 
     // credit hold: the VOQ reports credit, its cell leaves after pack_hold
-    cfg.pack_idle = 12'd0;
+    cfg.pack_idle = 12'hFFF;
     cfg.pack_hold = 12'd100;
     voq = 9;
     credit_idle[voq] = 1'b1;
@@ -917,13 +918,31 @@ module tb_segmenter;
       $display("ERROR: a cell closed on hold without credit");
       errors++;
     end
-    credit_idle   = '0;
+    credit_idle = '0;
 
-    // with both timers off a cell stays open until full or evicted
+    // an idle time of 0 closes every open cell at once, whatever the hold time
+    cfg.pack_idle = 12'd0;
+    wait_cells(3, 100);
+    foreach (holds[i]) begin
+      cfg.pack_hold = 12'(holds[i]);
+      t0 = cells_seen;
+      send(make_pkt($urandom_range(64, 150), 0, 0), 0);
+      batch_end();
+      wait_cells(t0 + 1, 6000);
+      if (cells_seen == t0 + 1 && (last_cell_cyc - sop_cyc > LatencyShare || last_cell_voq != 0)) begin
+        $display("ERROR: idle 0 and hold %0d closed a lone packet's cell %0d cycles after its start",
+                 holds[i], last_cell_cyc - sop_cyc);
+        errors++;
+      end
+    end
+
+    // with the longest idle time and no hold a cell stays open until full or evicted
+    cfg.pack_idle = 12'hFFF;
     cfg.pack_hold = 12'd0;
+    t0 = cells_seen;
     traffic(2, 64, 1, 0, 0, 0);
     tick(1500);
-    if (cells_seen != 2) begin
+    if (cells_seen != t0) begin
       $display("ERROR: a cell closed with no reason to");
       errors++;
     end
@@ -1061,8 +1080,9 @@ module tb_segmenter;
     end
 
     if (Packing) begin
-      // both timers off, so the small packet's cell stays open until the long one fills it
-      cfg.pack_idle = '0;
+      // the longest idle time and no hold, so the small packet's cell stays open until
+      // the long one fills it
+      cfg.pack_idle = 12'hFFF;
       cfg.pack_hold = '0;
       for (int i = 0; i < 12; i++) begin
         int took;
