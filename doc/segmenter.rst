@@ -397,10 +397,11 @@ Storage
 -------
 
 Cells are built in ``NumEntries + CloseDepth`` buffers of 236 bytes, 48 with packing and
-12 without. An entry owns the buffer of its open cell. A cell that closes keeps its
-buffer until it is read out. Up to ``CloseDepth`` closes (16 with packing, 8 without)
-wait for read-out, and that credit bounds the closed cells, so a placement never waits
-for a buffer. We made the queue 16 deep with packing because many cells can fill within
+12 without. An entry owns the buffer of its open cell and takes one only for bytes, so
+an end that arrives after its packet's bytes filled a cell opens none. A cell that
+closes keeps its buffer until it is read out. Up to ``CloseDepth`` closes (16 with
+packing, 8 without) wait for read-out, and that credit bounds the closed cells, so a
+placement never waits for a buffer. We made the queue 16 deep with packing because many cells can fill within
 a few cycles when VOQs are served in turn, and with 8 the 32-VOQ rate in strict turn
 fell to 376 Gb/s.
 
@@ -465,6 +466,9 @@ that a packet lost after a refusal or a flush falls in the window stated above.
    * - ``flush_race``
      - flushes 0 to 3 cycles after a request of their VOQ and while a packet of the VOQ
        is partly sent, each case seen at least once
+   * - ``cut_exact``
+     - packets with no end whose bytes and header fill their cells exactly, ending on
+       lane 7 of a beat, so the pad goes into a cell of its own
    * - ``reset``
      - resets in mid-traffic and a group table read in the first cycle out of reset
    * - ``packing``

@@ -300,7 +300,7 @@ module chb_seg_place
           drop = 1'b0;
           complete = (open_run.last || op.last) && (open_run.endev || op.endev);
         end
-        need_buf = place && (plan.empty || spill);
+        need_buf = place && ((plan.empty && n != '0) || spill);
         end_close = complete && plan.end_fill;
         nxt = free_next[taken_run];
 
@@ -352,9 +352,13 @@ module chb_seg_place
           // a fresh cell takes a buffer, a spill takes one for the next cell
           cur = cell_buf;
           if (plan.empty) begin
-            cur = nxt;
-            cell_buf = nxt;
             cell_acc = acc_empty();
+            // The end of a packet whose bytes filled their last cell comes as an op with
+            // no bytes, which must not take the buffer that its pad opens next.
+            if (n != '0) begin
+              cur = nxt;
+              cell_buf = nxt;
+            end
           end
           if (go && (plan.empty || spill || full)) fresh[e] = 1'b1;
           if (go) touched[e] = 1'b1;

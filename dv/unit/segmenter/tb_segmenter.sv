@@ -793,6 +793,7 @@ module tb_segmenter;
         final_checks(1);
       end
       "flush_race": run_flush_race();
+      "cut_exact": run_cut_exact();
       "packing": run_packing();
       "rate": run_rate();
       "latency": run_latency();
@@ -869,6 +870,44 @@ module tb_segmenter;
     end
     if (ev_sum[7] == 0) begin
       $display("ERROR: no packet cut by a flush");
+      errors++;
+    end
+  endtask
+
+  // PACKETS WITH NO END THAT FILL THEIR CELLS EXACTLY
+  // The received bytes and the in-cell header end on a cell boundary and on lane 7 of a
+  // beat, and the next start of the same VOQ comes on lane 0 of the next beat, so the
+  // pad up to the declared length goes into a cell of its own.
+  task automatic run_cut_exact();
+    valid_pct = 100;
+    ready_mode = 1;
+    ready_pct = 70;
+    for (int i = 0; i < 160; i++) begin
+      pkt_c p;
+      int voq;
+      int got;
+      int first_lane;
+      voq = (7 * i) % (AdapterCount * NumClasses);
+      // 464 bytes from lane 3 make two cells, 1,408 bytes from lane 0 make six
+      if (i % 2 == 0) begin
+        got = 464;
+        first_lane = 3;
+      end else begin
+        got = 1408;
+        first_lane = 0;
+      end
+      p = make_pkt($urandom_range(got + IchBytes, got + 236), voq / NumClasses, voq % NumClasses);
+      while (p.data.size() > got) void'(p.data.pop_back());
+      p.missing = 1'b1;
+      send(p, first_lane);
+      send(make_pkt($urandom_range(80, 300), voq / NumClasses, voq % NumClasses), 0);
+      batch_end();
+      if (i % 4 == 3) drain(60);
+    end
+    drain(400);
+    final_checks(1);
+    if (ev_sum[4] != 160) begin
+      $display("ERROR: %0d missing ends counted, 160 sent", ev_sum[4]);
       errors++;
     end
   endtask
