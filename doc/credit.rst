@@ -444,7 +444,8 @@ A grant is issued to context ``c`` of source ``s`` when all of these hold.
 * ``free_granules_i`` is at least ``66 * (R + 1)``, where ``R`` is the outstanding
   grants of every context.
 * ``free_granules_i`` less ``low_water`` is at least ``66 * (R + 1)``, or ``c`` is the
-  focus and its grant bytes are short of the focus limit (below).
+  focus and its grant bytes are short of the focus limit (below), or no packet is open
+  and ``R`` is 0.
 * The pacing bucket is not negative.
 * ``s`` is below ``adapter_count``.
 
@@ -487,14 +488,18 @@ while it is not in the queue. At the head it is the focus while its packet is op
 leaves the head when it has no open packet or when its open packet changes, and in the
 second case it joins again at the tail. A context whose packet completes and that opens
 another before it reaches the head keeps its place, so the focus is the oldest open
-packet or a later packet of the same context. With no open packet there is no focus and
-nothing is granted below the watermark.
+packet or a later packet of the same context. With no open packet there is no focus.
+The watermark is then left aside while no grant is reserved, so below it such grants go
+out one at a time until a packet opens. A watermark above what the idle buffer can reach
+therefore slows the grants but never stops them.
 
 The watermark must cover the worst-case buffer of the focus's grants. The remaining
 bytes of a packet and one cell payload are at most ``9216 + 236`` bytes, which is 5
 grants, so ``low_water`` resets to ``5 * 66`` = 330 granules. A grant to any context
 keeps that much free beyond every reservation, so the focus always finds its grants
-covered, and the buffer reserved for a grant only shrinks as its cells arrive. A smaller
+covered, and the buffer reserved for a grant only shrinks as its cells arrive. The one
+grant made with nothing open and nothing reserved is the exception. The buffer then holds
+whole packets alone, which leave for the host and free the focus's grants. A smaller
 ``low_water`` loses this guarantee, and 0 turns the watermark off. The free count is
 compared one cycle late, which only counts cells written in that cycle twice.
 
@@ -1213,10 +1218,16 @@ and are described with that unit.
        reserved, a source below the count kept and granted, and the first source's
        reports kept and granted again once the count is raised
    * - ``ecs_water:directed``
-     - the egress credit scheduler alone below the watermark: no grant without an open
-       packet, grants to the focus only and exactly up to its limit, the focus moving
-       in age order and behind the others when its packet changes, all contexts granted
-       above the watermark, and the counter of grants below it
+     - the egress credit scheduler alone below the watermark: no grant to any context
+       but the focus, also when the focus has no demand, grants to the focus only and
+       exactly up to its limit, the focus moving in age order and behind the others when
+       its packet changes, all contexts granted above the watermark, and the counter of
+       grants below it
+   * - ``ecs_water:high_water``
+     - a watermark of 65,535 with two contexts reporting demand: with no packet open
+       both granted, never more than one grant reserved and none counted below the
+       watermark, then a jumbo packet opening and its context alone granted up to its
+       limit, and both granted again once it ends
 
 The ``ctrl`` and ``ctrl_engine`` runs hold every pair synchronized. ``dv/unit/resync``
 joins two pair resync units through a message channel with delay, loss and

@@ -459,7 +459,8 @@ The following rules hold. The source timeout of the first rule is not built yet:
   reservation) only the context of the oldest open packet is granted, up to that
   packet's remaining bytes plus one cell payload, rounded up to whole grants. The
   watermark resets to 330 granules, the worst-case buffer use of that amount (5 grants
-  of 66 granules). The credit note (credit.rst) defines the oldest open packet.
+  of 66 granules). With no packet open and no grant reserved, one grant is made whatever
+  the watermark. The credit note (credit.rst) defines the oldest open packet.
 * When a gap timer starts it records the highest sequence seen. On expiry every sequence
   still missing up to that value is skipped in one cascade, so a source's failed link
   costs one timeout, not one per lost cell.

@@ -192,7 +192,8 @@ address shown plus four times the index.
      - 5565
    * - 0x0280
      - ``ECS_LOW_WATER``
-     - [15:0] low-buffer watermark of the egress credit scheduler (granules)
+     - [15:0] low-buffer watermark of the egress credit scheduler (granules), left
+       aside while no packet is open and no grant is reserved
      - 330
 
 Counters

@@ -89,6 +89,7 @@ module chb_egress_credit
   logic grant_check;
   logic [AdapterW-1:0] grant_check_src;
   logic [NumAdapters-1:0] src_reserved;
+  logic [NumAdapters-1:0] src_open;
 
   chb_egress_reserve u_reserve (
     .clk_i           (clk_i),
@@ -97,6 +98,7 @@ module chb_egress_credit
     .low_water_i     (cfg_i.low_water),
     .src_count_i     (src_count),
     .free_granules_i (free_granules_i),
+    .src_open_i      (src_open),
     .reserve_src_i   (reserve_src),
     .reserve_grants_i(reserve_grants),
     .release_valid_i (release_valid),
@@ -116,7 +118,6 @@ module chb_egress_credit
   // bytes reach the packet's end plus one cell payload.
   logic focus_valid;
   logic [CtxW-1:0] focus_ctx;
-  logic [NumAdapters-1:0] src_open;
   logic [31:0] focus_limit;
 
   chb_egress_focus u_focus (

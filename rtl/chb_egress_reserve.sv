@@ -11,6 +11,7 @@ module chb_egress_reserve
   input logic [15:0] low_water_i,
   input logic [AdapterW:0] src_count_i,
   input logic [GranuleW:0] free_granules_i,
+  input logic [NumAdapters-1:0] src_open_i,  // sources with an open packet
 
   // GRANTS AND RELEASES
   input logic [AdapterW-1:0] reserve_src_i,
@@ -22,7 +23,7 @@ module chb_egress_reserve
   // FLAGS
   output logic [NumAdapters-1:0] src_ok_o,  // under source_cap and below adapter_count
   output logic buffer_ok_o,  // free buffer covers every reservation and one grant more
-  output logic normal_ok_o,  // the same above the low-buffer watermark
+  output logic normal_ok_o,  // the same above the low-buffer watermark, or nothing open or reserved
   output logic [NumAdapters-1:0] src_busy_o,
 
   // CHECK OF A GRANT DECIDED ONE CYCLE BEFORE ITS RESERVATION
@@ -59,7 +60,11 @@ module chb_egress_reserve
       total_out_q <= total_out_q + TotalW'(reserve_grants_i) - TotalW'(release_grants_i);
       buffer_ok_o <= (TotalW + 8)'(free_granules_i) >= need_granules;
       free_low_q <= (TotalW + 9)'(free_granules_i) - (TotalW + 9)'(low_water_i);
-      normal_ok_o <= (free_low_q >= 0) && ((TotalW + 8)'(free_low_q) >= need_granules);
+      // With no packet open and no grant reserved there is no focus to grant, so the
+      // watermark is left aside for one grant. Otherwise a watermark above the idle
+      // buffer would stop every grant for good.
+      normal_ok_o <= ((free_low_q >= 0) && ((TotalW + 8)'(free_low_q) >= need_granules)) ||
+                     (total_out_q == '0 && src_open_i == '0);
     end
   end
 

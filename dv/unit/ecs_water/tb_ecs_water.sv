@@ -258,6 +258,7 @@ module tb_ecs_water;
   int unsigned ctx_a;
   int unsigned ctx_b;
   int unsigned ctx_c;
+  int unsigned ctx_d;
   int unsigned grants_a;
   int unsigned earlier[NumVoqs];
   string test;
@@ -792,6 +793,63 @@ module tb_ecs_water;
     end
   endtask
 
+  // A watermark above the whole buffer. With no packet open and no grant reserved the
+  // watermark is left aside for one grant, so demand is granted one grant at a time, and an
+  // open packet brings back the focus alone.
+  int unsigned most_reserved = 0;
+  bit watch_reserved = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (watch_reserved && u_dut.u_reserve.total_out_q > most_reserved) begin
+      most_reserved = u_dut.u_reserve.total_out_q;
+    end
+  end
+
+  task automatic run_high_water();
+    int unsigned start;
+    int unsigned first_a;
+    cfg.low_water = 16'hFFFF;
+    report(ctx_a);
+    report(ctx_c);
+    watch_reserved = 1'b1;
+    wait_cycles(3000);
+    watch_reserved = 1'b0;
+    if (issued[ctx_a] < 10 || issued[ctx_c] < 10) begin
+      $error("no packet open: %0d and %0d grants in 3,000 cycles", issued[ctx_a], issued[ctx_c]);
+      errors++;
+    end
+    if (most_reserved != 1) begin
+      $error("no packet open: %0d grants reserved at once, expected 1", most_reserved);
+      errors++;
+    end
+    if (focus_count != 0) begin
+      $error("%0d grants with no packet open counted as focus grants", focus_count);
+      errors++;
+    end
+
+    // A jumbo packet of C opens in its last grant. C alone is granted up to its end and
+    // one cell, beside one grant of A at most that was reserved before the packet opened.
+    start = issued[ctx_c] * GrantBytes - 100;
+    first_a = issued[ctx_a];
+    open_packet(ctx_c, 1'b1, start, 9000);
+    wait_cycles(1000);
+    expect_issued(ctx_c, grants_for(start, 9000), "focus on C");
+    if (issued[ctx_a] > first_a + 1) begin
+      $error("focus on C: A went from %0d to %0d grants", first_a, issued[ctx_a]);
+      errors++;
+    end
+
+    // C's packet ends, and both are granted again.
+    first_a = issued[ctx_a];
+    open_packet(ctx_c, 1'b0, 0, 0);
+    wait_cycles(1000);
+    if (issued[ctx_a] < first_a + 5) begin
+      $error("after the focus: A went from %0d to %0d grants", first_a, issued[ctx_a]);
+      errors++;
+    end
+    $display("grants: A %0d, C %0d", issued[ctx_a], issued[ctx_c]);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "directed";
     glb = '{enable: 1'b1, adapter_count: 9'(NumAdapters)};
@@ -809,14 +867,16 @@ module tb_ecs_water;
     ctx_a = ctx_of(1, 0);
     ctx_b = ctx_of(2, 1);
     ctx_c = ctx_of(3, 0);
+    ctx_d = ctx_of(0, 1);
     wait_cycles(4);
     @(negedge clk_i);
     rst_ni = 1'b1;
     wait_cycles(4);
 
     if (test inside {"catch_up", "past_count", "forged_far", "forged_pause", "pass_all",
-                     "catch_issue"}) begin
+                     "catch_issue", "high_water"}) begin
       if (test == "catch_up") run_catch_up();
+      else if (test == "high_water") run_high_water();
       else if (test == "pass_all") run_pass_all();
       else if (test == "catch_issue") run_catch_issue();
       else if (test == "forged_far") run_forged_far();
@@ -827,15 +887,19 @@ module tb_ecs_water;
       $finish;
     end
 
-    // Below the watermark with no open packet nothing is granted.
+    // Below the watermark only the focus is granted, here a context with no demand.
+    open_packet(ctx_d, 1'b1, 0, 3000);
     report(ctx_a);
     report(ctx_b);
     report(ctx_c);
     wait_cycles(400);
-    for (int c = 0; c < NumVoqs; c++) expect_issued(c, 0, "no open packet");
+    for (int c = 0; c < NumVoqs; c++) expect_issued(c, 0, "focus with no demand");
 
-    // A jumbo packet opens on B: B alone is granted, exactly up to its end and one cell.
+    // A jumbo packet opens on B and the focus moves to it when the packet before ends: B
+    // alone is granted, exactly up to its end and one cell.
     open_packet(ctx_b, 1'b1, 0, 9000);
+    wait_cycles(20);
+    open_packet(ctx_d, 1'b0, 0, 0);
     wait_cycles(1500);
     expect_issued(ctx_b, grants_for(0, 9000), "focus on B");
     expect_issued(ctx_a, 0, "focus on B");
