@@ -50,7 +50,7 @@ Control and status
      - ``FLUSH``
      - RW
      - [VOQ bits] VOQ number ``{dest, class}``, [31] go: a write with bit 31 set flushes
-       that VOQ one cycle later
+       that VOQ one cycle later. The go bit reads as zero.
    * - 0x0020
      - ``MCG_ADDR``
      - RW
@@ -86,7 +86,7 @@ address shown plus four times the index.
      - reset
    * - 0x0100
      - ``GLB``
-     - [0] enable, [24:16] adapter count
+     - [0] enable, [24:16] adapter count, 1 to 256
      - 1, 256
    * - 0x0104
      - ``SEG``
@@ -113,7 +113,7 @@ address shown plus four times the index.
      - ``CTRL``
      - [7:0] hold (cycles), [15:8] report gap (16 cycles), [23:16] grant cap,
        [31:24] spacing (16 cycles)
-     - 8, 3, 160, 18
+     - 8, 3, 160, 22
    * - 0x011C
      - ``CTRL_REFRESH``
      - [15:0] refresh (cycles per destination step)
@@ -229,7 +229,10 @@ cycle afterwards. Counter ``n`` is at ``0x1000 + 4 * n``.
        resyncs started by a report too far ahead of the grants issued
    * - 48 to 54
      - resequencer: duplicate, late, out of window, ahead of next, unsynchronized, stash
-       full, gaps skipped
+       full, sequence numbers skipped. Counter 52 counts the data cells that the link
+       receivers drop because their pair or their class is in resync. Counter 54 counts
+       skipped sequence numbers, not gaps, and includes those that a resync passes over
+       when it moves a context.
    * - 64 to 67
      - reassembler: no buffer, no handle, bad packets discarded, packets discarded by a
        gap
@@ -268,7 +271,8 @@ in one cycle leaves the bit set. ``irq_o`` is high while any enabled status bit 
      - host packet errors (runt, bad destination, length mismatch, missing end, host
        error, empty group)
    * - 1
-     - VOQ tail drops and flushes
+     - VOQ tail drops, cells removed by a flush and packets cut by a flush (counters 7
+       and 16 to 24), so a flush that removes nothing sets no bit
    * - 2
      - any link error or drop
    * - 3
@@ -279,4 +283,5 @@ in one cycle leaves the bit set. ``irq_o`` is high while any enabled status bit 
    * - 5
      - reassembler drops and discards
    * - 6
-     - plane down or up
+     - plane events and flush requests for unreachable destinations (counters 80 to 95
+       and 256 to 280)
