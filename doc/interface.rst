@@ -16,7 +16,10 @@ Clock and reset
 
 The block has one clock, ``clk_i``, at 575 MHz, and one active-low asynchronous
 reset, ``rst_ni``, whose release must be synchronous to ``clk_i``. There is one reset
-domain, the APB port included.
+domain, the APB port included. The reset synchronizer ``chb_rst_sync``
+(``rtl/chb_rst_sync.sv``) is delivered for the integrator to make ``rst_ni``, and
+nothing in the block instantiates it. Its output falls with its input and rises at the
+second rising edge of ``clk_i`` that sees the input high (parameter ``Stages``, 2).
 
 Reset clears every control state. RAM contents are not reset and every table is
 covered by valid bits or counters. After reset is released the block runs an init
@@ -203,7 +206,9 @@ sideband at each start gives the source adapter, egress port, class and length.
 
 A port whose ``host_tx_pause_i`` bit is high starts no new packet later than
 ``PauseBound`` (64) cycles after the bit rises, not counting cycles in which
-``host_tx_ready_i`` is low. A packet that has started is always completed.
+``host_tx_ready_i`` is low. A packet that has started is completed unless the block is
+reset. ``rst_ni`` clears ``host_tx_valid_o`` at once, also in mid-packet, so the host
+must discard a packet left open when ``rst_ni`` falls.
 
 Fabric links
 ------------
@@ -375,9 +380,12 @@ Control cells
 
 A control cell carries ``msg_count`` messages of 16 bytes, ``ctrl_msg_t``, at payload
 bytes ``16*i``. Unused message slots and payload bytes 224 to 235 are zero. Each
-message has a type, its sender, a class and a 113-bit body. The body formats are in
-the package (``report_body_t``, ``grant_body_t``, ``resync_body_t``), and their
-handling is specified in the credit note (credit.rst).
+message holds its type in bits 127:124 (``mtype``), its sender in bits 123:116
+(``sender``), a class in bits 115:113 (``cls``) and a 113-bit body in bits 112:0. The
+body formats are in the package (``report_body_t``, ``grant_body_t``,
+``resync_body_t``, ``resync_answer_t``), and their handling is specified in the credit
+note (credit.rst). Each body's fields lie from bit 112 down in the order of their tables
+there.
 
 A message is malformed, and is dropped and counted while the rest of the cell is used,
 when its type is not one of report, grant, resync request and resync answer, its class
@@ -412,9 +420,9 @@ Flows, contexts and queues
      - egress port, class
      - 128
 
-Packets of one flow are delivered in the order they were received from the host,
-whatever planes their cells took. Packets of different flows have no order between
-them.
+Packets of one flow to one egress port are delivered in the order they were received
+from the host, whatever planes their cells took. Packets of different flows have no
+order between them.
 
 Where requests meet
 -------------------
@@ -483,7 +491,8 @@ Pair resync
 An adapter resyncs with every other adapter below ``adapter_count`` after reset, and
 with a source that has fallen silent. It first waits ``RESYNC.quiet`` cycles, so that
 its own cells and messages still in the fabric are gone, then runs the handshake of the
-credit note (credit.rst, section Pair resync) with each peer. The peer answers with its
+credit note (credit.rst, section Pair resync) with each peer. The adapter's pair with
+itself needs no resync and counts as synchronized from reset. The peer answers with its
 counts, and both ends take the other's counts rather than zeroing their own. So no
 grant, report or cell sent before the resync can give credit or data that the other
 end does not expect. A resequencer context moves to its new next expected sequence
