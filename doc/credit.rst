@@ -461,7 +461,10 @@ are served round robin, starting after the source granted last. The pacing bucke
 in 1/64 byte. Each cycle it gains the sum of ``port_rate`` over ports whose
 ``pause_i`` is low, up to one grant (131,072), and each grant takes 131,072 from it. At
 400 Gb/s that is one grant every 23 cycles. The scheduler has one grant in flight at a
-time and issues at most one every 6 cycles.
+time and issues at most one every 6 cycles. At the reset values the 16 port rates sum to
+6.4 Tb/s, which refills the bucket in under 2 cycles, so pacing never holds a grant back
+and grants are held only by free buffer. Pacing acts once software programs rates that
+sum to the host rate.
 
 Low-buffer watermark
 ~~~~~~~~~~~~~~~~~~~~
@@ -537,7 +540,8 @@ Credit sync
 Every ``sync_interval`` cycles (0 turns it off) a sweep visits the sources below
 ``adapter_count``, one a cycle. Each context that is unacknowledged or held gets a sync
 flag, and its source is flagged pending at the normal level. The grant message that
-follows carries the current count, with ``sync`` set unless a grant was issued since.
+follows carries the current count, with ``sync`` set unless a grant was issued to the
+context since its last grant message.
 At the source a sync grant owes a report, which acknowledges the count and carries any
 returned credit.
 
@@ -786,15 +790,18 @@ Requester (the destination):
    resync, since it covers every class.
 
 Responder (the source): a class commit from a synchronized peer is kept in a one-entry
-slot and served once, after any waiting pair serve. The serve returns all credit of the
-VOQ toward the requester in that class (``credit_cum`` grows by it), retried every 16
-cycles while dequeue tokens are out, and answers with the VOQ's ``seq`` (``tx_next``),
-``credit_cum / 2048`` (``applied_cum``) and ``report_seq``. A class commit from another
-peer that finds the slot full is ignored and counted as ``resync_ignored``, and its
-requester sends it again. A repeat of the last class commit served, with the same peer,
-class and tag, is answered again from the current state without a second serve, so a
-duplicate cannot return credit that the destination has granted since. An answer with an
-old tag, or one that comes after the adoption, is ignored.
+slot and served once, after any waiting pair serve. The slot holds the commit until the
+job engine starts its serve, so a second commit can wait there while the first is
+served. The serve returns all credit of the VOQ toward the requester in that class
+(``credit_cum`` grows by it), retried every 16 cycles while dequeue tokens are out, and
+answers with the VOQ's ``seq`` (``tx_next``), ``credit_cum / 2048`` (``applied_cum``)
+and ``report_seq``. Only a class commit from another peer that finds the slot taken is
+ignored and counted as ``resync_ignored``, and its requester sends it again. One from the
+same peer takes the place of the commit waiting. A repeat of the last class commit
+served, with the same peer, class and tag, is answered again from the current state
+without a second serve, so a duplicate cannot return credit that the destination has
+granted since. An answer with an old tag, or one that comes after the adoption, is
+ignored.
 
 After the serve the source holds no credit for the class, so every cell it sent is at or
 behind ``tx_next``. Cells still in flight are dropped at the destination while the class
