@@ -444,7 +444,8 @@ A grant is issued to context ``c`` of source ``s`` when all of these hold.
 * ``free_granules_i`` is at least ``66 * (R + 1)``, where ``R`` is the outstanding
   grants of every context.
 * ``free_granules_i`` less ``low_water`` is at least ``66 * (R + 1)``, or ``c`` is the
-  focus and its grant bytes are short of the focus limit (below).
+  focus and its grant bytes are short of the focus limit (below), or no packet is open
+  and ``R`` is 0.
 * The pacing bucket is not negative.
 * ``s`` is below ``adapter_count``.
 
@@ -460,7 +461,10 @@ are served round robin, starting after the source granted last. The pacing bucke
 in 1/64 byte. Each cycle it gains the sum of ``port_rate`` over ports whose
 ``pause_i`` is low, up to one grant (131,072), and each grant takes 131,072 from it. At
 400 Gb/s that is one grant every 23 cycles. The scheduler has one grant in flight at a
-time and issues at most one every 6 cycles.
+time and issues at most one every 6 cycles. At the reset values the 16 port rates sum to
+6.4 Tb/s, which refills the bucket in under 2 cycles, so pacing never holds a grant back
+and grants are held only by free buffer. Pacing acts once software programs rates that
+sum to the host rate.
 
 Low-buffer watermark
 ~~~~~~~~~~~~~~~~~~~~
@@ -487,14 +491,18 @@ while it is not in the queue. At the head it is the focus while its packet is op
 leaves the head when it has no open packet or when its open packet changes, and in the
 second case it joins again at the tail. A context whose packet completes and that opens
 another before it reaches the head keeps its place, so the focus is the oldest open
-packet or a later packet of the same context. With no open packet there is no focus and
-nothing is granted below the watermark.
+packet or a later packet of the same context. With no open packet there is no focus.
+The watermark is then left aside while no grant is reserved, so below it such grants go
+out one at a time until a packet opens. A watermark above what the idle buffer can reach
+therefore slows the grants but never stops them.
 
 The watermark must cover the worst-case buffer of the focus's grants. The remaining
 bytes of a packet and one cell payload are at most ``9216 + 236`` bytes, which is 5
 grants, so ``low_water`` resets to ``5 * 66`` = 330 granules. A grant to any context
 keeps that much free beyond every reservation, so the focus always finds its grants
-covered, and the buffer reserved for a grant only shrinks as its cells arrive. A smaller
+covered, and the buffer reserved for a grant only shrinks as its cells arrive. The one
+grant made with nothing open and nothing reserved is the exception. The buffer then holds
+whole packets alone, which leave for the host and free the focus's grants. A smaller
 ``low_water`` loses this guarantee, and 0 turns the watermark off. The free count is
 compared one cycle late, which only counts cells written in that cycle twice.
 
@@ -532,7 +540,8 @@ Credit sync
 Every ``sync_interval`` cycles (0 turns it off) a sweep visits the sources below
 ``adapter_count``, one a cycle. Each context that is unacknowledged or held gets a sync
 flag, and its source is flagged pending at the normal level. The grant message that
-follows carries the current count, with ``sync`` set unless a grant was issued since.
+follows carries the current count, with ``sync`` set unless a grant was issued to the
+context since its last grant message.
 At the source a sync grant owes a report, which acknowledges the count and carries any
 returned credit.
 
@@ -781,15 +790,18 @@ Requester (the destination):
    resync, since it covers every class.
 
 Responder (the source): a class commit from a synchronized peer is kept in a one-entry
-slot and served once, after any waiting pair serve. The serve returns all credit of the
-VOQ toward the requester in that class (``credit_cum`` grows by it), retried every 16
-cycles while dequeue tokens are out, and answers with the VOQ's ``seq`` (``tx_next``),
-``credit_cum / 2048`` (``applied_cum``) and ``report_seq``. A class commit from another
-peer that finds the slot full is ignored and counted as ``resync_ignored``, and its
-requester sends it again. A repeat of the last class commit served, with the same peer,
-class and tag, is answered again from the current state without a second serve, so a
-duplicate cannot return credit that the destination has granted since. An answer with an
-old tag, or one that comes after the adoption, is ignored.
+slot and served once, after any waiting pair serve. The slot holds the commit until the
+job engine starts its serve, so a second commit can wait there while the first is
+served. The serve returns all credit of the VOQ toward the requester in that class
+(``credit_cum`` grows by it), retried every 16 cycles while dequeue tokens are out, and
+answers with the VOQ's ``seq`` (``tx_next``), ``credit_cum / 2048`` (``applied_cum``)
+and ``report_seq``. Only a class commit from another peer that finds the slot taken is
+ignored and counted as ``resync_ignored``, and its requester sends it again. One from the
+same peer takes the place of the commit waiting. A repeat of the last class commit
+served, with the same peer, class and tag, is answered again from the current state
+without a second serve, so a duplicate cannot return credit that the destination has
+granted since. An answer with an old tag, or one that comes after the adoption, is
+ignored.
 
 After the serve the source holds no credit for the class, so every cell it sent is at or
 behind ``tx_next``. Cells still in flight are dropped at the destination while the class
@@ -1213,10 +1225,16 @@ and are described with that unit.
        reserved, a source below the count kept and granted, and the first source's
        reports kept and granted again once the count is raised
    * - ``ecs_water:directed``
-     - the egress credit scheduler alone below the watermark: no grant without an open
-       packet, grants to the focus only and exactly up to its limit, the focus moving
-       in age order and behind the others when its packet changes, all contexts granted
-       above the watermark, and the counter of grants below it
+     - the egress credit scheduler alone below the watermark: no grant to any context
+       but the focus, also when the focus has no demand, grants to the focus only and
+       exactly up to its limit, the focus moving in age order and behind the others when
+       its packet changes, all contexts granted above the watermark, and the counter of
+       grants below it
+   * - ``ecs_water:high_water``
+     - a watermark of 65,535 with two contexts reporting demand: with no packet open
+       both granted, never more than one grant reserved and none counted below the
+       watermark, then a jumbo packet opening and its context alone granted up to its
+       limit, and both granted again once it ends
 
 The ``ctrl`` and ``ctrl_engine`` runs hold every pair synchronized. ``dv/unit/resync``
 joins two pair resync units through a message channel with delay, loss and

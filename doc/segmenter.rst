@@ -69,7 +69,7 @@ Ports
      - destinations at or above it are unknown
    * - ``cfg_i.pack_hold``, ``cfg_i.pack_idle``
      - in
-     - close timers of the open-cell pool, in cycles; 0 turns a timer off
+     - close timers of the open-cell pool, in cycles (see Packing)
    * - ``init_done_i``
      - in
      - ``host_ready_o`` stays low until it is high
@@ -199,8 +199,14 @@ packet is appended at its VOQ's fill. A cell closes:
 * at a packet's end when fewer than 8 bytes are left, so an in-cell header never
   straddles two cells;
 * when its entry is taken for another VOQ, the least recently used entry first;
-* when its VOQ has shown ``credit_idle_i`` for ``pack_hold`` cycles in a row;
-* when no byte has been added for ``pack_idle`` cycles.
+* when its VOQ has shown ``credit_idle_i`` for ``pack_hold`` cycles in a row, unless
+  ``pack_hold`` is 0;
+* when no byte has been added for ``pack_idle`` cycles, or at once when ``pack_idle`` is
+  0.
+
+The idle timer cannot be turned off. A VOQ's backlog does not count its open cell, so
+the VOQ of a lone packet gets no credit and its cell would never close on the hold timer
+alone.
 
 An entry whose VOQ has packets requested or in progress is never taken and never closes
 on a timer, because the requested cell counts were worked out from its fill. The request
@@ -391,10 +397,11 @@ Storage
 -------
 
 Cells are built in ``NumEntries + CloseDepth`` buffers of 236 bytes, 48 with packing and
-12 without. An entry owns the buffer of its open cell. A cell that closes keeps its
-buffer until it is read out. Up to ``CloseDepth`` closes (16 with packing, 8 without)
-wait for read-out, and that credit bounds the closed cells, so a placement never waits
-for a buffer. We made the queue 16 deep with packing because many cells can fill within
+12 without. An entry owns the buffer of its open cell and takes one only for bytes, so
+an end that arrives after its packet's bytes filled a cell opens none. A cell that
+closes keeps its buffer until it is read out. Up to ``CloseDepth`` closes (16 with
+packing, 8 without) wait for read-out, and that credit bounds the closed cells, so a
+placement never waits for a buffer. We made the queue 16 deep with packing because many cells can fill within
 a few cycles when VOQs are served in turn, and with 8 the 32-VOQ rate in strict turn
 fell to 376 Gb/s.
 
@@ -459,11 +466,15 @@ that a packet lost after a refusal or a flush falls in the window stated above.
    * - ``flush_race``
      - flushes 0 to 3 cycles after a request of their VOQ and while a packet of the VOQ
        is partly sent, each case seen at least once
+   * - ``cut_exact``
+     - packets with no end whose bytes and header fill their cells exactly, ending on
+       lane 7 of a beat, so the pad goes into a cell of its own
    * - ``reset``
      - resets in mid-traffic and a group table read in the first cycle out of reset
    * - ``packing``
-     - the idle and hold timers, both off, the least recently used eviction, and more
-       active VOQs than entries
+     - the idle and hold timers, an idle time of 0 with hold times of 0, 64 and 4,095,
+       the hold timer off, the least recently used eviction, and more active VOQs than
+       entries
    * - ``multicast``
      - group table reads and writes, copies with errors, empty groups, multicast
        packets that start in the beat ending another, and a group with destinations on

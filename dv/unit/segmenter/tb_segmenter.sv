@@ -793,6 +793,7 @@ module tb_segmenter;
         final_checks(1);
       end
       "flush_race": run_flush_race();
+      "cut_exact": run_cut_exact();
       "packing": run_packing();
       "rate": run_rate();
       "latency": run_latency();
@@ -873,10 +874,49 @@ module tb_segmenter;
     end
   endtask
 
+  // PACKETS WITH NO END THAT FILL THEIR CELLS EXACTLY
+  // The received bytes and the in-cell header end on a cell boundary and on lane 7 of a
+  // beat, and the next start of the same VOQ comes on lane 0 of the next beat, so the
+  // pad up to the declared length goes into a cell of its own.
+  task automatic run_cut_exact();
+    valid_pct = 100;
+    ready_mode = 1;
+    ready_pct = 70;
+    for (int i = 0; i < 160; i++) begin
+      pkt_c p;
+      int voq;
+      int got;
+      int first_lane;
+      voq = (7 * i) % (AdapterCount * NumClasses);
+      // 464 bytes from lane 3 make two cells, 1,408 bytes from lane 0 make six
+      if (i % 2 == 0) begin
+        got = 464;
+        first_lane = 3;
+      end else begin
+        got = 1408;
+        first_lane = 0;
+      end
+      p = make_pkt($urandom_range(got + IchBytes, got + 236), voq / NumClasses, voq % NumClasses);
+      while (p.data.size() > got) void'(p.data.pop_back());
+      p.missing = 1'b1;
+      send(p, first_lane);
+      send(make_pkt($urandom_range(80, 300), voq / NumClasses, voq % NumClasses), 0);
+      batch_end();
+      if (i % 4 == 3) drain(60);
+    end
+    drain(400);
+    final_checks(1);
+    if (ev_sum[4] != 160) begin
+      $display("ERROR: %0d missing ends counted, 160 sent", ev_sum[4]);
+      errors++;
+    end
+  endtask
+
   // PACKING: CLOSE ON IDLE, ON CREDIT HOLD AND ON EVICTION
   task automatic run_packing();
     int t0;
     int voq;
+    int holds[3] = '{0, 64, 4095};
     if (!Packing) begin
       $display("ERROR: packing test in a build without packing");
       errors++;
@@ -897,7 +937,7 @@ module tb_segmenter;
     end
 
     // credit hold: the VOQ reports credit, its cell leaves after pack_hold
-    cfg.pack_idle = 12'd0;
+    cfg.pack_idle = 12'hFFF;
     cfg.pack_hold = 12'd100;
     voq = 9;
     credit_idle[voq] = 1'b1;
@@ -917,13 +957,31 @@ module tb_segmenter;
       $display("ERROR: a cell closed on hold without credit");
       errors++;
     end
-    credit_idle   = '0;
+    credit_idle = '0;
 
-    // with both timers off a cell stays open until full or evicted
+    // an idle time of 0 closes every open cell at once, whatever the hold time
+    cfg.pack_idle = 12'd0;
+    wait_cells(3, 100);
+    foreach (holds[i]) begin
+      cfg.pack_hold = 12'(holds[i]);
+      t0 = cells_seen;
+      send(make_pkt($urandom_range(64, 150), 0, 0), 0);
+      batch_end();
+      wait_cells(t0 + 1, 6000);
+      if (cells_seen == t0 + 1 && (last_cell_cyc - sop_cyc > LatencyShare || last_cell_voq != 0)) begin
+        $display("ERROR: idle 0 and hold %0d closed a lone packet's cell %0d cycles after its start",
+                 holds[i], last_cell_cyc - sop_cyc);
+        errors++;
+      end
+    end
+
+    // with the longest idle time and no hold a cell stays open until full or evicted
+    cfg.pack_idle = 12'hFFF;
     cfg.pack_hold = 12'd0;
+    t0 = cells_seen;
     traffic(2, 64, 1, 0, 0, 0);
     tick(1500);
-    if (cells_seen != 2) begin
+    if (cells_seen != t0) begin
       $display("ERROR: a cell closed with no reason to");
       errors++;
     end
@@ -1061,8 +1119,9 @@ module tb_segmenter;
     end
 
     if (Packing) begin
-      // both timers off, so the small packet's cell stays open until the long one fills it
-      cfg.pack_idle = '0;
+      // the longest idle time and no hold, so the small packet's cell stays open until
+      // the long one fills it
+      cfg.pack_idle = 12'hFFF;
       cfg.pack_hold = '0;
       for (int i = 0; i < 12; i++) begin
         int took;
