@@ -58,12 +58,16 @@ module chb_reseq
 
   // OUTPUT SPACE
   // Each operation in flight and each lookup may give one item, so new work is taken only
-  // while the queue has room for all of them.
+  // while the queue has room for all of them. The lookup lane stops one item earlier, so a
+  // cascade never takes the room of an arrival while the queue drains one item a cycle.
   logic [OutPtrW:0] out_count;
   logic lk_valid;
   logic space_ok;
+  logic lane_space_ok;
 
   assign space_ok = (32'(out_count) + 32'(a1_valid_q) + 32'(a2_valid_q) + 32'(lk_valid) + 2)
+      <= OutDepth;
+  assign lane_space_ok = (32'(out_count) + 32'(a1_valid_q) + 32'(a2_valid_q) + 32'(lk_valid) + 3)
       <= OutDepth;
 
   // OPERATION SELECT
@@ -215,7 +219,7 @@ module chb_reseq
   chb_reseq_lane u_lane (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
-    .space_ok_i         (space_ok),
+    .space_ok_i         (lane_space_ok),
     .a2_valid_i         (a2_valid_q),
     .a2_i               (a2_q),
     .a2_found_i         (ins_found),
