@@ -147,6 +147,23 @@ module chb_reasm
     .free_handle_i (handle_free_id)
   );
 
+  // INTAKE
+  logic intake_valid;
+  logic intake_ready;
+  rsq_out_t intake;
+
+  chb_reasm_intake u_intake (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .enable_i   (ready_q),
+    .in_valid_i (rsq_valid_i),
+    .in_ready_o (rsq_ready_o),
+    .in_i       (rsq_i),
+    .out_valid_o(intake_valid),
+    .out_ready_i(intake_ready),
+    .out_o      (intake)
+  );
+
   // REBUILD
   logic link_we;
   granule_t link_granule;
@@ -162,9 +179,9 @@ module chb_reasm
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .enable_i        (ready_q),
-    .rsq_valid_i     (rsq_valid_i),
-    .rsq_ready_o     (rsq_ready_o),
-    .rsq_i           (rsq_i),
+    .rsq_valid_i     (intake_valid),
+    .rsq_ready_o     (intake_ready),
+    .rsq_i           (intake),
     .desc_rd_en_o    (desc_rd_en),
     .desc_rd_handle_o(desc_rd_handle),
     .desc_i          (desc_rd),

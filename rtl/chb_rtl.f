@@ -38,6 +38,7 @@ rtl/chb_reasm_free_list.sv
 rtl/chb_reasm_buffer.sv
 rtl/chb_reasm_desc_store.sv
 rtl/chb_reasm_writer.sv
+rtl/chb_reasm_intake.sv
 rtl/chb_reasm_rebuild.sv
 rtl/chb_reasm_queues.sv
 rtl/chb_reasm_fetch.sv
