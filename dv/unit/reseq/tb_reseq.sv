@@ -1050,6 +1050,46 @@ module tb_reseq;
     if (model.skip_kind_count[SkipTimeout] < rpt_ctx.size()) fail("not every report gap was skipped by its timer");
   endtask
 
+  // A cascade of stored cells runs beside link bursts at the rate of eight links. Each burst
+  // must be taken within the select's bound, so the cascade's items may not take the output
+  // space that arrivals need. The stored cells avoid plane 0, which carries the missing one,
+  // so the gap is not inferred lost.
+  task automatic test_cascade();
+    localparam int Run = 48;
+    int lone;
+    int first;
+    int data_ctx;
+    int bursts;
+    longint t0;
+    longint t_start;
+    lone = ctx_base;
+    data_ctx = 64;
+    bursts = 8;
+    first = send_seq[lone];
+    t0 = cycle + 8;
+    for (int i = 1; i < Run; i++) put(lone, first + i, 1 + i % (NumPlanes - 1), t0 + longint'(i));
+    t_start = t0 + longint'(Run + 8);
+    put(lone, first, 0, t_start);
+    send_seq[lone] = seq_add(first, Run);
+    for (int b = 0; b < bursts; b++) begin
+      for (int l = 0; l < LinkBurst; l++) begin
+        int c;
+        c = ctx_base + 1 + (b * LinkBurst + l) % data_ctx;
+        put(c, send_seq[c], l, t_start + 2 + longint'(b * CellTime));
+        send_seq[c] = seq_add(send_seq[c], 1);
+      end
+    end
+    arr_wait_max = 0;
+    burst_latency_max = 0;
+    wait_idle(4 * Win + 400);
+    if (model.next[lone] != seq_add(first, Run)) fail("the cascade did not reach its end");
+    $display("cascade: %0d stored cells released beside %0d link bursts", Run, bursts);
+    $display("cascade: longest wait of an arrival %0d cycles (bound %0d), last of a link burst taken %0d cycles after it was ready (bound %0d)",
+             arr_wait_max, WaitBound, burst_latency_max, BurstBound);
+    if (arr_wait_max > WaitBound) fail("an arrival waited longer than its bound");
+    if (burst_latency_max > BurstBound) fail("a link burst was taken later than its bound");
+  endtask
+
   // SETUP
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1161,7 +1201,7 @@ module tb_reseq;
         if (test_name == "timeouts_default") cfg.gap_timeout = 16'd2300;
       end
       "r1", "dup_next", "edges", "flush", "report", "tput", "stash", "report_burst", "move_flush",
-          "move_timer", "skew_fill", "flood": begin
+          "move_timer", "skew_fill", "flood", "cascade": begin
         pct_send = 0;
         pct_ready = 100;
         // The long cascade of the throughput test is stored within one timeout.
@@ -1217,6 +1257,7 @@ module tb_reseq;
       "stash": test_stash();
       "skew_fill": test_skew_fill();
       "flood": test_flood();
+      "cascade": test_cascade();
       default: run_random();
     endcase
 
