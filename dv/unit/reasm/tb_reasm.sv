@@ -17,7 +17,7 @@ module tb_reasm;
 
   // Latencies stated in the reassembler note, in cycles between handshakes
   localparam int unsigned CellToArrival = 6;
-  localparam int unsigned ReleaseToAnnounce = 4;
+  localparam int unsigned ReleaseToAnnounce = 5;
   localparam int unsigned RequestToChunk = 7;
 
   // CLOCK AND RESET
@@ -117,7 +117,7 @@ module tb_reasm;
   int seed;
   int cfg_flows;
   int cfg_packets;
-  int cfg_len_mode;  // 0 mix, 1 64 B, 2 1,500 B, 3 cell corners, 4 jumbo, 5 small
+  int cfg_len_mode;  // 0 mix, 1 64 B, 2 1,500 B, 3 cell corners, 4 jumbo, 5 small, 6 65 B
   int cfg_ports;
   bit cfg_pack;
   int cfg_close_pct;
@@ -126,12 +126,14 @@ module tb_reasm;
   int cfg_lost_pct;
   int cfg_late_pct;
   int cfg_dup_pct;
-  int cfg_link_mode;  // 0 random valid, 1 one cell per 16 cycles a link, 2 back to back
+  int cfg_link_mode;  // 0 random valid, 1 one cell per 16 cycles a link, 2 back to back,
+                      // 3 a cell every 16 cycles on the wire
   int cfg_link_base;  // cells use links base to base + count - 1
   int cfg_link_count;
   int cfg_link_pct;
   int cfg_arr_ready_pct;
   bit cfg_arr_coupled;  // arrivals wait while rebuild refuses the resequencer's output
+  bit cfg_arr_waiting;  // arrivals wait while the resequencer's releasable items fill its queue
   int cfg_rsq_idle_pct;
   int cfg_req_pct;
   int cfg_req_two_pct;
@@ -368,6 +370,7 @@ module tb_reasm;
       end
       4: return 1500 + int'($urandom_range(MaxPktBytes - 1500));
       5: return 64 + int'($urandom_range(136));
+      6: return 65;
       default: begin
         int k;
         k = $urandom_range(19);
@@ -506,7 +509,7 @@ module tb_reasm;
     if (cfg_throttle && (free_granules < 96 || handles_in_use() > int'(CellHandles) - 32))
       return 1'b0;
     case (cfg_link_mode)
-      1: return (cycle >= link_next_ok[l]);
+      1, 3: return (cycle >= link_next_ok[l]);
       2: return 1'b1;
       default: return chance(cfg_link_pct);
     endcase
@@ -541,13 +544,14 @@ module tb_reasm;
           if (predict_on) predict_admission(link_inst[l]);
           link_inst[l] = -1;
           cell_valid[l] <= 1'b0;
-          link_next_ok[l] = cycle + CellBeats - 1 + $urandom_range(2);
+          if (cfg_link_mode != 3) link_next_ok[l] = cycle + CellBeats - 1 + $urandom_range(2);
           last_progress = cycle;
         end
         if (link_inst[l] < 0 && link_q[l].size() > 0 && may_start(l)) begin
           link_inst[l] = link_q[l].pop_front();
           cell_in[l] <= make_rxcell(cells[inst_cell[link_inst[l]]]);
           cell_valid[l] <= 1'b1;
+          if (cfg_link_mode == 3) link_next_ok[l] = cycle + CellBeats;
         end
       end
     end
@@ -651,6 +655,22 @@ module tb_reasm;
     end
   end
 
+  // Items the resequencer could have queued for rebuild: the operation offered, drops, and
+  // every flow's cells in order from its next expected that are stored or dead.
+  function automatic int items_waiting();
+    int n;
+    n = int'(rsq_busy) + drop_q.size();
+    for (int f = 0; f < f_src.size(); f++) begin
+      for (int k = f_next[f]; k < f_count[f] && k < f_next[f] + RsqOutDepth; k++) begin
+        cell_c c;
+        c = cells[cell_at[longint'(f)*65536+k]];
+        if (!(c.stored || cell_dead(c))) break;
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
   function automatic void infer_drop(int inst);
     cell_c c;
     c = cells[inst_cell[inst]];
@@ -712,7 +732,8 @@ module tb_reasm;
       arr_ready <= 1'b0;
     end else begin
       if (arr_valid && arr_ready) take_arrival(arr);
-      arr_ready <= chance(cfg_arr_ready_pct) && !(cfg_arr_coupled && rsq_fill + 1 >= RsqOutDepth);
+      arr_ready <= chance(cfg_arr_ready_pct) && !(cfg_arr_coupled && rsq_fill + 1 >= RsqOutDepth)
+          && !(cfg_arr_waiting && items_waiting() + 1 >= RsqOutDepth);
       // Cells the writer never passed on were dropped in it
       if (!arr_valid && accepted.size() > 0 && cycle - accepted_cycle[0] > 300) begin
         infer_drop(accepted.pop_front());
@@ -1248,6 +1269,7 @@ module tb_reasm;
     cfg_link_pct = 40;
     cfg_arr_ready_pct = 80;
     cfg_arr_coupled = 1'b0;
+    cfg_arr_waiting = 1'b0;
     cfg_rsq_idle_pct = 20;
     cfg_req_pct = 70;
     cfg_req_two_pct = 50;
@@ -1706,6 +1728,51 @@ module tb_reasm;
     check_turn(what, cells.size(), cut);
   endtask
 
+  // Three sources send packed 64- or 65-byte packets in every class to every port, so cells
+  // carry three or four packets, and all eight links deliver a cell every 16 cycles on the
+  // wire. Arrivals wait while the items the resequencer could queue fill its output queue.
+  task automatic run_turn_packed(string what, int len);
+    real pps;
+    real bps;
+    cfg_len_mode = (len == 64) ? 1 : 6;
+    cfg_pack = 1'b1;
+    cfg_close_pct = 0;
+    cfg_ports = NumPorts;
+    cfg_packets = 800;
+    cfg_link_mode = 3;
+    cfg_arr_ready_pct = 100;
+    cfg_arr_waiting = 1'b1;
+    cfg_rsq_idle_pct = 0;
+    cfg_req_pct = 100;
+    cfg_req_two_pct = 100;
+    cfg_chunk_pct = 100;
+    for (int src = 1; src <= 3; src++) begin
+      for (int cls = 0; cls < NumClasses; cls++) void'(new_flow(src, cls));
+    end
+    generate_traffic(cfg_packets);
+    turn_max = 0;
+    turn_late = 0;
+    rsq_refused_max = 0;
+    repeat (2000) @(posedge clk_i);
+    begin
+      int d0;
+      longint unsigned c0;
+      d0 = delivered;
+      c0 = cycle;
+      repeat (8000) @(posedge clk_i);
+      pps = real'(delivered - d0) / real'(cycle - c0);
+    end
+    $display("%s: %0.3f packets a cycle, the resequencer's items refused for at most %0d cycles",
+             what, pps, rsq_refused_max);
+    wait_until_quiet(what);
+    check_phase(what);
+    check_turn(what, cells.size(), 4000);
+    if (rsq_refused_max != 0)
+      fail($sformatf("%s: the resequencer's items were refused for %0d cycles", what, rsq_refused_max));
+    if (pps < SustainedPkts)
+      fail($sformatf("%s: %0.3f packets a cycle, below %0.2f", what, pps, SustainedPkts));
+  endtask
+
   task automatic run_latency();
     longint unsigned rel;
     longint unsigned req;
@@ -1983,6 +2050,8 @@ module tb_reasm;
       "split_credit": run_split_credit("split_credit");
       "split_beyond": run_split_beyond("split_beyond", 96);
       "cut_chains": run_cut_chains("cut_chains", 48);
+      "turn_packed": run_turn_packed("turn_packed", 64);
+      "turn_packed_65": run_turn_packed("turn_packed_65", 65);
       "latency": run_latency();
       default:   $fatal(1, "unknown test %s", test_name);
     endcase
