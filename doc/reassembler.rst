@@ -163,6 +163,30 @@ The results of a cell (queued packets and discards) leave two a cycle, in order.
 results of two cells, and the second result of a cycle may be the first of the next cell. A cell of
 three results therefore costs one and a half cycles, not two. With packing, a cell of 64-byte packets
 gives 3.3 results on average and four at most, so rebuild keeps up with about 0.6 cells a cycle.
+That is a rate, and the cell writer does not depend on it: rebuild takes its input from the intake
+queue below.
+
+Intake queue
+------------
+
+Resequencer items wait in the intake queue (``chb_reasm_intake``) before rebuild. The queue takes an
+item in every cycle that ``rsq_ready_o`` is high and gives rebuild one a cycle from a head of four
+flops, which a RAM of ``CellHandles + NumContexts`` entries refills one read a cycle. An item goes
+straight to the head when nothing older waits in the RAM, so it reaches rebuild one cycle after it
+is taken. ``rsq_ready_o`` is registered and falls only when the queue is one entry short of full.
+
+The queue never fills while no cell is lost:
+
+- Every release or drop item holds its own cell handle until rebuild takes it, so these items never
+  exceed ``CellHandles``.
+- Gap items hold no handle and follow only lost or late cells. The other ``NumContexts`` entries are
+  kept for them. A long run of losses with rebuild far behind could still fill the queue, and
+  ``rsq_ready_o`` then falls as it would for a full queue of any depth.
+
+So the resequencer's output queue drains one item a cycle, whatever rebuild's pace and however many
+packets its cells hold. A backlog in the intake queue only holds the granules of its cells a little
+longer, and the egress credit scheduler grants against the free granules, so credit slows the
+sources while rebuild catches up.
 
 Receive rate
 ------------
@@ -191,23 +215,22 @@ table lists what can hold it.
      - The chain queue holds every discard that can wait (Discards), so rebuild never waits on
        reclaim.
    * - Rebuild's packet results
-     - a few cycles
-     - The packet queues take two packets a cycle behind a four-entry buffer, and lose a cycle only
-       when two packets need the same slot RAM.
+     - none
+     - Rebuild waits on the packet queues and the discard engines, but the intake queue takes the
+       resequencer's items every cycle whatever rebuild does (Intake queue).
    * - The resequencer's arrival port
      - one cycle after every two arrivals
      - The two-entry arrival queue waits on ``arr_ready_i``. The resequencer takes two arrivals for
-       each report, due timer, cascade start or flush while both wait (resequencer note, section
-       Timing). It also holds the port while its output queue could overflow, which follows
-       rebuild's rate.
+       each report, due timer, cascade start or flush while both wait. With its output drained one
+       item a cycle it never holds arrivals for output space, because its lookup lane stops one item
+       before arrivals do (resequencer note, section Timing).
 
 Behind the writer, the header stages, the write stage and the arrival queue hold 8 cells. A cell
 checked in cycle ``t`` is taken once at most 8 arrivals have left the resequencer's port, and
 the port takes 8 waiting arrivals within 12 cycles whatever its other work does, so the cell
-leaves its slot by ``t + 13``. The output space of the resequencer is the part of the bound
-that is still a rate. Rebuild empties that queue at two results a cycle, so with packing a cell
-of 64-byte packets (four results at most) costs up to two cycles, which is the link rate of one
-cell in two cycles across the eight links.
+leaves its slot by ``t + 13``. No term of this bound depends on how many packets a cell holds or
+on the egress rate that credit allows, so it holds at the links' full cell rate of packed 64-byte
+packets, as long as the intake queue has not filled (no cell lost) and credit holds (below).
 
 Usable banks
 ~~~~~~~~~~~~
@@ -341,14 +364,15 @@ Latency
      - 6
    * - ``rsq`` handshake of a packet's last cell
      - ``pkt_enq_valid_o``
-     - 4
+     - 5
    * - ``pkt_req`` handshake
      - First ``chunk_valid_o``
      - 7
 
 Two figures are over the plan's budget. The cell writer takes six cycles against four, for the four
 header stages. The output path takes seven against four, because the request buffer, the descriptor
-buffer and the piece buffer each add a cycle.
+buffer and the piece buffer each add a cycle. The release path includes one cycle in the intake
+queue.
 
 Rates
 -----
@@ -394,11 +418,11 @@ example from the packet descriptor. No such change has been made yet.
 Timing
 ------
 
-Synthesis of the whole unit at the pnr size, with the RAMs left as black boxes and the slow corner,
-estimates that the 1,739 ps clock is missed by about 10 ps. The latest path is the piece-link chase
-in the packet reader, from the link RAM's read data to its next read address, and it depends on the
-pin timing assumed for the black-box RAM. No layout was run, and the figure is an estimate, not
-sign-off.
+Synthesis of the whole unit alone at the pnr size, with the RAMs built of macro tiles and the slow
+corner, meets the 1,739 ps clock with 6 ps of slack (``chb_reasm`` in the timing note, Results by
+unit). The latest path runs inside the cell writer, from its header stage registers to its cell
+registers. The intake queue adds a RAM of 3,072 x 55 bits at this size and no path near the
+limit. No layout was run from this netlist, and the figure is an estimate, not sign-off.
 
 The units changed for the writer's bound were also synthesized alone at the pnr size and 575 MHz
 (``make synth TOP=<unit> SYN_TOP_LIST=rtl/chb_pnr.f``), where every port has 520 ps of input or
@@ -423,8 +447,8 @@ output delay:
 The writer misses because a path runs from input ports to output ports in one cycle, which leaves it
 699 ps between the two 520 ps delays. The writer before the bank order missed by 137 ps on the same
 kind of path. In the unit, ``busy_i`` and ``free_valid_i`` come from the reader's read requests
-and the free-list head registers, and ``desc_o`` goes to the descriptor RAM. The whole unit has not
-been synthesized again since the bank order was added, so the estimate above predates it.
+and the free-list head registers, and ``desc_o`` goes to the descriptor RAM, so inside the whole
+unit the path has room and meets the clock.
 
 Memories
 --------
@@ -452,6 +476,9 @@ Memories
      - 1R1W
    * - Chain queue
      - 2 x 8,192 x 52 bits
+     - 1R1W
+   * - Intake queue
+     - 10,240 x 58 bits
      - 1R1W
    * - Open packet records
      - 2,048 x 86 bits
@@ -505,10 +532,20 @@ taken, and these runs fail if any cell is taken after its 16th cycle:
        and 192 bad 64-byte packets wait behind them. All are released while every link
        offers cells at its cell rate.
      - 8 cycles
+   * - ``turn_packed``, ``turn_packed_65``
+     - Three sources send packed 64- or 65-byte packets in every class to all 16 ports, and every
+       link delivers a cell every 16 cycles on the wire, so cells carry three or four packets at
+       the links' full cell rate. The run also fails if ``rsq_ready_o`` is low while an item is
+       offered.
+     - 8 cycles, never refused
 
 In ``cut_chains`` the resequencer model takes arrivals as the resequencer does. Every arrival adds
 an item to a model of its eight-entry output queue, every operation that rebuild takes removes one,
-and arrivals wait while the queue is full. The other runs take arrivals at a set rate.
+and arrivals wait while the queue is full. In ``turn_packed`` arrivals wait while the items the
+model could release (its offered item, drops, and the stored or dead cells of each flow from its
+next expected on) would fill that queue. The other runs take arrivals at a set rate. The
+resequencer's side of the bound is tested in ``reseq_full:cascade`` (resequencer note, section
+Timing).
 
 Streams that break the segmenter's rules (pieces that overrun a packet, orphan continuing bytes,
 headers across cells, a fifth start) are not generated, so those branches of rebuild are not covered

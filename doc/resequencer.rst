@@ -351,8 +351,10 @@ start, a held flush and a queued report, in this order) takes turns with arrival
   output space.
 
 All readies and ``rpt_room_o`` come from registers, never from the same cycle's valid
-inputs. The lookup lane issues one lookup per cycle and stops under the same output
-space rule.
+inputs. The lookup lane issues one lookup per cycle and stops one item earlier than
+arrivals: it issues only while the output queue and the items in flight leave room for
+three more. While the queue drains one item a cycle, a cascade therefore never takes the
+room that arrivals need.
 
 Bounds, while the output queue has space:
 
@@ -399,10 +401,17 @@ note, section Receive rate). A data cell that is checked in cycle ``t`` has at m
 cells of other links ahead of it in the round robin and at most 8 cells in those stages,
 so it is taken once at most 8 arrivals have left the port. The port takes 8 waiting
 arrivals within 8 + 4 = 12 cycles whatever the other work does, so the cell leaves its
-link slot by ``t + 13``, inside the 16 cycles that the two data slots give. This holds
-while the output queue has space. When rebuild takes the resequencer's items more slowly
-than cells arrive, the port also waits for output space, and that wait is bounded by
-rebuild's rate, not here.
+link slot by ``t + 13``, inside the 16 cycles that the two data slots give.
+
+This needs output space for every arrival, which holds while ``out_ready_i`` is high in
+every cycle. The reassembler's intake queue keeps it high (reassembler note, section
+Intake queue). Let ``S`` be the output queue's count plus the operations in ``a1`` and
+``a2`` and the lookup in flight, each of which gives at most one item. Arrivals and other
+work are taken while ``S`` is at most 6 and the lane issues while it is at most 5. From
+``S`` of 5 or less, ``S`` grows by at most two and the queue gives one item, because it
+holds one whenever ``S`` is above 3. From ``S`` of 6 only the arrival lane adds an item,
+one at most, and the queue gives one. So ``S`` never passes 6 and an arrival never waits
+for output space, however long a cascade runs.
 
 ``reseq_full:flood`` (``make test TESTS=dv/unit/reseq_full``) offers arrivals as eight
 links do, one cell from every link at once each 16 cycles, beside 8 full cells of 14
@@ -410,6 +419,9 @@ reports delivered one a cycle by an engine that obeys ``rpt_room_o``, and the bu
 112 due timers that their gaps start. An arrival waited at most 1 cycle, the last cell of
 each burst was taken at most 11 cycles after it was ready (bound 12), ``rpt_room_o`` was
 low for 82 cycles, no report was refused, and every report's gap was skipped.
+``reseq_full:cascade`` releases a cascade of 48 stored cells beside eight such link
+bursts with ``out_ready_i`` always high. No arrival waited and the last cell of each burst
+was taken at most 8 cycles after it was ready (bound 12).
 
 Every stored cell is released through the lookup lane, so under reordering the
 sustained arrival rate depends on how many arrivals find stored cells behind them and on

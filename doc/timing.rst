@@ -113,8 +113,10 @@ first of these runs and were changed:
 
 The rows of ``chb_reseq`` and ``chb_segmenter`` were taken on the branches that last
 changed them, the same way (two threads). That of ``chb_reseq`` was taken after its
-classify stage was worked out ahead of the lookup compare, and its worst path runs from
-the classified operation through the classify stage to the state of the lane context.
+lookup lane was made to stop one item before arrivals on output space, and its worst
+path runs from the table's lookup key to a stash valid bit. The row of ``chb_reasm``
+was taken again after the intake queue was added in front of rebuild; its worst path
+is inside the cell writer.
 That of ``chb_segmenter`` was taken after its placement was planned a cycle ahead
 (Segmenter planning). The worst path of ``chb_egress_check`` runs from a link's header
 through the pick to the known bit of the context.
@@ -195,12 +197,12 @@ reports only the worst path of the block.
      - ``cfg_i[9]``
      - ``u_visits.g_flops.mem_q[110][4]/D``
    * - ``chb_reasm``
-     - 357,049
-     - 218
-     - 188,439
-     - 38
-     - ``u_rebuild.s1_fwd_q/QN``
-     - ``u_rebuild.open_q[13]/D``
+     - 359,563
+     - 242
+     - 195,241
+     - 6
+     - ``u_writer.p_q[6803]/QN``
+     - ``u_writer.c_buf_q[1]/D``
    * - ``chb_regs``
      - 31,375
      - 0
@@ -216,12 +218,12 @@ reports only the worst path of the block.
      - ``dep_valid_i``
      - ``u_lane.o1_mirror_valid/D``
    * - ``chb_reseq``
-     - 39,237
+     - 40,804
      - 88
-     - 29,545
-     - 22
-     - ``a2_q[68]/QN``
-     - ``u_lane.c_state_q[20]/D``
+     - 29,791
+     - 26
+     - ``u_table.l1_key_q[0]/QN``
+     - ``u_table.stash_valid_q[43]/D``
    * - ``chb_segmenter``
      - 369,391
      - 255
