@@ -1402,6 +1402,17 @@ module tb_reasm;
     check_phase(what);
   endtask
 
+  // Every cell released and rebuilt. Rebuild works through the intake queue after the last
+  // release is taken.
+  task automatic wait_filled(string what);
+    while (!(links_idle() && accepted.size() == 0 && held_count == 0 && all_resolved())) begin
+      @(posedge clk_i);
+      if (cycle - last_progress > StallLimit) $fatal(1, "no progress while filling for %s", what);
+    end
+    while (dut.u_intake.out_valid_o) @(posedge clk_i);
+    repeat (20) @(posedge clk_i);
+  endtask
+
   // Let the queues fill with requests held, then read them out as fast as the reader goes.
   task automatic run_drain(string what, output real pkts_per_cycle, output real bytes_per_cycle);
     longint unsigned c0;
@@ -1409,11 +1420,7 @@ module tb_reasm;
     hold_requests = 1'b1;
     make_flows(cfg_flows);
     generate_traffic(cfg_packets);
-    while (!(links_idle() && accepted.size() == 0 && held_count == 0 && all_resolved())) begin
-      @(posedge clk_i);
-      if (cycle - last_progress > StallLimit) $fatal(1, "no progress while filling for %s", what);
-    end
-    repeat (20) @(posedge clk_i);
+    wait_filled(what);
     total = pending_announced();
     hold_requests = 1'b0;
     c0 = cycle;
@@ -1440,11 +1447,7 @@ module tb_reasm;
       make_flows((round == 0) ? 1 : cfg_flows);
       generate_traffic((round == 0) ? 4 * cfg_packets : cfg_packets, first);
       start = cycle;
-      while (!(links_idle() && accepted.size() == 0 && held_count == 0 && all_resolved())) begin
-        @(posedge clk_i);
-        if (cycle - last_progress > StallLimit) $fatal(1, "no progress while filling for %s", what);
-      end
-      repeat (20) @(posedge clk_i);
+      wait_filled(what);
       $display("%s round %0d: %0d packets waiting after %0d cycles", what, round,
                pending_announced(), cycle - start);
       cov_deep_packets += pending_announced();
@@ -1492,11 +1495,7 @@ module tb_reasm;
     fill = EgressGranules - Banks * left_per_bank;
     f = new_flow(0, 0);
     for (int i = 0; i < fill; i++) add_packet(f, MinPktBytes, i % Banks, 1'b0, 1'b0);
-    while (!(links_idle() && accepted.size() == 0 && held_count == 0 && all_resolved())) begin
-      @(posedge clk_i);
-      if (cycle - last_progress > StallLimit) $fatal(1, "no progress while filling for %s", what);
-    end
-    repeat (20) @(posedge clk_i);
+    wait_filled(what);
   endtask
 
   // Read out the packets of one port
