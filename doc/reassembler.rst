@@ -186,7 +186,8 @@ The queue never fills while no cell is lost:
 So the resequencer's output queue drains one item a cycle, whatever rebuild's pace and however many
 packets its cells hold. A backlog in the intake queue only holds the granules of its cells a little
 longer, and the egress credit scheduler grants against the free granules, so credit slows the
-sources while rebuild catches up.
+sources while rebuild catches up. This argument and the resequencer's share of it have not been
+proved formally. The runs ``turn_packed`` and ``reseq_full:cascade`` test them.
 
 Receive rate
 ------------
