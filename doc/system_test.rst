@@ -209,6 +209,14 @@ Every figure is printed on one line starting with ``RESULT``.
 * Every run ends with its simulated cycles, the wall-clock seconds since the
   simulation started (compilation left out) and their ratio (``RESULT rate``).
 
+A target check (throughput, delay, latency, recovery and the multicast copy rate)
+prints a line starting with ``TARGET MISS:`` and the name of the target when it misses,
+and every other check prints an ``ERROR`` line. The names are ``throughput`` (accepted and delivered throughput), ``p99``,
+``start_latency``, ``end_latency``, ``recovery`` and ``mc_rate``. A run with errors
+ends with ``TEST FAILED: N errors``, and a run whose only failures are target misses
+with ``TEST FAILED: target misses only``. The test runner excuses a run listed in the
+README's known issues only in the second case, and only for the targets listed with it.
+
 Tests
 -----
 

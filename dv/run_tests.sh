@@ -7,6 +7,10 @@
 # A folder holds NAME.f with the top tb_NAME, or a file model that names the folder whose
 # build it runs. A run line may hold the word ci=verilator or ci=sim, which keeps the run
 # to that simulator unless BOTH_SIMS=1.
+# A run that fails is excused as a known issue only when the README's known-issues table
+# lists it (FOLDER:RUN) with the targets it may miss, it ended with the line
+# "TEST FAILED: target misses only", and every failure it printed is a "TARGET MISS:" line
+# of a listed target.
 set -u
 # One build or one run, as a job of the schedule below
 if [ "${1:-}" = --job ]; then
@@ -25,7 +29,8 @@ export RUN_LIMIT=${RUN_LIMIT:-1200}
 export BOTH_SIMS=${BOTH_SIMS:-0}
 export SYSTEM_SIM_JOBS=${SYSTEM_SIM_JOBS:-3}
 export build sim
-known=$(grep -o '^| *`[a-z0-9_]*:[a-z0-9_]*`' README.md 2>/dev/null | sed 's/[|` ]//g')
+# One line per known issue: FOLDER:RUN and the targets whose miss it excuses
+known=$(sed -n 's/^| *`\([a-z0-9_]*:[a-z0-9_]*\)` *| *\([^|]*\)|.*/\1 \2/p' README.md 2>/dev/null | tr -d '`,')
 mkdir -p "$build"
 
 # Wall-clock and CPU seconds of this shell and its children so far, into spent. The
@@ -163,6 +168,18 @@ self=$(realpath "$0")
 : >"$build/results.txt"
 env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -s -k -j "$JOBS" -f "$build/jobs.mk" all
 
+# Targets missed by a failed run, when its log shows no other failure. The simulators
+# print their own error and fatal lines, so every such line other than the end of a run
+# that missed targets only is a failure of its own.
+target_misses() {
+  grep -qx 'TEST FAILED: target misses only' "$1" || return 1
+  if grep -E 'ERROR|%Error|FATAL|%Fatal' "$1" | grep -v 'TEST FAILED: target misses only' |
+      grep -qvE '^%Error: .*: Verilog \$stop$'; then
+    return 1
+  fi
+  sed -n 's/^TARGET MISS: \([a-z0-9_]*\) .*/\1/p' "$1" | sort -u | grep .
+}
+
 passed=0
 failed=0
 expected=0
@@ -172,12 +189,17 @@ while read -r status id log seconds cpu_seconds; do
   base=${id%:*}
   wall=$((wall + ${seconds:-0}))
   cpu=$((cpu + ${cpu_seconds:-0}))
+  listed=$(echo "$known" | awk -v id="$base" '$1 == id {$1 = ""; print}')
   if [ "$status" = PASS ]; then
     passed=$((passed + 1))
     echo "PASS $id (${seconds:-?} s, ${cpu_seconds:-?} s CPU)"
-  elif echo "$known" | grep -qx "$base"; then
+  elif [ -n "$listed" ] && missed=$(target_misses "$log") &&
+      [ -z "$(echo "$missed" | grep -vxF -f <(echo "$listed" | tr ' ' '\n' | grep .))" ]; then
     expected=$((expected + 1))
-    echo "XFAIL $id (a known issue in the README, log in $log)"
+    echo "XFAIL $id (missed $(echo $missed), a known issue in the README, log in $log)"
+  elif [ -n "$listed" ]; then
+    failed=$((failed + 1))
+    echo "FAIL $id (listed in the README for$listed only, log in $log)"
   else
     failed=$((failed + 1))
     echo "FAIL $id (log in $log)"

@@ -284,6 +284,7 @@ package sys_pkg;
 
     // STATE
     int errors;
+    int misses;
     longint release_at[SysAdapters];
     longint count_from[SysAdapters];  // first cycle of the counters, after a reset of one adapter
     longint tol_until[SysAdapters];
@@ -386,6 +387,13 @@ package sys_pkg;
       errors++;
       if (errors <= MaxReports) $display("ERROR at cycle %0d: %s", now, msg);
       if (errors == MaxReports) $display("ERROR further errors are counted, not printed");
+    endfunction
+
+    // A figure short of its target is reported apart from the errors, by the name that the
+    // known issues list, so that a listed miss excuses nothing else.
+    function void miss(string name, string msg);
+      misses++;
+      $display("TARGET MISS: %s at cycle %0d: %s", name, now, msg);
     endfunction
 
     function void injected(string kind);
@@ -1459,13 +1467,13 @@ package sys_pkg;
         want = src_on_rate(a);
         offered_total += want;
         if (want > 0.0 && gbps(acc_bytes[a], cycles) < fraction * want)
-          fail($sformatf("source %0d accepted %.2f Gb/s of %.2f offered", a,
-                         gbps(acc_bytes[a], cycles), want));
+          miss("throughput", $sformatf("source %0d accepted %.2f Gb/s of %.2f offered", a,
+                                       gbps(acc_bytes[a], cycles), want));
       end
       $display("RESULT throughput total_offered_gbps=%.2f total_delivered_gbps=%.2f mean_delay_cycles=%0d",
                offered_total, delivered_total, shift);
       if (delivered_total < fraction * offered_total)
-        fail($sformatf("delivered %.2f Gb/s of %.2f offered", delivered_total, offered_total));
+        miss("throughput", $sformatf("delivered %.2f Gb/s of %.2f offered", delivered_total, offered_total));
     endfunction
 
     function void report_p99(real target_us);
@@ -1481,8 +1489,8 @@ package sys_pkg;
                  c, n, v, real'(v) / CyclesPerUs, target_us,
                  real'(excess_taken[c][idx] - ExcessBias) / CyclesPerUs);
         if (target_us > 0.0 && real'(v) / CyclesPerUs > target_us)
-          fail($sformatf("class %0d p99 delay above the ideal switch is %.3f us, over %.1f us", c,
-                         real'(v) / CyclesPerUs, target_us));
+          miss("p99", $sformatf("class %0d p99 delay above the ideal switch is %.3f us, over %.1f us", c,
+                                real'(v) / CyclesPerUs, target_us));
       end
     endfunction
 

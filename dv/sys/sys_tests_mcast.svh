@@ -380,7 +380,7 @@
     // Checks
     if (taken == 0) env.fail("no multicast packet was taken in the window");
     if (delivered < McRateFraction * bound)
-      env.fail($sformatf("multicast copies delivered at %.2f Gb/s, below %.0f %% of the %.2f Gb/s the stated replay and cell rates give",
-                         delivered, 100.0 * McRateFraction, bound));
+      env.miss("mc_rate", $sformatf("multicast copies delivered at %.2f Gb/s, below %.0f %% of the %.2f Gb/s the stated replay and cell rates give",
+                                    delivered, 100.0 * McRateFraction, bound));
     if (env.src_held_cycles[0] == 0) env.fail("the host was never held off while copies were replayed");
   endfunction

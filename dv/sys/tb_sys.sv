@@ -946,6 +946,10 @@ module tb_sys;
       $display("TEST FAILED: %0d errors", env.errors);
       $fatal(1, "TEST FAILED");
     end
+    if (env.misses > 0) begin
+      $display("TEST FAILED: target misses only");
+      $fatal(1, "TEST FAILED: target misses only");
+    end
     $display("TEST PASSED");
     $finish;
   end

@@ -153,6 +153,15 @@ module tb_reasm;
     $fatal(1, "TEST FAILED");
   endfunction
 
+  // A rate short of its target is reported apart from the errors, by the name that the
+  // known issues list, and the test goes on with its other checks.
+  int misses = 0;
+
+  function automatic void miss(string name, string msg);
+    misses++;
+    $display("TARGET MISS: %s at cycle %0d: %s", name, cycle, msg);
+  endfunction
+
   function automatic bit chance(int pct);
     return ($urandom_range(99) < pct);
   endfunction
@@ -1873,7 +1882,7 @@ module tb_reasm;
         cfg_chunk_pct = 100;
         run_rate("perf64 sustained", pps, bps);
         if (pps < SustainedPkts)
-          fail($sformatf("64 B: %0.3f packets a cycle, below %0.2f", pps, SustainedPkts));
+          miss("sustained_rate", $sformatf("64 B: %0.3f packets a cycle, below %0.2f", pps, SustainedPkts));
       end
       "perf64_burst", "perf64_burst_nopack": begin
         cfg_len_mode = 1;
@@ -1888,7 +1897,7 @@ module tb_reasm;
         cfg_chunk_pct = 100;
         run_drain(test_name, pps, bps);
         if (pps < BurstPkts)
-          fail($sformatf("64 B burst: %0.3f packets a cycle, below %0.2f", pps, BurstPkts));
+          miss("burst_rate", $sformatf("64 B burst: %0.3f packets a cycle, below %0.2f", pps, BurstPkts));
       end
       "turn64", "turn1500": begin
         // Every link at its cell rate with nothing held behind the unit
@@ -1923,12 +1932,12 @@ module tb_reasm;
         cfg_chunk_pct = 100;
         run_rate("perf1500 sustained", pps, bps);
         if (bps < OutBytes)
-          fail($sformatf("1,500 B: %0.1f bytes a cycle, below %0.0f", bps, OutBytes));
+          miss("byte_rate", $sformatf("1,500 B: %0.1f bytes a cycle, below %0.0f", bps, OutBytes));
         do_reset(2);
         cfg_packets = 12;
         run_drain("perf1500 burst", pps, bps);
         if (bps < OutBytes)
-          fail($sformatf("1,500 B burst: %0.1f bytes a cycle, below %0.0f", bps, OutBytes));
+          miss("byte_rate", $sformatf("1,500 B burst: %0.1f bytes a cycle, below %0.0f", bps, OutBytes));
       end
       "queues": begin
         draw_handshakes();
@@ -1998,6 +2007,10 @@ module tb_reasm;
     $display("open notices %0d, %0d expected and not seen", open_seen, open_exp.size());
     if (open_exp.size() != 0) fail("open notices expected and never seen");
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
+    if (misses != 0) begin
+      $display("TEST FAILED: target misses only");
+      $fatal(1, "TEST FAILED: target misses only");
+    end
     $display("TEST PASSED");
     $finish;
   end

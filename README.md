@@ -128,33 +128,35 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 
 ## Known issues
 
-The runs listed here fail today and stay in the suite, and the test runner reports them as
-expected failures; a listed run that passes is reported as a pass. Proof tasks
-(`formal:`), coverage shortfalls (`coverage:`) and surviving mutants (`mutant:`) listed
-here are unmet checks that their make targets report as such. The detail of each, and
-the weaknesses found by tests, probes or reasoning, are in
-[doc/open_issues.rst](doc/open_issues.rst).
+The runs listed here fail today and stay in the suite. A run's targets column names the
+target checks whose miss is excused: the test runner reports the run as an expected
+failure only when every failure it printed is a `TARGET MISS:` line of a listed target,
+and any other failure, a crash or a time-out fails it as any other run. A listed run that
+passes is reported as a pass. Proof tasks (`formal:`), coverage shortfalls (`coverage:`)
+and surviving mutants (`mutant:`) listed here are unmet checks that their make targets
+report as such. The detail of each, and the weaknesses found by tests, probes or
+reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 
-| test | reason |
-|---|---|
-| `reasm:perf64_burst` | Packed 64-byte packets leave in bursts at 1.44 packets per cycle against 2, capped by two granule reads a cycle. |
-| `reasm:perf64_burst_nopack` | The same burst target missed without packing, at 1.8 packets per cycle. |
-| `sys_ci:a2a_64` | 1,582 of 1,600 Gb/s (98.9 %) in Verilator with no loss and no overrun, against 99 %; passes in the event-driven simulator and at full length. |
-| `sys_ci:single` | 394.6 of 400 Gb/s in Verilator with no loss; the source waits for credit in part of its cycles. |
-| `sys_ci:load90` | Class 7's p99 delay above the ideal switch is 3.07 to 3.11 us in Verilator against 3 us, with no loss; the run passed at 2.95 us before this landing's resequencer turns and segmenter planning, and at seeds 20 and 21 the RTL before them also missed in one class. |
-| `sys_ci:a2a_skew_237` | 1,520 of 1,600 Gb/s (95.0 %) at 2 us skew with no loss; the destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
-| `sys:a2a_1500` | Passes in Verilator; 1,538.5 of 1,600 Gb/s (96.2 %) with no loss in the event-driven simulator. The destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
-| `sys:a2a_9216` | 1,552.4 Gb/s (97.0 %) in Verilator and 1,438.4 (89.9 %) in the event-driven simulator, with no loss. |
-| `sys:ctrl_loss` | Passes in Verilator; 1,569.0 of 1,600 Gb/s (98.1 %) with no loss in the event-driven simulator, the same shortfall of demand as `sys:a2a_1500` without control faults. |
-| `sys:skew` | IMIX at 2 us skew, 98.3 % in Verilator and 98.9 % in the event-driven simulator, with no loss. |
-| `sys:load90` | p99 delay above the ideal switch of class 7 at 3.17 us in Verilator, and of classes 6 and 7 at 3.55 and 3.94 us in the event-driven simulator, against 3 us, with no loss. |
-| `sys:single_skew` | One flow at 2 us skew, 391.0 of 400 Gb/s with no loss in both simulators. |
-| `sys:a2a_skew_64` | 96.4 % in Verilator and 97.6 % in the event-driven simulator at 2 us skew, with no loss. |
-| `sys:a2a_skew_65` | 98.2 % in Verilator and 98.4 % in the event-driven simulator at 2 us skew, with no loss. |
-| `sys:a2a_skew_237` | 97.1 % at 2 us skew in Verilator with no loss; passes in the event-driven simulator. |
-| `sys:a2a_skew_1500` | Passes in Verilator; 96.7 % at 2 us skew with no loss in the event-driven simulator. |
-| `sys:a2a_skew_9216` | 96.7 % in Verilator and 88.5 % in the event-driven simulator at 2 us skew, with no loss and the resequencer's stash never full. |
-| `formal:credit-prove` | Undecided: the one-step induction query did not finish in 15 minutes with Yices or 24 with Bitwuzla, and abc pdr was still open after 30 minutes; the task has a 120 s limit in CI. |
-| `synth:segmenter` | The segmenter misses 1,739 ps by 740 ps alone, in parse's choice of a replay read; placement is planned a cycle ahead and is off the worst paths. The whole block (-1,665 ps) was not synthesized again since. |
-| `pnr:units` | `chb_reseq` misses setup at the slow corner by 13.3 ps after layout (`ev_o` from a table macro read, and the context RAM's write data), on its RTL before this landing's changes; `chb_segmenter`, `chb_reasm`, `chb_spray`, `chb_egress_sched`, `chb_egress_credit`, `chb_req_credit` and `chb_ctrl_engine` were not laid out. |
-| `gate-sim:top` | The netlist test of the top has not run on a netlist of the top. |
+| test | targets | reason |
+|---|---|---|
+| `reasm:perf64_burst` | `burst_rate` | Packed 64-byte packets leave in bursts at 1.44 packets per cycle against 2, capped by two granule reads a cycle. |
+| `reasm:perf64_burst_nopack` | `burst_rate` | The same burst target missed without packing, at 1.8 packets per cycle. |
+| `sys_ci:a2a_64` | `throughput` | 1,582 of 1,600 Gb/s (98.9 %) in Verilator with no loss and no overrun, against 99 %; passes in the event-driven simulator and at full length. |
+| `sys_ci:single` | `throughput` | 394.6 of 400 Gb/s in Verilator with no loss; the source waits for credit in part of its cycles. |
+| `sys_ci:load90` | `p99` | Class 7's p99 delay above the ideal switch is 3.07 to 3.11 us in Verilator against 3 us, with no loss; the run passed at 2.95 us before this landing's resequencer turns and segmenter planning, and at seeds 20 and 21 the RTL before them also missed in one class. |
+| `sys_ci:a2a_skew_237` | `throughput` | 1,520 of 1,600 Gb/s (95.0 %) at 2 us skew with no loss; the destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
+| `sys:a2a_1500` | `throughput` | Passes in Verilator; 1,538.5 of 1,600 Gb/s (96.2 %) with no loss in the event-driven simulator. The destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
+| `sys:a2a_9216` | `throughput` | 1,552.4 Gb/s (97.0 %) in Verilator and 1,438.4 (89.9 %) in the event-driven simulator, with no loss. |
+| `sys:ctrl_loss` | `throughput` | Passes in Verilator; 1,569.0 of 1,600 Gb/s (98.1 %) with no loss in the event-driven simulator, the same shortfall of demand as `sys:a2a_1500` without control faults. |
+| `sys:skew` | `throughput` | IMIX at 2 us skew, 98.3 % in Verilator and 98.9 % in the event-driven simulator, with no loss. |
+| `sys:load90` | `p99` | p99 delay above the ideal switch of class 7 at 3.17 us in Verilator, and of classes 6 and 7 at 3.55 and 3.94 us in the event-driven simulator, against 3 us, with no loss. |
+| `sys:single_skew` | `throughput` | One flow at 2 us skew, 391.0 of 400 Gb/s with no loss in both simulators. |
+| `sys:a2a_skew_64` | `throughput` | 96.4 % in Verilator and 97.6 % in the event-driven simulator at 2 us skew, with no loss. |
+| `sys:a2a_skew_65` | `throughput` | 98.2 % in Verilator and 98.4 % in the event-driven simulator at 2 us skew, with no loss. |
+| `sys:a2a_skew_237` | `throughput` | 97.1 % at 2 us skew in Verilator with no loss; passes in the event-driven simulator. |
+| `sys:a2a_skew_1500` | `throughput` | Passes in Verilator; 96.7 % at 2 us skew with no loss in the event-driven simulator. |
+| `sys:a2a_skew_9216` | `throughput` | 96.7 % in Verilator and 88.5 % in the event-driven simulator at 2 us skew, with no loss and the resequencer's stash never full. |
+| `formal:credit-prove` | | Undecided: the one-step induction query did not finish in 15 minutes with Yices or 24 with Bitwuzla, and abc pdr was still open after 30 minutes; the task has a 120 s limit in CI. |
+| `synth:segmenter` | | The segmenter misses 1,739 ps by 740 ps alone, in parse's choice of a replay read; placement is planned a cycle ahead and is off the worst paths. The whole block (-1,665 ps) was not synthesized again since. |
+| `pnr:units` | | `chb_reseq` misses setup at the slow corner by 13.3 ps after layout (`ev_o` from a table macro read, and the context RAM's write data), on its RTL before this landing's changes; `chb_segmenter`, `chb_reasm`, `chb_spray`, `chb_egress_sched`, `chb_egress_credit`, `chb_req_credit` and `chb_ctrl_engine` were not laid out. |
+| `gate-sim:top` | | The netlist test of the top has not run on a netlist of the top. |
