@@ -182,13 +182,23 @@ Every figure is printed on one line starting with ``RESULT``.
 * Accepted throughput per source counts the bytes of every beat taken over the
   measurement window. Delivered throughput is counted over the same window shifted by
   the mean packet delay. Both are compared with 99 % of the offered load.
-* Latency on an empty system uses eight 1,500-byte packets, one at a time. The start
-  to first cell figure is taken from the host beat to the cell's first beat on a link.
-  The time a grant took to reach the source after the start, seen in the control cells
-  that the planes carry, is subtracted to give the figure with credit held. In the CI
-  run every packet waits 258 to 288 cycles for its grant, long after its cells are
-  queued, so the figure runs from the grant's arrival and leaves out the segmenter and
-  the enqueue. The segmenter's part is measured in its own unit test.
+* Latency on an empty system is taken on eight 1,500-byte packets, one at a time, each
+  with credit held at its source. Ahead of each, a 64-byte packet of the same flow is
+  sent and delivered, and the grant it asked for leaves 1,984 bytes of credit at the
+  source, enough for the whole 1,500-byte packet. A source returns credit beyond its
+  backlog in its next report to the destination, so the run sets ``CTRL.spacing`` of
+  every adapter to 64 (1,024 cycles). The report that returns the credit then waits
+  until 1,024 cycles after the report that asked for the grant, long after the measured
+  packet has left.
+* The start to first cell figure runs from the host beat that takes the start to the
+  first beat of the cell that holds it on a link, and is checked against 48 cycles on
+  every measured packet. The packet's first cell must also be covered by the grants
+  that had reached the source before the start, by the cell's ``credit_cum`` and the
+  grant counts in the control cells the planes deliver. A packet that needed a later
+  grant fails the run, since its figure would include the credit loop.
+* The last cell in to end out figure runs from the cycle the packet's last cell
+  reaches the destination's link to the end of the packet on the host bus, and is
+  checked against 64 cycles plus the plane skew on the same packets.
 * Link slots are counted at every transmit link over the measurement window, one per
   cell start, by cell type. The fractions of data, control, keepalive and idle cells
   are printed per link, with the longest run of data and idle cells between two control
@@ -235,8 +245,9 @@ Tests
    * - ``converge``
      - sources 0 to 2 at 120 Gb/s each to port 0 of adapter 3, IMIX; zero loss and 99 %
    * - ``latency``
-     - eight single 1,500-byte packets on an empty system; 48 cycles start to first cell
-       with credit held, 64 cycles plus skew last cell in to end out
+     - eight single 1,500-byte packets on an empty system, each behind a 64-byte packet
+       of its flow that leaves credit held; 48 cycles start to first cell, 64 cycles plus
+       skew last cell in to end out
    * - ``reset_one``
      - adapter 1 reset alone under 300 Gb/s traffic, an APB read of ``ID`` whose setup
        phase and a host start presented in the first cycle after reset; loss allowed

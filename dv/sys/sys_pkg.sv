@@ -151,6 +151,7 @@ package sys_pkg;
     pkt_kind_e kind;
     longint sop_in = -1, eop_in = -1;
     longint first_cell = -1, eop_out = -1;
+    logic [31:0] first_cum;  // credit_cum of the cell that holds the start
     real offered = -1.0;  // arrival time at the source, before any backpressure
     real ref_done, ref_done_taken;
     bit seen, lost, tolerant, delivered, aborted;
@@ -234,6 +235,7 @@ package sys_pkg;
     ich_t ich;
     sys_pkt pkt;
     longint first;
+    logic [31:0] first_cum;
     longint keys[$];
     function new(int s, int d, int c);
       src = s;
@@ -302,6 +304,7 @@ package sys_pkg;
     real in_free[SysAdapters];
     longint cell_arrival[longint];
     longint grant_seen[int unsigned][$];
+    logic [15:0] grant_count_seen[int unsigned][$];  // beside grant_seen, the count each carried
 
     // STATISTICS
     longint sent_pkts[SysAdapters][NumKinds];
@@ -974,6 +977,7 @@ package sys_pkg;
         s.mismatch = 1'b0;
         s.fault = fault;
         s.first = t;
+        s.first_cum = h.credit_cum;
         s.keys.delete();
         if (track_cells) s.keys.push_back(cell_key(s.src, s.dst, s.cls, h.seq));
         n = (s.left < fill - pos) ? s.left : fill - pos;
@@ -1035,6 +1039,7 @@ package sys_pkg;
       end
       p.seen = 1'b1;
       p.first_cell = s.first;
+      p.first_cum = s.first_cum;
       s.pkt = p;
       fabric_order(p);
     endfunction
@@ -1099,7 +1104,12 @@ package sys_pkg;
         for (int m = 0; m < h.msg_count; m++) begin
           ctrl_msg_t msg;
           msg = frame[128+128*m+:128];
-          if (msg.mtype == MsgGrant) grant_seen[stream_key(d, msg.sender, msg.cls)].push_back(now + 1);
+          if (msg.mtype == MsgGrant) begin
+            grant_body_t grant;
+            grant = msg.body;
+            grant_seen[stream_key(d, msg.sender, msg.cls)].push_back(now + 1);
+            grant_count_seen[stream_key(d, msg.sender, msg.cls)].push_back(grant.grant_cum);
+          end
         end
       end
     endfunction

@@ -541,61 +541,128 @@ module tb_sys;
   endtask
 
   // TESTS
+  // LATENCY
+  // Credit is held by a 64-byte packet of the same flow ahead of each measured packet.
+  // Its grant of 2,048 bytes covers the measured packet, and the source returns the rest
+  // in its next report to the destination, so the control spacing is raised to hold that
+  // report back while the measured packet passes.
+  localparam int unsigned LatencyPackets = 8;
+  localparam int unsigned PrimerBytes = 64;
+  localparam logic [7:0] LatencySpacing = 8'd64;  // 1,024 cycles
+  localparam longint StartTarget = 48;
+  localparam longint EndTarget = 64;  // plus the plane skew
+
+  function automatic sys_pkt latency_packet(int src, int dst, int k, logic [7:0] kind, int bytes);
+    sys_pkt p;
+    p = new();
+    p.id = {8'(src), kind, 16'(k)};
+    p.src = src;
+    p.dst = dst;
+    p.port = k % 4;
+    p.cls = 0;
+    p.kind = KindGood;
+    p.decl_len = bytes;
+    p.wire_len = bytes;
+    return p;
+  endfunction
+
+  task automatic wait_delivered(sys_pkt p, output bit ok);
+    longint limit;
+    limit = env.now + 8000;
+    while (!p.delivered && env.now < limit) @(posedge clk);
+    ok = p.delivered;
+    if (!ok) env.fail({"latency packet ", p.name(), " not delivered"});
+  endtask
+
+  // Grant bytes that had reached the source of a flow before a cycle, from the newest
+  // count, modulo the 27 bits that a 16-bit grant count spans
+  function automatic logic [26:0] granted_before(int src, int dst, longint cycle);
+    logic [26:0] bytes, count_bytes, ahead;
+    int unsigned k;
+    bit any;
+    bytes = '0;
+    any = 1'b0;
+    k = stream_key(src, dst, 0);
+    if (!env.grant_seen.exists(k)) return bytes;
+    foreach (env.grant_seen[k][i]) begin
+      if (env.grant_seen[k][i] >= cycle) continue;
+      count_bytes = 27'(env.grant_count_seen[k][i]) * 27'(GrantBytes);
+      ahead = count_bytes - bytes;
+      if (!any || !ahead[26]) bytes = count_bytes;
+      any = 1'b1;
+    end
+    return bytes;
+  endfunction
+
   task automatic test_latency();
-    int n;
-    longint skew;
-    longint grants[$];
-    n = 8;
+    longint skew, start_min, start_max, end_min, end_max;
+    logic [31:0] ctrl;
+    start_min = -1;
+    start_max = -1;
+    end_min = -1;
+    end_max = -1;
     skew = 0;
     for (int p = 0; p < NumPlanes; p++) begin
       for (int q = 0; q < NumPlanes; q++) begin
         if (env.plane_delay[p] - env.plane_delay[q] > skew) skew = env.plane_delay[p] - env.plane_delay[q];
       end
     end
+    for (int a = 0; a < SysAdapters; a++) begin
+      reg_read(a, RegCtrl, ctrl);
+      reg_write(a, RegCtrl, {LatencySpacing, ctrl[23:0]});
+    end
     env.track_cells = 1'b1;
-    for (int k = 0; k < n; k++) begin
-      sys_pkt p;
+    for (int k = 0; k < LatencyPackets; k++) begin
+      sys_pkt primer, p;
       int src, dst;
-      longint limit, grant, last_in, first, credit_wait, to_eop;
+      bit ok;
+      longint last_in, first, to_eop;
+      logic [26:0] granted, shortfall;
       src = k % SysAdapters;
       dst = (k + 1) % SysAdapters;
-      p = new();
-      p.id = {8'(src), 8'hF0, 16'(k)};
-      p.src = src;
-      p.dst = dst;
-      p.port = k % 4;
-      p.cls = 0;
-      p.kind = KindGood;
-      p.decl_len = 1500;
-      p.wire_len = 1500;
+
+      // credit held
+      primer = latency_packet(src, dst, k, 8'hF2, PrimerBytes);
+      env.inject[src].push_back(primer);
+      wait_delivered(primer, ok);
+      if (!ok) continue;
+
+      // measured packet
+      p = latency_packet(src, dst, k, 8'hF0, 1500);
       env.inject[src].push_back(p);
-      limit = env.now + 8000;
-      while (!p.delivered && env.now < limit) @(posedge clk);
-      if (!p.delivered) begin
-        env.fail({"latency packet ", p.name(), " not delivered"});
-        continue;
-      end
-      grant = -1;
-      grants.delete();
-      if (env.grant_seen.exists(stream_key(src, dst, 0))) grants = env.grant_seen[stream_key(src, dst, 0)];
-      foreach (grants[i]) if (grants[i] <= p.first_cell) grant = grants[i];
+      wait_delivered(p, ok);
+      if (!ok) continue;
       last_in = -1;
       foreach (p.cells[i]) begin
         if (!env.cell_arrival.exists(p.cells[i])) env.fail({"latency packet ", p.name(), " has a cell that never arrived"});
         else if (env.cell_arrival[p.cells[i]] > last_in) last_in = env.cell_arrival[p.cells[i]];
       end
       first = p.first_cell - p.sop_in;
-      credit_wait = (grant > p.sop_in) ? grant - p.sop_in : 0;
       to_eop = p.eop_out - last_in;
-      $display("RESULT latency packet=%0d src=%0d dst=%0d sop_to_first_cell=%0d credit_wait=%0d sop_to_first_cell_credited=%0d last_cell_in_to_eop=%0d skew=%0d",
-               k, src, dst, first, credit_wait, first - credit_wait, to_eop, skew);
-      if (first - credit_wait > 48)
-        env.fail($sformatf("packet %0d took %0d cycles from start to first cell with credit held", k,
-                           first - credit_wait));
-      if (to_eop > 64 + skew)
-        env.fail($sformatf("packet %0d took %0d cycles from last cell in to end of packet out", k, to_eop));
+      granted = granted_before(src, dst, p.sop_in);
+      shortfall = p.first_cum[26:0] - granted;
+      $display("RESULT latency packet=%0d src=%0d dst=%0d sop_to_first_cell=%0d granted_before_start=%0d first_cell_credit_cum=%0d last_cell_in_to_eop=%0d skew=%0d",
+               k, src, dst, first, granted, p.first_cum, to_eop, skew);
+
+      // A first cell charged beyond the grants that had arrived by the start waited for
+      // credit, so its time would include the credit loop.
+      if (shortfall != 0 && !shortfall[26])
+        env.fail($sformatf("packet %0d: its first cell needed %0d bytes of grant that reached the source after its start",
+                           k, shortfall));
+      if (first > StartTarget)
+        env.miss("start_latency", $sformatf("packet %0d took %0d cycles from start to first cell with credit held, over %0d",
+                                            k, first, StartTarget));
+      if (to_eop > EndTarget + skew)
+        env.miss("end_latency", $sformatf("packet %0d took %0d cycles from last cell in to end of packet out, over %0d",
+                                          k, to_eop, EndTarget + skew));
+      if (start_min < 0 || first < start_min) start_min = first;
+      if (first > start_max) start_max = first;
+      if (end_min < 0 || to_eop < end_min) end_min = to_eop;
+      if (to_eop > end_max) end_max = to_eop;
       repeat (2000) @(posedge clk);
     end
+    $display("RESULT latency_summary packets=%0d sop_to_first_cell_min=%0d max=%0d target=%0d last_cell_in_to_eop_min=%0d max=%0d target=%0d",
+             LatencyPackets, start_min, start_max, StartTarget, end_min, end_max, EndTarget + skew);
   endtask
 
   task automatic test_reset_one();
