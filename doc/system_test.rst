@@ -214,8 +214,11 @@ Every figure is printed on one line starting with ``RESULT``.
   outstanding for one source and the cycles a source spent at its cap. Per source we
   print the VOQ-cycles in which a VOQ held cells without a dequeue token (waiting for
   credit), and the idle link slots while a flow with a token pointed at that link.
-* Recovery after a plane pull is the end of the first 2,048-cycle window, wholly after
-  the pull, whose delivered rate reaches 99 % of the offered load.
+* Recovery after a plane pull, or after the end of a control flood, is the rate
+  delivered on the host transmit buses of all adapters from 20 us (11,500 cycles) after
+  the event to the end of the measurement window, which must reach 99 % of the offered
+  load. The window ends at least 4,096 cycles past those 20 us, and a run whose window
+  would end sooner is lengthened.
 * Every run ends with its simulated cycles, the wall-clock seconds since the
   simulation started (compilation left out) and their ratio (``RESULT rate``).
 
@@ -284,17 +287,18 @@ Tests
      - all-to-all at 300 Gb/s with 228- or 110-byte packets, so packed packets end on
        the last payload byte of a cell (every cell, or every second); at least one such
        end must be seen, zero loss
-   * - ``plane_pull``
-     - plane 5 pulled at full load; loss allowed for packets in flight, 400 Gb/s back
-       within 20 us
+   * - ``plane_pull``, ``plane_rejoin``
+     - plane 5 pulled at full load, IMIX, and left out (``plane_pull``) or returned
+       4,000 cycles later and seen back in every adapter's ``STATUS``
+       (``plane_rejoin``); loss allowed for packets in flight, recovery to 99 %
    * - ``fault_pull``
      - 1e-5 corrupt cells per link, 1e-3 of control cells dropped and 1e-3 corrupted, and
-       plane 5 pulled at full load, 1,500 bytes; exact counters as above, and 400 Gb/s
-       back within 20 us
+       plane 5 pulled at full load and left out, 1,500 bytes; exact counters as above,
+       and recovery to 99 %
    * - ``pull_jumbo``
      - all-to-all at 300 Gb/s, 9,216 bytes; plane 5 pulled while a packet has a cell
        inside it and more to come, which must be discarded and counted as discarded by
-       a gap
+       a gap, and recovery to 99 %
    * - ``flap``
      - plane 3 pulled six times at 300 Gb/s, the second to fifth soon after a rejoin and
        the sixth after more than ``PH_FLAP``; read in ``STATUS`` of every adapter, the
@@ -322,7 +326,7 @@ Tests
        6 stale reports counted) or counted as a control overrun, at least the flood
        cells beyond one per 16 cycles plus a full queue counted, overruns of other
        control cells only up to those delivered in the flood and 256 cycles after it,
-       and 99 % of the offered load back within 20 us of its end
+       and recovery to 99 % after the end of the flood
    * - ``forged_far``
      - all-to-all at 300 Gb/s, two classes, and one forged cell of three grants from
        adapter 3 to 2 for class 1, each 12 ahead of the one before, so the source ends 36

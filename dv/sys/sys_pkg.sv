@@ -1504,18 +1504,15 @@ package sys_pkg;
       end
     endfunction
 
-    // Recovery is the end of the first window, wholly after the event, whose delivered
-    // rate reaches the target.
-    function longint recovery(longint event_cycle, real target_gbps, longint window);
-      longint first_bin, sum, count;
-      count = window / BinCycles;
-      first_bin = (event_cycle + BinCycles - 1) / BinCycles;
-      for (longint b = first_bin; b + count <= bin_bytes.size(); b++) begin
-        sum = 0;
-        for (longint i = 0; i < count; i++) sum += bin_bytes[b+i];
-        if (gbps(sum, count * BinCycles) >= target_gbps) return (b + count) * BinCycles - event_cycle;
-      end
-      return -1;
+    // Delivered rate over the whole bins from first to last
+    function real delivered_gbps(longint first, longint last);
+      longint first_bin, last_bin, sum;
+      first_bin = (first + BinCycles - 1) / BinCycles;
+      last_bin = last / BinCycles;
+      if (last_bin <= first_bin) return 0.0;
+      sum = 0;
+      for (longint b = first_bin; b < last_bin && b < bin_bytes.size(); b++) sum += bin_bytes[b];
+      return gbps(sum, (last_bin - first_bin) * BinCycles);
     endfunction
 
     function void report_losses();

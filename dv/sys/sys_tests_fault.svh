@@ -237,24 +237,25 @@
     endcase
   endtask
 
-  // Recovery to the target and, for reference, to the rate delivered before the event.
-  task automatic report_recovery(longint event_at);
-    longint back, back_prior, pre_cycles;
-    real offered, prior;
+  // RECOVERY
+  // The rate is measured from 20 us after the event to the end of the window, which is
+  // moved out where needed so that at least RecoverSpan cycles are measured.
+  function automatic void hold_for_recovery(longint event_at);
+    if (env.win_end < event_at + RecoverCycles + RecoverSpan) env.win_end = event_at + RecoverCycles + RecoverSpan;
+  endfunction
+
+  function automatic void check_recovery(longint event_at);
+    real offered, delivered;
     offered = 0.0;
     for (int a = 0; a < SysAdapters; a++) offered += env.src_on_rate(a);
-    pre_cycles = event_at - env.win_start;
-    prior = (pre_cycles > 0) ? gbps(env.bytes_between(env.win_start, event_at), pre_cycles) : 0.0;
-    back = env.recovery(event_at, 0.99 * offered, 2048);
-    back_prior = env.recovery(event_at, 0.99 * prior, 2048);
-    $display("RESULT recovery cycles=%0d us=%.2f target_us=20.0 offered_gbps=%.2f", back,
-             real'(back) / CyclesPerUs, offered);
-    $display("RESULT recovery_to_prior_rate cycles=%0d us=%.2f prior_gbps=%.2f", back_prior,
-             real'(back_prior) / CyclesPerUs, prior);
-    if (back < 0 || back > RecoverCycles)
-      env.fail($sformatf("throughput not back at 99 %% of the offered %.2f Gb/s within 20 us (%0d cycles)",
-                         offered, back));
-  endtask
+    delivered = env.delivered_gbps(event_at + RecoverCycles, env.win_end);
+    $display("RESULT recovery event_cycle=%0d from_cycle=%0d to_cycle=%0d delivered_gbps=%.2f offered_gbps=%.2f fraction=%.4f target=0.99",
+             event_at, event_at + RecoverCycles, env.win_end, delivered, offered,
+             offered > 0.0 ? delivered / offered : 0.0);
+    if (delivered < 0.99 * offered)
+      env.miss("recovery", $sformatf("%.2f Gb/s delivered from 20 us after cycle %0d to cycle %0d, below 99 %% of the offered %.2f Gb/s",
+                                     delivered, event_at, env.win_end, offered));
+  endfunction
 
   // 1e-5 corrupt cells per link, control-cell loss, and a plane pulled at full load.
   task automatic test_fault_pull();
@@ -265,9 +266,10 @@
     repeat (env.warm + env.measure / 3) @(posedge clk);
     pull_at = env.now;
     pull_plane(PulledPlane);
+    hold_for_recovery(pull_at);
     while (env.now < env.win_end) @(posedge clk);
     sources(1'b0);
-    report_recovery(pull_at);
+    check_recovery(pull_at);
   endtask
 
   // The pull meets a 9,216-byte packet with a cell inside the plane and more to come.
@@ -305,9 +307,10 @@
     @(posedge clk);
     pull_at = env.now;
     pull_plane(PulledPlane);
+    hold_for_recovery(pull_at);
     while (env.now < env.win_end) @(posedge clk);
     sources(1'b0);
-    report_recovery(pull_at);
+    check_recovery(pull_at);
   endtask
 
   // Failures soon after each rejoin double the clean interval up to 8 times, and a
@@ -609,9 +612,10 @@
     env.injected("control flood");
     while (env.now < env.flood_until) @(posedge clk);
     flood_end = env.now;
+    hold_for_recovery(flood_end);
     while (env.now < env.win_end) @(posedge clk);
     sources(1'b0);
-    report_recovery(flood_end);
+    check_recovery(flood_end);
   endtask
 
   // Every flood cell is either taken, and then all its 14 messages are counted stale,

@@ -3,6 +3,7 @@ module tb_sys;
   import sys_pkg::*;
 
   localparam int unsigned RecoverCycles = 11500;  // 20 us
+  localparam int unsigned RecoverSpan = 4096;  // least span of the rate after recovery
   localparam longint HangCycles = 20000;
   localparam longint TolerateQuiet = 9000;  // past one credit sync interval (8,192 cycles)
   localparam real P99TargetUs = 3.0;
@@ -724,9 +725,14 @@ module tb_sys;
     flush_victim = cut;
   endtask
 
+  `include "sys_tests_fault.svh"
+
+  // The plane is left out, or with +rejoin=N returned N cycles after the pull.
   task automatic test_plane_pull();
-    longint pull_at, back;
-    real offered;
+    longint pull_at;
+    int rejoin;
+    rejoin = 0;
+    void'($value$plusargs("rejoin=%d", rejoin));
     env.win_start = env.now + env.warm;
     env.win_end = env.win_start + env.measure;
     sources(1'b1);
@@ -735,17 +741,22 @@ module tb_sys;
     env.pulled[5] = 1'b1;
     env.tolerate(-1, env.now + 500);
     $display("RESULT plane_pull plane=5 cycle=%0d", pull_at);
+    hold_for_recovery(pull_at);
+    if (rejoin > 0) begin
+      repeat (rejoin) @(posedge clk);
+      env.pulled[5] = 1'b0;
+      wait_join(5, RecoverCycles);
+      foreach (joined[a]) begin
+        $display("RESULT plane_return plane=5 cycle=%0d adapter=%0d joined_cycle=%0d", pull_at + rejoin, a,
+                 joined[a]);
+        if (joined[a] < 0) env.fail($sformatf("plane 5 did not rejoin adapter %0d after its return", a));
+      end
+    end
     while (env.now < env.win_end) @(posedge clk);
     sources(1'b0);
-    offered = 0.0;
-    for (int a = 0; a < SysAdapters; a++) offered += env.src_on_rate(a);
-    back = env.recovery(pull_at, 0.99 * offered, 2048);
-    $display("RESULT recovery cycles=%0d us=%.2f target_us=20.0", back, real'(back) / CyclesPerUs);
-    if (back < 0 || back > RecoverCycles)
-      env.fail($sformatf("throughput not back at the offered load within 20 us (%0d cycles)", back));
+    check_recovery(pull_at);
   endtask
 
-  `include "sys_tests_fault.svh"
   `include "sys_tests_mcast.svh"
 
   task automatic setup_test(ref string size);
