@@ -189,7 +189,9 @@ Every figure is printed on one line starting with ``RESULT``.
   backlog in its next report to the destination, so the run sets ``CTRL.spacing`` of
   every adapter to 64 (1,024 cycles). The report that returns the credit then waits
   until 1,024 cycles after the report that asked for the grant, long after the measured
-  packet has left.
+  packet has left. The measured packets start 0 to 15 cycles after the 64-byte packet is
+  delivered, a different number each, so that they meet the links' cell slots at
+  different phases.
 * The start to first cell figure runs from the host beat that takes the start to the
   first beat of the cell that holds it on a link, and is checked against 48 cycles on
   every measured packet. The packet's first cell must also be covered by the grants

@@ -628,7 +628,8 @@ module tb_sys;
       wait_delivered(primer, ok);
       if (!ok) continue;
 
-      // measured packet
+      // measured packet, each at its own phase to the links' cell slots
+      repeat ((5 * k) % CellBeats) @(posedge clk);
       p = latency_packet(src, dst, k, 8'hF0, 1500);
       env.inject[src].push_back(p);
       wait_delivered(p, ok);
