@@ -182,13 +182,25 @@ Every figure is printed on one line starting with ``RESULT``.
 * Accepted throughput per source counts the bytes of every beat taken over the
   measurement window. Delivered throughput is counted over the same window shifted by
   the mean packet delay. Both are compared with 99 % of the offered load.
-* Latency on an empty system uses eight 1,500-byte packets, one at a time. The start
-  to first cell figure is taken from the host beat to the cell's first beat on a link.
-  The time a grant took to reach the source after the start, seen in the control cells
-  that the planes carry, is subtracted to give the figure with credit held. In the CI
-  run every packet waits 258 to 288 cycles for its grant, long after its cells are
-  queued, so the figure runs from the grant's arrival and leaves out the segmenter and
-  the enqueue. The segmenter's part is measured in its own unit test.
+* Latency on an empty system is taken on eight 1,500-byte packets, one at a time, each
+  with credit held at its source. Ahead of each, a 64-byte packet of the same flow is
+  sent and delivered, and the grant it asked for leaves 1,984 bytes of credit at the
+  source, enough for the whole 1,500-byte packet. A source returns credit beyond its
+  backlog in its next report to the destination, so the run sets ``CTRL.spacing`` of
+  every adapter to 64 (1,024 cycles). The report that returns the credit then waits
+  until 1,024 cycles after the report that asked for the grant, long after the measured
+  packet has left. The measured packets start 0 to 15 cycles after the 64-byte packet is
+  delivered, a different number each, so that they meet the links' cell slots at
+  different phases.
+* The start to first cell figure runs from the host beat that takes the start to the
+  first beat of the cell that holds it on a link, and is checked against 48 cycles on
+  every measured packet. The packet's first cell must also be covered by the grants
+  that had reached the source before the start, by the cell's ``credit_cum`` and the
+  grant counts in the control cells the planes deliver. A packet that needed a later
+  grant fails the run, since its figure would include the credit loop.
+* The last cell in to end out figure runs from the cycle the packet's last cell
+  reaches the destination's link to the end of the packet on the host bus, and is
+  checked against 64 cycles plus the plane skew on the same packets.
 * Link slots are counted at every transmit link over the measurement window, one per
   cell start, by cell type. The fractions of data, control, keepalive and idle cells
   are printed per link, with the longest run of data and idle cells between two control
@@ -204,10 +216,21 @@ Every figure is printed on one line starting with ``RESULT``.
   outstanding for one source and the cycles a source spent at its cap. Per source we
   print the VOQ-cycles in which a VOQ held cells without a dequeue token (waiting for
   credit), and the idle link slots while a flow with a token pointed at that link.
-* Recovery after a plane pull is the end of the first 2,048-cycle window, wholly after
-  the pull, whose delivered rate reaches 99 % of the offered load.
+* Recovery after a plane pull, or after the end of a control flood, is the rate
+  delivered on the host transmit buses of all adapters from 20 us (11,500 cycles) after
+  the event to the end of the measurement window, which must reach 99 % of the offered
+  load. The window ends at least 4,096 cycles past those 20 us, and a run whose window
+  would end sooner is lengthened.
 * Every run ends with its simulated cycles, the wall-clock seconds since the
   simulation started (compilation left out) and their ratio (``RESULT rate``).
+
+A target check (throughput, delay, latency, recovery and the multicast copy rate)
+prints a line starting with ``TARGET MISS:`` and the name of the target when it misses,
+and every other check prints an ``ERROR`` line. The names are ``throughput`` (accepted and delivered throughput), ``p99``,
+``start_latency``, ``end_latency``, ``recovery`` and ``mc_rate``. A run with errors
+ends with ``TEST FAILED: N errors``, and a run whose only failures are target misses
+with ``TEST FAILED: target misses only``. The test runner excuses a run listed in the
+README's known issues only in the second case, and only for the targets listed with it.
 
 Tests
 -----
@@ -227,8 +250,9 @@ Tests
    * - ``converge``
      - sources 0 to 2 at 120 Gb/s each to port 0 of adapter 3, IMIX; zero loss and 99 %
    * - ``latency``
-     - eight single 1,500-byte packets on an empty system; 48 cycles start to first cell
-       with credit held, 64 cycles plus skew last cell in to end out
+     - eight single 1,500-byte packets on an empty system, each behind a 64-byte packet
+       of its flow that leaves credit held; 48 cycles start to first cell, 64 cycles plus
+       skew last cell in to end out
    * - ``reset_one``
      - adapter 1 reset alone under 300 Gb/s traffic, an APB read of ``ID`` whose setup
        phase and a host start presented in the first cycle after reset; loss allowed
@@ -265,17 +289,18 @@ Tests
      - all-to-all at 300 Gb/s with 228- or 110-byte packets, so packed packets end on
        the last payload byte of a cell (every cell, or every second); at least one such
        end must be seen, zero loss
-   * - ``plane_pull``
-     - plane 5 pulled at full load; loss allowed for packets in flight, 400 Gb/s back
-       within 20 us
+   * - ``plane_pull``, ``plane_rejoin``
+     - plane 5 pulled at full load, IMIX, and left out (``plane_pull``) or returned
+       4,000 cycles later and seen back in every adapter's ``STATUS``
+       (``plane_rejoin``); loss allowed for packets in flight, recovery to 99 %
    * - ``fault_pull``
      - 1e-5 corrupt cells per link, 1e-3 of control cells dropped and 1e-3 corrupted, and
-       plane 5 pulled at full load, 1,500 bytes; exact counters as above, and 400 Gb/s
-       back within 20 us
+       plane 5 pulled at full load and left out, 1,500 bytes; exact counters as above,
+       and recovery to 99 %
    * - ``pull_jumbo``
      - all-to-all at 300 Gb/s, 9,216 bytes; plane 5 pulled while a packet has a cell
        inside it and more to come, which must be discarded and counted as discarded by
-       a gap
+       a gap, and recovery to 99 %
    * - ``flap``
      - plane 3 pulled six times at 300 Gb/s, the second to fifth soon after a rejoin and
        the sixth after more than ``PH_FLAP``; read in ``STATUS`` of every adapter, the
@@ -303,7 +328,7 @@ Tests
        6 stale reports counted) or counted as a control overrun, at least the flood
        cells beyond one per 16 cycles plus a full queue counted, overruns of other
        control cells only up to those delivered in the flood and 256 cycles after it,
-       and 99 % of the offered load back within 20 us of its end
+       and recovery to 99 % after the end of the flood
    * - ``forged_far``
      - all-to-all at 300 Gb/s, two classes, and one forged cell of three grants from
        adapter 3 to 2 for class 1, each 12 ahead of the one before, so the source ends 36

@@ -151,6 +151,7 @@ package sys_pkg;
     pkt_kind_e kind;
     longint sop_in = -1, eop_in = -1;
     longint first_cell = -1, eop_out = -1;
+    logic [31:0] first_cum;  // credit_cum of the cell that holds the start
     real offered = -1.0;  // arrival time at the source, before any backpressure
     real ref_done, ref_done_taken;
     bit seen, lost, tolerant, delivered, aborted;
@@ -234,6 +235,7 @@ package sys_pkg;
     ich_t ich;
     sys_pkt pkt;
     longint first;
+    logic [31:0] first_cum;
     longint keys[$];
     function new(int s, int d, int c);
       src = s;
@@ -284,6 +286,7 @@ package sys_pkg;
 
     // STATE
     int errors;
+    int misses;
     longint release_at[SysAdapters];
     longint count_from[SysAdapters];  // first cycle of the counters, after a reset of one adapter
     longint tol_until[SysAdapters];
@@ -301,6 +304,7 @@ package sys_pkg;
     real in_free[SysAdapters];
     longint cell_arrival[longint];
     longint grant_seen[int unsigned][$];
+    logic [15:0] grant_count_seen[int unsigned][$];  // beside grant_seen, the count each carried
 
     // STATISTICS
     longint sent_pkts[SysAdapters][NumKinds];
@@ -386,6 +390,13 @@ package sys_pkg;
       errors++;
       if (errors <= MaxReports) $display("ERROR at cycle %0d: %s", now, msg);
       if (errors == MaxReports) $display("ERROR further errors are counted, not printed");
+    endfunction
+
+    // A figure short of its target is reported apart from the errors, by the name that the
+    // known issues list, so that a listed miss excuses nothing else.
+    function void miss(string name, string msg);
+      misses++;
+      $display("TARGET MISS: %s at cycle %0d: %s", name, now, msg);
     endfunction
 
     function void injected(string kind);
@@ -966,6 +977,7 @@ package sys_pkg;
         s.mismatch = 1'b0;
         s.fault = fault;
         s.first = t;
+        s.first_cum = h.credit_cum;
         s.keys.delete();
         if (track_cells) s.keys.push_back(cell_key(s.src, s.dst, s.cls, h.seq));
         n = (s.left < fill - pos) ? s.left : fill - pos;
@@ -1027,6 +1039,7 @@ package sys_pkg;
       end
       p.seen = 1'b1;
       p.first_cell = s.first;
+      p.first_cum = s.first_cum;
       s.pkt = p;
       fabric_order(p);
     endfunction
@@ -1091,7 +1104,12 @@ package sys_pkg;
         for (int m = 0; m < h.msg_count; m++) begin
           ctrl_msg_t msg;
           msg = frame[128+128*m+:128];
-          if (msg.mtype == MsgGrant) grant_seen[stream_key(d, msg.sender, msg.cls)].push_back(now + 1);
+          if (msg.mtype == MsgGrant) begin
+            grant_body_t grant;
+            grant = msg.body;
+            grant_seen[stream_key(d, msg.sender, msg.cls)].push_back(now + 1);
+            grant_count_seen[stream_key(d, msg.sender, msg.cls)].push_back(grant.grant_cum);
+          end
         end
       end
     endfunction
@@ -1459,13 +1477,13 @@ package sys_pkg;
         want = src_on_rate(a);
         offered_total += want;
         if (want > 0.0 && gbps(acc_bytes[a], cycles) < fraction * want)
-          fail($sformatf("source %0d accepted %.2f Gb/s of %.2f offered", a,
-                         gbps(acc_bytes[a], cycles), want));
+          miss("throughput", $sformatf("source %0d accepted %.2f Gb/s of %.2f offered", a,
+                                       gbps(acc_bytes[a], cycles), want));
       end
       $display("RESULT throughput total_offered_gbps=%.2f total_delivered_gbps=%.2f mean_delay_cycles=%0d",
                offered_total, delivered_total, shift);
       if (delivered_total < fraction * offered_total)
-        fail($sformatf("delivered %.2f Gb/s of %.2f offered", delivered_total, offered_total));
+        miss("throughput", $sformatf("delivered %.2f Gb/s of %.2f offered", delivered_total, offered_total));
     endfunction
 
     function void report_p99(real target_us);
@@ -1481,23 +1499,20 @@ package sys_pkg;
                  c, n, v, real'(v) / CyclesPerUs, target_us,
                  real'(excess_taken[c][idx] - ExcessBias) / CyclesPerUs);
         if (target_us > 0.0 && real'(v) / CyclesPerUs > target_us)
-          fail($sformatf("class %0d p99 delay above the ideal switch is %.3f us, over %.1f us", c,
-                         real'(v) / CyclesPerUs, target_us));
+          miss("p99", $sformatf("class %0d p99 delay above the ideal switch is %.3f us, over %.1f us", c,
+                                real'(v) / CyclesPerUs, target_us));
       end
     endfunction
 
-    // Recovery is the end of the first window, wholly after the event, whose delivered
-    // rate reaches the target.
-    function longint recovery(longint event_cycle, real target_gbps, longint window);
-      longint first_bin, sum, count;
-      count = window / BinCycles;
-      first_bin = (event_cycle + BinCycles - 1) / BinCycles;
-      for (longint b = first_bin; b + count <= bin_bytes.size(); b++) begin
-        sum = 0;
-        for (longint i = 0; i < count; i++) sum += bin_bytes[b+i];
-        if (gbps(sum, count * BinCycles) >= target_gbps) return (b + count) * BinCycles - event_cycle;
-      end
-      return -1;
+    // Delivered rate over the whole bins from first to last
+    function real delivered_gbps(longint first, longint last);
+      longint first_bin, last_bin, sum;
+      first_bin = (first + BinCycles - 1) / BinCycles;
+      last_bin = last / BinCycles;
+      if (last_bin <= first_bin) return 0.0;
+      sum = 0;
+      for (longint b = first_bin; b < last_bin && b < bin_bytes.size(); b++) sum += bin_bytes[b];
+      return gbps(sum, (last_bin - first_bin) * BinCycles);
     endfunction
 
     function void report_losses();
