@@ -67,7 +67,11 @@ module chb_ctrl_resync
 );
   `include "chb_assert.svh"
 
-  localparam int unsigned AnswerDepth = 2 * NumClasses;
+  // Answers are queued only for peers that hold a slot, taken before their commit is sent,
+  // so a legal answer always finds room. Two places more take the class answers.
+  localparam int unsigned AnswerSlots = 2;
+  localparam int unsigned AnswerDepth = AnswerSlots * NumClasses + 2;
+  localparam int unsigned CountW = $clog2(AnswerDepth) + 1;
 
   typedef enum logic [1:0] {
     PhSynced,
@@ -111,6 +115,7 @@ module chb_ctrl_resync
   logic [NumAdapters-1:0] silent_q;
   logic [NumAdapters-1:0][1:0] age_q;  // silent periods since the source was last heard
   logic [NumAdapters-1:0] pend_q;
+  logic [NumAdapters-1:0] commit_wait_q;  // offer taken, commit waits for an answer slot
 
   // CLASS RESYNC SLOTS
   // One class resync runs at a time as requester. A report that finds the slot taken
@@ -185,6 +190,7 @@ module chb_ctrl_resync
   logic commit_serve;
   logic commit_again;
   logic answer_room;
+  logic slot_hit;
   logic answer_ok;
   logic class_req_ok;
   logic class_answer_ok;
@@ -223,7 +229,8 @@ module chb_ctrl_resync
   assign commit_again = is_commit && !open_q[rx_peer] && rx_req.epoch != '0 &&
       rx_req.epoch == offer_epoch_q[rx_peer];
   assign answer_ok = is_answer && !rx_ans.single && phase_q[rx_peer] == PhCommit &&
-      rx_ans.epoch == commit_epoch_q[rx_peer] && !taken_q[rx_peer][rx_cls] && answer_room;
+      rx_ans.epoch == commit_epoch_q[rx_peer] && !taken_q[rx_peer][rx_cls] && slot_hit &&
+      answer_room;
 
   // Class resync messages are taken only between synchronized pairs.
   assign class_req_ok = is_class_req && rx_peer != self && phase_q[rx_peer] == PhSynced &&
@@ -239,7 +246,7 @@ module chb_ctrl_resync
   logic adopt_pop;
   adopt_t adopt_in;
   adopt_t adopt_head;
-  logic [$clog2(AnswerDepth):0] unused_adopt_count;
+  logic [CountW-1:0] adopt_count;
 
   assign adopt_in = '{single: rx_ans.single, peer: rx_peer, cls: rx_cls, body: rx_ans};
 
@@ -256,8 +263,81 @@ module chb_ctrl_resync
     .out_valid_o(adopt_valid),
     .out_ready_i(adopt_pop),
     .out_data_o (adopt_head),
-    .count_o    (unused_adopt_count)
+    .count_o    (adopt_count)
   );
+
+  // ANSWER SLOTS
+  // A slot is held from the grant of a peer's commit until the peer leaves the commit
+  // phase. The grant needs room for every answer the held slots and the new one may still
+  // bring beside the answers already queued. Room is registered, which is safe because
+  // only a grant adds to the answers due and no grant follows another in the next cycle.
+  logic [AnswerSlots-1:0] slot_valid_q;
+  logic [AnswerSlots-1:0][AdapterW-1:0] slot_peer_q;
+  logic [AnswerSlots-1:0][ClassW:0] slot_owed;
+  logic [CountW:0] answers_due;
+  logic slot_free;
+  logic [$clog2(AnswerSlots)-1:0] slot_index;
+  logic room_q;
+  logic [$clog2(AnswerSlots)-1:0] slot_index_q;
+  logic wait_any;
+  logic [AdapterW-1:0] wait_pick;
+  logic wait_cand_valid_q;
+  logic [AdapterW-1:0] wait_cand_q;
+  logic grant;
+
+  always_comb begin
+    slot_hit = 1'b0;
+    slot_free = 1'b0;
+    slot_index = '0;
+    answers_due = (CountW + 1)'(adopt_count);
+    for (int k = 0; k < AnswerSlots; k++) begin
+      slot_owed[k] = (ClassW + 1)'(NumClasses) -
+          (ClassW + 1)'($countones(taken_q[slot_peer_q[k]]));
+      if (slot_valid_q[k]) begin
+        answers_due = answers_due + (CountW + 1)'(slot_owed[k]);
+        if (slot_peer_q[k] == rx_peer) slot_hit = 1'b1;
+      end else if (!slot_free) begin
+        slot_free  = 1'b1;
+        slot_index = $clog2(AnswerSlots)'(k);
+      end
+    end
+  end
+
+  chb_ctrl_pick #(
+    .Width(NumAdapters)
+  ) u_wait_pick (
+    .req_i  (commit_wait_q),
+    .start_i('0),
+    .valid_o(wait_any),
+    .index_o(wait_pick)
+  );
+
+  assign grant = wait_cand_valid_q && commit_wait_q[wait_cand_q] && room_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_cand_valid_q <= 1'b0;
+      wait_cand_q <= '0;
+      slot_valid_q <= '0;
+      slot_peer_q <= '0;
+      room_q <= 1'b0;
+      slot_index_q <= '0;
+    end else begin
+      // The pick skips the cycle after a grant, whose wait bit and slot are not yet seen.
+      wait_cand_valid_q <= wait_any && !grant;
+      wait_cand_q <= wait_pick;
+      room_q <= slot_free &&
+          answers_due + (CountW + 1)'(NumClasses) <= (CountW + 1)'(AnswerSlots * NumClasses);
+      slot_index_q <= slot_index;
+      for (int k = 0; k < AnswerSlots; k++) begin
+        if (slot_valid_q[k] && phase_q[slot_peer_q[k]] != PhCommit) slot_valid_q[k] <= 1'b0;
+      end
+      if (grant) begin
+        slot_valid_q[slot_index_q] <= 1'b1;
+        slot_peer_q[slot_index_q]  <= wait_cand_q;
+      end
+    end
+  end
 
   // SERVE PICK
   logic serve_any;
@@ -484,6 +564,7 @@ module chb_ctrl_resync
       silent_q <= '0;
       age_q <= '0;
       pend_q <= '0;
+      commit_wait_q <= '0;
     end else begin
       // Silent sources
       for (int p = 0; p < NumAdapters; p++) begin
@@ -502,7 +583,7 @@ module chb_ctrl_resync
           if ((AdapterW + 1)'(p) < peer_count && AdapterW'(p) != self &&
               (phase_q[p] == PhQuiet ||
                ((phase_q[p] == PhHello || phase_q[p] == PhCommit) && !sent_q[p] &&
-                taken_q[p] == finished_q[p]))) begin
+                !commit_wait_q[p] && taken_q[p] == finished_q[p]))) begin
             phase_q[p] <= PhHello;
             tx_hello_q[p] <= 1'b1;
             pend_q[p] <= 1'b1;
@@ -535,9 +616,13 @@ module chb_ctrl_resync
       if (offer_ok) begin
         commit_epoch_q[rx_peer] <= rx_req.epoch;
         phase_q[rx_peer] <= PhCommit;
-        tx_commit_q[rx_peer] <= 1'b1;
-        sent_q[rx_peer] <= 1'b1;
-        pend_q[rx_peer] <= 1'b1;
+        commit_wait_q[rx_peer] <= 1'b1;
+      end
+      if (grant) begin
+        commit_wait_q[wait_cand_q] <= 1'b0;
+        tx_commit_q[wait_cand_q] <= 1'b1;
+        sent_q[wait_cand_q] <= 1'b1;
+        pend_q[wait_cand_q] <= 1'b1;
       end
       if (commit_serve) begin
         serve_q[rx_peer] <= 1'b1;
@@ -568,6 +653,7 @@ module chb_ctrl_resync
         // synchronized, since the other end adopts this adapter's counts.
         if (job_serve && phase_q[job_peer] != PhSynced) begin
           phase_q[job_peer] <= PhSynced;
+          commit_wait_q[job_peer] <= 1'b0;
           fresh_q[job_peer] <= 1'b0;
           taken_q[job_peer] <= '0;
           finished_q[job_peer] <= '0;
@@ -605,13 +691,17 @@ module chb_ctrl_resync
   assign unused_bits = ^{
     glb_i.enable,
     rx_req.reserved,
-    rx_ans.reserved,
-    unused_adopt_count
+    rx_ans.reserved
   };
 
   // ASSERTIONS
   `CHB_ASSERT(a_synced_not_taking, phase_q[rx_peer] == PhSynced |-> !answer_ok)
   `CHB_ASSERT(a_one_answer_kind, !(answer_ok && class_answer_ok))
+  // An answer owed to a peer that holds a slot always finds room.
+  `CHB_ASSERT(a_answer_room,
+              is_answer && !rx_ans.single && slot_hit && !taken_q[rx_peer][rx_cls] |-> answer_room)
+  `CHB_ASSERT(a_commit_waits, commit_wait_q[wait_cand_q] |-> phase_q[wait_cand_q] == PhCommit)
+  `CHB_COVER(c_commit_waits, wait_cand_valid_q && commit_wait_q[wait_cand_q] && !grant)
   `CHB_ASSERT(a_class_tag_set, cr_busy_q |-> cr_tag_q != '0)
   `CHB_ASSERT_KNOWN(a_rx_valid_known, rx_valid_i)
   `CHB_ASSERT(a_rx_sender, rx_valid_i |-> 32'(rx_msg_i.sender) < NumAdapters)
