@@ -264,10 +264,11 @@ module chb_credit_lane
       OpResync: begin
         // Credit may be cleared only with no token out, since a token's cell still departs.
         busy_new = (o1_rsy.op != RsyRead) && (cred_fwd.tokens != '0);
-        if (!busy_new && o1_rsy.op == RsyServe) begin
+        if (!busy_new && (o1_rsy.op == RsyServe || o1_rsy.op == RsyServeSkip)) begin
           cred_new.credit = '0;
           seq_new.cum = seq_fwd.cum + 32'(cred_fwd.credit);
         end
+        if (!busy_new && o1_rsy.op == RsyServeSkip) seq_new.seq = seq_fwd.seq + 1'b1;
         if (!busy_new && o1_rsy.op == RsyAdopt) begin
           cred_new.credit = '0;
           seq_new.applied = o1_rsy.grant_cum[15:0];

@@ -133,14 +133,13 @@ module chb_ctrl_resync_job
   assign job_start_class = (job_q == JobIdle) && !adopt_valid_i && !answers_valid_q &&
       !serve_valid_i && class_valid_i;
   assign adopt_pop_o = job_start_adopt;
-  // A context that was synchronized before is at most a window behind the peer's next send,
-  // or past it after a silent source skipped a sequence number, in which case the peer's
-  // first cell is dropped as late. A fresh context may be anywhere and is moved forward.
+  // The context moves forward to tx_next. A pair serve takes one sequence number, so a
+  // context that skipped one for a silent source is never past tx_next. A context past it
+  // all the same, which takes a fault, stays there, because a flush only moves forward. A
+  // fresh context may be anywhere.
   assign adopt_finish = (job_q == JobAdoptProbe) && rl_res_valid_i &&
       ((rl_done_next_i == job_ans_q.tx_next) ||
-       (!fresh_i[job_peer_q] && !ahead(
-      job_ans_q.tx_next, rl_done_next_i
-  )));
+       (!fresh_i[job_peer_q] && ahead(rl_done_next_i, job_ans_q.tx_next)));
   assign serve_finish = (job_q == JobServeSend);
   assign silent_o = (job_q == JobSilentDone);
   assign flush_target = ahead(
@@ -157,8 +156,11 @@ module chb_ctrl_resync_job
       rc_op_o.seq = job_ans_q.rx_next;
       rc_op_o.report_seq = job_ans_q.report_seq_kept;
     end else begin
-      rc_op_o.op = (job_kind_q == KindServe || (job_kind_q == KindClass && !job_again_q)) ?
-          RsyServe : RsyRead;
+      // A pair serve takes a sequence number beyond any that a silent source's context has
+      // skipped at the requester.
+      if (job_kind_q == KindServe) rc_op_o.op = RsyServeSkip;
+      else if (job_kind_q == KindClass && !job_again_q) rc_op_o.op = RsyServe;
+      else rc_op_o.op = RsyRead;
     end
 
     ec_valid_o = !issued_q && (job_q == JobAdoptEgress || job_q == JobServeEgress);

@@ -398,7 +398,8 @@ package chb_pkg;
   typedef enum logic [1:0] {
     RsyRead  = 2'd0,  // answer again from the current state
     RsyServe = 2'd1,  // return the credit or clear the reservation of the pair
-    RsyAdopt = 2'd2   // take the counts of an answer
+    RsyAdopt = 2'd2,  // take the counts of an answer
+    RsyServeSkip = 2'd3  // serve, and take one sequence number
   } rsy_op_e;
 
   typedef struct packed {
