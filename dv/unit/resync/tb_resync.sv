@@ -11,7 +11,8 @@ module tb_resync;
   always #5 clk_i = ~clk_i;
 
   glb_cfg_t glb;
-  assign glb = '{enable: 1'b1, adapter_count: 9'(Nodes)};
+  int unsigned adapter_count = Nodes;
+  assign glb = '{enable: 1'b1, adapter_count: 9'(adapter_count)};
 
   // DUT PORTS
   logic rx_valid[Nodes];
@@ -225,6 +226,141 @@ module tb_resync;
   // TRANSMIT SIDE OF EACH NODE
   bit pend_set[Nodes][NumAdapters];
   bit streaming[Nodes];
+  logic [AdapterW-1:0] stream_dest[Nodes];
+
+  // SCRIPTED PEERS
+  // In the many test node 0 runs alone, and the testbench plays every other adapter below
+  // adapter_count as a responder: an offer for each hello, and for a commit of its offer one
+  // answer per class, with answer cells of different peers at least answer_gap cycles
+  // apart. The credit units and contexts of node 0 toward each peer are modelled in mside.
+  bit many = 1'b0;
+  int unsigned answer_gap = 16;
+  longint unsigned answer_next = 0;
+  resync_answer_t peer_answer[NumAdapters][NumClasses];
+  side_t mside[NumAdapters][NumClasses];
+  int unsigned hellos_to[NumAdapters];
+  int unsigned commits_to[NumAdapters];
+
+  function automatic logic [EpochW-1:0] peer_epoch(input int unsigned p);
+    return EpochW'(1 + p % 15);
+  endfunction
+
+  function automatic ctrl_msg_t peer_msg(input int unsigned p, input msg_type_e t,
+                                         input int unsigned c, input logic [112:0] body);
+    ctrl_msg_t m;
+    m = '0;
+    m.mtype = t;
+    m.sender = AdapterIdW'(p);
+    m.cls = ClassIdW'(c);
+    m.body = body;
+    return m;
+  endfunction
+
+  function automatic void peer_rx(input int unsigned p, input ctrl_msg_t m);
+    resync_body_t b;
+    resync_body_t offer;
+    flight_t f;
+    longint unsigned start;
+    b = resync_body_t'(m.body);
+    if (m.mtype != MsgResyncReq || p == 0 || p >= adapter_count) begin
+      errors++;
+      $error("node 0 sent message type %0d to adapter %0d", m.mtype, p);
+      return;
+    end
+    f.dest = 0;
+    if (b.step == StepHello) begin
+      hellos_to[p]++;
+      offer = '0;
+      offer.step = StepOffer;
+      offer.epoch = peer_epoch(p);
+      f.due = now + 20;
+      f.m = peer_msg(p, MsgResyncReq, 0, offer);
+      flight.push_back(f);
+    end else if (b.step == StepCommit && !b.single) begin
+      commits_to[p]++;
+      if (b.epoch != peer_epoch(p)) begin
+        errors++;
+        $error("node 0 committed to epoch %0d of adapter %0d, offered %0d", b.epoch, p,
+               peer_epoch(p));
+        return;
+      end
+      start = (now + 40 > answer_next) ? now + 40 : answer_next;
+      answer_next = start + answer_gap;
+      for (int c = 0; c < NumClasses; c++) begin
+        f.due = start + longint'(c);
+        f.m = peer_msg(p, MsgResyncAck, c, peer_answer[p][c]);
+        flight.push_back(f);
+      end
+    end
+  endfunction
+
+  // Node 0's operations toward the scripted peers. An adoption sets the counts of the
+  // answer, and a flush moves the context at once, as it does with nothing stored.
+  task automatic peer_ops(input int unsigned n);
+    if (rc_valid[n] && rc_ready[n]) begin
+      result_t r;
+      int unsigned p, c;
+      p = int'(rc_op[n].voq >> ClassW);
+      c = cls_of(rc_op[n].voq);
+      r = '{default: 0};
+      r.due = now + OpLatency;
+      r.kind = 0;
+      if (rc_op[n].op == RsyAdopt) begin
+        mside[p][c].credit = 0;
+        mside[p][c].applied = rc_op[n].grant_cum;
+        mside[p][c].cum = (longint'(rc_op[n].grant_cum) << GrantShift) & 32'hFFFF_FFFF;
+        mside[p][c].seq = rc_op[n].seq;
+        mside[p][c].report_seq = rc_op[n].report_seq;
+      end else begin
+        errors++;
+        $error("node 0 ran credit op %0d toward adapter %0d, which never asked", rc_op[n].op, p);
+      end
+      r.rc.seq = SeqW'(mside[p][c].seq);
+      r.rc.credit_cum = 32'(mside[p][c].cum);
+      r.rc.report_seq = 16'(mside[p][c].report_seq);
+      results[n].push_back(r);
+    end
+    if (ec_valid[n] && ec_ready[n]) begin
+      result_t r;
+      int unsigned p, c;
+      p = int'(ec_op[n].ctx >> ClassW);
+      c = cls_of(ec_op[n].ctx);
+      r = '{default: 0};
+      r.due = now + OpLatency;
+      r.kind = 1;
+      if (ec_op[n].op == RsyAdopt) begin
+        adopt_open[n]++;
+        mside[p][c].issued = ec_op[n].issued;
+        mside[p][c].kept_seq = ec_op[n].report_seq;
+        mside[p][c].kept_next = ec_op[n].next;
+      end else begin
+        errors++;
+        $error("node 0 ran egress op %0d toward adapter %0d, which never asked", ec_op[n].op, p);
+      end
+      r.ec.issued = GrantCumW'(mside[p][c].issued);
+      r.ec.report_seq = 16'(mside[p][c].kept_seq);
+      r.ec.next = SeqW'(mside[p][c].kept_next);
+      results[n].push_back(r);
+    end
+    if (rl_valid[n] && rl_ready[n]) begin
+      result_t r;
+      int unsigned p, c;
+      p = int'(rl_op[n].ctx >> ClassW);
+      c = cls_of(rl_op[n].ctx);
+      r = '{default: 0};
+      r.due = now + OpLatency;
+      r.kind = 2;
+      if (rl_op[n].set) mside[p][c].released = rl_op[n].released;
+      r.done_next = SeqW'(mside[p][c].done_next);
+      results[n].push_back(r);
+    end
+    if (fl_valid[n] && fl_ready[n]) begin
+      int unsigned p, c;
+      p = int'(fl[n].ctx >> ClassW);
+      c = cls_of(fl[n].ctx);
+      if (ahead(fl[n].seq, mside[p][c].done_next)) mside[p][c].done_next = fl[n].seq;
+    end
+  endtask
 
   // CYCLE WORK
   task automatic edge_work();
@@ -247,7 +383,8 @@ module tb_resync;
           errors++;
           $error("node %0d sent a message with sender %0d", n, msg[n].sender);
         end
-        launch(1 - n, msg[n]);
+        if (many) peer_rx(int'(stream_dest[n]), msg[n]);
+        else launch(1 - n, msg[n]);
       end
       if (msg_valid[n] && msg_last[n]) streaming[n] = 1'b0;
       rd_valid[n] <= 1'b0;
@@ -257,98 +394,105 @@ module tb_resync;
             pend_set[n][d] = 1'b0;
             rd_valid[n] <= 1'b1;
             rd_dest[n] <= AdapterW'(d);
+            stream_dest[n] = AdapterW'(d);
             streaming[n] = 1'b1;
             break;
           end
         end
       end
 
-      // operations taken this cycle
-      if (rc_valid[n] && rc_ready[n]) begin
-        result_t r;
-        side_t s;
-        int unsigned c;
-        c = cls_of(rc_op[n].voq);
-        s = side[n][c];
-        r = '{default: 0};
-        r.due = now + OpLatency;
-        r.kind = 0;
-        r.rc.busy = (rc_op[n].op != RsyRead) && s.tokens != 0;
-        // A serve or adoption that found tokens out is tried again 16 cycles later.
-        if (rc_op[n].op != RsyRead && last_busy[n][c] != 0 && now - last_busy[n][c] < 16) begin
-          errors++;
-          $error("node %0d class %0d credit op %0d cycles after a busy one", n, c,
-                 now - last_busy[n][c]);
-        end
-        last_busy[n][c] = r.rc.busy ? now : 0;
-        if (r.rc.busy && rc_op[n].op == RsyServe) busy_serves++;
-        if (!r.rc.busy && rc_op[n].op == RsyServe) begin
-          s.cum = (s.cum + s.credit) & 32'hFFFF_FFFF;
-          s.credit = 0;
-        end
-        if (!r.rc.busy && rc_op[n].op == RsyAdopt) begin
-          s.credit = 0;
-          s.applied = rc_op[n].grant_cum;
-          s.cum = (longint'(rc_op[n].grant_cum) << GrantShift) & 32'hFFFF_FFFF;
-          s.seq = rc_op[n].seq;
-          s.report_seq = rc_op[n].report_seq;
-        end
-        side[n][c] = s;
-        r.rc.seq = SeqW'(s.seq);
-        r.rc.credit_cum = 32'(s.cum);
-        r.rc.report_seq = 16'(s.report_seq);
-        results[n].push_back(r);
-      end
-      if (ec_valid[n] && ec_ready[n]) begin
-        result_t r;
-        side_t s;
-        int unsigned c;
-        c = cls_of(ec_op[n].ctx);
-        s = side[n][c];
-        r = '{default: 0};
-        r.due = now + OpLatency;
-        r.kind = 1;
-        if (ec_op[n].op != RsyRead) s.settle = 1'b1;
-        if (ec_op[n].op == RsyServe) s.kept_cum = (s.issued << GrantShift) & 32'hFFFF_FFFF;
-        if (ec_op[n].op == RsyAdopt) begin
-          adopt_open[n]++;
-          s.issued = ec_op[n].issued;
-          s.kept_seq = ec_op[n].report_seq;
-          s.kept_next = ec_op[n].next;
-          s.kept_cum = (longint'(ec_op[n].issued) << GrantShift) & 32'hFFFF_FFFF;
-        end
-        side[n][c] = s;
-        if (verbose) $display("%0d node %0d egress op %0d ctx %0d issued %0h", now, n, ec_op[n].op, ec_op[n].ctx, s.issued);
-        r.ec.issued = GrantCumW'(s.issued);
-        r.ec.report_seq = 16'(s.kept_seq);
-        r.ec.next = SeqW'(s.kept_next);
-        results[n].push_back(r);
-      end
-      if (rl_valid[n] && rl_ready[n]) begin
-        result_t r;
-        int unsigned c;
-        c = cls_of(rl_op[n].ctx);
-        r = '{default: 0};
-        r.due = now + OpLatency;
-        r.kind = 2;
-        if (rl_op[n].set) side[n][c].released = rl_op[n].released;
-        if (verbose) $display("%0d node %0d release op set %0d ctx %0d released %0h", now, n, rl_op[n].set, rl_op[n].ctx, rl_op[n].released);
-        r.done_next = SeqW'(side[n][c].done_next);
-        results[n].push_back(r);
-      end
-      if (fl_valid[n] && fl_ready[n]) begin
-        int unsigned c;
-        c = cls_of(fl[n].ctx);
-        if (AdapterW'(fl[n].ctx >> ClassW) != AdapterW'(1 - n)) begin
-          errors++;
-          $error("node %0d flushed a context of adapter %0d", n, fl[n].ctx >> ClassW);
-        end
-        if (ahead(fl[n].seq, side[n][c].done_next)) begin
-          if (!side[n][c].skipping || ahead(fl[n].seq, side[n][c].skip_to)) begin
-            side[n][c].skip_to = fl[n].seq;
+      if (many) begin
+        peer_ops(n);
+      end else begin
+        // operations taken this cycle
+        if (rc_valid[n] && rc_ready[n]) begin
+          result_t r;
+          side_t s;
+          int unsigned c;
+          c = cls_of(rc_op[n].voq);
+          s = side[n][c];
+          r = '{default: 0};
+          r.due = now + OpLatency;
+          r.kind = 0;
+          r.rc.busy = (rc_op[n].op != RsyRead) && s.tokens != 0;
+          // A serve or adoption that found tokens out is tried again 16 cycles later.
+          if (rc_op[n].op != RsyRead && last_busy[n][c] != 0 && now - last_busy[n][c] < 16) begin
+            errors++;
+            $error("node %0d class %0d credit op %0d cycles after a busy one", n, c,
+                   now - last_busy[n][c]);
           end
-          side[n][c].skipping = 1'b1;
+          last_busy[n][c] = r.rc.busy ? now : 0;
+          if (r.rc.busy && rc_op[n].op inside {RsyServe, RsyServeSkip}) busy_serves++;
+          if (!r.rc.busy && rc_op[n].op inside {RsyServe, RsyServeSkip}) begin
+            s.cum = (s.cum + s.credit) & 32'hFFFF_FFFF;
+            s.credit = 0;
+          end
+          if (!r.rc.busy && rc_op[n].op == RsyServeSkip) s.seq = (s.seq + 1) & 16'h3FFF;
+          if (!r.rc.busy && rc_op[n].op == RsyAdopt) begin
+            s.credit = 0;
+            s.applied = rc_op[n].grant_cum;
+            s.cum = (longint'(rc_op[n].grant_cum) << GrantShift) & 32'hFFFF_FFFF;
+            s.seq = rc_op[n].seq;
+            s.report_seq = rc_op[n].report_seq;
+          end
+          side[n][c] = s;
+          r.rc.seq = SeqW'(s.seq);
+          r.rc.credit_cum = 32'(s.cum);
+          r.rc.report_seq = 16'(s.report_seq);
+          results[n].push_back(r);
         end
+        if (ec_valid[n] && ec_ready[n]) begin
+          result_t r;
+          side_t s;
+          int unsigned c;
+          c = cls_of(ec_op[n].ctx);
+          s = side[n][c];
+          r = '{default: 0};
+          r.due = now + OpLatency;
+          r.kind = 1;
+          if (ec_op[n].op != RsyRead) s.settle = 1'b1;
+          if (ec_op[n].op == RsyServe) s.kept_cum = (s.issued << GrantShift) & 32'hFFFF_FFFF;
+          if (ec_op[n].op == RsyAdopt) begin
+            adopt_open[n]++;
+            s.issued = ec_op[n].issued;
+            s.kept_seq = ec_op[n].report_seq;
+            s.kept_next = ec_op[n].next;
+            s.kept_cum = (longint'(ec_op[n].issued) << GrantShift) & 32'hFFFF_FFFF;
+          end
+          side[n][c] = s;
+          if (verbose) $display("%0d node %0d egress op %0d ctx %0d issued %0h", now, n, ec_op[n].op, ec_op[n].ctx, s.issued);
+          r.ec.issued = GrantCumW'(s.issued);
+          r.ec.report_seq = 16'(s.kept_seq);
+          r.ec.next = SeqW'(s.kept_next);
+          results[n].push_back(r);
+        end
+        if (rl_valid[n] && rl_ready[n]) begin
+          result_t r;
+          int unsigned c;
+          c = cls_of(rl_op[n].ctx);
+          r = '{default: 0};
+          r.due = now + OpLatency;
+          r.kind = 2;
+          if (rl_op[n].set) side[n][c].released = rl_op[n].released;
+          if (verbose) $display("%0d node %0d release op set %0d ctx %0d released %0h", now, n, rl_op[n].set, rl_op[n].ctx, rl_op[n].released);
+          r.done_next = SeqW'(side[n][c].done_next);
+          results[n].push_back(r);
+        end
+        if (fl_valid[n] && fl_ready[n]) begin
+          int unsigned c;
+          c = cls_of(fl[n].ctx);
+          if (AdapterW'(fl[n].ctx >> ClassW) != AdapterW'(1 - n)) begin
+            errors++;
+            $error("node %0d flushed a context of adapter %0d", n, fl[n].ctx >> ClassW);
+          end
+          if (ahead(fl[n].seq, side[n][c].done_next)) begin
+            if (!side[n][c].skipping || ahead(fl[n].seq, side[n][c].skip_to)) begin
+              side[n][c].skip_to = fl[n].seq;
+            end
+            side[n][c].skipping = 1'b1;
+          end
+        end
+
       end
 
       // results due
@@ -477,7 +621,6 @@ module tb_resync;
   endtask
 
   // Reference relations of a synchronized pair, per direction and class.
-  bit allow_past = 1'b0;  // a silent source may leave its context one sequence number past
 
   task automatic check_pair(input string what);
     for (int n = 0; n < Nodes; n++) begin
@@ -494,7 +637,7 @@ module tb_resync;
         side_t s, d;
         s = side[src][c];
         d = side[dst][c];
-        if (s.seq != d.done_next && !(allow_past && ((s.seq + 1) & 16'h3FFF) == d.done_next)) begin
+        if (s.seq != d.done_next) begin
           errors++;
           $error("%s: %0d->%0d class %0d next send %0d, destination expects %0d", what, src, dst, c,
                  s.seq, d.done_next);
@@ -649,7 +792,79 @@ module tb_resync;
   string test;
   int unsigned served_count[Nodes];
 
+  int unsigned ignored_count[Nodes] = '{default: 0};
+
   always @(posedge clk_i) for (int n = 0; n < Nodes; n++) if (served[n]) served_count[n]++;
+  always @(posedge clk_i) begin
+    for (int n = 0; n < Nodes; n++) if (rst_n[n] && ignored[n]) ignored_count[n]++;
+  end
+
+  // Node 0 after reset with adapter_count - 1 scripted peers that answer together: every
+  // pair synchronized with one hello and one commit each, one adoption per peer and class
+  // and nothing ignored, and every count of node 0 toward each peer is the answer's.
+  task automatic run_many();
+    int unsigned peers;
+    longint unsigned start;
+    bit all;
+    peers = adapter_count - 1;
+    for (int p = 1; p <= int'(peers); p++) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        resync_answer_t a;
+        a = '0;
+        a.epoch = peer_epoch(p);
+        a.rx_next = SeqW'($urandom_range(0, 16383));
+        a.tx_next = SeqW'($urandom_range(0, 16383));
+        a.grant_cum = GrantCumW'($urandom_range(0, 2097151));
+        a.applied_cum = GrantCumW'($urandom_range(0, 2097151));
+        a.report_seq_kept = 16'($urandom_range(0, 65535));
+        a.report_seq = 16'($urandom_range(0, 65535));
+        peer_answer[p][c] = a;
+      end
+    end
+    start = now;
+    all = 1'b0;
+    while (!all && now - start < 2000 * peers + 20 * Quiet) begin
+      @(posedge clk_i);
+      all = 1'b1;
+      for (int p = 1; p <= int'(peers); p++) if (!synced[0][p]) all = 1'b0;
+    end
+    if (!all) begin
+      errors++;
+      $error("many: pairs not all synchronized after %0d cycles", now - start);
+    end else begin
+      $display("RESULT many: %0d pairs synchronized after %0d cycles", peers, now - start);
+    end
+    repeat (3 * Quiet) @(posedge clk_i);
+    $display("RESULT many: %0d adoptions, %0d ignored", adopt_events[0], ignored_count[0]);
+    if (adopt_events[0] != NumClasses * peers || ignored_count[0] != 0 || adopt_open[0] != 0)
+    begin
+      errors++;
+      $error("many: %0d adoptions and %0d ignored messages, expected %0d and none", adopt_events[0],
+             ignored_count[0], NumClasses * peers);
+    end
+    for (int p = 1; p <= int'(peers); p++) begin
+      if (hellos_to[p] != 1 || commits_to[p] != 1) begin
+        errors++;
+        $error("many: adapter %0d got %0d hellos and %0d commits, expected one each", p,
+               hellos_to[p], commits_to[p]);
+      end
+      for (int c = 0; c < NumClasses; c++) begin
+        side_t m;
+        resync_answer_t a;
+        m = mside[p][c];
+        a = peer_answer[p][c];
+        if (m.seq != a.rx_next || m.applied != a.grant_cum || m.credit != 0 ||
+            m.cum != ((longint'(a.grant_cum) << GrantShift) & 32'hFFFF_FFFF) ||
+            m.report_seq != a.report_seq_kept || m.issued != a.applied_cum ||
+            m.released != ((longint'(a.applied_cum) << GrantShift) & 32'hFFFF_FFFF) ||
+            m.kept_seq != a.report_seq || m.kept_next != a.tx_next || m.done_next != a.tx_next)
+        begin
+          errors++;
+          $error("many: adapter %0d class %0d not adopted as answered", p, c);
+        end
+      end
+    end
+  endtask
 
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "basic";
@@ -672,6 +887,16 @@ module tb_resync;
       src_busy[n] = '0;
     end
     repeat (5) @(posedge clk_i);
+    if (test == "many") begin
+      many = 1'b1;
+      if (!$value$plusargs("adapters=%d", adapter_count)) adapter_count = 4;
+      void'($value$plusargs("answer_gap=%d", answer_gap));
+      rst_n = Nodes'(1);
+      run_many();
+      if (errors == 0) $display("TEST PASSED");
+      else $fatal(1, "%0d errors", errors);
+      $finish;
+    end
     rst_n = '1;
 
     // Both adapters leave reset together and resync with each other.
@@ -771,11 +996,25 @@ module tb_resync;
       end
       // A source whose messages stop while it holds reservations: its reservations are
       // released, its contexts skip past the last report, and the pair resyncs.
-      "silent": begin
+      "silent", "silent_send": begin
         int unsigned silent_seen;
         longint unsigned start;
+        longint unsigned expect_ctx[NumClasses];
         make_history();
         for (int c = 0; c < NumClasses; c++) side[0][c].done_next = side[1][c].seq;
+        // Even classes have every cell reported at the destination. Odd classes lost the
+        // last two cells before the report and three cells sent after it, or in every
+        // fourth class only the three.
+        if (test == "silent_send") begin
+          for (int c = 1; c < NumClasses; c += 2) begin
+            if (c % 4 == 1) side[0][c].done_next = (side[1][c].seq - 2) & 16'h3FFF;
+            side[1][c].seq = (side[1][c].seq + 3) & 16'h3FFF;
+          end
+        end
+        for (int c = 0; c < NumClasses; c++) begin
+          expect_ctx[c] = ahead(side[0][c].kept_next, side[0][c].done_next) ?
+              side[0][c].kept_next : (side[0][c].done_next + 1) & 16'h3FFF;
+        end
         silent_time = 300;
         src_busy[0] = NumAdapters'(2);
         silent_seen = 0;
@@ -786,6 +1025,13 @@ module tb_resync;
             silent_seen++;
             src_busy[0] = '0;
             $display("RESULT silent source after %0d cycles", now - start);
+            for (int c = 0; c < NumClasses; c++) begin
+              if (side[0][c].done_next != expect_ctx[c]) begin
+                errors++;
+                $error("class %0d context at %0d when found silent, expected %0d", c,
+                       side[0][c].done_next, expect_ctx[c]);
+              end
+            end
           end
           if (now - start > 60000) break;
         end
@@ -793,16 +1039,8 @@ module tb_resync;
           errors++;
           $error("silent source seen %0d times", silent_seen);
         end
-        for (int c = 0; c < NumClasses; c++) begin
-          if (side[0][c].done_next != ((side[1][c].seq + 1) & 16'h3FFF)) begin
-            errors++;
-            $error("class %0d context at %0d, expected one past the last report at %0d", c,
-                   side[0][c].done_next, side[1][c].seq);
-          end
-        end
-        wait_synced(50000, "silent");
-        allow_past = 1'b1;
-        check_pair("silent");
+        wait_synced(50000, test);
+        check_pair(test);
         if (silent[0] || silent[1]) begin
           errors++;
           $error("silent source raised again");
