@@ -701,8 +701,10 @@ Requester:
 #. After reset every peer is in the quiet phase. When the quiet timer
    (``RESYNC.quiet``) expires, each peer below ``adapter_count`` gets a hello with the
    fresh flag.
-#. An offer in the hello phase is committed to at once, whatever its epoch.
-#. An answer for the committed epoch is taken once per class and queued for adoption.
+#. An offer in the hello phase is taken, whatever its epoch, and the peer enters the
+   commit phase. Its commit is sent once it holds an answer slot (below).
+#. An answer for the committed epoch from a peer that holds a slot is taken once per
+   class and queued for adoption.
    Adoption of class ``c`` sets, in this order:
 
    * in the request and credit unit, applied to ``grant_cum``, credit to 0,
@@ -712,12 +714,27 @@ Requester:
      issued to ``applied_cum`` and the kept report to no backlog, ``grant_cum``
      acknowledged, ``report_seq`` and ``next_seq`` of the answer, with a sync grant
      owed so that the peer reports;
-   * the resequencer context, moved to ``tx_next`` by flushes of at most one window
-     each. A context that was synchronized before and is at or past ``tx_next`` stays.
+   * the resequencer context, moved forward to ``tx_next`` by flushes of at most one
+     window each. A context that was synchronized before is never past ``tx_next``,
+     because the serve takes a sequence number (below). Should a fault put it past, it
+     stays.
 
 #. The pair is synchronized once every class has finished. Each retry period
    (``RESYNC.quiet``) a peer in the hello or commit phase that sent nothing during the
-   whole last period, and has no adoption under way, starts again with a hello.
+   whole last period, and has no adoption under way, starts again with a hello. A peer
+   whose commit waits for a slot is left alone.
+
+Answers wait for adoption in a queue of ``2 * NumClasses + 2`` entries, and two answer
+slots bound what can arrive. A peer waiting to commit takes a free slot, lowest adapter
+number first, when the queue has room for the answers already queued, the classes not
+yet answered of every held slot and ``NumClasses`` more. It keeps the slot until it
+leaves the commit phase. The two further entries take class resync answers. So an
+answer for the committed epoch always finds room, however many peers answer at once,
+and ``resync_ignored`` counts only messages that are not expected in the pair's state.
+The adoptions run one at a time, which sets the pace. In ``resync_pnr:many_255``
+(``make test TESTS=dv/unit/resync_pnr``), whose model answers each credit unit
+operation two cycles after taking it, 255 peers were synchronized about 152,000 cycles
+after the quiet time.
 
 Responder:
 
@@ -732,9 +749,9 @@ Responder:
   every grant acknowledged and ``credit_cum`` at the grants issued, so the pair's
   reservation is released once the context reaches the kept report's ``next_seq``. The
   context is flushed to that ``next_seq``, and the answer waits until it is reached.
-  The request and credit unit returns all credit (``credit_cum`` grows by it). Then the
-  answer takes ``rx_next`` from the release position and the other fields from the two
-  units.
+  The request and credit unit returns all credit (``credit_cum`` grows by it) and takes
+  one sequence number of the VOQ, which leaves a gap at the requester. Then the answer
+  takes ``rx_next`` from the release position and the other fields from the two units.
 * A responder that was in its own resync with the requester counts as synchronized once
   it has served.
 * A class commit (below) is served only while the requester is synchronized.
@@ -811,10 +828,12 @@ Two limits of the adoption are known and not yet fixed:
   reserved for the context at that time.
 
 Silent source: ``SILENT.time`` paces a sweep. A source unheard for two whole periods
-while ``src_busy_o`` shows grants of it reserved or a packet of it open is served as above with the context
-flushed past the kept report's ``next_seq`` by at least one sequence number, then put in
-the hello phase as a requester that is not fresh. Its open packets are discarded by the
-gap.
+while ``src_busy_o`` shows grants of it reserved or a packet of it open has the egress
+side of each class served as above, with the context flushed up to the kept report's
+``next_seq`` and by at least one sequence number. It is then put in the hello phase as a
+requester that is not fresh. Its open packets are discarded by the gap. The source's
+serve takes the next sequence number of each class, so after the adoption every context
+is at the number the source sends next, and its first cell is taken.
 
 .. list-table:: Resync operations on the credit units
    :header-rows: 1
@@ -823,9 +842,10 @@ gap.
    * - port
      - use
    * - ``rsy_op_*`` of ``chb_req_credit``
-     - read, serve or adopt one VOQ in the credit lane, lowest priority after report
-       reads. The result two cycles after the op is taken gives ``busy`` and the
-       VOQ's ``seq``, ``credit_cum`` and ``report_seq`` after the op.
+     - read, serve, serve taking one sequence number (``RsyServeSkip``, pair serves) or
+       adopt one VOQ in the credit lane, lowest priority after report reads. The result
+       two cycles after the op is taken gives ``busy`` and the VOQ's ``seq``,
+       ``credit_cum`` and ``report_seq`` after the op.
    * - ``rsy_op_*`` of ``chb_egress_credit``
      - read, serve or adopt one context in the message lane, after reports. The result
        gives the grants issued and the kept report's ``report_seq`` and ``next_seq``.
@@ -1230,7 +1250,11 @@ exactly one adoption whose egress op the model took, with none left open after a
 resync. It also fails if a serve of a pair commit meets a requester that has finished
 its resync. After a class resync it checks the same relations for the resynced flow,
 with no credit left at the source and no reservation at the destination, and that every
-count of the other classes and of the reverse flow is as it was before.
+count of the other classes and of the reverse flow is as it was before. The ``many`` runs
+keep one unit out of reset and play every other adapter below ``adapter_count`` as a
+responder that offers on a hello and answers a commit with one answer per class. The
+``resync`` folder runs the proof build (4 adapters, 2 classes) and ``resync_pnr`` the
+pnr build.
 
 .. list-table::
    :header-rows: 1
@@ -1255,7 +1279,18 @@ count of the other classes and of the reverse flow is as it was before.
        offered
    * - ``resync:silent``
      - a source that holds reservations stops sending: one silent source, its contexts
-       one past its last report, the reservation released and the pair resynced
+       one past its last report when found silent, the reservation released, and after
+       the resync each context at the source's next send
+   * - ``resync:silent_send``, ``resync_pnr:silent_send``
+     - the same with contexts that had lost cells before and after the last report:
+       each context at the last report's ``next_seq`` or one past it when found silent,
+       and after the resync at the source's next send
+   * - ``resync:many``, ``many_gap1``
+     - one adapter reset, three peers answering together (answer cells 16 or 1 cycle
+       apart): every pair synchronized with one hello and one commit each, one adoption
+       per peer and class, nothing ignored, and the counts of the answers taken
+   * - ``resync_pnr:many_255``
+     - the same in the pnr build (8 classes) with 255 peers
    * - ``resync:far``
      - a report of the last class 40 grants too far ahead: one class resync started
        and counted, none for a report of another class while it runs or for one naming

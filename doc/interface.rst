@@ -493,6 +493,8 @@ only through the skip cascade, so no stored cell is stranded.
   default gap timeout and a round trip up to the margin of the later handshake.
 * A resync attempt that is not answered is started again after a whole quiet time in
   which it sent nothing.
+* Answers are awaited from two peers at a time, and the commits to the others wait
+  their turn, so no answer is dropped however many peers resync at once.
 * A repeated or delayed resync message never resets a pair that has finished its
   resync.
 * A data cell of the peer that arrives in the first cycles after the pair has
@@ -501,12 +503,13 @@ only through the skip cascade, so no stored cell is stranded.
 
 A source is silent when it holds reservations or an open packet at this adapter and no
 control message has come from it for two whole periods of ``SILENT.time`` (0 turns
-this off). Its contexts skip past the next send sequence of its last report, and at
+this off). Its contexts move up to the next send sequence of its last report, and by at
 least one sequence number, so its open packets are discarded with a gap. Its
-reservations are released and the pair resyncs. ``SILENT.time`` must exceed the report
-refresh period (``ctrl.refresh`` times ``adapter_count``), since a live source that
-holds credit, or whose packet is open here with its rest still queued, reports at least
-once a period.
+reservations are released and the pair resyncs. A pair serve takes one sequence number
+in every class, so the first cell the source sends after the resync is the one each
+context expects. ``SILENT.time`` must exceed the report refresh period (``ctrl.refresh``
+times ``adapter_count``), since a live source that holds credit, or whose packet is open
+here with its rest still queued, reports at least once a period.
 
 Latency
 -------
