@@ -724,14 +724,16 @@ Requester:
    whole last period, and has no adoption under way, starts again with a hello. A peer
    whose commit waits for a slot is left alone.
 
-Answers wait for adoption in a queue of ``2 * NumClasses + 2`` entries, and two answer
-slots bound what can arrive. A peer waiting to commit takes a free slot, lowest adapter
-number first, when the queue has room for the answers already queued, the classes not
-yet answered of every held slot and ``NumClasses`` more. It keeps the slot until it
-leaves the commit phase. The two further entries take class resync answers. So an
-answer for the committed epoch always finds room, however many peers answer at once,
-and ``resync_ignored`` counts only messages that are not expected in the pair's state.
-The adoptions run one at a time, which sets the pace. In ``resync_pnr:many_255``
+Answers wait for adoption in a queue of ``2 * NumClasses`` entries, and two answer slots
+bound what can arrive. A peer waiting to commit takes a free slot, lowest adapter number
+first, when the queue has room for the answers already queued, the classes not yet
+answered of every held slot and ``NumClasses`` more. It keeps the slot until it leaves
+the commit phase. So an answer for the committed epoch always finds room, however many
+peers answer at once, and ``resync_ignored`` counts only messages that are not expected
+in the pair's state. Class resync answers (below) have a queue of two entries of their
+own. That is enough because a class resync ends before its adoption only at a silent
+source, whose job starts with no answer queued. Pair answers are adopted first, and the
+adoptions run one at a time, which sets the pace. In ``resync_pnr:many_255``
 (``make test TESTS=dv/unit/resync_pnr``), whose model answers each credit unit
 operation two cycles after taking it, 255 peers were synchronized about 152,000 cycles
 after the quiet time.

@@ -67,11 +67,14 @@ module chb_ctrl_resync
 );
   `include "chb_assert.svh"
 
-  // Answers are queued only for peers that hold a slot, taken before their commit is sent,
-  // so a legal answer always finds room. Two places more take the class answers.
+  // Pair answers are queued only for peers that hold a slot, taken before their commit is
+  // sent, so a legal answer always finds room.
   localparam int unsigned AnswerSlots = 2;
-  localparam int unsigned AnswerDepth = AnswerSlots * NumClasses + 2;
+  localparam int unsigned AnswerDepth = AnswerSlots * NumClasses;
   localparam int unsigned CountW = $clog2(AnswerDepth) + 1;
+  // At most two class answers wait, since a class resync ends without its adoption only
+  // at a silent source, whose job starts with no answer queued.
+  localparam int unsigned ClassDepth = 2;
 
   typedef enum logic [1:0] {
     PhSynced,
@@ -190,9 +193,11 @@ module chb_ctrl_resync
   logic commit_serve;
   logic commit_again;
   logic answer_room;
+  logic class_room;
   logic slot_hit;
   logic answer_ok;
   logic class_req_ok;
+  logic class_answer_due;
   logic class_answer_ok;
   logic rx_ignored;
 
@@ -235,18 +240,25 @@ module chb_ctrl_resync
   // Class resync messages are taken only between synchronized pairs.
   assign class_req_ok = is_class_req && rx_peer != self && phase_q[rx_peer] == PhSynced &&
       (!cs_valid_q || cs_peer_q == rx_peer);
-  assign class_answer_ok = is_answer && rx_ans.single && cr_busy_q && !cr_taken_q &&
+  assign class_answer_due = is_answer && rx_ans.single && cr_busy_q && !cr_taken_q &&
       rx_peer == cr_peer_q && rx_cls == cr_cls_q && rx_ans.epoch == cr_tag_q &&
-      phase_q[rx_peer] == PhSynced && answer_room;
+      phase_q[rx_peer] == PhSynced;
+  assign class_answer_ok = class_answer_due && class_room;
   assign rx_ignored = rx_valid_q && !hello_ok && !offer_ok && !commit_serve && !commit_again &&
       !answer_ok && !class_req_ok && !class_answer_ok;
 
   // ANSWERS TO ADOPT
+  // Pair answers go first. The two kinds never concern the same pair at once.
   logic adopt_valid;
   logic adopt_pop;
   adopt_t adopt_in;
   adopt_t adopt_head;
+  logic pair_valid;
+  adopt_t pair_head;
   logic [CountW-1:0] adopt_count;
+  logic class_valid;
+  adopt_t class_head;
+  logic [$clog2(ClassDepth):0] unused_class_count;
 
   assign adopt_in = '{single: rx_ans.single, peer: rx_peer, cls: rx_cls, body: rx_ans};
 
@@ -257,20 +269,40 @@ module chb_ctrl_resync
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .flush_i    (1'b0),
-    .in_valid_i (answer_ok || class_answer_ok),
+    .in_valid_i (answer_ok),
     .in_ready_o (answer_room),
     .in_data_i  (adopt_in),
-    .out_valid_o(adopt_valid),
+    .out_valid_o(pair_valid),
     .out_ready_i(adopt_pop),
-    .out_data_o (adopt_head),
+    .out_data_o (pair_head),
     .count_o    (adopt_count)
   );
+
+  chb_fifo #(
+    .T    (adopt_t),
+    .Depth(ClassDepth)
+  ) u_class_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (class_answer_ok),
+    .in_ready_o (class_room),
+    .in_data_i  (adopt_in),
+    .out_valid_o(class_valid),
+    .out_ready_i(adopt_pop && !pair_valid),
+    .out_data_o (class_head),
+    .count_o    (unused_class_count)
+  );
+
+  assign adopt_valid = pair_valid || class_valid;
+  assign adopt_head  = pair_valid ? pair_head : class_head;
 
   // ANSWER SLOTS
   // A slot is held from the grant of a peer's commit until the peer leaves the commit
   // phase. The grant needs room for every answer the held slots and the new one may still
-  // bring beside the answers already queued. Room is registered, which is safe because
-  // only a grant adds to the answers due and no grant follows another in the next cycle.
+  // bring beside the pair answers already queued. Room is registered, which is safe
+  // because only a grant adds to the answers due and no grant follows another in the next
+  // cycle.
   logic [AnswerSlots-1:0] slot_valid_q;
   logic [AnswerSlots-1:0][AdapterW-1:0] slot_peer_q;
   logic [AnswerSlots-1:0][ClassW:0] slot_owed;
@@ -691,7 +723,8 @@ module chb_ctrl_resync
   assign unused_bits = ^{
     glb_i.enable,
     rx_req.reserved,
-    rx_ans.reserved
+    rx_ans.reserved,
+    unused_class_count
   };
 
   // ASSERTIONS
@@ -700,6 +733,7 @@ module chb_ctrl_resync
   // An answer owed to a peer that holds a slot always finds room.
   `CHB_ASSERT(a_answer_room,
               is_answer && !rx_ans.single && slot_hit && !taken_q[rx_peer][rx_cls] |-> answer_room)
+  `CHB_ASSERT(a_class_room, class_answer_due |-> class_room)
   `CHB_ASSERT(a_commit_waits, commit_wait_q[wait_cand_q] |-> phase_q[wait_cand_q] == PhCommit)
   `CHB_COVER(c_commit_waits, wait_cand_valid_q && commit_wait_q[wait_cand_q] && !grant)
   `CHB_ASSERT(a_class_tag_set, cr_busy_q |-> cr_tag_q != '0)
