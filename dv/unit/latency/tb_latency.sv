@@ -1,0 +1,479 @@
+// Sub-system testbench of the transmit path, from the host bus to the first beat on a link.
+module tb_latency;
+  import chb_pkg::*;
+
+  localparam int Bound = 48;  // start of packet in to first cell on a link, credit held
+  localparam int PktBytes = 1500;
+  localparam int GrantLead = 60;  // grants applied this long before the start
+  localparam int MaxCycles = 200000;
+
+  // CLOCK AND CONFIGURATION
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+  glb_cfg_t glb;
+  seg_cfg_t seg_cfg;
+  voq_cfg_t voq_cfg;
+  spray_cfg_t spray_cfg;
+  link_cfg_t link_cfg;
+  ctrl_cfg_t ctrl_cfg;
+  logic [AdapterIdW-1:0] self_id;
+
+  always #1 clk = ~clk;
+
+  // HOST RECEIVE
+  logic host_valid;
+  logic host_ready;
+  logic [HostBits-1:0] host_data;
+  host_rx_seg_t [HostSegs-1:0] host_seg;
+
+  // SEGMENTER TO VOQ MANAGER
+  logic [1:0] adm_req_valid;
+  adm_req_t [1:0] adm_req;
+  logic [1:0] adm_rsp_valid;
+  logic [1:0] adm_rsp_ok;
+  logic adm_ret_valid;
+  adm_ret_t adm_ret;
+  logic icell_valid;
+  logic icell_ready;
+  icell_t icell;
+  logic voq_flush_valid;
+  logic [VoqW-1:0] voq_flush_voq;
+  logic voq_init_done;
+  voq_ev_t voq_ev;
+  seg_ev_t seg_ev;
+  logic mcg_rsp_valid;
+  logic [31:0] mcg_rsp_rdata;
+
+  // VOQ MANAGER, CREDIT AND SPRAY
+  logic voq_upd_valid;
+  voq_upd_t voq_upd;
+  logic deq_valid;
+  logic [VoqW-1:0] deq_voq;
+  logic deq_rsp_valid;
+  icell_t deq_rsp;
+  logic elig_valid;
+  elig_upd_t elig;
+  logic [NumVoqs-1:0] credit_idle;
+  logic dep_valid;
+  departure_t dep;
+  logic stamp_valid;
+  stamp_t stamp;
+  logic grant_valid;
+  ctrl_msg_t grant_msg;
+  logic rpt_pend_valid;
+  logic [AdapterW-1:0] rpt_pend_dest;
+  logic rpt_pend_urgent;
+  logic rpt_msg_valid;
+  logic rpt_msg_last;
+  ctrl_msg_t rpt_msg;
+  logic rsy_op_ready;
+  logic rsy_res_valid;
+  rsy_credit_res_t rsy_res;
+  logic grant_stale;
+  logic grant_over_cap;
+
+  // LINKS
+  logic [NumPlanes-1:0] tx_data_valid;
+  logic [NumPlanes-1:0] tx_data_ready;
+  txcell_t tx_data_cell;
+  logic [NumPlanes-1:0] link_valid;
+  logic [NumPlanes-1:0] link_start;
+  logic [NumPlanes-1:0][BeatBits-1:0] link_data;
+  logic [NumPlanes-1:0] link_ctrl_ready;
+  logic [NumPlanes-1:0] link_ctrl_owed;
+  logic [NumPlanes-1:0] link_drop;
+  logic [NumAdapters-1:0][NumPlanes-1:0] reach;
+
+  assign reach = '1;
+
+  // UNITS, WIRED AS IN THE TOP LEVEL
+  chb_segmenter u_segmenter (
+    .clk_i          (clk),
+    .rst_ni         (rst_ni),
+    .glb_i          (glb),
+    .cfg_i          (seg_cfg),
+    .init_done_i    (voq_init_done),
+    .host_valid_i   (host_valid),
+    .host_ready_o   (host_ready),
+    .host_data_i    (host_data),
+    .host_seg_i     (host_seg),
+    .adm_req_valid_o(adm_req_valid),
+    .adm_req_o      (adm_req),
+    .adm_rsp_valid_i(adm_rsp_valid),
+    .adm_rsp_ok_i   (adm_rsp_ok),
+    .adm_ret_valid_o(adm_ret_valid),
+    .adm_ret_o      (adm_ret),
+    .cell_valid_o   (icell_valid),
+    .cell_ready_i   (icell_ready),
+    .cell_o         (icell),
+    .flush_valid_i  (voq_flush_valid),
+    .flush_voq_i    (voq_flush_voq),
+    .credit_idle_i  (credit_idle),
+    .mcg_req_valid_i(1'b0),
+    .mcg_req_i      ('0),
+    .mcg_rsp_valid_o(mcg_rsp_valid),
+    .mcg_rsp_rdata_o(mcg_rsp_rdata),
+    .ev_o           (seg_ev)
+  );
+
+  chb_voq_mgr u_voq_mgr (
+    .clk_i           (clk),
+    .rst_ni          (rst_ni),
+    .cfg_i           (voq_cfg),
+    .adm_req_valid_i (adm_req_valid),
+    .adm_req_i       (adm_req),
+    .adm_rsp_valid_o (adm_rsp_valid),
+    .adm_rsp_ok_o    (adm_rsp_ok),
+    .adm_ret_valid_i (adm_ret_valid),
+    .adm_ret_i       (adm_ret),
+    .cell_valid_i    (icell_valid),
+    .cell_ready_o    (icell_ready),
+    .cell_i          (icell),
+    .deq_valid_i     (deq_valid),
+    .deq_voq_i       (deq_voq),
+    .deq_rsp_valid_o (deq_rsp_valid),
+    .deq_rsp_o       (deq_rsp),
+    .upd_valid_o     (voq_upd_valid),
+    .upd_o           (voq_upd),
+    .ph_flush_valid_i(1'b0),
+    .ph_flush_dest_i ('0),
+    .sw_flush_valid_i(1'b0),
+    .sw_flush_voq_i  ('0),
+    .flush_valid_o   (voq_flush_valid),
+    .flush_voq_o     (voq_flush_voq),
+    .init_done_o     (voq_init_done),
+    .ev_o            (voq_ev)
+  );
+
+  chb_req_credit #(
+    .DepLag(2)
+  ) u_req_credit (
+    .clk_i            (clk),
+    .rst_ni           (rst_ni),
+    .glb_i            (glb),
+    .cfg_i            (ctrl_cfg),
+    .self_id_i        (self_id),
+    .voq_upd_valid_i  (voq_upd_valid),
+    .voq_upd_i        (voq_upd),
+    .flush_valid_i    (voq_flush_valid),
+    .flush_voq_i      (voq_flush_voq),
+    .dep_valid_i      (dep_valid),
+    .dep_i            (dep),
+    .stamp_valid_o    (stamp_valid),
+    .stamp_o          (stamp),
+    .elig_valid_o     (elig_valid),
+    .elig_o           (elig),
+    .credit_idle_o    (credit_idle),
+    .grant_valid_i    (grant_valid),
+    .grant_msg_i      (grant_msg),
+    .rpt_pend_valid_o (rpt_pend_valid),
+    .rpt_pend_dest_o  (rpt_pend_dest),
+    .rpt_pend_urgent_o(rpt_pend_urgent),
+    .rpt_rd_valid_i   (1'b0),
+    .rpt_rd_dest_i    ('0),
+    .rpt_msg_valid_o  (rpt_msg_valid),
+    .rpt_msg_last_o   (rpt_msg_last),
+    .rpt_msg_o        (rpt_msg),
+    .rsy_op_valid_i   (1'b0),
+    .rsy_op_ready_o   (rsy_op_ready),
+    .rsy_op_i         ('0),
+    .rsy_res_valid_o  (rsy_res_valid),
+    .rsy_res_o        (rsy_res),
+    .grant_stale_o    (grant_stale),
+    .grant_over_cap_o (grant_over_cap)
+  );
+
+  chb_spray u_spray (
+    .clk_i          (clk),
+    .rst_ni         (rst_ni),
+    .cfg_i          (spray_cfg),
+    .self_id_i      (self_id),
+    .voq_upd_valid_i(voq_upd_valid),
+    .voq_upd_i      (voq_upd),
+    .elig_valid_i   (elig_valid),
+    .elig_i         (elig),
+    .flush_valid_i  (voq_flush_valid),
+    .flush_voq_i    (voq_flush_voq),
+    .spray_mask_i   ('1),
+    .reach_i        (reach),
+    .xoff_i         ('0),
+    .deq_valid_o    (deq_valid),
+    .deq_voq_o      (deq_voq),
+    .deq_rsp_valid_i(deq_rsp_valid),
+    .deq_rsp_i      (deq_rsp),
+    .dep_valid_o    (dep_valid),
+    .dep_o          (dep),
+    .stamp_valid_i  (stamp_valid),
+    .stamp_i        (stamp),
+    .tx_valid_o     (tx_data_valid),
+    .tx_cell_o      (tx_data_cell),
+    .tx_ready_i     (tx_data_ready)
+  );
+
+  for (genvar l = 0; l < NumPlanes; l++) begin : g_link
+    chb_link_tx #(
+      .LinkId(l)
+    ) u_link_tx (
+      .clk_i       (clk),
+      .rst_ni      (rst_ni),
+      .cfg_i       (link_cfg),
+      .self_id_i   (self_id),
+      .init_done_i (voq_init_done),
+      .data_valid_i(tx_data_valid[l]),
+      .data_ready_o(tx_data_ready[l]),
+      .data_cell_i (tx_data_cell),
+      .ctrl_valid_i(1'b0),
+      .ctrl_ready_o(link_ctrl_ready[l]),
+      .ctrl_cell_i ('0),
+      .ctrl_owed_o (link_ctrl_owed[l]),
+      .xoff_i      ('0),
+      .plane_live_i(1'b1),
+      .tx_valid_o  (link_valid[l]),
+      .tx_start_o  (link_start[l]),
+      .tx_data_o   (link_data[l]),
+      .tx_ready_i  (1'b1),
+      .tx_drop_o   (link_drop[l])
+    );
+  end
+
+  // TEST STATE
+  int cyc;
+  int errors;
+  int worst;
+  int best;
+  longint total;
+  int count;
+  int hist[int];
+  bit watch;
+  logic [VoqW-1:0] watch_voq;
+  int sop_cyc;
+  int t_cell, t_upd, t_elig, t_deq, t_push, t_beat;
+  int beat_link;
+  int cells_out;
+  bit trace;
+
+  // Stage times of the watched VOQ, each the first of its kind after the start.
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (watch) begin
+      if (t_cell < 0 && icell_valid && icell_ready && icell.voq == watch_voq) t_cell = cyc;
+      if (t_upd < 0 && voq_upd_valid && voq_upd.voq == watch_voq && voq_upd.cells != '0)
+        t_upd = cyc;
+      if (t_elig < 0 && elig_valid && elig.voq == watch_voq) t_elig = cyc;
+      if (t_deq < 0 && deq_valid && deq_voq == watch_voq) t_deq = cyc;
+      if (t_push < 0 && tx_data_valid != '0
+          && tx_data_cell.hdr.dest == AdapterIdW'(watch_voq[VoqW-1:ClassW])
+          && tx_data_cell.hdr.cls == ClassIdW'(watch_voq[ClassW-1:0]))
+        t_push = cyc;
+    end
+  end
+
+  // Cells of the watched VOQ on the links, several of which may start in one cycle. The
+  // first to start is the first cell on a link, whatever its sequence number.
+  always @(posedge clk) begin
+    int started;
+    started = 0;
+    for (int l = 0; l < NumPlanes; l++) begin
+      cell_hdr_t hdr;
+      hdr = cell_hdr_t'(link_data[l]);
+      if (rst_ni && link_valid[l] && link_start[l] && hdr.ctype == CellData) begin
+        if (!watch || hdr.dest != AdapterIdW'(watch_voq[VoqW-1:ClassW])
+            || hdr.cls != ClassIdW'(watch_voq[ClassW-1:0])) begin
+          $display("ERROR: cycle %0d: data cell to %0d class %0d on link %0d, not of the packet sent",
+                   cyc, hdr.dest, hdr.cls, l);
+          errors++;
+        end else begin
+          started++;
+          if (trace)
+            $display("cycle %0d: link %0d seq %0d fill %0d offset %0d", cyc, l, hdr.seq, hdr.fill,
+                     hdr.first_offset);
+          if (t_beat < 0) begin
+            t_beat = cyc;
+            beat_link = l;
+          end
+          if (hdr.plane != PlaneIdW'(l) || (hdr.seq == '0) != (hdr.first_offset == 8'd0)) begin
+            $display("ERROR: cell %0d of the packet has offset %0d and plane %0d on link %0d",
+                     hdr.seq, hdr.first_offset, hdr.plane, l);
+            errors++;
+          end
+        end
+      end
+    end
+    cells_out += started;
+  end
+
+  // STIMULUS
+  task automatic tick(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic apply_grant(int dest, int cls, int count);
+    grant_body_t body;
+    @(negedge clk);
+    body = '0;
+    body.grant_cum = 16'(count);
+    grant_msg = '0;
+    grant_msg.mtype = MsgGrant;
+    grant_msg.sender = AdapterIdW'(dest);
+    grant_msg.cls = ClassIdW'(cls);
+    grant_msg.body = body;
+    grant_valid = 1'b1;
+    @(negedge clk);
+    grant_valid = 1'b0;
+  endtask
+
+  // One packet from lane 0, 16 bytes a lane and 8 lanes a beat. The start beat is taken
+  // in the cycle sop_cyc.
+  task automatic send_packet(int dest, int cls, int port);
+    int lanes;
+    int beats;
+    lanes = (PktBytes + 15) / 16;
+    beats = (lanes + 7) / 8;
+    @(negedge clk);
+    for (int b = 0; b < beats; b++) begin
+      host_data = '0;
+      for (int k = 0; k < HostBytes; k++) host_data[8*k+:8] = 8'($urandom);
+      host_seg = '0;
+      if (b == 0) begin
+        host_seg[0].sop = 1'b1;
+        host_seg[0].sop_lane = 2'd0;
+        host_seg[0].meta.dest = AdapterIdW'(dest);
+        host_seg[0].meta.port = PortW'(port);
+        host_seg[0].meta.cls = ClassIdW'(cls);
+        host_seg[0].meta.len = LenW'(PktBytes);
+      end
+      if (b == beats - 1) begin
+        int last;
+        last = (lanes - 1) % 8;
+        host_seg[last/4].eop = 1'b1;
+        host_seg[last/4].eop_lane = 2'(last % 4);
+        host_seg[last/4].eop_bytes = 4'((PktBytes - 1) % 16);
+      end
+      host_valid = 1'b1;
+      #0.1;
+      while (!host_ready) @(negedge clk);
+      if (b == 0) sop_cyc = cyc;
+      @(negedge clk);
+    end
+    host_valid = 1'b0;
+    host_seg = '0;
+  endtask
+
+  // MAIN
+  initial begin
+    int packets;
+    int seed;
+    int keepalive;
+    int cells_per_pkt;
+    if (!$value$plusargs("packets=%d", packets)) packets = 64;
+    if (!$value$plusargs("keepalive=%d", keepalive)) keepalive = 1024;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    trace = $test$plusargs("trace");
+
+    cyc = 0;
+    errors = 0;
+    worst = 0;
+    best = 1 << 30;
+    total = 0;
+    count = 0;
+    watch = 1'b0;
+    watch_voq = '0;
+    host_valid = 1'b0;
+    host_data = '0;
+    host_seg = '0;
+    grant_valid = 1'b0;
+    grant_msg = '0;
+    self_id = '0;
+
+    glb = '0;
+    glb.enable = 1'b1;
+    glb.adapter_count = 9'd256;
+    seg_cfg.pack_hold = 12'd64;
+    seg_cfg.pack_idle = 12'd256;
+    for (int c = 0; c < NumClasses; c++) voq_cfg.class_reserve[c] = (IcellW + 1)'(IngressCells / 32);
+    voq_cfg.shared_limit = (IcellW + 1)'(IngressCells * 3 / 4);
+    voq_cfg.voq_limit = (IcellW + 1)'(IngressCells / 4);
+    spray_cfg.threshold_shift = 4'd2;
+    link_cfg.keepalive_interval = 16'(keepalive);
+    link_cfg.ctrl_share = 5'd16;
+    ctrl_cfg = '0;
+    ctrl_cfg.hold = 8'd8;
+    ctrl_cfg.refresh = 16'd4096;
+    ctrl_cfg.report_gap = 8'd3;
+    ctrl_cfg.grant_cap = 8'd160;
+    ctrl_cfg.spacing = 8'd22;
+    ctrl_cfg.resync_quiet = 16'd4600;
+
+    tick(5);
+    rst_ni = 1'b1;
+    while (!voq_init_done) tick(1);
+    tick(100);
+
+    cells_per_pkt = (PktBytes + 8 + PayloadBytes - 1) / PayloadBytes;
+    for (int k = 0; k < packets; k++) begin
+      int dest;
+      int cls;
+      int took;
+      int limit;
+      // A fresh VOQ each packet, and a random start phase against the slots and links.
+      dest = 1 + (k % 250);
+      cls = k % NumClasses;
+      watch_voq = VoqW'({AdapterW'(dest), ClassW'(cls)});
+      tick(int'($unsigned($random(seed)) % 32));
+      apply_grant(dest, cls, 2);
+      tick(GrantLead - 1);
+      t_cell = -1;
+      t_upd = -1;
+      t_elig = -1;
+      t_deq = -1;
+      t_push = -1;
+      t_beat = -1;
+      cells_out = 0;
+      watch = 1'b1;
+      send_packet(dest, cls, k % NumPorts);
+      limit = cyc + 2000;
+      while ((t_beat < 0 || cells_out < cells_per_pkt) && cyc < limit) tick(1);
+      if (t_beat < 0 || cells_out != cells_per_pkt) begin
+        $display("ERROR: packet %0d to %0d class %0d: %0d of %0d cells on the links", k, dest,
+                 cls, cells_out, cells_per_pkt);
+        errors++;
+        continue;
+      end
+      took = t_beat - sop_cyc;
+      $display("packet %0d: %0d cycles, link %0d (cell %0d, update %0d, token %0d, dequeue %0d, push %0d, beat %0d after the start)",
+               k, took, beat_link, t_cell - sop_cyc, t_upd - sop_cyc, t_elig - sop_cyc,
+               t_deq - sop_cyc, t_push - sop_cyc, took);
+      if (took > worst) worst = took;
+      if (took < best) best = took;
+      total += took;
+      count++;
+      if (hist.exists(took)) hist[took]++;
+      else hist[took] = 1;
+      if (took > Bound) begin
+        $display("ERROR: packet %0d took %0d cycles from start to first cell on a link (bound %0d)",
+                 k, took, Bound);
+        errors++;
+      end
+      tick(200);
+      watch = 1'b0;
+      if (cyc > MaxCycles) break;
+    end
+
+    if (count != packets) begin
+      $display("ERROR: %0d of %0d packets measured", count, packets);
+      errors++;
+    end
+    foreach (hist[t]) $display("LATENCY: %0d cycles, %0d packets", t, hist[t]);
+    if (count > 0)
+      $display("LATENCY: start of packet to first cell on a link, %0d packets: %0d to %0d cycles, mean %0.1f (bound %0d)",
+               count, best, worst, real'(total) / count, Bound);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("%0d errors", errors);
+      $fatal(1, "TEST FAILED");
+    end
+  end
+
+endmodule
