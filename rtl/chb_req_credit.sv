@@ -68,12 +68,16 @@ module chb_req_credit
   voq_upd_t upd;
   logic flush_valid;
   logic [VoqW-1:0] flush_voq;
+  logic upd_next_valid;  // update taken in the next cycle
+  logic [VoqW-1:0] upd_next_voq;
 
   if (DepLag == 0) begin : g_no_lag
     assign upd_valid = voq_upd_valid_i;
     assign upd = voq_upd_i;
     assign flush_valid = flush_valid_i;
     assign flush_voq = flush_voq_i;
+    assign upd_next_valid = 1'b0;
+    assign upd_next_voq = '0;
   end else begin : g_lag
     logic [DepLag-1:0] upd_valid_q;
     voq_upd_t [DepLag-1:0] upd_q;
@@ -102,6 +106,13 @@ module chb_req_credit
 
     assign upd_valid = upd_valid_q[DepLag-1];
     assign upd = upd_q[DepLag-1];
+    if (DepLag == 1) begin : g_next_in
+      assign upd_next_valid = voq_upd_valid_i;
+      assign upd_next_voq = voq_upd_i.voq;
+    end else begin : g_next_lag
+      assign upd_next_valid = upd_valid_q[DepLag-2];
+      assign upd_next_voq = upd_q[DepLag-2].voq;
+    end
     assign flush_valid = flush_valid_q[DepLag-1];
     assign flush_voq = flush_voq_q[DepLag-1];
   end
@@ -147,7 +158,9 @@ module chb_req_credit
   // BACKGROUND PICKERS
   // Candidates are registered for timing. An eval candidate may be stale, which costs one
   // harmless evaluation. A flush candidate is checked against the ops that may have taken
-  // its sequence number since it was picked.
+  // its sequence number since it was picked. With no VOQ marked, the eval candidate is the
+  // VOQ of the update taken in the next cycle, so a cell that finds credit held gets its
+  // token without waiting for the update lane to mark it.
   logic [NumVoqs-1:0] flush_q;  // sequence number owed to a flush
   logic [NumVoqs-1:0] gap_q;  // flush number used up, no cell sent since
   logic [NumVoqs-1:0] dirty_q;  // tokens may be due
@@ -187,8 +200,8 @@ module chb_req_credit
     end else begin
       flush_cand_valid_q <= flush_any;
       flush_cand_q <= flush_pick;
-      eval_cand_valid_q <= eval_any;
-      eval_cand_q <= eval_pick;
+      eval_cand_valid_q <= eval_any || upd_next_valid;
+      eval_cand_q <= eval_any ? eval_pick : upd_next_voq;
     end
   end
 
