@@ -102,6 +102,7 @@ module chb_spray
   typedef logic [NumClasses-1:0][NumAdapters-1:0][DeqTokenW-1:0] token_map_t;
 
   token_map_t token_q;
+  token_map_t token_in;  // with this cycle's tokens added
   flow_map_t pref;
   logic [NumAdapters-1:0][NumClasses-1:0][PlaneW-1:0] ptr_q;
 
@@ -127,10 +128,7 @@ module chb_spray
         for (int d = 0; d < NumAdapters; d++) begin
           logic [DeqTokenW-1:0] plus;
           logic [DeqTokenW-1:0] minus;
-          plus = token_q[c][d];
-          if (elig_valid_i && elig_i.voq == {AdapterW'(d), ClassW'(c)}) begin
-            plus = plus + DeqTokenW'(elig_i.tokens);
-          end
+          plus = token_in[c][d];
           minus = (plus == '0) ? '0 : plus - 1'b1;
           if (flush_valid_i && flush_voq_i == {AdapterW'(d), ClassW'(c)}) begin
             token_q[c][d] <= '0;
@@ -142,6 +140,17 @@ module chb_spray
         end
       end
       if (win_now) ptr_q[arb_dest][arb_cls] <= link_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      for (int d = 0; d < NumAdapters; d++) begin
+        token_in[c][d] = token_q[c][d];
+        if (elig_valid_i && elig_i.voq == {AdapterW'(d), ClassW'(c)}) begin
+          token_in[c][d] = token_q[c][d] + DeqTokenW'(elig_i.tokens);
+        end
+      end
     end
   end
 
@@ -158,6 +167,7 @@ module chb_spray
   // REQUEST PRECOMPUTE FOR THE NEXT SLOT
   // The winner of this slot is known only at the end of the cycle. Its entry takes the
   // check with its pointer already moved and one token spent, picked by the one-hot vector.
+  // Tokens arriving in this cycle count already, so a new flow can win the next slot.
   logic [NumAdapters-1:0][NumPlanes-1:0] match_q;
   flow_map_t pre_q;
 
@@ -173,9 +183,9 @@ module chb_spray
           logic won;
           won = arb_valid && arb_cls == ClassW'(c) && arb_onehot[d];
           if (won) begin
-            pre_q[c][d] <= (token_q[c][d] > DeqTokenW'(1)) && match_q[d][next_link];
+            pre_q[c][d] <= (token_in[c][d] > DeqTokenW'(1)) && match_q[d][next_link];
           end else begin
-            pre_q[c][d] <= (token_q[c][d] != '0) && match_q[d][ptr_q[d][c]];
+            pre_q[c][d] <= (token_in[c][d] != '0) && match_q[d][ptr_q[d][c]];
           end
         end
       end
