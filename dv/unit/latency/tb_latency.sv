@@ -244,6 +244,11 @@ module tb_latency;
   longint total;
   int count;
   int hist[int];
+  int stage_min[6];
+  int stage_max[6];
+  string stage_name[6] = '{"start to cell at the VOQ manager", "cell to VOQ update",
+                           "update to dequeue token", "token to dequeue", "dequeue to push",
+                           "push to first beat on a link"};
   bit watch;
   logic [VoqW-1:0] watch_voq;
   int sop_cyc;
@@ -443,6 +448,14 @@ module tb_latency;
       $display("packet %0d: %0d cycles, link %0d (cell %0d, update %0d, token %0d, dequeue %0d, push %0d, beat %0d after the start)",
                k, took, beat_link, t_cell - sop_cyc, t_upd - sop_cyc, t_elig - sop_cyc,
                t_deq - sop_cyc, t_push - sop_cyc, took);
+      begin
+        int at[7];
+        at = '{sop_cyc, t_cell, t_upd, t_elig, t_deq, t_push, t_beat};
+        for (int i = 0; i < 6; i++) begin
+          if (count == 0 || at[i+1] - at[i] < stage_min[i]) stage_min[i] = at[i+1] - at[i];
+          if (count == 0 || at[i+1] - at[i] > stage_max[i]) stage_max[i] = at[i+1] - at[i];
+        end
+      end
       if (took > worst) worst = took;
       if (took < best) best = took;
       total += took;
@@ -464,6 +477,10 @@ module tb_latency;
       errors++;
     end
     foreach (hist[t]) $display("LATENCY: %0d cycles, %0d packets", t, hist[t]);
+    if (count > 0) begin
+      for (int i = 0; i < 6; i++)
+        $display("LATENCY: %s, %0d to %0d cycles", stage_name[i], stage_min[i], stage_max[i]);
+    end
     if (count > 0)
       $display("LATENCY: start of packet to first cell on a link, %0d packets: %0d to %0d cycles, mean %0.1f (bound %0d)",
                count, best, worst, real'(total) / count, Bound);
