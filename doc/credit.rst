@@ -303,7 +303,10 @@ settled at the departure, and the next token can use it.
 Every op of the credit lane (departure, grant, flush, report and evaluation) ends by
 issuing up to 2 tokens, which go out on ``elig_o`` 3 cycles after the op is taken. A VOQ
 update that may allow a token marks the VOQ for an evaluation in a free cycle of the
-lane. So does an op that issued 2 tokens and may owe more. ``elig_o.tokens`` is the
+lane. So does an op that issued 2 tokens and may owe more. While no VOQ is marked, the
+VOQ of each update is evaluated in the cycle the lane takes the update, if no other op
+takes that cycle, so a cell that finds credit held has its token without waiting for
+the mark. ``elig_o.tokens`` is the
 number added to the scheduler's count, never 0. ``credit_idle_o[v]`` is high while credit
 is above zero and the VOQ holds no cell.
 

@@ -524,21 +524,47 @@ Latency
 
 The first bound holds for the first copy of a multicast packet and for a packet that
 lands in a cell held open for packing. Later copies of a multicast packet are replayed
-after the packet has ended, so the bound does not apply to them. The bound is shared
-out as follows:
+after the packet has ended, so the bound does not apply to them.
+
+The first bound is shared out over the stages below. Each fixed part is a number of
+cycles that every packet takes, and two stages add a wait that depends on where the
+flow's link is in the spray's rotation and in its own cell slot.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 50 16 34
 
    * - part of the path
-     - cycles
+     - fixed
+     - wait
    * - segmenter, from the host beat of the start to the first cell on its cell port
        (its stages are listed in the segmenter note, section Performance)
      - 21
-   * - VOQ manager, spray decision, SRAM read and cell header, and the wait for the
-       chosen link's next cell boundary (up to 15)
-     - 27
+     -
+   * - VOQ manager, cell taken to its VOQ update
+     - 3 or 4
+     -
+   * - request and credit unit, VOQ update to the first dequeue token
+     - 5
+     -
+   * - spray decision, token to dequeue
+     - 3
+     - up to 14, for the turn of the link that the flow's pointer names
+   * - cell read, stamp and push into the link FIFO
+     - 7
+     -
+   * - link transmit, push to the first beat on the link
+     - 3
+     - up to 16, for the link's next cell boundary
+   * - total
+     - 43
+     - up to 30
+
+The fixed parts leave 5 cycles of the 48 for the two waits, which take up to 30 today,
+so the bound holds only for packets whose link comes up soon. With the segmenter's part
+at 15 cycles, ``make test TESTS=dv/unit/latency`` measures 36 to 67 cycles over
+the 128 packets of its two runs, each packet on a fresh VOQ whose two grants were applied
+60 cycles before its start. The shortfall is listed in the open issues.
 
 Registers
 ---------

@@ -256,7 +256,8 @@ Dequeue tokens
 ~~~~~~~~~~~~~~
 
 Each flow holds a count of dequeue tokens from the request and credit unit, up to
-``DeqTokenMax`` (7). ``elig_i`` adds 1 or 2 to it, and a win spends one. A token stands
+``DeqTokenMax`` (7). ``elig_i`` adds 1 or 2 to it, and a win spends one. Tokens that
+arrive in the second cycle of a slot already count in the requests for the next slot. A token stands
 for a cell that the VOQ holds and for credit that covers its charge at its worst, so the
 scheduler may win as often as it holds tokens, whatever is still in flight between its
 decisions and the credit unit. Nothing here depends on how many decisions are in flight,
