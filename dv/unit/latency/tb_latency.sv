@@ -414,7 +414,7 @@ module tb_latency;
     while (!voq_init_done) tick(1);
     tick(100);
 
-    cells_per_pkt = (PktBytes + 8 + PayloadBytes - 1) / PayloadBytes;
+    cells_per_pkt = (PktBytes + IchBytes + PayloadBytes - 1) / PayloadBytes;
     for (int k = 0; k < packets; k++) begin
       int dest;
       int cls;
@@ -452,6 +452,10 @@ module tb_latency;
         int at[7];
         at = '{sop_cyc, t_cell, t_upd, t_elig, t_deq, t_push, t_beat};
         for (int i = 0; i < 6; i++) begin
+          if (at[i+1] < at[i]) begin
+            $display("ERROR: packet %0d: %s not seen in order", k, stage_name[i]);
+            errors++;
+          end
           if (count == 0 || at[i+1] - at[i] < stage_min[i]) stage_min[i] = at[i+1] - at[i];
           if (count == 0 || at[i+1] - at[i] > stage_max[i]) stage_max[i] = at[i+1] - at[i];
         end
