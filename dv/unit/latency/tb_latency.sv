@@ -239,6 +239,7 @@ module tb_latency;
   // TEST STATE
   int cyc;
   int errors;
+  int misses;
   int worst;
   int best;
   longint total;
@@ -377,6 +378,7 @@ module tb_latency;
 
     cyc = 0;
     errors = 0;
+    misses = 0;
     worst = 0;
     best = 1 << 30;
     total = 0;
@@ -467,9 +469,9 @@ module tb_latency;
       if (hist.exists(took)) hist[took]++;
       else hist[took] = 1;
       if (took > Bound) begin
-        $display("ERROR: packet %0d took %0d cycles from start to first cell on a link (bound %0d)",
-                 k, took, Bound);
-        errors++;
+        $display("TARGET MISS: start_latency at cycle %0d: packet %0d took %0d cycles from start to first cell on a link (bound %0d)",
+                 cyc, k, took, Bound);
+        misses++;
       end
       tick(200);
       watch = 1'b0;
@@ -488,9 +490,13 @@ module tb_latency;
     if (count > 0)
       $display("LATENCY: start of packet to first cell on a link, %0d packets: %0d to %0d cycles, mean %0.1f (bound %0d)",
                count, best, worst, real'(total) / count, Bound);
-    if (errors == 0) begin
+    if (errors == 0 && misses == 0) begin
       $display("TEST PASSED");
       $finish;
+    end else if (errors == 0) begin
+      $display("%0d target misses", misses);
+      $display("TEST FAILED: target misses only");
+      $fatal(1, "TEST FAILED: target misses only");
     end else begin
       $display("%0d errors", errors);
       $fatal(1, "TEST FAILED");
