@@ -296,9 +296,9 @@ arrays of over 4,096 bits are kept in flops:
      - 4,252
      - two cell registers
    * - ``chb_spray``
-     - ``ptr_q``
-     - 6,144
-     - plane pointer per VOQ, all read at once
+     - ``used_q``
+     - 16,384
+     - planes used in the round per VOQ, all read at once
    * - ``chb_spray``
      - ``token_q``
      - 6,144

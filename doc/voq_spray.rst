@@ -210,8 +210,8 @@ Decision
 ~~~~~~~~
 
 Links are served in a fixed rotation, one link per 2-cycle slot. A flow (VOQ) requests a
-link when it holds a dequeue token, is pointed at that link, and its class is not in
-xoff on it. The link must also have room, which means its registered ``tx_ready_i`` is
+link when it holds a dequeue token, has not used that link in its current round (see
+Plane rounds), and its class is not in xoff on it. The link must also have room, which means its registered ``tx_ready_i`` is
 high and it has no decision of ours still on the way to its FIFO.
 
 The requests for a slot are worked out during the previous slot as per-class destination
@@ -231,9 +231,9 @@ that link again, so a flow that requests a link loses at most one of its decisio
 each other destination of the class.
 
 The precompute for the next slot runs in cycle 2 of this one, before its winner is
-known. The one-hot winner then selects, for that flow alone, the request with its
-pointer already moved and one token spent, so no index of the winner is decoded in the
-loop.
+known. The one-hot winner then selects, for that flow alone, the request with one token
+spent and its round already moved, so no index of the winner is decoded in the loop. A
+winner killed by a flush (see Dequeue tokens) spends its token but keeps its round.
 
 A destination is preferred when its VOQ's backlog is nonzero and at least the class total
 shifted right by ``threshold_shift``. The bit is evaluated 3 cycles after every update of
@@ -241,16 +241,34 @@ the VOQ, against the class total of the cycle before, and is also refreshed by a
 of one VOQ per cycle. Without the sweep, a full VOQ that
 neither receives nor sends keeps a stale bit and can starve behind a preferred one.
 
-Pointers
-~~~~~~~~
+Plane rounds
+~~~~~~~~~~~~
 
-Each flow has a plane pointer. After reset a flow's pointer is its destination plus its
-class, modulo the plane count, so the first decisions find requests on every link. A win
-moves the pointer to the plane after the link just used. The pointer acts as the first
-live plane at or after it, so a plane that leaves the live set is skipped from the next
-decision on. The live set (``spray_mask_i & reach_i[dest]``) is sampled at each slot
-boundary. Counted since a flow's live set last changed, its cells on its live planes then
-differ by at most one. A simulation checker in the RTL asserts this at every win.
+Each flow keeps the set of live planes it has sent on in its current round
+(``used_q``, one bit per plane). The flow may win any live link outside the set, and a
+win adds that link. When the set would cover every live plane, it is cleared instead and
+a new round begins. Within a round each live plane takes at most one cell of the flow,
+so the flow's cell counts per plane differ by at most one at every point. The live set
+(``spray_mask_i & reach_i[dest]``) is sampled at each slot boundary, and a change of it
+clears the sets of every flow of that destination at the next boundary, also when the
+inputs differed from the sampled set for one cycle only. Counted since a flow's live set last
+changed, its cells on its live planes then differ by at most one.
+
+Because any waiting flow that has not used a link this round may take it, a live link's
+slot goes unused only when no flow holding a token may go on it. With one plane out of
+the set, a single flow still wins every live slot (0.4375 cells per cycle on 7 of 8
+planes).
+
+The sets count departed cells. The VOQ manager answers no dequeue that arrives from
+``f - 7`` to ``f`` of a flush noticed at ``f`` (see Flush), which are the decisions of
+the last 4 slots. The unit keeps those 4 decisions (flow, link, and whether the win ended
+its round). At a flush notice the flushed flow's wins among them are taken out of its
+set in the same cycle: the set loses their links, or, if one of them ended the round,
+it becomes the live set less the links up to the first such win. A decision whose live
+set has since changed is dropped from the list, since the change cleared its set.
+
+``a_spray_balance`` asserts the bound in simulation on every answered dequeue, counting
+per flow from the first cell decided under its current live set.
 
 Dequeue tokens
 ~~~~~~~~~~~~~~
@@ -289,9 +307,10 @@ enter a link FIFO in decision order, and so in sequence order.
 pushed at most 9 cycles after xoff rises, and finds at most one other cell waiting in
 that link's FIFO.
 
-A flow whose pointer names a link in xoff for its class waits for that link, because
-skipping it would break the plane balance. Under a long xoff on one link, a class
-therefore stops on every plane once its flows have reached that link.
+A flow goes on the other links of its round while one is in xoff for its class, and
+waits once only that link is left, because skipping it would break the plane balance.
+Under a long xoff on one link, a class therefore stops on every plane once its flows
+have used the rest of their rounds.
 
 A dequeue in the VOQ manager's fence gets no answer, and then no departure or push
 follows. ``voq_upd_i`` must stay low for ``NumVoqs`` cycles

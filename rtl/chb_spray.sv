@@ -38,26 +38,6 @@ module chb_spray
 
   typedef logic [NumClasses-1:0][NumAdapters-1:0] flow_map_t;
 
-  // Bit q is set when a pointer at plane q selects plane target over this live set.
-  function automatic logic [NumPlanes-1:0] plane_match(input logic [NumPlanes-1:0] live,
-                                                       input logic [PlaneW-1:0] target);
-    logic [NumPlanes-1:0] match;
-    for (int q = 0; q < NumPlanes; q++) begin
-      logic found;
-      found = 1'b0;
-      match[q] = 1'b0;
-      for (int k = 0; k < NumPlanes; k++) begin
-        logic [PlaneW-1:0] p;
-        p = PlaneW'(q + k);
-        if (!found && live[p]) begin
-          found = 1'b1;
-          match[q] = (p == target);
-        end
-      end
-    end
-    return match;
-  endfunction
-
   // SLOT TIMING
   logic phase_q;  // 0: class select, 1: round robin
   logic [PlaneW-1:0] link_q;
@@ -77,19 +57,33 @@ module chb_spray
 
   // REGISTERED INPUTS
   // The live set changes only at slot boundaries, so a decision sees one live set.
+  // A set that differs for one cycle between samples still counts as a change, so every
+  // change of the inputs starts the flows' rounds again.
   logic [NumAdapters-1:0][NumPlanes-1:0] live_q;
+  logic [NumAdapters-1:0] live_differs;
+  logic [NumAdapters-1:0] live_differed_q;
+  logic [NumAdapters-1:0] live_change;
   logic [NumPlanes-1:0][NumClasses-1:0] xoff_q;
   logic [NumPlanes-1:0] tx_ready_q;
+
+  always_comb begin
+    for (int d = 0; d < NumAdapters; d++) begin
+      live_differs[d] = (spray_mask_i & reach_i[d]) != live_q[d];
+      live_change[d]  = phase_q && (live_differs[d] || live_differed_q[d]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q <= '0;
+      live_differed_q <= '0;
       xoff_q <= '0;
       tx_ready_q <= '0;
     end else begin
       if (phase_q) begin
         for (int d = 0; d < NumAdapters; d++) live_q[d] <= spray_mask_i & reach_i[d];
       end
+      live_differed_q <= phase_q ? '0 : live_differs;
       xoff_q <= xoff_i;
       tx_ready_q <= tx_ready_i;
     end
@@ -100,10 +94,11 @@ module chb_spray
   // stands for a queued cell and credit for its worst-case charge, so nothing that a win
   // starts can overdraw credit or find the VOQ empty, however late its updates land.
   typedef logic [NumClasses-1:0][NumAdapters-1:0][DeqTokenW-1:0] token_map_t;
+  typedef logic [NumClasses-1:0][NumAdapters-1:0][NumPlanes-1:0] plane_map_t;
 
   token_map_t token_q;
   flow_map_t pref;
-  logic [NumAdapters-1:0][NumClasses-1:0][PlaneW-1:0] ptr_q;
+  plane_map_t used_q;  // live planes the flow has sent on in its current round
 
   logic win_now;
   logic [AdapterW-1:0] arb_dest;
@@ -112,36 +107,114 @@ module chb_spray
   logic arb_valid;
   logic kill;
 
+  // ROUNDS
+  // A flow may go on any live plane it has not used in its round. The round starts again
+  // once every live plane has taken one cell, and a change of the live set starts it too.
+  plane_map_t used_after;  // state if the flow wins this slot
+  flow_map_t round_done;
+  logic [NumPlanes-1:0] link_bit;
+
+  assign link_bit = NumPlanes'(1) << link_q;
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      for (int d = 0; d < NumAdapters; d++) begin
+        logic [NumPlanes-1:0] grown;
+        grown = used_q[c][d] | link_bit;
+        round_done[c][d] = (grown & live_q[d]) == live_q[d];
+        used_after[c][d] = round_done[c][d] ? '0 : grown;
+      end
+    end
+  end
+
+  // ROLLBACK AT A FLUSH
+  // The VOQ manager answers no dequeue that arrives in the 8 cycles up to its flush notice,
+  // which are the decisions of the last FenceSlots slots. Those wins of the flushed flow
+  // are taken back out of its round, so the round counts departed cells only. Undoing the
+  // oldest win whose round ended restores the whole live set less the wins up to it.
+  localparam int unsigned FenceSlots = 4;
+
+  logic [FenceSlots-1:0] fence_valid_q;
+  logic [FenceSlots-1:0][VoqW-1:0] fence_voq_q;
+  logic [FenceSlots-1:0][PlaneW-1:0] fence_link_q;
+  logic [FenceSlots-1:0] fence_done_q;  // the win ended its round
+  logic [FenceSlots-1:0] fence_hit;
+  logic [FenceSlots-1:0] fence_keep;
+  logic [NumPlanes-1:0] undo_mask;
+  logic undo_round;
+  logic win_done;
+
+  always_comb begin
+    undo_mask  = '0;
+    undo_round = 1'b0;
+    for (int k = 0; k < FenceSlots; k++) begin
+      fence_hit[k] = flush_valid_i && fence_valid_q[k] && fence_voq_q[k] == flush_voq_i;
+      fence_keep[k] = fence_valid_q[k] && !fence_hit[k] &&
+          !live_change[fence_voq_q[k][VoqW-1:ClassW]];
+    end
+    for (int k = FenceSlots - 1; k >= 0; k--) begin
+      if (fence_hit[k] && !undo_round) begin
+        undo_mask  = undo_mask | (NumPlanes'(1) << fence_link_q[k]);
+        undo_round = fence_done_q[k];
+      end
+    end
+    win_done = |(arb_onehot & round_done[arb_cls]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_valid_q <= '0;
+      fence_voq_q   <= '0;
+      fence_link_q  <= '0;
+      fence_done_q  <= '0;
+    end else if (phase_q) begin
+      fence_valid_q <= {fence_keep[FenceSlots-2:0], win_now && !live_change[arb_dest]};
+      fence_voq_q   <= {fence_voq_q[FenceSlots-2:0], arb_dest, arb_cls};
+      fence_link_q  <= {fence_link_q[FenceSlots-2:0], link_q};
+      fence_done_q  <= {fence_done_q[FenceSlots-2:0], win_done};
+    end else begin
+      fence_valid_q <= fence_keep;
+    end
+  end
+
+  // TOKENS AND ROUNDS PER FLOW
+  // A flush drops the tokens, because their cells are gone. The credit unit issues no
+  // token from the state before the flush after it. A win is charged before the flush
+  // check, which only finds flows flushed in the last 3 cycles, whose count is zero.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       token_q <= '0;
-      // Pointers start spread over the planes so that the first decisions find requests.
-      for (int d = 0; d < NumAdapters; d++) begin
-        for (int c = 0; c < NumClasses; c++) ptr_q[d][c] <= PlaneW'(d + c);
-      end
+      for (int c = 0; c < NumClasses; c++) used_q[c] <= '0;
     end else begin
-      // A flush drops the tokens, because their cells are gone. The credit unit issues no
-      // token from the state before the flush after it. A win is charged before the flush
-      // check, which only finds flows flushed in the last 3 cycles, whose count is zero.
       for (int c = 0; c < NumClasses; c++) begin
         for (int d = 0; d < NumAdapters; d++) begin
           logic [DeqTokenW-1:0] plus;
           logic [DeqTokenW-1:0] minus;
+          logic flushed;
           plus = token_q[c][d];
           if (elig_valid_i && elig_i.voq == {AdapterW'(d), ClassW'(c)}) begin
             plus = plus + DeqTokenW'(elig_i.tokens);
           end
           minus = (plus == '0) ? '0 : plus - 1'b1;
-          if (flush_valid_i && flush_voq_i == {AdapterW'(d), ClassW'(c)}) begin
+          flushed = flush_valid_i && flush_voq_i == {AdapterW'(d), ClassW'(c)};
+          if (flushed) begin
             token_q[c][d] <= '0;
           end else if (arb_valid && arb_cls == ClassW'(c) && arb_onehot[d]) begin
             token_q[c][d] <= minus;
           end else begin
             token_q[c][d] <= plus;
           end
+
+          // A flushed flow cannot win in its notice cycle, so the two never meet.
+          if (live_change[d]) begin
+            used_q[c][d] <= '0;
+          end else if (win_now && arb_cls == ClassW'(c) && arb_onehot[d]) begin
+            used_q[c][d] <= used_after[c][d];
+          end else if (flushed) begin
+            used_q[c][d] <= (undo_round ? live_q[d] : used_q[c][d]) & ~undo_mask;
+          end
         end
       end
-      if (win_now) ptr_q[arb_dest][arb_cls] <= link_q + 1'b1;
     end
   end
 
@@ -157,25 +230,24 @@ module chb_spray
 
   // REQUEST PRECOMPUTE FOR THE NEXT SLOT
   // The winner of this slot is known only at the end of the cycle. Its entry takes the
-  // check with its pointer already moved and one token spent, picked by the one-hot vector.
-  logic [NumAdapters-1:0][NumPlanes-1:0] match_q;
+  // check with one token spent and, unless a flush killed the win, its round moved, picked
+  // by the one-hot vector.
   flow_map_t pre_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      match_q <= '0;
-      pre_q   <= '0;
-    end else if (!phase_q) begin
-      for (int d = 0; d < NumAdapters; d++) match_q[d] <= plane_match(live_q[d], next_link);
-    end else begin
+      pre_q <= '0;
+    end else if (phase_q) begin
       for (int c = 0; c < NumClasses; c++) begin
         for (int d = 0; d < NumAdapters; d++) begin
-          logic won;
-          won = arb_valid && arb_cls == ClassW'(c) && arb_onehot[d];
-          if (won) begin
-            pre_q[c][d] <= (token_q[c][d] > DeqTokenW'(1)) && match_q[d][next_link];
+          logic picked;
+          logic [NumPlanes-1:0] used;
+          picked = arb_valid && arb_cls == ClassW'(c) && arb_onehot[d];
+          used = (picked && !kill) ? used_after[c][d] : used_q[c][d];
+          if (picked) begin
+            pre_q[c][d] <= (token_q[c][d] > DeqTokenW'(1)) && !used[next_link];
           end else begin
-            pre_q[c][d] <= (token_q[c][d] != '0) && match_q[d][ptr_q[d][c]];
+            pre_q[c][d] <= (token_q[c][d] != '0) && !used[next_link];
           end
         end
       end
@@ -360,37 +432,64 @@ module chb_spray
   `CHB_COVER(c_flight_block, !phase_q && tx_ready_q[link_q] && flight_q[link_q] != '0)
 
   // SPRAY BALANCE
-  // Per flow, the live planes that are one cell ahead since its live set last changed.
-  // A win on a plane already ahead, or on a plane outside the live set, breaks the bound.
+  // Per flow, the live planes one departed cell ahead. A cell counts toward the live set
+  // its decision saw, and a cell decided under a newer set starts the count again.
 `ifndef SYNTHESIS
-  logic [NumClasses-1:0][NumAdapters-1:0][NumPlanes-1:0] ahead_q;
-  logic [NumAdapters-1:0][NumPlanes-1:0] live_seen_q;
+  int unsigned live_gen_q[NumAdapters];
+  int unsigned win_gen_q;
+  logic [NumPlanes-1:0] win_live_q;
+  int unsigned rsp_gen_q[DeqLatency:1];
+  logic [NumPlanes-1:0] rsp_live_q[DeqLatency:1];
+  logic [NumPlanes-1:0] ahead_q[NumVoqs];
+  int unsigned ahead_gen_q[NumVoqs];
+  logic [VoqW-1:0] dep_voq;
+  logic [NumPlanes-1:0] dep_live;
+  logic [NumPlanes-1:0] dep_base;
+  logic [NumPlanes-1:0] dep_grown;
   logic balance_ok;
 
-  assign balance_ok = live_q[arb_dest][link_q] && !ahead_q[arb_cls][arb_dest][link_q];
+  assign dep_voq = rsp_exp_voq_q[DeqLatency];
+  assign dep_live = rsp_live_q[DeqLatency];
+  assign dep_base = (ahead_gen_q[dep_voq] == rsp_gen_q[DeqLatency]) ? ahead_q[dep_voq] : '0;
+  assign dep_grown = dep_base | (NumPlanes'(1) << rsp_exp_link_q[DeqLatency]);
+  assign balance_ok = dep_live[rsp_exp_link_q[DeqLatency]] &&
+      !dep_base[rsp_exp_link_q[DeqLatency]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int c = 0; c < NumClasses; c++) ahead_q[c] <= '0;
-      live_seen_q <= '0;
-    end else begin
-      live_seen_q <= live_q;
-      for (int d = 0; d < NumAdapters; d++) begin
-        if (live_q[d] != live_seen_q[d]) begin
-          for (int c = 0; c < NumClasses; c++) ahead_q[c][d] <= '0;
-        end
+      for (int d = 0; d < NumAdapters; d++) live_gen_q[d] <= 0;
+      for (int v = 0; v < NumVoqs; v++) begin
+        ahead_q[v] <= '0;
+        ahead_gen_q[v] <= 0;
       end
-      if (win_now && live_q[arb_dest] == live_seen_q[arb_dest]) begin
-        if ((ahead_q[arb_cls][arb_dest] | (NumPlanes'(1) << link_q)) == live_q[arb_dest]) begin
-          ahead_q[arb_cls][arb_dest] <= '0;
-        end else begin
-          ahead_q[arb_cls][arb_dest][link_q] <= 1'b1;
-        end
+      for (int k = 1; k <= DeqLatency; k++) begin
+        rsp_gen_q[k]  <= 0;
+        rsp_live_q[k] <= '0;
+      end
+      win_gen_q  <= 0;
+      win_live_q <= '0;
+    end else begin
+      for (int d = 0; d < NumAdapters; d++) begin
+        if (live_change[d]) live_gen_q[d] <= live_gen_q[d] + 1;
+      end
+      if (phase_q) begin
+        win_gen_q  <= live_gen_q[arb_dest];
+        win_live_q <= live_q[arb_dest];
+      end
+      rsp_gen_q[1]  <= win_gen_q;
+      rsp_live_q[1] <= win_live_q;
+      for (int k = 2; k <= DeqLatency; k++) begin
+        rsp_gen_q[k]  <= rsp_gen_q[k-1];
+        rsp_live_q[k] <= rsp_live_q[k-1];
+      end
+      if (deq_rsp_valid_i) begin
+        ahead_q[dep_voq] <= ((dep_grown & dep_live) == dep_live) ? '0 : dep_grown;
+        ahead_gen_q[dep_voq] <= rsp_gen_q[DeqLatency];
       end
     end
   end
 
-  `CHB_ASSERT(a_spray_balance, win_now |-> balance_ok)
+  `CHB_ASSERT(a_spray_balance, deq_rsp_valid_i |-> balance_ok)
 `endif
 
 endmodule

@@ -163,7 +163,7 @@
             for (int d = 0; d < SysAdapters; d++) begin
               for (int c = 0; c < NumClasses; c++) begin
                 if (g_adapter[a].u_adapter.u_spray.token_q[c][d] != '0 &&
-                    g_adapter[a].u_adapter.u_spray.ptr_q[d][c] == PlaneW'(p)) begin
+                    !g_adapter[a].u_adapter.u_spray.used_q[c][d][p]) begin
                   idle_tokened[a][p]++;
                   break;
                 end
