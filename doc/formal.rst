@@ -295,9 +295,16 @@ Spray scheduler: plane balance
 ------------------------------
 
 The harness follows the fixed link rotation from reset (checked against the unit) and
-gives each dequeue the link it was decided for. Per flow it keeps the set of live planes
-that are one cell ahead. A dequeue on a plane already ahead, or on a plane outside the
-live set, breaks the bound, and the set empties once every live plane has caught up.
+gives each dequeue the link it was decided for. It counts answered dequeues, whose cells
+depart. Per flow it keeps the set of live planes that are one departed cell ahead. An
+answered dequeue on a plane already ahead, or on a plane outside the live set, breaks the
+bound, and the set empties once every live plane has caught up.
+
+Flushes are chosen freely, one input per cycle, and the harness gives the unit each
+flush's notice 8 cycles later, as the VOQ manager does. A dequeue of the flushed VOQ that
+arrives in the 8 cycles up to the notice gets no answer (the manager's fence), and every
+other dequeue is answered. The harness knows at the dequeue whether it is fenced, because
+the flush was chosen before.
 
 A change of ``spray_mask_i & reach_i[d]`` starts a new count for the flows of ``d``. The
 unit registers the live set at slot boundaries, so a dequeue shown in the first two
@@ -310,11 +317,14 @@ that plane, destination and class in the header.
 
 Abstractions: the threshold unit (``chb_spray_thresh``) is cut, so the preference bits
 are free and the balance holds for any preference. VOQ updates, eligibility, flushes,
-xoff, link ready and whether the VOQ manager answers a dequeue are free. The stamp comes
-exactly ``StampLatency`` after the departure.
+xoff and link ready are free. The stamp comes exactly ``StampLatency`` after the
+departure.
 
-Induction needs one proof-only assertion: in a counted window the planes ahead are the
-live planes just behind the flow's pointer, in the order the pointer visits them.
+The proof is bounded at 26 cycles. A scheduler that moves a flow's plane state on a win
+that the fence leaves unanswered fails it in step 24, so 26 keeps that case in reach.
+``make formal-spray_balance-bmc`` passed in about 30 s and ``make
+formal-spray_balance-cover`` in about 25 s, which also reaches a fenced dequeue
+(``c_fenced``).
 
 Spray scheduler: progress
 -------------------------
@@ -327,7 +337,8 @@ dequeued:
 
 * it holds a dequeue token and its last VOQ update showed cells, with no flush of it since;
 * its live set is not empty and has held for 2 cycles, as in the balance proof;
-* the plane its pointer names is not in xoff for ``c`` and has ``tx_ready_i`` high;
+* the lowest live plane that ``f`` has not used in its round is not in xoff for ``c`` and
+  has ``tx_ready_i`` high;
 * no flow of a higher class holds a token, and no other destination of ``c`` is preferred
   unless ``d`` is;
 * there is no flush notice in the cycle.
@@ -370,8 +381,9 @@ close to the worst case. The cover task reaches a wait of 12 cycles (depth 40). 
 a wait of 59 cycles at depth 80 was stopped after 7 minutes at step 40 on a machine with a
 load average near 65.
 
-Abstractions: the threshold unit is cut as in the balance proof. Every dequeue is
-answered and every departure stamped.
+Abstractions: the threshold unit is cut as in the balance proof. Flushes reach the unit
+8 cycles after they are chosen, as in the balance proof, every dequeue outside a flush's
+fence is answered and every departure stamped.
 
 Earlier versions of this proof failed twice. While the round-robin pointer of a class
 was shared by all links, wins on other links could put ``f`` last at every decision of

@@ -10,13 +10,12 @@ module chb_formal_spray_balance
   input voq_upd_t voq_upd_i,
   input logic elig_valid_i,
   input elig_upd_t elig_i,
-  input logic flush_valid_i,
-  input logic [VoqW-1:0] flush_voq_i,
+  input logic flush_start_valid_i,  // the VOQ manager starts a flush, noticed 8 cycles later
+  input logic [VoqW-1:0] flush_start_voq_i,
   input logic [NumPlanes-1:0] spray_mask_i,
   input logic [NumAdapters-1:0][NumPlanes-1:0] reach_i,
   input logic [NumPlanes-1:0][NumClasses-1:0] xoff_i,
   input logic [NumPlanes-1:0] tx_ready_i,
-  input logic answer_i,  // the VOQ manager answers this dequeue
   input logic [7:0] charge_i,
   input logic [SeqW-1:0] stamp_seq_i
 );
@@ -29,6 +28,30 @@ module chb_formal_spray_balance
   localparam int unsigned NumFlows = NumVoqs;
 
   // ENVIRONMENT: VOQ MANAGER AND CREDIT UNIT ANSWERS
+  // A flush noticed in cycle f fences the dequeues that arrive from f - 7 to f, which get
+  // no answer. Every other dequeue is answered.
+  localparam int unsigned FlushLead = 8;
+
+  logic [FlushLead:1] start_valid_q;
+  logic [FlushLead:1][VoqW-1:0] start_voq_q;
+  logic flush_valid;
+  logic [VoqW-1:0] flush_voq;
+  logic fenced;
+  logic answered;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_valid_q <= '0;
+      start_voq_q <= '0;
+    end else begin
+      start_valid_q <= {start_valid_q[FlushLead-1:1], flush_start_valid_i};
+      start_voq_q <= {start_voq_q[FlushLead-1:1], flush_start_voq_i};
+    end
+  end
+
+  assign flush_valid = start_valid_q[FlushLead];
+  assign flush_voq = start_voq_q[FlushLead];
+
   logic deq_valid;
   logic [VoqW-1:0] deq_voq;
   logic deq_rsp_valid;
@@ -67,8 +90,8 @@ module chb_formal_spray_balance
     .voq_upd_i      (voq_upd_i),
     .elig_valid_i   (elig_valid_i),
     .elig_i         (elig_i),
-    .flush_valid_i  (flush_valid_i),
-    .flush_voq_i    (flush_voq_i),
+    .flush_valid_i  (flush_valid),
+    .flush_voq_i    (flush_voq),
     .spray_mask_i   (spray_mask_i),
     .reach_i        (reach_i),
     .xoff_i         (xoff_i),
@@ -104,13 +127,22 @@ module chb_formal_spray_balance
 
   assign deq_link = link_q - 1'b1;
 
+  always_comb begin
+    fenced = 1'b0;
+    for (int k = 1; k <= FlushLead; k++) begin
+      if (start_valid_q[k] && start_voq_q[k] == deq_voq) fenced = 1'b1;
+    end
+  end
+
+  assign answered = deq_valid && !fenced;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pipe_valid_q <= '0;
       pipe_voq_q <= '0;
       pipe_link_q <= '0;
     end else begin
-      pipe_valid_q <= {pipe_valid_q[PushDelay-1:1], deq_valid && answer_i};
+      pipe_valid_q <= {pipe_valid_q[PushDelay-1:1], answered};
       pipe_voq_q <= {pipe_voq_q[PushDelay-1:1], deq_voq};
       pipe_link_q <= {pipe_link_q[PushDelay-1:1], deq_link};
     end
@@ -143,8 +175,8 @@ module chb_formal_spray_balance
   end
 
   // PLANES AHEAD PER FLOW
-  // Counts within one of each other are kept as the set of live planes one cell ahead,
-  // and the set empties when every live plane has caught up.
+  // Counts of answered dequeues within one of each other are kept as the set of live
+  // planes one cell ahead, and the set empties when every live plane has caught up.
   logic [NumFlows-1:0][NumPlanes-1:0] ahead_q;
   logic [NumFlows-1:0] fresh_q;  // window not started since the live set changed
   logic [AdapterW-1:0] deq_dest;
@@ -154,7 +186,7 @@ module chb_formal_spray_balance
   logic [NumPlanes-1:0] grown;
 
   assign deq_dest = deq_voq[VoqW-1:ClassW];
-  assign counted = deq_valid && !changed[deq_dest] && age_q[deq_dest] >= AgeW'(Settle);
+  assign counted = answered && !changed[deq_dest] && age_q[deq_dest] >= AgeW'(Settle);
   assign deq_bit = NumPlanes'(1) << deq_link;
   assign base = fresh_q[deq_voq] ? '0 : ahead_q[deq_voq];
   assign grown = base | deq_bit;
@@ -219,56 +251,6 @@ module chb_formal_spray_balance
     end
   end
 
-  // PROOF AIDS
-  // In a counted window the planes ahead are the live planes just behind the flow's
-  // pointer, in the order the pointer visits them.
-  function automatic logic run_ok(input logic [NumPlanes-1:0] run, input logic [NumPlanes-1:0] set,
-                                  input logic [PlaneW-1:0] ptr);
-    logic [PlaneW-1:0] target;
-    logic found;
-    logic in_run;
-    logic ok;
-    target = ptr;
-    found = 1'b0;
-    for (int k = 0; k < NumPlanes; k++) begin
-      if (!found && set[PlaneW'(ptr + PlaneW'(k))]) begin
-        found = 1'b1;
-        target = PlaneW'(ptr + PlaneW'(k));
-      end
-    end
-    ok = found && ((run & ~set) == '0) && !run[target];
-    in_run = 1'b1;
-    for (int k = 1; k < NumPlanes; k++) begin
-      logic [PlaneW-1:0] p;
-      p = PlaneW'(target - PlaneW'(k));
-      if (set[p]) begin
-        if (!run[p]) in_run = 1'b0;
-        else if (!in_run) ok = 1'b0;
-      end
-    end
-    return ok;
-  endfunction
-
-  logic [NumFlows-1:0] pointer_agrees;
-
-  always_comb begin
-    for (int f = 0; f < NumFlows; f++) begin
-      pointer_agrees[f] = fresh_q[f] || changed[f/NumClasses] || deq_valid ||
-          run_ok(ahead_q[f], live[f/NumClasses], u_spray.ptr_q[f/NumClasses][f%NumClasses]);
-    end
-  end
-
-  // Proof aids for induction. They no longer hold for the scheduler with dequeue tokens,
-  // so the proof is bounded and they are left out.
-`ifdef PROOF_AIDS
-  always_ff @(posedge clk_i) begin
-    if (rst_ni) begin
-      h_pointer_agrees : assert (&pointer_agrees);
-      h_rotation : assert (phase_q == u_spray.phase_q && link_q == u_spray.link_q);
-    end
-  end
-`endif
-
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       c_full_round : cover (counted && !fresh_q[deq_voq] && grown == live[deq_dest] &&
@@ -276,6 +258,7 @@ module chb_formal_spray_balance
       c_three_planes : cover (counted && !fresh_q[deq_voq] && grown == live[deq_dest] &&
                               $countones(live[deq_dest]) == 3);
       c_push : cover (stamp_valid);
+      c_fenced : cover (deq_valid && fenced);
     end
   end
 `else
@@ -287,7 +270,7 @@ module chb_formal_spray_balance
       counted |-> live[deq_dest][deq_link]);
 
   a_push_expected : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      deq_valid && answer_i |-> ##PushDelay tx_valid == NumPlanes'(1) << $past(deq_link, PushDelay));
+      answered |-> ##PushDelay tx_valid == NumPlanes'(1) << $past(deq_link, PushDelay));
 
   a_push_only_expected : assert property (@(posedge clk_i) disable iff (!rst_ni)
       tx_valid != '0 |-> pipe_valid_q[PushDelay]);

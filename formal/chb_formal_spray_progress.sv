@@ -12,8 +12,8 @@ module chb_formal_spray_progress
   input voq_upd_t voq_upd_i,
   input logic elig_valid_i,
   input elig_upd_t elig_i,
-  input logic flush_valid_i,
-  input logic [VoqW-1:0] flush_voq_i,
+  input logic flush_start_valid_i,  // the VOQ manager starts a flush, noticed 8 cycles later
+  input logic [VoqW-1:0] flush_start_voq_i,
   input logic [NumPlanes-1:0] spray_mask_i,
   input logic [NumAdapters-1:0][NumPlanes-1:0] reach_i,
   input logic [NumPlanes-1:0][NumClasses-1:0] xoff_i,
@@ -29,7 +29,29 @@ module chb_formal_spray_progress
   localparam int unsigned PushDelay = DeqLatency + StampLatency;
   localparam int unsigned NumFlows = NumVoqs;
 
-  // ENVIRONMENT: EVERY DEQUEUE ANSWERED, EVERY DEPARTURE STAMPED
+  // ENVIRONMENT: DEQUEUES ANSWERED OUTSIDE A FLUSH FENCE, EVERY DEPARTURE STAMPED
+  // A flush noticed in cycle f fences the dequeues of its VOQ that arrive from f - 7 to f.
+  localparam int unsigned FlushLead = 8;
+
+  logic [FlushLead:1] start_valid_q;
+  logic [FlushLead:1][VoqW-1:0] start_voq_q;
+  logic flush_valid;
+  logic [VoqW-1:0] flush_voq;
+  logic fenced;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_valid_q <= '0;
+      start_voq_q <= '0;
+    end else begin
+      start_valid_q <= {start_valid_q[FlushLead-1:1], flush_start_valid_i};
+      start_voq_q <= {start_voq_q[FlushLead-1:1], flush_start_voq_i};
+    end
+  end
+
+  assign flush_valid = start_valid_q[FlushLead];
+  assign flush_voq = start_voq_q[FlushLead];
+
   logic deq_valid;
   logic [VoqW-1:0] deq_voq;
   logic deq_rsp_valid;
@@ -61,8 +83,15 @@ module chb_formal_spray_progress
       pipe_valid_q <= '0;
       pipe_voq_q <= '0;
     end else begin
-      pipe_valid_q <= {pipe_valid_q[PushDelay-1:1], deq_valid};
+      pipe_valid_q <= {pipe_valid_q[PushDelay-1:1], deq_valid && !fenced};
       pipe_voq_q <= {pipe_voq_q[DeqLatency-1:1], deq_voq};
+    end
+  end
+
+  always_comb begin
+    fenced = 1'b0;
+    for (int k = 1; k <= FlushLead; k++) begin
+      if (start_valid_q[k] && start_voq_q[k] == deq_voq) fenced = 1'b1;
     end
   end
 
@@ -76,8 +105,8 @@ module chb_formal_spray_progress
     .voq_upd_i      (voq_upd_i),
     .elig_valid_i   (elig_valid_i),
     .elig_i         (elig_i),
-    .flush_valid_i  (flush_valid_i),
-    .flush_voq_i    (flush_voq_i),
+    .flush_valid_i  (flush_valid),
+    .flush_voq_i    (flush_voq),
     .spray_mask_i   (spray_mask_i),
     .reach_i        (reach_i),
     .xoff_i         (xoff_i),
@@ -104,7 +133,7 @@ module chb_formal_spray_progress
       nonempty_q <= '0;
     end else begin
       if (voq_upd_valid_i) nonempty_q[voq_upd_i.voq] <= voq_upd_i.cells != '0;
-      if (flush_valid_i) nonempty_q[flush_voq_i] <= 1'b0;
+      if (flush_valid) nonempty_q[flush_voq] <= 1'b0;
     end
   end
 
@@ -127,7 +156,7 @@ module chb_formal_spray_progress
   logic [NumPlanes-1:0] live;
   logic [NumPlanes-1:0] live_prev_q;
   logic [AgeW-1:0] age_q;
-  logic [PlaneW-1:0] ptr;
+  logic [NumPlanes-1:0] used;
   logic [PlaneW-1:0] plane;
   logic plane_found;
   logic higher_busy;
@@ -140,17 +169,18 @@ module chb_formal_spray_progress
   assign dest = flow_i[VoqW-1:ClassW];
   assign cls = flow_i[ClassW-1:0];
   assign live = spray_mask_i & reach_i[dest];
-  assign ptr = u_spray.ptr_q[dest][cls];
+  assign used = u_spray.used_q[cls][dest];
   assign pref = u_spray.pref[cls];
 
-  // Plane named by the pointer: the first live plane at or after it
+  // The flow may go on every live plane not used in its round, and the wait is counted
+  // on the lowest of them.
   always_comb begin
-    plane = ptr;
+    plane = '0;
     plane_found = 1'b0;
     for (int k = 0; k < NumPlanes; k++) begin
-      if (!plane_found && live[PlaneW'(ptr + PlaneW'(k))]) begin
+      if (!plane_found && live[k] && !used[k]) begin
         plane_found = 1'b1;
-        plane = PlaneW'(ptr + PlaneW'(k));
+        plane = PlaneW'(k);
       end
     end
   end
@@ -182,7 +212,7 @@ module chb_formal_spray_progress
 
   assign ready = nonempty_q[flow_i] && credited_q[flow_i] && plane_found &&
       live == live_prev_q && age_q >= AgeW'(Settle) && !xoff_i[plane][cls] && tx_ready_i[plane] &&
-      !flush_valid_i && fair;
+      !flush_valid && fair;
   assign leaves = deq_valid && deq_voq == flow_i;
   assign waiting = ready && !leaves;
 

@@ -243,7 +243,6 @@ module tb_props;
   logic bal_rst_n;
   spray_in_t bal_in;
   logic [NumPlanes-1:0] bal_tx_ready;
-  logic bal_answer;
 
   chb_formal_spray_balance u_balance (
     .clk_i          (clk),
@@ -254,13 +253,12 @@ module tb_props;
     .voq_upd_i      (bal_in.voq_upd),
     .elig_valid_i   (bal_in.elig_valid),
     .elig_i         (bal_in.elig),
-    .flush_valid_i  (bal_in.flush_valid),
-    .flush_voq_i    (bal_in.flush_voq),
+    .flush_start_valid_i(bal_in.flush_valid),
+    .flush_start_voq_i  (bal_in.flush_voq),
     .spray_mask_i   (bal_in.spray_mask),
     .reach_i        (bal_in.reach),
     .xoff_i         (bal_in.xoff),
     .tx_ready_i     (bal_tx_ready),
-    .answer_i       (bal_answer),
     .charge_i       (bal_in.charge),
     .stamp_seq_i    (bal_in.stamp_seq)
   );
@@ -281,8 +279,8 @@ module tb_props;
     .voq_upd_i      (prg_in.voq_upd),
     .elig_valid_i   (prg_in.elig_valid),
     .elig_i         (prg_in.elig),
-    .flush_valid_i  (prg_in.flush_valid),
-    .flush_voq_i    (prg_in.flush_voq),
+    .flush_start_valid_i(prg_in.flush_valid),
+    .flush_start_voq_i  (prg_in.flush_voq),
     .spray_mask_i   (prg_in.spray_mask),
     .reach_i        (prg_in.reach),
     .xoff_i         (prg_in.xoff),
@@ -473,7 +471,6 @@ module tb_props;
     prg_in <= spray_idle();
     bal_tx_ready <= '1;
     prg_tx_ready <= '1;
-    bal_answer <= 1'b1;
     links_reset(bal_links);
     links_reset(prg_links);
   endtask
@@ -496,6 +493,7 @@ module tb_props;
     end
     if (bal_rst_n) begin
       if (u_balance.counted) seen["counted"]++;
+      if (u_balance.deq_valid && u_balance.fenced) seen["fenced"]++;
       if (u_balance.stamp_valid) seen["push"]++;
     end
     if (prg_rst_n) begin
@@ -557,7 +555,6 @@ module tb_props;
             if (n.elig_valid && 32'(u_balance.u_spray.token_q[n.elig.voq[ClassW-1:0]][n.elig.voq[VoqW-1:ClassW]]) + 32'(n.elig.tokens) + 2 > DeqTokenMax) n.elig_valid = 1'b0;
             bal_in <= n;
           end
-          bal_answer <= chance(95);
         end
         "spray_progress": begin
           spray_in_t n;
@@ -595,6 +592,7 @@ module tb_props;
       "spray_balance": begin
         require("counted", 1000);
         require("push", 1000);
+        require("fenced", 5);
       end
       "spray_progress": begin
         require("leave", 100);
