@@ -272,6 +272,8 @@ module tb_spray;
   longint n_seq_gaps;  // numbers skipped between two cells of a flow
   int last_seq_of[NumVoqs];
   longint n_balance_checks;
+  int dep_flow;  // flow whose departed cells are counted across flushes
+  int dep_count[NumPlanes];
 
   function automatic void model_reset();
     for (int v = 0; v < NumVoqs; v++) begin
@@ -537,6 +539,7 @@ module tb_spray;
       last_push[v] = now;
       n_push_cls[cls_of(v)]++;
       balance_push(v, l);
+      if (v == dep_flow) count_departure(l);
     end
 
   endtask
@@ -1475,6 +1478,80 @@ module tb_spray;
     if (wins < 20000 / bound) fail("pinned flow won too rarely");
   endtask
 
+  task automatic count_departure(input int l);
+    int lo;
+    int hi;
+    dep_count[l]++;
+    lo = 1 << 30;
+    hi = 0;
+    for (int l = 0; l < NumPlanes; l++) begin
+      if (dep_count[l] < lo) lo = dep_count[l];
+      if (dep_count[l] > hi) hi = dep_count[l];
+    end
+    if (hi - lo > 1) begin
+      fail($sformatf("voq %0d departed cells per plane %p differ by %0d", dep_flow, dep_count, hi - lo));
+    end
+  endtask
+
+  // Bursts of 40 packets of 1,500 bytes (7 cells each, the last of 92 bytes) to one flow,
+  // each cut by a flush 150 to 400 cycles after its first cell. Every flush must meet
+  // dequeues in its fence, and the flow's departed cells per plane stay within one.
+  task automatic test_flush_balance();
+    int v;
+    v = 5 * NumClasses + 1;
+    dep_flow = v;
+    credit_endless[v] = 1'b1;
+    for (int l = 0; l < NumPlanes; l++) dep_count[l] = 0;
+    for (int burst = 0; burst < 6; burst++) begin
+      int cells;
+      int cut;
+      longint fenced_before;
+      fenced_before = n_fenced;
+      cells = 40 * 7;
+      cut = $urandom_range(150, 400);
+      for (int t = 0; t < cut + 200; t++) begin
+        if (t == cut - 8) schedule_flush(v);
+        if (cells > 0 && flush_at[v] < 0) begin
+          fixed_charge = (cells % 7 == 1) ? 92 : PayloadBytes;
+          if (arrive(v)) begin
+            cells--;
+            touched[v] = 1'b1;
+          end
+        end
+        step();
+      end
+      begin
+        string counts;
+        counts = "";
+        for (int l = 0; l < NumPlanes; l++) counts = {counts, $sformatf(" %0d", dep_count[l])};
+        $display("RESULT flush balance, burst %0d: flush %0d cycles in, %0d dequeues fenced, departed per plane%s",
+                 burst, cut, n_fenced - fenced_before, counts);
+      end
+      if (n_fenced == fenced_before) fail("the flush met no dequeue in its fence");
+    end
+  endtask
+
+  // Flows of 3 destinations in every class hold tokens throughout, with plane 3 out of
+  // the live set. Every decision slot of a live link must carry a cell, as some flow has
+  // always not yet used that link in its round.
+  task automatic test_slots_down();
+    logic [NumPlanes-1:0] mask;
+    real used;
+    int slots;
+    fixed_charge = PayloadBytes;
+    flows_endless(0, 3 * NumClasses - 1, 1);
+    mask = ~NumPlanes'(1 << 3);
+    set_live(mask, reach);
+    repeat (600) step();
+    window_reset();
+    repeat (20000) step();
+    slots = 20000 / 2 * $countones(mask) / NumPlanes;
+    used = real'(n_deq_window) / real'(slots);
+    $display("RESULT slots used on 7 planes, 24 flows: %0d decisions in %0d live-link slots, %0.2f %%",
+             n_deq_window, slots, 100.0 * used);
+    if (used < 0.99) fail($sformatf("%0.2f %% of the live links' slots carry a cell, below 99 %%", 100.0 * used));
+  endtask
+
   // MAIN
   initial begin
     int seed;
@@ -1485,6 +1562,7 @@ module tb_spray;
                                  "flush_twice", "flush_burst"};
     loop_reports = $test$plusargs("reports");
     loop_flow = 0;
+    dep_flow = -1;
     refill_pct = 100;
     n_returns = 0;
     n_reports = 0;
@@ -1548,6 +1626,8 @@ module tb_spray;
       "flush_twice": test_many_flows(1'b1, 1'b1);
       "flush_burst": test_flush_burst();
       "pinned_wait": test_pinned_wait();
+      "flush_balance": test_flush_balance();
+      "slots_down": test_slots_down();
       default: fail({"unknown test ", test_name});
     endcase
 
