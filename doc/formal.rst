@@ -320,11 +320,14 @@ are free and the balance holds for any preference. VOQ updates, eligibility, flu
 xoff and link ready are free. The stamp comes exactly ``StampLatency`` after the
 departure.
 
-The proof is bounded at 26 cycles. A scheduler that moves a flow's plane state on a win
-that the fence leaves unanswered fails it in step 24, so 26 keeps that case in reach.
-``make formal-spray_balance-bmc`` passed in about 30 s and ``make
-formal-spray_balance-cover`` in about 25 s, which also reaches a fenced dequeue
-(``c_fenced``).
+The proof is bounded at 26 cycles, with abc bmc3. A scheduler that moves a flow's plane
+state on a win that the fence leaves unanswered fails it in step 24, so 26 keeps that
+case in reach. Bitwuzla had not finished step 24 after 15 minutes on a loaded machine.
+On a machine shared with other jobs (load average near 25), ``make
+formal-spray_balance-bmc`` passed in 194 s and ``make formal-spray_balance-cover`` in
+8 s, reaching a fenced dequeue (``c_fenced``) in step 6, and ``make
+formal-spray_progress-prove`` and ``make formal-spray_progress-cover`` passed in 7 s and
+23 s.
 
 Spray scheduler: progress
 -------------------------

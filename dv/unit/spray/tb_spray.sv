@@ -544,13 +544,14 @@ module tb_spray;
 
   endtask
 
-  // Counts per plane since the flow's live set changed, decided at least 4 cycles later.
+  // Counts per plane of the cells dequeued since the flow's live set changed. A push comes
+  // 7 cycles after its dequeue.
   task automatic balance_push(input int v, input int l);
     int d;
     int lo;
     int hi;
     d = dest_of(v);
-    if (now - 8 < count_from[d]) return;
+    if (now - 7 < count_from[d]) return;
     if (!live_now[d][l]) fail($sformatf("voq %0d sent on link %0d outside its live set", v, l));
     plane_count[v][l]++;
     lo = 1 << 30;
@@ -620,7 +621,6 @@ module tb_spray;
         tok_listed[v] = 0;
         tok_out[v] = 0;
         pend_charge[v] = 0;
-        for (int l = 0; l < NumPlanes; l++) plane_count[v][l] = 0;
       end
     end
 
@@ -712,13 +712,16 @@ module tb_spray;
   endtask
 
   // LIVE SET AND XOFF
+  // The unit sees the new set from the next cycle and samples it at the end of the first
+  // cycle that is not a dequeue cycle, and decisions under it are dequeued from the first
+  // dequeue cycle at least 3 cycles after that.
   task automatic set_live(input logic [NumPlanes-1:0] mask,
                           input logic [NumAdapters-1:0][NumPlanes-1:0] r);
     for (int d = 0; d < NumAdapters; d++) begin
       logic [NumPlanes-1:0] nl;
       nl = mask & r[d];
       if (nl != live_now[d]) begin
-        count_from[d] = now + 4;
+        count_from[d] = now + 3 + ((now + 3) % 2 != deq_parity);
         for (int c = 0; c < NumClasses; c++) begin
           for (int l = 0; l < NumPlanes; l++) plane_count[d*NumClasses+c][l] = 0;
         end
@@ -1531,24 +1534,52 @@ module tb_spray;
     end
   endtask
 
-  // Flows of 3 destinations in every class hold tokens throughout, with plane 3 out of
-  // the live set. Every decision slot of a live link must carry a cell, as some flow has
-  // always not yet used that link in its round.
+  // A few flows of destination 0 (classes 0 up), with plane 3 out of the live set. Credit
+  // comes in 2 KB grants, one every pace cycles to the next flow that holds less than cap
+  // grants, which offers more cells than the 0.4375 per cycle that 7 links take, while a
+  // flow often runs out of credit. A live link's decision slot must then carry a cell in
+  // at least 99 % of the slots, since some flow with a token has nearly always not yet
+  // used that link in its round.
   task automatic test_slots_down();
     logic [NumPlanes-1:0] mask;
     real used;
     int slots;
+    int rr;
+    int pace;
+    int flows;
+    int cap;
+    pace = 16;
+    flows = 3;
+    cap = 1;
+    void'($value$plusargs("pace=%d", pace));
+    void'($value$plusargs("flows=%d", flows));
+    void'($value$plusargs("cap=%d", cap));
     fixed_charge = PayloadBytes;
-    flows_endless(0, 3 * NumClasses - 1, 1);
+    fill_depth = 24;
+    for (int v = 0; v < flows; v++) endless[v] = 1'b1;
     mask = ~NumPlanes'(1 << 3);
     set_live(mask, reach);
-    repeat (600) step();
-    window_reset();
-    repeat (20000) step();
+    rr = 0;
+    for (int t = 0; t < 22000; t++) begin
+      if (t == 2000) window_reset();
+      step();
+      if (t % pace == 0) begin
+        for (int k = 0; k < flows; k++) begin
+          int v;
+          v = (rr + k) % flows;
+          if (credit[v] < cap * GrantBytes) begin
+            credit[v] += GrantBytes;
+            touched[v] = 1'b1;
+            rr = (v + 1) % flows;
+            break;
+          end
+        end
+      end
+    end
     slots = 20000 / 2 * $countones(mask) / NumPlanes;
     used = real'(n_deq_window) / real'(slots);
-    $display("RESULT slots used on 7 planes, 24 flows: %0d decisions in %0d live-link slots, %0.2f %%",
-             n_deq_window, slots, 100.0 * used);
+    $display("RESULT slots used on 7 planes, %0d flows short of credit, a grant every %0d cycles: %0d decisions in %0d live-link slots, %0.2f %%",
+             flows, pace, n_deq_window, slots, 100.0 * used);
     if (used < 0.99) fail($sformatf("%0.2f %% of the live links' slots carry a cell, below 99 %%", 100.0 * used));
   endtask
 
