@@ -272,6 +272,8 @@ module tb_spray;
   longint n_seq_gaps;  // numbers skipped between two cells of a flow
   int last_seq_of[NumVoqs];
   longint n_balance_checks;
+  int dep_flow;  // flow whose departed cells are counted across flushes
+  int dep_count[NumPlanes];
 
   function automatic void model_reset();
     for (int v = 0; v < NumVoqs; v++) begin
@@ -537,17 +539,19 @@ module tb_spray;
       last_push[v] = now;
       n_push_cls[cls_of(v)]++;
       balance_push(v, l);
+      if (v == dep_flow) count_departure(l);
     end
 
   endtask
 
-  // Counts per plane since the flow's live set changed, decided at least 4 cycles later.
+  // Counts per plane of the cells dequeued since the flow's live set changed. A push comes
+  // 7 cycles after its dequeue.
   task automatic balance_push(input int v, input int l);
     int d;
     int lo;
     int hi;
     d = dest_of(v);
-    if (now - 8 < count_from[d]) return;
+    if (now - 7 < count_from[d]) return;
     if (!live_now[d][l]) fail($sformatf("voq %0d sent on link %0d outside its live set", v, l));
     plane_count[v][l]++;
     lo = 1 << 30;
@@ -617,7 +621,6 @@ module tb_spray;
         tok_listed[v] = 0;
         tok_out[v] = 0;
         pend_charge[v] = 0;
-        for (int l = 0; l < NumPlanes; l++) plane_count[v][l] = 0;
       end
     end
 
@@ -709,13 +712,16 @@ module tb_spray;
   endtask
 
   // LIVE SET AND XOFF
+  // The unit sees the new set from the next cycle and samples it at the end of the first
+  // cycle that is not a dequeue cycle, and decisions under it are dequeued from the first
+  // dequeue cycle at least 3 cycles after that.
   task automatic set_live(input logic [NumPlanes-1:0] mask,
                           input logic [NumAdapters-1:0][NumPlanes-1:0] r);
     for (int d = 0; d < NumAdapters; d++) begin
       logic [NumPlanes-1:0] nl;
       nl = mask & r[d];
       if (nl != live_now[d]) begin
-        count_from[d] = now + 4;
+        count_from[d] = now + 3 + ((now + 3) % 2 != deq_parity);
         for (int c = 0; c < NumClasses; c++) begin
           for (int l = 0; l < NumPlanes; l++) plane_count[d*NumClasses+c][l] = 0;
         end
@@ -1475,6 +1481,108 @@ module tb_spray;
     if (wins < 20000 / bound) fail("pinned flow won too rarely");
   endtask
 
+  task automatic count_departure(input int l);
+    int lo;
+    int hi;
+    dep_count[l]++;
+    lo = 1 << 30;
+    hi = 0;
+    for (int l = 0; l < NumPlanes; l++) begin
+      if (dep_count[l] < lo) lo = dep_count[l];
+      if (dep_count[l] > hi) hi = dep_count[l];
+    end
+    if (hi - lo > 1) begin
+      fail($sformatf("voq %0d departed cells per plane %p differ by %0d", dep_flow, dep_count, hi - lo));
+    end
+  endtask
+
+  // Bursts of 40 packets of 1,500 bytes (7 cells each, the last of 92 bytes) to one flow,
+  // each cut by a flush 150 to 400 cycles after its first cell. Every flush must meet
+  // dequeues in its fence, and the flow's departed cells per plane stay within one.
+  task automatic test_flush_balance();
+    int v;
+    v = 5 * NumClasses + 1;
+    dep_flow = v;
+    credit_endless[v] = 1'b1;
+    for (int l = 0; l < NumPlanes; l++) dep_count[l] = 0;
+    for (int burst = 0; burst < 6; burst++) begin
+      int cells;
+      int cut;
+      longint fenced_before;
+      fenced_before = n_fenced;
+      cells = 40 * 7;
+      cut = $urandom_range(150, 400);
+      for (int t = 0; t < cut + 200; t++) begin
+        if (t == cut - 8) schedule_flush(v);
+        if (cells > 0 && flush_at[v] < 0) begin
+          fixed_charge = (cells % 7 == 1) ? 92 : PayloadBytes;
+          if (arrive(v)) begin
+            cells--;
+            touched[v] = 1'b1;
+          end
+        end
+        step();
+      end
+      begin
+        string counts;
+        counts = "";
+        for (int l = 0; l < NumPlanes; l++) counts = {counts, $sformatf(" %0d", dep_count[l])};
+        $display("RESULT flush balance, burst %0d: flush %0d cycles in, %0d dequeues fenced, departed per plane%s",
+                 burst, cut, n_fenced - fenced_before, counts);
+      end
+      if (n_fenced == fenced_before) fail("the flush met no dequeue in its fence");
+    end
+  endtask
+
+  // A few flows of destination 0 (classes 0 up), with plane 3 out of the live set. Credit
+  // comes in 2 KB grants, one every pace cycles to the next flow that holds less than cap
+  // grants, which offers more cells than the 0.4375 per cycle that 7 links take, while a
+  // flow often runs out of credit. A live link's decision slot must then carry a cell in
+  // at least 99 % of the slots, since some flow with a token has nearly always not yet
+  // used that link in its round.
+  task automatic test_slots_down();
+    logic [NumPlanes-1:0] mask;
+    real used;
+    int slots;
+    int rr;
+    int pace;
+    int flows;
+    int cap;
+    pace = 16;
+    flows = 3;
+    cap = 1;
+    void'($value$plusargs("pace=%d", pace));
+    void'($value$plusargs("flows=%d", flows));
+    void'($value$plusargs("cap=%d", cap));
+    fixed_charge = PayloadBytes;
+    fill_depth = 24;
+    for (int v = 0; v < flows; v++) endless[v] = 1'b1;
+    mask = ~NumPlanes'(1 << 3);
+    set_live(mask, reach);
+    rr = 0;
+    for (int t = 0; t < 22000; t++) begin
+      if (t == 2000) window_reset();
+      step();
+      if (t % pace == 0) begin
+        for (int k = 0; k < flows; k++) begin
+          int v;
+          v = (rr + k) % flows;
+          if (credit[v] < cap * GrantBytes) begin
+            credit[v] += GrantBytes;
+            touched[v] = 1'b1;
+            rr = (v + 1) % flows;
+            break;
+          end
+        end
+      end
+    end
+    slots = 20000 / 2 * $countones(mask) / NumPlanes;
+    used = real'(n_deq_window) / real'(slots);
+    $display("RESULT slots used on 7 planes, %0d flows short of credit, a grant every %0d cycles: %0d decisions in %0d live-link slots, %0.2f %%",
+             flows, pace, n_deq_window, slots, 100.0 * used);
+    if (used < 0.99) fail($sformatf("%0.2f %% of the live links' slots carry a cell, below 99 %%", 100.0 * used));
+  endtask
+
   // MAIN
   initial begin
     int seed;
@@ -1485,6 +1593,7 @@ module tb_spray;
                                  "flush_twice", "flush_burst"};
     loop_reports = $test$plusargs("reports");
     loop_flow = 0;
+    dep_flow = -1;
     refill_pct = 100;
     n_returns = 0;
     n_reports = 0;
@@ -1548,6 +1657,8 @@ module tb_spray;
       "flush_twice": test_many_flows(1'b1, 1'b1);
       "flush_burst": test_flush_burst();
       "pinned_wait": test_pinned_wait();
+      "flush_balance": test_flush_balance();
+      "slots_down": test_slots_down();
       default: fail({"unknown test ", test_name});
     endcase
 
