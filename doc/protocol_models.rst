@@ -96,8 +96,10 @@ from another is chosen by the responder. The handshake has four messages.
    peer is unsynchronized (fresh).
 #. Offer, with the responder's newest epoch for that peer. The responder opens a new
    epoch only when its last one has been served, so repeated hellos get the same offer.
-#. Commit, with the offered epoch. The requester commits to the first offer it gets in
-   each attempt.
+#. Commit, with the offered epoch. The requester takes the first offer it gets in each
+   attempt and sends the commit once it holds an answer slot. The model has one peer per
+   adapter, so a slot is always free, and the commit leaves after a delay of any length.
+   A commit that waits is not restarted by the retry.
 #. Answer. The responder serves a commit only for its open epoch and only once. It
    answers a repeated commit for the served epoch again, from its current state and
    without flushing. The requester adopts only the answer for the epoch it committed,
@@ -110,7 +112,7 @@ To serve a commit the responder:
 * clears the reservation for the requester (``released = issued * GrantUnits``) and
   forgets the requester's last report, so it grants nothing until a new report;
 * returns its own credit toward the requester (``credit_cum`` grows by the credit, which
-  becomes zero);
+  becomes zero) and takes one sequence number, which leaves a gap at the requester;
 * answers with its next expected, its next send sequence, its grants issued to the
   requester, its grants applied from the requester and its ``credit_cum``.
 
@@ -118,12 +120,23 @@ The requester adopts the answer as follows. Applied grants become the grants iss
 credit becomes zero and ``credit_cum`` becomes the grants issued times ``GrantUnits``.
 The next send sequence becomes the responder's next expected. On the egress side, grants
 issued become the responder's grants applied and ``released`` becomes the responder's
-``credit_cum``. Its context moves to the responder's next send sequence through the skip
-cascade, or is set there when unsynchronized. No counter is zeroed, and every grant,
-report or cell the responder sent before serving is at or behind the adopted counts.
+``credit_cum``. Its context moves forward to the responder's next send sequence through
+the skip cascade and ends there, or is set there when unsynchronized. A context that
+would have to move backwards, or that ends past that sequence, stops the run. No counter
+is zeroed, and every grant, report or cell the responder sent before serving is at or
+behind the adopted counts.
 
 While an adapter resyncs it sends no data, report or grant, ignores reports and grants,
-and keeps releasing cells of synchronized contexts.
+and drops the peer's data cells before they are stored. Cells stored before the resync
+are released as the context moves.
+
+A silent source is found by its destination while the destination holds a reservation
+for it, is synchronized, and no message of the source is in flight (the fabric lost all
+of it for two periods). The destination serves its egress side, with the context moved
+past the highest sequence seen and by at least one sequence number, and resyncs the
+pair as a requester that is not fresh. The source is alive and goes on as before. The
+reservation check is left aside from this point until the adoption, since the source
+may still hold credit that only its serve returns.
 
 When both adapters resync at once, an adapter that receives the peer's hello while its
 own resync is open answers it only if it kept its state and the peer did not, or if both
@@ -220,12 +233,13 @@ the same properties over the same states as one run, with no behaviour left out.
      - sizes
    * - credit
      - 2 adapters, 2 planes, 1 class. Grant of 2 cell charges, outstanding cap 2,
-       sequence numbers 0 to 4, epochs 1 to 4 in rotation. Five start states, each
-       checked in its own run:
+       sequence numbers 0 to 4, epochs 1 to 4 in rotation, 2 pair serves per adapter
+       that take a sequence number. Five start states, each checked in its own run:
 
        * ``loop``: node 0 sends 2 cells with one flush and no resync;
        * ``resync_out``: node 0 resyncs once while its own cell is in flight;
-       * ``resync_in``: node 0 resyncs once while node 1's cell is in flight;
+       * ``resync_in``: node 0 resyncs once, or finds node 1 silent, while node 1's
+         cell is in flight;
        * ``forged``: node 0 sends one cell while up to three forged grants of node 1,
          each one step further ahead of its count, enter the fabric on either plane,
          and the class resync that follows runs;
@@ -251,7 +265,15 @@ The credit model leaves out:
 * a second cell beside three forged grants (the ``forged`` run with it passed 5.6
   million states and was stopped at the time limit);
 * the other classes of a pair that a resync started by a report also resyncs;
-* a flush during resync, and more than one resync per adapter.
+* a flush during resync, and more than one resync per adapter;
+* a sequence number taken by the third and later pair serves of an adapter. A requester
+  may restart its attempt any number of times, and each restart can lead to a serve, so
+  without a bound the responder's next send sequence would leave the model's range. The
+  first two serves take one, which covers the first serve after a silent source;
+* a wait for an answer slot behind other peers, and the room the slots keep in the
+  answer queue;
+* the silent source's hello without a quiet time (C6). The model waits out every message
+  in flight, as for any other resync.
 
 The resequencer model leaves out:
 
@@ -287,7 +309,8 @@ Assumptions the design must keep
 --------------------------------
 
 * The quiet time of a resync covers a fabric round trip, so every message in flight when
-  it starts, and every answer to one, is gone before the hello (counterexample C1).
+  it starts, and every answer to one, is gone before the hello (counterexample C1). The
+  resync that follows a silent source has no quiet time (C6).
 * A resync attempt is retried only once none of its offers, commits or answers can be in
   flight, which also takes a round trip (C2, C3).
 * A cell is delivered or dropped by the fabric before its flow has sent another
@@ -323,13 +346,16 @@ returned its credit, and the requester takes ``credit_cum`` as that count times
   one window each, not set.
 * The retry waits for a whole quiet time in which the attempt sent no hello or commit,
   and one with an adoption under way is not retried.
-* The silent source and more than two adapters, with resyncs of several pairs at once.
+* When both ends resync at once, the end that answers the other's hello stays in its
+  own commit phase and can still send a commit that waits for a slot. The model moves
+  it to a responder phase that drops the waiting commit.
+* More than two adapters, with resyncs of several pairs at once.
 
 Results
 -------
 
 Measured by one ``make model`` run at ``nice -n 10`` with 2 verifier threads, each
-model run alone, on a machine shared with other jobs (1-minute load average 17 to 31
+model run alone, on a machine shared with other jobs (1-minute load average 9 to 18
 on 8 cores). Compiling each verifier takes about 30 s more. ``make model`` passed.
 
 .. list-table::
@@ -344,32 +370,32 @@ on 8 cores). Compiling each verifier takes about 30 s more. ``make model`` passe
    * - credit, ``loop``
      - 187,620
      - 1,581,856
-     - 12 s
+     - 13 s
      - no error
    * - credit, ``resync_out``
-     - 305,830
-     - 2,783,642
-     - 20 s
+     - 525,168
+     - 4,729,475
+     - 36 s
      - no error
    * - credit, ``resync_in``
-     - 352,954
-     - 3,244,236
-     - 27 s
+     - 541,099
+     - 4,956,782
+     - 38 s
      - no error
    * - credit, ``forged``
      - 607,019
      - 5,019,493
-     - 42 s
+     - 47 s
      - no error
    * - credit, ``collision``
-     - 212,509
-     - 2,052,714
-     - 22 s
+     - 716,312
+     - 6,731,482
+     - 55 s
      - no error
    * - resequencer
      - 551,363
      - 4,857,997
-     - 44 s
+     - 40 s
      - no error
 
 Before the forged grants and class commits were let onto both planes, the five credit
@@ -379,9 +405,9 @@ states than before its stored count (1,149,713). Moves over numbers that hold no
 now take one step, and only stored cells set evidence bits and the highest seen.
 
 To show that the checks can fail, we ran small changes of the models, each on a copy
-that is not kept. Each was caught. The four credit rows were run on the credit model
-before its start states were split, and the six resequencer rows on the model with its
-stored count.
+that is not kept. Each was caught. The first four credit rows were run on the credit
+model before its start states were split, the next two on its ``resync_in`` start, and
+the six resequencer rows on the model with its stored count.
 
 .. list-table::
    :header-rows: 1
@@ -397,6 +423,10 @@ stored count.
      - liveness: reservations return to zero, and every backlog leaves
    * - a commit served without its epoch matching the open offer
      - reservation check
+   * - a pair serve that takes no sequence number
+     - context moved backwards, at the adoption after a silent source
+   * - the same, with a context past the answer's next send left where it is
+     - context never passes the sender
    * - lookup compare without the write register
      - entry in its window
    * - no release of an insert equal to next expected at write time (R1)
@@ -417,12 +447,12 @@ dropped as late. The pending match is what keeps it.
 Counterexamples
 ---------------
 
-Each counterexample below was found by a model run and led to the fix given. Each must
-become a directed test. C1 to C3 are the runs ``resync:c1`` to ``resync:c3`` of
-``dv/unit/resync``, against a reference model of the credit units (credit note,
-section Verification). C4 is ``reseq:report`` in the resequencer's unit test, since the
-report path to the resequencer is not built at the top level, and C5 is part of
-``reseq:edges``.
+Each counterexample below was found by a model run. C1 to C5 led to the fix given, and
+C6 has none yet. Each must become a directed test. C1 to C3 are the runs ``resync:c1``
+to ``resync:c3`` of ``dv/unit/resync``, against a reference model of the credit units
+(credit note, section Verification). C4 is ``reseq:report`` in the resequencer's unit
+test, since the report path to the resequencer is not built at the top level, and C5 is
+part of ``reseq:edges``. C6 has no test yet.
 
 .. list-table::
    :header-rows: 1
@@ -466,6 +496,15 @@ report path to the resequencer is not built at the top level, and C5 is part of
      - assumption on the fabric delay above
      - duplicate a cell so it arrives just inside the late range (``d = 2^14 - W``);
        check it is dropped as late
+   * - C6
+     - A grants B, and the grant is held on one plane. A finds B silent, clears its
+       reservation and sends its hello at once, with no quiet time. B serves and answers
+       with its applied count, and A adopts it. The old grant then reaches B, which
+       applies it. B holds credit that A has neither issued nor reserved, and B's cells
+       are dropped by the grant check until a report of B catches A up.
+     - none yet. The model waits a quiet time after finding a source silent
+     - hold a grant to the silent source until its serve; check that its credit is
+       reserved or the grant ignored, and that no cell is dropped by the grant check
 
 The plan's own case for R1, back-to-back ``m + 1`` and ``m`` with an arrival matching
 the cascade head, also needs a resequencer unit test once the hashed form is built.

@@ -7,6 +7,7 @@ const
   GrantUnits: 2;     -- credit of one grant, in cell charges
   GrantCap: 2;       -- outstanding grants per flow
   ForgeMax: 3;       -- forged grants one node may send, together past GrantCap
+  SkipMax: 2;        -- pair serves of one node that take a sequence number
   SeqLimit: 5;
   CumMax: 12;
   CountMax: 6;
@@ -58,6 +59,8 @@ type
   State: record
     phase: Phase;
     epoch: Epoch;        -- epoch committed while in Commit, else 0
+    wait: boolean;       -- in Commit, the commit waits for an answer slot
+    commit_old: Marks;   -- ghost: marks of the offer the waiting commit answers
     offer: Epoch;        -- latest epoch offered to the peer
     served: Epoch;       -- latest epoch served for the peer
     class_busy: boolean; -- class resync of the peer's flow under way
@@ -91,6 +94,8 @@ type
     host_left: Cells;
     flush_left: 0..1;
     resync_left: 0..1;
+    skip_left: 0..SkipMax;
+    silenced: boolean;        -- found the peer silent, not yet adopted
     forge_left: 0..ForgeMax;  -- grants ahead of the grants issued, as if forged
     forge_ahead: 0..ForgeMax; -- forged steps sent so far
   end;
@@ -272,6 +277,17 @@ begin
   ClearEgress(n, node[n].issued * GrantUnits);
   node[n].cum := node[n].cum + node[n].credit;
   node[n].credit := 0;
+  -- The serve takes a sequence number, so a context that skipped one for a silent
+  -- source is not past the answer's next send.
+  if node[n].skip_left > 0 then
+    assert node[n].tx_next < SeqLimit "sequence space of the model used up";
+    node[n].skip_left := node[n].skip_left - 1;
+    node[n].tx_next := node[n].tx_next + 1;
+  end;
+  node[n].phase := Synced;
+  node[n].wait := false;
+  undefine node[n].commit_old;
+  node[n].silenced := false;
 end;
 
 procedure Adopt(n: Node; m: Msg);
@@ -286,6 +302,7 @@ begin
   ClearEgress(n, m.applied * GrantUnits);
   if node[n].synced then
     Advance(n, m.seq);
+    assert node[n].rx_next = m.seq "adoption ends beyond the answer's next send";
   else
     node[n].synced := true;
     node[n].rx_next := m.seq;
@@ -293,6 +310,9 @@ begin
   end;
   node[n].phase := Synced;
   node[n].epoch := 0;
+  node[n].wait := false;
+  undefine node[n].commit_old;
+  node[n].silenced := false;
 end;
 
 -- Class resync: the source returns its credit and answers with its counts, and the
@@ -329,6 +349,8 @@ procedure GoQuiet(n: Node);
 begin
   node[n].phase := Quiet;
   node[n].epoch := 0;
+  node[n].wait := false;
+  undefine node[n].commit_old;
   node[n].class_busy := false;
   for s: Node do for p: Plane do for i: Slot do
     if i < chan[s][p].count then chan[s][p].slot[i].old[n] := true; end;
@@ -355,6 +377,7 @@ begin
   undefine node[n].pend_cum;
   undefine node[n].pend_next;
   node[n].synced := false;
+  node[n].silenced := false;
   node[n].rx_next := 0;
   node[n].top := 0;
   for s: Seq do
@@ -368,7 +391,7 @@ end;
 -- RECEIVE
 
 procedure Receive(d: Node; m: Msg; q: Plane);
-var s: Node; r: Msg;
+var s: Node;
 begin
   s := Peer(d);
   switch m.kind
@@ -376,8 +399,9 @@ begin
     if node[d].phase = Synced & node[s].phase = Synced & node[d].synced then
       assert m.seq < node[s].tx_next "cell from beyond the sender's next sequence";
     end;
-    -- Cells of a class in class resync are dropped before they take buffer.
-    if node[d].class_busy then
+    -- Cells of a pair in resync, or of a class in class resync, are dropped before they
+    -- take buffer.
+    if node[d].phase != Synced | node[d].class_busy then
       return;
     end;
     if node[d].synced & m.seq >= node[d].rx_next & !node[d].stored[m.seq].present then
@@ -448,17 +472,18 @@ begin
       -- Collision: the side that kept its state answers, else the higher number.
       node[d].phase := Respond;
       node[d].epoch := 0;
+      node[d].wait := false;
+      undefine node[d].commit_old;
       Offer(d, q, m.old);
     end;
 
   case MOffer:
+    -- The commit is sent once the peer holds an answer slot.
     if node[d].phase = Hello then
       node[d].phase := Commit;
       node[d].epoch := m.epoch;
-      Blank(r, MCommit);
-      r.old := m.old;
-      r.epoch := node[d].epoch;
-      Post(d, q, r);
+      node[d].wait := true;
+      node[d].commit_old := m.old;
     end;
 
   case MCommit:
@@ -466,7 +491,6 @@ begin
       if m.epoch = node[d].offer & node[d].offer != node[d].served then
         Serve(d);
         node[d].served := m.epoch;
-        node[d].phase := Synced;
         node[d].epoch := 0;
         Answer(d, q, m.old);
       elsif m.epoch = node[d].served & node[d].served != 0 then
@@ -537,6 +561,23 @@ ruleset n: Node do
     GoQuiet(n);
   end;
 
+  -- The fabric lost everything of the peer for two silent periods while grants of it
+  -- are reserved. The egress side is served with the context flushed past the highest
+  -- seen and by at least one sequence number, and the pair resyncs as not fresh. The
+  -- hello waits a quiet time, which the RTL does not (C6).
+  rule "source found silent"
+    node[n].resync_left > 0 & Start = 2 & n = 0 & node[n].phase = Synced & node[n].synced
+    & node[n].resv > 0 & node[n].rx_next < SeqLimit
+    & !exists p: Plane do chan[Peer(n)][p].count > 0 end
+  ==>
+  begin
+    node[n].resync_left := 0;
+    Advance(n, Max(node[n].top, node[n].rx_next + 1));
+    ClearEgress(n, node[n].issued * GrantUnits);
+    node[n].silenced := true;
+    GoQuiet(n);
+  end;
+
   rule "resync never comes"
     node[n].resync_left > 0
   ==>
@@ -552,8 +593,10 @@ ruleset n: Node do
   end;
 
   -- The retry timer is longer than a round trip, so nothing of the attempt is left.
+  -- A commit waiting for an answer slot is left alone.
   rule "resync attempt restarts"
-    (node[n].phase = Commit | node[n].phase = Respond) & !HandshakeInFlight()
+    (node[n].phase = Commit | node[n].phase = Respond) & !node[n].wait
+    & !HandshakeInFlight()
   ==>
   begin
     node[n].phase := Hello;
@@ -646,8 +689,23 @@ ruleset n: Node do
       Post(n, p, m);
     end;
 
+    -- With one peer a slot is always free, after any delay.
+    rule "answer slot taken, commit sent"
+      node[n].phase = Commit & node[n].wait & chan[n][p].count < ChanDepth
+    ==>
+    var m: Msg;
+    begin
+      Blank(m, MCommit);
+      m.old := node[n].commit_old;
+      m.epoch := node[n].epoch;
+      node[n].wait := false;
+      undefine node[n].commit_old;
+      Post(n, p, m);
+    end;
+
     rule "resend commit"
-      node[n].phase = Commit & chan[n][p].count < ChanDepth & !InFlight(n, MCommit)
+      node[n].phase = Commit & !node[n].wait & chan[n][p].count < ChanDepth
+      & !InFlight(n, MCommit)
     ==>
     var m: Msg;
     begin
@@ -753,6 +811,10 @@ begin
     node[n].resync_left := 0;
     node[n].forge_left := 0;
     node[n].forge_ahead := 0;
+    node[n].skip_left := SkipMax;
+    node[n].silenced := false;
+    node[n].wait := false;
+    undefine node[n].commit_old;
     gsent[n] := 0;
     gdone[n] := 0;
   end;
@@ -774,7 +836,8 @@ begin
     node[0].host_left := 1;
     node[0].resync_left := 1;
   case 2:
-    -- Node 0 resyncs while cells, grants and reports of node 1's flow are in flight.
+    -- Node 0 resyncs, or finds node 1 silent, while cells, grants and reports of node 1's
+    -- flow are in flight.
     node[1].host_left := 1;
     node[0].resync_left := 1;
   case 3:
@@ -814,10 +877,12 @@ begin
 end;
 
 -- Credit toward a destination whose context is unsynchronized only buys cells it drops.
--- After a forged grant this holds again once the destination has caught up.
+-- After a forged grant this holds again once the destination has caught up. A source
+-- found silent may hold credit until its serve, so the check waits for the adoption.
 invariant "usable credit and cells in flight are reserved"
   forall s: Node do
-    (node[Peer(s)].synced & (!forged | node[s].applied <= node[Peer(s)].issued))
+    (node[Peer(s)].synced & !node[Peer(s)].silenced
+     & (!forged | node[s].applied <= node[Peer(s)].issued))
       -> node[Peer(s)].resv >= (node[s].phase = Synced ? node[s].credit : 0) + Pending(s)
   end;
 
