@@ -97,6 +97,10 @@ module chb_fabric_adapter
   stamp_t stamp;
   logic [NumPlanes-1:0] tx_data_valid;
   logic [NumPlanes-1:0] tx_data_ready;
+  logic [NumPlanes-1:0] tx_data_open;
+  logic [NumPlanes-1:0] tx_ret_valid;
+  logic [NumPlanes-1:0] tx_ret_ready;
+  txcell_t [NumPlanes-1:0] tx_ret_cell;
   txcell_t tx_data_cell;
 
   // CONTROL LOOP
@@ -347,7 +351,11 @@ module chb_fabric_adapter
     .stamp_i        (stamp),
     .tx_valid_o     (tx_data_valid),
     .tx_cell_o      (tx_data_cell),
-    .tx_ready_i     (tx_data_ready)
+    .tx_ready_i     (tx_data_ready),
+    .tx_open_i      (tx_data_open),
+    .ret_valid_i    (tx_ret_valid),
+    .ret_ready_o    (tx_ret_ready),
+    .ret_cell_i     (tx_ret_cell)
   );
 
   // LINK LAYER
@@ -369,12 +377,18 @@ module chb_fabric_adapter
       .ctrl_owed_o  (tx_ctrl_owed[l]),
       .xoff_i       (link_xoff_i[l]),
       .plane_live_i (spray_mask[l]),
+      .data_open_o  (tx_data_open[l]),
+      .ret_valid_o  (tx_ret_valid[l]),
+      .ret_ready_i  (tx_ret_ready[l]),
+      .ret_cell_o   (tx_ret_cell[l]),
       .tx_valid_o   (link_tx_valid_o[l]),
       .tx_start_o   (link_tx_start_o[l]),
       .tx_data_o    (link_tx_data_o[l]),
-      .tx_ready_i   (link_tx_ready_i[l]),
-      .tx_drop_o    (link_ev[l].tx_down_drop)
+      .tx_ready_i   (link_tx_ready_i[l])
     );
+
+    // Data cells are handed back rather than dropped, so no transmit drop remains.
+    assign link_ev[l].tx_down_drop = 1'b0;
 
     chb_link_rx #(
       .LinkId(l)

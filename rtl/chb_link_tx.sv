@@ -18,19 +18,30 @@ module chb_link_tx
   output logic ctrl_owed_o,  // the next slot is owed to control
   input logic [NumClasses-1:0] xoff_i,
   input logic plane_live_i,
+  output logic data_open_o,  // no long PCS stall, data cells can start
+  output logic ret_valid_o,
+  input logic ret_ready_i,
+  output txcell_t ret_cell_o,
   output logic tx_valid_o,
   output logic tx_start_o,
   output logic [BeatBits-1:0] tx_data_o,
-  input logic tx_ready_i,
-  output logic tx_drop_o
+  input logic tx_ready_i
 );
   `include "chb_assert.svh"
 
-  localparam int unsigned FifoDepth = 2;
   localparam int unsigned LastBeat = CellBeats - 1;
   localparam int unsigned BeatBytes = BeatBits / 8;
   localparam int unsigned TailBytes = PayloadBytes - (CellBeats - 2) * BeatBytes;
   localparam int unsigned TailBits = TailBytes * 8;
+  // A data cell whose class stays in xoff this long, or any data cell queued behind a
+  // PCS stall this long, is handed back to the spray for another link.
+  localparam int unsigned XoffHold = 64;
+  localparam int unsigned StallHold = 32;
+  localparam int unsigned HoldW = 7;
+  // The first cell is delayed so that the cell boundary follows the spray's turn for this
+  // link: its push (slot start + 2 + DeqLatency + StampLatency) lands one cycle before the
+  // cycle in which the next cell is chosen.
+  localparam int unsigned Lead = (2 * LinkId + 2 + DeqLatency + StampLatency) % CellBeats;
 
   typedef enum logic [1:0] {
     SendIdle,
@@ -40,31 +51,39 @@ module chb_link_tx
   } send_e;
 
   logic run_q;  // first cycle after reset has passed
+  logic [3:0] lead_q;  // cycles left before the first cell
 
-  // DATA FIFO
-  logic fifo_in_ready;
-  logic head_valid;
-  logic head_pop;
+  // DATA QUEUE
+  // Two entries, either of which can start. The older one goes first unless its class is
+  // in xoff, so a class held by xoff never holds back another class.
+  txcell_t [1:0] entry_q;
+  logic [1:0] used_q;
+  logic older_q;  // the older entry while both are used
+  logic [1:0][HoldW-1:0] xoff_wait_q;
+  logic [1:0] ok;
+  logic [1:0] blocked;
+  logic [1:0] start_pop;
+  logic [1:0] ret_pop;
+  logic [1:0] keep;
+  logic [1:0] push_at;
+  logic [1:0] back_at;
+  logic older;
+  logic sel;
+  logic push;
+  logic put_back;
+  logic put_room;
+  logic ret_any;
+  logic ret_idx;
+  logic ret_idx_q;
+  logic ret_valid_q;
   txcell_t head;
-  logic [$clog2(FifoDepth):0] fifo_count;
 
-  chb_fifo #(
-    .T    (txcell_t),
-    .Depth(FifoDepth)
-  ) u_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (data_valid_i && run_q),
-    .in_ready_o (fifo_in_ready),
-    .in_data_i  (data_cell_i),
-    .out_valid_o(head_valid),
-    .out_ready_i(head_pop),
-    .out_data_o (head),
-    .count_o    (fifo_count)
-  );
-
-  assign data_ready_o = fifo_in_ready && run_q;
+  assign older = (used_q == 2'b11) ? older_q : used_q[1];
+  assign data_ready_o = (used_q != 2'b11) && run_q;
+  assign push = data_valid_i && data_ready_o;
+  assign push_at = !used_q[0] ? 2'b01 : 2'b10;
+  assign put_room = (used_q == 2'b00) || ((used_q != 2'b11) && !push);
+  assign back_at = (used_q == 2'b00) ? 2'b10 : ~used_q;
 
   // KEEPALIVE TIMER
   logic [15:0] ka_count_q;
@@ -80,18 +99,33 @@ module chb_link_tx
   logic [3:0] beat_q;
   logic [NumClasses-1:0] xoff_q;
   logic [4:0] since_ctrl_q;  // data and idle slots since control last took a data slot
+  logic [HoldW-1:0] stall_q;  // cycles the current beat has waited for tx_ready_i
+  logic stalled;
   logic advance;
   logic new_cell;
   logic ctrl_owed;
   logic data_ok;
-  logic drop;
   logic withdraw;
   send_e send;
 
   assign advance   = !valid_q || tx_ready_i;
-  assign new_cell  = run_q && advance && (!valid_q || (beat_q == 4'(LastBeat)));
+  assign new_cell  = run_q && (lead_q == '0) && advance && (!valid_q || (beat_q == 4'(LastBeat)));
   assign ctrl_owed = ({1'b0, since_ctrl_q} + 6'd1) >= {1'b0, cfg_i.ctrl_share};
-  assign data_ok   = head_valid && plane_live_i && !xoff_q[head.hdr.cls[ClassW-1:0]];
+  assign stalled   = (stall_q == HoldW'(StallHold));
+  assign data_open_o = !stalled;
+
+  // Entries offered back to the spray cannot start.
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      ok[k] = used_q[k] && plane_live_i && !xoff_q[entry_q[k].hdr.cls[ClassW-1:0]]
+          && !(ret_valid_q && (ret_idx_q == 1'(k)));
+      blocked[k] = used_q[k] && (!plane_live_i || stalled || (xoff_wait_q[k] == HoldW'(XoffHold)));
+    end
+  end
+
+  assign sel = ok[older] ? older : !older;
+  assign head = entry_q[sel];
+  assign data_ok = ok[0] || ok[1];
 
   always_comb begin
     if (!init_done_i) send = SendIdle;
@@ -102,11 +136,24 @@ module chb_link_tx
     else send = SendIdle;
   end
 
-  // Cells already queued for a plane that left the spray mask are lost with the plane.
-  assign drop = run_q && head_valid && !plane_live_i && !withdraw;
-  assign head_pop = drop || (new_cell && (send == SendData));
   assign ctrl_ready_o = new_cell && (send == SendControl);
   assign ctrl_owed_o = ctrl_owed;
+
+  // HAND-BACK
+  // A blocked entry is offered from a register, so the spray's take never depends on this
+  // cycle's choice of cell. The older blocked entry is offered first.
+  always_comb begin
+    start_pop = '0;
+    if (new_cell && (send == SendData)) start_pop[sel] = 1'b1;
+    ret_pop = '0;
+    if (ret_valid_q && ret_ready_i) ret_pop[ret_idx_q] = 1'b1;
+    keep = used_q & ~start_pop & ~ret_pop;
+    ret_idx = (blocked[older] && keep[older]) ? older : !older;
+    ret_any = (blocked & keep) != '0;
+  end
+
+  assign ret_valid_o = ret_valid_q;
+  assign ret_cell_o  = entry_q[ret_idx_q];
 
   // HEADER
   // Each kind of header takes its CRC before the choice of cell, which would otherwise
@@ -172,13 +219,21 @@ module chb_link_tx
   assign tail_crc = ~tail_step;
 
   // A data cell whose first beat the plane has not taken is withdrawn once the plane is
-  // down, because it would otherwise leave when the plane returns, long after its flow
-  // has skipped its sequence number. It is counted like a queued cell, ahead of them.
-  assign withdraw = valid_q && start_q && !built_q && !tx_ready_i && !plane_live_i;
+  // down and put back as the older entry, to be handed back like a queued cell. It needs
+  // a free entry, so until one is free the beat stays on offer and may still be taken.
+  assign withdraw = valid_q && start_q && !built_q && !tx_ready_i && !plane_live_i && put_room;
+  assign put_back = withdraw;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_q <= 1'b0;
+      lead_q <= 4'(Lead);
+      used_q <= '0;
+      older_q <= 1'b0;
+      xoff_wait_q <= '0;
+      ret_valid_q <= 1'b0;
+      ret_idx_q <= 1'b0;
+      stall_q <= '0;
       valid_q <= 1'b0;
       start_q <= 1'b0;
       beat_q <= '0;
@@ -186,11 +241,25 @@ module chb_link_tx
       since_ctrl_q <= '1;
       ka_count_q <= '0;
       ka_pend_q <= 1'b0;
-      tx_drop_o <= 1'b0;
     end else begin
       run_q <= 1'b1;
+      if (run_q && (lead_q != '0)) lead_q <= lead_q - 4'd1;
       xoff_q <= xoff_i;
-      tx_drop_o <= drop || withdraw;
+
+      // queue state
+      used_q <= keep | (push ? push_at : '0) | (put_back ? back_at : '0);
+      if (put_back) older_q <= back_at[1];
+      else if (keep == 2'b01) older_q <= 1'b0;
+      else if (keep == 2'b10) older_q <= 1'b1;
+      else if (keep == 2'b00) older_q <= push_at[1];
+      ret_valid_q <= ret_any;
+      ret_idx_q <= ret_idx;
+      for (int k = 0; k < 2; k++) begin
+        if (!keep[k] || !xoff_q[entry_q[k].hdr.cls[ClassW-1:0]]) xoff_wait_q[k] <= '0;
+        else if (xoff_wait_q[k] != HoldW'(XoffHold)) xoff_wait_q[k] <= xoff_wait_q[k] + 1'b1;
+      end
+      if (!valid_q || tx_ready_i) stall_q <= '0;
+      else if (!stalled) stall_q <= stall_q + 1'b1;
 
       ka_count_q <= (ka_due || (cfg_i.keepalive_interval == '0)) ? '0 : ka_count_q + 16'd1;
       ka_pend_q <= ka_due || (ka_pend_q && !(new_cell && (send == SendKeepalive)));
@@ -211,6 +280,18 @@ module chb_link_tx
       end else if (advance && valid_q) begin
         start_q <= 1'b0;
         beat_q  <= beat_q + 4'd1;
+      end
+    end
+  end
+
+  // QUEUE STORAGE
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < 2; k++) begin
+      if (push && push_at[k]) entry_q[k] <= data_cell_i;
+      else if (put_back && back_at[k]) begin
+        entry_q[k].hdr <= cell_hdr_t'(data_q);
+        entry_q[k].payload <= rest_q;
+        entry_q[k].pcrc <= trailer_q;
       end
     end
   end
@@ -258,7 +339,7 @@ module chb_link_tx
   `CHB_ASSERT_KNOWN(a_tx_valid_known, tx_valid_o)
   `CHB_ASSERT_KNOWN(a_data_ready_known, data_ready_o)
   `CHB_ASSERT_KNOWN(a_ctrl_ready_known, ctrl_ready_o)
-  `CHB_ASSERT_KNOWN(a_drop_known, tx_drop_o)
+  `CHB_ASSERT_KNOWN(a_ret_valid_known, ret_valid_o)
   `CHB_ASSERT(a_tx_hold,
               tx_stall && !withdraw |=> tx_valid_o && $stable(tx_data_o) && $stable(tx_start_o))
   `CHB_ASSERT(a_withdraw_start, withdraw |-> tx_start_o && !plane_live_i)
@@ -267,8 +348,10 @@ module chb_link_tx
   `CHB_ASSERT(a_ctrl_in_hold, ctrl_wait |=> ctrl_valid_i && $stable(ctrl_cell_i))
   `CHB_ASSERT(a_data_in_ok, data_valid_i |-> data_in_ok)
   `CHB_ASSERT(a_ctrl_in_ok, ctrl_valid_i |-> ctrl_in_ok)
-  `CHB_ASSERT(a_data_start_ok, head_pop && !drop |-> data_ok)
-  `CHB_ASSERT(a_fifo_count, 32'(fifo_count) <= FifoDepth)
+  `CHB_ASSERT(a_data_start_ok, start_pop != '0 |-> data_ok)
+  `CHB_ASSERT(a_ret_used, ret_valid_o |-> used_q[ret_idx_q])
+  `CHB_ASSERT(a_pop_once, (start_pop & ret_pop) == '0)
+  `CHB_ASSERT(a_put_back_room, put_back |-> push_at != back_at || !push)
   `CHB_ASSERT(a_ctrl_ready_valid, ctrl_ready_o |-> ctrl_valid_i)
   `CHB_ASSERT(a_ctrl_owed_taken,
               new_cell && ctrl_valid_i && ctrl_owed && init_done_i && !ka_pend_q |-> ctrl_ready_o)

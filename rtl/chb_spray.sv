@@ -28,7 +28,11 @@ module chb_spray
     input stamp_t stamp_i,
     output logic [NumPlanes-1:0] tx_valid_o,
     output txcell_t tx_cell_o,
-    input logic [NumPlanes-1:0] tx_ready_i
+    input logic [NumPlanes-1:0] tx_ready_i,
+    input logic [NumPlanes-1:0] tx_open_i,
+    input logic [NumPlanes-1:0] ret_valid_i,
+    output logic [NumPlanes-1:0] ret_ready_o,
+    input txcell_t [NumPlanes-1:0] ret_cell_i
 );
   `include "chb_assert.svh"
 
@@ -80,6 +84,7 @@ module chb_spray
   logic [NumAdapters-1:0][NumPlanes-1:0] live_q;
   logic [NumPlanes-1:0][NumClasses-1:0] xoff_q;
   logic [NumPlanes-1:0] tx_ready_q;
+  logic [NumPlanes-1:0] spill_claim;  // the next slot's link is taken by a handed-back cell
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -91,7 +96,7 @@ module chb_spray
         for (int d = 0; d < NumAdapters; d++) live_q[d] <= spray_mask_i & reach_i[d];
       end
       xoff_q <= xoff_i;
-      tx_ready_q <= tx_ready_i;
+      tx_ready_q <= tx_ready_i & tx_open_i & ~spill_claim;
     end
   end
 
@@ -328,14 +333,98 @@ module chb_spray
     hdr.credit_cum = stamp_i.credit_cum;
   end
 
+  // HANDED-BACK CELLS
+  // A link hands back a data cell it cannot send. It is taken only while another live
+  // link that is not stalled could carry its class, so the one spill entry never holds a
+  // cell that must wait while other links hand back cells they could place.
+  logic spill_valid_q;
+  txcell_t spill_q;
+  logic spill_push_q;
+  logic [PlaneW-1:0] spill_link_q;
+  logic [PlaneW-1:0] ret_rr_q;
+  logic [NumPlanes-1:0] ret_fit;
+  logic [NumPlanes-1:0] ret_cand;
+  logic [NumPlanes-1:0] ret_upper;
+  logic [NumPlanes-1:0] ret_chosen;
+  logic [NumPlanes-1:0] spill_aim;
+  logic [AdapterW-1:0] spill_dest;
+  logic [ClassW-1:0] spill_cls;
+  logic spill_take;
+  txcell_t ret_cell;
+
+  always_comb begin
+    for (int l = 0; l < NumPlanes; l++) begin
+      logic [NumPlanes-1:0] carry;
+      for (int p = 0; p < NumPlanes; p++) begin
+        carry[p] = spray_mask_i[p] && tx_open_i[p]
+            && !xoff_q[p][ret_cell_i[l].hdr.cls[ClassW-1:0]];
+      end
+      ret_fit[l] = carry != '0;
+      ret_upper[l] = PlaneW'(l) >= ret_rr_q;
+    end
+    ret_cand = spill_valid_q ? '0 : (ret_valid_i & ret_fit);
+    ret_chosen = ((ret_cand & ret_upper) != '0) ? (ret_cand & ret_upper) : ret_cand;
+    ret_ready_o = ret_chosen & (~ret_chosen + NumPlanes'(1));
+    ret_cell = '0;
+    for (int l = 0; l < NumPlanes; l++) begin
+      if (ret_ready_o[l]) ret_cell = ret_cell | ret_cell_i[l];
+    end
+  end
+
+  // The cell takes the slot of the next link in the rotation that can carry it, in place
+  // of a decision there, so it goes ahead of new cells. Room is judged as a decision
+  // would judge it, and the slot's own decision then sees no room.
+  assign spill_dest = spill_q.hdr.dest[AdapterW-1:0];
+  assign spill_cls  = spill_q.hdr.cls[ClassW-1:0];
+  assign spill_aim  = (live_q[spill_dest] != '0) ? live_q[spill_dest] : spray_mask_i;
+  assign spill_take = spill_valid_q && phase_q && spill_aim[next_link]
+      && !xoff_q[next_link][spill_cls] && tx_ready_q[next_link] && (flight_q[next_link] == '0);
+
+  always_comb begin
+    spill_claim = '0;
+    if (spill_take) spill_claim[next_link] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spill_valid_q <= 1'b0;
+      spill_push_q <= 1'b0;
+      spill_link_q <= '0;
+      ret_rr_q <= '0;
+    end else begin
+      spill_push_q <= spill_take;
+      if (spill_take) spill_link_q <= next_link;
+      if (ret_ready_o != '0) begin
+        spill_valid_q <= 1'b1;
+        for (int l = 0; l < NumPlanes; l++) begin
+          if (ret_ready_o[l]) ret_rr_q <= PlaneW'(l + 1);
+        end
+      end else if (spill_push_q) begin
+        spill_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ret_ready_o != '0) spill_q <= ret_cell;
+  end
+
+  // PUSH
+  // Stamps come in the second cycle of a slot and handed-back cells in the first, so the
+  // two never meet on the shared cell bus.
   always_comb begin
     tx_valid_o = '0;
     if (stamp_valid_i) tx_valid_o[buf_link_q] = 1'b1;
+    if (spill_push_q) tx_valid_o[spill_link_q] = 1'b1;
+    if (spill_push_q) begin
+      tx_cell_o = spill_q;
+      tx_cell_o.hdr.plane = PlaneIdW'(spill_link_q);
+    end else begin
+      tx_cell_o.hdr = hdr;
+      tx_cell_o.payload = buf_q.payload;
+      tx_cell_o.pcrc = buf_q.pcrc;
+    end
   end
-
-  assign tx_cell_o.hdr = hdr;
-  assign tx_cell_o.payload = buf_q.payload;
-  assign tx_cell_o.pcrc = buf_q.pcrc;
 
   // ASSERTIONS
   `CHB_ASSERT(a_deq_spacing, deq_valid_o |=> !deq_valid_o)
@@ -347,6 +436,9 @@ module chb_spray
   `CHB_ASSERT(a_tx_onehot, $onehot0(tx_valid_o))
   `CHB_ASSERT(a_win_live, win_now |-> live_q[arb_dest][link_q])
   `CHB_ASSERT(a_win_phase, arb_valid |-> phase_q)
+  `CHB_ASSERT(a_push_bus, !(stamp_valid_i && spill_push_q))
+  `CHB_ASSERT(a_spill_no_win, spill_push_q |-> !phase_q && link_q == spill_link_q ##1 !win_now)
+  `CHB_ASSERT(a_spill_taken_once, spill_push_q |-> spill_valid_q && ret_ready_o == '0)
   `CHB_ASSERT_KNOWN(a_upd_known, voq_upd_valid_i)
   `CHB_ASSERT_KNOWN(a_elig_known, elig_valid_i)
   `CHB_ASSERT_KNOWN(a_rsp_known, deq_rsp_valid_i)

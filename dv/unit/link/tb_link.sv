@@ -8,6 +8,8 @@ module tb_link;
   localparam int unsigned MaxShift = 3;
   localparam int unsigned DataSlots = 2;  // data cells the receive buffer holds
   localparam int unsigned TurnLimit = 16;  // latest valid cycle in which a data cell may leave
+  localparam int unsigned XoffHold = 64;  // xoff on a queued cell's class before it is handed back
+  localparam int unsigned StallHold = 32;  // PCS stall before every queued cell is handed back
 
   typedef logic [CellBeats-1:0][BeatBits-1:0] beats_t;
 
@@ -39,9 +41,10 @@ module tb_link;
 
   // COUNTS
   int unsigned n_tx[8];  // cells sent by type
-  int unsigned n_drop = 0;
+  int unsigned n_ret = 0;  // data cells handed back
+  int unsigned n_ret_cause[3];  // by plane down, long xoff and long stall
   int unsigned n_withdrawn = 0;  // data starts taken back while the plane was down
-  bit withdrawn_pending = 0;
+  int unsigned n_bypass = 0;  // data cells started ahead of an older cell of another class
   int unsigned n_pushed_data = 0;
   int unsigned n_pushed_ctrl = 0;
   int unsigned n_rx_data = 0;
@@ -71,16 +74,16 @@ module tb_link;
   endfunction
 
   function automatic void report();
-    $display("cells sent: idle %0d data %0d control %0d keepalive %0d, data dropped %0d (%0d taken back)",
-             n_tx[CellIdle], n_tx[CellData], n_tx[CellControl], n_tx[CellKeepalive], n_drop,
-             n_withdrawn);
+    $display("cells sent: idle %0d data %0d control %0d keepalive %0d, data handed back %0d (plane %0d, xoff %0d, stall %0d), starts taken back %0d, bypasses %0d",
+             n_tx[CellIdle], n_tx[CellData], n_tx[CellControl], n_tx[CellKeepalive], n_ret,
+             n_ret_cause[0], n_ret_cause[1], n_ret_cause[2], n_withdrawn, n_bypass);
     $display("received: data %0d control %0d fabric %0d keepalive %0d, overruns %0d", n_rx_data,
              n_rx_ctrl, n_rx_reach, obs[EvKeepalive], obs_overrun);
     $display("errors: framing %0d header %0d payload %0d type %0d self %0d source %0d plane %0d",
              obs[EvFraming], obs[EvHdrCrc], obs[EvPayCrc], obs[EvType], obs[EvNotSelf], obs[EvSrc],
              obs[EvPlane]);
-    $display("checked: keepalive gaps %0d, share gaps %0d, xoff holds %0d, resets %0d",
-             ka_gaps_checked, share_gaps_checked, xoff_exercised, resets_done);
+    $display("checked: keepalive gaps %0d, share gaps %0d, xoff holds %0d, resets %0d, offers %0d",
+             ka_gaps_checked, share_gaps_checked, xoff_exercised, resets_done, ret_offers_checked);
     $display("plane health: %0d planes down, %0d up, %0d flushes", total(n_down), total(n_up),
              total(n_flush));
   endfunction
@@ -113,7 +116,10 @@ module tb_link;
   logic tx_start;
   logic [BeatBits-1:0] tx_data;
   logic tx_ready = 1'b1;
-  logic tx_drop;
+  logic data_open;
+  logic ret_valid;
+  logic ret_ready = 1'b0;
+  txcell_t ret_cell;
   cell_hdr_t tx_hdr;
 
   assign tx_hdr = cell_hdr_t'(tx_data);
@@ -135,11 +141,14 @@ module tb_link;
     .ctrl_owed_o (),
     .xoff_i      (xoff),
     .plane_live_i(plane_live),
+    .data_open_o (data_open),
+    .ret_valid_o (ret_valid),
+    .ret_ready_i (ret_ready),
+    .ret_cell_o  (ret_cell),
     .tx_valid_o  (tx_valid),
     .tx_start_o  (tx_start),
     .tx_data_o   (tx_data),
-    .tx_ready_i  (tx_ready),
-    .tx_drop_o   (tx_drop)
+    .tx_ready_i  (tx_ready)
   );
 
   // LINK RECEIVE
@@ -408,11 +417,14 @@ module tb_link;
   int unsigned bad_src_pm = 0;
   int unsigned bad_pcrc_pm = 0;  // data cells whose carried CRC is wrong
   int unsigned stall_pm = 0;  // PCS ready low
+  bit stall_hold = 1'b0;  // PCS ready held low
+  bit stall_down = 1'b0;  // PCS ready low while the plane is down
   int unsigned bubble_pm = 0;  // receive valid low
   int unsigned rx_stall_pm = 0;  // receive outputs not ready
   int unsigned fault_pm = 0;
   int unsigned fabric_pm = 0;  // idle cells replaced by fabric cells
   bit xoff_random = 1'b0;
+  logic [NumClasses-1:0] xoff_held = '0;  // classes held in xoff by a test
   bit live_random = 1'b0;
   bit rx_hold = 1'b0;  // receive data port held not ready
   int unsigned rx_turn = 0;  // data port ready only in this valid cycle of each cell, 0 for off
@@ -439,6 +451,12 @@ module tb_link;
   bit fill_check = 1'b0;  // no idle cell may start
   int share_since = -1;  // cells since the last control cell
   int unsigned xoff_age[NumClasses];
+  int unsigned stall_age = 0;  // cycles the beat on the wire has waited for ready
+  longint plane_low_last = -1000;  // last cycle each cause of a hand-back held
+  longint xoff_long_last[NumClasses];
+  longint stall_long_last = -1000;
+  int unsigned ret_busy_pm = 0;  // hand-backs refused, as by a busy spray
+  int unsigned ret_offers_checked = 0;
 
   // RECEIVE REFERENCE
   typedef struct packed {
@@ -713,6 +731,25 @@ module tb_link;
     channel_cell(txm_beats, txm_kind);
   endfunction
 
+  // Index of a queued data cell equal to c but for the header CRC, -1 if none.
+  function automatic int find_queued(input txcell_t c);
+    foreach (tx_data_exp[i]) begin
+      txcell_t q;
+      q = tx_data_exp[i];
+      q.hdr.hcrc = c.hdr.hcrc;
+      if (q == c) return i;
+    end
+    return -1;
+  endfunction
+
+  // A data cell may start ahead of an older one, whose class is in xoff or which is on
+  // offer to the spray.
+  function automatic void take_queued(input int i, input bit started);
+    if (started && (i != 0)) n_bypass++;
+    tx_data_exp.delete(i);
+    tx_data_exp_t.delete(i);
+  endfunction
+
   // Called when the first beat of a cell is first shown on the link.
   function automatic void tx_cell_start(input cell_hdr_t hdr);
     int unsigned gap;
@@ -721,10 +758,18 @@ module tb_link;
     if ((hdr.ctype != CellIdle) && !prev_init) fail("cell other than idle sent during init");
     unique case (hdr.ctype)
       CellData: begin
+        int i;
+        txcell_t c;
         if (!prev_live) fail("data cell started while the plane was not live");
-        if (tx_data_exp.size() == 0) fail("data cell sent that was never pushed");
-        txm_data = tx_data_exp.pop_front();
-        void'(tx_data_exp_t.pop_front());
+        i = -1;
+        foreach (tx_data_exp[k]) begin
+          c = tx_data_exp[k];
+          c.hdr.hcrc = hdr.hcrc;
+          if ((i < 0) && (c.hdr == hdr)) i = k;
+        end
+        if (i < 0) fail("data cell sent that was never pushed");
+        txm_data = tx_data_exp[i];
+        take_queued(i, 1'b1);
       end
       CellControl: begin
         if (tx_ctrl_exp.size() == 0) fail("control cell sent that was never pushed");
@@ -766,16 +811,18 @@ module tb_link;
     bit new_start;
     if (tx_valid && !txm_seen_valid && !tx_start) fail("first beat after reset not a start");
     if (tx_valid) txm_seen_valid = 1'b1;
-    // A data start that the plane never took may be taken back while the plane is down,
-    // and its drop pulse comes in the same cycle. Its cell was popped at its first showing.
+    // A data start that the plane never took may be taken back while the plane is down.
+    // Its cell was taken from the queue at its first showing and now goes back, as the
+    // oldest.
     if (txm_stalled_start && !tx_valid) begin
       if (txm_kind != CellData) fail("transmit start other than data taken back");
       if (prev_live) fail("transmit start taken back while the plane was live");
-      if (!tx_drop) fail("transmit start taken back without a drop");
-      withdrawn_pending = 1'b1;
+      tx_data_exp.push_front(txm_data);
+      tx_data_exp_t.push_front(now);
+      n_withdrawn++;
       txm_kind = CellIdle;
     end
-    if (tx_valid && tx_start && (tx_hdr.ctype == CellData) && (live_low_cycles >= 4))
+    if (tx_valid && tx_start && (tx_hdr.ctype == CellData) && (live_low_cycles >= 24))
       fail("data cell start held for a plane that is down");
     new_start = tx_valid && tx_start && !txm_stalled_start;
     txm_stalled_start = tx_valid && tx_start && !tx_ready;
@@ -793,26 +840,43 @@ module tb_link;
       if (txm_count == CellBeats) tx_cell_done();
     end
 
-    if (tx_drop && withdrawn_pending) begin
-      withdrawn_pending = 1'b0;
-      n_withdrawn++;
-      n_drop++;
-    end else if (tx_drop) begin
-      if (prev_live) fail("transmit drop while the plane was live");
-      if (new_start && (tx_hdr.ctype == CellData)) fail("drop and start together");
-      if (tx_data_exp.size() == 0) fail("transmit drop with no cell queued");
-      void'(tx_data_exp.pop_front());
-      void'(tx_data_exp_t.pop_front());
-      n_drop++;
+    // HAND-BACK
+    // A cell is handed back only for a cause that held in the last few cycles: the plane
+    // down, its class in xoff for XoffHold cycles or the PCS stalled for StallHold.
+    if (!plane_live) plane_low_last = now;
+    if (stall_age >= StallHold) stall_long_last = now;
+    for (int c = 0; c < NumClasses; c++) if (xoff_age[c] >= XoffHold) xoff_long_last[c] = now;
+    if (ret_valid && ret_ready) begin
+      int i;
+      int c;
+      i = find_queued(ret_cell);
+      if (i < 0) fail("handed back a data cell that is not queued");
+      c = int'(ret_cell.hdr.cls);
+      if (now - plane_low_last <= 3) n_ret_cause[0]++;
+      else if (now - xoff_long_last[c] <= 3) n_ret_cause[1]++;
+      else if (now - stall_long_last <= 3) n_ret_cause[2]++;
+      else fail("data cell handed back with its link able to send it");
+      take_queued(i, 1'b0);
+      n_ret++;
     end
 
-    // Cells queued for a plane that is down must leave at once.
-    if (live_low_cycles >= 4) begin
-      if ((tx_data_exp_t.size() != 0) && (tx_data_exp_t[0] + 4 < now)) begin
-        fail("data cell kept while the plane was down");
+    // A cell queued for a blocked link must be on offer.
+    if (tx_data_exp_t.size() != 0) begin
+      bit due;
+      due = (live_low_cycles >= 4) || (stall_age >= StallHold + 3);
+      foreach (tx_data_exp[i]) begin
+        if ((xoff_age[tx_data_exp[i].hdr.cls] >= XoffHold + 3)
+            && (tx_data_exp_t[i] + XoffHold + 3 < now)) due = 1'b1;
       end
-      if (tx_data_exp_t.size() != 0) live_drops_checked++;
+      if (tx_data_exp_t[0] + 4 >= now) due = 1'b0;
+      if (due) begin
+        if (!ret_valid) fail("data cell kept on a blocked link and not offered back");
+        ret_offers_checked++;
+      end
     end
+    if ((stall_age >= StallHold) == data_open) fail("data_open_o does not follow the PCS stall");
+    if (tx_valid && !tx_ready) stall_age++;
+    else stall_age = 0;
 
     if (tx_valid && !tx_ready) ka_clean = 0;
     if (!init_done) ka_clean = 0;
@@ -861,7 +925,7 @@ module tb_link;
   a_tx_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     tx_valid && !tx_ready |=> (tx_valid && $stable(tx_data) && $stable(tx_start))
-        || (!tx_valid && tx_drop))
+        || (!tx_valid && !$past(plane_live)))
   else fail("transmit beat changed before ready");
 
   // PLANE HEALTH MODEL
@@ -1015,6 +1079,10 @@ module tb_link;
     txm_count = 0;
     txm_stalled_start = 1'b0;
     txm_seen_valid = 1'b0;
+    stall_age = 0;
+    plane_low_last = -1000;
+    stall_long_last = -1000;
+    foreach (xoff_long_last[c]) xoff_long_last[c] = -1000;
     ka_last = -1;
     ka_clean = 0;
     share_since = -1;
@@ -1037,7 +1105,7 @@ module tb_link;
       // The first edge of the initial reset may still see flops from their random start.
       reset_ticks++;
       if ((reset_ticks > 1) && (data_ready || ctrl_ready || tx_valid || rx_data_valid
-          || rx_ctrl_valid || rx_reach_valid || (rx_ev != '0) || rx_overrun || tx_drop
+          || rx_ctrl_valid || rx_reach_valid || (rx_ev != '0) || rx_overrun || ret_valid
           || (spray_mask != '0) || (rx_live != '0) || flush_valid || (reach != '0))) begin
         fail("output active during reset");
       end
@@ -1103,8 +1171,9 @@ module tb_link;
     live_low_cycles = plane_live ? 0 : live_low_cycles + 1;
 
     // DRIVERS
+    // Like the spray, no new data cell is offered to a plane that has been down a while.
     if (!data_valid || data_ready) begin
-      if ((data_pm != 0) && chance(data_pm)) begin
+      if ((data_pm != 0) && chance(data_pm) && (live_low_cycles < 8)) begin
         data_valid <= 1'b1;
         data_cell <= new_data_cell();
       end else begin
@@ -1120,7 +1189,9 @@ module tb_link;
       end
     end
 
-    tx_ready <= !chance(stall_pm) && (wire_q.size() < WireLimit);
+    tx_ready <= !(stall_hold || (stall_down && !plane_live) || chance(stall_pm))
+        && (wire_q.size() < WireLimit);
+    ret_ready <= !chance(ret_busy_pm);
 
     if ((wire_q.size() != 0) && !chance(bubble_pm) && rst_n) begin
       wire_beat_t w;
@@ -1146,7 +1217,7 @@ module tb_link;
         if (chance(8)) xoff[c] <= !xoff[c];
       end
     end else begin
-      xoff <= '0;
+      xoff <= xoff_held;
     end
     if (!live_random) plane_live <= 1'b1;
     else if (chance(4)) plane_live <= !plane_live;
@@ -1195,6 +1266,8 @@ module tb_link;
     fault_pm = 0;
     fabric_pm = 0;
     stall_pm = 0;
+    stall_hold = 1'b0;
+    ret_busy_pm = 0;
     bubble_pm = 0;
     rx_stall_pm = 0;
     rx_hold = 1'b0;
@@ -1334,11 +1407,51 @@ module tb_link;
     ctrl_pm = 100;
     live_random = 1'b1;
     rx_stall_pm = 100;
+    ret_busy_pm = 800;
     cycles(30000);
     drain();
-    require(n_drop > 50, "cells dropped with the plane");
-    require(live_drops_checked > 50, "queue emptied while the plane was down");
+    require(n_ret_cause[0] > 50, "cells handed back with the plane");
+    require(ret_offers_checked > 20, "queue offered back while the plane was down");
     require(n_rx_data > 200, "data cells delivered");
+  endtask
+
+  // One class held off for 5,200 cycles at a time: its queued cells are handed back after
+  // XoffHold, and the other classes keep the link busy meanwhile.
+  task automatic test_xoff_long();
+    int unsigned delivered;
+    data_pm = 1000;
+    ctrl_pm = 100;
+    ret_busy_pm = 900;
+    for (int round = 0; round < 4; round++) begin
+      int c;
+      c = (3 * round + 2) % NumClasses;
+      cycles(rnd_range(100, 400));
+      delivered = n_rx_data;
+      xoff_held[c] = 1'b1;
+      cycles(5200);
+      xoff_held[c] = 1'b0;
+      require(n_rx_data - delivered > 200, "other classes delivered through a long xoff");
+    end
+    drain();
+    require(n_ret_cause[1] > 4, "cells handed back for a long xoff");
+    require(n_bypass > 20, "cells of other classes passing a held one");
+    require(ret_offers_checked > 100, "queue offered back under a long xoff");
+  endtask
+
+  // The PCS holds ready low for 2,000 cycles at a time, with a cell started.
+  task automatic test_stall_long();
+    data_pm = 1000;
+    ctrl_pm = 100;
+    ret_busy_pm = 300;
+    for (int round = 0; round < 4; round++) begin
+      cycles(rnd_range(300, 600));
+      stall_hold = 1'b1;
+      cycles(2000);
+      stall_hold = 1'b0;
+    end
+    drain();
+    require(n_ret_cause[2] > 8, "cells handed back behind a PCS stall");
+    require(ret_offers_checked > 100, "queue offered back under a PCS stall");
   endtask
 
   // The plane leaves while its PCS holds ready low under a data start, and comes back.
@@ -1346,11 +1459,14 @@ module tb_link;
     data_pm = 1000;
     ctrl_pm = 50;
     stall_pm = 700;
+    stall_down = 1'b1;
     live_random = 1'b1;
     cycles(200000);
     stall_pm = 0;
+    stall_down = 1'b0;
     drain();
     require(n_withdrawn > 5, "data starts taken back with the plane");
+    require(n_ret_cause[0] > 50, "cells handed back with the plane");
     require(n_rx_data > 200, "data cells delivered");
   endtask
 
@@ -1672,6 +1788,8 @@ module tb_link;
       "xoff": test_xoff();
       "plane_down": test_plane_down();
       "plane_held": test_plane_held();
+      "xoff_long": test_xoff_long();
+      "stall_long": test_stall_long();
       "overrun": test_overrun();
       "turn": test_turn();
       "reset": test_reset();

@@ -131,7 +131,11 @@ module tb_spray;
       .stamp_i        (spray_stamp),
       .tx_valid_o     (tx_valid),
       .tx_cell_o      (tx_cell),
-      .tx_ready_i     (tx_ready)
+      .tx_ready_i     (tx_ready),
+      .tx_open_i      ('1),
+      .ret_valid_i    ('0),
+      .ret_ready_o    (),
+      .ret_cell_i     ('0)
   );
 
   initial begin
