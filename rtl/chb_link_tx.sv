@@ -99,7 +99,7 @@ module chb_link_tx
   logic [3:0] beat_q;
   logic [NumClasses-1:0] xoff_q;
   logic [4:0] since_ctrl_q;  // data and idle slots since control last took a data slot
-  logic [HoldW-1:0] stall_q;  // cycles the current beat has waited for tx_ready_i
+  logic [HoldW-1:0] stall_q;  // cycles with a beat waiting since a beat last moved
   logic stalled;
   logic advance;
   logic new_cell;
@@ -218,10 +218,12 @@ module chb_link_tx
 
   assign tail_crc = ~tail_step;
 
-  // A data cell whose first beat the plane has not taken is withdrawn once the plane is
-  // down and put back as the older entry, to be handed back like a queued cell. It needs
-  // a free entry, so until one is free the beat stays on offer and may still be taken.
-  assign withdraw = valid_q && start_q && !built_q && !tx_ready_i && !plane_live_i && put_room;
+  // A data cell whose first beat has not been taken is withdrawn once the plane is down or
+  // the PCS has stalled for StallHold cycles, and put back as the older entry to be handed
+  // back like a queued cell. It needs a free entry, so until one is free the beat stays on
+  // offer and may still be taken.
+  assign withdraw = valid_q && start_q && !built_q && !tx_ready_i && (!plane_live_i || stalled)
+      && put_room;
   assign put_back = withdraw;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -258,8 +260,8 @@ module chb_link_tx
         if (!keep[k] || !xoff_q[entry_q[k].hdr.cls[ClassW-1:0]]) xoff_wait_q[k] <= '0;
         else if (xoff_wait_q[k] != HoldW'(XoffHold)) xoff_wait_q[k] <= xoff_wait_q[k] + 1'b1;
       end
-      if (!valid_q || tx_ready_i) stall_q <= '0;
-      else if (!stalled) stall_q <= stall_q + 1'b1;
+      if (valid_q && tx_ready_i) stall_q <= '0;
+      else if (valid_q && !stalled) stall_q <= stall_q + 1'b1;
 
       ka_count_q <= (ka_due || (cfg_i.keepalive_interval == '0)) ? '0 : ka_count_q + 16'd1;
       ka_pend_q <= ka_due || (ka_pend_q && !(new_cell && (send == SendKeepalive)));
@@ -342,7 +344,7 @@ module chb_link_tx
   `CHB_ASSERT_KNOWN(a_ret_valid_known, ret_valid_o)
   `CHB_ASSERT(a_tx_hold,
               tx_stall && !withdraw |=> tx_valid_o && $stable(tx_data_o) && $stable(tx_start_o))
-  `CHB_ASSERT(a_withdraw_start, withdraw |-> tx_start_o && !plane_live_i)
+  `CHB_ASSERT(a_withdraw_start, withdraw |-> tx_start_o && (!plane_live_i || stalled))
   `CHB_ASSERT(a_tx_continuous, tx_valid_o && !withdraw |=> tx_valid_o)
   `CHB_ASSERT(a_data_in_hold, data_wait |=> data_valid_i && $stable(data_cell_i))
   `CHB_ASSERT(a_ctrl_in_hold, ctrl_wait |=> ctrl_valid_i && $stable(ctrl_cell_i))

@@ -92,8 +92,9 @@ module chb_spray
       xoff_q <= '0;
       tx_ready_q <= '0;
     end else begin
+      // A link held by a long PCS stall leaves the live set like a plane that is down.
       if (phase_q) begin
-        for (int d = 0; d < NumAdapters; d++) live_q[d] <= spray_mask_i & reach_i[d];
+        for (int d = 0; d < NumAdapters; d++) live_q[d] <= spray_mask_i & tx_open_i & reach_i[d];
       end
       xoff_q <= xoff_i;
       tx_ready_q <= tx_ready_i & tx_open_i & ~spill_claim;
@@ -347,6 +348,7 @@ module chb_spray
   logic [NumPlanes-1:0] ret_upper;
   logic [NumPlanes-1:0] ret_chosen;
   logic [NumPlanes-1:0] spill_aim;
+  logic [NumPlanes-1:0] spill_free;  // aimed links whose class is not in xoff
   logic [AdapterW-1:0] spill_dest;
   logic [ClassW-1:0] spill_cls;
   logic spill_take;
@@ -373,12 +375,20 @@ module chb_spray
 
   // The cell takes the slot of the next link in the rotation that can carry it, in place
   // of a decision there, so it goes ahead of new cells. Room is judged as a decision
-  // would judge it, and the slot's own decision then sees no room.
+  // would judge it, and the slot's own decision then sees no room. A class that went into
+  // xoff on every live link after the cell was taken no longer holds the entry: the cell
+  // then waits in any live link's queue.
   assign spill_dest = spill_q.hdr.dest[AdapterW-1:0];
   assign spill_cls  = spill_q.hdr.cls[ClassW-1:0];
-  assign spill_aim  = (live_q[spill_dest] != '0) ? live_q[spill_dest] : spray_mask_i;
+  assign spill_aim  = (live_q[spill_dest] != '0) ? live_q[spill_dest] : (spray_mask_i & tx_open_i);
+
+  always_comb begin
+    for (int p = 0; p < NumPlanes; p++) spill_free[p] = spill_aim[p] && !xoff_q[p][spill_cls];
+  end
+
   assign spill_take = spill_valid_q && phase_q && spill_aim[next_link]
-      && !xoff_q[next_link][spill_cls] && tx_ready_q[next_link] && (flight_q[next_link] == '0);
+      && (spill_free[next_link] || (spill_free == '0)) && tx_ready_q[next_link]
+      && (flight_q[next_link] == '0);
 
   always_comb begin
     spill_claim = '0;

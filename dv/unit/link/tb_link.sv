@@ -451,7 +451,7 @@ module tb_link;
   bit fill_check = 1'b0;  // no idle cell may start
   int share_since = -1;  // cells since the last control cell
   int unsigned xoff_age[NumClasses];
-  int unsigned stall_age = 0;  // cycles the beat on the wire has waited for ready
+  int unsigned stall_age = 0;  // cycles with a beat waiting since a beat last moved
   longint plane_low_last = -1000;  // last cycle each cause of a hand-back held
   longint xoff_long_last[NumClasses];
   longint stall_long_last = -1000;
@@ -811,12 +811,13 @@ module tb_link;
     bit new_start;
     if (tx_valid && !txm_seen_valid && !tx_start) fail("first beat after reset not a start");
     if (tx_valid) txm_seen_valid = 1'b1;
-    // A data start that the plane never took may be taken back while the plane is down.
-    // Its cell was taken from the queue at its first showing and now goes back, as the
-    // oldest.
+    // A data start that the plane never took may be taken back while the plane is down or
+    // after a long PCS stall. Its cell was taken from the queue at its first showing and
+    // now goes back, as the oldest.
     if (txm_stalled_start && !tx_valid) begin
       if (txm_kind != CellData) fail("transmit start other than data taken back");
-      if (prev_live) fail("transmit start taken back while the plane was live");
+      if (prev_live && (stall_age < StallHold))
+        fail("transmit start taken back while the plane was live and the PCS not stalled");
       tx_data_exp.push_front(txm_data);
       tx_data_exp_t.push_front(now);
       n_withdrawn++;
@@ -875,8 +876,8 @@ module tb_link;
       end
     end
     if ((stall_age >= StallHold) == data_open) fail("data_open_o does not follow the PCS stall");
-    if (tx_valid && !tx_ready) stall_age++;
-    else stall_age = 0;
+    if (tx_valid && tx_ready) stall_age = 0;
+    else if (tx_valid) stall_age++;
 
     if (tx_valid && !tx_ready) ka_clean = 0;
     if (!init_done) ka_clean = 0;
@@ -925,7 +926,7 @@ module tb_link;
   a_tx_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     tx_valid && !tx_ready |=> (tx_valid && $stable(tx_data) && $stable(tx_start))
-        || (!tx_valid && !$past(plane_live)))
+        || (!tx_valid && !$past(data_open && plane_live)))
   else fail("transmit beat changed before ready");
 
   // PLANE HEALTH MODEL
