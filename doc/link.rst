@@ -18,10 +18,20 @@ Link transmit
 Cell slots
 ~~~~~~~~~~
 
-The first beat of the first cell appears in the third cycle after reset, and from then
-on cells go back to back, so ``tx_valid_o`` stays high. A beat moves when
-``tx_ready_i`` is high, and a stalled beat holds its data. Beat 0 is the header with
-``tx_start_o`` high. Beats 1 to 15 carry the payload and the CRC-32C trailer.
+The first beat of the first cell appears in cycle 3 + L after reset, where L is
+(2 x link + 9) modulo 16, and from then on cells go back to back, so ``tx_valid_o`` stays
+high. A beat moves when ``tx_ready_i`` is high, and a stalled beat holds its data. Beat 0
+is the header with ``tx_start_o`` high. Beats 1 to 15 carry the payload and the CRC-32C
+trailer.
+
+The delay L puts each link's cell boundary right after the spray scheduler's push for
+that link. The scheduler serves link l in the 2-cycle slot that starts at cycle 2l
+(modulo 16), and its push comes 2 + ``DeqLatency`` + ``StampLatency`` cycles after the
+slot start, so without PCS stalls a pushed data cell is chosen in the first cycle it is
+in the queue and its first beat moves 2 cycles after the push, on every link. With all
+links starting together it moved 3 to 17 cycles after the push, depending on the link.
+A PCS stall, and a control cell or keepalive in the slot, shifts that for good, and the
+wait is then up to 15 cycles again.
 
 The next cell is chosen in the cycle the last beat of the current one moves. The first
 of these that applies wins:
@@ -29,8 +39,8 @@ of these that applies wins:
 #. an idle cell while ``init_done_i`` is low;
 #. a keepalive cell, when one is due;
 #. a waiting control cell that is owed its slot;
-#. the data cell at the head of the FIFO, unless its class is in xoff or
-   ``plane_live_i`` is low;
+#. a queued data cell, unless its class is in xoff, ``plane_live_i`` is low or the cell
+   is on offer to the spray scheduler (see Data queue);
 #. any waiting control cell;
 #. an idle cell.
 
@@ -44,8 +54,9 @@ or 1 gives control every slot it asks for.
 
 ``ctrl_owed_o`` is high while the next slot would go to a waiting control cell, and the
 control-cell engine places its cells on links that show it. The transmitter asserts
-(``a_data_not_displaced``) that a sendable data cell at the FIFO head never loses its
-slot to an idle cell or to a control cell that is not owed.
+(``a_data_not_displaced``) that a sendable queued data cell never loses its slot to an
+idle cell or to a control cell that is not owed. Data cells that are held or handed back
+take no slot, so control and keepalive cells go on as before.
 
 A keepalive falls due every ``keepalive_interval`` cycles, counted from reset, and goes
 in the next slot. Without PCS stalls it starts within 17 cycles of falling due. Dues
@@ -72,38 +83,71 @@ A data cell keeps the header built by the spray scheduler and the CRC-32C that t
 segmenter stored with it. A payload corrupted in the ingress buffer is therefore caught
 at the destination.
 
-Data FIFO
-~~~~~~~~~
+Data queue
+~~~~~~~~~~
 
-Data cells wait in a two-cell FIFO (``data_ready_o`` is its room). The cell on the
-wire is held in its own register, so two more can wait behind it. A control cell is
-taken from ``ctrl_cell_i`` in the cycle it is chosen, when ``ctrl_ready_o`` is high.
+Data cells wait in a queue of two entries (``data_ready_o`` is high while one is free).
+The cell on the wire is held in its own register, so two more can wait behind it. Either
+entry can start: the older one goes first unless its class is in xoff, and then the
+younger one may pass it. Two cells of one class are in xoff together, so a flow's cells
+start in push order unless the older one is on offer to the spray scheduler. A control cell is taken from ``ctrl_cell_i`` in the cycle it is
+chosen, when ``ctrl_ready_o`` is high.
 
 Xoff and plane down
 ~~~~~~~~~~~~~~~~~~~
 
 ``xoff_i`` is registered, and a data cell of a class in xoff is not chosen. Such a cell
-at the head of the FIFO waits, with the cells behind it, while control, keepalive and
-idle cells go. A data cell of that class can start no later than the cycle after xoff
-rises, well inside ``XoffBound`` (64 cycles).
+waits while control, keepalive and idle cells and the data cells of other classes go. A
+data cell of that class can start no later than the cycle after xoff rises, well inside
+``XoffBound`` (64 cycles).
 
-A data cell starts only if ``plane_live_i`` was high in the cycle before its first
-beat. While ``plane_live_i`` is low the FIFO drops one cell per cycle and
-``tx_drop_o`` pulses once for each, one cycle later. This covers cells that the spray
-scheduler pushes after the plane went down. A cell already on the wire is completed.
+A data cell that its link cannot send is handed back to the spray scheduler, which sends
+it on another link (``doc/voq_spray.rst``, Output). Its sequence number belongs to its
+flow, not to the plane, so it may leave on any plane. The link never drops a data cell.
+A queued cell is blocked in any of these cases:
 
-A data cell whose first beat is held by a low ``tx_ready_i`` when ``plane_live_i`` falls
-is taken back: ``tx_valid_o`` falls in the next cycle and ``tx_drop_o`` pulses with it.
-Left in place, the cell would leave when the plane returned, long after the destination
-had skipped its sequence number, and the source would never have counted it. This is the
-one case in which a beat leaves ``tx_valid_o`` before ``tx_ready_i``. Control, keepalive
-and idle cells stay and go when the plane returns.
+* ``plane_live_i`` is low;
+* its class has been in xoff for 64 cycles (``XoffHold``) while it was queued;
+* no beat has moved for 32 cycles (``StallHold``) while a beat waited for
+  ``tx_ready_i``, which we call a long stall. It ends when a beat moves.
+
+The older blocked entry is offered on ``ret_valid_o`` and ``ret_cell_o`` from registers,
+and it leaves the queue in a cycle with ``ret_ready_i`` high. An entry on offer cannot
+start. The offer is withdrawn in the next cycle when the cause has gone, so a cell whose
+link can send it again stays. ``data_open_o`` is low during a long stall, and the spray
+scheduler then treats the link as outside the live set and makes no decision for it.
+
+A cell already on the wire is completed, during a long stall too. A data cell whose
+first beat is held by a low ``tx_ready_i`` while ``plane_live_i`` is low or the stall is
+long is taken back: ``tx_valid_o`` falls in the next cycle, and the cell returns to the
+queue as the older entry, to be offered like the others. It needs a free entry, so while
+both entries are used (the spray scheduler still has a push for this link on the way) the
+beat stays on offer and may still be taken. This is the one case in which a beat leaves
+``tx_valid_o`` before ``tx_ready_i``. Control, keepalive and idle cells stay and go when
+the PCS takes them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - port
+     - dir
+     - behaviour
+   * - ``data_open_o``
+     - out
+     - low during a long stall
+   * - ``ret_valid_o``, ``ret_cell_o``
+     - out
+     - a blocked data cell on offer, registered
+   * - ``ret_ready_i``
+     - in
+     - the offered cell is taken in this cycle
 
 Reset and init
 ~~~~~~~~~~~~~~
 
 ``data_ready_o`` and ``ctrl_ready_o`` are low in reset and in the first cycle after
-it. While ``init_done_i`` is low only idle cells are sent. The FIFO still accepts data
+it. While ``init_done_i`` is low only idle cells are sent. The queue still accepts data
 cells, and they wait for init to end.
 
 Link receive
@@ -434,7 +478,10 @@ We check against models in the testbench, each with its own table-driven CRCs:
   within 4 cycles, and good cells come out in order with every missing one covered by
   an overrun count;
 * the xoff bound as a concurrent assertion per class, the control share slot by slot,
-  the keepalive interval, and the drop of queued cells while the plane is down;
+  the keepalive interval, and ``data_open_o`` against the stall;
+* every data cell handed back against the queue, with one of the three causes held in
+  the last 3 cycles, and every cell of a blocked link on offer within 4 cycles (64 + 3
+  for xoff), while the testbench refuses some of the offers as a busy spray would;
 * plane health cycle by cycle against a model of the rules above, flush requests
   included.
 
@@ -452,8 +499,16 @@ We check against models in the testbench, each with its own table-driven CRCs:
      - saturated data and control at shares 16, 4, 1 and 0, then each alone
    * - ``xoff``
      - saturated data with random xoff per class
+   * - ``xoff_long``
+     - one class held in xoff for 5,200 cycles, four times: its cells handed back, and
+       the other classes passing it and delivered meanwhile
    * - ``plane_down``
-     - ``plane_live_i`` toggled under load
+     - ``plane_live_i`` toggled under load, queued cells handed back
+   * - ``plane_held``
+     - the same with the PCS mostly stalled and ready low while the plane is down, so
+       that held first beats are taken back and handed back
+   * - ``stall_long``
+     - ready held low for 2,000 cycles, four times, with a cell started
    * - ``overrun``
      - the data output held while control cells flow at a share of 4, exactly two data
        cells kept and the rest counted, and every control cell delivered
@@ -472,6 +527,35 @@ We check against models in the testbench, each with its own table-driven CRCs:
        enable, reachability aging and flushes
    * - ``health_random``
      - random link, keepalive, error, reachability and enable changes with resets
+
+The testbench in ``dv/unit/spill`` runs the spray scheduler with all eight transmitters
+in the pnr build, with models of the VOQ manager and the credit unit that keep 24 flows
+(3 destinations, every class) supplied at 36 cells per 100 cycles. It follows every
+stamped cell to the wire and requires that each leaves exactly once, with its plane field
+equal to its link, and that no cell waits more than 300 cycles from its push to its first
+beat on the wire, counting only cycles in which some live link that is not stalled could
+carry its class. The resequencer's gap timeout is 2,300 cycles at reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - run
+     - what it drives
+   * - ``xoff_long``
+     - one class in xoff on one link for 5,200 cycles, a few cycles after one of its
+       cells left there, three times
+   * - ``plane_down``
+     - a plane out of the spray mask for 500 to 1,000 cycles, four times, twice with the
+       first beat of a data cell held by the PCS
+   * - ``stall``
+     - ready held low for 3,000 cycles on one link with a cell started, three times
+   * - ``all_blocked``
+     - one class in xoff on every link for 2,800 cycles with one plane down and one link
+       stalled, twice: that class waits and then leaves, the others keep their bound
+   * - ``phase``
+     - no stall, control cell or keepalive from reset on: every data cell's first beat
+       moves exactly 2 cycles after its push
 
 Every run passes in Verilator and in the event-driven simulator, the Verilator runs
 with all flops starting from random values. The proof build (4 adapters, 2 classes,

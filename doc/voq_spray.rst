@@ -212,7 +212,8 @@ Decision
 Links are served in a fixed rotation, one link per 2-cycle slot. A flow (VOQ) requests a
 link when it holds a dequeue token, is pointed at that link, and its class is not in
 xoff on it. The link must also have room, which means its registered ``tx_ready_i`` is
-high and it has no decision of ours still on the way to its FIFO.
+high, it is not in a long stall, it has no decision of ours still on the way to its queue
+and its slot is not taken by a handed-back cell.
 
 The requests for a slot are worked out during the previous slot as per-class destination
 bitmaps. Only the arbitration closes in the 2-cycle loop:
@@ -248,9 +249,9 @@ Each flow has a plane pointer. After reset a flow's pointer is its destination p
 class, modulo the plane count, so the first decisions find requests on every link. A win
 moves the pointer to the plane after the link just used. The pointer acts as the first
 live plane at or after it, so a plane that leaves the live set is skipped from the next
-decision on. The live set (``spray_mask_i & reach_i[dest]``) is sampled at each slot
-boundary. Counted since a flow's live set last changed, its cells on its live planes then
-differ by at most one. A simulation checker in the RTL asserts this at every win.
+decision on. The live set (``spray_mask_i & tx_open_i & reach_i[dest]``) is sampled at
+each slot boundary. Counted since a flow's live set last changed, its cells on its live
+planes then differ by at most one. A simulation checker in the RTL asserts this at every win.
 
 Dequeue tokens
 ~~~~~~~~~~~~~~
@@ -282,16 +283,56 @@ in one buffer for its stamp, which must come exactly ``StampLatency`` (2) cycles
 The data cell is pushed in the stamp cycle, with the header built as the interface
 specification gives (``hcrc`` left for link transmit). A push must be accepted, and the
 unit asserts that ``tx_ready_i`` is high for it. Link transmit's ready must therefore
-depend only on room in its FIFO, which only this unit fills with data. A flow's cells
-enter a link FIFO in decision order, and so in sequence order.
+depend only on room in its data queue, which only this unit fills. A flow's cells enter
+a link's queue in decision order, and so in sequence order.
 
 ``xoff_i`` goes through one register. A cell decided before a rising xoff is seen is
 pushed at most 9 cycles after xoff rises, and finds at most one other cell waiting in
-that link's FIFO.
+that link's queue.
+
+Handed-back cells
+~~~~~~~~~~~~~~~~~
+
+A link hands back a queued data cell that it cannot send: its plane is down, its class
+has been in xoff for 64 cycles, or its PCS has stalled for 32 cycles (``doc/link.rst``,
+Xoff and plane down). Its sequence number belongs to the flow, so any live link can carry
+it, and nothing is dropped on the way.
+
+* The unit holds one handed-back cell. It takes one while empty, from the links that
+  offer one by a round robin over the links, and only a cell for whose class some link
+  is in the spray mask, not in a long stall (``tx_open_i``) and not in xoff.
+* The cell is pushed in the slot of the next link in the rotation that is live for its
+  destination (any link in the mask and open when the destination has none), has room as
+  a decision would see it, and is not in xoff for its class. The push is made in the
+  first cycle of that slot, and the slot's own decision sees no room and is not made,
+  so the cell goes ahead of new cells. The header is kept but for ``plane``, which is
+  rewritten to the new link. Stamped cells come in the second cycle of a slot, so the
+  two share the cell bus.
+* Should the class go into xoff on every live link after the cell was taken, the cell
+  goes to the next live link with room whatever its xoff, and waits there. The one entry
+  is therefore never held while other links hand back cells that could be placed.
+* With no live link that is open, the cell waits in the unit and the others in their
+  links, and they leave as soon as a link can take them.
+
+A cell handed back from a link that has room again is pushed in at most one rotation of
+slots (16 cycles), and then waits in the new link's queue at most two cell times. The
+unit bench in ``dv/unit/spill`` measured at most 110 cycles from a cell's push to its
+first beat on the wire, counting only cycles in which some link could carry it, where the
+resequencer's gap timeout is 2,300.
+
+A link in a long stall leaves the live set that the pointers see (``tx_open_i`` low), as
+a plane that is down does, so flows are not held at it.
+
+A handed-back cell leaves on another plane than its decision, while the flow's counts per
+plane are kept at the decision. The balance property holds for decisions. For cells on
+the wire, each handed-back cell moves one of the flow's cells from one plane to another,
+so after h hand-backs of a flow since its live set last changed, its cells on the wire per
+live plane differ by at most 1 + 2h. Hand-backs happen only while a link cannot send.
 
 A flow whose pointer names a link in xoff for its class waits for that link, because
 skipping it would break the plane balance. Under a long xoff on one link, a class
-therefore stops on every plane once its flows have reached that link.
+therefore stops on every plane once its flows have reached that link. The cells of that
+class already in the link's queue are handed back after 64 cycles.
 
 A dequeue in the VOQ manager's fence gets no answer, and then no departure or push
 follows. ``voq_upd_i`` must stay low for ``NumVoqs`` cycles

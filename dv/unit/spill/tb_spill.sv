@@ -166,6 +166,9 @@ module tb_spill;
   logic [NumPlanes-1:0] stall = '0;  // tx_ready held low
   logic [NumPlanes-1:0] hold_start = '0;  // stall from the next cell's first beat
   bit feeding = 1'b0;
+  bit ctrl_on = 1'b1;
+  bit phase_check = 1'b0;  // every cell starts 2 cycles after its push
+  longint n_phase_checked = 0;
   int unsigned stall_pct = 0;
   int unsigned slow_pct[NumPlanes];  // extra ready-low chance of one link
   logic [NumPlanes-1:0][NumClasses-1:0] pushed_now = '0;  // pushes of the last cycle
@@ -269,6 +272,13 @@ module tb_spill;
             key = key_of(int'(hdr_of(l).dest) - 1, int'(hdr_of(l).cls), int'(hdr_of(l).seq));
             if (!id_of.exists(key)) fail($sformatf("link %0d started a data cell never stamped", l));
             cells[id_of[key]].started = 1'b1;
+            if (phase_check) begin
+              if (now - cells[id_of[key]].pushed != 2) begin
+                fail($sformatf("data cell started on link %0d %0d cycles after its push", l,
+                               now - cells[id_of[key]].pushed));
+              end
+              n_phase_checked++;
+            end
           end
           if (beat_n[l] < CellBeats) beats[l][beat_n[l]] = tx_data[l];
           beat_n[l]++;
@@ -329,7 +339,7 @@ module tb_spill;
       end
     end
     for (int l = 0; l < NumPlanes; l++) begin
-      if (!ctrl_valid[l] || ctrl_ready[l]) ctrl_valid[l] <= ($urandom_range(99) < 3);
+      if (!ctrl_valid[l] || ctrl_ready[l]) ctrl_valid[l] <= ctrl_on && ($urandom_range(99) < 3);
       tx_ready[l] <= !stall[l] && ($urandom_range(99) >= stall_pct + slow_pct[l]);
     end
   end
@@ -455,6 +465,15 @@ module tb_spill;
     end
   endtask
 
+  // With no PCS stall, control cell or keepalive, every link's cell boundary follows the
+  // spray's turn, and a pushed cell's first beat moves 2 cycles after its push.
+  task automatic test_phase();
+    phase_check = 1'b1;
+    cycles(6000);
+    phase_check = 1'b0;
+    if (n_phase_checked < 1500) fail("fewer than 1,500 cells checked for their start");
+  endtask
+
   string test_name;
 
   always @(posedge clk) if (now > 200000) fail("watchdog: test did not finish");
@@ -467,7 +486,7 @@ module tb_spill;
     end
     spray_cfg = '0;
     link_cfg = '0;
-    link_cfg.keepalive_interval = 16'd300;
+    link_cfg.keepalive_interval = (test_name == "phase") ? 16'd0 : 16'd300;
     link_cfg.ctrl_share = 5'd16;
     ctrl_cell = '0;
     ctrl_cell.dest = 8'd1;
@@ -479,21 +498,25 @@ module tb_spill;
     cycles(3);
     rst_n = 1'b1;
     cycles(10);
+    // The phase run keeps the links free of stalls and control cells from reset on.
     feeding = 1'b1;
-    stall_pct = 5;
+    stall_pct = (test_name == "phase") ? 0 : 5;
+    ctrl_on = (test_name != "phase");
     cycles(500);
     case (test_name)
       "xoff_long": test_xoff_long();
       "plane_down": test_plane_down();
       "stall": test_stall();
       "all_blocked": test_all_blocked();
+      "phase": test_phase();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     drain();
     $display("cells stamped %0d sent %0d, handed back %0d, left on another link %0d, longest wait %0d cycles (bound %0d)",
              n_stamped, n_sent, n_handed_back, n_moved, worst_wait, WaitBound);
     if (n_sent < 1500) fail("fewer than 1,500 data cells sent");
-    if (n_moved < 3) fail("fewer than 3 data cells left on another link than their decision");
+    if ((n_moved < 3) && (test_name != "phase"))
+      fail("fewer than 3 data cells left on another link than their decision");
     $display("TEST PASSED");
     $finish;
   end
