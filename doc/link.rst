@@ -30,8 +30,9 @@ that link. The scheduler serves link l in the 2-cycle slot that starts at cycle 
 slot start, so without PCS stalls a pushed data cell is chosen in the first cycle it is
 in the queue and its first beat moves 2 cycles after the push, on every link. With all
 links starting together it moved 3 to 17 cycles after the push, depending on the link.
-A PCS stall, and a control cell or keepalive in the slot, shifts that for good, and the
-wait is then up to 15 cycles again.
+A control cell or keepalive in that slot makes the data cell wait for the next boundary.
+A PCS stall shifts the boundary for good, and the wait can then be up to 15 cycles
+longer.
 
 The next cell is chosen in the cycle the last beat of the current one moves. The first
 of these that applies wins:
