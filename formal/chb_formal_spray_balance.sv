@@ -82,7 +82,11 @@ module chb_formal_spray_balance
     .stamp_i        (stamp),
     .tx_valid_o     (tx_valid),
     .tx_cell_o      (tx_cell),
-    .tx_ready_i     (tx_ready_i)
+    .tx_ready_i     (tx_ready_i),
+    .tx_open_i      ('1),
+    .ret_valid_i    ('0),
+    .ret_ready_o    (),
+    .ret_cell_i     ('0)
   );
 
   // LINK ROTATION
