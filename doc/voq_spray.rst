@@ -323,6 +323,15 @@ resequencer's gap timeout is 2,300.
 A link in a long stall leaves the live set that the pointers see (``tx_open_i`` low), as
 a plane that is down does, so flows are not held at it.
 
+A handed-back cell usually leaves on its new plane after later cells of its flow. The
+resequencer infers a cell lost once every plane that is live at the destination has
+delivered a later cell of the flow (``doc/resequencer.rst``, Gap recovery), because it
+takes each plane to deliver a flow's cells in sending order. Under xoff the cell's own
+plane stays live and carries no later cell of its class, so the cell arrives in time.
+When its plane is down, the flow's later cells often reach every other plane first, and
+the destination then skips the handed-back cell and drops it as late: the loss that the
+link's drop used to cause remains for an active flow, and is counted at the destination.
+
 A handed-back cell leaves on another plane than its decision, while the flow's counts per
 plane are kept at the decision. The balance property holds for decisions. For cells on
 the wire, each handed-back cell moves one of the flow's cells from one plane to another,
