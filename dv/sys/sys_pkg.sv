@@ -228,6 +228,8 @@ package sys_pkg;
     logic [31:0] cum;
     longint on_plane[NumPlanes];
     int last_on_link[NumPlanes];
+    int handed;  // cells handed back by a link, each of which may move one cell between planes
+    bit handed_seq[int];
     bit open, blind, mismatch, fault, imbalanced;
     int left, done;
     logic [31:0] tag;
@@ -730,6 +732,15 @@ package sys_pkg;
       return ok;
     endfunction
 
+    // A cell handed back by a link leaves on another plane, so it may follow later cells
+    // of its flow there, and each such cell may add two to the flow's spread over planes.
+    function void handed_back(int a, cell_hdr_t h);
+      sys_stream s;
+      s = get_stream(a, h.dest, h.cls);
+      if (!s.handed_seq.exists(int'(h.seq))) s.handed++;
+      s.handed_seq[int'(h.seq)] = 1'b1;
+    endfunction
+
     // CELL STREAM PARSER
     function sys_stream get_stream(int src, int dst, int cls);
       int unsigned k;
@@ -750,13 +761,14 @@ package sys_pkg;
       int d;
       h = frame[127:0];
       s = get_stream(a, h.dest, h.cls);
-      if (s.last_on_link[plane] >= 0) begin
+      if (s.last_on_link[plane] >= 0 && !s.handed_seq.exists(int'(h.seq))) begin
         d = (int'(h.seq) - s.last_on_link[plane] + SeqMod) % SeqMod;
         if (d == 0 || d >= SeqMod / 2)
           fail($sformatf("flow %0d->%0d class %0d sent sequence %0d after %0d on link %0d", a,
                          h.dest, h.cls, h.seq, s.last_on_link[plane], plane));
       end
-      s.last_on_link[plane] = h.seq;
+      if (!s.handed_seq.exists(int'(h.seq))) s.last_on_link[plane] = h.seq;
+      else s.handed_seq.delete(int'(h.seq));
       if (s.started) begin
         d = (int'(h.seq) - s.next_seq + SeqMod) % SeqMod;
         if (d >= SeqMod / 2) begin
@@ -798,6 +810,7 @@ package sys_pkg;
         s.blind = 1'b1;
         s.cum_known = 1'b0;
         foreach (s.on_plane[q]) s.on_plane[q] = 0;
+        s.handed = 0;
       end
       while (1) begin
         while (s.cells.exists(s.next_seq)) begin
@@ -833,13 +846,17 @@ package sys_pkg;
       s.blind = 1'b1;
       s.cum_known = 1'b0;
       foreach (s.on_plane[q]) s.on_plane[q] = 0;
+      s.handed = 0;
       s.next_seq = (s.next_seq + bestd) % SeqMod;
     endfunction
 
     // The packets sent during init may find a plane not yet reachable and skip it, so
     // the balance check counts from the start of traffic.
     function void spray_restart();
-      foreach (streams[k]) foreach (streams[k].on_plane[q]) streams[k].on_plane[q] = 0;
+      foreach (streams[k]) begin
+        foreach (streams[k].on_plane[q]) streams[k].on_plane[q] = 0;
+        streams[k].handed = 0;
+      end
     endfunction
 
     function void flush_streams();
@@ -901,7 +918,7 @@ package sys_pkg;
       fewest = s.on_plane[0];
       foreach (s.on_plane[q]) if (s.on_plane[q] < fewest) fewest = s.on_plane[q];
       // Only the first imbalance of a flow is reported, so that other errors stay visible.
-      if (spray_check && s.on_plane[plane] > fewest + 1) begin
+      if (spray_check && s.on_plane[plane] > fewest + 1 + 2 * s.handed) begin
         if (!s.imbalanced)
           fail($sformatf("flow %0d->%0d class %0d sequence %0d makes %0d cells on plane %0d, %0d on another",
                          s.src, s.dst, s.cls, h.seq, s.on_plane[plane], plane, fewest));

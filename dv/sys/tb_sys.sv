@@ -103,6 +103,13 @@ module tb_sys;
       .pause_o(pause[a])
     );
 
+    // Data cells that a link handed back to the spray, which may then leave on another
+    // plane behind later cells of their flow.
+    always @(posedge clk) begin
+      if (env != null && rst_n[a] && (u_adapter.u_spray.ret_ready_o != '0))
+        env.handed_back(a, u_adapter.u_spray.ret_cell.hdr);
+    end
+
     sys_apb_master #(.Adapter(a)) u_apb (
       .clk_i(clk),
       .rst_ni(rst_n[a]),
