@@ -211,8 +211,10 @@ Decision
 
 Links are served in a fixed rotation, one link per 2-cycle slot. A flow (VOQ) requests a
 link when it holds a dequeue token, has not used that link in its current round (see
-Plane rounds), and its class is not in xoff on it. The link must also have room, which means its registered ``tx_ready_i`` is
-high and it has no decision of ours still on the way to its FIFO.
+Plane rounds), and its class is not in xoff on it. The link must also have room, which
+means its registered ``tx_ready_i`` is high, it is not in a long stall, it has no
+decision of ours still on the way to its queue and its slot is not taken by a
+handed-back cell.
 
 The requests for a slot are worked out during the previous slot as per-class destination
 bitmaps. Only the arbitration closes in the 2-cycle loop:
@@ -249,7 +251,7 @@ Each flow keeps the set of live planes it has sent on in its current round
 win adds that link. When the set would cover every live plane, it is cleared instead and
 a new round begins. Within a round each live plane takes at most one cell of the flow,
 so the flow's cell counts per plane differ by at most one at every point. The live set
-(``spray_mask_i & reach_i[dest]``) is sampled at each slot boundary, and a change of it
+(``spray_mask_i & tx_open_i & reach_i[dest]``) is sampled at each slot boundary, and a change of it
 clears the sets of every flow of that destination at the next boundary, also when the
 inputs differed from the sampled set for one cycle only. Counted since a flow's live set last
 changed, its cells on its live planes then differ by at most one.
@@ -301,17 +303,66 @@ in one buffer for its stamp, which must come exactly ``StampLatency`` (2) cycles
 The data cell is pushed in the stamp cycle, with the header built as the interface
 specification gives (``hcrc`` left for link transmit). A push must be accepted, and the
 unit asserts that ``tx_ready_i`` is high for it. Link transmit's ready must therefore
-depend only on room in its FIFO, which only this unit fills with data. A flow's cells
-enter a link FIFO in decision order, and so in sequence order.
+depend only on room in its data queue, which only this unit fills. A flow's cells enter
+a link's queue in decision order, and so in sequence order.
 
 ``xoff_i`` goes through one register. A cell decided before a rising xoff is seen is
 pushed at most 9 cycles after xoff rises, and finds at most one other cell waiting in
-that link's FIFO.
+that link's queue.
+
+Handed-back cells
+~~~~~~~~~~~~~~~~~
+
+A link hands back a queued data cell that it cannot send: its plane is down, its class
+has been in xoff for 64 cycles, or its PCS has stalled for 32 cycles (``doc/link.rst``,
+Xoff and plane down). Its sequence number belongs to the flow, so any live link can carry
+it, and nothing is dropped on the way.
+
+* The unit holds one handed-back cell. It takes one while empty, from the links that
+  offer one by a round robin over the links, and only a cell for whose class some link
+  is in the spray mask, not in a long stall (``tx_open_i``) and not in xoff.
+* The cell is pushed in the slot of the next link in the rotation that is live for its
+  destination (any link in the mask and open when the destination has none), has room as
+  a decision would see it, and is not in xoff for its class. The push is made in the
+  first cycle of that slot, and the slot's own decision sees no room and is not made,
+  so the cell goes ahead of new cells. The header is kept but for ``plane``, which is
+  rewritten to the new link. Stamped cells come in the second cycle of a slot, so the
+  two share the cell bus.
+* Should the class go into xoff on every live link after the cell was taken, the cell
+  goes to the next live link with room whatever its xoff, and waits there. The one entry
+  is therefore never held while other links hand back cells that could be placed.
+* With no live link that is open, the cell waits in the unit and the others in their
+  links, and they leave as soon as a link can take them.
+
+A cell handed back from a link that has room again is pushed in at most one rotation of
+slots (16 cycles), and then waits in the new link's queue at most two cell times. The
+unit bench in ``dv/unit/spill`` measured at most 110 cycles from a cell's push to its
+first beat on the wire, counting only cycles in which some link could carry it, where the
+resequencer's gap timeout is 2,300.
+
+A link in a long stall leaves the live set that the plane rounds see (``tx_open_i`` low), as
+a plane that is down does, so flows are not held at it.
+
+A handed-back cell usually leaves on its new plane after later cells of its flow. The
+resequencer infers a cell lost once every plane that is live at the destination has
+delivered a later cell of the flow (``doc/resequencer.rst``, Gap recovery), because it
+takes each plane to deliver a flow's cells in sending order. Under xoff the cell's own
+plane stays live and carries no later cell of its class, so the cell arrives in time.
+When its plane is down, the flow's later cells often reach every other plane first, and
+the destination then skips the handed-back cell and drops it as late: the loss that the
+link's drop used to cause remains for an active flow, and is counted at the destination.
+
+A handed-back cell leaves on another plane than its decision, while the flow's counts per
+plane are kept at the decision. The balance property holds for decisions. For cells on
+the wire, each handed-back cell moves one of the flow's cells from one plane to another,
+so after h hand-backs of a flow since its live set last changed, its cells on the wire per
+live plane differ by at most 1 + 2h. Hand-backs happen only while a link cannot send.
 
 A flow goes on the other links of its round while one is in xoff for its class, and
 waits once only that link is left, because skipping it would break the plane balance.
 Under a long xoff on one link, a class therefore stops on every plane once its flows
-have used the rest of their rounds.
+have used the rest of their rounds. The cells of that class already in the link's queue
+are handed back after 64 cycles.
 
 A dequeue in the VOQ manager's fence gets no answer, and then no departure or push
 follows. ``voq_upd_i`` must stay low for ``NumVoqs`` cycles
