@@ -264,6 +264,7 @@ module tb_spray;
   longint n_push;
   longint n_push_flow[NumVoqs];
   longint last_push[NumVoqs];
+  longint last_arrival[NumVoqs];
   longint n_push_cls[NumClasses];
   longint n_deq;
   longint n_deq_window;
@@ -299,6 +300,7 @@ module tb_spray;
       cum[v] = 0;
       n_push_flow[v] = 0;
       last_push[v] = -1;
+      last_arrival[v] = -1;
       last_seq_of[v] = -1;
       for (int l = 0; l < NumPlanes; l++) begin
         last_seq_on_link[v][l] = -1;
@@ -348,6 +350,7 @@ module tb_spray;
     if (upd_at.exists(now + 1)) return 1'b0;
     c = new_cell(v);
     vq[v].push_back(c);
+    last_arrival[v] = now;
     charges_of[v].push_back(int'(c.meta.charge));
     upd_at[now+1] = '{voq: v, op: UpdEnq, charge: int'(c.meta.charge)};
     return 1'b1;
@@ -686,19 +689,18 @@ module tb_spray;
   endtask
 
   // Endless flows keep fill_depth cells queued, one arrival per cycle at most.
+  // The flow is drawn evenly from those below their depth. A scan from a random VOQ
+  // would favour the flow after the widest gap between endless flows.
   task automatic refill();
-    int start;
+    int wanting[$];
     if (refill_pct < 100 && $urandom_range(99) >= refill_pct) return;
-    start = $urandom_range(NumVoqs - 1);
-    for (int k = 0; k < NumVoqs; k++) begin
-      int v;
-      v = (start + k) % NumVoqs;
+    for (int v = 0; v < NumVoqs; v++) begin
       if (endless[v] && flush_at[v] < 0 &&
           vq[v].size() < (depth_of[v] != 0 ? depth_of[v] : fill_depth)) begin
-        void'(arrive(v));
-        return;
+        wanting.push_back(v);
       end
     end
+    if (wanting.size() > 0) void'(arrive(wanting[$urandom_range(wanting.size() - 1)]));
   endtask
 
   task automatic step();
@@ -1009,8 +1011,11 @@ module tb_spray;
     end
     repeat (500) step();
     not_served = 0;
-    for (int w = 0; w < NumVoqs; w++)
+    for (int w = 0; w < NumVoqs; w++) begin
+      if (flushed_at[w] >= 0 && last_arrival[w] <= flushed_at[w])
+        fail($sformatf("model: voq %0d got no cell after its flush", w));
       if (flushed_at[w] >= 0 && last_push[w] <= flushed_at[w]) not_served++;
+    end
     $display("RESULT flush: %0d dequeues dropped by a fence, %0d cells sent", n_fenced, n_push);
     if (not_served != 0) fail($sformatf("%0d flows not served after their flush", not_served));
     if (n_fenced == 0) fail("no dequeue met a fence");
