@@ -81,7 +81,10 @@ module tb_latency;
   logic [NumPlanes-1:0][BeatBits-1:0] link_data;
   logic [NumPlanes-1:0] link_ctrl_ready;
   logic [NumPlanes-1:0] link_ctrl_owed;
-  logic [NumPlanes-1:0] link_drop;
+  logic [NumPlanes-1:0] tx_data_open;
+  logic [NumPlanes-1:0] tx_ret_valid;
+  logic [NumPlanes-1:0] tx_ret_ready;
+  txcell_t [NumPlanes-1:0] tx_ret_cell;
   logic [NumAdapters-1:0][NumPlanes-1:0] reach;
 
   assign reach = '1;
@@ -207,7 +210,11 @@ module tb_latency;
     .stamp_i        (stamp),
     .tx_valid_o     (tx_data_valid),
     .tx_cell_o      (tx_data_cell),
-    .tx_ready_i     (tx_data_ready)
+    .tx_ready_i     (tx_data_ready),
+    .tx_open_i      (tx_data_open),
+    .ret_valid_i    (tx_ret_valid),
+    .ret_ready_o    (tx_ret_ready),
+    .ret_cell_i     (tx_ret_cell)
   );
 
   for (genvar l = 0; l < NumPlanes; l++) begin : g_link
@@ -228,11 +235,14 @@ module tb_latency;
       .ctrl_owed_o (link_ctrl_owed[l]),
       .xoff_i      ('0),
       .plane_live_i(1'b1),
+      .data_open_o (tx_data_open[l]),
+      .ret_valid_o (tx_ret_valid[l]),
+      .ret_ready_i (tx_ret_ready[l]),
+      .ret_cell_o  (tx_ret_cell[l]),
       .tx_valid_o  (link_valid[l]),
       .tx_start_o  (link_start[l]),
       .tx_data_o   (link_data[l]),
-      .tx_ready_i  (1'b1),
-      .tx_drop_o   (link_drop[l])
+      .tx_ready_i  (1'b1)
     );
   end
 
