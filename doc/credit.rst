@@ -126,8 +126,12 @@ as an offer.
    * - ``single``
      - 1
      - 1 for a class commit, else 0
+   * - ``skip``
+     - 1
+     - hello: the sender's contexts for the receiver skipped a sequence number for a
+       silent source since they were last synchronized, else 0
    * - ``reserved``
-     - 105
+     - 104
      - zero
 
 .. list-table:: Resync answer body (``resync_answer_t``), type 4
@@ -728,7 +732,7 @@ Requester:
      owed so that the peer reports;
    * the resequencer context, moved forward to ``tx_next`` by flushes of at most one
      window each. A context that was synchronized before is never past ``tx_next``,
-     because the serve takes a sequence number (below). Should a fault put it past, it
+     because a serve asked for it takes a sequence number (below). Should a fault put it past, it
      stays.
 
 #. The pair is synchronized once every class has finished. Each retry period
@@ -763,8 +767,9 @@ Responder:
   every grant acknowledged and ``credit_cum`` at the grants issued, so the pair's
   reservation is released once the context reaches the kept report's ``next_seq``. The
   context is flushed to that ``next_seq``, and the answer waits until it is reached.
-  The request and credit unit returns all credit (``credit_cum`` grows by it) and takes
-  one sequence number of the VOQ, which leaves a gap at the requester. Then the answer
+  The request and credit unit returns all credit (``credit_cum`` grows by it). After a
+  hello with ``skip`` it also takes one sequence number of the VOQ, which the requester's
+  context has already skipped. Then the answer
   takes ``rx_next`` from the release position and the other fields from the two units.
 * A responder that was in its own resync with the requester counts as synchronized once
   it has served.
@@ -848,9 +853,11 @@ Silent source: ``SILENT.time`` paces a sweep. A source unheard for two whole per
 while ``src_busy_o`` shows grants of it reserved or a packet of it open has the egress
 side of each class served as above, with the context flushed up to the kept report's
 ``next_seq`` and by at least one sequence number. It is then put in the hello phase as a
-requester that is not fresh. Its open packets are discarded by the gap. The source's
-serve takes the next sequence number of each class, so after the adoption every context
-is at the number the source sends next, and its first cell is taken.
+requester that is not fresh, and its hellos carry ``skip`` until the pair is
+synchronized. Its open packets are discarded by the gap. The source's serve of a commit
+that followed a hello with ``skip`` takes the next sequence number of each class, so
+after the adoption every context is at the number the source sends next, and its first
+cell is taken. Other serves take none.
 
 .. list-table:: Resync operations on the credit units
    :header-rows: 1
@@ -859,10 +866,10 @@ is at the number the source sends next, and its first cell is taken.
    * - port
      - use
    * - ``rsy_op_*`` of ``chb_req_credit``
-     - read, serve, serve taking one sequence number (``RsyServeSkip``, pair serves) or
-       adopt one VOQ in the credit lane, lowest priority after report reads. The result
-       two cycles after the op is taken gives ``busy`` and the VOQ's ``seq``,
-       ``credit_cum`` and ``report_seq`` after the op.
+     - read, serve, serve taking one sequence number (``RsyServeSkip``, a pair serve after
+       a hello with ``skip``) or adopt one VOQ in the credit lane, lowest priority after
+       report reads. The result two cycles after the op is taken gives ``busy`` and the
+       VOQ's ``seq``, ``credit_cum`` and ``report_seq`` after the op.
    * - ``rsy_op_*`` of ``chb_egress_credit``
      - read, serve or adopt one context in the message lane, after reports. The result
        gives the grants issued and the kept report's ``report_seq`` and ``next_seq``.

@@ -515,9 +515,9 @@ A source is silent when it holds reservations or an open packet at this adapter 
 control message has come from it for two whole periods of ``SILENT.time`` (0 turns
 this off). Its contexts move up to the next send sequence of its last report, and by at
 least one sequence number, so its open packets are discarded with a gap. Its
-reservations are released and the pair resyncs. A pair serve takes one sequence number
-in every class, so the first cell the source sends after the resync is the one each
-context expects. ``SILENT.time`` must exceed the report refresh period (``ctrl.refresh``
+reservations are released and the pair resyncs. The hellos of that resync ask the source's serve to take
+one sequence number in every class, so the first cell the source sends after the resync
+is the one each context expects. ``SILENT.time`` must exceed the report refresh period (``ctrl.refresh``
 times ``adapter_count``), since a live source that holds credit, or whose packet is open
 here with its rest still queued, reports at least once a period.
 

@@ -112,7 +112,9 @@ To serve a commit the responder:
 * clears the reservation for the requester (``released = issued * GrantUnits``) and
   forgets the requester's last report, so it grants nothing until a new report;
 * returns its own credit toward the requester (``credit_cum`` grows by the credit, which
-  becomes zero) and takes one sequence number, which leaves a gap at the requester;
+  becomes zero) and takes one sequence number, which leaves a gap at the requester (the
+  design takes it only when the hello carried ``skip``, after a silent source, and the
+  model takes it at every pair serve, which covers that case);
 * answers with its next expected, its next send sequence, its grants issued to the
   requester, its grants applied from the requester and its ``credit_cum``.
 

@@ -104,6 +104,8 @@ module chb_ctrl_resync
   // PER-PEER STATE
   phase_e [NumAdapters-1:0] phase_q;
   logic [NumAdapters-1:0] fresh_q;  // own contexts for the peer never synchronized
+  logic [NumAdapters-1:0] skipped_q;  // own contexts for the peer skipped a number when silent
+  logic [NumAdapters-1:0] skip_req_q;  // the peer's last hello asks its serve to skip one
   logic [NumAdapters-1:0][EpochW-1:0] commit_epoch_q;
   logic [NumAdapters-1:0] sent_q;  // hello or commit sent in this retry period
   logic [NumAdapters-1:0][NumClasses-1:0] taken_q;  // answers taken per class
@@ -427,6 +429,7 @@ module chb_ctrl_resync
     .serve_peer_i    (serve_cand_q),
     .serve_flag_i    (serve_q[serve_cand_q]),
     .silent_flag_i   (silent_q[serve_cand_q]),
+    .serve_skip_i    (skip_req_q[serve_cand_q]),
     .serve_epoch_i   (offer_epoch_q[serve_cand_q]),
     .job_start_serve_o(job_start_serve),
     .class_valid_i   (cs_valid_q),
@@ -480,6 +483,7 @@ module chb_ctrl_resync
     .tx_offer_i     (tx_offer_q),
     .tx_commit_i    (tx_commit_q),
     .fresh_i        (fresh_q),
+    .skip_i         (skipped_q),
     .offer_epoch_i  (offer_epoch_q),
     .commit_epoch_i (commit_epoch_q),
     .class_tx_i     (cr_tx_q),
@@ -582,6 +586,8 @@ module chb_ctrl_resync
     if (!rst_ni) begin
       phase_q <= {NumAdapters{PhQuiet}};
       fresh_q <= '1;
+      skipped_q <= '0;
+      skip_req_q <= '0;
       commit_epoch_q <= '0;
       sent_q <= '0;
       taken_q <= '0;
@@ -638,6 +644,7 @@ module chb_ctrl_resync
 
       // Received messages
       if (hello_ok) begin
+        skip_req_q[rx_peer] <= rx_req.skip;
         if (!open_q[rx_peer]) begin
           offer_epoch_q[rx_peer] <= next_epoch(offer_epoch_q[rx_peer]);
           open_q[rx_peer] <= 1'b1;
@@ -673,6 +680,7 @@ module chb_ctrl_resync
         silent_q[serve_cand_q] <= 1'b0;
       end
       if (silent_o) begin
+        skipped_q[job_peer] <= 1'b1;
         phase_q[job_peer] <= PhHello;
         tx_hello_q[job_peer] <= 1'b1;
         sent_q[job_peer] <= 1'b1;
@@ -687,6 +695,7 @@ module chb_ctrl_resync
           phase_q[job_peer] <= PhSynced;
           commit_wait_q[job_peer] <= 1'b0;
           fresh_q[job_peer] <= 1'b0;
+          skipped_q[job_peer] <= 1'b0;
           taken_q[job_peer] <= '0;
           finished_q[job_peer] <= '0;
         end
@@ -697,6 +706,7 @@ module chb_ctrl_resync
             phase_q[job_peer] == PhCommit) begin
           phase_q[job_peer] <= PhSynced;
           fresh_q[job_peer] <= 1'b0;
+          skipped_q[job_peer] <= 1'b0;
           taken_q[job_peer] <= '0;
           finished_q[job_peer] <= '0;
         end

@@ -17,6 +17,7 @@ module chb_ctrl_resync_job
   input logic [AdapterW-1:0] serve_peer_i,
   input logic serve_flag_i,  // commit served, else silent source or answer again
   input logic silent_flag_i,
+  input logic serve_skip_i,  // the peer's hello asked the serve to take a sequence number
   input logic [EpochW-1:0] serve_epoch_i,
   output logic job_start_serve_o,
   input logic class_valid_i,  // class commit to serve
@@ -110,6 +111,7 @@ module chb_ctrl_resync_job
   kind_e job_kind_q;
   logic job_single_q;
   logic job_again_q;
+  logic job_skip_q;
   logic [EpochW-1:0] job_epoch_q;
   resync_answer_t job_ans_q;  // adoption: the answer taken
   logic [SeqW-1:0] job_target_q;
@@ -156,9 +158,10 @@ module chb_ctrl_resync_job
       rc_op_o.seq = job_ans_q.rx_next;
       rc_op_o.report_seq = job_ans_q.report_seq_kept;
     end else begin
-      // A pair serve takes a sequence number beyond any that a silent source's context has
-      // skipped at the requester.
-      if (job_kind_q == KindServe) rc_op_o.op = RsyServeSkip;
+      // A pair serve asked for it takes a sequence number beyond the one that a silent
+      // source's context has skipped at the requester.
+      if (job_kind_q == KindServe && job_skip_q) rc_op_o.op = RsyServeSkip;
+      else if (job_kind_q == KindServe) rc_op_o.op = RsyServe;
       else if (job_kind_q == KindClass && !job_again_q) rc_op_o.op = RsyServe;
       else rc_op_o.op = RsyRead;
     end
@@ -194,6 +197,7 @@ module chb_ctrl_resync_job
       job_kind_q <= KindRead;
       job_single_q <= 1'b0;
       job_again_q <= 1'b0;
+      job_skip_q <= 1'b0;
       job_epoch_q <= '0;
       job_ans_q <= '0;
       job_target_q <= '0;
@@ -230,6 +234,7 @@ module chb_ctrl_resync_job
             job_peer_q <= serve_peer_i;
             job_cls_q <= '0;
             job_kind_q <= serve_flag_i ? KindServe : silent_flag_i ? KindSilent : KindRead;
+            job_skip_q <= serve_skip_i;
             job_epoch_q <= serve_epoch_i;
           end
         end

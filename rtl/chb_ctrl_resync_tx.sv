@@ -14,6 +14,7 @@ module chb_ctrl_resync_tx
   input logic [NumAdapters-1:0] tx_offer_i,
   input logic [NumAdapters-1:0] tx_commit_i,
   input logic [NumAdapters-1:0] fresh_i,
+  input logic [NumAdapters-1:0] skip_i,
   input logic [NumAdapters-1:0][EpochW-1:0] offer_epoch_i,
   input logic [NumAdapters-1:0][EpochW-1:0] commit_epoch_i,
   input logic class_tx_i,  // class commit owed
@@ -99,6 +100,7 @@ module chb_ctrl_resync_tx
         0: begin
           out_req.step  = StepHello;
           out_req.fresh = fresh_i[out_peer_q];
+          out_req.skip  = skip_i[out_peer_q];
         end
         1: begin
           out_req.step  = StepOffer;

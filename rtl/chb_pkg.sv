@@ -181,7 +181,8 @@ package chb_pkg;
     logic fresh;  // hello: the sender's contexts for the receiver are unsynchronized
     logic [EpochW-1:0] epoch;  // offer and commit, or the tag of a class commit
     logic single;  // commit: resync of the message's class alone
-    logic [104:0] reserved;
+    logic skip;  // hello: the sender's contexts for the receiver skipped a number
+    logic [103:0] reserved;
   } resync_body_t;
 
   typedef struct packed {
