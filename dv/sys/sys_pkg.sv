@@ -281,6 +281,9 @@ package sys_pkg;
     int drop_arm_seq;  // the drops wait until the flow reaches this sequence
     bit drop_armed;
     int late_dup_seq = -1, late_dup_extra;
+    bit xoff_forced[NumPlanes][NumClasses];  // xoff a test holds on a plane
+    bit link_down[NumPlanes][SysAdapters];  // one adapter's PCS link held down
+    bit cut[SysAdapters][SysAdapters];  // every cell from a source to a destination dropped
 
     // STATE
     int errors;

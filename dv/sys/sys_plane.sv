@@ -58,7 +58,7 @@ module sys_plane
     h.first_offset = OffsetNone;
     payload = '0;
     if (ctype == CellFabric) begin
-      for (int a = 0; a < SysAdapters; a++) payload[a] = rst_ni[a] && !env.pulled[Plane];
+      for (int a = 0; a < SysAdapters; a++) payload[a] = rst_ni[a] && !env.pulled[Plane] && !env.link_down[Plane][a];
     end
     return make_cell(h, payload);
   endfunction
@@ -93,6 +93,13 @@ module sys_plane
     if (!env.check_tx_cell(a, Plane, frame)) return;
     d = h.dest;
     r = int'($urandom % 1000000000);
+
+    // a pair cut off by the test
+    if ((h.ctype == CellData || h.ctype == CellControl) && d < SysAdapters && env.cut[a][d]) begin
+      if (h.ctype == CellData) env.tx_data_cell(a, Plane, frame, t_start, 1'b1);
+      env.injected("cut");
+      return;
+    end
     if (h.ctype == CellControl) begin
       if (r < env.ctrl_drop_ppb) begin
         env.injected("control_drop");
@@ -248,7 +255,8 @@ module sys_plane
       queue[d].push_back(late);
     end
     mature(d);
-    if (out_beat[d] >= CellBeats) begin
+    // A link held down sends nothing after the cell in progress, and its cells wait.
+    if (out_beat[d] >= CellBeats && !env.link_down[Plane][d]) begin
       out_flood[d] = 1'b0;
       if (local_q[d].size() > 0) begin
         out_cell[d] = local_q[d].pop_front();
@@ -299,7 +307,7 @@ module sys_plane
   function automatic void update_xoff();
     bit any;
     for (int c = 0; c < NumClasses; c++) begin
-      any = 1'b0;
+      any = env.xoff_forced[Plane][c];
       for (int d = 0; d < SysAdapters; d++) begin
         if (!congested[d][c] && depth[d][c] >= env.xoff_on) congested[d][c] = 1'b1;
         else if (congested[d][c] && depth[d][c] <= env.xoff_off) congested[d][c] = 1'b0;
@@ -362,7 +370,7 @@ module sys_plane
     for (int d = 0; d < SysAdapters; d++) egress(d);
     update_xoff();
     for (int a = 0; a < SysAdapters; a++) begin
-      link_up_o[a] <= !env.pulled[Plane];
+      link_up_o[a] <= !env.pulled[Plane] && !env.link_down[Plane][a];
       tx_ready_o[a] <= !env.pulled[Plane] && ($urandom % 1000) >= env.tx_stall_permille;
     end
   end
