@@ -261,7 +261,7 @@ module tb_sys;
     gap = high - low + queue_wait;
     gap_timeout = 0;
     resync_quiet = 0;
-    if (gap >= GapTimeoutReset || is_fault_test() || env.test inside {"reset_one", "plane_pull", "flush", "seq_wrap", "mc_pull"} ||
+    if (gap >= GapTimeoutReset || is_fault_test() || port_reset_timing() || env.test inside {"reset_one", "plane_pull", "flush", "seq_wrap", "mc_pull"} ||
         env.hdr_ppb + env.pay_ppb + env.drop_ppb + env.dup_ppb + env.mis_ppb + env.ctrl_drop_ppb + env.ctrl_bad_ppb != 0)
       return;
     gap_timeout = gap;
@@ -284,6 +284,7 @@ module tb_sys;
     if (env.test == "overload") reg_write(a, RegVoqLimit, OverloadVoqLimit);
     // The share run needs control offered above its share, so its cells are not spaced.
     if (env.test == "share") reg_write(a, RegCtrl, ShareCtrl);
+    port_configure(a);
     for (int p = 0; p < NumPorts; p++) begin
       reg_write(a, RegEcsRate + 16'(4 * p), rate_units(env.port_gbps[p]));
       reg_write(a, RegEgrRate + 16'(4 * p), rate_units(env.port_gbps[p]));
@@ -680,6 +681,7 @@ module tb_sys;
 
   `include "sys_tests_fault.svh"
   `include "sys_tests_mcast.svh"
+  `include "sys_tests_port.svh"
 
   task automatic setup_test(ref string size);
     bit known;
@@ -823,6 +825,7 @@ module tb_sys;
       default: begin
         if (is_fault_test()) fault_setup(size);
         else if (is_mcast_test()) mcast_setup(size);
+        else if (is_port_test()) port_setup(size);
         else begin
           perf_setup(size, known);
           if (!known) env.fail({"unknown test ", env.test});
@@ -903,6 +906,7 @@ module tb_sys;
       default:
       if (is_fault_test()) fault_run();
       else if (is_mcast_test()) mcast_run();
+      else if (is_port_test()) port_run();
       else run_window();
     endcase
     drain();
@@ -939,7 +943,8 @@ module tb_sys;
           env.fail($sformatf("source %0d could not offer %0d packets", a, env.offer_lost[a]));
     fault_check();
     mcast_check();
-    exact = env.test != "reset_one" && env.test != "plane_pull" && env.test != "flush";
+    port_check();
+    exact = env.test != "reset_one" && env.test != "plane_pull" && env.test != "flush" && env.test != "reset_answers";
     env.compare_counts(exact);
     report_rate();
     if (env.errors > 0) begin

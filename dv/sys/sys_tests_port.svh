@@ -1,0 +1,708 @@
+  // PORT DEFECT TESTS
+
+  localparam logic [15:0] RegSeg = 16'h0104;
+  localparam logic [15:0] RegCtrlRefresh = 16'h011C;
+  localparam logic [15:0] RegSilent = 16'h0150;
+  localparam logic [15:0] RegLowWater = 16'h0280;
+  localparam logic [31:0] PhAll = 32'h0000_10FF;  // every plane enabled, error threshold 16
+  localparam int unsigned ServedCount = 39;
+  localparam int unsigned AdoptedCount = 40;
+  localparam int unsigned IgnoredCount = 41;
+  localparam int unsigned SilentCount = 42;
+  localparam int unsigned LateCount = 49;
+  localparam int unsigned ResetAdapter = 1;
+  localparam longint ResyncQuiet = 4600;  // reset value of RESYNC
+  // The handshake after the quiet time is three control cells each way at most, each
+  // within a control spacing and a plane delay, so half a quiet time covers it, and a
+  // retry comes only a whole quiet time later.
+  localparam longint HandshakeCycles = ResyncQuiet / 2;
+  localparam longint AdoptSlack = 1024;  // adoptions of every class after the last answer
+  localparam int unsigned XoffPlane = 3;
+  localparam int unsigned XoffClass = 1;
+  localparam longint XoffHoldCycles = 5200;
+  localparam int unsigned LeavePlane = 5;
+  localparam int unsigned SilentSrc = 2;
+  localparam int unsigned SilentDst = 1;
+  localparam int unsigned SilentClass = 2;
+  localparam logic [31:0] SilentTime = 1500;
+  localparam logic [31:0] RefreshStep = 256;
+  localparam longint LoneLimit = 6000;
+  localparam longint WaterLimit = 20000;
+  localparam int unsigned BalanceBursts = 6;
+  localparam int unsigned BurstPackets = 12;
+
+  // MONITORS
+  // Cells are gathered beat by beat at the ports of every adapter, on both sides.
+  bit port_watch;
+  longint watch_from = -1;
+  cell_t tx_gather[SysAdapters][NumPlanes];
+  int tx_beats[SysAdapters][NumPlanes];
+  cell_t rx_gather[SysAdapters][NumPlanes];
+  int rx_beats[SysAdapters][NumPlanes];
+  int hellos[SysAdapters][SysAdapters];  // by sender and receiver
+  int answers[SysAdapters][SysAdapters];  // by receiver and sender
+  longint first_answer[SysAdapters][SysAdapters];
+  longint other_msgs[SysAdapters][$];  // arrival times at the reset adapter
+  logic [SeqW-1:0] answer_tx_next[NumClasses];
+  bit answer_seen[NumClasses];
+  longint after_answer_late;  // cells of the silent source behind its answer
+  longint balance[NumPlanes];  // departed cells of the balanced flow per plane
+  bit balance_failed;
+  int last_seq_on[NumPlanes];  // newest sequence of the held flow per link
+  bit xoff_window;
+  int held_seq = -1, newest_elsewhere = -1;
+  longint held_left = -1;
+  longint xoff_rise = -1, xoff_fall = -1;
+  sys_pkt watch_pkt;
+  int watch_lane = -1;
+  int lane_faults;
+
+  function automatic bit is_port_test();
+    return env.test inside {"reset_answers", "xoff_hold", "plane_leave", "silent_resync", "rx_small",
+                        "pack_idle0", "low_water", "flush_balance", "no_end_split"};
+  endfunction
+
+  // Runs that lose cells, reset an adapter or hold a cell for long keep the reset timing.
+  function automatic bit port_reset_timing();
+    return env.test inside {"reset_answers", "xoff_hold", "plane_leave", "silent_resync", "flush_balance"};
+  endfunction
+
+  function automatic void port_tx_cell(int a, int plane, cell_t frame);
+    cell_hdr_t h;
+    ctrl_msg_t msg;
+    resync_body_t body;
+    h = frame[127:0];
+    if (h.ctype != CellControl || h.msg_count > MaxMsgs || h.dest >= SysAdapters) return;
+    for (int m = 0; m < h.msg_count; m++) begin
+      msg = frame[128+128*m+:128];
+      body = msg.body[112:0];
+      if (msg.mtype == MsgResyncReq && body.step == StepHello) hellos[a][h.dest]++;
+    end
+  endfunction
+
+  function automatic void port_rx_cell(int d, int plane, cell_t frame);
+    cell_hdr_t h;
+    ctrl_msg_t msg;
+    resync_answer_t answer;
+    h = frame[127:0];
+    if (h.ctype == CellData && d == SilentDst && h.src == SilentSrc && answer_seen[h.cls] &&
+        env.test == "silent_resync" && ((answer_tx_next[h.cls] - h.seq) & (SeqMod - 1)) != 0 &&
+        ((answer_tx_next[h.cls] - h.seq) & (SeqMod - 1)) < SeqMod / 2)
+      after_answer_late++;
+    if (h.ctype != CellControl || h.msg_count > MaxMsgs || h.src >= SysAdapters) return;
+    for (int m = 0; m < h.msg_count; m++) begin
+      msg = frame[128+128*m+:128];
+      if (msg.mtype == MsgResyncAck) begin
+        answer = msg.body[112:0];
+        answers[d][h.src]++;
+        if (first_answer[d][h.src] < 0) first_answer[d][h.src] = env.now;
+        if (d == SilentDst && h.src == SilentSrc && !answer.single && msg.cls < NumClasses) begin
+          answer_tx_next[msg.cls] = answer.tx_next;
+          answer_seen[msg.cls] = 1'b1;
+        end
+      end else begin
+        other_msgs[d].push_back(env.now);
+      end
+    end
+  endfunction
+
+  // Departures of flow 0 -> 1 class 0, counted when the first beat enters a plane.
+  function automatic void balance_cell(int plane);
+    longint most, fewest;
+    balance[plane]++;
+    most = balance[0];
+    fewest = balance[0];
+    foreach (balance[p]) begin
+      if (balance[p] > most) most = balance[p];
+      if (balance[p] < fewest) fewest = balance[p];
+    end
+    if (most - fewest > 1 && !balance_failed) begin
+      balance_failed = 1'b1;
+      env.fail($sformatf("flow 0->1 class 0 has departed %p cells per plane, more than one apart", balance));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (env != null && port_watch && env.now >= watch_from) begin
+      for (int a = 0; a < SysAdapters; a++) begin
+        for (int p = 0; p < NumPlanes; p++) begin
+          cell_hdr_t h;
+          if (rst_n[a] && ltx_valid[a][p] && ltx_ready[a][p]) begin
+            if (ltx_start[a][p]) begin
+              tx_beats[a][p] = 0;
+              h = ltx_data[a][p][127:0];
+              if (env.test == "flush_balance" && a == 0 && h.ctype == CellData && h.dest == 1 && h.cls == 0)
+                balance_cell(p);
+              if (env.test == "xoff_hold" && a == 0 && h.ctype == CellData && h.dest == 0 && h.cls == XoffClass) begin
+                if (p == XoffPlane && xoff_fall >= 0 && held_seq < 0) begin
+                  held_seq = h.seq;
+                  held_left = env.now;
+                end
+                last_seq_on[p] = h.seq;
+              end
+            end
+            if (tx_beats[a][p] < CellBeats) begin
+              tx_gather[a][p][BeatBits*tx_beats[a][p]+:BeatBits] = ltx_data[a][p];
+              tx_beats[a][p]++;
+              if (tx_beats[a][p] == CellBeats) port_tx_cell(a, p, tx_gather[a][p]);
+            end
+          end
+          if (rst_n[a] && lrx_valid[a][p]) begin
+            if (lrx_start[a][p]) rx_beats[a][p] = 0;
+            if (rx_beats[a][p] < CellBeats) begin
+              rx_gather[a][p][BeatBits*rx_beats[a][p]+:BeatBits] = lrx_data[a][p];
+              rx_beats[a][p]++;
+              if (rx_beats[a][p] == CellBeats) port_rx_cell(a, p, rx_gather[a][p]);
+            end
+          end
+        end
+      end
+
+      // lane of the watched start on the host receive bus of adapter 0
+      if (watch_pkt != null && rx_valid[0] && rx_ready[0]) begin
+        for (int s = 0; s < HostSegs; s++) begin
+          int lane;
+          lane = s * SegLanes + int'(rx_seg[0][s].sop_lane);
+          if (rx_seg[0][s].sop && rx_data[0][128*lane+:32] == watch_pkt.id) watch_lane = lane;
+        end
+      end
+    end
+  end
+
+  task automatic port_watch_reset();
+    foreach (hellos[a, b]) hellos[a][b] = 0;
+    foreach (answers[a, b]) answers[a][b] = 0;
+    foreach (first_answer[a, b]) first_answer[a][b] = -1;
+    foreach (other_msgs[a]) other_msgs[a].delete();
+    foreach (balance[p]) balance[p] = 0;
+    foreach (last_seq_on[p]) last_seq_on[p] = -1;
+    foreach (tx_beats[a, p]) tx_beats[a][p] = CellBeats;
+    foreach (rx_beats[a, p]) rx_beats[a][p] = CellBeats;
+    foreach (answer_seen[c]) answer_seen[c] = 1'b0;
+    after_answer_late = 0;
+    watch_from = env.now;
+    port_watch = 1'b1;
+  endtask
+
+  // SETUP
+  function automatic void only_flow(int src, int dst, int port, int cls, real rate);
+    foreach (env.src_dests[a]) begin
+      env.src_dests[a].delete();
+      env.src_ports[a] = {0};
+      env.src_classes[a] = {0};
+    end
+    env.src_dests[src] = {dst};
+    env.src_ports[src] = {port};
+    env.src_classes[src] = {cls};
+    env.src_gbps[src] = rate;
+  endfunction
+
+  task automatic port_setup(ref string size);
+    case (env.test)
+      "reset_answers": begin
+        set_all_to_all(300.0, 4, 2);
+        env.allow_src_gap = 1'b1;
+        env.spray_check = 1'b0;
+        env.measure = 16000;
+        size = "imix";
+      end
+      // The flow's cell held by xoff may leave on another plane, so balance is not checked.
+      "xoff_hold": begin
+        only_flow(0, 0, 0, XoffClass, 400.0);
+        env.port_gbps[0] = 400.0;
+        env.ready_permille = 1000;
+        env.spray_check = 1'b0;
+        env.measure = 12000;
+        size = "1500";
+      end
+      "plane_leave": begin
+        set_all_to_all(400.0, 4, NumClasses);
+        for (int a = 1; a < SysAdapters; a++) env.src_dests[a].delete();
+        env.src_dests[0] = {0, 1, 2};
+        foreach (env.port_gbps[p]) env.port_gbps[p] = 200.0;
+        env.ready_permille = 1000;
+        env.tx_stall_permille = 30;
+        env.spray_check = 1'b0;
+        env.measure = 14000;
+        size = "1500";
+      end
+      "silent_resync": begin
+        set_all_to_all(100.0, 4, 2);
+        foreach (env.src_dests[a]) env.src_dests[a] = {0, 3};
+        env.src_dests[SilentSrc] = {SilentDst};
+        env.src_ports[SilentSrc] = {0};
+        env.src_classes[SilentSrc] = {SilentClass};
+        env.src_gbps[SilentSrc] = 400.0;
+        env.port_gbps[0] = 100.0;
+        env.allow_src_gap = 1'b1;
+        env.allow_adm_drop = 1'b1;
+        env.measure = 24000;
+        size = "1500";
+      end
+      "rx_small": begin
+        set_all_to_all(1000.0 / 3.0, NumPorts, NumClasses);
+        env.src_dests[0].delete();
+        for (int a = 1; a < SysAdapters; a++) env.src_dests[a] = {0};
+        foreach (env.port_gbps[p]) env.port_gbps[p] = 400.0;
+        env.ready_permille = 1000;
+        env.allow_adm_drop = 1'b1;
+        env.size_min = 64;
+        env.size_max = 65;
+        env.measure = 25000;
+        size = "random";
+      end
+      "pack_idle0", "low_water", "flush_balance", "no_end_split": begin
+        only_flow(0, 1, 0, 0, 100.0);
+        env.src_dests[0].delete();
+        env.port_gbps[0] = 400.0;
+        if (env.test == "flush_balance") env.allow_src_gap = 1'b1;
+        size = "1500";
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Registers written during init
+  task automatic port_configure(int a);
+    int unsigned water;
+    logic [31:0] rdata;
+    bit slverr;
+    if (env.test == "silent_resync") begin
+      reg_write(a, RegSilent, SilentTime);
+      reg_write(a, RegCtrlRefresh, RefreshStep);
+    end
+    if (env.test == "pack_idle0" && a == 0) reg_write(a, RegSeg, 32'h0);
+    // The field may refuse a value it cannot take, so a pslverr is only printed.
+    if (env.test == "low_water" && a == 0) begin
+      water = 12175;
+      void'($value$plusargs("low_water=%d", water));
+      apb(a, 1'b1, RegLowWater, 32'(water), rdata, slverr);
+      apb(a, 1'b0, RegLowWater, '0, rdata, slverr);
+      $display("RESULT low_water written=%0d reads=%0d", water, rdata);
+    end
+  endtask
+
+  // PACKETS PUT ON THE HOST BUS BY THE TEST
+  int unsigned made;
+
+  function automatic sys_pkt lone(int src, int dst, int port, int cls, int len, pkt_kind_e kind = KindGood,
+                                  int wire_bytes = 0);
+    sys_pkt p;
+    p = new();
+    p.id = {8'(src), 8'hE0, 16'(made)};
+    made++;
+    p.src = src;
+    p.dst = dst;
+    p.port = port;
+    p.cls = cls;
+    p.kind = kind;
+    p.decl_len = len;
+    p.wire_len = wire_bytes > 0 ? wire_bytes : len;
+    return p;
+  endfunction
+
+  task automatic wait_delivered(sys_pkt pkts[$], longint limit_cycles, string what);
+    longint limit;
+    bit all;
+    limit = env.now + limit_cycles;
+    do begin
+      @(posedge clk);
+      all = 1'b1;
+      foreach (pkts[i]) all &= pkts[i].delivered;
+    end while (!all && env.now < limit);
+    foreach (pkts[i]) begin
+      if (!pkts[i].delivered)
+        env.fail($sformatf("%s: packet %s not delivered within %0d cycles", what, pkts[i].name(), limit_cycles));
+      else
+        $display("RESULT %s packet=%s sop_to_eop_out=%0d", what, pkts[i].name(), pkts[i].eop_out - pkts[i].sop_in);
+    end
+  endtask
+
+  task automatic read_status(int a, output logic [31:0] status);
+    reg_read(a, RegStatus, status);
+  endtask
+
+  // 1. ANSWERS OF EVERY PEER AFTER A RESET
+  longint served_base[SysAdapters];
+  longint reset_released = -1;
+  longint synced_after = -1;
+
+  task automatic test_reset_answers();
+    longint tolerate_after;
+    logic [31:0] status;
+    tolerate_after = 8 * 575 + 4000;
+    env.win_start = env.now + env.warm;
+    env.win_end = env.win_start + env.measure;
+    sources(1'b1);
+    repeat (env.warm + 4000) @(posedge clk);
+    for (int a = 0; a < SysAdapters; a++) if (a != ResetAdapter) read_count(a, ServedCount, served_base[a]);
+    port_watch_reset();
+    reset_one(ResetAdapter, 40, tolerate_after);
+    reset_released = env.now;
+    fork
+      configure(ResetAdapter);
+    join_none
+    while (env.now < env.win_end) begin
+      repeat (32) @(posedge clk);
+      if (synced_after < 0) begin
+        read_status(ResetAdapter, status);
+        if (status[1] === 1'b1) synced_after = env.now - reset_released;
+      end
+    end
+    sources(1'b0);
+  endtask
+
+  task automatic check_reset_answers();
+    longint value, bound, window_end;
+    logic [31:0] status;
+    window_end = -1;
+    for (int p = 0; p < SysAdapters; p++) begin
+      if (p == ResetAdapter) continue;
+      $display("RESULT reset_answers peer=%0d hellos=%0d answers=%0d first_answer_after=%0d", p,
+               hellos[ResetAdapter][p], answers[ResetAdapter][p],
+               first_answer[ResetAdapter][p] < 0 ? -1 : first_answer[ResetAdapter][p] - reset_released);
+      if (hellos[ResetAdapter][p] != 1)
+        env.fail($sformatf("adapter %0d sent %0d hellos to peer %0d after its reset, expected one", ResetAdapter,
+                           hellos[ResetAdapter][p], p));
+      if (answers[ResetAdapter][p] != NumClasses)
+        env.fail($sformatf("peer %0d sent %0d resync answers to adapter %0d, expected one per class (%0d)", p,
+                           answers[ResetAdapter][p], ResetAdapter, NumClasses));
+      if (first_answer[ResetAdapter][p] > window_end) window_end = first_answer[ResetAdapter][p];
+      read_count(p, ServedCount, value);
+      $display("RESULT counter adapter=%0d name=resync_served expected=%0d read=%0d", p, NumClasses,
+               value - served_base[p]);
+      if (value - served_base[p] != NumClasses)
+        env.fail($sformatf("peer %0d served %0d classes for adapter %0d, expected %0d", p, value - served_base[p],
+                           ResetAdapter, NumClasses));
+    end
+
+    // Reports and grants of a pair still in resync are counted as ignored, and nothing else is.
+    bound = 0;
+    if (window_end >= 0) window_end += AdoptSlack;
+    foreach (other_msgs[ResetAdapter][i])
+      if (other_msgs[ResetAdapter][i] >= reset_released && other_msgs[ResetAdapter][i] <= window_end) bound++;
+    read_count(ResetAdapter, AdoptedCount, value);
+    $display("RESULT counter adapter=%0d name=resync_adopted expected=%0d read=%0d", ResetAdapter,
+             NumClasses * (SysAdapters - 1), value);
+    if (value != NumClasses * (SysAdapters - 1))
+      env.fail($sformatf("adapter %0d adopted %0d resync answers, expected %0d", ResetAdapter, value,
+                         NumClasses * (SysAdapters - 1)));
+    read_count(ResetAdapter, IgnoredCount, value);
+    $display("RESULT counter adapter=%0d name=resync_ignored read=%0d most=%0d", ResetAdapter, value, bound);
+    if (value > bound)
+      env.fail($sformatf("adapter %0d counted %0d resync messages ignored, but only %0d messages came from pairs in resync",
+                         ResetAdapter, value, bound));
+
+    $display("RESULT reset_answers pairs_synced_after=%0d bound=%0d", synced_after, ResyncQuiet + HandshakeCycles);
+    if (synced_after < 0 || synced_after > ResyncQuiet + HandshakeCycles)
+      env.fail($sformatf("adapter %0d had every pair resynced %0d cycles after its reset, expected within %0d",
+                         ResetAdapter, synced_after, ResyncQuiet + HandshakeCycles));
+    for (int a = 0; a < SysAdapters; a++) begin
+      read_status(a, status);
+      if (status[1] !== 1'b1) env.fail($sformatf("adapter %0d STATUS %08h: not every pair resynced", a, status));
+    end
+  endtask
+
+  // 2a. A LONG XOFF OF THE FLOW'S CLASS ON ONE LINK
+  function automatic bit flow_start(int a, int p, int dst, int cls);
+    cell_hdr_t h;
+    h = ltx_data[a][p][127:0];
+    return ltx_valid[a][p] && ltx_ready[a][p] && ltx_start[a][p] && h.ctype == CellData && h.dest == dst &&
+           h.cls == cls;
+  endfunction
+
+  task automatic test_xoff_hold();
+    int after;
+    longint limit;
+    after = 4;
+    void'($value$plusargs("xoff_after=%d", after));
+    env.win_start = env.now + env.warm;
+    env.win_end = env.win_start + env.measure;
+    port_watch_reset();
+    sources(1'b1);
+    repeat (env.warm + 2000) @(posedge clk);
+    limit = env.now + 2000;
+    while (env.now < limit && !flow_start(0, XoffPlane, 0, XoffClass)) @(posedge clk);
+    if (env.now >= limit) env.fail("the flow sent no cell on the link to be held");
+    repeat (after) @(posedge clk);
+    env.xoff_forced[XoffPlane][XoffClass] = 1'b1;
+    xoff_rise = env.now;
+    $display("RESULT xoff_hold plane=%0d class=%0d rise=%0d cycles_after_start=%0d", XoffPlane, XoffClass,
+             xoff_rise, after);
+    repeat (XoffHoldCycles) @(posedge clk);
+    env.xoff_forced[XoffPlane][XoffClass] = 1'b0;
+    xoff_fall = env.now;
+    foreach (last_seq_on[p]) if (p != XoffPlane && last_seq_on[p] > newest_elsewhere) newest_elsewhere = last_seq_on[p];
+    while (env.now < env.win_end) @(posedge clk);
+    sources(1'b0);
+    $display("RESULT xoff_hold fall=%0d first_seq_after=%0d left_after_fall=%0d newest_seq_elsewhere_at_fall=%0d",
+             xoff_fall, held_seq, held_left < 0 ? -1 : held_left - xoff_fall, newest_elsewhere);
+  endtask
+
+  // 2b. A PLANE LEAVES THE SPRAY AND RETURNS, BY ITS LINK AND BY SOFTWARE
+  task automatic test_plane_leave();
+    longint limit, took;
+    logic [31:0] status;
+    int hold;
+    env.win_start = env.now + env.warm;
+    env.win_end = env.win_start + env.measure;
+    sources(1'b1);
+    repeat (env.warm + 1500) @(posedge clk);
+    for (int k = 0; k < 4; k++) begin
+      hold = 500 + $urandom % 501;
+      if (k % 2 == 0) begin
+        env.link_down[LeavePlane][0] = 1'b1;
+        $display("RESULT plane_leave event=link_down plane=%0d cycle=%0d hold=%0d", LeavePlane, env.now, hold);
+        repeat (hold) @(posedge clk);
+        env.link_down[LeavePlane][0] = 1'b0;
+      end else begin
+        reg_write(0, RegPh, PhAll & ~(32'h1 << LeavePlane));
+        $display("RESULT plane_leave event=disable plane=%0d cycle=%0d hold=%0d", LeavePlane, env.now, hold);
+        repeat (hold) @(posedge clk);
+        reg_write(0, RegPh, PhAll);
+      end
+      limit = env.now + 8 * CleanCycles + 2000;
+      took = env.now;
+      do begin
+        repeat (16) @(posedge clk);
+        read_status(0, status);
+      end while (status[8+LeavePlane] !== 1'b1 && env.now < limit);
+      if (status[8+LeavePlane] !== 1'b1) env.fail($sformatf("plane %0d did not rejoin adapter 0", LeavePlane));
+      $display("RESULT plane_leave rejoin_cycles=%0d", env.now - took);
+      repeat (1500) @(posedge clk);
+    end
+    while (env.now < env.win_end) @(posedge clk);
+    sources(1'b0);
+  endtask
+
+  // 3. A SILENT SOURCE, THEN NEW PACKETS AFTER ITS RESYNC
+  longint silent_at = -1, resynced_at = -1;
+  longint adopted_base, late_base;
+
+  task automatic test_silent_resync();
+    longint limit, value, cut_at;
+    env.win_start = env.now + env.warm;
+    env.win_end = env.win_start + env.measure;
+    port_watch_reset();
+    sources(1'b1);
+    repeat (env.warm + 2000) @(posedge clk);
+    read_count(SilentDst, AdoptedCount, adopted_base);
+    read_count(SilentDst, LateCount, late_base);
+
+    // The source runs out of grants and reports its backlog, then falls silent.
+    for (int c = 0; c < NumClasses; c++) env.tolerate_stream(SilentSrc, SilentDst, c, env.win_end + env.drain);
+    env.cut[SilentDst][SilentSrc] = 1'b1;
+    cut_at = env.now;
+    repeat (1500) @(posedge clk);
+    env.cut[SilentSrc][SilentDst] = 1'b1;
+    $display("RESULT silent_resync grants_cut=%0d silence=%0d", cut_at, env.now);
+    limit = env.now + 6 * SilentTime;
+    do begin
+      repeat (4) @(posedge clk);
+      read_count(SilentDst, SilentCount, value);
+    end while (value == 0 && env.now < limit);
+    env.cut[SilentSrc][SilentDst] = 1'b0;
+    env.cut[SilentDst][SilentSrc] = 1'b0;
+    if (value == 0) begin
+      env.fail($sformatf("adapter %0d never counted source %0d silent", SilentDst, SilentSrc));
+    end else begin
+      silent_at = env.now;
+      $display("RESULT silent_resync silent_seen=%0d after_silence=%0d", silent_at, silent_at - cut_at - 1500);
+    end
+
+    // Every packet the source takes from here on must be delivered, in every class.
+    limit = env.now + 3 * ResyncQuiet;
+    do begin
+      repeat (16) @(posedge clk);
+      read_count(SilentDst, AdoptedCount, value);
+    end while (value < adopted_base + NumClasses && env.now < limit);
+    if (value < adopted_base + NumClasses) begin
+      env.fail($sformatf("adapter %0d adopted %0d of source %0d's answers", SilentDst, value - adopted_base,
+                         SilentSrc));
+    end else begin
+      resynced_at = env.now;
+      $display("RESULT silent_resync resynced=%0d", resynced_at);
+    end
+    for (int c = 0; c < NumClasses; c++) env.tol_stream[stream_key(SilentSrc, SilentDst, c)] = env.now;
+    env.src_classes[SilentSrc] = {0, 1, 2, 3, 4, 5, 6, 7};
+    env.port_gbps[0] = 400.0;
+    reg_write(SilentDst, RegEcsRate, rate_units(400.0));
+    reg_write(SilentDst, RegEgrRate, rate_units(400.0));
+    if (env.win_end < env.now + 8000) env.win_end = env.now + 8000;
+    while (env.now < env.win_end) @(posedge clk);
+    sources(1'b0);
+  endtask
+
+  task automatic check_silent_resync();
+    longint value, after;
+    longint delivered[NumClasses];
+    read_count(SilentDst, SilentCount, value);
+    $display("RESULT counter adapter=%0d name=silent_source expected=1 read=%0d", SilentDst, value);
+    if (value != 1) env.fail($sformatf("adapter %0d counted %0d silent sources, expected 1", SilentDst, value));
+    read_count(SilentDst, LateCount, value);
+    $display("RESULT counter adapter=%0d name=late expected=%0d read=%0d cells_behind_answer=%0d", SilentDst,
+             after_answer_late, value - late_base, after_answer_late);
+    if (value - late_base > after_answer_late)
+      env.fail($sformatf("adapter %0d dropped %0d cells as late, but only %0d cells of source %0d came behind its answer",
+                         SilentDst, value - late_base, after_answer_late, SilentSrc));
+    foreach (delivered[c]) delivered[c] = 0;
+    after = 0;
+    foreach (env.pkts[id]) begin
+      sys_pkt p = env.pkts[id];
+      if (p.src != SilentSrc || p.dst != SilentDst || resynced_at < 0 || p.sop_in <= resynced_at) continue;
+      after++;
+      if (p.delivered) delivered[p.cls]++;
+    end
+    $display("RESULT silent_resync packets_after=%0d delivered_per_class=%p", after, delivered);
+    foreach (delivered[c])
+      if (delivered[c] == 0) env.fail($sformatf("no packet of class %0d was delivered after the resync", c));
+    env.count_floor[SilentDst]["gap_skip"] = 1'b1;
+    env.count_floor[SilentDst]["bad_discard"] = 1'b1;
+    env.count_floor[SilentDst]["unsynced"] = 1'b1;
+  endtask
+
+  // 4. PACKED SMALL PACKETS INTO ONE ADAPTER
+  task automatic check_rx_small();
+    logic [31:0] value;
+    for (int l = 0; l < NumPlanes; l++) begin
+      reg_read(0, RegCounter + 16'(4 * (LinkCounters + 16 * l + 7)), value);
+      $display("RESULT rx_small link=%0d rx_overrun=%0d", l, value);
+    end
+  endtask
+
+  // 5. A LONE PACKET WITH PACKING IDLE 0
+  task automatic test_pack_idle0();
+    int unsigned holds[3];
+    sys_pkt sent[$];
+    holds = '{0, 64, 4095};
+    env.win_start = env.now;
+    for (int k = 0; k < 3; k++) begin
+      if (k > 0) reg_write(0, RegSeg, holds[k]);
+      sent = {lone(0, 1, 1, 2 + k, 64 + $urandom % 87), lone(0, 0, 2, 5 + k, 64 + $urandom % 87)};
+      $display("RESULT pack_idle0 hold=%0d lengths=%0d,%0d", holds[k], sent[0].decl_len, sent[1].decl_len);
+      foreach (sent[i]) env.inject[0].push_back(sent[i]);
+      wait_delivered(sent, LoneLimit, $sformatf("pack_idle0 hold %0d", holds[k]));
+    end
+    env.win_end = env.now;
+  endtask
+
+  // 6. A LOW-BUFFER WATERMARK ABOVE THE IDLE BUFFER
+  task automatic test_low_water();
+    sys_pkt sent[$];
+    env.win_start = env.now;
+    for (int k = 0; k < 20; k++) sent.push_back(lone(1, 0, k % 4, 0, 1500));
+    for (int k = 0; k < 4; k++) sent.push_back(lone(0, 0, 4 + k, 1, 1500));
+    foreach (sent[i]) env.inject[sent[i].src].push_back(sent[i]);
+    wait_delivered(sent, WaterLimit, "low_water");
+    env.win_end = env.now;
+  endtask
+
+  // 7. FLUSHES IN BURSTS OF ONE VOQ
+  task automatic test_flush_balance();
+    sys_pkt burst[$];
+    int unsigned voq, into;
+    longint limit;
+    voq = (1 << ClassIdW) | 0;
+    env.win_start = env.now;
+    port_watch_reset();
+    for (int b = 0; b < BalanceBursts; b++) begin
+      burst.delete();
+      for (int k = 0; k < BurstPackets; k++) burst.push_back(lone(0, 1, 0, 0, 1500));
+      foreach (burst[i]) env.inject[0].push_back(burst[i]);
+      limit = env.now + 2000;
+      while (burst[0].sop_in < 0 && env.now < limit) @(posedge clk);
+      into = 150 + $urandom % 251;
+      repeat (into) @(posedge clk);
+      reg_write(0, RegFlush, 32'h8000_0000 | 32'(voq));
+      env.tolerate_stream(0, 1, 0, env.now + 64);
+      $display("RESULT flush_balance burst=%0d flush_cycles_into_burst=%0d", b, env.now - burst[0].sop_in);
+      repeat (4000) @(posedge clk);
+    end
+    env.win_end = env.now;
+    $display("RESULT flush_balance cells_per_plane=%p", balance);
+  endtask
+
+  // 8. A PACKET WITH NO END THAT FILLS TWO OR SIX CELLS
+  task automatic test_no_end_split();
+    int rounds;
+    sys_pkt cut, next, lead;
+    sys_pkt sent[$];
+    rounds = 20;
+    void'($value$plusargs("rounds=%d", rounds));
+    env.win_start = env.now;
+    port_watch_reset();
+    for (int r = 0; r < rounds; r++) begin
+      bit from_lane3;
+      from_lane3 = r % 2 == 0;
+      sent.delete();
+      // A packet of 11 lanes to another VOQ ends on lane 2, so the cut packet starts on lane 3.
+      if (from_lane3) begin
+        lead = lone(0, 2, 0, 0, 176);
+        cut = lone(0, 1, 1, 3, 472 + $urandom % 229, KindNoEop, 464);
+        sent.push_back(lead);
+      end else begin
+        cut = lone(0, 1, 1, 3, 1416 + $urandom % 285, KindNoEop, 1408);
+      end
+      next = lone(0, 1, 2, 3, 1500);
+      sent.push_back(cut);
+      sent.push_back(next);
+      while (g_adapter[0].u_src.cur != null || g_adapter[0].u_src.pending.size() != 0 ||
+             env.inject[0].size() != 0)
+        @(posedge clk);
+      watch_pkt = cut;
+      watch_lane = -1;
+      foreach (sent[i]) env.inject[0].push_back(sent[i]);
+      repeat (400) @(posedge clk);
+      if (watch_lane != (from_lane3 ? 3 : 0)) begin
+        lane_faults++;
+        env.fail($sformatf("the testbench started packet %s on lane %0d, not %0d", cut.name(), watch_lane,
+                           from_lane3 ? 3 : 0));
+      end
+      $display("RESULT no_end_split round=%0d received=%0d declared=%0d start_lane=%0d", r, cut.wire_len,
+               cut.decl_len, watch_lane);
+      sent = {next};
+      wait_delivered(sent, 4000, "no_end_split");
+      repeat (600) @(posedge clk);
+    end
+    watch_pkt = null;
+    env.win_end = env.now;
+  endtask
+
+  // DISPATCH
+  task automatic port_run();
+    case (env.test)
+      "reset_answers": test_reset_answers();
+      "xoff_hold": test_xoff_hold();
+      "plane_leave": test_plane_leave();
+      "silent_resync": test_silent_resync();
+      "pack_idle0": test_pack_idle0();
+      "low_water": test_low_water();
+      "flush_balance": test_flush_balance();
+      "no_end_split": test_no_end_split();
+      default: run_window();
+    endcase
+  endtask
+
+  task automatic port_check();
+    if (!is_port_test()) return;
+    case (env.test)
+      "reset_answers": check_reset_answers();
+      "silent_resync": check_silent_resync();
+      "rx_small": check_rx_small();
+      "xoff_hold": begin
+        if (env.xoff_rises == 0) env.fail("the plane never raised xoff");
+      end
+      "flush_balance": begin
+        env.count_floor[0]["pkts"] = 1'b1;
+        env.count_floor[0]["ingress_drop"] = 1'b1;
+        env.count_floor[0]["flush_cells"] = 1'b1;
+        env.count_floor[1]["gap_skip"] = 1'b1;
+        env.count_floor[1]["bad_discard"] = 1'b1;
+        if (env.got_cnt[0]["flush_cells"] == 0) env.fail("the flushes removed no cell");
+      end
+      "no_end_split": begin
+        if (env.got_cnt[0]["missing_eop"] == 0) env.fail("no packet was counted as a missing end");
+      end
+      default: ;
+    endcase
+  endtask
