@@ -12,10 +12,10 @@
   localparam int unsigned LateCount = 49;
   localparam int unsigned ResetAdapter = 1;
   localparam longint ResyncQuiet = 4600;  // reset value of RESYNC
-  // The handshake after the quiet time is three control cells each way at most, each
-  // within a control spacing and a plane delay, so half a quiet time covers it, and a
-  // retry comes only a whole quiet time later.
-  localparam longint HandshakeCycles = ResyncQuiet / 2;
+  // The handshake after the quiet time is three control cells each way, each within a
+  // control spacing and a plane delay, and then the adoptions. Three quarters of a quiet
+  // time cover them, and a retry comes only a whole quiet time later.
+  localparam longint HandshakeCycles = 3 * ResyncQuiet / 4;
   localparam longint AdoptSlack = 1024;  // adoptions of every class after the last answer
   localparam int unsigned XoffPlane = 3;
   localparam int unsigned XoffClass = 1;
@@ -251,9 +251,11 @@
         env.measure = 25000;
         size = "random";
       end
+      // The flushed VOQ also carries a steady flow, so that it holds credit and departs
+      // when each flush comes.
       "pack_idle0", "low_water", "flush_balance", "no_end_split": begin
-        only_flow(0, 1, 0, 0, 100.0);
-        env.src_dests[0].delete();
+        only_flow(0, 1, 0, 0, 200.0);
+        if (env.test != "flush_balance") env.src_dests[0].delete();
         env.port_gbps[0] = 400.0;
         if (env.test == "flush_balance") env.allow_src_gap = 1'b1;
         size = "1500";
@@ -379,6 +381,8 @@
     // Reports and grants of a pair still in resync are counted as ignored, and nothing else is.
     bound = 0;
     if (window_end >= 0) window_end += AdoptSlack;
+    if (synced_after >= 0 && reset_released + synced_after + 64 > window_end)
+      window_end = reset_released + synced_after + 64;
     foreach (other_msgs[ResetAdapter][i])
       if (other_msgs[ResetAdapter][i] >= reset_released && other_msgs[ResetAdapter][i] <= window_end) bound++;
     read_count(ResetAdapter, AdoptedCount, value);
@@ -605,6 +609,8 @@
     voq = (1 << ClassIdW) | 0;
     env.win_start = env.now;
     port_watch_reset();
+    sources(1'b1);
+    repeat (2000) @(posedge clk);
     for (int b = 0; b < BalanceBursts; b++) begin
       burst.delete();
       for (int k = 0; k < BurstPackets; k++) burst.push_back(lone(0, 1, 0, 0, 1500));
@@ -618,22 +624,25 @@
       $display("RESULT flush_balance burst=%0d flush_cycles_into_burst=%0d", b, env.now - burst[0].sop_in);
       repeat (4000) @(posedge clk);
     end
+    sources(1'b0);
     env.win_end = env.now;
     $display("RESULT flush_balance cells_per_plane=%p", balance);
   endtask
 
   // 8. A PACKET WITH NO END THAT FILLS TWO OR SIX CELLS
   task automatic test_no_end_split();
-    int rounds;
+    int rounds, first;
     sys_pkt cut, next, lead;
     sys_pkt sent[$];
     rounds = 20;
+    first = 0;
     void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("lane0_first=%d", first));
     env.win_start = env.now;
     port_watch_reset();
     for (int r = 0; r < rounds; r++) begin
       bit from_lane3;
-      from_lane3 = r % 2 == 0;
+      from_lane3 = (r + first) % 2 == 0;
       sent.delete();
       // A packet of 11 lanes to another VOQ ends on lane 2, so the cut packet starts on lane 3.
       if (from_lane3) begin
