@@ -936,6 +936,10 @@ package sys_pkg;
           fail($sformatf("flow %0d->%0d class %0d sequence %0d continues no open packet", s.src,
                          s.dst, s.cls, h.seq));
         end
+      end else if (s.open && s.pkt != null && s.pkt.tolerant && tol_stream.exists(stream_key(s.src, s.dst, s.cls))) begin
+        // A flush drops the rest of the packet in progress and still sends its closed cells.
+        lose(s.pkt, "a flush cut it short");
+        s.open = 1'b0;
       end else if (s.open) begin
         fail($sformatf("flow %0d->%0d class %0d sequence %0d drops the open packet (%0d left)",
                        s.src, s.dst, s.cls, h.seq, s.left));
