@@ -47,7 +47,6 @@
   bit answer_seen[NumClasses];
   longint after_answer_late;  // cells of the silent source behind its answer
   longint balance[NumPlanes];  // departed cells of the balanced flow per plane
-  bit balance_failed;
   int last_seq_on[NumPlanes];  // newest sequence of the held flow per link
   bit xoff_window;
   int held_seq = -1, newest_elsewhere = -1;
@@ -106,20 +105,21 @@
     end
   endfunction
 
-  // Departures of flow 0 -> 1 class 0, counted when the first beat enters a plane.
-  function automatic void balance_cell(int plane);
+  // Departures of flow 0 -> 1 class 0, counted when the first beat enters a plane. Cells
+  // wait in the link FIFOs after the decision, so the counts are compared once the flow
+  // has drained.
+  function automatic void check_balance();
     longint most, fewest;
-    balance[plane]++;
     most = balance[0];
     fewest = balance[0];
     foreach (balance[p]) begin
       if (balance[p] > most) most = balance[p];
       if (balance[p] < fewest) fewest = balance[p];
     end
-    if (most - fewest > 1 && !balance_failed) begin
-      balance_failed = 1'b1;
-      env.fail($sformatf("flow 0->1 class 0 has departed %p cells per plane, more than one apart", balance));
-    end
+    $display("RESULT flush_balance cells_per_plane=%p", balance);
+    if (most - fewest > 1)
+      env.fail($sformatf("flow 0->1 class 0 departed %0d to %0d cells on the planes, more than one apart", fewest,
+                         most));
   endfunction
 
   always @(posedge clk) begin
@@ -132,7 +132,7 @@
               tx_beats[a][p] = 0;
               h = ltx_data[a][p][127:0];
               if (env.test == "flush_balance" && a == 0 && h.ctype == CellData && h.dest == 1 && h.cls == 0)
-                balance_cell(p);
+                balance[p]++;
               if (env.test == "xoff_hold" && a == 0 && h.ctype == CellData && h.dest == 0 && h.cls == XoffClass) begin
                 if (p == XoffPlane && xoff_fall >= 0 && held_seq < 0) begin
                   held_seq = h.seq;
@@ -343,14 +343,13 @@
     reset_released = env.now;
     fork
       configure(ResetAdapter);
-    join_none
-    while (env.now < env.win_end) begin
-      repeat (32) @(posedge clk);
-      if (synced_after < 0) begin
+      while (synced_after < 0) begin
+        repeat (32) @(posedge clk);
         read_status(ResetAdapter, status);
         if (status[1] === 1'b1) synced_after = env.now - reset_released;
       end
-    end
+    join_none
+    while (env.now < env.win_end) @(posedge clk);
     sources(1'b0);
   endtask
 
@@ -621,12 +620,12 @@
       repeat (into) @(posedge clk);
       reg_write(0, RegFlush, 32'h8000_0000 | 32'(voq));
       env.tolerate_stream(0, 1, 0, env.now + 64);
-      $display("RESULT flush_balance burst=%0d flush_cycles_into_burst=%0d", b, env.now - burst[0].sop_in);
+      $display("RESULT flush_balance burst=%0d cycle=%0d flush_cycles_into_burst=%0d", b, env.now,
+               env.now - burst[0].sop_in);
       repeat (4000) @(posedge clk);
     end
     sources(1'b0);
     env.win_end = env.now;
-    $display("RESULT flush_balance cells_per_plane=%p", balance);
   endtask
 
   // 8. A PACKET WITH NO END THAT FILLS TWO OR SIX CELLS
@@ -708,6 +707,7 @@
         env.count_floor[1]["gap_skip"] = 1'b1;
         env.count_floor[1]["bad_discard"] = 1'b1;
         if (env.got_cnt[0]["flush_cells"] == 0) env.fail("the flushes removed no cell");
+        check_balance();
       end
       "no_end_split": begin
         if (env.got_cnt[0]["missing_eop"] == 0) env.fail("no packet was counted as a missing end");
