@@ -603,14 +603,16 @@
   // 7. FLUSHES IN BURSTS OF ONE VOQ
   task automatic test_flush_balance();
     sys_pkt burst[$];
-    int unsigned voq, into;
+    int unsigned voq, into, bursts;
     longint limit;
     voq = (1 << ClassIdW) | 0;
+    bursts = BalanceBursts;
+    void'($value$plusargs("bursts=%d", bursts));
     env.win_start = env.now;
     port_watch_reset();
     sources(1'b1);
     repeat (2000) @(posedge clk);
-    for (int b = 0; b < BalanceBursts; b++) begin
+    for (int b = 0; b < bursts; b++) begin
       burst.delete();
       for (int k = 0; k < BurstPackets; k++) burst.push_back(lone(0, 1, 0, 0, 1500));
       foreach (burst[i]) env.inject[0].push_back(burst[i]);
