@@ -48,13 +48,11 @@
   longint after_answer_late;  // cells of the silent source behind its answer
   longint balance[NumPlanes];  // departed cells of the balanced flow per plane
   int last_seq_on[NumPlanes];  // newest sequence of the held flow per link
-  bit xoff_window;
   int held_seq = -1, newest_elsewhere = -1;
   longint held_left = -1;
   longint xoff_rise = -1, xoff_fall = -1;
   sys_pkt watch_pkt;
   int watch_lane = -1;
-  int lane_faults;
 
   function automatic bit is_port_test();
     return env.test inside {"reset_answers", "xoff_hold", "plane_leave", "silent_resync", "rx_small",
@@ -664,7 +662,6 @@
       foreach (sent[i]) env.inject[0].push_back(sent[i]);
       repeat (400) @(posedge clk);
       if (watch_lane != (from_lane3 ? 3 : 0)) begin
-        lane_faults++;
         env.fail($sformatf("the testbench started packet %s on lane %0d, not %0d", cut.name(), watch_lane,
                            from_lane3 ? 3 : 0));
       end
