@@ -285,6 +285,9 @@ package sys_pkg;
     int drop_arm_seq;  // the drops wait until the flow reaches this sequence
     bit drop_armed;
     int late_dup_seq = -1, late_dup_extra;
+    bit xoff_forced[NumPlanes][NumClasses];  // xoff a test holds on a plane
+    bit link_down[NumPlanes][SysAdapters];  // one adapter's PCS link held down
+    bit cut[SysAdapters][SysAdapters];  // every cell from a source to a destination dropped
 
     // STATE
     int errors;
@@ -961,6 +964,10 @@ package sys_pkg;
           fail($sformatf("flow %0d->%0d class %0d sequence %0d continues no open packet", s.src,
                          s.dst, s.cls, h.seq));
         end
+      end else if (s.open && s.pkt != null && s.pkt.tolerant && tol_stream.exists(stream_key(s.src, s.dst, s.cls))) begin
+        // A flush drops the rest of the packet in progress and still sends its closed cells.
+        lose(s.pkt, "a flush cut it short");
+        s.open = 1'b0;
       end else if (s.open) begin
         fail($sformatf("flow %0d->%0d class %0d sequence %0d drops the open packet (%0d left)",
                        s.src, s.dst, s.cls, h.seq, s.left));
