@@ -302,8 +302,13 @@ skips the rest of the run up to ``T - 1`` with one gap item. Past ``T`` it goes 
 normal cascade. A new target replaces a pending one only when it is further ahead.
 
 * Loss inference. When a stored arrival leaves the evidence bits covering every plane
-  of ``rx_live_i`` (and ``rx_live_i`` is not 0), the target is ``next + 1``. Planes
-  deliver a flow's cells in sending order, so next expected is lost.
+  of the inference mask (and the mask is not 0), the target is ``next + 1``. Planes
+  deliver a flow's cells in sending order, so next expected is lost. The mask is
+  ``rx_live_i`` registered, with a plane kept in it for ``gap_timeout`` cycles after it
+  leaves ``rx_live_i``. A source hands the cells queued for a plane that went down to
+  other planes, where they arrive behind later cells of their flow, so a plane that
+  has just left must not count as silent. Cells lost inside it are skipped by the gap
+  timeout instead.
 * Gap timeout. When an operation leaves a context with a gap and no timer, a timer
   starts: its context and start time join the timer queue, and the context records
   ``highest + 1`` as the timer's target. Timers leave the queue in the order they

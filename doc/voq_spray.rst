@@ -344,13 +344,12 @@ A link in a long stall leaves the live set that the plane rounds see (``tx_open_
 a plane that is down does, so flows are not held at it.
 
 A handed-back cell usually leaves on its new plane after later cells of its flow. The
-resequencer infers a cell lost once every plane that is live at the destination has
-delivered a later cell of the flow (``doc/resequencer.rst``, Gap recovery), because it
-takes each plane to deliver a flow's cells in sending order. Under xoff the cell's own
-plane stays live and carries no later cell of its class, so the cell arrives in time.
-When its plane is down, the flow's later cells often reach every other plane first, and
-the destination then skips the handed-back cell and drops it as late: the loss that the
-link's drop used to cause remains for an active flow, and is counted at the destination.
+resequencer infers a cell lost once every plane of its inference mask has delivered a
+later cell of the flow (``doc/resequencer.rst``, Gap recovery), because it takes each
+plane to deliver a flow's cells in sending order. The cell's own plane has carried no
+later cell of the flow. Under xoff or a stall that plane stays live at the destination,
+and when it is down the destination keeps it in the mask for one gap timeout, so the
+cell is not inferred lost before it arrives.
 
 A handed-back cell leaves on another plane than its decision, while the flow's counts per
 plane are kept at the decision. The balance property holds for decisions. For cells on

@@ -47,6 +47,28 @@ module chb_reseq
 
   assign init_done_o = init_done_q;
 
+  // PLANES FOR LOSS INFERENCE
+  // A plane that leaves rx_live_i stays in the mask for one gap timeout. The source hands
+  // the cells queued for a plane that went down to other planes, where they arrive behind
+  // later cells of their flow, so inference must not take the plane's silence as loss
+  // until those cells have had time to arrive. Loss on that plane is then left to the gap
+  // timer, which takes no longer.
+  logic [NumPlanes-1:0][15:0] leave_hold_q;
+  logic [NumPlanes-1:0] infer_live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leave_hold_q <= '0;
+      infer_live_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPlanes; p++) begin
+        if (rx_live_i[p]) leave_hold_q[p] <= cfg_i.gap_timeout;
+        else if (leave_hold_q[p] != '0) leave_hold_q[p] <= leave_hold_q[p] - 16'd1;
+        infer_live_q[p] <= rx_live_i[p] || (leave_hold_q[p] != '0);
+      end
+    end
+  end
+
   // PIPELINE REGISTERS
   logic a0_valid;
   op_t a0;
@@ -297,7 +319,7 @@ module chb_reseq
 
   for (genvar k = 0; k < 3; k++) begin : g_classify
     chb_reseq_classify u_classify (
-      .rx_live_i      (rx_live_i),
+      .rx_live_i      (infer_live_q),
       .valid_i        (a2_valid_q),
       .op_i           (a2_q),
       .cur_i          (cur_by_case[k]),
