@@ -301,7 +301,7 @@
     return p;
   endfunction
 
-  task automatic wait_delivered(sys_pkt pkts[$], longint limit_cycles, string what);
+  task automatic wait_all_delivered(sys_pkt pkts[$], longint limit_cycles, string what);
     longint limit;
     bit all;
     limit = env.now + limit_cycles;
@@ -582,7 +582,7 @@
       sent = {lone(0, 1, 1, 2 + k, 64 + $urandom % 87), lone(0, 0, 2, 5 + k, 64 + $urandom % 87)};
       $display("RESULT pack_idle0 hold=%0d lengths=%0d,%0d", holds[k], sent[0].decl_len, sent[1].decl_len);
       foreach (sent[i]) env.inject[0].push_back(sent[i]);
-      wait_delivered(sent, LoneLimit, $sformatf("pack_idle0 hold %0d", holds[k]));
+      wait_all_delivered(sent, LoneLimit, $sformatf("pack_idle0 hold %0d", holds[k]));
     end
     env.win_end = env.now;
   endtask
@@ -594,7 +594,7 @@
     for (int k = 0; k < 20; k++) sent.push_back(lone(1, 0, k % 4, 0, 1500));
     for (int k = 0; k < 4; k++) sent.push_back(lone(0, 0, 4 + k, 1, 1500));
     foreach (sent[i]) env.inject[sent[i].src].push_back(sent[i]);
-    wait_delivered(sent, WaterLimit, "low_water");
+    wait_all_delivered(sent, WaterLimit, "low_water");
     env.win_end = env.now;
   endtask
 
@@ -668,7 +668,7 @@
       $display("RESULT no_end_split round=%0d received=%0d declared=%0d start_lane=%0d", r, cut.wire_len,
                cut.decl_len, watch_lane);
       sent = {next};
-      wait_delivered(sent, 4000, "no_end_split");
+      wait_all_delivered(sent, 4000, "no_end_split");
       repeat (600) @(posedge clk);
     end
     watch_pkt = null;
