@@ -334,22 +334,34 @@ Timing and layout
 -----------------
 
 ``synth:segmenter``
-   The segmenter misses 1,739 ps alone by 740 ps (``make synth TOP=chb_segmenter
-   SYN_TOP_LIST=rtl/chb_pnr.f``, two threads). Placement is now planned a cycle ahead
-   (Segmenter planning in ``doc/timing.rst``) and is off the worst paths, which gave
-   -1,547, -1,069, -859 and -740 ps in turn. The worst path left runs in parse, from the
-   input buffer through a beat's pieces to the address of the replication RAM. A further
-   attempt, not merged, chose the replay read from registered state and worked out the
-   request stage's three starts side by side. It left a path of -840 to -868 ps from the
-   request stage's table through allocation's choice of victims into the group queue's
-   read, which needs the busy entries and candidates registered a cycle ahead. Fifth and
-   sixth attempts. The whole-block figure (-1,665 ps) is from before the planning stage.
+   The segmenter misses 1,739 ps alone by 877 ps on the RTL of this landing, against
+   740 ps before (the synthesis script run on ``chb_segmenter`` alone, pnr build, two
+   threads). The worst path runs from the request stage's table (``u_ask.rd_ptr_q``) to
+   the group queue's count (``u_groups.ram_cnt_q``), the path that an earlier unmerged
+   attempt had already shown at about -860 ps. The two segmenter changes
+   of this landing, the idle time of 0 and the placement op without bytes, are not on it,
+   and each alone gave -902 and -894 ps, so the figure moves with the netlist rather than
+   with them. Placement is planned a cycle ahead (Segmenter planning in
+   ``doc/timing.rst``), which gave -1,547, -1,069, -859 and -740 ps in turn. The path
+   needs the busy entries and candidates of allocation registered a cycle ahead. The
+   whole-block figure (-1,665 ps) is from before the planning stage.
 
 ``pnr:units``
-   ``make pnr`` lays the block out unit by unit. ``chb_link_tx``, ``chb_link_rx``,
-   ``chb_plane_health`` and ``chb_regs`` pass. ``chb_reseq`` does not route: detailed
-   routing ends with 9,022 violations at the pin edges of its 88 register-file macros,
-   also with a wider halo and a lower utilization. The other units were not laid out.
+   ``make pnr`` lays the block out unit by unit (``doc/timing.rst``, Layout). On this
+   landing's RTL ``chb_reseq`` (73.6 ps setup at the slow corner, was -13.3 ps),
+   ``chb_ctrl_resync`` and ``chb_link_tx`` pass at both corners with no DRC violation and
+   no unrouted net, each routed netlist proved equal to its RTL. ``chb_reseq`` was laid
+   out before its loss-inference hold of a departed plane, and ``chb_ctrl_resync`` before
+   the hello's skip flag, both small changes made after those runs. ``chb_voq_mgr``,
+   ``chb_link_rx``, ``chb_plane_health`` and ``chb_regs`` keep their earlier passing
+   layouts, their RTL unchanged. ``chb_egress_credit`` routes clean and is proved but
+   misses hold at the fast corner by 2.6 ps on ``rsy_op_ready_o`` and
+   ``rsy_rel_ready_o``, input-to-output paths whose virtual clock starts at the fast
+   corner's clock latency (185.1 ps) and is checked at the slow corner's (355.4 ps). A
+   timing mode per corner would remove that spread and was not tried. ``chb_reasm`` was
+   stopped after the clock tree at -703.7 ps of setup at the slow corner on 3,133
+   endpoints (one attempt). ``chb_segmenter``, ``chb_spray``, ``chb_req_credit`` and
+   ``chb_ctrl_engine`` were not laid out.
 
 ``gate-sim:top``
    The netlist test of the top (``syn/tb_gate.sv``) passes on the RTL but has not run on
@@ -360,18 +372,13 @@ Weaknesses
 ----------
 
 * **Reassembler intake.** Bank choice and discard reclaim can no longer hold the cell
-  writer while credit holds (``doc/reassembler.rst``): granules come from the banks with
-  the most free granules, credit is given six times the smallest bank's free count above
-  8, and discards wait in a queue that cannot fill (``reasm:crowded``,
-  ``reasm:cut_chains``). The six-granule step is an argument checked at one fill, not a
-  proof. The resequencer's arrival port now takes 8 waiting arrivals within 12 cycles
-  whatever its reports, timers, starts and flushes do (``reseq_full:flood``), but it also
-  holds arrivals while its output queue could overflow, and that queue is emptied by
-  rebuild at two results a cycle. With packing a cell of 64-byte packets gives up to
-  four results, so at the links' full cell rate rebuild has no margin, and that part of
-  the 16-cycle bound still rests on the egress rate that credit allows. Found by a probe
-  of ``sys:a2a_64``, where rebuild took 0.45 items a cycle in the 160 cycles before the
-  receive overrun that the old select let through.
+  writer while credit holds. The six-granule step is an argument checked at one fill
+  (``reasm:crowded``, ``reasm:cut_chains``), not a proof. Rebuild's pace no longer
+  reaches the writer: the intake queue takes the resequencer's items every cycle and
+  holds every handle plus one gap item per context (``reasm:turn_packed``), and the
+  resequencer's lookup lane stops one item before arrivals do on output space
+  (``reseq_full:cascade``). The queue could still fill after a long run of lost cells
+  while rebuild is far behind. Found by reasoning, and no run reaches it.
 * **Resequencer valid bits.** The table's valid bits (``u_table.valid_q``) are flops,
   8,192 of them at full size, read by index. Storage of that size should be a RAM behind
   the wrapper. They are flops so that reset clears them at once and a lookup reads them
@@ -386,7 +393,9 @@ Weaknesses
   stale-message counters also count real messages reordered across planes.
 * **Pair resync.** One serve or adoption runs at a time, class by class, so a reset
   adapter in a 256-adapter system needs about 255 times 8 operations after the quiet
-  time. A report too far ahead now resyncs its own class alone, one class resync at a
+  time. Commits go to two peers at a time through answer slots, so no answer is dropped,
+  and the serial adoptions set the pace: about 152,000 cycles for 255 peers
+  (``resync_pnr:many_255``). A report too far ahead now resyncs its own class alone, one class resync at a
   time per adapter.
 * **Adoption after a forged report.** Found by reasoning, not fixed (credit note, Class
   resync). When the report itself was forged, adoption moves the grants issued back to
@@ -417,9 +426,6 @@ Weaknesses
 * **Control share.** At full load in the four-adapter runs control stays under 1 slot in
   32 in the runs measured alone (2.0 to 2.7 %), and four links of ``a2a_64`` carried
   3.2 % at the earlier spacing of 288 cycles.
-* **Segmenter latency at the top.** ``sys_ci:latency`` waits 258 to 288 cycles for each
-  grant, so its start-of-packet to first-cell figure runs from the grant and does not
-  show the segmenter's 16 to 21 cycles in the worst case of packing hold and multicast.
 * **Fault rate of the system runs.** At 1e-5 corrupt cells per link a full-length run
   sees about one corrupt cell, so exact counting of corrupt cells rests mostly on
   ``fault_mix`` (1e-4 of each kind) and on the forged and pulled cells of the fault
@@ -435,5 +441,26 @@ Weaknesses
   cycle against 2 (``reasm:perf64_burst``), 1.8 without packing, because a third of them
   take two granules and two granule reads a cycle cap the output.
 * **Low-buffer watermark.** Tested in the egress credit scheduler alone
-  (``ecs_water:directed``). The jumbo incast of design review R2 has not been run at the
+  (``ecs_water:directed``, ``ecs_water:high_water``) and, for watermarks above the idle
+  buffer, at the top (``sys_ci:low_water_12175``, ``sys_ci:low_water_65535``). The jumbo incast of design review R2 has not been run at the
   top level.
+* **Grant held past a silent source's serve.** Found by the credit model with the
+  silent source's hello sent at once, as the design does (``doc/protocol_models.rst``,
+  C6). A grant to the source still held in the fabric can reach it after its serve, so
+  the source holds credit that the destination has neither issued nor reserved, and its
+  cells are dropped by the grant check until a report catches the destination up. No
+  test reaches it yet.
+* **Spread of handed-back cells.** Each cell a link hands back leaves on another plane
+  than its decision, so after h hand-backs of a flow its cells on the wire per live plane
+  differ by up to 1 + 2h (``doc/voq_spray.rst``). The balance property holds for
+  decisions. The path from a link's hand-back through the spray's held cell into another
+  link's queue crosses units and is timed only by a synthesis of the whole top, which was
+  not run. The control-cell engine still places control cells on a link in a long stall,
+  where they wait for the PCS.
+* **Strict preference and rounds.** A flow that is not preferred, with one or two planes
+  left in its round, waits as long as a preferred flow keeps requesting those links
+  (eight lost decisions in a row in ``spray:flush``). The specification allows it; no
+  bound on that wait is stated.
+* **Round state in flops.** The spray's round sets (``used_q``) are 16,384 flops at full
+  size. Every slot reads one bit of every flow, so they are not read by index and cannot
+  sit in a RAM behind the wrapper.

@@ -243,7 +243,7 @@ cycle afterwards. Counter ``n`` is at ``0x1000 + 4 * n``.
    * - 128 + 16 * link + cause
      - link cause 0 framing, 1 header CRC, 2 payload CRC, 3 illegal type, 4 not for
        this adapter, 5 bad source, 6 wrong plane, 7 receive overrun, 8 transmit drop
-       while the plane is down
+       (reads 0, because a link hands back a data cell it cannot send rather than drop it)
    * - 256 + plane
      - plane went down with its error count over the threshold
    * - 264 + plane
