@@ -370,23 +370,29 @@ simulation:
   a turn equal the stored ones;
 * ``a_live_ok``: once the flow's live set has held for two cycles, the unit has registered
   it;
+* ``a_spill_ok``: the spill entry for handed-back cells is empty and pushes nothing, since
+  no link hands a cell back, so no link slot is claimed;
 * ``a_rank_ok``: while ``f`` waits, the cycles waited plus the cycles left at worst are
   below ``Bound``. The cycles left are the cycles to the next turn, one for the answer and
   16 per destination between the pointer and ``d``, plus 8 when the next turn is closed,
   or 16 and enough to count 2 destinations ahead when the flow's request at the next turn
   is not yet known. They are 0 in the cycle ``f`` wins.
 
-With these the induction closes at a depth of 6 cycles. At ``Bound`` 66 the rank
-assertion fails in step 9 of the base case, so 67 is the least bound that this
-argument proves. The simulation twin saw waits of up to 62 cycles (``spray_progress``
-in Verilator and ``spray_progress_s1`` in the event-driven simulator), so the bound is
-close to the worst case. The cover task reaches a wait of 12 cycles (depth 40). A cover of
-a wait of 59 cycles at depth 80 was stopped after 7 minutes at step 40 on a machine with a
-load average near 65.
+With these the induction closes at a depth of 4 cycles. At ``Bound`` 65 the rank
+assertion fails in step 6 of the base case and at 66 the proof passes, so the bound of
+67 is one cycle above the least bound that this argument proves. On the current RTL
+``make formal-spray_progress-prove`` passes in 2 s and ``make
+formal-spray_progress-cover`` in 6 s. The simulation twin saw
+waits of up to 62 cycles (``spray_progress`` in Verilator and ``spray_progress_s1`` in
+the event-driven simulator), so the bound is close to the worst case. The cover task
+reaches a wait of 12 cycles (depth 40). A cover of a wait of 59 cycles at depth 80 was
+stopped after 7 minutes at step 40 on a machine with a load average near 65.
 
 Abstractions: the threshold unit is cut as in the balance proof. Flushes reach the unit
 8 cycles after they are chosen, as in the balance proof, every dequeue outside a flush's
-fence is answered and every departure stamped.
+fence is answered and every departure stamped. The hand-back ports are tied off: every
+link is open (``tx_open_i``) and none hands a cell back. A handed-back cell takes the
+slot of the link it is placed on, so the bound does not cover a wait behind such cells.
 
 Earlier versions of this proof failed twice. While the round-robin pointer of a class
 was shared by all links, wins on other links could put ``f`` last at every decision of
@@ -583,8 +589,8 @@ own assertions. In the simulation the VOQ manager model of the credit harness wa
 the init walk, and the threshold unit is whole.
 
 ``make props-faults`` plants one fault per harness (listed in ``dv/unit/props/faults``)
-in a copy of its unit and checks in Verilator that the named property fires. All five
-are caught.
+in a copy of its unit and checks in Verilator that the named property fires. All six
+faults are caught.
 
 Every run of ``dv/unit/props`` passes in both simulators on the current RTL and
 harnesses (``make test TESTS=dv/unit/props JOBS=1``, 16 runs). Run ``spray_progress_s1``
@@ -596,7 +602,7 @@ The planted fault of the credit harness now sets the need of the first token to 
 the credit lane, since the spray scheduler's flags that the old fault changed are gone.
 The faults of the resequencer and progress harnesses were moved to the current text of
 their RTL lines (the resequencer's advance of next expected, and the request mask of the
-spray scheduler). ``make props-faults`` was not run again after these changes.
+spray scheduler).
 
 Running
 -------

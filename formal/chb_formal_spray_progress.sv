@@ -238,13 +238,15 @@ module chb_formal_spray_progress
   // Facts of every reachable state that the induction cannot see from a window of cycles.
   // A link's flight count is either zero or set by a win at that link's own turn, so it
   // follows the fixed rotation. Decisions come only in the second cycle of a slot. Once
-  // the live set has held for two cycles, the unit has registered it.
+  // the live set has held for two cycles, the unit has registered it. With the hand-back
+  // ports tied off the spill entry stays empty, so it claims no link slot.
   localparam int unsigned Rotation = 2 * NumPlanes;
   localparam int unsigned FlightCycles = 10;
 
   logic [NumPlanes-1:0] flight_ok;
   logic phase_ok;
   logic live_ok;
+  logic spill_ok;
 
   always_comb begin
     for (int l = 0; l < NumPlanes; l++) begin
@@ -263,6 +265,7 @@ module chb_formal_spray_progress
                                  u_spray.u_arb.take_link_q == u_spray.link_q - 1'b1)) &&
       (u_spray.phase_q || u_spray.u_arb.rr_link_q == u_spray.u_arb.rr_q[u_spray.link_q]);
   assign live_ok = age_q < AgeW'(Settle) || u_spray.live_q[dest] == live_prev_q;
+  assign spill_ok = !u_spray.spill_valid_q && !u_spray.spill_push_q;
 
   // Cycles left in the wait, at worst. The plane's link compares requests every Rotation
   // cycles (turn) and answers in the next cycle. A turn won by another destination of the
@@ -332,6 +335,7 @@ module chb_formal_spray_progress
       a_flight_ok : assert (flight_ok == '1);
       a_phase_ok : assert (phase_ok);
       a_live_ok : assert (live_ok);
+      a_spill_ok : assert (spill_ok);
       a_rank_ok : assert (rank_ok);
     end
   end
@@ -348,6 +352,7 @@ module chb_formal_spray_progress
   a_flight_ok : assert property (@(posedge clk_i) disable iff (!rst_ni) flight_ok == '1);
   a_phase_ok : assert property (@(posedge clk_i) disable iff (!rst_ni) phase_ok);
   a_live_ok : assert property (@(posedge clk_i) disable iff (!rst_ni) live_ok);
+  a_spill_ok : assert property (@(posedge clk_i) disable iff (!rst_ni) spill_ok);
   a_rank_ok : assert property (@(posedge clk_i) disable iff (!rst_ni) rank_ok);
 `endif
 
