@@ -231,6 +231,22 @@ package tb_reseq_pkg;
       return v;
     endfunction
 
+    // Planes of the inference mask at t: the live set, and every plane that was live within
+    // the last gap timeout, which the design keeps in the mask after it leaves. The mask is
+    // registered, so slack widens (strict) or narrows (loose) the window by a few cycles.
+    function logic [NumPlanes-1:0] infer_mask_at(longint t, longint slack);
+      logic [NumPlanes-1:0] v;
+      longint from;
+      from = t - timeout - slack;
+      v = live_at(t);
+      foreach (live_hist[i]) begin
+        longint until;
+        until = (i + 1 < live_hist.size()) ? live_hist[i+1].t : t;
+        if (live_hist[i].t <= t && until >= from) v |= live_hist[i].live;
+      end
+      return v;
+    endfunction
+
     function void set_live(logic [NumPlanes-1:0] live, longint t);
       if (live_hist[$].live !== live) live_hist.push_back('{t: t, live: live});
     endfunction
@@ -457,7 +473,7 @@ package tb_reseq_pkg;
         d = seq_dist(stored_q[c][i].seq, m);
         if (stored_q[c][i].t >= since && stored_q[c][i].t <= t_trigger && d >= 1 && d < Win) begin
           e[stored_q[c][i].plane] = 1'b1;
-          live = live_at(stored_q[c][i].t);
+          live = infer_mask_at(stored_q[c][i].t, strict ? 3 : -3);
           if (live != '0 && (live & ~e) == '0) covered = 1'b1;
         end
       end
