@@ -230,6 +230,7 @@ package sys_pkg;
     longint on_plane[NumPlanes];
     int last_on_link[NumPlanes];
     int handed;  // cells handed back by a link, each of which may move one cell between planes
+    int live_changes;  // changes of the source's live set by long stalls, each a round restart
     bit handed_seq[int];
     bit open, blind, mismatch, fault, imbalanced;
     int left, done;
@@ -825,6 +826,7 @@ package sys_pkg;
         s.cum_known = 1'b0;
         foreach (s.on_plane[q]) s.on_plane[q] = 0;
         s.handed = 0;
+        s.live_changes = 0;
       end
       while (1) begin
         while (s.cells.exists(s.next_seq)) begin
@@ -861,6 +863,7 @@ package sys_pkg;
       s.cum_known = 1'b0;
       foreach (s.on_plane[q]) s.on_plane[q] = 0;
       s.handed = 0;
+      s.live_changes = 0;
       s.next_seq = (s.next_seq + bestd) % SeqMod;
     endfunction
 
@@ -870,7 +873,13 @@ package sys_pkg;
       foreach (streams[k]) begin
         foreach (streams[k].on_plane[q]) streams[k].on_plane[q] = 0;
         streams[k].handed = 0;
+        streams[k].live_changes = 0;
       end
+    endfunction
+
+    // A change of a source's live set by a long stall of one of its links
+    function void live_changed(int a);
+      foreach (streams[k]) if (streams[k].src == a) streams[k].live_changes++;
     endfunction
 
     function void flush_streams();
@@ -932,7 +941,7 @@ package sys_pkg;
       fewest = s.on_plane[0];
       foreach (s.on_plane[q]) if (s.on_plane[q] < fewest) fewest = s.on_plane[q];
       // Only the first imbalance of a flow is reported, so that other errors stay visible.
-      if (spray_check && s.on_plane[plane] > fewest + 1 + 2 * s.handed) begin
+      if (spray_check && s.on_plane[plane] > fewest + 1 + 2 * s.handed + s.live_changes) begin
         if (!s.imbalanced)
           fail($sformatf("flow %0d->%0d class %0d sequence %0d makes %0d cells on plane %0d, %0d on another",
                          s.src, s.dst, s.cls, h.seq, s.on_plane[plane], plane, fewest));

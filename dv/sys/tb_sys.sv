@@ -104,6 +104,23 @@ module tb_sys;
       .pause_o(pause[a])
     );
 
+    // A link whose beat has waited 32 cycles for ready is in a long stall and leaves the
+    // live set of the plane rounds until a beat moves (link note, Xoff and plane down).
+    // Each change of that set may restart the rounds of the adapter's flows, which adds
+    // one cell to the spread that the balance check allows.
+    int stall_cycles[NumPlanes];
+    bit stalled[NumPlanes];
+    always @(posedge clk) begin
+      for (int p = 0; p < NumPlanes; p++) begin
+        bit now_stalled;
+        if (!rst_n[a] || !ltx_valid[a][p] || ltx_ready[a][p]) stall_cycles[p] = 0;
+        else stall_cycles[p]++;
+        now_stalled = stall_cycles[p] >= 30;
+        if (env != null && rst_n[a] && now_stalled != stalled[p]) env.live_changed(a);
+        stalled[p] = now_stalled;
+      end
+    end
+
     // Data cells that a link handed back to the spray, which may then leave on another
     // plane behind later cells of their flow.
     always @(posedge clk) begin
