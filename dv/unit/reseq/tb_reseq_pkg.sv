@@ -240,9 +240,9 @@ package tb_reseq_pkg;
       from = t - timeout - slack;
       v = live_at(t);
       foreach (live_hist[i]) begin
-        longint until;
-        until = (i + 1 < live_hist.size()) ? live_hist[i+1].t : t;
-        if (live_hist[i].t <= t && until >= from) v |= live_hist[i].live;
+        longint last_t;
+        last_t = (i + 1 < live_hist.size()) ? live_hist[i+1].t : t;
+        if (live_hist[i].t <= t && last_t >= from) v |= live_hist[i].live;
       end
       return v;
     endfunction
