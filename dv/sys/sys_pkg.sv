@@ -230,7 +230,10 @@ package sys_pkg;
     longint on_plane[NumPlanes];
     int last_on_link[NumPlanes];
     int handed;  // cells handed back by a link, each of which may move one cell between planes
-    int live_changes;  // changes of the source's live set by long stalls, each a round restart
+    // Round restarts the balance check allows for: one for the round that was under way
+    // when the count started, and one for each change of the source's live set by a long
+    // stall since. Counted from the start of a round the spread is at most one.
+    int live_changes;
     bit handed_seq[int];
     bit open, blind, mismatch, fault, imbalanced;
     int left, done;
@@ -826,7 +829,7 @@ package sys_pkg;
         s.cum_known = 1'b0;
         foreach (s.on_plane[q]) s.on_plane[q] = 0;
         s.handed = 0;
-        s.live_changes = 0;
+        s.live_changes = 1;
       end
       while (1) begin
         while (s.cells.exists(s.next_seq)) begin
@@ -863,7 +866,7 @@ package sys_pkg;
       s.cum_known = 1'b0;
       foreach (s.on_plane[q]) s.on_plane[q] = 0;
       s.handed = 0;
-      s.live_changes = 0;
+      s.live_changes = 1;
       s.next_seq = (s.next_seq + bestd) % SeqMod;
     endfunction
 
@@ -873,7 +876,7 @@ package sys_pkg;
       foreach (streams[k]) begin
         foreach (streams[k].on_plane[q]) streams[k].on_plane[q] = 0;
         streams[k].handed = 0;
-        streams[k].live_changes = 0;
+        streams[k].live_changes = 1;
       end
     endfunction
 

@@ -672,9 +672,10 @@ module tb_sys;
                k, src, dst, first, granted, p.first_cum, to_eop, skew);
 
       // A first cell charged beyond the grants that had arrived by the start waited for
-      // credit, so its time would include the credit loop.
+      // credit, so the held credit the target assumes was gone. The packet cannot show the
+      // target, which is reported as a miss of it.
       if (shortfall != 0 && !shortfall[26])
-        env.fail($sformatf("packet %0d: its first cell needed %0d bytes of grant that reached the source after its start",
+        env.miss("start_latency", $sformatf("packet %0d: its first cell needed %0d bytes of grant that reached the source after its start",
                            k, shortfall));
       if (first > StartTarget)
         env.miss("start_latency", $sformatf("packet %0d took %0d cycles from start to first cell with credit held, over %0d",
