@@ -104,10 +104,16 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | segmenter, start of a 1,500-byte packet to first cell: unicast, behind a held packet, first multicast copy | 16, 16 and 21 cycles | 21 (share in `doc/interface.rst`) | `make test TESTS=dv/unit/segmenter` (`latency`) |
 | packing of 64-byte packets, up to 32 and at 64 active VOQs | 476 to 484 and 293 to 296 Gb/s | stated in `doc/segmenter.rst` | same (`rate`) |
 | spray scheduler, single flow over 8 and 7 planes | 0.5 and 0.4375 cells per cycle | 400 Gb/s | `make test TESTS=dv/unit/spray` (`single_flow`) |
+| spray scheduler, live links' slots used with one plane down, flows short of credit | 100 % | 99 % | `make test TESTS=dv/unit/spray` (`slots_down`, `slots_down_6`) |
+| spray scheduler, departed cells per plane of a flow flushed six times in its bursts | at most one apart | at most one apart | same (`flush_balance`) |
+| data cell that its link cannot send (class in xoff 5,200 cycles, plane down, PCS stalled 3,000 cycles), spray and eight links | every cell sent once on another link, none lost, at most 110 cycles from push to first beat while some link could carry it | no loss, within the gap timeout (2,300) | `make test TESTS=dv/unit/spill` |
 | reassembler, 64-byte packets sustained, and 1,500-byte packets | 1.46 packets and 214 bytes per cycle | 1.36 packets, 128 bytes | `make test TESTS=dv/unit/reasm` (`perf64`, `perf1500`) |
 | cell writer's turn after a cell arrives: 64 and 1,500 bytes, the fullest credit fill with free granules in few banks, the same fill with two banks read, 48 cut packets | within 8 cycles, no cell split | 16 (receive slots) | `make test TESTS=dv/unit/reasm` (`turn64`, `turn1500`, `crowded`, `split_credit`, `cut_chains`) |
+| cell writer's turn, packed 64- and 65-byte packets of three sources in every class and port at the full cell rate | 8 cycles, the resequencer's output never refused | 16 (receive slots) | `make test TESTS=dv/unit/reasm` (`turn_packed`, `turn_packed_65`) |
 | cells beyond the credit figure, written over several cycles | 18 cells over two cycles, every packet whole and in order, turns up to 14 cycles | | same (`split_beyond`) |
 | resequencer arrival wait beside full report cells and a burst of due timers, arrivals at the rate of eight links | 1 cycle; the last cell of a link burst taken 11 cycles after it is ready; no report refused | 1 and 12 cycles (`doc/resequencer.rst`, inside the 16-cycle receive slot) | `make test TESTS=dv/unit/reseq_full` (`flood`) |
+| resequencer arrivals beside a 48-cell cascade and eight link bursts | no arrival waited; the last cell of a burst taken 8 cycles after it is ready | 1 and 12 cycles | `make test TESTS=dv/unit/reseq_full` (`cascade`) |
+| pair resync of a reset adapter with every peer answering at once, 256 adapters | one hello and one commit per peer, every answer adopted, none ignored; 255 peers in about 152,000 cycles | every pair synchronized, no answer dropped | `make test TESTS=dv/unit/resync_pnr` (`many_255`) |
 | data cell's wait in a link receive slot, eight links at back-to-back cells, writer at its latest turn | at most 15 cycles | 16 | `make test TESTS=dv/unit/rxcheck` |
 | resequencer move of a fresh context across 4,096 numbers, and a cascade beside it | 6 cycles after the flush, one gap item; cascade 14 cycles | bound table of `doc/resequencer.rst` | `make test TESTS=dv/unit/reseq` (`move_flush`, `move_timer`) |
 | control flood at the top: full control cells on every link into one adapter, data at full rate | no data lost, 129 control overruns counted, 99 % back 3.6 us after the flood (event-driven simulator) | zero data loss, every overrun counted | `make test TESTS=dv/sys_ci` (`ctrl_flood`) |
@@ -116,14 +122,14 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | control message latency of a hot pair, 255 destinations pending | 412 cycles worst | 600 (stated bound) | same (`hot_pair`) |
 | host transmit, 1,500-byte and 64-byte packets | 127.7 bytes and 2.00 packets per cycle | 128 bytes, 2 packets | `make test TESTS=dv/unit/egress_sched` (`tput1500`, `tput64`) |
 | latest start after pause, behind jumbo packets | 37 cycles | 64 | same (`pause_jumbo`) |
-| spray progress bound, proved by induction | 67 cycles (waits of up to 62 seen in simulation) | a stated bound | `make formal` |
-| credit message model (five start-state runs), resequencer pipeline model | 1,665,932 and 551,363 states, no error; longest run 44 s against the 300 s limit | | `make model` |
+| spray progress bound, proved by induction | 67 cycles with the hand-back ports tied off (66 also proves, 65 fails) | a stated bound | `make formal` |
+| credit message model (five start-state runs), resequencer pipeline model | 2,577,218 and 551,363 states, no error; longest run 55 s against the 300 s limit | | `make model` |
 | RTL line and branch coverage | 98.8 % and 95.5 %; 83 of 83 cover points | 90 % | `make coverage` |
 | mutants | 36 rows: 31 killed, 3 shown equivalent, 2 waived, 0 surviving, in one run of the whole table | 30, at most 2 waived | `make mutants` |
 | whole block at the slow corner, full build | 2,106,382 cells, 2,968 macros, 3.34 mm2, -1,665 ps (segmenter placement) | no negative slack at 575 MHz | `make synth` (before the egress check and before this landing's timing changes, `doc/timing.rst`) |
-| units alone, pnr build, slow corner | 14 of 15 units meet 575 MHz (+8 to +57 ps); `chb_segmenter` misses | no negative slack at 575 MHz | `make synth-units` (`doc/timing.rst`) |
-| resequencer alone, full build, slow corner | +26 ps, 87,335 cells, 256 macros (was -234 ps) | no negative slack at 575 MHz | `make synth TOP=chb_reseq` |
-| layout, unit by unit, pnr build | 6 of 7 units laid out pass (`chb_link_tx`, `chb_link_rx`, `chb_plane_health`, `chb_regs`, `chb_ctrl_resync`, `chb_voq_mgr`), each routed netlist proved equal to its RTL; `chb_reseq` routes with no DRC violation and misses setup at the slow corner by 13.3 ps; `chb_ctrl_resync`, `chb_voq_mgr` and `chb_reseq` laid out before this landing's RTL changes to them | every net routed, no DRC, no negative slack at both corners | `make pnr` |
+| units alone, pnr build, slow corner | on this landing's final RTL `chb_ctrl_resync` +3 ps and `chb_reseq` +16 ps, and on their branches `chb_link_tx` +54, `chb_reasm` +6, `chb_req_credit` +25 and `chb_egress_credit` +50 ps; `chb_spray` misses by 16 ps and `chb_segmenter` by 877 ps; the other units meet from earlier runs with their RTL unchanged | no negative slack at 575 MHz | the synthesis script on one unit (`doc/timing.rst`) |
+| resequencer alone, full build, slow corner | +26 ps, 87,335 cells, 256 macros, before this landing's intake and inference changes | no negative slack at 575 MHz | `make synth TOP=chb_reseq` |
+| layout, unit by unit, pnr build | `chb_reseq` (+73.6 ps setup at the slow corner), `chb_ctrl_resync` and `chb_link_tx` laid out again on this landing's RTL, and `chb_link_rx`, `chb_plane_health`, `chb_regs` and `chb_voq_mgr` from before (RTL unchanged), pass at both corners with no DRC violation, each routed netlist proved equal to its RTL; `chb_reseq` and `chb_ctrl_resync` were laid out before two small late changes; `chb_egress_credit` misses hold at the fast corner by 2.6 ps; `chb_reasm` was stopped after the clock tree at -703.7 ps | every net routed, no DRC, no negative slack at both corners | `make pnr` (`doc/timing.rst`) |
 | CI script on a clean clone | 65 minutes on 2 cores (`taskset -c 0,1`, the other cores busy with other runs): lint 137 s, elaboration 22 s, `make test` 37 minutes with 516 runs passing, coverage 7 s, mutants 25 minutes, proofs beside, on this landing before its last timing merges; 18 minutes on 8 cores on its last RTL | 90 minutes on 2 cores, about 25 on 8 | `.ci/run` |
 
 ## Known issues
@@ -142,9 +148,9 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 | `reasm:perf64_burst` | `burst_rate` | Packed 64-byte packets leave in bursts at 1.44 packets per cycle against 2, capped by two granule reads a cycle. |
 | `reasm:perf64_burst_nopack` | `burst_rate` | The same burst target missed without packing, at 1.8 packets per cycle. |
 | `sys_ci:a2a_64` | `throughput` | 1,582 of 1,600 Gb/s (98.9 %) in Verilator with no loss and no overrun, against 99 %; passes in the event-driven simulator and at full length. |
-| `sys_ci:single` | `throughput` | 394.6 of 400 Gb/s in Verilator with no loss; the source waits for credit in part of its cycles. |
-| `sys_ci:load90` | `p99` | Class 7's p99 delay above the ideal switch is 3.07 to 3.11 us in Verilator against 3 us, with no loss; the run passed at 2.95 us before this landing's resequencer turns and segmenter planning, and at seeds 20 and 21 the RTL before them also missed in one class. |
-| `sys_ci:a2a_skew_237` | `throughput` | 1,520 of 1,600 Gb/s (95.0 %) at 2 us skew with no loss; the destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
+| `sys_ci:single` | `throughput` | 392.9 of 400 Gb/s in Verilator with no loss; the source waits for credit in part of its cycles. |
+| `sys_ci:load90` | `p99` | The p99 delay above the ideal switch of classes 4 and 5 is 3.17 and 3.16 us in Verilator against 3 us, with no loss; the figure has sat at the target over the last landings, moving between classes from run to run. |
+| `sys_ci:a2a_skew_237` | `throughput` | 1,532.7 of 1,600 Gb/s (95.8 %) at 2 us skew with no loss; the destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
 | `sys:a2a_1500` | `throughput` | Passes in Verilator; 1,538.5 of 1,600 Gb/s (96.2 %) with no loss in the event-driven simulator. The destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
 | `sys:a2a_9216` | `throughput` | 1,552.4 Gb/s (97.0 %) in Verilator and 1,438.4 (89.9 %) in the event-driven simulator, with no loss. |
 | `sys:ctrl_loss` | `throughput` | Passes in Verilator; 1,569.0 of 1,600 Gb/s (98.1 %) with no loss in the event-driven simulator, the same shortfall of demand as `sys:a2a_1500` without control faults. |
@@ -156,7 +162,10 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 | `sys:a2a_skew_237` | `throughput` | 97.1 % at 2 us skew in Verilator with no loss; passes in the event-driven simulator. |
 | `sys:a2a_skew_1500` | `throughput` | Passes in Verilator; 96.7 % at 2 us skew with no loss in the event-driven simulator. |
 | `sys:a2a_skew_9216` | `throughput` | 96.7 % in Verilator and 88.5 % in the event-driven simulator at 2 us skew, with no loss and the resequencer's stash never full. |
+| `sys:latency` | `start_latency` | Not run at full length on this landing's RTL; it has the seed of the short run, in which one packet's held credit was gone by its start. |
+| `sys:pull_jumbo` | `recovery` | 1,164.6 of 1,200 Gb/s (97.1 %) delivered from 20 us after the pull under 9,216-byte packets (Verilator), measured before this landing's spray and link changes and not run since. |
 | `formal:credit-prove` | | Undecided: the one-step induction query did not finish in 15 minutes with Yices or 24 with Bitwuzla, and abc pdr was still open after 30 minutes; the task has a 120 s limit in CI. |
-| `synth:segmenter` | | The segmenter misses 1,739 ps by 740 ps alone, in parse's choice of a replay read; placement is planned a cycle ahead and is off the worst paths. The whole block (-1,665 ps) was not synthesized again since. |
-| `pnr:units` | | `chb_reseq` misses setup at the slow corner by 13.3 ps after layout (`ev_o` from a table macro read, and the context RAM's write data), on its RTL before this landing's changes; `chb_segmenter`, `chb_reasm`, `chb_spray`, `chb_egress_sched`, `chb_egress_credit`, `chb_req_credit` and `chb_ctrl_engine` were not laid out. |
+| `synth:segmenter` | | The segmenter misses 1,739 ps by 877 ps alone, from the request stage's table to the group queue's count; the whole block was not synthesized again. |
+| `synth:spray` | | The spray scheduler with plane rounds and the hand-back of blocked cells misses by 16 ps alone, from `ret_cell_i` to `ret_ready_o` (the class of an offered cell checked against the links in the same cycle); each change alone met. |
+| `pnr:units` | | `chb_egress_credit` misses hold at the fast corner by 2.6 ps on two input-to-output paths after layout; `chb_reasm` was stopped after the clock tree at -703.7 ps; `chb_reseq` and `chb_ctrl_resync` were laid out before two small late changes; `chb_segmenter`, `chb_spray`, `chb_req_credit` and `chb_ctrl_engine` were not laid out. |
 | `gate-sim:top` | | The netlist test of the top has not run on a netlist of the top. |
