@@ -95,8 +95,8 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | p99 delay above the ideal output-queued switch, 90 % load, per class | short run: class 7 at 3.07 to 3.11 us (Verilator) and a pass in the event-driven simulator; full length: 2.25 to 2.94 us in seven classes and 3.17 us in class 7 (Verilator), 2.06 to 2.89 us in six classes and 3.55 and 3.94 us in classes 6 and 7 (event-driven simulator), no loss | 3 us | `make test` (`sys_ci:load90`), `make test-system` (`sys:load90`) |
 | credit loop round trip, mean by Little's law | 652 to 697 cycles at equal delays, 2,084 to 2,550 at 2 us skew (Verilator, full length) | budget 707 and 2,907 (`doc/credit.rst`) | `make test-system` (`sys:a2a_*`) |
 | control cells per link at full load | 2.13 to 2.24 % of slots (Verilator, full length) | under 1 in 32 | same |
-| SOP in to first cell on a link, 1,500 bytes, empty system, from the grant | 39 cycles (event-driven simulator) | 48 | `make test` (`sys_ci:latency`) |
-| last cell in to EOP out, same packets | 40 to 45 cycles (both simulators, full length) | 64 plus the skew (0) | `make test-system` (`sys:latency`) |
+| SOP in to first cell on a link, 1,500 bytes, empty system, credit held at the source | 35 to 38 cycles for seven of eight packets at different slot phases, one packet 1,151 cycles with its held credit gone (event-driven simulator); every one of 128 packets within 48 with the real units from segmenter to link (both simulators) | 48 | `make test` (`sys_ci:latency`, `latency:keepalive`, `latency:no_keepalive`) |
+| last cell in to EOP out, same packets | 41 to 43 cycles (event-driven simulator, short run) | 64 plus the skew (0) | `make test` (`sys_ci:latency`) |
 | multicast at the top: every group kind, rewrites in flight, a refused copy, a plane pull, jumbo and short packets sharing beats | every copy once, byte-exact, in order, none outside its group, in the short and full-length runs of both simulators; copies refused only at the congested VOQ | | `make test` (`sys_ci:mc_*`), `make test-system` (`sys:mc_*`) |
 | back to 99 % of the offered load after a plane is pulled at full load | 5.06 us with 1e-5 corrupt cells and control loss, 5.75 us under a 9,216-byte packet, 7.70 us with no fault (Verilator, full length); 17.33, 10.42 and 9.04 us in the event-driven simulator | 20 us | `make test-system` (`sys:fault_pull`, `sys:pull_jumbo`, `sys:plane_pull`) |
 | multicast copies, 64-byte packets to 4 destinations, host held off 95.8 % of its cycles | 93.45 Gb/s at 12.00 cycles a packet (event-driven simulator) | 90 % of the 98.13 Gb/s the replay rule of `doc/interface.rst` gives | `make test` (`sys_ci:mc_rate_64`) |
@@ -151,6 +151,7 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 | `sys_ci:single` | `throughput` | 392.9 of 400 Gb/s in Verilator with no loss; the source waits for credit in part of its cycles. |
 | `sys_ci:load90` | `p99` | The p99 delay above the ideal switch of classes 4 and 5 is 3.17 and 3.16 us in Verilator against 3 us, with no loss; the figure has sat at the target over the last landings, moving between classes from run to run. |
 | `sys_ci:a2a_skew_237` | `throughput` | 1,532.7 of 1,600 Gb/s (95.8 %) at 2 us skew with no loss; the destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
+| `sys_ci:latency` | `start_latency` | Seven of eight packets take 35 to 38 cycles from start to first cell with credit held; one found its held credit gone at its start (first cell charged 228 bytes past the grants that had arrived) and took 1,151 cycles (event-driven simulator; `doc/open_issues.rst`). |
 | `sys:a2a_1500` | `throughput` | Passes in Verilator; 1,538.5 of 1,600 Gb/s (96.2 %) with no loss in the event-driven simulator. The destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
 | `sys:a2a_9216` | `throughput` | 1,552.4 Gb/s (97.0 %) in Verilator and 1,438.4 (89.9 %) in the event-driven simulator, with no loss. |
 | `sys:ctrl_loss` | `throughput` | Passes in Verilator; 1,569.0 of 1,600 Gb/s (98.1 %) with no loss in the event-driven simulator, the same shortfall of demand as `sys:a2a_1500` without control faults. |
