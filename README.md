@@ -89,16 +89,16 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 
 | figure | measured | target | measured by |
 |---|---|---|---|
-| all-to-all, four adapters, 400 Gb/s offered by each, at 64, 65, 237, 1,500 bytes and IMIX | at full length 1,599.8 to 1,602.9 Gb/s in Verilator and 9,216 bytes at 1,552.4 (97.0 %); in the event-driven simulator 64, 65, 237 bytes and IMIX pass, 1,500 bytes reach 1,538.5 (96.2 %) and 9,216 bytes 1,438.4 (89.9 %); no loss and no overrun in any; the short 64-byte run 1,582.0 (98.9 %) in Verilator and a pass in the event-driven simulator | 99 %, zero loss | `make test-system` (`sys:a2a_*`), `make test` (`sys_ci:a2a_64`) |
+| all-to-all, four adapters, 400 Gb/s offered by each, at 64, 65, 237, 1,500 bytes and IMIX | at full length 1,599.8 to 1,602.9 Gb/s in Verilator and 9,216 bytes at 1,552.4 (97.0 %); in the event-driven simulator 64, 65, 237 bytes and IMIX pass, 1,500 bytes reach 1,538.5 (96.2 %) and 9,216 bytes 1,438.4 (89.9 %); no loss and no overrun in any; the short 64-byte run 1,596.2 (99.8 %) in Verilator on this landing's RTL; the full-length figures are from the last landing | 99 %, zero loss | `make test-system` (`sys:a2a_*`), `make test` (`sys_ci:a2a_64`) |
 | the same with plane delays spread over 2 us | 96.4 to 98.3 % in Verilator and 96.7 to 98.9 % in the event-driven simulator at 64 to 1,500 bytes and IMIX (1,500 bytes passes in Verilator and 237 bytes in the event-driven simulator), 9,216 bytes at 96.7 and 88.5 %; no loss in any; 95.0 % in the short 237-byte run | 99 %, zero loss | `make test-system` (`sys:a2a_skew_*`, `sys:skew`), `make test` (`sys_ci:a2a_skew_237`) |
-| one flow, 1,500-byte packets | passes at full length in both simulators, 394.6 Gb/s in the short run (Verilator); 391.0 at 2 us skew in both | 400 Gb/s | `make test-system` (`sys:single`, `sys:single_skew`), `make test` (`sys_ci:single`) |
+| one flow, 1,500-byte packets | passes at full length in both simulators on the last landing, 392.9 Gb/s in the short run (Verilator); 391.0 at 2 us skew in both | 400 Gb/s | `make test-system` (`sys:single`, `sys:single_skew`), `make test` (`sys_ci:single`) |
 | p99 delay above the ideal output-queued switch, 90 % load, per class | short run: class 7 at 3.07 to 3.11 us (Verilator) and a pass in the event-driven simulator; full length: 2.25 to 2.94 us in seven classes and 3.17 us in class 7 (Verilator), 2.06 to 2.89 us in six classes and 3.55 and 3.94 us in classes 6 and 7 (event-driven simulator), no loss | 3 us | `make test` (`sys_ci:load90`), `make test-system` (`sys:load90`) |
 | credit loop round trip, mean by Little's law | 652 to 697 cycles at equal delays, 2,084 to 2,550 at 2 us skew (Verilator, full length) | budget 707 and 2,907 (`doc/credit.rst`) | `make test-system` (`sys:a2a_*`) |
 | control cells per link at full load | 2.13 to 2.24 % of slots (Verilator, full length) | under 1 in 32 | same |
 | SOP in to first cell on a link, 1,500 bytes, empty system, credit held at the source | 35 to 38 cycles for seven of eight packets at different slot phases, one packet 1,151 cycles with its held credit gone (event-driven simulator); every one of 128 packets within 48 with the real units from segmenter to link (both simulators) | 48 | `make test` (`sys_ci:latency`, `latency:keepalive`, `latency:no_keepalive`) |
 | last cell in to EOP out, same packets | 41 to 43 cycles (event-driven simulator, short run) | 64 plus the skew (0) | `make test` (`sys_ci:latency`) |
 | multicast at the top: every group kind, rewrites in flight, a refused copy, a plane pull, jumbo and short packets sharing beats | every copy once, byte-exact, in order, none outside its group, in the short and full-length runs of both simulators; copies refused only at the congested VOQ | | `make test` (`sys_ci:mc_*`), `make test-system` (`sys:mc_*`) |
-| back to 99 % of the offered load after a plane is pulled at full load | 5.06 us with 1e-5 corrupt cells and control loss, 5.75 us under a 9,216-byte packet, 7.70 us with no fault (Verilator, full length); 17.33, 10.42 and 9.04 us in the event-driven simulator | 20 us | `make test-system` (`sys:fault_pull`, `sys:pull_jumbo`, `sys:plane_pull`) |
+| rate delivered from 20 us after a plane is pulled at full load to the end of the run, the plane left out | short runs (Verilator): 101.8 % with 1e-5 corrupt cells and control loss, 100.4 % under 9,216-byte packets, 100.3 % after a control flood; full length before this landing's spray and link changes: 99.83 % with faults, 100.25 % with no fault, 100.69 % with the plane returned, 97.1 % under 9,216-byte packets | 99 % of the offered load | `make test` (`sys_ci:fault_pull`, `pull_jumbo`, `ctrl_flood`), `make test-system` (`sys:fault_pull`, `plane_pull`, `plane_rejoin`, `pull_jumbo`) |
 | multicast copies, 64-byte packets to 4 destinations, host held off 95.8 % of its cycles | 93.45 Gb/s at 12.00 cycles a packet (event-driven simulator) | 90 % of the 98.13 Gb/s the replay rule of `doc/interface.rst` gives | `make test` (`sys_ci:mc_rate_64`) |
 | builds without packing, without multicast and without both | one packet per cell; every multicast start counted as an empty group | as specified | `make test` (`sys_nopack`, `sys_nomc`, `sys_nopack_nomc`) |
 | segmenter, start of a 1,500-byte packet to first cell: unicast, behind a held packet, first multicast copy | 16, 16 and 21 cycles | 21 (share in `doc/interface.rst`) | `make test TESTS=dv/unit/segmenter` (`latency`) |
@@ -147,7 +147,6 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 |---|---|---|
 | `reasm:perf64_burst` | `burst_rate` | Packed 64-byte packets leave in bursts at 1.44 packets per cycle against 2, capped by two granule reads a cycle. |
 | `reasm:perf64_burst_nopack` | `burst_rate` | The same burst target missed without packing, at 1.8 packets per cycle. |
-| `sys_ci:a2a_64` | `throughput` | 1,582 of 1,600 Gb/s (98.9 %) in Verilator with no loss and no overrun, against 99 %; passes in the event-driven simulator and at full length. |
 | `sys_ci:single` | `throughput` | 392.9 of 400 Gb/s in Verilator with no loss; the source waits for credit in part of its cycles. |
 | `sys_ci:load90` | `p99` | The p99 delay above the ideal switch of classes 4 and 5 is 3.17 and 3.16 us in Verilator against 3 us, with no loss; the figure has sat at the target over the last landings, moving between classes from run to run. |
 | `sys_ci:a2a_skew_237` | `throughput` | 1,532.7 of 1,600 Gb/s (95.8 %) at 2 us skew with no loss; the destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
