@@ -10,8 +10,8 @@ Short system runs
 -----------------
 
 The short set (``dv/sys_ci``) runs in ``make test``, each run in one simulator, and in
-both simulators in ``make test-system``. On this RTL ``make test`` passed every short
-run but the four below, all with no loss.
+both simulators in ``make test-system``. On this landing's RTL ``make test`` passed every short
+run but those listed in the README, each a target miss with no loss.
 
 ``sys_ci:a2a_64``
    All-to-all at 64 bytes over four adapters delivers 1,582.0 of 1,600 Gb/s (98.9 %) in
@@ -50,8 +50,9 @@ pulled at full load it is back at 99 % of 1,600 Gb/s 5.83 us after the pull in V
 Full-length system runs
 -----------------------
 
-We ran every full-length run of ``dv/sys/runs`` in both simulators on the RTL of this
-landing, six at a time, through the runner of ``make test-system`` with each run's own
+The full-length runs were not run on this landing's RTL, and the runs added with it
+(``plane_rejoin`` and the port tests) have no full-length figure. The table is of the
+last landing. We ran every full-length run of ``dv/sys/runs`` in both simulators on that RTL, six at a time, through the runner of ``make test-system`` with each run's own
 seed (``+verilator+rand+reset+2`` in Verilator) and a wall-clock limit of 3,600 s. A run
 took 35 to 128 s. No run counted a receive overrun, a stash overflow or a lost packet
 with no fault injected, and the only control overruns were those of the flood in
