@@ -18,9 +18,9 @@ Link transmit
 Cell slots
 ~~~~~~~~~~
 
-The first beat of the first cell appears in cycle 3 + L after reset, where L is
-(2 x link + 9) modulo 16, and from then on cells go back to back, so ``tx_valid_o`` stays
-high. A beat moves when ``tx_ready_i`` is high, and a stalled beat holds its data. Beat 0
+``tx_valid_o`` rises after rising edge 2 + L of ``clk_i`` that sees ``rst_ni`` high, so
+the first beat of the first cell can move at edge 3 + L. L is (2 x link + 9) modulo 16.
+From then on cells go back to back, so ``tx_valid_o`` stays high. A beat moves when ``tx_ready_i`` is high, and a stalled beat holds its data. Beat 0
 is the header with ``tx_start_o`` high. Beats 1 to 15 carry the payload and the CRC-32C
 trailer.
 
@@ -120,8 +120,9 @@ scheduler then treats the link as outside the live set and makes no decision for
 
 A cell already on the wire is completed, during a long stall too. A data cell whose
 first beat is held by a low ``tx_ready_i`` while ``plane_live_i`` is low or the stall is
-long is taken back: ``tx_valid_o`` falls in the next cycle, and the cell returns to the
-queue as the older entry, to be offered like the others. It needs a free entry, so while
+long is taken back: ``tx_valid_o`` falls in the next cycle and rises again one cycle
+later with the first beat of the next cell, and the cell returns to the queue as the
+older entry, to be offered like the others. It needs a free entry, so while
 both entries are used (the spray scheduler still has a push for this link on the way) the
 beat stays on offer and may still be taken. This is the one case in which a beat leaves
 ``tx_valid_o`` before ``tx_ready_i``. Control, keepalive and idle cells stay and go when
