@@ -575,9 +575,12 @@ flow's link is in the spray's rotation and in its own cell slot.
 
 The fixed parts leave 5 cycles of the 48 for the two waits, which take up to 30 today,
 so the bound holds only for packets whose link comes up soon. With the segmenter's part
-at 15 cycles, ``make test TESTS=dv/unit/latency`` measures 36 to 67 cycles over
-the 128 packets of its two runs, each packet on a fresh VOQ whose two grants were applied
-60 cycles before its start. The shortfall is listed in the open issues.
+at 15 cycles, ``make test TESTS=dv/unit/latency`` measures 35 to 36 cycles for a packet
+on a fresh VOQ and 35 to 50 for one on a VOQ whose plane round has 1 to 8 links left,
+each count met at every slot phase and the grants applied at least 60 cycles before the
+start. A packet with one link left in its round waits for that link's turn and can miss
+the bound, and so can a packet whose link is sending a keepalive cell. The shortfall is
+listed in the open issues.
 
 Registers
 ---------

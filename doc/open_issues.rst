@@ -480,5 +480,11 @@ Weaknesses
   one of the eight packets found that credit gone at its start (its first cell was
   charged 2,048 bytes beyond the grants that had arrived) and waited 1,151 cycles for a
   new grant, which the run reports as a miss of the target. Why the credit was gone was
-  not analysed. The other seven took 35 to 38 cycles, and ``dv/unit/latency`` measured
-  every packet within 48.
+  not analysed. The other seven took 35 to 38 cycles.
+* **Start latency with a partly used round.** A packet whose VOQ has sent before may
+  find one or two links left in its plane round, and its first cell waits for their
+  turn in the rotation. ``latency:keepalive`` and ``latency:no_keepalive`` start such
+  packets with every count of links left at every slot phase: with one link left they
+  take 35 to 50 cycles, 49 and 50 at 2 of 16 phases, against 48, while fresh VOQs take
+  35 to 36. In the event-driven run with keepalives a fresh VOQ's packet also took 51
+  cycles, 18 from its push to the first beat because a keepalive cell held its link.

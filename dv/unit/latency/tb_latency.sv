@@ -4,8 +4,12 @@ module tb_latency;
 
   localparam int Bound = 48;  // start of packet in to first cell on a link, credit held
   localparam int PktBytes = 1500;
-  localparam int GrantLead = 60;  // grants applied this long before the start
+  localparam int GrantLead = 60;  // grants applied at least this long before the start
+  localparam int IdleGap = 32;  // after the last cell of a packet starts on its link
   localparam int MaxCycles = 200000;
+  localparam int SlotPeriod = 2 * NumPlanes;  // one turn of the spray's link rotation
+  localparam int Kinds = NumPlanes + 1;  // fresh VOQ, then 1 to NumPlanes links left
+  localparam int CellsPerPkt = (PktBytes + IchBytes + PayloadBytes - 1) / PayloadBytes;
 
   // CLOCK AND CONFIGURATION
   logic clk = 1'b0;
@@ -268,6 +272,20 @@ module tb_latency;
   int cells_out;
   bit trace;
 
+  // Per VOQ: cells seen on the links, links of the current plane round, grants applied
+  int sent[NumVoqs];
+  logic [NumPlanes-1:0] round[NumVoqs];
+  int granted[NumVoqs];
+  int first_seq;
+  int cell_link[CellsPerPkt];  // link of each cell of the packet, by sequence offset
+
+  // Per kind of packet
+  int kind_count[Kinds];
+  int kind_best[Kinds];
+  int kind_worst[Kinds];
+  int kind_misses[Kinds];
+  bit seen_phase[Kinds][SlotPeriod];
+
   // Stage times of the watched VOQ, each the first of its kind after the start.
   always @(posedge clk) begin
     cyc <= cyc + 1;
@@ -291,6 +309,7 @@ module tb_latency;
     started = 0;
     for (int l = 0; l < NumPlanes; l++) begin
       cell_hdr_t hdr;
+      int offset;
       hdr = cell_hdr_t'(link_data[l]);
       if (rst_ni && link_valid[l] && link_start[l] && hdr.ctype == CellData) begin
         if (!watch || hdr.dest != AdapterIdW'(watch_voq[VoqW-1:ClassW])
@@ -300,6 +319,14 @@ module tb_latency;
           errors++;
         end else begin
           started++;
+          offset = int'(SeqW'(hdr.seq - SeqW'(first_seq)));
+          if (offset >= CellsPerPkt || cell_link[offset] >= 0) begin
+            $display("ERROR: cycle %0d: cell %0d on link %0d is not a new cell of the packet",
+                     cyc, hdr.seq, l);
+            errors++;
+          end else begin
+            cell_link[offset] = l;
+          end
           if (trace)
             $display("cycle %0d: link %0d seq %0d fill %0d offset %0d", cyc, l, hdr.seq, hdr.fill,
                      hdr.first_offset);
@@ -307,7 +334,8 @@ module tb_latency;
             t_beat = cyc;
             beat_link = l;
           end
-          if (hdr.plane != PlaneIdW'(l) || (hdr.seq == '0) != (hdr.first_offset == 8'd0)) begin
+          if (hdr.plane != PlaneIdW'(l)
+              || (hdr.seq == SeqW'(first_seq)) != (hdr.first_offset == 8'd0)) begin
             $display("ERROR: cell %0d of the packet has offset %0d and plane %0d on link %0d",
                      hdr.seq, hdr.first_offset, hdr.plane, l);
             errors++;
@@ -375,13 +403,105 @@ module tb_latency;
     host_seg = '0;
   endtask
 
+  // One packet on the VOQ {dest, cls}, started at a slot phase once its grants are held
+  task automatic measure(int index, int dest, int cls, int phase);
+    logic [VoqW-1:0] voq;
+    int kind;
+    int took;
+    int limit;
+    int at[7];
+    voq = VoqW'({AdapterW'(dest), ClassW'(cls)});
+    watch_voq = voq;
+    granted[voq] += 2;
+    apply_grant(dest, cls, granted[voq]);
+    tick(GrantLead - 1);
+    @(negedge clk);
+    while (cyc % SlotPeriod != phase) @(negedge clk);
+
+    kind = sent[voq] == 0 ? 0 : NumPlanes - $countones(round[voq]);
+    first_seq = sent[voq];
+    cell_link = '{default: -1};
+    t_cell = -1;
+    t_upd = -1;
+    t_elig = -1;
+    t_deq = -1;
+    t_push = -1;
+    t_beat = -1;
+    cells_out = 0;
+    watch = 1'b1;
+    send_packet(dest, cls, index % NumPorts);
+    limit = cyc + 2000;
+    while ((t_beat < 0 || cells_out < CellsPerPkt) && cyc < limit) tick(1);
+    if (t_beat < 0 || cells_out != CellsPerPkt) begin
+      $display("ERROR: packet %0d to %0d class %0d: %0d of %0d cells on the links", index, dest,
+               cls, cells_out, CellsPerPkt);
+      errors++;
+      watch = 1'b0;
+      return;
+    end
+
+    // Plane round, in sequence order, every plane live
+    for (int i = 0; i < CellsPerPkt; i++) begin
+      if (cell_link[i] < 0) continue;
+      if (round[voq][cell_link[i]]) begin
+        $display("ERROR: packet %0d: cell %0d on link %0d, which its VOQ used before in this round",
+                 index, first_seq + i, cell_link[i]);
+        errors++;
+      end
+      round[voq][cell_link[i]] = 1'b1;
+      if (round[voq] == '1) round[voq] = '0;
+    end
+    sent[voq] += CellsPerPkt;
+
+    took = t_beat - sop_cyc;
+    $display("packet %0d: %0d cycles, %s, phase %0d, link %0d (cell %0d, update %0d, token %0d, dequeue %0d, push %0d, beat %0d after the start)",
+             index, took, kind_name(kind), sop_cyc % SlotPeriod, beat_link, t_cell - sop_cyc,
+             t_upd - sop_cyc, t_elig - sop_cyc, t_deq - sop_cyc, t_push - sop_cyc, took);
+    at = '{sop_cyc, t_cell, t_upd, t_elig, t_deq, t_push, t_beat};
+    for (int i = 0; i < 6; i++) begin
+      if (at[i+1] < at[i]) begin
+        $display("ERROR: packet %0d: %s not seen in order", index, stage_name[i]);
+        errors++;
+      end
+      if (count == 0 || at[i+1] - at[i] < stage_min[i]) stage_min[i] = at[i+1] - at[i];
+      if (count == 0 || at[i+1] - at[i] > stage_max[i]) stage_max[i] = at[i+1] - at[i];
+    end
+
+    // Figures
+    if (took > worst) worst = took;
+    if (took < best) best = took;
+    total += took;
+    count++;
+    if (hist.exists(took)) hist[took]++;
+    else hist[took] = 1;
+    if (kind_count[kind] == 0 || took < kind_best[kind]) kind_best[kind] = took;
+    if (kind_count[kind] == 0 || took > kind_worst[kind]) kind_worst[kind] = took;
+    kind_count[kind]++;
+    seen_phase[kind][sop_cyc%SlotPeriod] = 1'b1;
+    if (took > Bound) begin
+      $display("TARGET MISS: start_latency at cycle %0d: packet %0d (%s) took %0d cycles from start to first cell on a link (bound %0d)",
+               cyc, index, kind_name(kind), took, Bound);
+      misses++;
+      kind_misses[kind]++;
+    end
+    tick(IdleGap);
+    watch = 1'b0;
+  endtask
+
+  function automatic string kind_name(int kind);
+    if (kind == 0) return "fresh VOQ";
+    return $sformatf("%0d of %0d links left in the round", kind, NumPlanes);
+  endfunction
+
   // MAIN
   initial begin
     int packets;
+    int flows;
     int seed;
     int keepalive;
-    int cells_per_pkt;
+    int index;
     if (!$value$plusargs("packets=%d", packets)) packets = 64;
+    if (!$value$plusargs("flows=%d", flows)) flows = SlotPeriod;
     if (!$value$plusargs("keepalive=%d", keepalive)) keepalive = 1024;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace = $test$plusargs("trace");
@@ -401,11 +521,21 @@ module tb_latency;
     grant_valid = 1'b0;
     grant_msg = '0;
     self_id = '0;
+    for (int v = 0; v < NumVoqs; v++) begin
+      sent[v] = 0;
+      round[v] = '0;
+      granted[v] = 0;
+    end
+    for (int k = 0; k < Kinds; k++) begin
+      kind_count[k] = 0;
+      kind_misses[k] = 0;
+      for (int p = 0; p < SlotPeriod; p++) seen_phase[k][p] = 1'b0;
+    end
 
     glb = '0;
     glb.enable = 1'b1;
     glb.adapter_count = 9'd256;
-    seg_cfg.pack_hold = 12'd64;
+    seg_cfg.pack_hold = 12'd16;
     seg_cfg.pack_idle = 12'd256;
     for (int c = 0; c < NumClasses; c++) voq_cfg.class_reserve[c] = (IcellW + 1)'(IngressCells / 32);
     voq_cfg.shared_limit = (IcellW + 1)'(IngressCells * 3 / 4);
@@ -426,70 +556,30 @@ module tb_latency;
     while (!voq_init_done) tick(1);
     tick(100);
 
-    cells_per_pkt = (PktBytes + IchBytes + PayloadBytes - 1) / PayloadBytes;
-    for (int k = 0; k < packets; k++) begin
-      int dest;
-      int cls;
-      int took;
-      int limit;
-      // A fresh VOQ each packet, and a random start phase against the slots and links.
-      dest = 1 + (k % 250);
-      cls = k % NumClasses;
-      watch_voq = VoqW'({AdapterW'(dest), ClassW'(cls)});
-      tick(int'($unsigned($random(seed)) % 32));
-      apply_grant(dest, cls, 2);
-      tick(GrantLead - 1);
-      t_cell = -1;
-      t_upd = -1;
-      t_elig = -1;
-      t_deq = -1;
-      t_push = -1;
-      t_beat = -1;
-      cells_out = 0;
-      watch = 1'b1;
-      send_packet(dest, cls, k % NumPorts);
-      limit = cyc + 2000;
-      while ((t_beat < 0 || cells_out < cells_per_pkt) && cyc < limit) tick(1);
-      if (t_beat < 0 || cells_out != cells_per_pkt) begin
-        $display("ERROR: packet %0d to %0d class %0d: %0d of %0d cells on the links", k, dest,
-                 cls, cells_out, cells_per_pkt);
-        errors++;
-        continue;
-      end
-      took = t_beat - sop_cyc;
-      $display("packet %0d: %0d cycles, link %0d (cell %0d, update %0d, token %0d, dequeue %0d, push %0d, beat %0d after the start)",
-               k, took, beat_link, t_cell - sop_cyc, t_upd - sop_cyc, t_elig - sop_cyc,
-               t_deq - sop_cyc, t_push - sop_cyc, took);
-      begin
-        int at[7];
-        at = '{sop_cyc, t_cell, t_upd, t_elig, t_deq, t_push, t_beat};
-        for (int i = 0; i < 6; i++) begin
-          if (at[i+1] < at[i]) begin
-            $display("ERROR: packet %0d: %s not seen in order", k, stage_name[i]);
-            errors++;
-          end
-          if (count == 0 || at[i+1] - at[i] < stage_min[i]) stage_min[i] = at[i+1] - at[i];
-          if (count == 0 || at[i+1] - at[i] > stage_max[i]) stage_max[i] = at[i+1] - at[i];
-        end
-      end
-      if (took > worst) worst = took;
-      if (took < best) best = took;
-      total += took;
-      count++;
-      if (hist.exists(took)) hist[took]++;
-      else hist[took] = 1;
-      if (took > Bound) begin
-        $display("TARGET MISS: start_latency at cycle %0d: packet %0d took %0d cycles from start to first cell on a link (bound %0d)",
-                 cyc, k, took, Bound);
-        misses++;
-      end
-      tick(200);
-      watch = 1'b0;
-      if (cyc > MaxCycles) break;
+    // Fresh VOQs at random slot phases
+    index = 0;
+    for (int k = 0; k < packets && cyc <= MaxCycles; k++) begin
+      measure(index, 1 + (k % 127), k % NumClasses,
+              int'($unsigned($random(seed)) % SlotPeriod));
+      index++;
     end
 
-    if (count != packets) begin
-      $display("ERROR: %0d of %0d packets measured", count, packets);
+    // Partly used rounds. Each flow sends NumPlanes + 1 packets in turn, each packet one
+    // cell short of a whole round, so its rounds have every count of links left. The
+    // links left follow from where the flow's first packet met the rotation, so every
+    // flow starts that packet at phase 0, and packet j of flow f at phase f + 5j. Over
+    // SlotPeriod flows each count then meets every phase, against the links left as well
+    // as against the rotation.
+    for (int f = 0; f < flows && cyc <= MaxCycles; f++) begin
+      for (int j = 0; j <= NumPlanes && cyc <= MaxCycles; j++) begin
+        measure(index, 255 - (f % 128), f % NumClasses, j == 0 ? 0 : (f + 5 * j) % SlotPeriod);
+        index++;
+      end
+    end
+
+    // RESULTS
+    if (count != packets + flows * (NumPlanes + 1)) begin
+      $display("ERROR: %0d of %0d packets measured", count, packets + flows * (NumPlanes + 1));
       errors++;
     end
     foreach (hist[t]) $display("LATENCY: %0d cycles, %0d packets", t, hist[t]);
@@ -497,9 +587,22 @@ module tb_latency;
       for (int i = 0; i < 6; i++)
         $display("LATENCY: %s, %0d to %0d cycles", stage_name[i], stage_min[i], stage_max[i]);
     end
+    for (int k = 0; k < Kinds; k++) begin
+      int phases;
+      phases = 0;
+      for (int p = 0; p < SlotPeriod; p++) phases += seen_phase[k][p];
+      if (kind_count[k] > 0)
+        $display("LATENCY: %s, %0d packets at %0d of %0d phases: %0d to %0d cycles, %0d above %0d",
+                 kind_name(k), kind_count[k], phases, SlotPeriod, kind_best[k], kind_worst[k],
+                 kind_misses[k], Bound);
+      if (k > 0 && flows >= SlotPeriod && phases != SlotPeriod) begin
+        $display("ERROR: %s seen at %0d of %0d slot phases", kind_name(k), phases, SlotPeriod);
+        errors++;
+      end
+    end
     if (count > 0)
-      $display("LATENCY: start of packet to first cell on a link, %0d packets: %0d to %0d cycles, mean %0.1f (bound %0d)",
-               count, best, worst, real'(total) / count, Bound);
+      $display("LATENCY: start of packet to first cell on a link, %0d packets: %0d to %0d cycles, mean %0.1f, %0d above %0d",
+               count, best, worst, real'(total) / count, misses, Bound);
     if (errors == 0 && misses == 0) begin
       $display("TEST PASSED");
       $finish;
