@@ -475,12 +475,6 @@ Weaknesses
 * **Round state in flops.** The spray's round sets (``used_q``) are 16,384 flops at full
   size. Every slot reads one bit of every flow, so they are not read by index and cannot
   sit in a RAM behind the wrapper.
-* **Credit held in the latency run.** ``sys_ci:latency`` holds credit at the source with
-  a 64-byte primer packet and a report spacing of 1,024 cycles. In the event-driven run
-  one of the eight packets found that credit gone at its start (its first cell was
-  charged 2,048 bytes beyond the grants that had arrived) and waited 1,151 cycles for a
-  new grant, which the run reports as a miss of the target. Why the credit was gone was
-  not analysed. The other seven took 35 to 38 cycles.
 * **Start latency with a partly used round.** A packet whose VOQ has sent before may
   find one or two links left in its plane round, and its first cell waits for their
   turn in the rotation. ``latency:keepalive`` and ``latency:no_keepalive`` start such

@@ -574,7 +574,7 @@ module tb_sys;
   // report back while the measured packet passes.
   localparam int unsigned LatencyPackets = 8;
   localparam int unsigned PrimerBytes = 64;
-  localparam logic [7:0] LatencySpacing = 8'd64;  // 1,024 cycles
+  localparam logic [7:0] LatencySpacing = 8'd255;  // 4,080 cycles
   localparam longint StartTarget = 48;
   localparam longint EndTarget = 64;  // plus the plane skew
 

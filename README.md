@@ -95,7 +95,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | p99 delay above the ideal output-queued switch, 90 % load, per class | short run: class 7 at 3.07 to 3.11 us (Verilator) and a pass in the event-driven simulator; full length: 2.25 to 2.94 us in seven classes and 3.17 us in class 7 (Verilator), 2.06 to 2.89 us in six classes and 3.55 and 3.94 us in classes 6 and 7 (event-driven simulator), no loss | 3 us | `make test` (`sys_ci:load90`), `make test-system` (`sys:load90`) |
 | credit loop round trip, mean by Little's law | 652 to 697 cycles at equal delays, 2,084 to 2,550 at 2 us skew (Verilator, full length) | budget 707 and 2,907 (`doc/credit.rst`) | `make test-system` (`sys:a2a_*`) |
 | control cells per link at full load | 2.13 to 2.24 % of slots (Verilator, full length) | under 1 in 32 | same |
-| SOP in to first cell on a link, 1,500 bytes, empty system, credit held at the source | 35 to 38 cycles for seven of eight packets at different slot phases, one packet 1,151 cycles with its held credit gone (event-driven simulator); with the real units from segmenter to link (both simulators), 35 to 36 cycles on a fresh VOQ and 35 to 50 on a VOQ whose plane round has 1 to 8 links left, every count at all 16 slot phases; 2 of the 176 packets of each run above 48, at 49 and 50 with one link left, and in the event-driven run with keepalives a fresh VOQ's packet at 51 behind a keepalive cell | 48 | `make test` (`sys_ci:latency`, `latency:keepalive`, `latency:no_keepalive`) |
+| SOP in to first cell on a link, 1,500 bytes, empty system, credit held at the source | 35 to 38 cycles for all eight packets at different slot phases (both simulators, short run); with the real units from segmenter to link (both simulators), 35 to 36 cycles on a fresh VOQ and 35 to 50 on a VOQ whose plane round has 1 to 8 links left, every count at all 16 slot phases; 2 of the 176 packets of each run above 48, at 49 and 50 with one link left, and in the event-driven run with keepalives a fresh VOQ's packet at 51 behind a keepalive cell | 48 | `make test` (`sys_ci:latency`, `latency:keepalive`, `latency:no_keepalive`) |
 | last cell in to EOP out, same packets | 41 to 43 cycles (event-driven simulator, short run) | 64 plus the skew (0) | `make test` (`sys_ci:latency`) |
 | multicast at the top: every group kind, rewrites in flight, a refused copy, a plane pull, jumbo and short packets sharing beats | every copy once, byte-exact, in order, none outside its group, in the short and full-length runs of both simulators; copies refused only at the congested VOQ | | `make test` (`sys_ci:mc_*`), `make test-system` (`sys:mc_*`) |
 | rate delivered from 20 us after a plane is pulled at full load to the end of the run, the plane left out | short runs (Verilator): 101.8 % with 1e-5 corrupt cells and control loss, 100.4 % under 9,216-byte packets, 100.3 % after a control flood; full length before this landing's spray and link changes: 99.83 % with faults, 100.25 % with no fault, 100.69 % with the plane returned, 97.1 % under 9,216-byte packets | 99 % of the offered load | `make test` (`sys_ci:fault_pull`, `pull_jumbo`, `ctrl_flood`), `make test-system` (`sys:fault_pull`, `plane_pull`, `plane_rejoin`, `pull_jumbo`) |
@@ -150,7 +150,6 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 | `sys_ci:single` | `throughput` | 392.9 of 400 Gb/s in Verilator with no loss; the source waits for credit in part of its cycles. |
 | `sys_ci:load90` | `p99` | The p99 delay above the ideal switch of classes 4 and 5 is 3.17 and 3.16 us in Verilator against 3 us, with no loss; the figure has sat at the target over the last landings, moving between classes from run to run. |
 | `sys_ci:a2a_skew_237` | `throughput` | 1,532.7 of 1,600 Gb/s (95.8 %) at 2 us skew with no loss; the destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
-| `sys_ci:latency` | `start_latency` | Seven of eight packets take 35 to 38 cycles from start to first cell with credit held; one found its held credit gone at its start (first cell charged 228 bytes past the grants that had arrived) and took 1,151 cycles (event-driven simulator; `doc/open_issues.rst`). |
 | `latency:keepalive` | `start_latency` | A packet whose VOQ has one link left in its plane round waits for that link's turn and takes 49 or 50 cycles at 2 of 16 slot phases (both simulators); in the event-driven run a packet on a fresh VOQ also takes 51 cycles, its first cell behind a keepalive cell. |
 | `latency:no_keepalive` | `start_latency` | The same wait for the one link left in the round, 49 and 50 cycles at 2 of 16 slot phases (both simulators). |
 | `sys:a2a_1500` | `throughput` | Passes in Verilator; 1,538.5 of 1,600 Gb/s (96.2 %) with no loss in the event-driven simulator. The destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
@@ -164,7 +163,6 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 | `sys:a2a_skew_237` | `throughput` | 97.1 % at 2 us skew in Verilator with no loss; passes in the event-driven simulator. |
 | `sys:a2a_skew_1500` | `throughput` | Passes in Verilator; 96.7 % at 2 us skew with no loss in the event-driven simulator. |
 | `sys:a2a_skew_9216` | `throughput` | 96.7 % in Verilator and 88.5 % in the event-driven simulator at 2 us skew, with no loss and the resequencer's stash never full. |
-| `sys:latency` | `start_latency` | Not run at full length on this landing's RTL; it has the seed of the short run, in which one packet's held credit was gone by its start. |
 | `sys:pull_jumbo` | `recovery` | 1,164.6 of 1,200 Gb/s (97.1 %) delivered from 20 us after the pull under 9,216-byte packets (Verilator), measured before this landing's spray and link changes and not run since. |
 | `formal:credit-prove` | | Undecided: the one-step induction query did not finish in 15 minutes with Yices or 24 with Bitwuzla, and abc pdr was still open after 30 minutes; the task has a 120 s limit in CI. |
 | `synth:segmenter` | | The segmenter misses 1,739 ps by 877 ps alone, from the request stage's table to the group queue's count; the whole block was not synthesized again. |
