@@ -80,6 +80,9 @@ module chb_seg_parse
   logic [ReplW-1:0] rp_ridx_q, rp_ridx_d;
   logic [ReplW-1:0] rp_eidx_q, rp_eidx_d;
   logic rp_dv_q, rp_dv_d;
+  logic rp_take;  // the read word goes out as an op
+  logic rp_wrap;  // the copy ends, the next one reads from the start
+  logic rp_stop;  // the last copy ends
 
   logic rb_wr;
   logic [ReplW-1:0] rb_waddr;
@@ -192,9 +195,10 @@ module chb_seg_parse
     mc_pad_d = mc_pad_q;
     mc_full_d = mc_full_q;
     rp_active_d = rp_active_q;
-    rp_ridx_d = rp_ridx_q;
     rp_eidx_d = rp_eidx_q;
-    rp_dv_d = rp_dv_q;
+    rp_take = 1'b0;
+    rp_wrap = 1'b0;
+    rp_stop = 1'b0;
     in_pop_o = 1'b0;
     lk_ask = 1'b0;
     lk_ask_group = '0;
@@ -202,8 +206,6 @@ module chb_seg_parse
     rb_wr = 1'b0;
     rb_waddr = '0;
     rb_wdata = '0;
-    rb_rd = 1'b0;
-    rb_raddr = rp_ridx_q;
     group = '0;
     group.data = in_data_i;
     nops = '0;
@@ -240,14 +242,17 @@ module chb_seg_parse
           group.data = rb_rdata[ReplWidth-1:15];
           group.op[0] = op;
           group.valid[0] = 1'b1;
-          rp_dv_d = 1'b0;
+          rp_take = 1'b1;
           rp_eidx_d = rp_eidx_q + 1'b1;
           if (op.endev) begin
             pad_left_d = mc_pad_q;
             rp_eidx_d = '0;
-            rp_ridx_d = '0;
+            rp_wrap = 1'b1;
             dq_pop = 1'b1;
-            if (dq_last) rp_active_d = 1'b0;
+            if (dq_last) begin
+              rp_active_d = 1'b0;
+              rp_stop = 1'b1;
+            end
           end
         end
       end else if (in_valid_i) begin
@@ -352,8 +357,6 @@ module chb_seg_parse
                     if (mc_more_d) begin
                       rp_active_d = 1'b1;
                       rp_eidx_d = '0;
-                      rp_ridx_d = '0;
-                      rp_dv_d = 1'b0;
                       stop = 1'b1;
                     end
                   end
@@ -378,19 +381,29 @@ module chb_seg_parse
       end
     end
 
-    // replay reads run ahead of the ops by one cycle
-    // A read in the cycle of a store would return the old word, so it waits one cycle.
-    if (rp_active_d && !rp_dv_d && rp_ridx_d < mc_beats_d && !rb_wr) begin
-      rb_rd = 1'b1;
-      rb_raddr = rp_ridx_d;
-      rp_ridx_d = rp_ridx_d + 1'b1;
-      rp_dv_d = 1'b1;
-    end
 
     ev_runt_o = runt_n;
     ev_bad_dest_o = dest_n;
     ev_mc_empty_o = empty_n;
     lk_keep = lk_pend_q && !taken;
+  end
+
+  // REPLAY READS
+  // A read runs a cycle ahead of its op. It is decided from the replay state alone and
+  // not from the pieces of the head beat, so a replay starts reading in the cycle after
+  // the packet's last beat, which is also the first cycle that sees that beat stored.
+  always_comb begin
+    logic [ReplW-1:0] ridx;
+    logic dv;
+    ridx = rp_wrap ? '0 : rp_ridx_q;
+    dv = rp_dv_q && !rp_take;
+    rb_rd = 1'b0;
+    if (rp_active_q && !rp_stop && !dv && ridx < mc_beats_q) begin
+      rb_rd = 1'b1;
+    end
+    rb_raddr = ridx;
+    rp_ridx_d = rb_rd ? ridx + 1'b1 : ridx;
+    rp_dv_d = dv || rb_rd;
   end
 
   // LOOKUP REQUEST
@@ -537,6 +550,7 @@ module chb_seg_parse
   end
   `CHB_ASSERT(a_out_stable, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_group_o))
   `CHB_ASSERT(a_repl_room, rb_wr |-> 32'(rb_waddr) < ReplBeats)
+  `CHB_ASSERT(a_repl_apart, rb_rd |-> !rb_wr)
   `CHB_ASSERT(a_lookup_pending, lk_wait_q |-> lk_pend_q)
   `CHB_ASSERT(a_lookup_held, lk_req_o && !lk_grant_i |=> lk_req_o && $stable(lk_group_o))
   `CHB_ASSERT(a_ask_once, lk_ask |-> !lk_ask_q && !lk_keep)
