@@ -21,8 +21,7 @@ module chb_seg_alloc
   input logic [NumEntries-1:0] pin_i,  // fill read by the request stage this cycle
   input logic open_valid_i,
   input logic [EntryW-1:0] open_entry_i,
-  input logic flush_valid_i,
-  input logic [VoqW-1:0] flush_voq_i,
+  input logic [NumEntries-1:0] flush_hit_i,  // entries of the VOQ flushed in this cycle
   input logic [NumEntries-1:0] expired_i,
   input logic [NumEntries-1:0] release_i,  // freed by placement, without packing
 
@@ -42,7 +41,8 @@ module chb_seg_alloc
   output seg_alloc_t out_o,
 
   output logic [NumEntries-1:0] ent_valid_o,
-  output logic [NumEntries-1:0][VoqW-1:0] ent_voq_o
+  output logic [NumEntries-1:0][VoqW-1:0] ent_voq_o,
+  output logic [NumEntries-1:0] ent_moved_o  // given a new VOQ in the cycle before
 );
   `include "chb_assert.svh"
 
@@ -52,6 +52,7 @@ module chb_seg_alloc
   logic [NumEntries-1:0] valid_q, valid_d;
   logic [NumEntries-1:0][VoqW-1:0] voq_q, voq_d;
   logic [NumEntries-1:0][NumEntries-1:0] lru_q, lru_d;  // [i][j]: i used after j
+  logic [NumEntries-1:0] moved_q, moved_d;
   logic open_q, open_d;
   logic [EntryW-1:0] open_entry_q, open_entry_d;
   logic [1:0] idx_q, idx_d;
@@ -104,15 +105,20 @@ module chb_seg_alloc
   // An entry whose VOQ has packets requested or in progress keeps its cell, because the
   // requested cell counts were worked out from that cell's fill. The request stage pins
   // the entries it reads in this cycle, so no cell closes under a count being made.
+  // The match with the request table is taken a cycle late, so that the candidates
+  // start from registers. An entry pinned or taken in the cycle before stays busy, which
+  // covers a VOQ that entered the table or the entry in that cycle.
   logic [NumEntries-1:0] busy;
+  logic [NumEntries-1:0] tracked_q, tracked_d;
 
   always_comb begin
     for (int i = 0; i < NumEntries; i++) begin
-      busy[i] = pin_i[i] || (open_valid_i && open_entry_i == EntryW'(i)) ||
-                (flush_valid_i && voq_q[i] == flush_voq_i);
+      tracked_d[i] = pin_i[i];
       for (int t = 0; t < TableSize; t++) begin
-        if (tbl_valid_i[t] && tbl_voq_i[t] == voq_q[i]) busy[i] = 1'b1;
+        if (tbl_valid_i[t] && tbl_voq_i[t] == voq_q[i]) tracked_d[i] = 1'b1;
       end
+      busy[i] = pin_i[i] || (open_valid_i && open_entry_i == EntryW'(i)) || flush_hit_i[i] ||
+                tracked_q[i] || moved_q[i];
     end
   end
 
@@ -195,45 +201,105 @@ module chb_seg_alloc
   end
 
   // OPS
+  // Every op is worked out as if the ops before it in this cycle went on, because an op
+  // only goes when they did. Only the stop runs from op to op.
   always_comb begin
     logic [3:0] valid4;
     seg_op_t [3:0] ops4;
     logic [3:0] hit4;
     logic [3:0][EntryW-1:0] hit_entry4;
-    logic [1:0] idx;
     logic [2:0] at;
-    logic [1:0] slot;
-    logic [1:0] nalloc;
-    logic stop;
-    logic feasible;
-    logic ok;
-    logic found;
-    logic alloc;
-    logic evict;
-    logic [EntryW-1:0] e;
-    logic pick;
-    seg_op_t op;
+    logic [2:0] here;
+    seg_op_t [2:0] op;
+    logic [2:0] ok;
+    logic [2:0] feasible;
+    logic [2:0] alloc;
+    logic [2:0] evict;
+    logic [2:0] pick;
+    logic [2:0] opened;  // the op's packet has an entry
     logic [2:0] placed_sop;
-    logic [2:0][EntryW-1:0] placed_entry;
-    logic [2:0][VoqW-1:0] placed_voq;
+    logic [2:0][EntryW-1:0] e;
+    logic [2:0][1:0] slot_close;
+    logic [1:0] used;
+    logic [1:0] nalloc;
+    logic [1:0] slot;
+    logic [1:0] idx;
+    logic open_now;
+    logic [EntryW-1:0] open_entry_now;
+    logic stop;
+    logic [2:0] go;
+    logic found;
+    logic [1:0] closes;
 
     valid4 = {1'b0, grp_i.valid};
     ops4 = {seg_op_t'('0), grp_i.op};
     hit4 = {1'b0, hit};
     hit_entry4 = {EntryW'(0), hit_entry};
+
+    // EACH OP ALONE
     op = '0;
-    feasible = 1'b0;
-    ok = 1'b0;
-    found = 1'b0;
-    alloc = 1'b0;
-    evict = 1'b0;
     e = '0;
-    pick = 1'b0;
-    out_valid_o = 1'b0;
-    grp_pop_o = 1'b0;
-    idx_d = '0;
+    placed_sop = '0;
+    used = '0;
+    nalloc = '0;
+    closes = '0;
+    open_now = open_q;
+    open_entry_now = open_entry_q;
+    for (int it = 0; it < 3; it++) begin
+      // Op it sits at idx_q + it.
+      at = 3'(idx_q) + 3'(it);
+      here[it] = grp_valid_i && at < 3'd3 && valid4[at[1:0]];
+      op[it] = ops4[at[1:0]];
+      ok[it] = 1'b1;
+      feasible[it] = 1'b1;
+      alloc[it] = 1'b0;
+      evict[it] = 1'b0;
+      pick[it] = nalloc[0];
+      slot_close[it] = closes;
+      e[it] = open_entry_now;
+      opened[it] = open_now;
+      found = 1'b0;
+      if (here[it] && op[it].sop) begin
+        ok[it] = rsp_ok_q[rsp_rd_q+RspW'(used)];
+        feasible[it] = (RspW + 1)'(used) < rsp_cnt_q;
+        if (ok[it]) begin
+          // a start of this cycle for the same VOQ has the entry already
+          found = Packing && hit4[at[1:0]];
+          e[it] = hit_entry4[at[1:0]];
+          for (int k = 0; k < it; k++) begin
+            if (Packing && placed_sop[k] && op[k].voq == op[it].voq) begin
+              found = 1'b1;
+              e[it] = e[k];
+            end
+          end
+          if (!found) begin
+            e[it] = cand[pick[it]];
+            alloc[it] = 1'b1;
+            evict[it] = cand_evict[pick[it]];
+            if (nalloc == 2'd2 || !cand_ok[pick[it]]) feasible[it] = 1'b0;
+            if (evict[it] && closes >= close_room_i) feasible[it] = 1'b0;
+          end
+        end
+        used = used + 2'd1;
+        opened[it] = ok[it];
+        open_now = ok[it];
+        open_entry_now = e[it];
+        if (alloc[it]) nalloc = nalloc + 2'd1;
+        if (evict[it]) closes = closes + 2'd1;
+      end
+      placed_sop[it] = here[it] && op[it].sop && ok[it];
+    end
+
+    // OPS THAT GO
+    stop = !out_room_i;
+    for (int it = 0; it < 3; it++) begin
+      go[it] = !stop && here[it] && feasible[it];
+      if (here[it] && !feasible[it]) stop = 1'b1;
+    end
+
     valid_d = valid_q;
     voq_d = voq_q;
+    moved_d = '0;
     lru_d = lru_q;
     open_d = open_q;
     open_entry_d = open_entry_q;
@@ -241,93 +307,44 @@ module chb_seg_alloc
     close_d = '0;
     clear_o = '0;
     nclose = '0;
-    rsp_used = '0;
     nalloc = '0;
-    idx = idx_q;
-    at = '0;
+    rsp_used = '0;
     slot = '0;
-    stop = !out_room_i;
-    placed_sop = '0;
-    placed_entry = '0;
-    placed_voq = '0;
     out_o = '0;
     out_o.data = grp_i.data;
-
     for (int it = 0; it < 3; it++) begin
-      // Op it sits at idx_q + it, because the ops before it in this cycle all went on.
-      at = 3'(idx_q) + 3'(it);
-      if (!stop && grp_valid_i && at < 3'd3 && valid4[at[1:0]]) begin
-        op = ops4[at[1:0]];
-        feasible = 1'b1;
-        ok = 1'b1;
-        alloc = 1'b0;
-        evict = 1'b0;
-        e = open_entry_d;
-
-        if (op.sop) begin
-          if ((RspW + 1)'(rsp_used) >= rsp_cnt_q) feasible = 1'b0;
-          else ok = rsp_ok_q[rsp_rd_q+RspW'(rsp_used)];
-          if (feasible && ok) begin
-            // a start of this cycle for the same VOQ has the entry already
-            found = Packing && hit4[at[1:0]];
-            e = hit_entry4[at[1:0]];
-            for (int k = 0; k < it; k++) begin
-              if (Packing && placed_sop[k] && placed_voq[k] == op.voq) begin
-                found = 1'b1;
-                e = placed_entry[k];
-              end
-            end
-            if (!found) begin
-              if (nalloc == 2'd2 || !cand_ok[nalloc[0]]) begin
-                feasible = 1'b0;
-              end else begin
-                pick = nalloc[0];
-                e = cand[pick];
-                alloc = 1'b1;
-                evict = cand_evict[pick];
-                if (evict && nclose >= close_room_i) feasible = 1'b0;
-              end
-            end
+      if (go[it]) begin
+        if (op[it].sop) begin
+          rsp_used = rsp_used + 2'd1;
+          open_d = ok[it];
+          open_entry_d = e[it];
+        end
+        if (alloc[it]) begin
+          valid_d[e[it]] = 1'b1;
+          voq_d[e[it]] = op[it].voq;
+          moved_d[e[it]] = 1'b1;
+          nalloc = nalloc + 2'd1;
+        end
+        if (evict[it]) begin
+          close_valid_d[slot_close[it][0]] = 1'b1;
+          close_d[slot_close[it][0]] = cand_close[pick[it]];
+          clear_o[e[it]] = 1'b1;
+          nclose = nclose + 2'd1;
+        end
+        if (Packing && opened[it]) begin
+          for (int j = 0; j < NumEntries; j++) begin
+            lru_d[e[it]][j] = (j != int'(e[it]));
+            lru_d[j][e[it]] = 1'b0;
           end
         end
-
-        if (!feasible) begin
-          stop = 1'b1;
-        end else begin
-          if (op.sop) begin
-            rsp_used = rsp_used + 2'd1;
-            open_d = ok;
-            open_entry_d = e;
-          end
-          if (alloc) begin
-            valid_d[e] = 1'b1;
-            voq_d[e] = op.voq;
-            nalloc = nalloc + 2'd1;
-          end
-          if (evict) begin
-            close_valid_d[nclose[0]] = 1'b1;
-            close_d[nclose[0]] = cand_close[pick];
-            clear_o[e] = 1'b1;
-            nclose = nclose + 2'd1;
-          end
-          if (Packing && (op.sop ? ok : open_d)) begin
-            for (int j = 0; j < NumEntries; j++) begin
-              lru_d[e][j] = (j != int'(e));
-              lru_d[j][e] = 1'b0;
-            end
-          end
-          placed_sop[it] = op.sop && ok;
-          placed_entry[it] = e;
-          placed_voq[it] = op.voq;
-          out_o.valid[it] = 1'b1;
-          out_o.op[it] = op;
-          out_o.ok[it] = ok;
-          out_o.entry[it] = e;
-          slot = slot + 2'd1;
-          idx = idx + 2'd1;
-        end
+        out_o.valid[it] = 1'b1;
+        out_o.op[it] = op[it];
+        out_o.ok[it] = ok[it];
+        out_o.entry[it] = e[it];
+        slot = slot + 2'd1;
       end
     end
+    idx = idx_q + slot;
 
     // CLOSES ON TIME
     // Only in a cycle without a new entry, so the closed cell is never also a victim. Such
@@ -354,6 +371,8 @@ module chb_seg_alloc
     if (!rst_ni) begin
       valid_q <= '0;
       voq_q <= '0;
+      moved_q <= '0;
+      tracked_q <= '0;
       lru_q <= '0;
       open_q <= 1'b0;
       open_entry_q <= '0;
@@ -370,6 +389,8 @@ module chb_seg_alloc
       // Placement frees entries only without packing, never one taken in this cycle.
       valid_q <= Packing ? valid_d : (valid_d & ~release_i);
       voq_q <= voq_d;
+      moved_q <= moved_d;
+      tracked_q <= tracked_d;
       lru_q <= lru_d;
       open_q <= open_d;
       open_entry_q <= open_entry_d;
@@ -398,11 +419,25 @@ module chb_seg_alloc
   assign close_o = close_q;
   assign ent_valid_o = valid_q;
   assign ent_voq_o = voq_q;
+  assign ent_moved_o = moved_q;
 
   `CHB_ASSERT(a_rsp_room, rsp_cnt_q <= (RspW + 1)'(RspDepth))
   `CHB_ASSERT(a_close_room, nclose <= close_room_i)
   // A victim is never an entry that an op in flight writes.
   `CHB_ASSERT(a_clear_idle, (clear_o & busy) == '0)
+`ifndef SYNTHESIS
+  // The late table match must still cover every entry whose VOQ is in the table now.
+  logic [NumEntries-1:0] in_table;
+  always_comb begin
+    in_table = '0;
+    for (int i = 0; i < NumEntries; i++) begin
+      for (int t = 0; t < TableSize; t++) begin
+        if (tbl_valid_i[t] && tbl_voq_i[t] == voq_q[i]) in_table[i] = 1'b1;
+      end
+    end
+  end
+  `CHB_ASSERT(a_busy_cover, (in_table & valid_q & ~busy) == '0)
+`endif
   `CHB_ASSERT(a_release_used, (release_i & ~valid_q) == '0)
 
 endmodule

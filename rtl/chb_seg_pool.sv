@@ -24,10 +24,12 @@ module chb_seg_pool
   output logic [NumEntries-1:0] pool_valid_o,
   output logic [NumEntries-1:0][VoqW-1:0] pool_voq_o,
   output logic [NumEntries-1:0][7:0] pool_fill_o,
+  output logic [NumEntries-1:0] pool_moved_o,
 
   // FLUSH AND CREDIT
   input logic flush_valid_i,
   input logic [VoqW-1:0] flush_voq_i,
+  input logic [NumEntries-1:0] flush_hit_i,
   input logic [NumVoqs-1:0] credit_idle_i,
 
   // CELL BUFFER
@@ -82,6 +84,7 @@ module chb_seg_pool
   // ALLOCATION
   logic [NumEntries-1:0] ent_valid;
   logic [NumEntries-1:0][VoqW-1:0] ent_voq;
+  logic [NumEntries-1:0] ent_moved;
   logic [NumEntries-1:0][7:0] ent_fill;
   logic [NumEntries-1:0][BufW-1:0] ent_buf;
   cell_acc_t [NumEntries-1:0] ent_acc;
@@ -109,8 +112,7 @@ module chb_seg_pool
     .pin_i          (pin_i),
     .open_valid_i   (open_valid),
     .open_entry_i   (open_entry),
-    .flush_valid_i  (flush_valid_i),
-    .flush_voq_i    (flush_voq_i),
+    .flush_hit_i    (flush_hit_i),
     .expired_i      (expired),
     .release_i      (released),
     .ent_fill_i     (ent_fill),
@@ -125,7 +127,8 @@ module chb_seg_pool
     .out_valid_o    (alloc_valid),
     .out_o          (alloc_out),
     .ent_valid_o    (ent_valid),
-    .ent_voq_o      (ent_voq)
+    .ent_voq_o      (ent_voq),
+    .ent_moved_o    (ent_moved)
   );
 
   // Two groups between the stages let allocation go on while planning takes the group
@@ -240,6 +243,7 @@ module chb_seg_pool
   assign pool_valid_o = ent_valid;
   assign pool_voq_o   = ent_voq;
   assign pool_fill_o  = ent_fill;
+  assign pool_moved_o = ent_moved;
 
   `CHB_ASSERT(a_close_credit, 32'(cq_used_q) <= CloseDepth)
   `CHB_ASSERT(a_stage_count, alloc_count <= 2'd2)

@@ -1,9 +1,9 @@
-// FIFO held in a RAM, with two output registers so a word pushed into an empty queue shows the next cycle.
+// FIFO held in a RAM, with three output registers so a word pushed into an empty queue shows the next cycle.
 module chb_seg_queue #(
   parameter type T = logic,
   parameter int unsigned Depth = 8,
   localparam int unsigned PtrW = $clog2(Depth),
-  localparam int unsigned CountW = $clog2(Depth + 3)
+  localparam int unsigned CountW = $clog2(Depth + 4)
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -18,6 +18,7 @@ module chb_seg_queue #(
   `include "chb_assert.svh"
 
   localparam int unsigned Width = $bits(T);
+  localparam int unsigned OutSlots = 3;
 
   // RAM PART
   logic [PtrW-1:0] wr_ptr_q, rd_ptr_q;
@@ -28,12 +29,13 @@ module chb_seg_queue #(
   logic [Width-1:0] ram_rdata;
 
   // OUTPUT REGISTERS
-  T [1:0] out_q, out_d;
+  T [OutSlots-1:0] out_q, out_d;
   logic [1:0] out_cnt_q, out_cnt_d;
 
   logic push;
   logic pop;
   logic bypass;
+  logic room;
 
   assign in_ready_o = ram_cnt_q != (PtrW + 1)'(Depth);
   assign push = in_valid_i && in_ready_o;
@@ -42,27 +44,32 @@ module chb_seg_queue #(
   assign pop = out_valid_o && out_ready_i;
   assign count_o = CountW'(ram_cnt_q) + CountW'(rd_pend_q) + CountW'(out_cnt_q);
 
-  // Order is kept by letting a push pass the RAM only while the RAM holds nothing, and
-  // a read is issued only when its word has a register to land in.
+  // Order is kept by letting a push pass the RAM only while the RAM holds nothing. A word
+  // enters the output registers only where it has room without this cycle's pop, so the
+  // pop, which comes late, only shifts the registers. The third register keeps a word
+  // ready in every cycle while the RAM is read.
   always_comb begin
-    out_d = out_q;
-    out_cnt_d = out_cnt_q;
-    if (pop) begin
-      out_d[0]  = out_q[1];
-      out_cnt_d = out_cnt_q - 2'd1;
-    end
-    if (rd_pend_q) begin
-      out_d[out_cnt_d[0]] = T'(ram_rdata);
-      out_cnt_d = out_cnt_d + 2'd1;
-    end
-    bypass = push && ram_cnt_q == '0 && out_cnt_d != 2'd2;
-    if (bypass) begin
-      out_d[out_cnt_d[0]] = in_data_i;
-      out_cnt_d = out_cnt_d + 2'd1;
-    end
+    T [OutSlots:0] fill;
+    logic [1:0] at;
+
+    room = 32'(out_cnt_q) + 32'(rd_pend_q) < OutSlots;
+    bypass = push && ram_cnt_q == '0 && room;
     ram_wr = push && !bypass;
-    ram_rd = ram_cnt_q != '0 && out_cnt_d != 2'd2;
+    ram_rd = ram_cnt_q != '0 && room;
     ram_cnt_d = ram_cnt_q + (PtrW + 1)'(ram_wr) - (PtrW + 1)'(ram_rd);
+
+    fill = {T'('0), out_q};
+    at = out_cnt_q;
+    if (rd_pend_q) begin
+      fill[at] = T'(ram_rdata);
+      at = at + 2'd1;
+    end
+    if (bypass) begin
+      fill[at] = in_data_i;
+      at = at + 2'd1;
+    end
+    for (int k = 0; k < OutSlots; k++) out_d[k] = pop ? fill[k+1] : fill[k];
+    out_cnt_d = at - 2'(pop);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -97,7 +104,7 @@ module chb_seg_queue #(
     .wr_data_i(Width'(in_data_i))
   );
 
-  `CHB_ASSERT(a_out_range, out_cnt_q <= 2'd2)
+  `CHB_ASSERT(a_out_range, 32'(out_cnt_q) + 32'(rd_pend_q) <= OutSlots)
   `CHB_ASSERT(a_ram_range, ram_cnt_q <= (PtrW + 1)'(Depth))
   `CHB_ASSERT(a_rw_apart, ram_rd && ram_wr |-> rd_ptr_q != wr_ptr_q)
   `CHB_ASSERT(a_out_hold, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o))

@@ -24,6 +24,7 @@ module chb_seg_request
   input logic [NumEntries-1:0] pool_valid_i,
   input logic [NumEntries-1:0][VoqW-1:0] pool_voq_i,
   input logic [NumEntries-1:0][7:0] pool_fill_i,
+  input logic [NumEntries-1:0] pool_moved_i,
   input logic [2:0] rel_valid_i,
   input logic [2:0][TableW-1:0] rel_tbl_i,
   input logic flush_valid_i,
@@ -34,6 +35,19 @@ module chb_seg_request
   output logic [NumEntries-1:0] pin_o
 );
   `include "chb_assert.svh"
+
+  typedef struct packed {
+    logic [2:0] valid;
+    seg_op_t [2:0] op;
+  } ops_t;
+
+  // Where each op's VOQ stands, found a cycle before the op is decided
+  typedef struct packed {
+    logic [2:0][TableSize-1:0] tbl;  // table entries holding the VOQ, valid or not
+    logic [2:0][NumEntries-1:0] pool;  // pool entries holding it, valid or not
+    logic [2:0][2:0] ahead;  // [i][j]: op j of the group decided in that cycle has it
+    logic [2:0][2:0] same;  // [i][j]: op j of the same group has it
+  } lookup_t;
 
   // TRACKING TABLE
   // One entry per VOQ with packets requested and not yet complete at placement.
@@ -51,52 +65,126 @@ module chb_seg_request
   adm_req_t [1:0] req_q, req_d;
   logic [1:0][TableW-1:0] req_tbl_q, req_tbl_d;
 
-  logic stall;
-  logic [1:0] r_idx_q, r_idx_d;
-  logic [1:0] nout;
+  // GROUPS WAITING
+  // Two groups wait here, so that parse sees a ready from a count. The ops of the head
+  // and their lookups have registers of their own, loaded as the group becomes the head.
+  seg_group_t [1:0] slot_q;
+  logic wr_ptr_q, rd_ptr_q;
+  logic [1:0] count_q, count_d;
+  logic hd_valid_q, hd_valid_d;
+  ops_t hd_q, hd_d;
+  lookup_t hd_lk_q, hd_lk_d;
+  logic [1:0] r_idx_q, r_idx_d;  // first op of the head still to go
+  logic push;
+  logic pop;
+
+  // GROUP OUT
+  logic out_valid_q;
+  seg_group_t out_group_q;
+  logic out_room;
   seg_group_t group;
 
+  // DECIDED IN THE CYCLE BEFORE
+  logic [2:0] prev_went_q, prev_went_d;
+  logic [2:0][TableSize-1:0] prev_hot_q, prev_hot_d;  // entry each start took
+  logic [TableSize-1:0] fresh_q, fresh_d;  // entries taken anew
+
+  assign out_room = !out_valid_q || out_ready_i;
+  assign push = in_valid_i && count_q != 2'd2;
+  assign in_ready_o = count_q != 2'd2;
+
+  // LOOKUPS AHEAD
+  // The ops that can be the head in the next cycle are the head itself, the other group
+  // waiting and the group coming in. Each is compared with the table and the pool as
+  // they stand now. The entries that the decision of this cycle takes are not in those
+  // compares, so the next cycle takes them from the ahead matrix and masks the entries
+  // taken anew. Pool entries that allocation gives a new VOQ in this cycle are masked
+  // in the next.
+  ops_t [2:0] cand;
+  lookup_t [2:0] cand_lk;
+
+  always_comb begin
+    cand[0] = hd_q;
+    cand[1] = '{valid: slot_q[!rd_ptr_q].valid, op: slot_q[!rd_ptr_q].op};
+    cand[2] = '{valid: in_group_i.valid, op: in_group_i.op};
+    cand_lk = '0;
+    if (Packing) begin
+      for (int c = 0; c < 3; c++) begin
+        for (int i = 0; i < 3; i++) begin
+          for (int t = 0; t < TableSize; t++) begin
+            cand_lk[c].tbl[i][t] = tbl_voq_q[t] == cand[c].op[i].voq;
+          end
+          for (int e = 0; e < NumEntries; e++) begin
+            cand_lk[c].pool[i][e] = pool_voq_i[e] == cand[c].op[i].voq;
+          end
+          for (int j = 0; j < 3; j++) begin
+            cand_lk[c].ahead[i][j] = hd_q.op[j].voq == cand[c].op[i].voq;
+            cand_lk[c].same[i][j]  = cand[c].op[j].voq == cand[c].op[i].voq;
+          end
+        end
+      end
+    end
+  end
+
+  // POOL ENTRIES READ
+  // The pool entry of every start of the head is pinned, so that its cell neither
+  // closes nor leaves its VOQ while a count is made from its fill. The pin comes from
+  // registers alone, because allocation chooses its victims from it.
+  logic [2:0][NumEntries-1:0] held;
+
+  always_comb begin
+    pin_o = '0;
+    for (int i = 0; i < 3; i++) begin
+      held[i] = hd_lk_q.pool[i] & pool_valid_i & ~pool_moved_i;
+      if (Packing && hd_valid_q && hd_q.valid[i] && hd_q.op[i].sop) pin_o = pin_o | held[i];
+    end
+  end
+
   // LOOKUPS
-  // Each start looks up its VOQ in the table and the pool as they stand at the start of
-  // the cycle, all in parallel. A VOQ has at most one entry in each, so a match is
-  // one-hot and read by an OR. A start behind another start of the same VOQ in this
-  // group takes that start's result instead.
+  // A start's table entry is the one that a start of its VOQ took in the cycle before,
+  // else its compare of the cycle before among the entries valid now. A VOQ has at most
+  // one entry in each of table and pool, so a match is one-hot and read by an OR.
   logic [2:0] lk_hit;
   logic [2:0][TableW-1:0] lk_idx;
   logic [2:0][7:0] lk_fill;
   logic [2:0] lk_poison;
   logic [2:0] lk_flush;
-  logic [1:0] free_ok;
-  logic [1:0][TableW-1:0] free_idx;
 
   always_comb begin
     for (int i = 0; i < 3; i++) begin
-      logic [VoqW-1:0] voq;
+      logic [TableSize-1:0] match;
+      logic [TableSize-1:0] taken;
       logic [7:0] tfill;
       logic [7:0] pfill;
-      voq = in_group_i.op[i].voq;
-      lk_hit[i] = 1'b0;
+      taken = '0;
+      for (int j = 0; j < 3; j++) begin
+        if (prev_went_q[j] && hd_lk_q.ahead[i][j]) taken = taken | prev_hot_q[j];
+      end
+      match = (taken != '0) ? taken : (hd_lk_q.tbl[i] & tbl_valid_q & ~fresh_q);
       lk_idx[i] = '0;
       lk_poison[i] = 1'b0;
       tfill = '0;
       pfill = '0;
       for (int t = 0; t < TableSize; t++) begin
-        if (tbl_valid_q[t] && tbl_voq_q[t] == voq) begin
-          lk_hit[i] = 1'b1;
+        if (match[t]) begin
           lk_idx[i] = lk_idx[i] | TableW'(t);
           tfill = tfill | tbl_fill_q[t];
           lk_poison[i] = lk_poison[i] | tbl_poison_q[t];
         end
       end
       for (int e = 0; e < NumEntries; e++) begin
-        if (pool_valid_i[e] && pool_voq_i[e] == voq) pfill = pfill | pool_fill_i[e];
+        if (held[i][e]) pfill = pfill | pool_fill_i[e];
       end
+      lk_hit[i] = match != '0;
       lk_fill[i] = lk_hit[i] ? tfill : pfill;
-      lk_flush[i] = flush_valid_i && flush_voq_i == voq;
+      lk_flush[i] = flush_valid_i && flush_voq_i == hd_q.op[i].voq;
     end
   end
 
   // the two lowest free table entries
+  logic [1:0] free_ok;
+  logic [1:0][TableW-1:0] free_idx;
+
   always_comb begin
     logic [TableSize-1:0] free;
     logic [TableSize-1:0] below;
@@ -118,138 +206,183 @@ module chb_seg_request
     end
   end
 
-  // STARTS IN ORDER
-  // Ops ahead of a start that must wait still go on, because one of them may be the end
-  // of the packet the start is waiting for.
-  always_comb begin
-    logic [1:0] port;
-    logic [1:0] nfresh;
-    logic [7:0] fill_at;
-    logic [6:0] cells;
-    logic [7:0] left;
-    logic hit;
-    logic poison;
-    logic [TableW-1:0] idx;
-    logic [2:0] went;
-    logic [2:0][TableW-1:0] went_idx;
-    logic [2:0][7:0] went_left;
-    seg_op_t op;
+  // STARTS
+  // Every op is worked out as if the ops before it went on, so only the stall runs from
+  // op to op. A group holds at most two starts, so a start that takes the fill of an
+  // earlier start of its VOQ takes one that was worked out from a lookup.
+  logic [2:0] eligible;
+  logic [2:0] start;
+  logic [2:0] hit;
+  logic [2:0][TableW-1:0] idx;
+  logic [2:0][6:0] cells;
+  logic [2:0][7:0] left_lk;
+  logic [2:0][7:0] left;
+  logic [2:0] port;
+  logic [2:0] own_stall;
+  logic [2:0] goes;
+  logic [2:0] went;
+  logic stall;
+  logic [1:0] nout;
 
-    fill_at = '0;
-    cells = '0;
-    left = '0;
-    hit = 1'b0;
-    poison = 1'b0;
-    idx = '0;
-    went = '0;
-    went_idx = '0;
-    went_left = '0;
+  always_comb begin
+    logic [1:0] nfresh;
+    logic [1:0] nstart;
+    logic [7:0] fill_at;
+    logic poison;
+    logic [6:0] unused_cells;
+
     nfresh = '0;
-    op = '0;
+    nstart = '0;
+    for (int i = 0; i < 3; i++) begin
+      eligible[i] = hd_valid_q && out_room && hd_q.valid[i] && 2'(i) >= r_idx_q;
+      start[i] = eligible[i] && hd_q.op[i].sop;
+      {unused_cells, left_lk[i]} = cell_count(Packing ? lk_fill[i] : 8'd0, hd_q.op[i].quot,
+                                              hd_q.op[i].rem);
+
+      hit[i] = Packing && lk_hit[i];
+      idx[i] = Packing ? lk_idx[i] : '0;
+      fill_at = Packing ? lk_fill[i] : 8'd0;
+      poison = lk_poison[i];
+      for (int j = 0; j < i; j++) begin
+        if (Packing && start[j] && hd_lk_q.same[i][j]) begin
+          hit[i] = 1'b1;
+          idx[i] = idx[j];
+          fill_at = left_lk[j];
+          poison = 1'b0;
+        end
+      end
+      if (Packing && !hit[i]) idx[i] = free_idx[nfresh[0]];
+
+      own_stall[i] = 1'b0;
+      if (Packing && start[i]) begin
+        if (hit[i]) own_stall[i] = poison;
+        else own_stall[i] = nfresh == 2'd2 || !free_ok[nfresh[0]];
+        if (lk_flush[i]) own_stall[i] = 1'b1;
+      end
+
+      {cells[i], left[i]} = cell_count(fill_at, hd_q.op[i].quot, hd_q.op[i].rem);
+      port[i] = nstart[0];
+      if (start[i]) begin
+        nstart = nstart + 2'd1;
+        if (!hit[i]) nfresh = nfresh + 2'd1;
+      end
+    end
+
+    stall = 1'b0;
+    nout = '0;
+    for (int i = 0; i < 3; i++) begin
+      stall = stall || (eligible[i] && own_stall[i]);
+      goes[i] = eligible[i] && !stall;
+      went[i] = goes[i] && start[i];
+      if (goes[i]) nout = nout + 2'd1;
+    end
+  end
+
+  // GROUP OUT AND REQUESTS
+  // The ops that go are those from r_idx_q up to the first that stalls. An index past
+  // the last op reads an empty fourth op.
+  always_comb begin
+    logic [3:0] goes4;
+    seg_op_t [3:0] ops4;
+    logic [1:0] at;
+    goes4 = {1'b0, goes};
+    ops4 = {seg_op_t'('0), hd_q.op};
+    for (int i = 0; i < 3; i++) begin
+      if (hd_q.op[i].sop) begin
+        ops4[i].cells = cells[i];
+        ops4[i].tbl = idx[i];
+      end
+    end
+    group = '0;
+    group.data = slot_q[rd_ptr_q].data;
+    for (int k = 0; k < 3; k++) begin
+      at = r_idx_q + 2'(k);
+      if (goes4[at]) begin
+        group.valid[k] = 1'b1;
+        group.op[k] = ops4[at];
+      end
+    end
+
+    req_valid_d = '0;
+    req_d = '0;
+    req_tbl_d = '0;
+    for (int i = 0; i < 3; i++) begin
+      if (went[i]) begin
+        req_valid_d[port[i]] = 1'b1;
+        req_d[port[i]].voq = hd_q.op[i].voq;
+        req_d[port[i]].cells = cells[i];
+        req_tbl_d[port[i]] = idx[i];
+      end
+    end
+  end
+
+  // HEAD
+  // The head leaves once all its ops have gone. The rest of a group waits here.
+  always_comb begin
+    pop = hd_valid_q && out_room && !stall;
+    r_idx_d = r_idx_q;
+    if (hd_valid_q && out_room) r_idx_d = stall ? r_idx_q + nout : '0;
+    count_d = count_q + 2'(push) - 2'(pop);
+
+    hd_valid_d = count_d != '0;
+    hd_d = cand[0];
+    hd_lk_d = cand_lk[0];
+    if (pop || !hd_valid_q) begin
+      hd_d = (count_q == 2'd2) ? cand[1] : cand[2];
+      hd_lk_d = (count_q == 2'd2) ? cand_lk[1] : cand_lk[2];
+    end
+    if (!hd_valid_d) begin
+      hd_d = '0;
+      hd_lk_d = '0;
+    end
+  end
+
+  // TABLE UPDATE
+  // Releases are counted off first, from registers, and the starts of this cycle are
+  // added to what is left. A flush and a refusal mark entries as they stand now: a start
+  // of the flushed VOQ stalls in this cycle, and a refused start's entry is in use.
+  always_comb begin
     tbl_valid_d = tbl_valid_q;
     tbl_voq_d = tbl_voq_q;
     tbl_cnt_d = tbl_cnt_q;
     tbl_fill_d = tbl_fill_q;
     tbl_poison_d = tbl_poison_q;
     tbl_flushed_d = tbl_flushed_q;
-    group = '0;
-    group.data = in_group_i.data;
-    stall = 1'b0;
-    port = '0;
-    nout = '0;
-    req_valid_d = '0;
-    req_d = '0;
-    req_tbl_d = '0;
-
-    for (int i = 0; i < 3; i++) begin
-      if (in_valid_i && in_group_i.valid[i] && 2'(i) >= r_idx_q && !stall) begin
-        op = in_group_i.op[i];
-        if (op.sop) begin
-          fill_at = '0;
-          hit = 1'b0;
-          poison = 1'b0;
-          idx = '0;
-          if (Packing) begin
-            hit = lk_hit[i];
-            idx = lk_idx[i];
-            fill_at = lk_fill[i];
-            poison = lk_poison[i];
-            for (int j = 0; j < i; j++) begin
-              if (went[j] && in_group_i.op[j].voq == op.voq) begin
-                hit = 1'b1;
-                idx = went_idx[j];
-                fill_at = went_left[j];
-                poison = 1'b0;
-              end
-            end
-            if (hit) begin
-              if (poison) stall = 1'b1;
-            end else begin
-              idx = free_idx[nfresh[0]];
-              if (nfresh == 2'd2 || !free_ok[nfresh[0]]) stall = 1'b1;
-            end
-            if (lk_flush[i]) stall = 1'b1;
-          end
-          if (!stall) begin
-            {cells, left} = cell_count(fill_at, op.quot, op.rem);
-            op.cells = cells;
-            op.tbl = idx;
-            req_valid_d[port[0]] = 1'b1;
-            req_d[port[0]].voq = op.voq;
-            req_d[port[0]].cells = cells;
-            req_tbl_d[port[0]] = idx;
-            if (Packing) begin
-              went[i] = 1'b1;
-              went_idx[i] = idx;
-              went_left[i] = left;
-              if (!hit) nfresh = nfresh + 2'd1;
-              tbl_valid_d[idx] = 1'b1;
-              tbl_voq_d[idx] = op.voq;
-              tbl_cnt_d[idx] = (hit ? tbl_cnt_d[idx] : 5'd0) + 5'd1;
-              tbl_fill_d[idx] = left;
-              if (!hit) begin
-                tbl_poison_d[idx]  = 1'b0;
-                tbl_flushed_d[idx] = 1'b0;
-              end
-            end
-            port = port + 2'd1;
-          end
-        end
-        if (!stall) begin
-          group.op[nout] = op;
-          group.valid[nout] = 1'b1;
-          nout = nout + 2'd1;
-        end
-      end
-    end
-
-    if (!out_ready_i || nout == '0) begin
-      req_valid_d = '0;
-      tbl_valid_d = tbl_valid_q;
-      tbl_voq_d = tbl_voq_q;
-      tbl_cnt_d = tbl_cnt_q;
-      tbl_fill_d = tbl_fill_q;
-      tbl_poison_d = tbl_poison_q;
-      tbl_flushed_d = tbl_flushed_q;
-    end
-
-    // the rest of a group waits here
-    r_idx_d = r_idx_q;
-    if (in_valid_i && out_ready_i) begin
-      if (!stall) r_idx_d = '0;
-      else r_idx_d = r_idx_q + nout;
-    end
+    prev_went_d = '0;
+    prev_hot_d = '0;
+    fresh_d = '0;
 
     if (Packing) begin
-      // RELEASES
-      for (int r = 0; r < 3; r++) begin
-        if (rel_valid_i[r]) tbl_cnt_d[rel_tbl_i[r]] = tbl_cnt_d[rel_tbl_i[r]] - 5'd1;
-      end
       for (int t = 0; t < TableSize; t++) begin
-        if (tbl_cnt_d[t] == '0) tbl_valid_d[t] = 1'b0;
+        logic [4:0] kept;
+        logic [1:0] added;
+        logic flushed;
+        kept = tbl_cnt_q[t];
+        for (int r = 0; r < 3; r++) begin
+          if (rel_valid_i[r] && rel_tbl_i[r] == TableW'(t)) kept = kept - 5'd1;
+        end
+        flushed = flush_valid_i && tbl_valid_q[t] && kept != '0 && tbl_voq_q[t] == flush_voq_i;
+        added = '0;
+        for (int i = 0; i < 3; i++) begin
+          if (went[i] && idx[i] == TableW'(t)) begin
+            added = added + 2'd1;
+            tbl_voq_d[t]  = hd_q.op[i].voq;
+            tbl_fill_d[t] = left[i];
+            if (!hit[i]) fresh_d[t] = 1'b1;
+          end
+        end
+        tbl_cnt_d[t] = kept + 5'(added);
+        tbl_valid_d[t] = kept != '0 || added != '0;
+        if (fresh_d[t]) begin
+          tbl_poison_d[t]  = 1'b0;
+          tbl_flushed_d[t] = 1'b0;
+        end
+        if (flushed) begin
+          tbl_poison_d[t]  = 1'b1;
+          tbl_flushed_d[t] = 1'b1;
+        end
       end
 
-      // REFUSALS AND FLUSHES
       // Fills projected past a refused or flushed packet are wrong, so the VOQ takes no
       // new request until its packets in flight have drained.
       for (int p = 0; p < 2; p++) begin
@@ -257,39 +390,27 @@ module chb_seg_request
           tbl_poison_d[pend_tbl_q[AdmLatency-1][p]] = 1'b1;
         end
       end
-      if (flush_valid_i) begin
-        for (int t = 0; t < TableSize; t++) begin
-          if (tbl_valid_d[t] && tbl_voq_d[t] == flush_voq_i) begin
-            tbl_poison_d[t]  = 1'b1;
-            tbl_flushed_d[t] = 1'b1;
-          end
-        end
-      end
+
+      prev_went_d = went;
+      for (int i = 0; i < 3; i++) prev_hot_d[i] = TableSize'(1) << idx[i];
     end
   end
-
-  // POOL ENTRIES READ
-  // Every start waiting here pins its VOQ's pool entry, whether or not it is requested in
-  // this cycle, so the pin comes from registers alone.
-  always_comb begin
-    pin_o = '0;
-    for (int e = 0; e < NumEntries; e++) begin
-      for (int i = 0; i < 3; i++) begin
-        if (Packing && in_valid_i && in_group_i.valid[i] && in_group_i.op[i].sop &&
-            pool_valid_i[e] && pool_voq_i[e] == in_group_i.op[i].voq) begin
-          pin_o[e] = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign in_ready_o  = out_ready_i && !stall;
-  assign out_valid_o = in_valid_i && nout != '0;
-  assign out_group_o = group;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      wr_ptr_q <= 1'b0;
+      rd_ptr_q <= 1'b0;
+      count_q <= '0;
+      hd_valid_q <= 1'b0;
+      hd_q <= '0;
+      hd_lk_q <= '0;
       r_idx_q <= '0;
+      slot_q <= '0;
+      out_valid_q <= 1'b0;
+      out_group_q <= '0;
+      prev_went_q <= '0;
+      prev_hot_q <= '0;
+      fresh_q <= '0;
       tbl_valid_q <= '0;
       tbl_voq_q <= '0;
       tbl_cnt_q <= '0;
@@ -302,7 +423,23 @@ module chb_seg_request
       req_q <= '0;
       req_tbl_q <= '0;
     end else begin
+      if (push) begin
+        slot_q[wr_ptr_q] <= in_group_i;
+        wr_ptr_q <= !wr_ptr_q;
+      end
+      if (pop) rd_ptr_q <= !rd_ptr_q;
+      count_q <= count_d;
+      hd_valid_q <= hd_valid_d;
+      hd_q <= hd_d;
+      hd_lk_q <= hd_lk_d;
       r_idx_q <= r_idx_d;
+      if (out_room) begin
+        out_valid_q <= nout != '0;
+        out_group_q <= group;
+      end
+      prev_went_q <= prev_went_d;
+      prev_hot_q <= prev_hot_d;
+      fresh_q <= fresh_d;
       tbl_valid_q <= tbl_valid_d;
       tbl_voq_q <= tbl_voq_d;
       tbl_cnt_q <= tbl_cnt_d;
@@ -321,6 +458,8 @@ module chb_seg_request
     end
   end
 
+  assign out_valid_o = out_valid_q;
+  assign out_group_o = out_group_q;
   assign adm_req_valid_o = req_valid_q;
   assign adm_req_o = req_q;
   assign tbl_valid_o = tbl_valid_q;
@@ -329,9 +468,10 @@ module chb_seg_request
 
 `ifndef SYNTHESIS
   // The lookups read a match by an OR, so a VOQ holds at most one entry in the table and
-  // in the pool.
+  // in the pool. The lookups found a cycle ahead must equal a search of the state now.
   logic tbl_once;
   logic pool_once;
+  logic [2:0] lk_same;
   always_comb begin
     tbl_once = 1'b1;
     pool_once = 1'b1;
@@ -345,13 +485,46 @@ module chb_seg_request
         if (pool_valid_i[e] && pool_valid_i[f] && pool_voq_i[e] == pool_voq_i[f]) pool_once = 1'b0;
       end
     end
+    for (int i = 0; i < 3; i++) begin
+      logic found;
+      logic [TableW-1:0] at;
+      logic [7:0] fill;
+      found = 1'b0;
+      at = '0;
+      fill = '0;
+      for (int t = 0; t < TableSize; t++) begin
+        if (tbl_valid_q[t] && tbl_voq_q[t] == hd_q.op[i].voq) begin
+          found = 1'b1;
+          at = TableW'(t);
+          fill = tbl_fill_q[t];
+        end
+      end
+      if (!found) begin
+        for (int e = 0; e < NumEntries; e++) begin
+          if (pool_valid_i[e] && pool_voq_i[e] == hd_q.op[i].voq) fill = pool_fill_i[e];
+        end
+      end
+      lk_same[i] = lk_hit[i] == found && lk_fill[i] == fill &&
+                   (!found || (lk_idx[i] == at && lk_poison[i] == tbl_poison_q[at]));
+    end
   end
   `CHB_ASSERT(a_table_once, !Packing || tbl_once)
   `CHB_ASSERT(a_pool_once, !Packing || pool_once)
+  for (genvar i = 0; i < 3; i++) begin : g_lookup_check
+    `CHB_ASSERT(a_lookup_now, hd_valid_q && hd_q.valid[i] && hd_q.op[i].sop |->
+                !Packing || lk_same[i])
+  end
 `endif
 
   `CHB_ASSERT(a_rsp_on_time, adm_rsp_valid_i == pend_valid_q[AdmLatency-1])
   `CHB_ASSERT(a_second_port, !adm_req_valid_o[0] |-> !adm_req_valid_o[1])
+  `CHB_ASSERT(a_two_starts, hd_valid_q |-> $countones(hd_q.valid & {hd_q.op[2].sop,
+              hd_q.op[1].sop, hd_q.op[0].sop}) <= 2)
+  `CHB_ASSERT(a_head_slot, hd_valid_q |-> hd_q.valid == slot_q[rd_ptr_q].valid &&
+              hd_q.op == slot_q[rd_ptr_q].op)
+  `CHB_ASSERT(a_head_count, hd_valid_q == (count_q != '0))
+  `CHB_ASSERT(a_count_range, count_q <= 2'd2)
+  `CHB_ASSERT(a_out_hold, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_group_o))
   for (genvar t = 0; t < TableSize; t++) begin : g_tbl_check
     `CHB_ASSERT(a_cnt_range, tbl_valid_q[t] |-> tbl_cnt_q[t] != '0)
   end

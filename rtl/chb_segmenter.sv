@@ -85,17 +85,27 @@ module chb_segmenter
 
   // FLUSH
   // The flush is taken into a register before any stage sees it, so that the port
-  // budget is not spent on the pool's ops. Every stage sees it in the same cycle.
+  // budget is not spent on the pool's ops. Every stage sees it in the same cycle. The
+  // pool entries of its VOQ are matched on the way in, so that allocation's victims
+  // start from registers. An entry that allocation gives a VOQ in the same cycle is
+  // busy in the next anyway.
   logic flush_q;
   logic [VoqW-1:0] flush_voq_q;
+  logic [NumEntries-1:0] flush_hit_q;
+  logic [NumEntries-1:0] pool_valid;
+  logic [NumEntries-1:0][VoqW-1:0] pool_voq;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_q <= 1'b0;
       flush_voq_q <= '0;
+      flush_hit_q <= '0;
     end else begin
       flush_q <= flush_valid_i;
       flush_voq_q <= flush_voq_i;
+      for (int e = 0; e < NumEntries; e++) begin
+        flush_hit_q[e] <= flush_valid_i && pool_voq[e] == flush_voq_i;
+      end
     end
   end
 
@@ -142,36 +152,12 @@ module chb_segmenter
     .lk_bitmap_o(lk_bitmap)
   );
 
-  // A register stage between parse and the request stage, so that parse's ready comes
-  // from a count and not from the request stage's ops.
-  logic ask_valid;
-  logic ask_ready;
-  seg_group_t ask_group;
-  logic [1:0] ask_count;
-
-  chb_fifo #(
-    .T    (seg_group_t),
-    .Depth(2)
-  ) u_ask (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (parse_valid),
-    .in_ready_o (parse_ready),
-    .in_data_i  (parse_group),
-    .out_valid_o(ask_valid),
-    .out_ready_i(ask_ready),
-    .out_data_o (ask_group),
-    .count_o    (ask_count)
-  );
-
   // ADMISSION
   logic req_valid;
   logic req_ready;
   seg_group_t req_group;
-  logic [NumEntries-1:0] pool_valid;
-  logic [NumEntries-1:0][VoqW-1:0] pool_voq;
   logic [NumEntries-1:0][7:0] pool_fill;
+  logic [NumEntries-1:0] pool_moved;
   logic [2:0] rel_valid;
   logic [2:0][TableW-1:0] rel_tbl;
   logic [TableSize-1:0] tbl_valid;
@@ -182,9 +168,9 @@ module chb_segmenter
   chb_seg_request u_request (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .in_valid_i     (ask_valid),
-    .in_group_i     (ask_group),
-    .in_ready_o     (ask_ready),
+    .in_valid_i     (parse_valid),
+    .in_group_i     (parse_group),
+    .in_ready_o     (parse_ready),
     .out_valid_o    (req_valid),
     .out_group_o    (req_group),
     .out_ready_i    (req_ready),
@@ -195,6 +181,7 @@ module chb_segmenter
     .pool_valid_i   (pool_valid),
     .pool_voq_i     (pool_voq),
     .pool_fill_i    (pool_fill),
+    .pool_moved_i   (pool_moved),
     .rel_valid_i    (rel_valid),
     .rel_tbl_i      (rel_tbl),
     .flush_valid_i  (flush_q),
@@ -209,7 +196,7 @@ module chb_segmenter
   logic grp_valid;
   logic grp_pop;
   seg_group_t grp;
-  logic [$clog2(GroupDepth+3)-1:0] grp_count;
+  logic [$clog2(GroupDepth+4)-1:0] grp_count;
 
   chb_seg_queue #(
     .T    (seg_group_t),
@@ -259,8 +246,10 @@ module chb_segmenter
     .pool_valid_o   (pool_valid),
     .pool_voq_o     (pool_voq),
     .pool_fill_o    (pool_fill),
+    .pool_moved_o   (pool_moved),
     .flush_valid_i  (flush_q),
     .flush_voq_i    (flush_voq_q),
+    .flush_hit_i    (flush_hit_q),
     .credit_idle_i  (credit_idle_i),
     .done_valid_i   (done_valid),
     .done_buf_i     (done_buf),
@@ -426,8 +415,14 @@ module chb_segmenter
   `CHB_ASSERT(a_cell_payload, cell_valid_o |-> cell_o.meta.fill != '0)
   `CHB_ASSERT(a_ret_cells, adm_ret_valid_o |-> adm_ret_o.cells != '0)
   `CHB_ASSERT(a_beat_count, beat_count <= 2'd2)
-  `CHB_ASSERT(a_ask_count, ask_count <= 2'd2)
-  `CHB_ASSERT(a_group_count, 32'(grp_count) <= GroupDepth + 2)
+  `CHB_ASSERT(a_group_count, 32'(grp_count) <= GroupDepth + 3)
+`ifndef SYNTHESIS
+  logic [NumEntries-1:0] flush_now;
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) flush_now[e] = pool_voq[e] == flush_voq_q;
+  end
+  `CHB_ASSERT(a_flush_hit, flush_q |-> (flush_now & ~flush_hit_q & ~pool_moved) == '0)
+`endif
   `CHB_ASSERT(a_acc_room, pkts_acc_q < 8'd200 && cut_acc_q < 8'd200)
   `CHB_ASSERT_KNOWN(a_ready_known, host_ready_o)
   `CHB_ASSERT_KNOWN(a_cell_valid_known, cell_valid_o)
