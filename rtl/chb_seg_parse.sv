@@ -87,6 +87,9 @@ module chb_seg_parse
   logic rb_wr;
   logic [ReplW-1:0] rb_waddr;
   logic [ReplWidth-1:0] rb_wdata;
+  logic rb_wr_q;
+  logic [ReplW-1:0] rb_waddr_q;
+  logic [ReplWidth-1:0] rb_wdata_q;
   logic rb_rd;
   logic [ReplW-1:0] rb_raddr;
   logic [ReplWidth-1:0] rb_rdata;
@@ -391,14 +394,16 @@ module chb_seg_parse
   // REPLAY READS
   // A read runs a cycle ahead of its op. It is decided from the replay state alone and
   // not from the pieces of the head beat, so a replay starts reading in the cycle after
-  // the packet's last beat, which is also the first cycle that sees that beat stored.
+  // the packet's last beat. Beats are stored a cycle after parse takes them, and a read
+  // of the word being stored would return the old word, so such a read waits a cycle.
   always_comb begin
     logic [ReplW-1:0] ridx;
     logic dv;
     ridx = rp_wrap ? '0 : rp_ridx_q;
     dv = rp_dv_q && !rp_take;
     rb_rd = 1'b0;
-    if (rp_active_q && !rp_stop && !dv && ridx < mc_beats_q) begin
+    if (rp_active_q && !rp_stop && !dv && ridx < mc_beats_q &&
+        !(rb_wr_q && rb_waddr_q == ridx)) begin
       rb_rd = 1'b1;
     end
     rb_raddr = ridx;
@@ -448,17 +453,23 @@ module chb_seg_parse
       .rd_en_i  (rb_rd),
       .rd_addr_i(rb_raddr),
       .rd_data_o(rb_rdata),
-      .wr_en_i  (rb_wr),
-      .wr_addr_i(rb_waddr),
-      .wr_data_i(rb_wdata)
+      .wr_en_i  (rb_wr_q),
+      .wr_addr_i(rb_waddr_q),
+      .wr_data_i(rb_wdata_q)
     );
   end else begin : g_no_repl
     // Nothing is stored without multicast.
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_repl;
-    assign unused_repl = ^{rb_rd, rb_raddr, rb_wdata};
+    assign unused_repl = ^{rb_rd, rb_raddr, rb_wdata_q};
     /* verilator lint_on UNUSEDSIGNAL */
     assign rb_rdata = '0;
+  end
+
+  // The store into the replication buffer is registered, because its enable and the
+  // byte count of its word come out of the loop over the pieces of a beat.
+  always_ff @(posedge clk_i) begin
+    if (rb_wr) rb_wdata_q <= rb_wdata;
   end
 
   // STATE
@@ -488,6 +499,8 @@ module chb_seg_parse
       rp_ridx_q <= '0;
       rp_eidx_q <= '0;
       rp_dv_q <= 1'b0;
+      rb_wr_q <= 1'b0;
+      rb_waddr_q <= '0;
       out_valid_q <= 1'b0;
       out_group_q <= '0;
     end else begin
@@ -515,6 +528,8 @@ module chb_seg_parse
       rp_ridx_q <= rp_ridx_d;
       rp_eidx_q <= rp_eidx_d;
       rp_dv_q <= rp_dv_d;
+      rb_wr_q <= rb_wr;
+      if (rb_wr) rb_waddr_q <= rb_waddr;
       if (advance) begin
         out_valid_q <= (group.valid != '0);
         out_group_q <= group;
@@ -550,7 +565,7 @@ module chb_seg_parse
   end
   `CHB_ASSERT(a_out_stable, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_group_o))
   `CHB_ASSERT(a_repl_room, rb_wr |-> 32'(rb_waddr) < ReplBeats)
-  `CHB_ASSERT(a_repl_apart, rb_rd |-> !rb_wr)
+  `CHB_ASSERT(a_repl_apart, rb_rd |-> !(rb_wr_q && rb_waddr_q == rb_raddr))
   `CHB_ASSERT(a_lookup_pending, lk_wait_q |-> lk_pend_q)
   `CHB_ASSERT(a_lookup_held, lk_req_o && !lk_grant_i |=> lk_req_o && $stable(lk_group_o))
   `CHB_ASSERT(a_ask_once, lk_ask |-> !lk_ask_q && !lk_keep)
