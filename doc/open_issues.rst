@@ -335,17 +335,12 @@ Timing and layout
 -----------------
 
 ``synth:segmenter``
-   The segmenter misses 1,739 ps alone by 877 ps on the RTL of this landing, against
-   740 ps before (the synthesis script run on ``chb_segmenter`` alone, pnr build, two
-   threads). The worst path runs from the request stage's table (``u_ask.rd_ptr_q``) to
-   the group queue's count (``u_groups.ram_cnt_q``), the path that an earlier unmerged
-   attempt had already shown at about -860 ps. The two segmenter changes
-   of this landing, the idle time of 0 and the placement op without bytes, are not on it,
-   and each alone gave -902 and -894 ps, so the figure moves with the netlist rather than
-   with them. Placement is planned a cycle ahead (Segmenter planning in
-   ``doc/timing.rst``), which gave -1,547, -1,069, -859 and -740 ps in turn. The path
-   needs the busy entries and candidates of allocation registered a cycle ahead. The
-   whole-block figure (-1,665 ps) is from before the planning stage.
+   The segmenter misses 1,739 ps alone by 456 ps (the synthesis script run on
+   ``chb_segmenter`` alone, pnr build, two threads). Its worst paths run from the input
+   buffer (``u_beats.rd_ptr_q``) through parse's pieces of a beat, which are worked out
+   in series, to the store register of the replication buffer and to parse's output
+   register (timing note, section Segmenter). The whole-block figure (-1,665 ps) is from
+   before the segmenter's planning stage.
 
 ``synth:spray``
    The spray scheduler alone misses 1,739 ps by 16 ps on this landing's RTL (the

@@ -16,11 +16,11 @@ A host beat goes through these stages in order:
 * parse (``chb_seg_parse``), which splits the beat into up to three pieces (the end
   of the open packet and up to two new packets), checks each new packet, cuts bytes
   beyond the declared length, adds pad, and replays multicast copies;
-* a register stage of two groups, so that parse sees a ready from a count;
-* request (``chb_seg_request``), which sends each new packet's admission request with
-  the number of cells it will open;
-* a queue of eight groups in a RAM (``chb_seg_queue``), where work waits for its
-  admission answers;
+* request (``chb_seg_request``), which holds two groups, so that parse sees a ready
+  from a count, and sends each new packet's admission request with the number of cells
+  it will open;
+* a register and a queue of eight groups in a RAM (``chb_seg_queue``), where work waits
+  for its admission answers;
 * allocation (``chb_seg_alloc``), which takes each start's admission answer, finds the
   entry of its VOQ in the pool of open cells or takes a new one, closes the cell of an
   entry it takes over, and closes cells on their timers (``chb_seg_timers``);
@@ -53,6 +53,20 @@ Placement keeps the buffers, the running totals of the open cells and the packet
 progress, and stops a group at the first op whose buffers, closes or return do not
 fit. Its writes, bad marks and closes enter the cell buffer's first stage without a
 register of their own.
+
+The request stage compares the VOQs of each group that can be decided in the next
+cycle (the group being decided, the other group waiting and the group coming in) with
+its table and the pool, and keeps the matches of the next group in registers. The
+table entries that the starts of a cycle take reach the next cycle through a match of
+VOQs between the two groups, and pool entries that allocation gave a new VOQ are
+masked, so a start still sees the table and the pool as they stand at the start of its
+own cycle. Allocation takes its match of entries with the request table and with a
+flushed VOQ from the cycle before, and keeps an entry busy for a cycle after it was
+pinned or taken, which covers a VOQ that entered the table or an entry in that cycle.
+In the request stage and in allocation each op is worked out as if the ops before it
+went on, so only the stall runs from op to op. The group queue fills its output
+registers only where they have room without the pop of the cycle, so allocation's pop
+only shifts them.
 
 Ports
 -----
@@ -210,8 +224,11 @@ alone.
 
 An entry whose VOQ has packets requested or in progress is never taken and never closes
 on a timer, because the requested cell counts were worked out from its fill. The request
-stage reads the pool's fills, so it pins the entry of every start waiting in it, whether
-or not that start is requested in the cycle. Allocation leaves a pinned entry alone.
+stage reads the pool's fills, so it pins the entry of every start of the group it is
+deciding, whether or not that start is requested in the cycle. Allocation leaves a
+pinned entry alone. An entry that allocation takes while its start still waits ahead of
+the request stage is no longer that VOQ's when the start is decided, so the start finds
+no open cell.
 
 Allocation chooses two candidates a cycle from the state at the start of the cycle:
 free entries first, lowest first, then the least recently used entries that are neither
@@ -239,7 +256,7 @@ back to back, and the unit test checks them.
      - 445 Gb/s
      - 400 Gb/s
    * - 64 active VOQs, random order
-     - 293 to 296 Gb/s
+     - 296 to 301 Gb/s
      - 250 Gb/s
    * - 64 active VOQs in strict turn
      - 147 Gb/s (one cell per packet)
@@ -270,9 +287,10 @@ loaded, so the walk gives one destination every cycle across word boundaries. Th
 destinations wait in a queue of two. The packet's start takes the first of them, and
 each replayed copy takes the next at its last beat, so copies of a packet that lies in
 one beat follow each other every cycle. A copy takes a cycle for each beat that the
-packet touches, and the first replay waits a cycle after the packet's last beat, because
-that beat is written into the buffer in that cycle and a read of it would return the
-old word. A multicast start is taken 5 cycles after it reaches
+packet touches. The first replay reads the buffer from the cycle after the packet's last
+beat, and a packet of one beat waits a cycle more, because a beat is stored a cycle
+after parse takes it and a read of the word being stored would return the old word. A
+multicast start is taken 5 cycles after it reaches
 parse (4 for an empty group), because the lookup request, the bitmap and each
 destination wait in registers and the walk starts a cycle after the bitmap. The
 first copy goes through as the packet arrives, and the packet is kept in the replication
@@ -354,7 +372,7 @@ Performance
    * - 9,216-byte packets, without and with packing
      - 530 and 546 Gb/s
    * - IMIX (7:4:1 of 64, 576 and 1,500 bytes) with packing
-     - 527 to 536 Gb/s
+     - 527 to 537 Gb/s
 
 The rates are taken with the host sending back to back and the VOQ manager taking a cell
 every other cycle, so every large-packet figure is the cell rate of the VOQ manager. A
@@ -371,7 +389,7 @@ start to the cycle its first cell is on ``cell_o``:
 
    * - stage
      - cycles
-   * - input buffer, parse and the register stage after it
+   * - input buffer, parse and the group buffer of the request stage
      - 3
    * - request, the admission answer (``AdmLatency``) and the answer taken in
      - 4
@@ -489,11 +507,7 @@ Timing
 
 Timing at 575 MHz has not been closed. Synthesis of the whole unit at the slow corner
 (the segmenter's run of ``make synth-units``, made alone with two threads) misses the
-1,739 ps clock by 0.74 ns. Its worst path runs from the input buffer through parse's
-pieces of a beat to the read enable and address of the replication RAM, because parse
-chooses a replay read in the same cycle. The request stage works out its three starts
-in series, and its path to the push into the group queue missed by 0.86 ns in the run
-before. Placement's path through its three ops, which missed by 1.5 ns, is gone from
-the worst paths since the fills are planned a cycle ahead, and the divide of a start's
-length and the close timers' settings no longer show either (timing note, section
-Segmenter planning).
+1,739 ps clock by 0.46 ns (timing note, section Segmenter). Its worst paths run from the
+input buffer through parse's pieces of a beat to the store register of the replication
+buffer and to parse's output register, because parse works out the pieces in series,
+each from the packet state that the piece before it leaves.

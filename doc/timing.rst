@@ -66,8 +66,8 @@ the registers too. With the port delays on ``clk`` it had counted them from the 
 source, which gave every input path the depth of the estimated tree (about 50 ps) and
 took it from every output path. The row of ``chb_reseq`` below was taken that way, so
 an input path in it is about 50 ps better, and an output path worse, than a run with the
-current constraints gives. The rows of the other units but ``chb_segmenter`` were taken
-with the current constraints.
+current constraints gives. The rows of the other units were taken with the current
+constraints.
 
 The reset and the strap ``adapter_id_i`` take the same delays as data. The release
 of ``rst_ni`` is synchronous to ``clk_i``, so its recovery and removal checks are
@@ -117,8 +117,8 @@ lookup lane was made to stop one item before arrivals on output space, and its w
 path runs from the table's lookup key to a stash valid bit. The row of ``chb_reasm``
 was taken again after the intake queue was added in front of rebuild; its worst path
 is inside the cell writer.
-That of ``chb_segmenter`` was taken after its placement was planned a cycle ahead
-(Segmenter planning). The worst path of ``chb_egress_check`` runs from a link's header
+That of ``chb_segmenter`` was taken after its request stage and allocation were
+pipelined (Segmenter). The worst path of ``chb_egress_check`` runs from a link's header
 through the pick to the known bit of the context.
 
 At full size (8,192 table entries, 2,048 contexts) ``chb_reseq`` alone meets the clock
@@ -225,12 +225,12 @@ reports only the worst path of the block.
      - ``u_table.l1_key_q[0]/QN``
      - ``u_table.stash_valid_q[43]/D``
    * - ``chb_segmenter``
-     - 369,391
+     - 382,121
      - 255
-     - 440,023
-     - -740
+     - 442,316
+     - -456
      - ``u_beats.rd_ptr_q/QN``
-     - ``u_parse.g_repl.u_repl`` RAM, ``ren_in``
+     - ``u_parse.rb_wdata_q[27]/D``
    * - ``chb_spray``
      - 165,528
      - 32
@@ -252,12 +252,9 @@ Paths that miss the clock
 Each of these must be fixed in the RTL of its unit. The logic named is what lies on
 the worst path.
 
-* ``chb_segmenter``: parse chooses a replay read in the cycle that takes the pieces of
-  a beat, so its worst path runs from the input buffer (``u_beats.rd_ptr_q``) through
-  the pieces to the read enable and address of the replication RAM (0.74 ns over). The
-  request stage works out its three starts in series, and in the run before the last
-  its path from the register stage in front of it through the lookups to the push into
-  the group queue missed by 0.86 ns. See Segmenter planning.
+* ``chb_segmenter``: parse works out the pieces of a beat in series, so its worst path
+  runs from the input buffer (``u_beats.rd_ptr_q``) through the pieces to the store
+  register of the replication buffer (0.46 ns over). See Segmenter.
 
 Registers held in flops
 -----------------------
@@ -311,277 +308,20 @@ pipeline stages or hold a few whole cells that leave in one cycle, and belong in
 A RAM would need a column per beat to give a whole cell in one cycle, which holds the
 same bits.
 
-Segmenter storage
------------------
+Segmenter
+---------
 
-The segmenter's cell buffers (90,624 bits) and its group queue (9,936 bits) were held in
-flops, and its output queue of four cells (7,824 bits) too. The cell buffers now sit in
-45 lane RAMs and the group queue in one RAM, both behind ``chb_ram_1r1w``, and the
-output queue holds two cells (3,912 bits). The segmenter's run of ``make
-synth-units``, made alone through ``tools/synth.sh``, gave:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 18 18 18 18
-
-   * - ``chb_segmenter``
-     - cells
-     - macros
-     - area
-     - slack
-   * - before
-     - 1,576,305
-     - 145
-     - 579,420
-     - -11,490
-   * - after
-     - 370,134
-     - 255
-     - 438,085
-     - -11,131
-
-The run took 16 minutes on a heavily loaded machine and 1.4 GB, against 10 minutes and
-11.6 GB before. The placement stage still misses the clock by about as much as before,
-because it has not been pipelined. Taking buffers from a free list instead of a search
-did not move the worst path, which enters the pool from the request stage.
-
-Segmenter pool
---------------
-
-The pool placed up to three ops a cycle, each through the VOQ lookup, the choice of a
-victim by age, the cell count and the choice of a buffer, with the busy entries taken
-from the request stage in the same cycle. It is now two stages with a queue of two groups
-between them. Allocation finds or takes each start's entry from a lookup of the state at
-the start of the cycle and two candidates chosen from it, and closes the evicted cells.
-Placement works out each op as if the ops before it went on and picks those that did at
-the end, so its chain from op to op carries the fill and no feasibility. The request
-stage pins the entries its waiting starts read, from registers alone.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 18 18 18 18
-
-   * - ``chb_segmenter``
-     - cells
-     - macros
-     - area
-     - slack
-   * - before
-     - 370,134
-     - 255
-     - 438,085
-     - -11,131
-   * - after
-     - 353,911
-     - 255
-     - 436,971
-     - -9,746
-
-Both are runs of the segmenter alone through ``tools/synth.sh`` as ``make synth-units``
-makes them, with 2 threads, which took 15 minutes and 1.3 GB. The worst path moved to
-parse (above), which the pool's path had hidden. With parse missing by that much,
-synthesis does not aim at the clock for the rest of the unit, so the pool's paths in
-that run (8.9 ns over) are not at their best. A run of ``chb_seg_pool`` alone, with the
-same script, file list and settings, gives 124,821 cells, an area of 16,077 and a slack
-of -1,777 ps, from ``flush_voq_i`` through the three placement ops to
-``ev_missing_o``, which spends both port budgets. Its worst path to a register misses
-by 1,419 ps, from ``tbl_voq_i`` through the busy entries, the candidates and the
-evictions to ``u_alloc.close_q``.
-
-Segmenter multicast and allocation
-----------------------------------
-
-Parse searched the group bitmap for the lowest destination, cleared it, and at a
-packet's end searched the rest again, all in the cycle that took up to three pieces of
-a beat. The destinations are now walked in a stage of their own (``chb_seg_expand``),
-32 bits a cycle, into a queue of two that parse reads. Allocation chose its two
-candidates and then, inside its chain of three ops, read the evicted entry's fill and
-built its close, and scanned the entries for a close on time after the last op. The
-candidates' closes and the close on time are now built beside the candidates, so the
-ops only choose among them. Parse's loop over the pieces of a beat also drove the
-group table's lookup request, which is now registered. Runs of the segmenter alone, as
-``make synth-units`` makes them, with 2 threads:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 15 15 15 15
-
-   * - ``chb_segmenter``
-     - cells
-     - area
-     - slack
-     - worst path to
-   * - multicast search in parse
-     - 353,911
-     - 436,971
-     - -9,746
-     - ``u_parse.mc_dests_q``
-   * - destinations walked in their own stage
-     - 354,139
-     - 437,006
-     - -4,511
-     - ``u_pool.u_alloc.close_q``
-   * - adapter count registered for the mask, cell port from flops
-     - 351,460
-     - 437,183
-     - -4,274
-     - ``u_pool.u_alloc.close_q``
-   * - closes built beside the candidates
-     - 350,993
-     - 436,954
-     - -2,111
-     - ``u_mcast.g_table.found_q``
-   * - lookup request registered
-     - 352,108
-     - 437,163
-     - -1,588
-     - ``cut_acc_q``
-
-Each run took 6 to 18 minutes and 1.3 to 1.4 GB on a machine with a load above 30. The second
-run also showed the port ``glb_i.adapter_count`` missing by 0.7 ns into the walk's
-bitmap, through a compare per destination, and the read pointer of the output queue
-missing by 0.3 ns to ``cell_o``. The third run has neither. In the fourth run the worst
-paths missed by 1.8 to 2.1 ns and ended at the group table, the request stage's table,
-the group queue and the flush cut counter, and the allocation stage no longer showed
-among them. In the last run the flush path from the port misses by 1.6 ns and the worst
-path between registers, through the request stage, by 1.4 ns.
-
-Segmenter flush and request
----------------------------
-
-The flush went from its port through placement's three ops to the flush cut counter.
-It is now taken into a register at the port, the cut count of a cycle is registered
-before it is added to the counter, and every stage sees the flush a cycle after it is
-announced. A register stage of two groups between parse and the request stage gives
-parse a ready from a count. The request stage looked up each start's VOQ in its table
-of 32 packets in flight and in the pool of 32 entries by a search in which the last
-match wins, which synthesis built as a chain through every entry, and did so for each
-start on the table as the starts before it had left it. Each start now reads both from
-the state at the start of the cycle by a one-hot OR, and a second start of the same VOQ
-takes the first one's result. Placement reads the flushed entry the same way. The group
-table's software access, which looked up its group's valid bit from the port, is taken
-into a register first, and the output head is loaded by the ready input alone. Runs of
-the segmenter alone, as ``make synth-units`` makes them, with 4 threads:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 15 15 15 15
-
-   * - ``chb_segmenter``
-     - cells
-     - area
-     - slack
-     - worst path to
-   * - lookup request registered (above)
-     - 352,108
-     - 437,163
-     - -1,588
-     - ``cut_acc_q``
-   * - flush and cut count registered, register stage after parse
-     - 361,760
-     - 438,616
-     - -1,739
-     - ``u_groups`` RAM
-   * - lookups by one-hot OR
-     - 358,642
-     - 437,864
-     - -1,519
-     - ``u_pool.u_stage.count_q``
-   * - group table access registered, output head by the ready alone
-     - 355,628
-     - 437,633
-     - -1,546
-     - ``u_pool.u_place.u_free.count_q``
-
-Each run took 5 to 24 minutes on a machine with a load of 40 to 70. In the second run the
-request stage was the worst path, from the register stage through the table and pool
-lookups to the group queue, 3.1 ns long. With the lookups by OR it no longer shows among
-the four worst paths between registers, which all run through placement. The second and
-third runs also showed the group table missing by 0.2 ns from its software access port
-through its group's valid bit, and the third ``cell_ready_i`` missing by 0.17 ns to the
-output head through the buffers of its fanout. A run in between, with the read answer
-driven straight from the table's RAM, missed by 0.36 ns to ``mcg_rsp_rdata_o``, so the
-answer is registered and comes a cycle later. In the last run every path from and to a
-port meets the clock (``cell_ready_i`` with 54 ps to spare), and the four worst paths run
-from the queue in front of placement (``u_pool.u_stage.rd_ptr_q``) through its three ops
-to the free list's count. Closing it needs each op's fill and the buffers and closes it
-takes worked out a stage ahead of placement, with the flush put in order with the ops,
-so that placement only checks the free list and close credit and writes.
-
-Segmenter planning
-------------------
-
-Placement worked out its three ops in series, each from the fill the op before it
-left, and decided from all three which of them the free list and close credit let go
-on. A planning stage (``chb_seg_plan``) now sits between the queue after allocation and
-placement, with a queue of two groups of its own. It keeps a fill per entry and works
-out every op of a group at once, as if all of them went on, from compares of the fill
-with values of the op alone (spill, full and close points and a start's cell count).
-Placement takes the planned ops in order and only checks the free list, the close
-credit and the return queue. Its writes and closes go to the cell buffer without a
-register, and the beat is rotated there from the planned offsets in the same cycle, so
-the latency from a start to its first cell is unchanged (segmenter note, section
-Performance). With placement out of the way, parse's divide of a start's length by the
-payload size was the worst path. It now works by compares with the multiples of the
-payload size on parse's output register. The close timers take their settings from a
-register, because the path from ``cfg_i`` to allocation's closes missed by 0.8 ns.
-
-Runs of the segmenter alone with ``make synth TOP=chb_segmenter
-SYN_TOP_LIST=rtl/chb_pnr.f SYN_THREADS=2``, which is the segmenter's run of ``make
-synth-units`` on its own:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 15 15 15 15
-
-   * - ``chb_segmenter``
-     - cells
-     - area
-     - slack
-     - worst path to
-   * - three ops in series at placement
-     - 358,156
-     - 437,850
-     - -1,547
-     - ``u_pool.u_place.u_free.count_q``
-   * - placement planned a cycle ahead
-     - 369,722
-     - 439,886
-     - -1,069
-     - ``u_parse.hp_quot_q``
-   * - divide behind the parse register, timer settings registered
-     - 367,041
-     - 439,724
-     - -859
-     - ``u_groups.ram_cnt_q``
-   * - end of a group read within its valid bits
-     - 369,391
-     - 440,023
-     - -740
-     - ``u_parse.g_repl.u_repl`` RAM
-
-Each run took 4 to 5 minutes on a machine with a load of 20 to 40. In the second run the
-worst paths ran from the input buffer through parse's pieces and the divide to the
-packet state and the output register, and from ``cfg_i`` through the timers to
-allocation's closes (-0.80 ns). No path through placement or planning was among the
-worst paths reported. In the third run the worst path ran through the request stage
-(above), parse's replay read address missed by 0.79 ns, and ``cell_ready_i`` missed by
-15 ps into the output head. The last run differs from it only in the read that ends a
-group at placement, which synthesis had reported as able to pass the end of the
-group's valid bits. Its worst path is parse's replay read (-740 ps), the software
-access of the group table misses by 104 ps into its first-write flag, and
-``cell_ready_i`` meets with 29 ps to spare. The request stage is not among its worst
-paths, which shows how far the netlist shifts while the clock is out of reach.
-Synthesis reports only a few of the worst paths of a unit, and it does not aim at the
-clock while a path misses by that much, so these runs do not show whether planning and
-placement meet the clock in the segmenter. A run of ``chb_seg_pool`` alone after the planning stage, with
-the same command and two threads (115,975 cells, area 15,623), misses by 1,120 ps on
-paths from port to port that spend both port budgets. Placement's writes and closes
-leave the pool without a register, so in that run they end at ports, whose budget they
-miss by up to 0.86 ns, where in the segmenter they end at the cell buffer's first
-register. The worst path between registers that ends in planning has 61 ps to spare,
-and the worst path between registers misses by 56 ps, from allocation's VOQ of an entry
-through the select of ``credit_idle_i`` to the timers.
+The segmenter's run of ``make synth-units`` (the synthesis script on ``chb_segmenter``
+alone, two threads) misses the clock by 456 ps and took 11 minutes on a machine with a
+load of about 30. Its four worst paths, within 20 ps of each other, run from the read
+pointer of the input buffer (``u_beats.rd_ptr_q``) through parse's loop over the pieces
+of a beat (``chb_seg_parse``) to the store register of the replication buffer
+(``u_parse.rb_wdata_q``) and to parse's output register (``u_parse.out_group_q``). The
+worst path from a port is the group table's software access (``mcg_req_valid_i``) into
+its valid bits, at -154 ps. No path through the request stage, allocation or the group
+queue is among the worst paths reported, which does not show that they meet the clock,
+because synthesis reports only a few paths of a unit and does not aim at the clock while
+one misses by that much.
 
 Whole block
 -----------

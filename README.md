@@ -102,7 +102,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | multicast copies, 64-byte packets to 4 destinations, host held off 95.8 % of its cycles | 93.45 Gb/s at 12.00 cycles a packet (event-driven simulator) | 90 % of the 98.13 Gb/s the replay rule of `doc/interface.rst` gives | `make test` (`sys_ci:mc_rate_64`) |
 | builds without packing, without multicast and without both | one packet per cell; every multicast start counted as an empty group | as specified | `make test` (`sys_nopack`, `sys_nomc`, `sys_nopack_nomc`) |
 | segmenter, start of a 1,500-byte packet to first cell: unicast, behind a held packet, first multicast copy | 16, 16 and 21 cycles | 21 (share in `doc/interface.rst`) | `make test TESTS=dv/unit/segmenter` (`latency`) |
-| packing of 64-byte packets, up to 32 and at 64 active VOQs | 476 to 484 and 293 to 296 Gb/s | stated in `doc/segmenter.rst` | same (`rate`) |
+| packing of 64-byte packets, up to 32 and at 64 active VOQs | 476 to 484 and 296 to 301 Gb/s | stated in `doc/segmenter.rst` | same (`rate`) |
 | spray scheduler, single flow over 8 and 7 planes | 0.5 and 0.4375 cells per cycle | 400 Gb/s | `make test TESTS=dv/unit/spray` (`single_flow`) |
 | spray scheduler, live links' slots used with one plane down, flows short of credit | 100 % | 99 % | `make test TESTS=dv/unit/spray` (`slots_down`, `slots_down_6`) |
 | spray scheduler, departed cells per plane of a flow flushed six times in its bursts | at most one apart | at most one apart | same (`flush_balance`) |
@@ -127,7 +127,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | RTL line and branch coverage | 98.9 % and 93.8 %; 84 of 84 cover points | 90 % | `make coverage` |
 | mutants | 36 rows: 31 killed, 3 shown equivalent, 2 waived, 0 surviving, on the last landing's RTL; the rows were followed to their moved lines and not run again before this landing was submitted | 30, at most 2 waived | `make mutants` |
 | whole block at the slow corner, full build | 2,106,382 cells, 2,968 macros, 3.34 mm2, -1,665 ps (segmenter placement) | no negative slack at 575 MHz | `make synth` (before the egress check and before this landing's timing changes, `doc/timing.rst`) |
-| units alone, pnr build, slow corner | on this landing's final RTL `chb_ctrl_resync` +3 ps and `chb_reseq` +16 ps, and on their branches `chb_link_tx` +54, `chb_reasm` +6, `chb_req_credit` +25 and `chb_egress_credit` +50 ps; `chb_spray` misses by 16 ps and `chb_segmenter` by 877 ps; the other units meet from earlier runs with their RTL unchanged | no negative slack at 575 MHz | the synthesis script on one unit (`doc/timing.rst`) |
+| units alone, pnr build, slow corner | on this landing's final RTL `chb_ctrl_resync` +3 ps and `chb_reseq` +16 ps, and on their branches `chb_link_tx` +54, `chb_reasm` +6, `chb_req_credit` +25 and `chb_egress_credit` +50 ps; `chb_spray` misses by 16 ps and `chb_segmenter` by 456 ps on its branch; the other units meet from earlier runs with their RTL unchanged | no negative slack at 575 MHz | the synthesis script on one unit (`doc/timing.rst`) |
 | resequencer alone, full build, slow corner | +26 ps, 87,335 cells, 256 macros, before this landing's intake and inference changes | no negative slack at 575 MHz | `make synth TOP=chb_reseq` |
 | layout, unit by unit, pnr build | `chb_reseq` (+73.6 ps setup at the slow corner), `chb_ctrl_resync` and `chb_link_tx` laid out again on this landing's RTL, and `chb_link_rx`, `chb_plane_health`, `chb_regs` and `chb_voq_mgr` from before (RTL unchanged), pass at both corners with no DRC violation, each routed netlist proved equal to its RTL; `chb_reseq` and `chb_ctrl_resync` were laid out before two small late changes; `chb_egress_credit` misses hold at the fast corner by 2.6 ps; `chb_reasm` was stopped after the clock tree at -703.7 ps | every net routed, no DRC, no negative slack at both corners | `make pnr` (`doc/timing.rst`) |
 | CI script on a clean clone | on this landing's RTL, 8 cores: lint 26 s, elaboration 18 s, `make test` 928 s (582 runs passing, 8 listed target misses, none failing), coverage 10 s; the mutation and proof steps were still running when it was submitted; 2 cores not measured this landing (65 minutes on the last) | 90 minutes on 2 cores, about 25 on 8 | `.ci/run` |
@@ -165,7 +165,7 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 | `sys:latency` | `start_latency` | Not run at full length on this landing's RTL; it has the seed of the short run, in which one packet's held credit was gone by its start. |
 | `sys:pull_jumbo` | `recovery` | 1,164.6 of 1,200 Gb/s (97.1 %) delivered from 20 us after the pull under 9,216-byte packets (Verilator), measured before this landing's spray and link changes and not run since. |
 | `formal:credit-prove` | | Undecided: the one-step induction query did not finish in 15 minutes with Yices or 24 with Bitwuzla, and abc pdr was still open after 30 minutes; the task has a 120 s limit in CI. |
-| `synth:segmenter` | | The segmenter misses 1,739 ps by 877 ps alone, from the request stage's table to the group queue's count; the whole block was not synthesized again. |
+| `synth:segmenter` | | The segmenter misses 1,739 ps by 456 ps alone, from the input buffer through parse's pieces of a beat to the replication buffer's store register; the whole block was not synthesized again. |
 | `synth:spray` | | The spray scheduler with plane rounds and the hand-back of blocked cells misses by 16 ps alone, from `ret_cell_i` to `ret_ready_o` (the class of an offered cell checked against the links in the same cycle); each change alone met. |
 | `pnr:units` | | `chb_egress_credit` misses hold at the fast corner by 2.6 ps on two input-to-output paths after layout; `chb_reasm` was stopped after the clock tree at -703.7 ps; `chb_reseq` and `chb_ctrl_resync` were laid out before two small late changes; `chb_segmenter`, `chb_spray`, `chb_req_credit` and `chb_ctrl_engine` were not laid out. |
 | `gate-sim:top` | | The netlist test of the top has not run on a netlist of the top. |
