@@ -127,7 +127,8 @@ package chb_pkg;
     logic cont_bad;  // packet continuing from the previous cell is bad
     logic [3:0] msg_count;
     logic [31:0] credit_cum;  // flow's packet bytes sent, this cell included
-    logic [19:0] reserved;
+    logic no_evidence;  // sent soon after a hand-back, shows no loss
+    logic [18:0] reserved;
     logic [15:0] hcrc;
   } cell_hdr_t;
 
@@ -355,6 +356,7 @@ package chb_pkg;
     logic [SeqW-1:0] seq;
     logic [HandleW-1:0] handle;
     logic [PlaneW-1:0] plane;
+    logic no_evidence;
     logic [31:0] credit_cum;
   } rsq_arrival_t;
 

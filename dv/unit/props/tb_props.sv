@@ -106,6 +106,7 @@ module tb_props;
       a.seq = reseq_seq(int'(a.ctx));
       a.handle = rsq_free_handle;
       a.plane = PlaneW'($urandom);
+      a.no_evidence = 1'($urandom);
       a.credit_cum = $urandom;
       rsq_arr <= a;
     end

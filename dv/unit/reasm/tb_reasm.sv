@@ -303,6 +303,8 @@ module tb_reasm;
     f_count[f]++;
     c.plane = f_plane[f];
     f_plane[f] = cfg_link_base + (f_plane[f] + 1 - cfg_link_base) % cfg_link_count;
+    // One cell in three flagged, without drawing on the random stream
+    c.no_evidence = (c.id % 3 == 1);
     c.first_offset = OffsetNone;
     c.cont_bytes = 0;
     c.cont_pkt = cont_pkt;
@@ -496,6 +498,7 @@ module tb_reasm;
     x.hdr.cls = ClassIdW'(f_cls[c.flow]);
     x.hdr.seq = SeqW'(c.index & SeqMask);
     x.hdr.plane = PlaneIdW'(c.plane);
+    x.hdr.no_evidence = c.no_evidence;
     x.hdr.first_offset = 8'(c.first_offset);
     x.hdr.fill = 8'(c.fill);
     x.hdr.cont_bad = c.cont_bad;
@@ -723,6 +726,7 @@ module tb_reasm;
     if (int'(a.plane) != (c.plane % NumPlanes))
       fail($sformatf("arrival plane %0d, cell %0d", a.plane, c.plane));
     if (a.credit_cum != c.credit_cum) fail("arrival credit_cum differs from the cell header");
+    if (a.no_evidence != c.no_evidence) fail("arrival no_evidence differs from the cell header");
     if (held.exists(int'(a.handle))) fail($sformatf("handle %0d handed out twice", a.handle));
     held[int'(a.handle)] = 1'b1;
     held_count++;

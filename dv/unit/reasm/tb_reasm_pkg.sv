@@ -29,6 +29,7 @@ package tb_reasm_pkg;
     int flow;
     int index;  // position in the flow, the sequence number before wrap
     int plane;
+    bit no_evidence;
     int first_offset;
     int fill;
     bit cont_bad;

@@ -8,6 +8,7 @@ module tb_reseq;
     int seq;
     logic [31:0] cum;
     int plane;
+    bit no_evidence;
     longint due;
   } fabric_cell_t;
 
@@ -200,6 +201,7 @@ module tb_reseq;
     int p;
     fabric_cell.ctx = c;
     fabric_cell.seq = send_seq[c];
+    fabric_cell.no_evidence = 1'b0;
     send_cum[c] += 32'(1 + rnd(2047));
     fabric_cell.cum = send_cum[c];
     send_seq[c] = seq_add(send_seq[c], 1);
@@ -238,6 +240,7 @@ module tb_reseq;
     c = ctx_base + rnd(num_ctx - 1);
     fabric_cell.ctx = c;
     fabric_cell.cum = 32'hdead_0000 | 32'(rnd(65535));
+    fabric_cell.no_evidence = 1'b0;
     fabric_cell.plane = rnd(NumPlanes - 1);
     fabric_cell.due = cycle;
     if (rnd(999) < stray_pm) begin
@@ -338,8 +341,8 @@ module tb_reseq;
       // INPUTS TAKEN
       if (arr_valid && arr_ready) begin
         if (waited_init < 0) waited_init = 0;
-        model.accept(int'(arr.ctx), int'(arr.seq), int'(arr.handle), int'(arr.plane), arr.credit_cum,
-                     cycle);
+        model.accept(int'(arr.ctx), int'(arr.seq), int'(arr.handle), int'(arr.plane), arr.no_evidence,
+                     arr.credit_cum, cycle);
         if (takes == 0) first_take = cycle;
         last_take = cycle;
         takes++;
@@ -371,6 +374,7 @@ module tb_reseq;
             arr.seq <= SeqW'(fabric_cell.seq);
             arr.handle <= HandleW'(h);
             arr.plane <= PlaneW'(fabric_cell.plane);
+            arr.no_evidence <= fabric_cell.no_evidence;
             arr.credit_cum <= fabric_cell.cum;
             arr_valid <= 1'b1;
             arr_due = fabric_cell.due;
@@ -554,6 +558,7 @@ module tb_reseq;
     arr.seq = '0;
     arr.handle = HandleW'(take_handle());
     arr.plane = '0;
+    arr.no_evidence = 1'b0;
     arr.credit_cum = 32'h1234_5678;
     send_seq[ctx_base] = 1;
     waited_init = -1;
@@ -591,12 +596,13 @@ module tb_reseq;
   endtask
 
   // DIRECTED SEQUENCES
-  function automatic void put(int c, int s, int p, longint at);
+  function automatic void put(int c, int s, int p, longint at, bit no_evidence = 1'b0);
     fabric_cell_t fabric_cell;
     fabric_cell.ctx = c;
     fabric_cell.seq = s & (SeqMod - 1);
     fabric_cell.cum = 32'h5000_0000 | 32'(c << 16) | 32'(fabric_cell.seq);
     fabric_cell.plane = p;
+    fabric_cell.no_evidence = no_evidence;
     fabric_cell.due = at;
     direct_q.push_back(fabric_cell);
   endfunction
@@ -717,6 +723,49 @@ module tb_reseq;
       @(negedge clk);
     end
     generating = 1'b0;
+  endtask
+
+  // A cell handed back from plane L to plane M arrives last, behind later cells of its
+  // context on every plane. The later cells on L carry no evidence, so the cell must not be
+  // inferred lost, whatever order the others come in. In every other round the cells on L
+  // carry evidence and the cell itself is lost, so inference must skip it.
+  task automatic test_handback();
+    int lost_rounds;
+    lost_rounds = 0;
+    for (int r = 0; r < 32; r++) begin
+      int c;
+      int m;
+      int l;
+      int mp;
+      int order[$];
+      bit lost;
+      c = ctx_base + r % num_ctx;
+      m = model.next[c];
+      l = rnd(NumPlanes - 1);
+      mp = (l + 1 + rnd(NumPlanes - 2)) % NumPlanes;
+      lost = (r % 2 == 1);
+      for (int k = 1; k <= NumPlanes + 1; k++) order.push_back(k);
+      order.shuffle();
+      // m + 1 to m + 7 on the planes other than L, m + 8 and m + 9 on L
+      foreach (order[i]) begin
+        int k;
+        k = order[i];
+        if (k < NumPlanes) put(c, m + k, (l + k) % NumPlanes, cycle + i, 1'b0);
+        else put(c, m + k, l, cycle + i, !lost);
+      end
+      if (!lost) put(c, m, mp, cycle + NumPlanes + 1 + 20 + rnd(40), 1'b0);
+      else lost_rounds++;
+      wait_idle(2000);
+      if (model.next[c] != seq_add(m, NumPlanes + 2)) begin
+        fail($sformatf("handed-back case round %0d: next %0d, expected %0d", r, model.next[c],
+                       seq_add(m, NumPlanes + 2)));
+      end
+    end
+    if (model.skipped != lost_rounds || model.skip_kind_count[SkipInference] != lost_rounds
+        || model.dropped != 0) begin
+      fail($sformatf("handed-back case: %0d skipped, %0d by inference, %0d dropped, %0d cells lost",
+                     model.skipped, model.skip_kind_count[SkipInference], model.dropped, lost_rounds));
+    end
   endtask
 
   // Flushes: in the middle of a release cascade, during a timeout skip, to a target
@@ -1177,6 +1226,11 @@ module tb_reseq;
         resets_planned = 4;
         arrivals_target = 16000;
       end
+      "handback": begin
+        cfg.gap_timeout = 16'd60000;
+        pct_send = 0;
+        pct_ready = 100;
+      end
       "inference": begin
         cfg.gap_timeout = 16'd60000;
         num_ctx = 4;
@@ -1248,6 +1302,7 @@ module tb_reseq;
       "edges": test_edges();
       "timeouts", "timeouts_default": test_timeouts(3);
       "inference": test_inference();
+      "handback": test_handback();
       "flush": test_flush();
       "report": test_report();
       "report_burst": test_report_burst();

@@ -66,6 +66,7 @@ package tb_reseq_pkg;
     int seq;
     int handle;
     int plane;
+    bit no_evidence;
     logic [31:0] cum;
     longint t_acc;
     state_e state;
@@ -78,6 +79,7 @@ package tb_reseq_pkg;
   typedef struct {
     longint t;  // classify cycle
     int plane;
+    bit no_evidence;  // shows nothing about its plane
     int seq;
   } stored_t;
 
@@ -257,7 +259,7 @@ package tb_reseq_pkg;
     endfunction
 
     // ARRIVAL TAKEN
-    function void accept(int c, int s, int h, int p, logic [31:0] cum, longint t);
+    function void accept(int c, int s, int h, int p, bit no_evidence, logic [31:0] cum, longint t);
       arrival a;
       now = t;
       a = new();
@@ -266,6 +268,7 @@ package tb_reseq_pkg;
       a.seq = s;
       a.handle = h;
       a.plane = p;
+      a.no_evidence = no_evidence;
       a.cum = cum;
       a.t_acc = t;
       a.state = StateInFlight;
@@ -391,7 +394,7 @@ package tb_reseq_pkg;
       d = seq_dist(a.seq, next[c]);
       if (!gap_open(c) || d > seq_dist(hi[c], next[c])) hi[c] = a.seq;
       raise_restarts(c);
-      stored_q[c].push_back('{t: now, plane: a.plane, seq: a.seq});
+      stored_q[c].push_back('{t: now, plane: a.plane, no_evidence: a.no_evidence, seq: a.seq});
       timer_on_op(c, d > reach_of(c));
       if (inference_covers(c, next[c], now, 1'b1)) infer_due[c] = 1'b1;
     endfunction
@@ -471,7 +474,8 @@ package tb_reseq_pkg;
       for (int i = 0; i < stored_q[c].size(); i++) begin
         int d;
         d = seq_dist(stored_q[c][i].seq, m);
-        if (stored_q[c][i].t >= since && stored_q[c][i].t <= t_trigger && d >= 1 && d < Win) begin
+        if (stored_q[c][i].t >= since && stored_q[c][i].t <= t_trigger && d >= 1 && d < Win
+            && !stored_q[c][i].no_evidence) begin
           e[stored_q[c][i].plane] = 1'b1;
           live = infer_mask_at(stored_q[c][i].t, strict ? 3 : -3);
           if (live != '0 && (live & ~e) == '0) covered = 1'b1;

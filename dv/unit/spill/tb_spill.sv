@@ -9,6 +9,7 @@ module tb_spill;
   localparam int unsigned WaitBound = 300;
   localparam int unsigned TokenLimit = 5;
   localparam int unsigned LoadPct = 72;
+  localparam int unsigned GapTimeout = 2300;  // resequencer gap timeout at reset
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -150,6 +151,7 @@ module tb_spill;
   typedef struct {
     int flow;
     int seq;
+    longint full_seq;  // not wrapped
     longint pushed;
     longint waited;  // cycles some live link could carry it
     bit started;  // first beat taken by the PCS
@@ -166,6 +168,8 @@ module tb_spill;
   logic [NumPlanes-1:0] stall = '0;  // tx_ready held low
   logic [NumPlanes-1:0] hold_start = '0;  // stall from the next cell's first beat
   bit feeding = 1'b0;
+  int solo = 0;  // flow of a burst
+  int solo_left = 0;  // cells of the burst not yet given a token
   bit ctrl_on = 1'b1;
   bit phase_check = 1'b0;  // every cell starts 2 cycles after its push
   longint n_phase_checked = 0;
@@ -211,6 +215,100 @@ module tb_spill;
     cells[id].sent = 1'b1;
     n_sent++;
     if (planned_link[id] != l) n_moved++;
+    plane_send(l, f, cells[id].full_seq, hdr.no_evidence);
+  endfunction
+
+  // PLANES AND DESTINATION
+  // Each plane delivers its cells in order after its own delay. The destination keeps
+  // next expected, the stored cells and the evidence bits of every flow by the rules of
+  // loss inference. No cell is lost in this bench, so an inferred loss is an error,
+  // unless the cell's gap is older than the gap timeout, which may skip it anyway.
+  typedef struct {
+    longint due;
+    int flow;
+    longint seq;
+    bit no_evidence;
+  } flight_t;
+  flight_t flight[NumPlanes][$];
+  int plane_delay[NumPlanes];
+  longint plane_due[NumPlanes];
+  longint rx_next[NumFlows];
+  longint rx_stored[NumFlows][longint];  // arrival cycle by sequence number
+  logic [NumPlanes-1:0] rx_evidence[NumFlows];
+  logic [NumPlanes-1:0] rx_all_evidence[NumFlows];  // flags ignored
+  longint live_until[NumPlanes];  // last cycle each plane was in the mask
+  longint n_arrived = 0;
+  longint n_flagged = 0;
+  longint n_old_inferred = 0;
+  longint n_hazards = 0;  // losses the flags held back
+  longint worst_gap = 0;
+  bit gap_check = 1'b0;  // every gap must close within the gap timeout
+  int slow_delay = 0;  // delay of a plane from the first handed-back cell pushed to it
+
+  function automatic void plane_send(input int l, input int f, input longint seq, input bit flag);
+    longint due;
+    due = now + plane_delay[l];
+    if (due < plane_due[l]) due = plane_due[l];
+    plane_due[l] = due;
+    flight[l].push_back('{due: due, flow: f, seq: seq, no_evidence: flag});
+  endfunction
+
+  // The plane's receive-live bit, kept for one gap timeout after it falls
+  function automatic logic [NumPlanes-1:0] infer_mask();
+    logic [NumPlanes-1:0] m;
+    for (int l = 0; l < NumPlanes; l++) m[l] = mask[l] || (now - live_until[l] <= GapTimeout);
+    return m;
+  endfunction
+
+  function automatic longint oldest_stored(input int f);
+    longint t;
+    t = now;
+    foreach (rx_stored[f][s]) if (rx_stored[f][s] < t) t = rx_stored[f][s];
+    return t;
+  endfunction
+
+  function automatic void arrive(input int l, input flight_t a);
+    int f;
+    f = a.flow;
+    n_arrived++;
+    if (a.no_evidence) n_flagged++;
+    if (a.seq < rx_next[f]) begin
+      fail($sformatf("flow %0d sequence %0d arrived on plane %0d after it was passed", f, a.seq, l));
+    end
+    if (rx_stored[f].exists(a.seq)) fail($sformatf("flow %0d sequence %0d arrived twice", f, a.seq));
+    if (a.seq == rx_next[f]) begin
+      if (rx_stored[f].size() != 0) begin
+        longint gap;
+        gap = now - oldest_stored(f);
+        if (gap > worst_gap) worst_gap = gap;
+        if (gap_check && (gap >= GapTimeout)) begin
+          fail($sformatf("flow %0d sequence %0d arrived %0d cycles after a later cell, beyond the gap timeout",
+                         f, a.seq, gap));
+        end
+      end
+      rx_next[f]++;
+      while (rx_stored[f].exists(rx_next[f])) begin
+        rx_stored[f].delete(rx_next[f]);
+        rx_next[f]++;
+      end
+      rx_evidence[f] = '0;
+      rx_all_evidence[f] = '0;
+      return;
+    end
+    rx_stored[f][a.seq] = now;
+    if (!a.no_evidence) rx_evidence[f][l] = 1'b1;
+    rx_all_evidence[f][l] = 1'b1;
+    if ((infer_mask() & ~rx_all_evidence[f]) == '0 && (infer_mask() & ~rx_evidence[f]) != '0) begin
+      rx_all_evidence[f] = '0;
+      n_hazards++;
+    end
+    if ((infer_mask() != '0) && ((infer_mask() & ~rx_evidence[f]) == '0)) begin
+      if (now - oldest_stored(f) < GapTimeout) begin
+        fail($sformatf("flow %0d sequence %0d inferred lost by a cell on plane %0d, and it is still on its way",
+                       f, rx_next[f], l));
+      end
+      n_old_inferred++;
+    end
   endfunction
 
   // CYCLE
@@ -239,7 +337,8 @@ module tb_spill;
         f = flow_of(dep.voq);
         stamp_q.push_back('{due: now + StampLatency, seq: next_seq[f]});
         cells[int'(rsp.payload[31:0])] = '{flow: f, seq: next_seq[f] % (1 << SeqW),
-                                                    pushed: -1, waited: 0, started: 1'b0, sent: 1'b0};
+                                                    full_seq: next_seq[f], pushed: -1, waited: 0,
+                                                    started: 1'b0, sent: 1'b0};
         id_of[key_of(f / NumClasses, f % NumClasses, next_seq[f] % (1 << SeqW))] = int'(rsp.payload[31:0]);
         next_seq[f]++;
       end
@@ -253,6 +352,7 @@ module tb_spill;
           if (!push_ready[l]) fail($sformatf("push into full link %0d", l));
           id = int'(push_cell.payload[31:0]);
           if (!cells.exists(id)) fail($sformatf("push of unknown cell %0d", id));
+          if ((cells[id].pushed >= 0) && (slow_delay != 0)) plane_delay[l] = slow_delay;
           if (cells[id].pushed < 0) begin
             cells[id].pushed = now;
             planned_link[id] = l;
@@ -292,6 +392,12 @@ module tb_spill;
         end
       end
 
+      // Arrivals at the destination
+      for (int l = 0; l < NumPlanes; l++) begin
+        if (mask[l]) live_until[l] = now;
+        while ((flight[l].size() != 0) && (flight[l][0].due <= now)) arrive(l, flight[l].pop_front());
+      end
+
       // Wait of every cell not yet on the wire
       for (int i = pending.size() - 1; i >= 0; i--) begin
         int id;
@@ -326,9 +432,17 @@ module tb_spill;
       stamp.credit_cum <= '0;
     end
     elig_valid <= 1'b0;
+    // A burst of one flow at the full rate
+    if (rst_n && (solo_left > 0) && (tokens_out[solo] < TokenLimit)) begin
+      elig_valid <= 1'b1;
+      elig.voq <= voq_of(solo);
+      elig.tokens <= 2'd1;
+      tokens_out[solo]++;
+      solo_left--;
+    end
     // One token for a random flow in LoadPct of every 200 cycles, so every class is served
     // at 36 cells per 100 cycles against the links' 50.
-    if (rst_n && feeding && ($urandom_range(199) < LoadPct)) begin
+    if (rst_n && feeding && (solo_left == 0) && ($urandom_range(199) < LoadPct)) begin
       int f;
       f = $urandom_range(NumFlows - 1);
       if (tokens_out[f] < TokenLimit) begin
@@ -364,6 +478,16 @@ module tb_spill;
       if (waited > 2000) fail($sformatf("%0d data cells never left", pending.size()));
     end
     cycles(100);
+    waited = 0;
+    while (n_arrived != n_sent) begin
+      cycles(1);
+      waited++;
+      if (waited > 2000) fail($sformatf("%0d data cells never reached the destination", n_sent - n_arrived));
+    end
+    for (int f = 0; f < NumFlows; f++) begin
+      if (rx_stored[f].size() != 0) fail($sformatf("flow %0d still waits for sequence %0d", f, rx_next[f]));
+      if (rx_next[f] != next_seq[f]) fail($sformatf("flow %0d released %0d of %0d cells", f, rx_next[f], next_seq[f]));
+    end
     foreach (cells[id]) begin
       if (!cells[id].sent) begin
         fail($sformatf("data cell %0d of flow %0d lost (pushed at %0d on link %0d, started %0d)", id,
@@ -465,6 +589,68 @@ module tb_spill;
     end
   endtask
 
+  // Bursts of one flow at the full rate, with one fast plane L (40 cycles) and the others
+  // at 340 cycles. Just after one of the flow's cells is pushed to L, L's class goes into
+  // xoff, its PCS stalls or its plane goes down, long enough for the queued cell to be
+  // handed back, and short enough for the flow's next cells to go on L again. The plane
+  // that takes a handed-back cell slows to 1,140 cycles from that cell on, so the later
+  // cells on the other planes and on L reach the destination first. The destination model
+  // must release every cell in order with no loss inferred, and must have seen the flags
+  // hold back an inference.
+  task automatic test_handback(input string cause);
+    longint handed;
+    int rounds_handed;
+    rounds_handed = 0;
+    feeding = 1'b0;
+    gap_check = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      int l;
+      int c;
+      int what;
+      l = $urandom_range(NumPlanes - 1);
+      for (int k = 0; k < NumPlanes; k++) plane_delay[k] = 340;
+      plane_delay[l] = 40;
+      slow_delay = 1140;
+      solo = $urandom_range(NumFlows - 1);
+      c = solo % NumClasses;
+      solo_left = 700;
+      slow_pct[l] = 50;
+      cycles($urandom_range(60, 140));
+      while (!pushed_now[l][c]) cycles(1);
+      slow_pct[l] = 0;
+      handed = n_handed_back;
+      if (cause == "mixed") what = $urandom_range(2);
+      else if (cause == "stall") what = 1;
+      else if (cause == "down") what = 2;
+      else what = 0;
+      case (what)
+        0: begin
+          xoff[l][c] = 1'b1;
+          cycles($urandom_range(80, 600));
+          xoff[l][c] = 1'b0;
+        end
+        1: begin
+          stall[l] = 1'b1;
+          cycles($urandom_range(40, 600));
+          stall[l] = 1'b0;
+        end
+        default: begin
+          mask[l] = 1'b0;
+          cycles($urandom_range(40, 600));
+          mask[l] = 1'b1;
+        end
+      endcase
+      if (n_handed_back != handed) rounds_handed++;
+      while (solo_left != 0) cycles(1);
+      cycles(2000);
+      slow_delay = 0;
+    end
+    $display("rounds with a hand-back %0d of 8, inferences held back by flags %0d, cells flagged %0d of %0d",
+             rounds_handed, n_hazards, n_flagged, n_arrived);
+    if (rounds_handed < 6) fail("fewer than 6 rounds handed back a cell");
+    if (n_hazards == 0) fail("no inference was held back by a flag");
+  endtask
+
   // With no PCS stall, control cell or keepalive, every link's cell boundary follows the
   // spray's turn, and a pushed cell's first beat moves 2 cycles after its push.
   task automatic test_phase();
@@ -495,6 +681,12 @@ module tb_spill;
     foreach (next_seq[f]) next_seq[f] = 0;
     foreach (beat_n[l]) beat_n[l] = CellBeats;
     foreach (slow_pct[l]) slow_pct[l] = 0;
+    foreach (plane_delay[l]) plane_delay[l] = 0;
+    foreach (plane_due[l]) plane_due[l] = 0;
+    foreach (live_until[l]) live_until[l] = 0;
+    foreach (rx_next[f]) rx_next[f] = 0;
+    foreach (rx_evidence[f]) rx_evidence[f] = '0;
+    foreach (rx_all_evidence[f]) rx_all_evidence[f] = '0;
     cycles(3);
     rst_n = 1'b1;
     cycles(10);
@@ -509,11 +701,17 @@ module tb_spill;
       "stall": test_stall();
       "all_blocked": test_all_blocked();
       "phase": test_phase();
+      "handback_xoff": test_handback("xoff");
+      "handback_stall": test_handback("stall");
+      "handback_down": test_handback("down");
+      "handback_mixed": test_handback("mixed");
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     drain();
     $display("cells stamped %0d sent %0d, handed back %0d, left on another link %0d, longest wait %0d cycles (bound %0d)",
              n_stamped, n_sent, n_handed_back, n_moved, worst_wait, WaitBound);
+    $display("destination: longest gap %0d cycles, losses inferred past the gap timeout %0d",
+             worst_gap, n_old_inferred);
     if (n_sent < 1500) fail("fewer than 1,500 data cells sent");
     if ((n_moved < 3) && (test_name != "phase"))
       fail("fewer than 3 data cells left on another link than their decision");
