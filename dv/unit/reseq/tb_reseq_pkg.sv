@@ -755,7 +755,8 @@ package tb_reseq_pkg;
       // by the cascades that can be ahead.
       if (is_held(c, m)) begin
         release_wait[c]++;
-        if (quiet == due_bound) begin
+        // Idle cycles count only while the cell is held, since it may come after a quiet spell.
+        if ((quiet < release_wait[c] ? quiet : release_wait[c]) == due_bound) begin
           fail($sformatf("ctx %0d: sequence %0d is stored and the lookup lane is idle", c, m));
         end
         if (release_wait[c] == starve_bound) begin
