@@ -312,8 +312,13 @@ the payload, least significant byte first.
      - 32
      - data cells: the flow's packet bytes charged so far, this cell included,
        modulo 2^32
+   * - ``no_evidence``
+     - 1
+     - data cells: sent by a link within one gap timeout of handing back a data cell,
+       so the destination's loss inference takes no evidence from it (resequencer note,
+       section Gap recovery); zero in other cells
    * - ``reserved``
-     - 20
+     - 19
      - zero when sent, ignored when received
    * - ``hcrc``
      - 16

@@ -80,9 +80,9 @@ and the data bits. We keep two such matrices, one for a full beat of 16 bytes an
 for the 12 payload bytes of the last beat, and work them out at elaboration from the
 package's byte-wise CRC function. The deepest XOR tree has fewer than 100 inputs.
 
-A data cell keeps the header built by the spray scheduler and the CRC-32C that the
-segmenter stored with it. A payload corrupted in the ingress buffer is therefore caught
-at the destination.
+A data cell keeps the header built by the spray scheduler, but for ``no_evidence`` (see
+Xoff and plane down), and the CRC-32C that the segmenter stored with it. A payload
+corrupted in the ingress buffer is therefore caught at the destination.
 
 Data queue
 ~~~~~~~~~~
@@ -128,6 +128,16 @@ beat stays on offer and may still be taken. This is the one case in which a beat
 ``tx_valid_o`` before ``tx_ready_i``. Control, keepalive and idle cells stay and go when
 the PCS takes them.
 
+A handed-back cell reaches its destination on another plane, often behind later cells of
+its flow, and the flow soon sends on this link again. So that the destination does not
+infer the cell lost from those later cells (spray note, section Handed-back cells), a
+data cell that starts in a cycle with ``ret_valid_o`` high, or within ``gap_timeout_i``
+cycles after the last such cycle, is sent with ``no_evidence`` set. Every other data
+cell is sent with it clear, and the header CRC covers it. ``gap_timeout_i`` is the
+resequencer's gap timeout (``RSQ.gap_timeout``), which must be the same on every adapter.
+A start taken back returns to the queue with the bit clear, so ``ret_cell_o`` always
+shows the header as it was pushed.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 8 70
@@ -135,6 +145,9 @@ the PCS takes them.
    * - port
      - dir
      - behaviour
+   * - ``gap_timeout_i``
+     - in
+     - cycles data cells are flagged after the last cycle with a cell on offer
    * - ``data_open_o``
      - out
      - low during a long stall
@@ -481,6 +494,8 @@ We check against models in the testbench, each with its own table-driven CRCs:
   an overrun count;
 * the xoff bound as a concurrent assertion per class, the control share slot by slot,
   the keepalive interval, and ``data_open_o`` against the stall;
+* every data cell's ``no_evidence`` against the last cycle with a cell on offer (the
+  transmitter gets a ``gap_timeout_i`` of 700);
 * every data cell handed back against the queue, with one of the three causes held in
   the last 3 cycles, and every cell of a blocked link on offer within 4 cycles (64 + 3
   for xoff), while the testbench refuses some of the offers as a busy spray would;
@@ -538,6 +553,15 @@ equal to its link, and that no cell waits more than 300 cycles from its push to 
 beat on the wire, counting only cycles in which some live link that is not stalled could
 carry its class. The resequencer's gap timeout is 2,300 cycles at reset.
 
+Every cell then crosses a plane model with its own delay to a model of the destination's
+loss inference, which must release every cell of every flow in order. No cell is lost
+in this bench, so a loss inferred for a cell whose gap is younger than the gap timeout
+fails the run. In the ``handback`` runs plane L has a delay of 40 cycles and the others
+340, and a plane that takes a handed-back cell slows to 1,140 from that cell on, so the
+later cells of the flow on every other plane and on L arrive first. Each such run must
+also see a cell's flags hold back at least one inference that the later cells would
+otherwise have made, and every gap must close within the gap timeout.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 82
@@ -558,6 +582,11 @@ carry its class. The resequencer's gap timeout is 2,300 cycles at reset.
    * - ``phase``
      - no stall, control cell or keepalive from reset on: every data cell's first beat
        moves exactly 2 cycles after its push
+   * - ``handback_xoff``, ``handback_stall``, ``handback_down``, ``handback_mixed``
+     - bursts of 700 cells of one flow, eight times: just after one of its cells is pushed
+       to a link L, L's class goes into xoff for 80 to 600 cycles, its PCS stalls for 40
+       to 600 or its plane goes down for 40 to 600 (one of the three at random each time in
+       the mixed run)
 
 Every run passes in Verilator and in the event-driven simulator, the Verilator runs
 with all flops starting from random values. The proof build (4 adapters, 2 classes,

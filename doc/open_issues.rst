@@ -442,6 +442,11 @@ Weaknesses
 * **Resequencer loss inference.** Evidence bits clear whenever next expected moves, so a
   gap whose later cells all arrived before next expected reached it, from a source whose
   window is then full, is skipped only by its gap timeout.
+* **Inference after a hand-back.** A link flags all its data cells for one gap timeout
+  after it hands back a cell, whatever their flow, so a cell lost in that time from any
+  flow that uses the plane is skipped by its gap timeout rather than by inference. A
+  handed-back cell that waits longer than the flag window for a link to take its class
+  can still be inferred lost.
 * **Egress length bound.** The egress scheduler charges a requested packet at the
   longest packet its queue has held since it was last empty, so a queue that mixes short
   and long packets and never empties gets fewer packets in flight (110 bytes per cycle

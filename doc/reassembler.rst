@@ -61,8 +61,8 @@ granules exceed ``free_granules_o`` (``no_buffer``), otherwise if no handle is f
 A dropped cell sends nothing to the resequencer, which sees it as lost. An admitted cell is never
 stopped half written.
 
-The arrival carries ``ctx = {src, cls}`` and ``seq``, ``plane`` and ``credit_cum`` from the cell
-header, with the cell's handle.
+The arrival carries ``ctx = {src, cls}`` and ``seq``, ``plane``, ``no_evidence`` and ``credit_cum``
+from the cell header, with the cell's handle.
 
 Grant check ahead of the writer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -46,7 +46,8 @@ Ports
      - use
    * - ``arr_valid_i``, ``arr_ready_o``, ``arr_i``
      - ``rsq_arrival_t``
-     - one cell from the reassembler (context, sequence, handle, plane, ``credit_cum``)
+     - one cell from the reassembler (context, sequence, handle, plane, ``no_evidence``,
+       ``credit_cum``)
    * - ``flush_valid_i``, ``flush_ready_o``, ``flush_i``
      - ``rsq_flush_t``
      - move a context to sequence ``seq`` through the skip cascade
@@ -120,8 +121,10 @@ or a copy of either, so a duplicate arriving after its sequence number was relea
 counted in ``late``. ``ahead_drop`` and ``unsynced`` stay 0.
 
 Storing a cell raises the context's highest seen to ``seq`` when ``seq`` is above it,
-adds one to the context's stored count and sets the evidence bit of the arrival's plane.
-Every evidence bit clears whenever next expected moves.
+adds one to the context's stored count and sets the evidence bit of the arrival's plane,
+unless the arrival has ``no_evidence`` set. A flagged cell is otherwise classified,
+stored, released and counted as any other. Every evidence bit clears whenever next
+expected moves.
 
 Outputs
 -------
@@ -303,7 +306,10 @@ normal cascade. A new target replaces a pending one only when it is further ahea
 
 * Loss inference. When a stored arrival leaves the evidence bits covering every plane
   of the inference mask (and the mask is not 0), the target is ``next + 1``. Planes
-  deliver a flow's cells in sending order, so next expected is lost. The mask is
+  deliver a flow's cells in sending order, so next expected is lost. A cell that its
+  source hands back to another plane breaks that order, and its old plane then sends
+  flagged cells for one gap timeout (spray note, section Handed-back cells), so the
+  old plane's bit stays clear until the cell has arrived. The mask is
   ``rx_live_i`` registered, with a plane kept in it for ``gap_timeout`` cycles after it
   leaves ``rx_live_i``. A source hands the cells queued for a plane that went down to
   other planes, where they arrive behind later cells of their flow, so a plane that

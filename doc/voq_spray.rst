@@ -345,11 +345,24 @@ a plane that is down does, so flows are not held at it.
 
 A handed-back cell usually leaves on its new plane after later cells of its flow. The
 resequencer infers a cell lost once every plane of its inference mask has delivered a
-later cell of the flow (``doc/resequencer.rst``, Gap recovery), because it takes each
-plane to deliver a flow's cells in sending order. The cell's own plane has carried no
-later cell of the flow. Under xoff or a stall that plane stays live at the destination,
-and when it is down the destination keeps it in the mask for one gap timeout, so the
-cell is not inferred lost before it arrives.
+later cell of the flow (resequencer note, section Gap recovery), because it takes each
+plane to deliver a flow's cells in sending order. On the new plane that order no longer
+holds, so the old plane must hold the inference back until the cell has arrived:
+
+* Before the hand-back, the old plane has carried only earlier cells of the flow, because
+  a link's queue keeps push order within a class.
+* After it, the flow's rounds soon use the old plane again, once the xoff or stall ends
+  or the plane returns. The link therefore flags every data cell that it starts while it
+  offers a cell and for ``gap_timeout`` cycles after (``no_evidence``, link note, section
+  Xoff and plane down), and the resequencer sets no evidence bit for a flagged cell.
+* While the old plane is down at the destination too, the resequencer keeps it in the
+  inference mask for one gap timeout after it leaves.
+
+The flag window covers the handed-back cell's way to the destination while some link
+can carry its class: at most 16 cycles to its push, at most 110 cycles from push to its
+first beat, and the plane skew of 1,150 cycles, 1,276 cycles in all against the gap
+timeout of 2,300. A cell held longer because no link could take its class, or a skew
+beyond the specification, is not covered.
 
 A handed-back cell leaves on another plane than its decision, while the flow's counts per
 plane are kept at the decision. The balance property holds for decisions. For cells on

@@ -377,6 +377,7 @@ module chb_fabric_adapter
       .ctrl_owed_o  (tx_ctrl_owed[l]),
       .xoff_i       (link_xoff_i[l]),
       .plane_live_i (spray_mask[l]),
+      .gap_timeout_i(cfg.rsq.gap_timeout),
       .data_open_o  (tx_data_open[l]),
       .ret_valid_o  (tx_ret_valid[l]),
       .ret_ready_i  (tx_ret_ready[l]),

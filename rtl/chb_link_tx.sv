@@ -18,6 +18,7 @@ module chb_link_tx
   output logic ctrl_owed_o,  // the next slot is owed to control
   input logic [NumClasses-1:0] xoff_i,
   input logic plane_live_i,
+  input logic [15:0] gap_timeout_i,  // the resequencer's, the same on every adapter
   output logic data_open_o,  // no long PCS stall, data cells can start
   output logic ret_valid_o,
   input logic ret_ready_i,
@@ -155,6 +156,16 @@ module chb_link_tx
   assign ret_valid_o = ret_valid_q;
   assign ret_cell_o  = entry_q[ret_idx_q];
 
+  // NO-EVIDENCE WINDOW
+  // A handed-back cell reaches its destination on another plane, behind later cells of its
+  // flow, so this plane must show no later cell of the flow until it has arrived. Data cells
+  // that start while a cell is on offer, or within one gap timeout after, are flagged so that
+  // the destination takes no evidence of loss from them.
+  logic [15:0] flag_count_q;
+  logic flag_now;
+
+  assign flag_now = ret_valid_q || (flag_count_q != '0);
+
   // HEADER
   // Each kind of header takes its CRC before the choice of cell, which would otherwise
   // lead from the ports through the CRC into the first beat.
@@ -166,6 +177,7 @@ module chb_link_tx
 
   always_comb begin
     data_hdr = head.hdr;
+    data_hdr.no_evidence = flag_now;
     data_hdr.hcrc = crc16_header(data_hdr[BeatBits-1:16]);
 
     ctrl_hdr = '0;
@@ -235,6 +247,7 @@ module chb_link_tx
       xoff_wait_q <= '0;
       ret_valid_q <= 1'b0;
       ret_idx_q <= 1'b0;
+      flag_count_q <= '0;
       stall_q <= '0;
       valid_q <= 1'b0;
       start_q <= 1'b0;
@@ -256,6 +269,8 @@ module chb_link_tx
       else if (keep == 2'b00) older_q <= push_at[1];
       ret_valid_q <= ret_any;
       ret_idx_q <= ret_idx;
+      if (ret_valid_q) flag_count_q <= gap_timeout_i;
+      else if (flag_count_q != '0) flag_count_q <= flag_count_q - 16'd1;
       for (int k = 0; k < 2; k++) begin
         if (!keep[k] || !xoff_q[entry_q[k].hdr.cls[ClassW-1:0]]) xoff_wait_q[k] <= '0;
         else if (xoff_wait_q[k] != HoldW'(XoffHold)) xoff_wait_q[k] <= xoff_wait_q[k] + 1'b1;
@@ -292,6 +307,7 @@ module chb_link_tx
       if (push && push_at[k]) entry_q[k] <= data_cell_i;
       else if (put_back && back_at[k]) begin
         entry_q[k].hdr <= cell_hdr_t'(data_q);
+        entry_q[k].hdr.no_evidence <= 1'b0;  // set again at each start
         entry_q[k].payload <= rest_q;
         entry_q[k].pcrc <= trailer_q;
       end

@@ -231,6 +231,7 @@ module chb_reasm_writer
     b_out.arr.ctx = {p_next[Last].hdr.src[AdapterW-1:0], p_next[Last].hdr.cls[ClassW-1:0]};
     b_out.arr.seq = p_next[Last].hdr.seq;
     b_out.arr.plane = p_next[Last].hdr.plane[PlaneW-1:0];
+    b_out.arr.no_evidence = p_next[Last].hdr.no_evidence;
     b_out.arr.credit_cum = p_next[Last].hdr.credit_cum;
     b_out.payload = p_next[Last].payload;
     b_out.desc.boundary = (p_next[Last].hdr.first_offset != OffsetNone);

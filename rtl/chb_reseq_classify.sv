@@ -107,7 +107,7 @@ module chb_reseq_classify
         updated.count = cur_i.count + 1'b1;
         if (distance != '0) begin
           if (SeqW'(op_i.seq - base) > high_offset) updated.highest = op_i.seq;
-          updated.evidence = cur_i.evidence | (NumPlanes'(1) << op_i.plane);
+          if (!op_i.no_evidence) updated.evidence = cur_i.evidence | (NumPlanes'(1) << op_i.plane);
           if (rx_live_i != '0 && (updated.evidence & rx_live_i) == rx_live_i) begin
             updated = add_skip(updated, cur_i.next + 1'b1);
             new_skip = 1'b1;

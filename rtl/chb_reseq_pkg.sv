@@ -35,6 +35,7 @@ package chb_reseq_pkg;
     logic [SeqW-1:0] seq;
     logic [HandleW-1:0] handle;
     logic [PlaneW-1:0] plane;
+    logic no_evidence;
     logic [31:0] credit;
   } op_t;
 

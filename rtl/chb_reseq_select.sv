@@ -175,6 +175,7 @@ module chb_reseq_select
       op_o.seq = arr_i.seq;
       op_o.handle = arr_i.handle;
       op_o.plane = arr_i.plane;
+      op_o.no_evidence = arr_i.no_evidence;
       op_o.credit = arr_i.credit_cum;
     end else if (timer_pop) begin
       op_o.kind = OpTimer;

@@ -235,6 +235,7 @@ module tb_latency;
       .ctrl_owed_o (link_ctrl_owed[l]),
       .xoff_i      ('0),
       .plane_live_i(1'b1),
+      .gap_timeout_i(16'd2300),
       .data_open_o (tx_data_open[l]),
       .ret_valid_o (tx_ret_valid[l]),
       .ret_ready_i (tx_ret_ready[l]),

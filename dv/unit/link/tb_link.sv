@@ -10,6 +10,7 @@ module tb_link;
   localparam int unsigned TurnLimit = 16;  // latest valid cycle in which a data cell may leave
   localparam int unsigned XoffHold = 64;  // xoff on a queued cell's class before it is handed back
   localparam int unsigned StallHold = 32;  // PCS stall before every queued cell is handed back
+  localparam int unsigned FlagTime = 700;  // gap timeout given to the transmitter
 
   typedef logic [CellBeats-1:0][BeatBits-1:0] beats_t;
 
@@ -45,6 +46,8 @@ module tb_link;
   int unsigned n_ret_cause[3];  // by plane down, long xoff and long stall
   int unsigned n_withdrawn = 0;  // data starts taken back while the plane was down
   int unsigned n_bypass = 0;  // data cells started ahead of an older cell of another class
+  int unsigned n_flagged = 0;  // data cells sent with no_evidence
+  longint last_offer;  // last cycle a cell was on offer to the spray
   int unsigned n_pushed_data = 0;
   int unsigned n_pushed_ctrl = 0;
   int unsigned n_rx_data = 0;
@@ -74,9 +77,9 @@ module tb_link;
   endfunction
 
   function automatic void report();
-    $display("cells sent: idle %0d data %0d control %0d keepalive %0d, data handed back %0d (plane %0d, xoff %0d, stall %0d), starts taken back %0d, bypasses %0d",
+    $display("cells sent: idle %0d data %0d control %0d keepalive %0d, data handed back %0d (plane %0d, xoff %0d, stall %0d), starts taken back %0d, bypasses %0d, flagged %0d",
              n_tx[CellIdle], n_tx[CellData], n_tx[CellControl], n_tx[CellKeepalive], n_ret,
-             n_ret_cause[0], n_ret_cause[1], n_ret_cause[2], n_withdrawn, n_bypass);
+             n_ret_cause[0], n_ret_cause[1], n_ret_cause[2], n_withdrawn, n_bypass, n_flagged);
     $display("received: data %0d control %0d fabric %0d keepalive %0d, overruns %0d", n_rx_data,
              n_rx_ctrl, n_rx_reach, obs[EvKeepalive], obs_overrun);
     $display("errors: framing %0d header %0d payload %0d type %0d self %0d source %0d plane %0d",
@@ -141,6 +144,7 @@ module tb_link;
     .ctrl_owed_o (),
     .xoff_i      (xoff),
     .plane_live_i(plane_live),
+    .gap_timeout_i(16'(FlagTime)),
     .data_open_o (data_open),
     .ret_valid_o (ret_valid),
     .ret_ready_i (ret_ready),
@@ -709,6 +713,7 @@ module tb_link;
     unique case (txm_kind)
       CellData: begin
         want = txm_data.hdr;
+        want.no_evidence = hdr.no_evidence;
         if (payload != txm_data.payload) fail("data cell payload changed on transmit");
         if (trailer != txm_data.pcrc) fail("data cell CRC changed on transmit");
       end
@@ -761,10 +766,17 @@ module tb_link;
         int i;
         txcell_t c;
         if (!prev_live) fail("data cell started while the plane was not live");
+        // Flagged while a cell was on offer in its deciding cycle or up to FlagTime before
+        if (hdr.no_evidence != (now - 1 - last_offer <= longint'(FlagTime))) begin
+          fail($sformatf("data cell no_evidence %0d, %0d cycles after the last offer", hdr.no_evidence,
+                         now - 1 - last_offer));
+        end
+        if (hdr.no_evidence) n_flagged++;
         i = -1;
         foreach (tx_data_exp[k]) begin
           c = tx_data_exp[k];
           c.hdr.hcrc = hdr.hcrc;
+          c.hdr.no_evidence = hdr.no_evidence;
           if ((i < 0) && (c.hdr == hdr)) i = k;
         end
         if (i < 0) fail("data cell sent that was never pushed");
@@ -875,6 +887,7 @@ module tb_link;
         ret_offers_checked++;
       end
     end
+    if (ret_valid) last_offer = now;
     if ((stall_age >= StallHold) == data_open) fail("data_open_o does not follow the PCS stall");
     if (tx_valid && tx_ready) stall_age = 0;
     else if (tx_valid) stall_age++;
@@ -1074,6 +1087,7 @@ module tb_link;
 
   // STATE CLEARED BY A RESET
   function automatic void tb_reset_state();
+    last_offer = -1_000_000;
     tx_data_exp.delete();
     tx_data_exp_t.delete();
     tx_ctrl_exp.delete();

@@ -104,6 +104,7 @@ module tb_spill;
         .ctrl_owed_o (),
         .xoff_i      (xoff[l]),
         .plane_live_i(mask[l]),
+        .gap_timeout_i(16'(GapTimeout)),
         .data_open_o (open[l]),
         .ret_valid_o (ret_valid[l]),
         .ret_ready_i (ret_ready[l]),
