@@ -442,6 +442,61 @@ parser also checks that every data cell holds at most one in-cell header, at off
 so each packet has cells of its own. Without multicast every multicast packet must be
 counted as an empty group and no copy delivered, and group table reads answer zero.
 
+Two-adapter runs
+----------------
+
+Three runs write an adapter count of 2 to adapters 0 and 1. Adapters 2 and 3 keep the
+count of 4, and the planes drop every data and control cell between them and the first
+two, so the system holds two adapters. These runs take no packet during reset. The plane
+model can also hold the transmit ready of one adapter's link low for as long as a test
+asks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - run
+     - stimulus and pass condition
+   * - ``hand_back``
+     - adapter 0 sends bursts of thirty 1,500-byte packets of class 1 to itself, with
+       the plane of link 3 at 40 cycles and the other seven drawn from 340 to 1,140
+       cycles (``+slow_min``, ``+slow_max``), and the gap timeout at its reset value.
+       Two to eight cycles after a cell of the flow starts on link 3 one cell time after
+       the flow's previous cell there, class 1 is held in xoff on that link for 80 to 600
+       cycles (``+xoff_min``, ``+xoff_max``), or the link's transmit ready is held low
+       for 40 to 600 cycles (``+hand=xoff``, ``stall`` or ``mix``). The next burst
+       follows 2,000 cycles after it clears. Every packet must be delivered and the
+       counters are exact, so no sequence number may be skipped and no cell dropped as
+       late
+   * - ``grant_serve``
+     - adapter 1 offers 150 packets of 1,500 bytes in class 2 to adapter 0, which
+       grants about every 100 cycles (``ECS_RATE`` 80 on every port). One plane has a
+       delay of 1,140 cycles and the others 40. ``SILENT`` is 1,500, ``RESYNC`` 4,700
+       and ``CTRL_REFRESH`` 256, so that the silent period exceeds the refresh period.
+       After every 40 cells of the flow the transmit ready of every link of adapter 1 is
+       held low until adapter 0 counts it silent, four times. No cell may be dropped by
+       the grant check, and every packet that had no cell out before the serve of the
+       resync that followed must be delivered. Cells dropped as late must lie behind an
+       answer
+   * - ``latency_round``
+     - 16 packets of 1,500 bytes from adapter 0 to adapter 1 in class 0, with
+       ``CTRL.spacing`` 30, keepalives at their reset interval or off
+       (``+keepalive=0``). Each follows a 64-byte packet of the VOQ whose grant leaves
+       1,984 bytes held, and starts 60 to 75 cycles after that grant reached adapter 0.
+       A packet sized to whole cells goes first where needed, so that the measured
+       packets meet 1 to 8 links left in the flow's plane round, with their starts
+       spread over the 16 phases of the link rotation. Start to first cell is checked
+       against 48 cycles on every packet, and the first cell must be covered by the
+       grants that reached the source before the start
+
+The peer of ``grant_serve`` is held at its links rather than cut off in the planes, so
+no cell is lost inside a plane. The cells it held at a silence arrive while the pair
+resyncs, and their packets are lost with the open packets that the silence discards.
+The run takes the ``tx_next`` of each answer and tolerates the packets that the cells
+behind it touched. The credit held in ``latency_round`` comes from the grant of a 64-byte
+packet, as in ``latency``, because a destination grants only demand that a report has
+shown.
+
 CI set
 ------
 

@@ -292,6 +292,8 @@ package sys_pkg;
     bit xoff_forced[NumPlanes][NumClasses];  // xoff a test holds on a plane
     bit link_down[NumPlanes][SysAdapters];  // one adapter's PCS link held down
     bit cut[SysAdapters][SysAdapters];  // every cell from a source to a destination dropped
+    bit tx_hold[NumPlanes][SysAdapters];  // transmit ready held low on one adapter's link
+    int adapter_count = SysAdapters;  // GLB count of the adapters below it, the rest cut off
 
     // STATE
     int errors;
@@ -340,6 +342,7 @@ package sys_pkg;
     longint xoff_rises, pause_rises;
     longint edge_ends;
     longint imbalanced_cells;
+    longint handed_cells;
     longint lane_order_breaks[SysAdapters];
     longint faults_injected[string];
     longint got_cnt[SysAdapters][string];
@@ -755,6 +758,7 @@ package sys_pkg;
     function void handed_back(int a, cell_hdr_t h);
       sys_stream s;
       s = get_stream(a, h.dest, h.cls);
+      handed_cells++;
       if (!s.handed_seq.exists(int'(h.seq))) s.handed++;
       s.handed_seq[int'(h.seq)] = 1'b1;
     endfunction

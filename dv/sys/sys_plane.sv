@@ -371,7 +371,7 @@ module sys_plane
     update_xoff();
     for (int a = 0; a < SysAdapters; a++) begin
       link_up_o[a] <= !env.pulled[Plane] && !env.link_down[Plane][a];
-      tx_ready_o[a] <= !env.pulled[Plane] && ($urandom % 1000) >= env.tx_stall_permille;
+      tx_ready_o[a] <= !env.pulled[Plane] && !env.tx_hold[Plane][a] && ($urandom % 1000) >= env.tx_stall_permille;
     end
   end
 

@@ -30,6 +30,31 @@
   localparam longint WaterLimit = 20000;
   localparam int unsigned BalanceBursts = 6;
   localparam int unsigned BurstPackets = 12;
+  localparam logic [15:0] RegLink = 16'h0114;
+  localparam int unsigned SmallCount = 2;  // adapter count of the two-adapter runs
+  localparam int unsigned HandPlane = 3;
+  localparam int unsigned HandClass = 1;
+  localparam int unsigned HandBurst = 30;
+  localparam longint HandGap = 2000;
+  localparam int unsigned HandFast = 40;
+  localparam int unsigned HandSlowMin = 340;
+  localparam int unsigned HandSlowMax = 1140;
+  localparam int unsigned PeerSrc = 1;
+  localparam int unsigned GrantDst = 0;
+  localparam int unsigned PeerClass = 2;
+  localparam int unsigned PeerPackets = 150;
+  localparam int unsigned PeerCells = 40;  // cells the peer sends before each silence
+  localparam int unsigned SlowPlane = 6;
+  localparam int unsigned SlowDelay = 1140;
+  localparam int unsigned FastDelay = 40;
+  localparam logic [31:0] ServeQuiet = 4700;
+  localparam logic [31:0] SlowGrantRate = 80;  // 1/64 byte a cycle per port, a grant every 102 cycles
+  localparam int unsigned GrantDropCount = 44;
+  localparam int unsigned StreamBytes = 1508;  // in-cell header and 1,500 bytes
+  localparam logic [7:0] RoundSpacing = 8'd30;  // 480 cycles
+  localparam longint RoundLead = 60;  // grant arrival to the start of the measured packet
+  localparam longint RoundSettle = 800;  // the report returning credit leaves within a spacing
+  localparam int unsigned RoundRetries = 2;
 
   // MONITORS
   // Cells are gathered beat by beat at the ports of every adapter, on both sides.
@@ -53,15 +78,41 @@
   longint xoff_rise = -1, xoff_fall = -1;
   sys_pkt watch_pkt;
   int watch_lane = -1;
+  int quiet_src = SilentSrc, quiet_dst = SilentDst;  // source whose answers and late cells are followed
+  logic [SeqW-1:0] peer_seq[$];  // cells of the peer's flow as they leave it
+  int peer_fill[$];
+  sys_pkt peer_pkts[$];
+  int peer_tolerated;
+  logic [NumPlanes-1:0] round_used;  // planes of the flow's current round, from its cells
+  bit round_probe;
+  longint round_probe_at = -1;
+  int round_probe_left, round_probe_plane;
+  logic [15:0] round_grant;
+  longint round_grant_at = -1;
 
   function automatic bit is_port_test();
     return env.test inside {"reset_answers", "xoff_hold", "plane_leave", "silent_resync", "rx_small",
-                        "pack_idle0", "low_water", "flush_balance", "no_end_split"};
+                        "pack_idle0", "low_water", "flush_balance", "no_end_split", "hand_back",
+                        "grant_serve", "latency_round"};
   endfunction
 
   // Runs that lose cells, reset an adapter or hold a cell for long keep the reset timing.
   function automatic bit port_reset_timing();
-    return env.test inside {"reset_answers", "xoff_hold", "plane_leave", "silent_resync", "flush_balance"};
+    return env.test inside {"reset_answers", "xoff_hold", "plane_leave", "silent_resync", "flush_balance",
+                            "hand_back", "grant_serve"};
+  endfunction
+
+  // A system of fewer adapters: the others stay out of it, cut off in the planes.
+  function automatic void isolate(int count);
+    env.adapter_count = count;
+    env.first_transfer = 1'b0;
+    for (int a = count; a < SysAdapters; a++) begin
+      env.src_dests[a].delete();
+      for (int d = 0; d < count; d++) begin
+        env.cut[a][d] = 1'b1;
+        env.cut[d][a] = 1'b1;
+      end
+    end
   endfunction
 
   function automatic void port_tx_cell(int a, int plane, cell_t frame);
@@ -82,8 +133,8 @@
     ctrl_msg_t msg;
     resync_answer_t answer;
     h = frame[127:0];
-    if (h.ctype == CellData && d == SilentDst && h.src == SilentSrc && answer_seen[h.cls] &&
-        env.test == "silent_resync" && ((answer_tx_next[h.cls] - h.seq) & (SeqMod - 1)) != 0 &&
+    if (h.ctype == CellData && d == quiet_dst && h.src == quiet_src && answer_seen[h.cls] &&
+        env.test inside {"silent_resync", "grant_serve"} && ((answer_tx_next[h.cls] - h.seq) & (SeqMod - 1)) != 0 &&
         ((answer_tx_next[h.cls] - h.seq) & (SeqMod - 1)) < SeqMod / 2)
       after_answer_late++;
     if (h.ctype != CellControl || h.msg_count > MaxMsgs || h.src >= SysAdapters) return;
@@ -93,12 +144,23 @@
         answer = msg.body[112:0];
         answers[d][h.src]++;
         if (first_answer[d][h.src] < 0) first_answer[d][h.src] = env.now;
-        if (d == SilentDst && h.src == SilentSrc && !answer.single && msg.cls < NumClasses) begin
+        if (d == quiet_dst && h.src == quiet_src && !answer.single && msg.cls < NumClasses) begin
+          if (env.test == "grant_serve" && msg.cls == PeerClass &&
+              (!answer_seen[msg.cls] || answer_tx_next[msg.cls] != answer.tx_next))
+            tolerate_served(answer.tx_next);
           answer_tx_next[msg.cls] = answer.tx_next;
           answer_seen[msg.cls] = 1'b1;
         end
       end else begin
         other_msgs[d].push_back(env.now);
+        if (msg.mtype == MsgGrant && d == 0 && h.src == 1 && msg.cls == 0 && env.test == "latency_round") begin
+          grant_body_t grant;
+          grant = msg.body;
+          if (round_grant_at < 0 || env.count_ahead(grant.grant_cum, round_grant)) begin
+            round_grant = grant.grant_cum;
+            round_grant_at = env.now;
+          end
+        end
       end
     end
   endfunction
@@ -131,6 +193,13 @@
               h = ltx_data[a][p][127:0];
               if (env.test == "flush_balance" && a == 0 && h.ctype == CellData && h.dest == 1 && h.cls == 0)
                 balance[p]++;
+              if (env.test == "grant_serve" && a == PeerSrc && h.ctype == CellData && h.dest == GrantDst &&
+                  h.cls == PeerClass) begin
+                peer_seq.push_back(h.seq);
+                peer_fill.push_back(h.fill);
+              end
+              if (env.test == "latency_round" && a == 0 && h.ctype == CellData && h.dest == 1 && h.cls == 0)
+                round_step(p);
               if (env.test == "xoff_hold" && a == 0 && h.ctype == CellData && h.dest == 0 && h.cls == XoffClass) begin
                 if (p == XoffPlane && xoff_fall >= 0 && held_seq < 0) begin
                   held_seq = h.seq;
@@ -178,6 +247,10 @@
     foreach (rx_beats[a, p]) rx_beats[a][p] = CellBeats;
     foreach (answer_seen[c]) answer_seen[c] = 1'b0;
     after_answer_late = 0;
+    peer_seq.delete();
+    peer_fill.delete();
+    round_used = '0;
+    round_probe = 1'b0;
     watch_from = env.now;
     port_watch = 1'b1;
   endtask
@@ -196,6 +269,7 @@
   endfunction
 
   task automatic port_setup(ref string size);
+    int slow_min, slow_max;
     case (env.test)
       "reset_answers": begin
         set_all_to_all(300.0, 4, 2);
@@ -249,6 +323,49 @@
         env.measure = 25000;
         size = "random";
       end
+      // A plane in a long stall leaves the flow's rounds for many cells, which the balance
+      // check counted from the start of traffic does not allow for.
+      "hand_back": begin
+        only_flow(0, 0, 0, HandClass, 400.0);
+        env.spray_check = 1'b0;
+        isolate(SmallCount);
+        env.src_dests[0].delete();
+        env.port_gbps[0] = 400.0;
+        env.ready_permille = 1000;
+        slow_min = HandSlowMin;
+        slow_max = HandSlowMax;
+        void'($value$plusargs("slow_min=%d", slow_min));
+        void'($value$plusargs("slow_max=%d", slow_max));
+        foreach (env.plane_delay[p]) env.plane_delay[p] = slow_min + $urandom % (slow_max - slow_min + 1);
+        env.plane_delay[HandPlane] = HandFast;
+        size = "1500";
+      end
+      // Cells that the peer held at the silence and the packets they belong to are lost
+      // with its open packets, which the run tolerates at each answer. Every link of the
+      // peer stalls and resumes at each silence, and its serve leaves a sequence gap that
+      // the parser closes late, so the balance over planes is not checked.
+      "grant_serve": begin
+        only_flow(PeerSrc, GrantDst, 0, PeerClass, 400.0);
+        isolate(SmallCount);
+        env.src_dests[PeerSrc].delete();
+        env.port_gbps[0] = 400.0;
+        env.ready_permille = 1000;
+        env.allow_src_gap = 1'b1;
+        env.spray_check = 1'b0;
+        foreach (env.plane_delay[p]) env.plane_delay[p] = FastDelay;
+        env.plane_delay[SlowPlane] = SlowDelay;
+        quiet_src = PeerSrc;
+        quiet_dst = GrantDst;
+        size = "1500";
+      end
+      "latency_round": begin
+        only_flow(0, 1, 0, 0, 400.0);
+        isolate(SmallCount);
+        env.src_dests[0].delete();
+        env.ready_permille = 1000;
+        env.track_cells = 1'b1;
+        size = "1500";
+      end
       // The flushed VOQ also carries a steady flow, so that it holds credit and departs
       // when each flush comes.
       "pack_idle0", "low_water", "flush_balance", "no_end_split": begin
@@ -267,6 +384,23 @@
     int unsigned water;
     logic [31:0] rdata;
     bit slverr;
+    int keepalive;
+    // The silent period must exceed the refresh period of the two adapters.
+    if (env.test == "grant_serve") begin
+      reg_write(a, RegSilent, SilentTime);
+      reg_write(a, RegCtrlRefresh, RefreshStep);
+      reg_write(a, RegResync, ServeQuiet);
+    end
+    if (env.test == "latency_round") begin
+      reg_read(a, RegCtrl, rdata);
+      reg_write(a, RegCtrl, {RoundSpacing, rdata[23:0]});
+      keepalive = 1;
+      void'($value$plusargs("keepalive=%d", keepalive));
+      if (keepalive == 0) begin
+        reg_read(a, RegLink, rdata);
+        reg_write(a, RegLink, {rdata[31:16], 16'h0});
+      end
+    end
     if (env.test == "silent_resync") begin
       reg_write(a, RegSilent, SilentTime);
       reg_write(a, RegCtrlRefresh, RefreshStep);
@@ -675,6 +809,296 @@
     env.win_end = env.now;
   endtask
 
+  // 9. HANDED-BACK CELLS UNDER PLANE SKEW
+  // The flow sends to its own adapter in bursts. A few cycles after one of its cells
+  // leaves on the fast plane, that link holds its class in xoff or stalls its PCS long
+  // enough for the next cell to be handed back to a slow plane.
+  task automatic test_hand_back();
+    string mode, what;
+    int events, kind, hold, after, into, on_link, xoff_min, xoff_max;
+    sys_pkt burst[$];
+    longint limit, last_on_link;
+    mode = "mix";
+    events = 6;
+    xoff_min = 80;
+    xoff_max = 600;
+    void'($value$plusargs("xoff_min=%d", xoff_min));
+    void'($value$plusargs("xoff_max=%d", xoff_max));
+    void'($value$plusargs("hand=%s", mode));
+    void'($value$plusargs("events=%d", events));
+    env.win_start = env.now;
+    port_watch_reset();
+    for (int e = 0; e < events; e++) begin
+      burst.delete();
+      for (int k = 0; k < HandBurst; k++) burst.push_back(lone(0, 0, 0, HandClass, 1500));
+      foreach (burst[i]) env.inject[0].push_back(burst[i]);
+
+      // Some cells of the burst go on the fast link first. The event follows a cell that
+      // came one cell time after the flow's previous one there, so the flow runs at the
+      // link rate and its next cell for the link may already be decided.
+      into = 2 + $urandom % 12;
+      on_link = 0;
+      last_on_link = -1;
+      limit = env.now + 20000;
+      while (env.now < limit) begin
+        @(posedge clk);
+        if (flow_start(0, HandPlane, 0, HandClass)) begin
+          on_link++;
+          if (on_link >= into && env.now - last_on_link <= CellBeats) break;
+          last_on_link = env.now;
+        end
+      end
+      if (env.now >= limit) begin
+        env.fail($sformatf("burst %0d sent no cell on link %0d at the link rate", e, HandPlane));
+        break;
+      end
+
+      after = 2 + $urandom % 7;
+      repeat (after) @(posedge clk);
+      kind = mode == "xoff" ? 0 : (mode == "stall" ? 1 : int'($urandom % 2));
+      if (kind == 0) begin
+        what = "xoff";
+        hold = xoff_min + $urandom % (xoff_max - xoff_min + 1);
+        env.xoff_forced[HandPlane][HandClass] = 1'b1;
+      end else begin
+        what = "stall";
+        hold = 40 + $urandom % 561;
+        env.tx_hold[HandPlane][0] = 1'b1;
+      end
+      $display("RESULT hand_back event=%0d kind=%s plane=%0d cells_on_link=%0d after=%0d hold=%0d cycle=%0d", e,
+               what, HandPlane, on_link, after, hold, env.now);
+      repeat (hold) @(posedge clk);
+      env.xoff_forced[HandPlane][HandClass] = 1'b0;
+      env.tx_hold[HandPlane][0] = 1'b0;
+      repeat (HandGap) @(posedge clk);
+    end
+    env.win_end = env.now;
+    $display("RESULT hand_back plane_delays=%p handed_back_cells=%0d", env.plane_delay, env.handed_cells);
+  endtask
+
+  // 10. GRANTS IN FLIGHT WHEN A SILENT PEER IS SERVED
+  // The peer holds a large backlog and is granted about every 100 cycles, one plane
+  // being slow. Its links are then held, so that nothing of it reaches the planes, until
+  // the adapter counts it silent. Every packet that had no cell out before the peer's
+  // serve must be delivered, and no cell of it may fail the grant check.
+  longint grant_base[3];
+
+  task automatic port_rates(int a);
+    if (env.test == "grant_serve")
+      for (int p = 0; p < NumPorts; p++) reg_write(a, RegEcsRate + 16'(4 * p), SlowGrantRate);
+  endtask
+
+  function automatic void tolerate_served(logic [SeqW-1:0] tx_next);
+    longint bytes;
+    int begun;
+    logic [SeqW-1:0] behind;
+    bytes = 0;
+    foreach (peer_seq[i]) begin
+      behind = tx_next - peer_seq[i];
+      if (behind != 0 && behind <= SeqMod / 2) bytes += peer_fill[i];
+    end
+    begun = int'((bytes + StreamBytes - 1) / StreamBytes);
+    for (int i = peer_tolerated; i < begun && i < peer_pkts.size(); i++) peer_pkts[i].tolerant = 1'b1;
+    if (begun > peer_tolerated) peer_tolerated = begun;
+    $display("RESULT grant_serve answer cycle=%0d tx_next=%0d bytes_before=%0d packets_begun=%0d", env.now,
+             tx_next, bytes, begun);
+  endfunction
+
+  task automatic test_grant_serve();
+    int repeats, sent_before;
+    longint limit, value, held_at;
+    repeats = 4;
+    void'($value$plusargs("repeats=%d", repeats));
+    env.win_start = env.now;
+    port_watch_reset();
+    read_count(GrantDst, AdoptedCount, grant_base[0]);
+    read_count(GrantDst, LateCount, grant_base[1]);
+    read_count(GrantDst, SilentCount, grant_base[2]);
+    peer_tolerated = 0;
+    peer_pkts.delete();
+
+    // The peer spends the grants of each silence once its links are free, before its
+    // serve, so its backlog is brought back to 150 packets every round.
+    for (int r = 0; r < repeats; r++) begin
+      while (peer_pkts.size() - peer_tolerated < PeerPackets) begin
+        peer_pkts.push_back(lone(PeerSrc, GrantDst, 0, PeerClass, 1500));
+        env.inject[PeerSrc].push_back(peer_pkts[$]);
+      end
+      sent_before = peer_seq.size();
+      limit = env.now + 30000;
+      while (peer_seq.size() < sent_before + PeerCells && env.now < limit) @(posedge clk);
+      if (peer_seq.size() < sent_before + PeerCells) begin
+        env.fail($sformatf("round %0d: the peer sent %0d cells, %0d expected", r, peer_seq.size() - sent_before,
+                           PeerCells));
+        break;
+      end
+
+      // silence
+      for (int p = 0; p < NumPlanes; p++) env.tx_hold[p][PeerSrc] = 1'b1;
+      held_at = env.now;
+      limit = env.now + 6 * SilentTime + 2000;
+      do begin
+        repeat (4) @(posedge clk);
+        read_count(GrantDst, SilentCount, value);
+      end while (value < grant_base[2] + r + 1 && env.now < limit);
+      for (int p = 0; p < NumPlanes; p++) env.tx_hold[p][PeerSrc] = 1'b0;
+      if (value < grant_base[2] + r + 1) begin
+        env.fail($sformatf("round %0d: adapter %0d never counted source %0d silent", r, GrantDst, PeerSrc));
+        break;
+      end
+      $display("RESULT grant_serve round=%0d cells_sent=%0d held=%0d silent_after=%0d", r, peer_seq.size(), held_at,
+               env.now - held_at);
+
+      // resync
+      limit = env.now + 3 * ServeQuiet;
+      do begin
+        repeat (16) @(posedge clk);
+        read_count(GrantDst, AdoptedCount, value);
+      end while (value < grant_base[0] + (r + 1) * NumClasses && env.now < limit);
+      if (value < grant_base[0] + (r + 1) * NumClasses) begin
+        env.fail($sformatf("round %0d: adapter %0d adopted %0d answers of source %0d, %0d expected", r, GrantDst,
+                           value - grant_base[0], PeerSrc, (r + 1) * NumClasses));
+        break;
+      end
+      $display("RESULT grant_serve round=%0d resynced=%0d after_silent=%0d", r, env.now, env.now - held_at);
+    end
+
+    // The rest of the backlog drains at the reset grant rate.
+    for (int p = 0; p < NumPorts; p++) reg_write(GrantDst, RegEcsRate + 16'(4 * p), rate_units(400.0));
+    env.win_end = env.now;
+  endtask
+
+  task automatic check_grant_serve();
+    longint value;
+    int delivered;
+    read_count(GrantDst, GrantDropCount, value);
+    $display("RESULT counter adapter=%0d name=grant_drop expected=0 read=%0d", GrantDst, value);
+    if (value != 0)
+      env.fail($sformatf("adapter %0d dropped %0d cells of source %0d for credit beyond the grants issued", GrantDst,
+                         value, PeerSrc));
+    read_count(GrantDst, LateCount, value);
+    $display("RESULT counter adapter=%0d name=late most=%0d read=%0d", GrantDst, after_answer_late,
+             value - grant_base[1]);
+    if (value - grant_base[1] > after_answer_late)
+      env.fail($sformatf("adapter %0d dropped %0d cells as late, but only %0d cells of source %0d came behind an answer",
+                         GrantDst, value - grant_base[1], after_answer_late, PeerSrc));
+    delivered = 0;
+    foreach (peer_pkts[i]) if (peer_pkts[i].delivered) delivered++;
+    $display("RESULT grant_serve packets=%0d delivered=%0d tolerated_begun=%0d", peer_pkts.size(), delivered,
+             peer_tolerated);
+    env.count_floor[GrantDst]["gap_skip"] = 1'b1;
+    env.count_floor[GrantDst]["bad_discard"] = 1'b1;
+    env.count_floor[GrantDst]["unsynced"] = 1'b1;
+    env.count_floor[GrantDst]["dup_late"] = 1'b1;
+  endtask
+
+  // 11. START TO FIRST CELL WITH PART OF THE PLANE ROUND USED
+  // Each measured packet follows a 64-byte packet of its VOQ whose grant leaves 1,984
+  // bytes held, and starts 60 to 75 cycles after that grant reached the adapter. The
+  // control spacing holds back the report that would return the credit. A packet sized
+  // to fill whole cells goes first where the round must be moved to the planned count.
+  int round_plan[$] = {1, 1, 1, 1, 1, 1, 2, 2, 2, 3, 3, 4, 5, 6, 7, 8};
+
+  function automatic void round_step(int plane);
+    logic [NumPlanes-1:0] next;
+    if (round_probe) begin
+      round_probe = 1'b0;
+      round_probe_at = env.now;
+      round_probe_left = NumPlanes - $countones(round_used);
+      round_probe_plane = plane;
+    end
+    if (round_used[plane]) $display("RESULT latency_round plane=%0d taken twice in one round at cycle %0d", plane, env.now);
+    next = round_used | (NumPlanes'(1) << plane);
+    round_used = (next == '1) ? '0 : next;
+  endfunction
+
+  task automatic test_latency_round();
+    int packets, want, filler, phase, left, retries;
+    longint limit, started, desired, lag, first, seen_at, granted_at;
+    longint worst[NumPlanes+1];
+    logic [26:0] granted, shortfall;
+    sys_pkt fill, primer, p;
+    bit ok;
+    packets = round_plan.size();
+    void'($value$plusargs("packets=%d", packets));
+    foreach (worst[n]) worst[n] = -1;
+    retries = 0;
+    env.win_start = env.now;
+    port_watch_reset();
+    for (int k = 0; k < packets; k++) begin
+      want = round_plan[k%round_plan.size()];
+
+      // round moved to the planned count, the primer's cell included
+      filler = (3 * NumPlanes - want - 1 - $countones(round_used)) % NumPlanes;
+      if (filler > 0) begin
+        fill = lone(0, 1, 1, 0, filler * PayloadBytes - IchBytes);
+        env.inject[0].push_back(fill);
+        wait_delivered(fill, ok);
+        repeat (RoundSettle) @(posedge clk);
+      end
+
+      // credit held, from a grant that nothing else asked for
+      while (env.now - round_grant_at < RoundSettle) @(posedge clk);
+      primer = lone(0, 1, 1, 0, PrimerBytes);
+      started = env.now;
+      seen_at = round_grant_at;
+      env.inject[0].push_back(primer);
+      limit = env.now + 6000;
+      while (round_grant_at == seen_at && env.now < limit) @(posedge clk);
+      if (round_grant_at == seen_at) begin
+        env.fail($sformatf("packet %0d: no grant reached adapter 0 after its 64-byte packet", k));
+        continue;
+      end
+      granted_at = round_grant_at;
+      lag = primer.sop_in - started;
+      phase = int'((k * 7 + env.seed) % CellBeats);
+      desired = granted_at + RoundLead;
+      while ((desired - env.release_at[0]) % CellBeats != phase) desired++;
+      while (env.now < desired - lag) @(posedge clk);
+      if (primer.first_cell < 0)
+        env.fail($sformatf("packet %0d: the 64-byte packet had not left when the measured packet was offered", k));
+
+      // measured packet
+      p = lone(0, 1, 0, 0, 1500);
+      round_probe = 1'b1;
+      env.inject[0].push_back(p);
+      wait_delivered(p, ok);
+      if (!ok) continue;
+      first = p.first_cell - p.sop_in;
+      left = round_probe_at == p.first_cell ? round_probe_left : -1;
+      granted = granted_before(0, 1, p.sop_in);
+      shortfall = p.first_cum[26:0] - granted;
+      $display("RESULT latency_round packet=%0d links_left=%0d planned=%0d first_plane=%0d phase=%0d grant_to_start=%0d sop_to_first_cell=%0d target=%0d",
+               k, left, want, round_probe_plane, (p.sop_in - env.release_at[0]) % CellBeats,
+               p.sop_in - granted_at, first, StartTarget);
+      $display("RESULT latency_round packet=%0d primer_start=%0d primer_first_cell=%0d grant_count=%0d grant_cycle=%0d start=%0d first_cell_credit_cum=%0d granted_before_start=%0d",
+               k, primer.sop_in, primer.first_cell, round_grant, granted_at, p.sop_in, p.first_cum, granted);
+      if (left < 0) env.fail($sformatf("packet %0d: its first cell was not the flow's next cell on a link", k));
+      // A packet whose held credit was gone by its start waited for the credit loop, which
+      // the target leaves out, so it is measured again from a new 64-byte packet.
+      if (shortfall != 0 && !shortfall[26]) begin
+        retries++;
+        $display("RESULT latency_round packet=%0d measured again: its first cell needed %0d bytes of grant that reached the source after its start",
+                 k, shortfall);
+        if (retries > RoundRetries) env.fail($sformatf("packet %0d found its held credit gone %0d times", k, retries));
+        else k--;
+        repeat (RoundSettle) @(posedge clk);
+        continue;
+      end
+      if (left >= 0 && first > worst[left]) worst[left] = first;
+      retries = 0;
+      if (first > StartTarget)
+        env.miss("start_latency", $sformatf("packet %0d with %0d links left in its round took %0d cycles from start to first cell, over %0d",
+                                            k, left, first, StartTarget));
+      repeat (RoundSettle) @(posedge clk);
+    end
+    env.win_end = env.now;
+    $display("RESULT latency_round worst_by_links_left=%p", worst);
+    for (int n = 1; n <= NumPlanes; n++)
+      if (packets >= round_plan.size() && worst[n] < 0)
+        env.fail($sformatf("no measured packet had %0d links left in its round", n));
+  endtask
+
   // DISPATCH
   task automatic port_run();
     case (env.test)
@@ -686,6 +1110,9 @@
       "low_water": test_low_water();
       "flush_balance": test_flush_balance();
       "no_end_split": test_no_end_split();
+      "hand_back": test_hand_back();
+      "grant_serve": test_grant_serve();
+      "latency_round": test_latency_round();
       default: run_window();
     endcase
   endtask
@@ -696,6 +1123,7 @@
       "reset_answers": check_reset_answers();
       "silent_resync": check_silent_resync();
       "rx_small": check_rx_small();
+      "grant_serve": check_grant_serve();
       "xoff_hold": begin
         if (env.xoff_rises == 0) env.fail("the plane never raised xoff");
       end

@@ -295,9 +295,11 @@ module tb_sys;
              resync_quiet, CleanCycles, env.settle);
   endfunction
 
+  // Adapters at or above a lowered adapter count keep the full count, and the planes cut
+  // them off from the others.
   task automatic configure(int a);
     logic [31:0] glb, back;
-    glb = (32'(SysAdapters) << 16) | 32'h1;
+    glb = (32'(a < env.adapter_count ? env.adapter_count : SysAdapters) << 16) | 32'h1;
     reg_write(a, RegGlb, glb);
     reg_write(a, RegPhClean, CleanCycles);
     if (gap_timeout != 0) begin
@@ -314,6 +316,7 @@ module tb_sys;
       reg_write(a, RegEcsRate + 16'(4 * p), rate_units(env.port_gbps[p]));
       reg_write(a, RegEgrRate + 16'(4 * p), rate_units(env.port_gbps[p]));
     end
+    port_rates(a);
     reg_read(a, RegGlb, back);
     if (back != glb) env.fail($sformatf("adapter %0d GLB reads %08h after writing %08h", a, back, glb));
   endtask
@@ -357,7 +360,7 @@ module tb_sys;
       end while ((status[0] !== 1'b1 || status[8+:NumPlanes] !== '1 || status[16+:NumPlanes] !== '1) &&
                  env.now < limit);
       // Data moves between two adapters only once their pair has resynced after reset.
-      while (status[1] !== 1'b1 && env.now < limit) begin
+      while (status[1] !== 1'b1 && a < env.adapter_count && env.now < limit) begin
         repeat (64) @(posedge clk);
         reg_read(a, RegStatus, status);
       end
