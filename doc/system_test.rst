@@ -473,7 +473,7 @@ asks.
        grants about every 100 cycles (``ECS_RATE`` 80 on every port). One plane has a
        delay of 1,140 cycles and the others 40. ``SILENT`` is 1,500, ``RESYNC`` 4,700
        and ``CTRL_REFRESH`` 256, so that the silent period exceeds the refresh period.
-       After every 40 cells of the flow the transmit ready of every link of adapter 1 is
+       After 35 to 45 cells of the flow the transmit ready of every link of adapter 1 is
        held low until adapter 0 counts it silent, four times. No cell may be dropped by
        the grant check, and every packet that had no cell out before the serve of the
        resync that followed must be delivered. Cells dropped as late must lie behind an

@@ -43,7 +43,7 @@
   localparam int unsigned GrantDst = 0;
   localparam int unsigned PeerClass = 2;
   localparam int unsigned PeerPackets = 150;
-  localparam int unsigned PeerCells = 40;  // cells the peer sends before each silence
+  localparam int unsigned PeerCells = 40;  // cells the peer sends before each silence, 35 to 45
   localparam int unsigned SlowPlane = 6;
   localparam int unsigned SlowDelay = 1140;
   localparam int unsigned FastDelay = 40;
@@ -84,9 +84,6 @@
   sys_pkt peer_pkts[$];
   int peer_tolerated;
   logic [NumPlanes-1:0] round_used;  // planes of the flow's current round, from its cells
-  bit round_probe;
-  longint round_probe_at = -1;
-  int round_probe_left, round_probe_plane;
   logic [15:0] round_grant;
   longint round_grant_at = -1;
 
@@ -250,7 +247,6 @@
     peer_seq.delete();
     peer_fill.delete();
     round_used = '0;
-    round_probe = 1'b0;
     watch_from = env.now;
     port_watch = 1'b1;
   endtask
@@ -905,7 +901,7 @@
   endfunction
 
   task automatic test_grant_serve();
-    int repeats, sent_before;
+    int repeats, sent_before, cells;
     longint limit, value, held_at;
     repeats = 4;
     void'($value$plusargs("repeats=%d", repeats));
@@ -925,11 +921,12 @@
         env.inject[PeerSrc].push_back(peer_pkts[$]);
       end
       sent_before = peer_seq.size();
+      cells = PeerCells - 5 + $urandom % 11;
       limit = env.now + 30000;
-      while (peer_seq.size() < sent_before + PeerCells && env.now < limit) @(posedge clk);
-      if (peer_seq.size() < sent_before + PeerCells) begin
+      while (peer_seq.size() < sent_before + cells && env.now < limit) @(posedge clk);
+      if (peer_seq.size() < sent_before + cells) begin
         env.fail($sformatf("round %0d: the peer sent %0d cells, %0d expected", r, peer_seq.size() - sent_before,
-                           PeerCells));
+                           cells));
         break;
       end
 
@@ -1001,12 +998,6 @@
 
   function automatic void round_step(int plane);
     logic [NumPlanes-1:0] next;
-    if (round_probe) begin
-      round_probe = 1'b0;
-      round_probe_at = env.now;
-      round_probe_left = NumPlanes - $countones(round_used);
-      round_probe_plane = plane;
-    end
     if (round_used[plane]) $display("RESULT latency_round plane=%0d taken twice in one round at cycle %0d", plane, env.now);
     next = round_used | (NumPlanes'(1) << plane);
     round_used = (next == '1) ? '0 : next;
@@ -1059,21 +1050,20 @@
         env.fail($sformatf("packet %0d: the 64-byte packet had not left when the measured packet was offered", k));
 
       // measured packet
+      left = NumPlanes - $countones(round_used);
       p = lone(0, 1, 0, 0, 1500);
-      round_probe = 1'b1;
       env.inject[0].push_back(p);
       wait_delivered(p, ok);
       if (!ok) continue;
       first = p.first_cell - p.sop_in;
-      left = round_probe_at == p.first_cell ? round_probe_left : -1;
       granted = granted_before(0, 1, p.sop_in);
       shortfall = p.first_cum[26:0] - granted;
-      $display("RESULT latency_round packet=%0d links_left=%0d planned=%0d first_plane=%0d phase=%0d grant_to_start=%0d sop_to_first_cell=%0d target=%0d",
-               k, left, want, round_probe_plane, (p.sop_in - env.release_at[0]) % CellBeats,
+      $display("RESULT latency_round packet=%0d links_left=%0d planned=%0d phase=%0d grant_to_start=%0d sop_to_first_cell=%0d target=%0d",
+               k, left, want, (p.sop_in - env.release_at[0]) % CellBeats,
                p.sop_in - granted_at, first, StartTarget);
       $display("RESULT latency_round packet=%0d primer_start=%0d primer_first_cell=%0d grant_count=%0d grant_cycle=%0d start=%0d first_cell_credit_cum=%0d granted_before_start=%0d",
                k, primer.sop_in, primer.first_cell, round_grant, granted_at, p.sop_in, p.first_cum, granted);
-      if (left < 0) env.fail($sformatf("packet %0d: its first cell was not the flow's next cell on a link", k));
+      if (left != want) env.fail($sformatf("packet %0d met %0d links left in its round, %0d planned", k, left, want));
       // A packet whose held credit was gone by its start waited for the credit loop, which
       // the target leaves out, so it is measured again from a new 64-byte packet.
       if (shortfall != 0 && !shortfall[26]) begin
@@ -1085,7 +1075,7 @@
         repeat (RoundSettle) @(posedge clk);
         continue;
       end
-      if (left >= 0 && first > worst[left]) worst[left] = first;
+      if (first > worst[left]) worst[left] = first;
       retries = 0;
       if (first > StartTarget)
         env.miss("start_latency", $sformatf("packet %0d with %0d links left in its round took %0d cycles from start to first cell, over %0d",
