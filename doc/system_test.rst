@@ -470,8 +470,8 @@ asks.
        late
    * - ``grant_serve``
      - adapter 1 offers 150 packets of 1,500 bytes in class 2 to adapter 0, which
-       grants about every 100 cycles (``ECS_RATE`` 80 on every port). One plane has a
-       delay of 1,140 cycles and the others 40. ``SILENT`` is 1,500, ``RESYNC`` 4,700
+       grants about every 100 cycles (``ECS_RATE`` 80 on every port). One plane, drawn
+       by the seed, has a delay of 1,140 cycles and the others 40. ``SILENT`` is 1,500, ``RESYNC`` 4,700
        and ``CTRL_REFRESH`` 256, so that the silent period exceeds the refresh period.
        After 35 to 45 cells of the flow the transmit ready of every link of adapter 1 is
        held low until adapter 0 counts it silent, four times. No cell may be dropped by

@@ -44,7 +44,6 @@
   localparam int unsigned PeerClass = 2;
   localparam int unsigned PeerPackets = 150;
   localparam int unsigned PeerCells = 40;  // cells the peer sends before each silence, 35 to 45
-  localparam int unsigned SlowPlane = 6;
   localparam int unsigned SlowDelay = 1140;
   localparam int unsigned FastDelay = 40;
   localparam logic [31:0] ServeQuiet = 4700;
@@ -349,7 +348,7 @@
         env.allow_src_gap = 1'b1;
         env.spray_check = 1'b0;
         foreach (env.plane_delay[p]) env.plane_delay[p] = FastDelay;
-        env.plane_delay[SlowPlane] = SlowDelay;
+        env.plane_delay[$urandom%NumPlanes] = SlowDelay;
         quiet_src = PeerSrc;
         quiet_dst = GrantDst;
         size = "1500";
@@ -912,6 +911,7 @@
     read_count(GrantDst, SilentCount, grant_base[2]);
     peer_tolerated = 0;
     peer_pkts.delete();
+    $display("RESULT grant_serve plane_delays=%p", env.plane_delay);
 
     // The peer spends the grants of each silence once its links are free, before its
     // serve, so its backlog is brought back to 150 packets every round.
