@@ -497,6 +497,11 @@ behind it touched. The credit held in ``latency_round`` comes from the grant of 
 packet, as in ``latency``, because a destination grants only demand that a report has
 shown.
 
+In the short set ``grant_serve`` runs in the event-driven simulator and the other
+two-adapter runs in Verilator. ``dv/sys_nopack_nomc`` runs each of the three once in the
+event-driven simulator, and ``dv/sys`` holds ``hand_back_flat`` (every plane at 40 cycles,
+xoffs of 64 to 100 cycles) and a second ``grant_serve`` seed for ``make test-system``.
+
 CI set
 ------
 
