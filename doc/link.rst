@@ -30,7 +30,8 @@ that link. The scheduler serves link l in the 2-cycle slot that starts at cycle 
 slot start, so without PCS stalls a pushed data cell is chosen in the first cycle it is
 in the queue and its first beat moves 2 cycles after the push, on every link. With all
 links starting together it moved 3 to 17 cycles after the push, depending on the link.
-A control cell or keepalive in that slot makes the data cell wait for the next boundary.
+An owed control cell in that slot makes the data cell wait for the next boundary, and so
+does a keepalive that has already let one data cell go first.
 A PCS stall shifts the boundary for good, and the wait can then be up to 15 cycles
 longer.
 
@@ -38,7 +39,8 @@ The next cell is chosen in the cycle the last beat of the current one moves. The
 of these that applies wins:
 
 #. an idle cell while ``init_done_i`` is low;
-#. a keepalive cell, when one is due;
+#. a keepalive cell, when one is due and either no data cell can go (rule 4) or the
+   keepalive has already given one slot to data;
 #. a waiting control cell that is owed its slot;
 #. a queued data cell, unless its class is in xoff, ``plane_live_i`` is low or the cell
    is on offer to the spray scheduler (see Data queue);
@@ -60,7 +62,9 @@ idle cell or to a control cell that is not owed. Data cells that are held or han
 take no slot, so control and keepalive cells go on as before.
 
 A keepalive falls due every ``keepalive_interval`` cycles, counted from reset, and goes
-in the next slot. Without PCS stalls it starts within 17 cycles of falling due. Dues
+in the next slot, or in the one after when a data cell takes the next. The first cell of
+a packet on an idle link therefore never waits behind a keepalive. Without PCS stalls a
+keepalive starts within 33 cycles of falling due. Dues
 that meet before the keepalive is sent are merged. An interval of 0 turns keepalives
 off. During init no keepalive is sent, and one that fell due goes out first after init.
 

@@ -90,6 +90,8 @@ module chb_link_tx
   logic [15:0] ka_count_q;
   logic ka_due;
   logic ka_pend_q;
+  logic ka_yield_q;  // the pending keepalive gave one slot to data
+  logic ka_send;
 
   assign ka_due = (cfg_i.keepalive_interval != '0)
       && (ka_count_q >= cfg_i.keepalive_interval - 16'd1);
@@ -128,9 +130,13 @@ module chb_link_tx
   assign head = entry_q[sel];
   assign data_ok = ok[0] || ok[1];
 
+  // A keepalive lets one data cell go first, so that the first cell of a packet on an
+  // idle link does not wait a whole slot behind it.
+  assign ka_send = ka_pend_q && (ka_yield_q || !data_ok);
+
   always_comb begin
     if (!init_done_i) send = SendIdle;
-    else if (ka_pend_q) send = SendKeepalive;
+    else if (ka_send) send = SendKeepalive;
     else if (ctrl_valid_i && ctrl_owed) send = SendControl;
     else if (data_ok) send = SendData;
     else if (ctrl_valid_i) send = SendControl;
@@ -256,6 +262,7 @@ module chb_link_tx
       since_ctrl_q <= '1;
       ka_count_q <= '0;
       ka_pend_q <= 1'b0;
+      ka_yield_q <= 1'b0;
     end else begin
       run_q <= 1'b1;
       if (run_q && (lead_q != '0)) lead_q <= lead_q - 4'd1;
@@ -280,6 +287,8 @@ module chb_link_tx
 
       ka_count_q <= (ka_due || (cfg_i.keepalive_interval == '0)) ? '0 : ka_count_q + 16'd1;
       ka_pend_q <= ka_due || (ka_pend_q && !(new_cell && (send == SendKeepalive)));
+      if (new_cell && (send == SendKeepalive)) ka_yield_q <= 1'b0;
+      else if (new_cell && init_done_i && ka_pend_q) ka_yield_q <= 1'b1;
 
       if (withdraw) begin
         valid_q <= 1'b0;
@@ -372,7 +381,7 @@ module chb_link_tx
   `CHB_ASSERT(a_put_back_room, put_back |-> push_at != back_at || !push)
   `CHB_ASSERT(a_ctrl_ready_valid, ctrl_ready_o |-> ctrl_valid_i)
   `CHB_ASSERT(a_ctrl_owed_taken,
-              new_cell && ctrl_valid_i && ctrl_owed && init_done_i && !ka_pend_q |-> ctrl_ready_o)
+              new_cell && ctrl_valid_i && ctrl_owed && init_done_i && !ka_send |-> ctrl_ready_o)
   // Beyond the owed slots and keepalives, a sendable data cell always has the slot.
   `CHB_ASSERT(a_data_not_displaced,
               new_cell && init_done_i && data_ok |-> (send == SendData) || (send == SendKeepalive)

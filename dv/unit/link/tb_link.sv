@@ -791,8 +791,8 @@ module tb_link;
         // The first keepalive after a stall or init may have waited, so it starts no gap.
         gap = 32'(now - ka_last);
         if (ka_clean >= 2) begin
-          if ((gap + 17 < 32'(link_cfg.keepalive_interval))
-              || (gap > 32'(link_cfg.keepalive_interval) + 17)) begin
+          if ((gap + 33 < 32'(link_cfg.keepalive_interval))
+              || (gap > 32'(link_cfg.keepalive_interval) + 33)) begin
             fail($sformatf("keepalive gap %0d for interval %0d", gap, link_cfg.keepalive_interval));
           end
           ka_gaps_checked++;
@@ -895,7 +895,7 @@ module tb_link;
     if (tx_valid && !tx_ready) ka_clean = 0;
     if (!init_done) ka_clean = 0;
     if ((ka_clean != 0) && (link_cfg.keepalive_interval != 0)
-        && (now - ka_last > longint'(link_cfg.keepalive_interval) + 18)) begin
+        && (now - ka_last > longint'(link_cfg.keepalive_interval) + 34)) begin
       fail("keepalive missing");
     end
   endfunction
