@@ -497,10 +497,12 @@ behind it touched. The credit held in ``latency_round`` comes from the grant of 
 packet, as in ``latency``, because a destination grants only demand that a report has
 shown.
 
-In the short set ``grant_serve`` runs in the event-driven simulator and the other
-two-adapter runs in Verilator. ``dv/sys_nopack_nomc`` runs each of the three once in the
-event-driven simulator, and ``dv/sys`` holds ``hand_back_flat`` (every plane at 40 cycles,
-xoffs of 64 to 100 cycles) and a second ``grant_serve`` seed for ``make test-system``.
+The short set holds ``hand_back`` with mixed xoffs and stalls and ``latency_round`` in
+Verilator and ``grant_serve`` in the event-driven simulator. ``dv/sys_nopack_nomc`` runs
+``grant_serve`` and ``latency_round`` once in the event-driven simulator. ``dv/sys``
+holds for ``make test-system`` the runs of xoffs alone and stalls alone, ``hand_back_flat``
+(every plane at 40 cycles, xoffs of 64 to 100 cycles), ``latency_round`` with keepalives
+off and a second ``grant_serve`` seed.
 
 CI set
 ------

@@ -154,7 +154,7 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 | `latency:no_keepalive` | `start_latency` | The same wait for the one link left in the round, 49 and 50 cycles at 2 of 16 slot phases (both simulators). |
 | `sys_ci:grant_serve` | | Four packets of the silent peer with no cell out before its fourth serve were lost (counters 54 and 67), and the destination counted one bad report, as when the peer applies a grant that reached it after its serve (event-driven simulator). |
 | `sys_ci:latency_round` | `start_latency` | A packet whose VOQ has one link left in its plane round waits for that link's turn and takes 49 cycles at one slot phase (both simulators). |
-| `sys_ci:latency_round_no_keepalive` | `start_latency` | The same wait for the one link left in the round with keepalives off. |
+| `sys:latency_round_no_keepalive` | `start_latency` | The same wait for the one link left in the round with keepalives off. |
 | `sys_nopack_nomc:latency_round` | `start_latency` | The same wait in the build without packing and multicast, 49 cycles with one link left, and one packet with six links left at 51 (event-driven simulator). |
 | `sys:a2a_1500` | `throughput` | Passes in Verilator; 1,538.5 of 1,600 Gb/s (96.2 %) with no loss in the event-driven simulator. The destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
 | `sys:a2a_9216` | `throughput` | 1,552.4 Gb/s (97.0 %) in Verilator and 1,438.4 (89.9 %) in the event-driven simulator, with no loss. |
