@@ -320,7 +320,9 @@ it, and nothing is dropped on the way.
 
 * The unit holds one handed-back cell. It takes one while empty, from the links that
   offer one by a round robin over the links, and only a cell for whose class some link
-  is in the spray mask, not in a long stall (``tx_open_i``) and not in xoff.
+  is in the spray mask, not in a long stall (``tx_open_i``) and not in xoff. The xoff of
+  the class on a link's return port is looked up a cycle ahead of the take, so an offer
+  whose class differs from the one the port showed in the cycle before waits one cycle.
 * The cell is pushed in the slot of the next link in the rotation that is live for its
   destination (any link in the mask and open when the destination has none), has room as
   a decision would see it, and is not in xoff for its class. The push is made in the
@@ -336,7 +338,7 @@ it, and nothing is dropped on the way.
 
 A cell handed back from a link that has room again is pushed in at most one rotation of
 slots (16 cycles), and then waits in the new link's queue at most two cell times. The
-unit bench in ``dv/unit/spill`` measured at most 110 cycles from a cell's push to its
+unit bench in ``dv/unit/spill`` measured at most 145 cycles from a cell's push to its
 first beat on the wire, counting only cycles in which some link could carry it, where the
 resequencer's gap timeout is 2,300.
 

@@ -436,14 +436,18 @@ module chb_spray
   logic spill_take;
   txcell_t ret_cell;
 
+  // The xoff row of the class on each return port is registered a cycle ahead of the
+  // take, so the take waits only on a compare of the class with the one registered. An
+  // offer whose class has changed since is taken a cycle later.
+  logic [NumPlanes-1:0][ClassW-1:0] ret_cls;
+  logic [NumPlanes-1:0][ClassW-1:0] ret_cls_q;
+  logic [NumPlanes-1:0][NumPlanes-1:0] ret_clear_q;  // links not in xoff for that class
+
   always_comb begin
     for (int l = 0; l < NumPlanes; l++) begin
-      logic [NumPlanes-1:0] carry;
-      for (int p = 0; p < NumPlanes; p++) begin
-        carry[p] = spray_mask_i[p] && tx_open_i[p]
-            && !xoff_q[p][ret_cell_i[l].hdr.cls[ClassW-1:0]];
-      end
-      ret_fit[l] = carry != '0;
+      ret_cls[l] = ret_cell_i[l].hdr.cls[ClassW-1:0];
+      ret_fit[l] = ((spray_mask_i & tx_open_i & ret_clear_q[l]) != '0)
+          && (ret_cls[l] == ret_cls_q[l]);
       ret_upper[l] = PlaneW'(l) >= ret_rr_q;
     end
     ret_cand = spill_valid_q ? '0 : (ret_valid_i & ret_fit);
@@ -475,6 +479,18 @@ module chb_spray
   always_comb begin
     spill_claim = '0;
     if (spill_take) spill_claim[next_link] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_cls_q <= '0;
+      ret_clear_q <= '1;
+    end else begin
+      ret_cls_q <= ret_cls;
+      for (int l = 0; l < NumPlanes; l++) begin
+        for (int p = 0; p < NumPlanes; p++) ret_clear_q[l][p] <= !xoff_i[p][ret_cls[l]];
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -539,6 +555,18 @@ module chb_spray
   `CHB_ASSERT(
       a_token_room,
       elig_valid_i |-> 32'(token_q[elig_i.voq[ClassW-1:0]][elig_i.voq[VoqW-1:ClassW]]) + 32'(elig_i.tokens) <= DeqTokenMax)
+  for (genvar l = 0; l < NumPlanes; l++) begin : g_ret_check
+    logic [NumPlanes-1:0] clear_now;
+
+    for (genvar p = 0; p < NumPlanes; p++) begin : g_link
+      assign clear_now[p] = !xoff_q[p][ret_cls_q[l]];
+    end
+
+    `CHB_ASSERT(a_ret_clear_row,
+                ret_valid_i[l] && ret_cls[l] == ret_cls_q[l] |-> ret_clear_q[l] == clear_now)
+    `CHB_COVER(c_ret_class_moved, ret_valid_i[l] && !spill_valid_q && ret_cls[l] != ret_cls_q[l])
+  end
+
   `CHB_COVER(c_again, win_valid_q && !phase_q && pre_q[win_cls_q][win_dest_q])
   `CHB_COVER(c_kill, arb_valid && kill)
   `CHB_COVER(c_flight_block, !phase_q && tx_ready_q[link_q] && flight_q[link_q] != '0)
