@@ -535,13 +535,14 @@ Latency
    * - last cell in on a link to end of packet out on the host bus
      - 64 cycles plus the plane skew
 
-The first bound holds for the first copy of a multicast packet and for a packet that
+The first bound applies to the first copy of a multicast packet and to a packet that
 lands in a cell held open for packing. Later copies of a multicast packet are replayed
 after the packet has ended, so the bound does not apply to them.
 
 The first bound is shared out over the stages below. Each fixed part is a number of
-cycles that every packet takes, and two stages add a wait that depends on where the
-flow's link is in the spray's rotation and in its own cell slot.
+cycles that every packet takes. The waits depend on the phase of the packet's start
+against the 2-cycle slots and the spray's rotation of links, and on the links still
+left in the flow's plane round (spray note, section Plane rounds).
 
 .. list-table::
    :header-rows: 1
@@ -550,34 +551,37 @@ flow's link is in the spray's rotation and in its own cell slot.
    * - part of the path
      - fixed
      - wait
-   * - segmenter, from the host beat of the start to the first cell on its cell port
-       (its stages are listed in the segmenter note, section Performance)
-     - 21
-     -
+   * - segmenter, from the host beat of the start to the first cell taken by the VOQ
+       manager (its stages are listed in the segmenter note, section Performance)
+     - 15
+     - 5 more for the first copy of a multicast packet
    * - VOQ manager, cell taken to its VOQ update
-     - 3 or 4
-     -
+     - 3
+     - up to 1, for the next slot
    * - request and credit unit, VOQ update to the first dequeue token
-     - 5
+     - 3
      -
    * - spray decision, token to dequeue
      - 3
-     - up to 14, for the turn of the link that the flow's pointer names
+     - up to 14, for the turn of a link left in the flow's round
    * - cell read, stamp and push into the link FIFO
      - 7
      -
    * - link transmit, push to the first beat on the link
-     - 3
-     - up to 16, for the link's next cell boundary
+     - 2
+     - up to 16, while a keepalive or an owed control cell holds the link's next cell
    * - total
-     - 43
-     - up to 30
+     - 33
+     - up to 15 before the link
 
-The fixed parts leave 5 cycles of the 48 for the two waits, which take up to 30 today,
-so the bound holds only for packets whose link comes up soon. With the segmenter's part
-at 15 cycles, ``make test TESTS=dv/unit/latency`` measures 36 to 67 cycles over
-the 128 packets of its two runs, each packet on a fresh VOQ whose two grants were applied
-60 cycles before its start. The shortfall is listed in the open issues.
+The link's cell boundaries follow the spray's rotation, so a decision for a link meets
+that link's next boundary. A flow whose round is empty takes the link of the next slot
+with no wait. A flow with one link left in its round waits for that link's turn, which
+is the worst case, so a unicast packet takes at most 33 + 1 + 14 = 48 cycles unless a
+keepalive or a control cell holds its link's slot. ``make test TESTS=dv/unit/latency``
+puts each packet on a fresh VOQ, whose round is empty. The first copy of a multicast
+packet can take up to 53 cycles when its flow has one link left in its round, which the
+open issues list.
 
 Registers
 ---------

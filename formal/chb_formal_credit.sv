@@ -560,7 +560,9 @@ module chb_formal_credit
       w_mirror = ListW'(lane_mirror[v].cells) + all.len - base_mirror.len;
       w_lag1 = ListW'(lag_upd[1].cells) + all.len - base_lag1.len;
       w_lag0 = ListW'(lag_upd[0].cells) + all.len - base_lag0.len;
-      inv_mirror_tokens[j] = ListW'(lane_tokens[v]) <= w_mirror;
+      // Tokens of an early evaluation stand on the update that the lane takes now.
+      inv_mirror_tokens[j] = ListW'(lane_tokens[v]) <=
+          ((lag_mine[1] && !lag_flush[1]) ? w_lag1 : w_mirror);
 
       inv_chain[j] = 1'b1;
       w_last = w_mirror;
@@ -614,10 +616,30 @@ module chb_formal_credit
   logic inv_phase;
   logic inv_pairs;
 
+  // Stage 1 sees the update the lane takes now unless a departure or a flush comes with
+  // it, and an early evaluation of a VOQ without tokens sees the update behind that.
+  mirror_t [1:0] lag_mirror;
+  mirror_t fwd_mirror;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      lag_mirror[k].cells = lag_upd[k].cells;
+      lag_mirror[k].backlog = lag_upd[k].backlog;
+      lag_mirror[k].head = lag_upd[k].head_charge;
+    end
+    fwd_mirror = lane_mirror[u_credit.u_lane.o1_voq];
+    if (u_credit.u_lane.o1_early && lag_valid[0] && lag_upd[0].voq == u_credit.u_lane.o1_voq &&
+        lane_tokens[u_credit.u_lane.o1_voq] == '0)
+      fwd_mirror = lag_mirror[0];
+    else if (lag_valid[1] && lag_upd[1].voq == u_credit.u_lane.o1_voq && !dep_valid &&
+             !u_credit.g_lag.flush_valid_q[1])
+      fwd_mirror = lag_mirror[1];
+  end
+
   assign inv_forward = !u_credit.u_lane.o1_valid || (
       u_credit.u_lane.cred_fwd.credit == lane_cred[u_credit.u_lane.o1_voq].credit &&
       u_credit.u_lane.cred_fwd.tokens == lane_tokens[u_credit.u_lane.o1_voq] &&
-      u_credit.u_lane.mir_fwd == lane_mirror[u_credit.u_lane.o1_voq]);
+      u_credit.u_lane.mir_fwd == fwd_mirror);
 
   assign inv_phase = !(s1_deq_q && slot_start) && !(s1_enq_q && slot_start) &&
       !(deq_upd_q[0] && !slot_start) && !(deq_upd_q[1] && slot_start) &&

@@ -12,6 +12,7 @@ module chb_credit_lane
 
     // CREDIT LANE OPERATION
     input credit_op_e op_i,
+    input logic op_early_i,  // evaluation of an update not yet taken
     input logic [VoqW-1:0] op_voq_i,
     input logic [7:0] op_charge_i,
     input logic [15:0] op_count_i,
@@ -23,6 +24,8 @@ module chb_credit_lane
     // VOQ UPDATES AND FLUSHES
     input logic upd_valid_i,
     input voq_upd_t upd_i,
+    input logic ahead_valid_i,  // update taken in the next cycle
+    input voq_upd_t ahead_i,
     input logic void_valid_i,
     input logic [VoqW-1:0] void_voq_i,
     input logic flush_valid_i,
@@ -71,6 +74,7 @@ module chb_credit_lane
   credit_state_t cred_b_rdata;
   mirror_t mirror_rdata;
   mirror_t upd_mirror;
+  mirror_t ahead_mirror;
 
   logic o2_valid;
   credit_op_e o2_op;
@@ -83,6 +87,9 @@ module chb_credit_lane
   assign upd_mirror.cells = upd_i.cells;
   assign upd_mirror.backlog = upd_i.backlog;
   assign upd_mirror.head = upd_i.head_charge;
+  assign ahead_mirror.cells = ahead_i.cells;
+  assign ahead_mirror.backlog = ahead_i.backlog;
+  assign ahead_mirror.head = ahead_i.head_charge;
 
   chb_ram_1r1w #(
       .Words(NumVoqs),
@@ -144,6 +151,7 @@ module chb_credit_lane
   // STAGE 1 REGISTERS
   logic o1_valid;
   credit_op_e o1_op;
+  logic o1_early;
   logic [VoqW-1:0] o1_voq;
   logic [7:0] o1_charge;
   logic [15:0] o1_count;
@@ -190,6 +198,17 @@ module chb_credit_lane
   assign o1_void = void_q[o1_voq] && !(o2_valid && o2_voq == o1_voq && o2_void);
   assign o1_take = (o1_op == OpDep) && flush_owed_i[o1_voq];
 
+  // An update that the lane takes in this cycle is seen here too, unless a departure or a
+  // flush comes with it. An early evaluation sees the update behind it, a cycle ahead of
+  // the lane, only while the VOQ has no token out. No departure of the VOQ is then on its
+  // way, so the update cannot show a cell gone whose token and charge are still held, and
+  // the ops after it see the same update from the lane's input on.
+  logic upd_now;
+  logic ahead_now;
+
+  assign upd_now = upd_valid_i && upd_i.voq == o1_voq && op_i != OpDep && !void_valid_i;
+  assign ahead_now = o1_early && ahead_valid_i && ahead_i.voq == o1_voq;
+
   always_comb begin
     if (o2_valid && o2_voq == o1_voq) begin
       seq_fwd  = o2_seq;
@@ -202,7 +221,9 @@ module chb_credit_lane
       cred_fwd = o1_credit_valid ? cred_a_rdata : '0;
     end
     if (o1_void) cred_fwd.tokens = '0;
-    if (u1_valid && u1_voq == o1_voq) mir_fwd = u1_mir;
+    if (ahead_now && cred_fwd.tokens == '0) mir_fwd = ahead_mirror;
+    else if (upd_now) mir_fwd = upd_mirror;
+    else if (u1_valid && u1_voq == o1_voq) mir_fwd = u1_mir;
     else mir_fwd = o1_mirror_valid ? mirror_rdata : '0;
   end
 
@@ -366,6 +387,7 @@ module chb_credit_lane
     if (!rst_ni) begin
       o1_valid <= 1'b0;
       o1_op <= OpNone;
+      o1_early <= 1'b0;
       o1_voq <= '0;
       o1_charge <= '0;
       o1_count <= '0;
@@ -405,6 +427,7 @@ module chb_credit_lane
     end else begin
       o1_valid <= (op_i != OpNone);
       o1_op <= op_i;
+      o1_early <= op_early_i;
       o1_voq <= op_voq_i;
       o1_charge <= op_charge_i;
       o1_count <= op_count_i;
@@ -543,5 +566,7 @@ module chb_credit_lane
   `CHB_COVER(c_residual_returned,
              o1_valid && o1_op == OpReport && residual && cred_fwd.credit != '0)
   `CHB_COVER(c_dep_takes_flush, o1_valid && o1_op == OpDep && o1_take)
+  `CHB_COVER(c_early_issue, o1_valid && ahead_now && cred_fwd.tokens == '0 && ahead_i.cells != '0)
+  `CHB_COVER(c_early_held, o1_valid && ahead_now && cred_fwd.tokens != '0)
 
 endmodule

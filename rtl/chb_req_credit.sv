@@ -70,6 +70,10 @@ module chb_req_credit
   logic [VoqW-1:0] flush_voq;
   logic upd_next_valid;  // update taken in the next cycle
   logic [VoqW-1:0] upd_next_voq;
+  logic early_valid;  // update that stage 1 sees one cycle ahead of the lane, evaluated now
+  logic [VoqW-1:0] early_voq;
+  logic ahead_valid;  // update taken in the next cycle, as stage 1 sees it
+  voq_upd_t ahead;
 
   if (DepLag == 0) begin : g_no_lag
     assign upd_valid = voq_upd_valid_i;
@@ -78,6 +82,10 @@ module chb_req_credit
     assign flush_voq = flush_voq_i;
     assign upd_next_valid = 1'b0;
     assign upd_next_voq = '0;
+    assign early_valid = voq_upd_valid_i && !flush_valid_i;
+    assign early_voq = voq_upd_i.voq;
+    assign ahead_valid = 1'b0;
+    assign ahead = '0;
   end else begin : g_lag
     logic [DepLag-1:0] upd_valid_q;
     voq_upd_t [DepLag-1:0] upd_q;
@@ -109,12 +117,26 @@ module chb_req_credit
     if (DepLag == 1) begin : g_next_in
       assign upd_next_valid = voq_upd_valid_i;
       assign upd_next_voq = voq_upd_i.voq;
+      assign ahead_valid = 1'b0;
+      assign ahead = '0;
     end else begin : g_next_lag
       assign upd_next_valid = upd_valid_q[DepLag-2];
       assign upd_next_voq = upd_q[DepLag-2].voq;
+      assign ahead_valid = upd_valid_q[DepLag-2];
+      assign ahead = upd_q[DepLag-2];
     end
     assign flush_valid = flush_valid_q[DepLag-1];
     assign flush_voq = flush_voq_q[DepLag-1];
+
+    // An evaluation starts from an update DepLag cycles before the lane takes it, so that
+    // its tokens need not wait for the lag. A flush is left to the lane.
+    if (DepLag <= 2) begin : g_early_in
+      assign early_valid = voq_upd_valid_i && !flush_valid_i;
+      assign early_voq = voq_upd_i.voq;
+    end else begin : g_early_lag
+      assign early_valid = upd_valid_q[DepLag-3] && !flush_valid_q[DepLag-3];
+      assign early_voq = upd_q[DepLag-3].voq;
+    end
   end
 
   // TIME BASE
@@ -219,6 +241,7 @@ module chb_req_credit
   logic flush_ready;
   logic eval_ready;
   credit_op_e o0_op;
+  logic o0_early;
   logic [VoqW-1:0] o0_voq;
   logic [15:0] o0_count;
   logic o0_sync;
@@ -231,6 +254,7 @@ module chb_req_credit
 
   always_comb begin
     o0_op = OpNone;
+    o0_early = 1'b0;
     o0_voq = '0;
     o0_count = '0;
     o0_sync = 1'b0;
@@ -258,6 +282,10 @@ module chb_req_credit
     end else if (eval_ready) begin
       o0_op  = OpEval;
       o0_voq = eval_cand_q;
+    end else if (early_valid) begin
+      o0_op = OpEval;
+      o0_early = 1'b1;
+      o0_voq = early_voq;
     end
   end
 
@@ -288,6 +316,7 @@ module chb_req_credit
       .cfg_i         (cfg_i),
       .now_i         (now_q),
       .op_i          (o0_op),
+      .op_early_i    (o0_early),
       .op_voq_i      (o0_voq),
       .op_charge_i   (dep_i.charge),
       .op_count_i    (o0_count),
@@ -297,6 +326,8 @@ module chb_req_credit
       .flush_owed_i  (flush_q),
       .upd_valid_i   (upd_valid),
       .upd_i         (upd),
+      .ahead_valid_i (ahead_valid),
+      .ahead_i       (ahead),
       .void_valid_i  (flush_valid),
       .void_voq_i    (flush_voq),
       .flush_valid_i (flush_valid_i),
