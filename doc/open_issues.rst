@@ -347,14 +347,6 @@ Timing and layout
    needs the busy entries and candidates of allocation registered a cycle ahead. The
    whole-block figure (-1,665 ps) is from before the planning stage.
 
-``synth:spray``
-   The spray scheduler alone misses 1,739 ps by 16 ps on this landing's RTL (the
-   synthesis script on ``chb_spray``, pnr build, two threads), with 258,669 cells. The
-   worst path runs from a handed-back cell's class (``ret_cell_i``) to ``ret_ready_o``,
-   through the check that some open link is not in xoff for that class. The plane rounds
-   alone met at +9 ps and the hand-back alone at +11 ps. Registering the offered cell's
-   class ahead of the take would remove the path. First attempt.
-
 ``pnr:units``
    ``make pnr`` lays the block out unit by unit (``doc/timing.rst``, Layout). On this
    landing's RTL ``chb_reseq`` (73.6 ps setup at the slow corner, was -13.3 ps),
@@ -487,5 +479,5 @@ Weaknesses
   one of the eight packets found that credit gone at its start (its first cell was
   charged 2,048 bytes beyond the grants that had arrived) and waited 1,151 cycles for a
   new grant, which the run reports as a miss of the target. Why the credit was gone was
-  not analysed. The other seven took 35 to 38 cycles, and ``dv/unit/latency`` measured
+  not analysed. The other seven took 33 to 36 cycles, and ``dv/unit/latency`` measured
   every packet within 48.

@@ -211,12 +211,12 @@ reports only the worst path of the block.
      - ``paddr_i[0]``
      - ``counter_q[8991]/D``
    * - ``chb_req_credit``
-     - 137,354
+     - 137,436
      - 112
-     - 50,618
-     - 57
-     - ``dep_valid_i``
-     - ``u_lane.o1_mirror_valid/D``
+     - 50,607
+     - 61
+     - ``u_lane.o1_voq[3]/QN``
+     - ``u_lane.o2_need1[10]/D``
    * - ``chb_reseq``
      - 40,804
      - 88
@@ -232,12 +232,12 @@ reports only the worst path of the block.
      - ``u_beats.rd_ptr_q/QN``
      - ``u_parse.g_repl.u_repl`` RAM, ``ren_in``
    * - ``chb_spray``
-     - 165,528
+     - 259,641
      - 32
-     - 31,450
-     - 26
-     - ``link_q[0]/QN``
-     - ``u_arb.upper_q[212]/D``
+     - 44,998
+     - 34
+     - ``tx_open_i[5]``
+     - ``ret_ready_o[1]``
    * - ``chb_voq_mgr``
      - 43,065
      - 104

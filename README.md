@@ -95,7 +95,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | p99 delay above the ideal output-queued switch, 90 % load, per class | short run: class 7 at 3.07 to 3.11 us (Verilator) and a pass in the event-driven simulator; full length: 2.25 to 2.94 us in seven classes and 3.17 us in class 7 (Verilator), 2.06 to 2.89 us in six classes and 3.55 and 3.94 us in classes 6 and 7 (event-driven simulator), no loss | 3 us | `make test` (`sys_ci:load90`), `make test-system` (`sys:load90`) |
 | credit loop round trip, mean by Little's law | 652 to 697 cycles at equal delays, 2,084 to 2,550 at 2 us skew (Verilator, full length) | budget 707 and 2,907 (`doc/credit.rst`) | `make test-system` (`sys:a2a_*`) |
 | control cells per link at full load | 2.13 to 2.24 % of slots (Verilator, full length) | under 1 in 32 | same |
-| SOP in to first cell on a link, 1,500 bytes, empty system, credit held at the source | 35 to 38 cycles for seven of eight packets at different slot phases, one packet 1,151 cycles with its held credit gone (event-driven simulator); every one of 128 packets within 48 with the real units from segmenter to link (both simulators) | 48 | `make test` (`sys_ci:latency`, `latency:keepalive`, `latency:no_keepalive`) |
+| SOP in to first cell on a link, 1,500 bytes, empty system, credit held at the source | 33 to 36 cycles for seven of eight packets at different slot phases, one packet 1,151 cycles with its held credit gone (event-driven simulator); 33 to 34 cycles over the 128 packets on fresh VOQs of the two runs with the real units from segmenter to link, but one packet behind a keepalive at 46 in the event-driven simulator (both simulators) | 48 | `make test` (`sys_ci:latency`, `latency:keepalive`, `latency:no_keepalive`) |
 | last cell in to EOP out, same packets | 41 to 43 cycles (event-driven simulator, short run) | 64 plus the skew (0) | `make test` (`sys_ci:latency`) |
 | multicast at the top: every group kind, rewrites in flight, a refused copy, a plane pull, jumbo and short packets sharing beats | every copy once, byte-exact, in order, none outside its group, in the short and full-length runs of both simulators; copies refused only at the congested VOQ | | `make test` (`sys_ci:mc_*`), `make test-system` (`sys:mc_*`) |
 | rate delivered from 20 us after a plane is pulled at full load to the end of the run, the plane left out | short runs (Verilator): 101.8 % with 1e-5 corrupt cells and control loss, 100.4 % under 9,216-byte packets, 100.3 % after a control flood; full length before this landing's spray and link changes: 99.83 % with faults, 100.25 % with no fault, 100.69 % with the plane returned, 97.1 % under 9,216-byte packets | 99 % of the offered load | `make test` (`sys_ci:fault_pull`, `pull_jumbo`, `ctrl_flood`), `make test-system` (`sys:fault_pull`, `plane_pull`, `plane_rejoin`, `pull_jumbo`) |
@@ -106,7 +106,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | spray scheduler, single flow over 8 and 7 planes | 0.5 and 0.4375 cells per cycle | 400 Gb/s | `make test TESTS=dv/unit/spray` (`single_flow`) |
 | spray scheduler, live links' slots used with one plane down, flows short of credit | 100 % | 99 % | `make test TESTS=dv/unit/spray` (`slots_down`, `slots_down_6`) |
 | spray scheduler, departed cells per plane of a flow flushed six times in its bursts | at most one apart | at most one apart | same (`flush_balance`) |
-| data cell that its link cannot send (class in xoff 5,200 cycles, plane down, PCS stalled 3,000 cycles), spray and eight links | every cell sent once on another link, none lost, at most 110 cycles from push to first beat while some link could carry it | no loss, within the gap timeout (2,300) | `make test TESTS=dv/unit/spill` |
+| data cell that its link cannot send (class in xoff 5,200 cycles, plane down, PCS stalled 3,000 cycles), spray and eight links | every cell sent once on another link, none lost, at most 145 cycles from push to first beat while some link could carry it | no loss, within the gap timeout (2,300) | `make test TESTS=dv/unit/spill` |
 | reassembler, 64-byte packets sustained, and 1,500-byte packets | 1.46 packets and 214 bytes per cycle | 1.36 packets, 128 bytes | `make test TESTS=dv/unit/reasm` (`perf64`, `perf1500`) |
 | cell writer's turn after a cell arrives: 64 and 1,500 bytes, the fullest credit fill with free granules in few banks, the same fill with two banks read, 48 cut packets | within 8 cycles, no cell split | 16 (receive slots) | `make test TESTS=dv/unit/reasm` (`turn64`, `turn1500`, `crowded`, `split_credit`, `cut_chains`) |
 | cell writer's turn, packed 64- and 65-byte packets of three sources in every class and port at the full cell rate | 8 cycles, the resequencer's output never refused | 16 (receive slots) | `make test TESTS=dv/unit/reasm` (`turn_packed`, `turn_packed_65`) |
@@ -127,7 +127,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | RTL line and branch coverage | 98.9 % and 93.8 %; 84 of 84 cover points | 90 % | `make coverage` |
 | mutants | 36 rows: 31 killed, 3 shown equivalent, 2 waived, 0 surviving, on the last landing's RTL; the rows were followed to their moved lines and not run again before this landing was submitted | 30, at most 2 waived | `make mutants` |
 | whole block at the slow corner, full build | 2,106,382 cells, 2,968 macros, 3.34 mm2, -1,665 ps (segmenter placement) | no negative slack at 575 MHz | `make synth` (before the egress check and before this landing's timing changes, `doc/timing.rst`) |
-| units alone, pnr build, slow corner | on this landing's final RTL `chb_ctrl_resync` +3 ps and `chb_reseq` +16 ps, and on their branches `chb_link_tx` +54, `chb_reasm` +6, `chb_req_credit` +25 and `chb_egress_credit` +50 ps; `chb_spray` misses by 16 ps and `chb_segmenter` by 877 ps; the other units meet from earlier runs with their RTL unchanged | no negative slack at 575 MHz | the synthesis script on one unit (`doc/timing.rst`) |
+| units alone, pnr build, slow corner | on this landing's final RTL `chb_ctrl_resync` +3 ps and `chb_reseq` +16 ps, and on their branches `chb_link_tx` +54, `chb_reasm` +6, `chb_req_credit` +61, `chb_spray` +34 and `chb_egress_credit` +50 ps; `chb_segmenter` misses by 877 ps; the other units meet from earlier runs with their RTL unchanged | no negative slack at 575 MHz | the synthesis script on one unit (`doc/timing.rst`) |
 | resequencer alone, full build, slow corner | +26 ps, 87,335 cells, 256 macros, before this landing's intake and inference changes | no negative slack at 575 MHz | `make synth TOP=chb_reseq` |
 | layout, unit by unit, pnr build | `chb_reseq` (+73.6 ps setup at the slow corner), `chb_ctrl_resync` and `chb_link_tx` laid out again on this landing's RTL, and `chb_link_rx`, `chb_plane_health`, `chb_regs` and `chb_voq_mgr` from before (RTL unchanged), pass at both corners with no DRC violation, each routed netlist proved equal to its RTL; `chb_reseq` and `chb_ctrl_resync` were laid out before two small late changes; `chb_egress_credit` misses hold at the fast corner by 2.6 ps; `chb_reasm` was stopped after the clock tree at -703.7 ps | every net routed, no DRC, no negative slack at both corners | `make pnr` (`doc/timing.rst`) |
 | CI script on a clean clone | on this landing's RTL, 8 cores: lint 26 s, elaboration 18 s, `make test` 928 s (582 runs passing, 8 listed target misses, none failing), coverage 10 s; the mutation and proof steps were still running when it was submitted; 2 cores not measured this landing (65 minutes on the last) | 90 minutes on 2 cores, about 25 on 8 | `.ci/run` |
@@ -150,7 +150,7 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 | `sys_ci:single` | `throughput` | 392.9 of 400 Gb/s in Verilator with no loss; the source waits for credit in part of its cycles. |
 | `sys_ci:load90` | `p99` | The p99 delay above the ideal switch of classes 4 and 5 is 3.17 and 3.16 us in Verilator against 3 us, with no loss; the figure has sat at the target over the last landings, moving between classes from run to run. |
 | `sys_ci:a2a_skew_237` | `throughput` | 1,532.7 of 1,600 Gb/s (95.8 %) at 2 us skew with no loss; the destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
-| `sys_ci:latency` | `start_latency` | Seven of eight packets take 35 to 38 cycles from start to first cell with credit held; one found its held credit gone at its start (first cell charged 228 bytes past the grants that had arrived) and took 1,151 cycles (event-driven simulator; `doc/open_issues.rst`). |
+| `sys_ci:latency` | `start_latency` | Seven of eight packets take 33 to 36 cycles from start to first cell with credit held; one found its held credit gone at its start (first cell charged 228 bytes past the grants that had arrived) and took 1,151 cycles (event-driven simulator; `doc/open_issues.rst`). |
 | `sys:a2a_1500` | `throughput` | Passes in Verilator; 1,538.5 of 1,600 Gb/s (96.2 %) with no loss in the event-driven simulator. The destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
 | `sys:a2a_9216` | `throughput` | 1,552.4 Gb/s (97.0 %) in Verilator and 1,438.4 (89.9 %) in the event-driven simulator, with no loss. |
 | `sys:ctrl_loss` | `throughput` | Passes in Verilator; 1,569.0 of 1,600 Gb/s (98.1 %) with no loss in the event-driven simulator, the same shortfall of demand as `sys:a2a_1500` without control faults. |
@@ -166,6 +166,5 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 | `sys:pull_jumbo` | `recovery` | 1,164.6 of 1,200 Gb/s (97.1 %) delivered from 20 us after the pull under 9,216-byte packets (Verilator), measured before this landing's spray and link changes and not run since. |
 | `formal:credit-prove` | | Undecided: the one-step induction query did not finish in 15 minutes with Yices or 24 with Bitwuzla, and abc pdr was still open after 30 minutes; the task has a 120 s limit in CI. |
 | `synth:segmenter` | | The segmenter misses 1,739 ps by 877 ps alone, from the request stage's table to the group queue's count; the whole block was not synthesized again. |
-| `synth:spray` | | The spray scheduler with plane rounds and the hand-back of blocked cells misses by 16 ps alone, from `ret_cell_i` to `ret_ready_o` (the class of an offered cell checked against the links in the same cycle); each change alone met. |
 | `pnr:units` | | `chb_egress_credit` misses hold at the fast corner by 2.6 ps on two input-to-output paths after layout; `chb_reasm` was stopped after the clock tree at -703.7 ps; `chb_reseq` and `chb_ctrl_resync` were laid out before two small late changes; `chb_segmenter`, `chb_spray`, `chb_req_credit` and `chb_ctrl_engine` were not laid out. |
 | `gate-sim:top` | | The netlist test of the top has not run on a netlist of the top. |
