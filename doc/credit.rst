@@ -309,16 +309,17 @@ issuing up to 2 tokens, which go out on ``elig_o`` 3 cycles after the op is take
 update that may allow a token marks the VOQ for an evaluation in a free cycle of the
 lane. So does an op that issued 2 tokens and may owe more. While no VOQ is marked, the
 VOQ of each update is evaluated in the cycle the lane takes the update, if no other op
-takes that cycle. An update that is not a flush is also evaluated in the cycle it
-arrives, if the lane has no other op for that cycle, so a cell that finds credit held
-has its first token on ``elig_o`` 3 cycles after its update. Stage 1 of that early
-evaluation sees the update a cycle before the lane takes it, but only while the VOQ has
-no token out. No departure of the VOQ can then be on its way, so the update cannot show
-a cell gone whose token and charge are still held. Every op in stage 1 sees the update
-that the lane takes in the same cycle, unless a departure or a flush comes with it, so
-the ops after an early evaluation see the update it used. ``elig_o.tokens`` is the
-number added to the scheduler's count, never 0. ``credit_idle_o[v]`` is high while credit
-is above zero and the VOQ holds no cell.
+takes that cycle. With ``DepLag`` 0 or 2, an update that is not a flush is also
+evaluated in the cycle it arrives, if the lane has no other op for that cycle, so a cell
+that finds credit held has its first token on ``elig_o`` 3 cycles after its update. With
+``DepLag`` 2, stage 1 of that evaluation sees the update a cycle before the lane takes
+it, but only while the VOQ has no token out. No departure of the VOQ can then be on its
+way, so the update cannot show a cell gone whose token and charge are still held. The op
+of the same VOQ right behind that evaluation sees the update at the lane's input, and
+later ops see it in the lane, so every op after the evaluation counts its tokens against
+the update it used.
+``elig_o.tokens`` is the number added to the scheduler's count, never 0.
+``credit_idle_o[v]`` is high while credit is above zero and the VOQ holds no cell.
 
 The unit takes VOQ updates and flushes ``DepLag`` cycles after they arrive, so that the
 update of a dequeue is taken in the cycle of its departure. The top sets ``DepLag`` to 2.

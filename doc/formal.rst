@@ -487,15 +487,19 @@ two answer stages and the two update stages), then the queued cells. The asserti
   the sum of those cells, head equal to its first charge), unless a flush of the VOQ is
   newer than the snapshot;
 * ``a_mirror_tokens`` and ``a_chain``: the lane's tokens are at most the mirror's cells
-  plus the departures that overtook it, and that count never falls from an older snapshot
-  to a newer one, except at a flush update;
+  plus the departures that overtook it, or, while stage 2 holds an early evaluation of
+  the VOQ, the same count of the update the lane takes in that cycle, and that count never
+  falls from an older snapshot to a newer one, except at a flush update;
 * ``a_void``: while a flush void is in the lag, the VOQ has no token or dequeue anywhere;
 * ``a_queue``, ``a_idle``, ``a_flush_age``, ``a_flush_step``: the queue shadow agrees with
   its counts and bytes and holds charges of at most 236, a VOQ without traffic holds
   nothing, and a flush fences dequeues, splices and gives its notice in its own steps;
-* ``a_forward``, ``a_phase``, ``a_pairs``: stage 1 reads the state above, every stage keeps
-  its slot phase, a departure travels beside its own update, an enqueue is reported with a
-  dequeue of its VOQ in the same slot, and the hush follows the lag.
+* ``a_forward``, ``a_phase``, ``a_pairs``: stage 1 reads the state above, but an early
+  evaluation of a VOQ without tokens reads the update a cycle ahead of the lane and the op
+  of that VOQ behind it the update at the lane's input; every stage keeps its slot phase,
+  a departure travels beside its own update, an enqueue is reported with a dequeue of its
+  VOQ in the same slot, the hush follows the lag, and the update an early evaluation used
+  is the next the lane takes.
 
 With these, ``a_credit_covers`` follows from ``a_credit`` in the cycle of a departure, and
 ``a_deq_found`` from ``a_tokens``, ``a_mirror_tokens`` and ``a_prefix``. The same

@@ -560,9 +560,9 @@ module chb_formal_credit
       w_mirror = ListW'(lane_mirror[v].cells) + all.len - base_mirror.len;
       w_lag1 = ListW'(lag_upd[1].cells) + all.len - base_lag1.len;
       w_lag0 = ListW'(lag_upd[0].cells) + all.len - base_lag0.len;
-      // Tokens of an early evaluation stand on the update that the lane takes now.
-      inv_mirror_tokens[j] = ListW'(lane_tokens[v]) <=
-          ((lag_mine[1] && !lag_flush[1]) ? w_lag1 : w_mirror);
+      // Tokens of an early evaluation in stage 2 stand on the update the lane takes now.
+      inv_mirror_tokens[j] = ListW'(lane_tokens[v]) <= ((u_credit.u_lane.o2_valid &&
+          u_credit.u_lane.o2_ahead && u_credit.u_lane.o2_voq == v) ? w_lag1 : w_mirror);
 
       inv_chain[j] = 1'b1;
       w_last = w_mirror;
@@ -611,13 +611,14 @@ module chb_formal_credit
 
   // Pipeline facts the induction needs: stage 1 reads the state above, the stages keep
   // their slot phase, a departure travels beside its own update, an enqueue of a slot with
-  // a dequeue of its VOQ is reported with the dequeue, and the hush follows the lag.
+  // a dequeue of its VOQ is reported with the dequeue, the hush follows the lag, and the
+  // update an early evaluation used is the next the lane takes.
   logic inv_forward;
   logic inv_phase;
   logic inv_pairs;
 
-  // Stage 1 sees the update the lane takes now unless a departure or a flush comes with
-  // it, and an early evaluation of a VOQ without tokens sees the update behind that.
+  // An early evaluation of a VOQ without tokens sees the update behind the lane's input,
+  // and the op of that VOQ behind it sees the same update at the lane's input.
   mirror_t [1:0] lag_mirror;
   mirror_t fwd_mirror;
 
@@ -628,11 +629,13 @@ module chb_formal_credit
       lag_mirror[k].head = lag_upd[k].head_charge;
     end
     fwd_mirror = lane_mirror[u_credit.u_lane.o1_voq];
-    if (u_credit.u_lane.o1_early && lag_valid[0] && lag_upd[0].voq == u_credit.u_lane.o1_voq &&
+    if (u_credit.u_lane.o1_early && u_credit.u_lane.o1_op == 3'd5 && lag_valid[0] &&
+        !u_credit.g_lag.flush_valid_q[0] && lag_upd[0].voq == u_credit.u_lane.o1_voq &&
         lane_tokens[u_credit.u_lane.o1_voq] == '0)
       fwd_mirror = lag_mirror[0];
-    else if (lag_valid[1] && lag_upd[1].voq == u_credit.u_lane.o1_voq && !dep_valid &&
-             !u_credit.g_lag.flush_valid_q[1])
+    else if (u_credit.u_lane.o2_valid && u_credit.u_lane.o2_ahead &&
+             u_credit.u_lane.o2_voq == u_credit.u_lane.o1_voq && lag_valid[1] &&
+             lag_upd[1].voq == u_credit.u_lane.o1_voq)
       fwd_mirror = lag_mirror[1];
   end
 
@@ -655,6 +658,10 @@ module chb_formal_credit
         !u_credit.g_lag.flush_valid_q[1]))
       inv_pairs = 1'b0;
     if (enq_upd_q && deq_upd_q[0] && enq_upd_voq_q == deq_upd_voq_q[0]) inv_pairs = 1'b0;
+    if (u_credit.u_lane.o2_valid && u_credit.u_lane.o2_ahead && !(lag_valid[1] &&
+        lag_upd[1].voq == u_credit.u_lane.o2_voq && !u_credit.g_lag.flush_valid_q[1] &&
+        !dep_valid))
+      inv_pairs = 1'b0;
     for (int k = 0; k < 2; k++) begin
       if (u_credit.g_lag.flush_valid_q[k] && !(lag_valid[k] &&
           lag_upd[k].voq == u_credit.g_lag.flush_voq_q[k] && lag_upd[k].cells == '0))

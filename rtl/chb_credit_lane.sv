@@ -172,6 +172,7 @@ module chb_credit_lane
   logic u1_credit_valid;
 
   logic o2_void;
+  logic o2_ahead;  // an early evaluation that used the update ahead of the lane
 
   // CREDIT LANE, STAGE 1: FORWARD AND APPLY
   // An entry that the stage ahead has just taken out of its void must not be voided again.
@@ -198,16 +199,19 @@ module chb_credit_lane
   assign o1_void = void_q[o1_voq] && !(o2_valid && o2_voq == o1_voq && o2_void);
   assign o1_take = (o1_op == OpDep) && flush_owed_i[o1_voq];
 
-  // An update that the lane takes in this cycle is seen here too, unless a departure or a
-  // flush comes with it. An early evaluation sees the update behind it, a cycle ahead of
-  // the lane, only while the VOQ has no token out. No departure of the VOQ is then on its
-  // way, so the update cannot show a cell gone whose token and charge are still held, and
-  // the ops after it see the same update from the lane's input on.
-  logic upd_now;
+  // An early evaluation sees the update behind it a cycle ahead of the lane, but only
+  // while the VOQ has no token out. No departure of the VOQ is then on its way, so the
+  // update cannot show a cell gone whose token and charge are still held. The op of the
+  // VOQ behind it sees the same update at the lane's input, so every op after the
+  // evaluation counts the tokens it issued against that update.
   logic ahead_now;
+  logic ahead_used;
+  logic upd_now;
 
-  assign upd_now = upd_valid_i && upd_i.voq == o1_voq && op_i != OpDep && !void_valid_i;
-  assign ahead_now = o1_early && ahead_valid_i && ahead_i.voq == o1_voq;
+  assign ahead_now = o1_early && o1_op == OpEval && ahead_valid_i && ahead_i.voq == o1_voq;
+  assign ahead_used = ahead_now && cred_fwd.tokens == '0;
+  assign upd_now = o2_valid && o2_ahead && o2_voq == o1_voq
+      && upd_valid_i && upd_i.voq == o1_voq;
 
   always_comb begin
     if (o2_valid && o2_voq == o1_voq) begin
@@ -221,7 +225,10 @@ module chb_credit_lane
       cred_fwd = o1_credit_valid ? cred_a_rdata : '0;
     end
     if (o1_void) cred_fwd.tokens = '0;
-    if (ahead_now && cred_fwd.tokens == '0) mir_fwd = ahead_mirror;
+  end
+
+  always_comb begin
+    if (ahead_used) mir_fwd = ahead_mirror;
     else if (upd_now) mir_fwd = upd_mirror;
     else if (u1_valid && u1_voq == o1_voq) mir_fwd = u1_mir;
     else mir_fwd = o1_mirror_valid ? mirror_rdata : '0;
@@ -405,6 +412,7 @@ module chb_credit_lane
       o2_need1 <= '0;
       o2_need2 <= '0;
       o2_void <= 1'b0;
+      o2_ahead <= 1'b0;
       o2_stamp_seq <= '0;
       o2_stale <= 1'b0;
       o2_overcap <= 1'b0;
@@ -446,6 +454,7 @@ module chb_credit_lane
       o2_need1 <= need1_new;
       o2_need2 <= need2_new;
       o2_void <= o1_valid && o1_void;
+      o2_ahead <= o1_valid && ahead_used;
       o2_stamp_seq <= stamp_seq_new;
       o2_stale <= stale_new;
       o2_overcap <= overcap_new;
@@ -566,7 +575,12 @@ module chb_credit_lane
   `CHB_COVER(c_residual_returned,
              o1_valid && o1_op == OpReport && residual && cred_fwd.credit != '0)
   `CHB_COVER(c_dep_takes_flush, o1_valid && o1_op == OpDep && o1_take)
-  `CHB_COVER(c_early_issue, o1_valid && ahead_now && cred_fwd.tokens == '0 && ahead_i.cells != '0)
+  // The update an early evaluation used reaches the lane in the next cycle, with no
+  // departure or flush beside it.
+  `CHB_ASSERT(a_ahead_taken, o2_valid && o2_ahead |->
+              upd_valid_i && upd_i.voq == o2_voq && op_i != OpDep && !void_valid_i)
+  `CHB_COVER(c_early_issue, o1_valid && ahead_used && ahead_i.cells != '0)
+  `CHB_COVER(c_early_next, o1_valid && upd_now)
   `CHB_COVER(c_early_held, o1_valid && ahead_now && cred_fwd.tokens != '0)
 
 endmodule

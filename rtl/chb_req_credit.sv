@@ -72,7 +72,7 @@ module chb_req_credit
   logic [VoqW-1:0] upd_next_voq;
   logic early_valid;  // update that stage 1 sees one cycle ahead of the lane, evaluated now
   logic [VoqW-1:0] early_voq;
-  logic ahead_valid;  // update taken in the next cycle, as stage 1 sees it
+  logic ahead_valid;  // update taken in the next cycle, other than a flush
   voq_upd_t ahead;
 
   if (DepLag == 0) begin : g_no_lag
@@ -122,15 +122,19 @@ module chb_req_credit
     end else begin : g_next_lag
       assign upd_next_valid = upd_valid_q[DepLag-2];
       assign upd_next_voq = upd_q[DepLag-2].voq;
-      assign ahead_valid = upd_valid_q[DepLag-2];
+      assign ahead_valid = upd_valid_q[DepLag-2] && !flush_valid_q[DepLag-2];
       assign ahead = upd_q[DepLag-2];
     end
     assign flush_valid = flush_valid_q[DepLag-1];
     assign flush_voq = flush_voq_q[DepLag-1];
 
     // An evaluation starts from an update DepLag cycles before the lane takes it, so that
-    // its tokens need not wait for the lag. A flush is left to the lane.
-    if (DepLag <= 2) begin : g_early_in
+    // stage 1 meets it a cycle ahead of the lane and its tokens need not wait for the lag.
+    // A flush is left to the lane.
+    if (DepLag == 1) begin : g_early_none
+      assign early_valid = 1'b0;
+      assign early_voq = '0;
+    end else if (DepLag == 2) begin : g_early_in
       assign early_valid = voq_upd_valid_i && !flush_valid_i;
       assign early_voq = voq_upd_i.voq;
     end else begin : g_early_lag
