@@ -211,12 +211,12 @@ reports only the worst path of the block.
      - ``paddr_i[0]``
      - ``counter_q[8991]/D``
    * - ``chb_req_credit``
-     - 137,436
+     - 136,150
      - 112
-     - 50,607
-     - 61
+     - 50,588
+     - 37
      - ``u_lane.o1_voq[3]/QN``
-     - ``u_lane.o2_need1[10]/D``
+     - ``u_lane.o2_need2[10]/D``
    * - ``chb_reseq``
      - 40,804
      - 88
