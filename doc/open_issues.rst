@@ -342,14 +342,6 @@ Timing and layout
    register (timing note, section Segmenter). The whole-block figure (-1,665 ps) is from
    before the segmenter's planning stage.
 
-``synth:spray``
-   The spray scheduler alone misses 1,739 ps by 16 ps on this landing's RTL (the
-   synthesis script on ``chb_spray``, pnr build, two threads), with 258,669 cells. The
-   worst path runs from a handed-back cell's class (``ret_cell_i``) to ``ret_ready_o``,
-   through the check that some open link is not in xoff for that class. The plane rounds
-   alone met at +9 ps and the hand-back alone at +11 ps. Registering the offered cell's
-   class ahead of the take would remove the path. First attempt.
-
 ``pnr:units``
    ``make pnr`` lays the block out unit by unit (``doc/timing.rst``, Layout). On this
    landing's RTL ``chb_reseq`` (73.6 ps setup at the slow corner, was -13.3 ps),
@@ -472,13 +464,13 @@ Weaknesses
   left in its round, waits as long as a preferred flow keeps requesting those links
   (eight lost decisions in a row in ``spray:flush``). The specification allows it; no
   bound on that wait is stated.
+* **Start latency with few links left in the round.** A flow with one link left in its
+  plane round waits up to 14 cycles for that link's turn. A unicast 1,500-byte packet
+  then takes up to 48 cycles from its start to its first cell on a link, the whole
+  bound, and 53 for the first copy of a multicast packet, whose segmenter stages take 5
+  cycles more (interface specification, Latency). A keepalive or an owed control cell in
+  the link's next slot adds up to 16 to either. ``dv/unit/latency`` puts every packet on
+  a fresh VOQ, so its runs see neither case.
 * **Round state in flops.** The spray's round sets (``used_q``) are 16,384 flops at full
   size. Every slot reads one bit of every flow, so they are not read by index and cannot
   sit in a RAM behind the wrapper.
-* **Start latency with a partly used round.** A packet whose VOQ has sent before may
-  find one or two links left in its plane round, and its first cell waits for their
-  turn in the rotation. ``latency:keepalive`` and ``latency:no_keepalive`` start such
-  packets with every count of links left at every slot phase: with one link left they
-  take 35 to 50 cycles, 49 and 50 at 2 of 16 phases, against 48, while fresh VOQs take
-  35 to 36. In the event-driven run with keepalives a fresh VOQ's packet also took 51
-  cycles, 18 from its push to the first beat because a keepalive cell held its link.

@@ -12,6 +12,7 @@ module chb_credit_lane
 
     // CREDIT LANE OPERATION
     input credit_op_e op_i,
+    input logic op_early_i,  // evaluation of an update not yet taken
     input logic [VoqW-1:0] op_voq_i,
     input logic [7:0] op_charge_i,
     input logic [15:0] op_count_i,
@@ -23,6 +24,8 @@ module chb_credit_lane
     // VOQ UPDATES AND FLUSHES
     input logic upd_valid_i,
     input voq_upd_t upd_i,
+    input logic ahead_valid_i,  // update taken in the next cycle
+    input voq_upd_t ahead_i,
     input logic void_valid_i,
     input logic [VoqW-1:0] void_voq_i,
     input logic flush_valid_i,
@@ -71,6 +74,7 @@ module chb_credit_lane
   credit_state_t cred_b_rdata;
   mirror_t mirror_rdata;
   mirror_t upd_mirror;
+  mirror_t ahead_mirror;
 
   logic o2_valid;
   credit_op_e o2_op;
@@ -83,6 +87,9 @@ module chb_credit_lane
   assign upd_mirror.cells = upd_i.cells;
   assign upd_mirror.backlog = upd_i.backlog;
   assign upd_mirror.head = upd_i.head_charge;
+  assign ahead_mirror.cells = ahead_i.cells;
+  assign ahead_mirror.backlog = ahead_i.backlog;
+  assign ahead_mirror.head = ahead_i.head_charge;
 
   chb_ram_1r1w #(
       .Words(NumVoqs),
@@ -144,6 +151,7 @@ module chb_credit_lane
   // STAGE 1 REGISTERS
   logic o1_valid;
   credit_op_e o1_op;
+  logic o1_early;
   logic [VoqW-1:0] o1_voq;
   logic [7:0] o1_charge;
   logic [15:0] o1_count;
@@ -164,6 +172,7 @@ module chb_credit_lane
   logic u1_credit_valid;
 
   logic o2_void;
+  logic o2_ahead;  // an early evaluation that used the update ahead of the lane
 
   // CREDIT LANE, STAGE 1: FORWARD AND APPLY
   // An entry that the stage ahead has just taken out of its void must not be voided again.
@@ -190,6 +199,20 @@ module chb_credit_lane
   assign o1_void = void_q[o1_voq] && !(o2_valid && o2_voq == o1_voq && o2_void);
   assign o1_take = (o1_op == OpDep) && flush_owed_i[o1_voq];
 
+  // An early evaluation sees the update behind it a cycle ahead of the lane, but only
+  // while the VOQ has no token out. No departure of the VOQ is then on its way, so the
+  // update cannot show a cell gone whose token and charge are still held. The op of the
+  // VOQ behind it sees the same update at the lane's input, so every op after the
+  // evaluation counts the tokens it issued against that update.
+  logic ahead_now;
+  logic ahead_used;
+  logic upd_now;
+
+  assign ahead_now = o1_early && o1_op == OpEval && ahead_valid_i && ahead_i.voq == o1_voq;
+  assign ahead_used = ahead_now && cred_fwd.tokens == '0;
+  assign upd_now = o2_valid && o2_ahead && o2_voq == o1_voq
+      && upd_valid_i && upd_i.voq == o1_voq;
+
   always_comb begin
     if (o2_valid && o2_voq == o1_voq) begin
       seq_fwd  = o2_seq;
@@ -202,7 +225,12 @@ module chb_credit_lane
       cred_fwd = o1_credit_valid ? cred_a_rdata : '0;
     end
     if (o1_void) cred_fwd.tokens = '0;
-    if (u1_valid && u1_voq == o1_voq) mir_fwd = u1_mir;
+  end
+
+  always_comb begin
+    if (ahead_used) mir_fwd = ahead_mirror;
+    else if (upd_now) mir_fwd = upd_mirror;
+    else if (u1_valid && u1_voq == o1_voq) mir_fwd = u1_mir;
     else mir_fwd = o1_mirror_valid ? mirror_rdata : '0;
   end
 
@@ -366,6 +394,7 @@ module chb_credit_lane
     if (!rst_ni) begin
       o1_valid <= 1'b0;
       o1_op <= OpNone;
+      o1_early <= 1'b0;
       o1_voq <= '0;
       o1_charge <= '0;
       o1_count <= '0;
@@ -383,6 +412,7 @@ module chb_credit_lane
       o2_need1 <= '0;
       o2_need2 <= '0;
       o2_void <= 1'b0;
+      o2_ahead <= 1'b0;
       o2_stamp_seq <= '0;
       o2_stale <= 1'b0;
       o2_overcap <= 1'b0;
@@ -405,6 +435,7 @@ module chb_credit_lane
     end else begin
       o1_valid <= (op_i != OpNone);
       o1_op <= op_i;
+      o1_early <= op_early_i;
       o1_voq <= op_voq_i;
       o1_charge <= op_charge_i;
       o1_count <= op_count_i;
@@ -423,6 +454,7 @@ module chb_credit_lane
       o2_need1 <= need1_new;
       o2_need2 <= need2_new;
       o2_void <= o1_valid && o1_void;
+      o2_ahead <= o1_valid && ahead_used;
       o2_stamp_seq <= stamp_seq_new;
       o2_stale <= stale_new;
       o2_overcap <= overcap_new;
@@ -543,5 +575,12 @@ module chb_credit_lane
   `CHB_COVER(c_residual_returned,
              o1_valid && o1_op == OpReport && residual && cred_fwd.credit != '0)
   `CHB_COVER(c_dep_takes_flush, o1_valid && o1_op == OpDep && o1_take)
+  // The update an early evaluation used reaches the lane in the next cycle, with no
+  // departure or flush beside it.
+  `CHB_ASSERT(a_ahead_taken, o2_valid && o2_ahead |->
+              upd_valid_i && upd_i.voq == o2_voq && op_i != OpDep && !void_valid_i)
+  `CHB_COVER(c_early_issue, o1_valid && ahead_used && ahead_i.cells != '0)
+  `CHB_COVER(c_early_next, o1_valid && upd_now)
+  `CHB_COVER(c_early_held, o1_valid && ahead_now && cred_fwd.tokens != '0)
 
 endmodule
