@@ -1321,6 +1321,12 @@ pnr build.
        per peer and class, nothing ignored, and the counts of the answers taken
    * - ``resync_pnr:many_255``
      - the same in the pnr build (8 classes) with 255 peers
+   * - ``resync:c6``, ``resync_pnr:c6``
+     - model case C6: the destination grants every class of a source on a plane slower
+       than the resync messages (three quarters of the quiet time) until it finds the
+       source silent. The hello must leave a quiet time after the last grant, no grant
+       may be applied at the source after its serve, and the pair relations above hold
+       after the resync
    * - ``resync:far``
      - a report of the last class 40 grants too far ahead: one class resync started
        and counted, none for a report of another class while it runs or for one naming

@@ -428,6 +428,8 @@ module tb_resync;
             s.credit = 0;
           end
           if (!r.rc.busy && rc_op[n].op == RsyServeSkip) s.seq = (s.seq + 1) & 16'h3FFF;
+          if (n == 1 && granting && !r.rc.busy && rc_op[n].op inside {RsyServe, RsyServeSkip})
+            src_served[c] = 1'b1;
           if (!r.rc.busy && rc_op[n].op == RsyAdopt) begin
             s.credit = 0;
             s.applied = rc_op[n].grant_cum;
@@ -451,6 +453,7 @@ module tb_resync;
           r.due = now + OpLatency;
           r.kind = 1;
           if (ec_op[n].op != RsyRead) s.settle = 1'b1;
+          if (n == 0 && ec_op[n].op != RsyRead) grant_stop[c] = 1'b1;
           if (ec_op[n].op == RsyServe) s.kept_cum = (s.issued << GrantShift) & 32'hFFFF_FFFF;
           if (ec_op[n].op == RsyAdopt) begin
             adopt_open[n]++;
@@ -596,7 +599,76 @@ module tb_resync;
     end
   end
 
-  always @(posedge clk_i) edge_work();
+  // GRANTS OF NODE 0 TO NODE 1
+  // Node 0 grants every class of node 1 at a steady pace while the pair is synchronized,
+  // until its egress side of the class is served. Each grant takes grant_delay cycles, far
+  // longer than the resync messages, as on a slow plane. Node 1 applies a grant that is
+  // ahead of its applied count by at most the grant cap while its pair is synchronized.
+  typedef struct {
+    longint unsigned due;
+    int unsigned cls;
+    longint unsigned count;
+  } grant_t;
+
+  localparam int unsigned GrantCap = 160;
+
+  grant_t grants[$];
+  bit granting = 1'b0;
+  bit grant_stop[NumClasses];
+  bit src_served[NumClasses];  // node 1 served the class since the grants began
+  int unsigned grant_period = 24;
+  int unsigned grant_delay = 3 * Quiet / 4;
+  longint unsigned last_grant = 0;
+  longint unsigned first_hello_gap = 0;
+  bit hello_seen = 1'b0;
+  int unsigned grants_sent = 0;
+  int unsigned grants_late = 0;  // applied by node 1 after its serve
+
+  task automatic grant_work();
+    resync_body_t b;
+    if (!granting) return;
+    if (rst_n[0] && synced[0][1] && now % grant_period == 0) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        if (grant_stop[c]) continue;
+        side[0][c].issued = (side[0][c].issued + 1) & 21'h1F_FFFF;
+        grants.push_back('{due: now + grant_delay, cls: c, count: side[0][c].issued});
+        grants_sent++;
+        last_grant = now;
+      end
+    end
+    while (grants.size() != 0 && grants[0].due <= now) begin
+      grant_t g;
+      longint unsigned step;
+      g = grants.pop_front();
+      step = (g.count - side[1][g.cls].applied) & 21'h1F_FFFF;
+      if (rst_n[1] && synced[1][0] && step != 0 && step <= GrantCap) begin
+        side[1][g.cls].credit = side[1][g.cls].credit + (step << GrantShift);
+        side[1][g.cls].applied = g.count;
+        if (src_served[g.cls]) begin
+          grants_late++;
+          errors++;
+          $error("grant %0d of class %0d applied by node 1 after its serve", g.count, g.cls);
+        end
+      end
+    end
+    // Every grant sent before the hello must have landed when the hello leaves.
+    b = resync_body_t'(msg[0].body);
+    if (rst_n[0] && msg_valid[0] && msg[0].mtype == MsgResyncReq && b.step == StepHello &&
+        !hello_seen && grant_stop.and() != 0) begin
+      hello_seen = 1'b1;
+      first_hello_gap = now - last_grant;
+      if (now - last_grant < Quiet) begin
+        errors++;
+        $error("hello left %0d cycles after the last grant, within the quiet time %0d",
+               now - last_grant, Quiet);
+      end
+    end
+  endtask
+
+  always @(posedge clk_i) begin
+    edge_work();
+    grant_work();
+  end
 
   // WATCHDOG
   int unsigned max_cycles = 1500000;
@@ -1044,6 +1116,45 @@ module tb_resync;
         if (silent[0] || silent[1]) begin
           errors++;
           $error("silent source raised again");
+        end
+      end
+      // C6: node 0 grants node 1 on a slow plane until it finds node 1 silent, and the grants
+      // sent last are still in flight when the silent source resyncs. Each must land before
+      // the hello, so that node 1's serve returns its credit and its answer counts it.
+      "c6": begin
+        longint unsigned start;
+        delay_max = 30;
+        make_history();
+        for (int c = 0; c < NumClasses; c++) begin
+          side[0][c].done_next = side[1][c].seq;
+          side[1][c].tokens = 0;
+          grant_stop[c] = 1'b0;
+          src_served[c] = 1'b0;
+        end
+        silent_time = 300;
+        src_busy[0] = NumAdapters'(2);
+        granting = 1'b1;
+        start = now;
+        while (!silent[0] && now - start < 60000) @(posedge clk_i);
+        src_busy[0] = '0;
+        if (!silent[0]) begin
+          errors++;
+          $error("c6: node 1 never found silent");
+        end
+        $display("RESULT c6 silent source after %0d cycles, %0d grants sent", now - start,
+                 grants_sent);
+        repeat (2) @(posedge clk_i);
+        if (synced[0][1]) begin
+          errors++;
+          $error("c6: pair still synchronized after the silent source");
+        end
+        wait_synced(50000, test);
+        check_pair(test);
+        $display("RESULT c6 hello %0d cycles after the last grant, %0d grants applied after the serve",
+                 first_hello_gap, grants_late);
+        if (!hello_seen) begin
+          errors++;
+          $error("c6: no hello of node 0 seen after the silent source");
         end
       end
       // A report too far ahead of the grants issued: the destination resyncs the report's
