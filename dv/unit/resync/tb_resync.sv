@@ -1070,6 +1070,7 @@ module tb_resync;
       // released, its contexts skip past the last report, and the pair resyncs.
       "silent", "silent_send": begin
         int unsigned silent_seen;
+        bit left;  // the pair left synchronization after the silent source
         longint unsigned start;
         longint unsigned expect_ctx[NumClasses];
         make_history();
@@ -1090,9 +1091,11 @@ module tb_resync;
         silent_time = 300;
         src_busy[0] = NumAdapters'(2);
         silent_seen = 0;
+        left = 1'b0;
         start = now;
-        while (!synced[0][1] || silent_seen == 0) begin
+        while (!synced[0][1] || !left) begin
           @(posedge clk_i);
+          if (silent_seen != 0 && !synced[0][1]) left = 1'b1;
           if (silent[0]) begin
             silent_seen++;
             src_busy[0] = '0;
