@@ -107,7 +107,7 @@ module chb_ctrl_resync
   logic [NumAdapters-1:0] skipped_q;  // own contexts for the peer skipped a number when silent
   logic [NumAdapters-1:0] skip_req_q;  // the peer's last hello asks its serve to skip one
   logic [NumAdapters-1:0][EpochW-1:0] commit_epoch_q;
-  logic [NumAdapters-1:0] sent_q;  // hello or commit sent in this retry period
+  logic [NumAdapters-1:0] sent_q;  // hello, commit or silent source in this retry period
   logic [NumAdapters-1:0][NumClasses-1:0] taken_q;  // answers taken per class
   logic [NumAdapters-1:0][NumClasses-1:0] finished_q;  // adoptions finished per class
   logic [NumAdapters-1:0][EpochW-1:0] offer_epoch_q;
@@ -619,7 +619,7 @@ module chb_ctrl_resync
       if (tick) begin
         for (int p = 0; p < NumAdapters; p++) begin
           if ((AdapterW + 1)'(p) < peer_count && AdapterW'(p) != self &&
-              (phase_q[p] == PhQuiet ||
+              ((phase_q[p] == PhQuiet && !sent_q[p]) ||
                ((phase_q[p] == PhHello || phase_q[p] == PhCommit) && !sent_q[p] &&
                 !commit_wait_q[p] && taken_q[p] == finished_q[p]))) begin
             phase_q[p] <= PhHello;
@@ -679,12 +679,13 @@ module chb_ctrl_resync
         reanswer_q[serve_cand_q] <= 1'b0;
         silent_q[serve_cand_q] <= 1'b0;
       end
+      // A silent source gets its hello after a whole retry period in which nothing was
+      // granted to it. Its pair leaves synchronization here and no grant is read for it
+      // after that, so every grant still in flight lands before the source's serve.
       if (silent_o) begin
         skipped_q[job_peer] <= 1'b1;
-        phase_q[job_peer] <= PhHello;
-        tx_hello_q[job_peer] <= 1'b1;
+        phase_q[job_peer] <= PhQuiet;
         sent_q[job_peer] <= 1'b1;
-        pend_q[job_peer] <= 1'b1;
       end
       if (far_start) pend_q[far_src_i] <= 1'b1;
       if (serve_finish) begin
