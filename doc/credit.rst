@@ -1246,6 +1246,10 @@ and are described with that unit.
        none, and cells at the last granted byte, one byte past it, on forged credit, on
        caught-up credit and of a context never granted, each passed or dropped as the
        grants issued say (3 drops)
+   * - ``ecs_water:far_hold``
+     - a report further ahead than a catch-up on one context of two that both have
+       demand: the context granted nothing after the report, so no grant reaches the
+       source's applied count, while the other context goes on being granted
    * - ``ecs_water:forged_pause``
      - with the grant check and every port paused: six cells of a forged grant dropped
        on arrival while six cells of another source's real grants pass, then the

@@ -574,6 +574,50 @@ module tb_ecs_water;
     expect_reserved(2, 0, "after the cells");
   endtask
 
+  // A report far ahead of the grants issued starts a class resync of its context, whose
+  // adoption sets issued to the source's applied count at its serve. A grant issued after
+  // the report could count beyond that and still be in flight at the serve, so from the
+  // report on the context is granted nothing, while other contexts go on.
+  task automatic run_far_hold();
+    int unsigned x;
+    int unsigned y;
+    int unsigned ahead_count;
+    int unsigned x_at_far;
+    int unsigned y_at_far;
+    x = ctx_of(2, 1);
+    y = ctx_of(1, 0);
+    cfg.low_water = 16'd0;
+    report_full(x, 1, 0, 0, 200 * GrantBytes);
+    report_full(y, 1, 0, 0, 200 * GrantBytes);
+    wait_cycles(300);
+    if (issued[x] == 0 || issued[y] == 0) begin
+      $error("far_hold: no grants before the far report (%0d and %0d)", issued[x], issued[y]);
+      errors++;
+    end
+
+    // The source applied forged grants further ahead than a catch-up reaches.
+    ahead_count = issued[x] + GrantCap + 8;
+    report_full(x, 2, ahead_count, issued[x] * GrantBytes, 100 * GrantBytes);
+    wait_cycles(30);
+    expect_far(1, 2, "far report");
+    expect_counts(0, 1, "far report");
+    x_at_far = issued[x];
+    y_at_far = issued[y];
+    wait_cycles(1500);
+    $display("RESULT far_hold: ctx %0d granted %0d -> %0d (source at %0d), ctx %0d %0d -> %0d", x,
+             x_at_far, issued[x], ahead_count, y, y_at_far, issued[y]);
+    expect_issued(x, x_at_far, "after the far report");
+    if (issued[x] >= ahead_count) begin
+      $error("far_hold: grant %0d issued at or past the source's applied count %0d", issued[x],
+             ahead_count);
+      errors++;
+    end
+    if (issued[y] <= y_at_far) begin
+      $error("far_hold: ctx %0d not granted after the far report of ctx %0d", y, x);
+      errors++;
+    end
+  endtask
+
   // A forged grant within the cap is spent while every port is paused, so nothing leaves
   // the buffer. Its cells are dropped on arrival while the cells of another source's real
   // grants all pass. After the catch-up the forged grants are reserved and their cells
@@ -874,8 +918,9 @@ module tb_ecs_water;
     wait_cycles(4);
 
     if (test inside {"catch_up", "past_count", "forged_far", "forged_pause", "pass_all",
-                     "catch_issue", "high_water"}) begin
+                     "catch_issue", "high_water", "far_hold"}) begin
       if (test == "catch_up") run_catch_up();
+      else if (test == "far_hold") run_far_hold();
       else if (test == "high_water") run_high_water();
       else if (test == "pass_all") run_pass_all();
       else if (test == "catch_issue") run_catch_issue();
