@@ -124,6 +124,10 @@ module chb_egress_apply
               rpt_fwd.issued[IssuedW-1:16] + (IssuedW - 16)'(catch_borrow), m1_body_i.grant_cum
           };
         end
+        // The class resync that a far report starts adopts the source's applied count, so
+        // a grant issued after the report could reach the source beyond it. The context
+        // keeps no backlog and is granted nothing until a report is kept again.
+        if (m1_far) rpt_new.backlog = '0;
         if (m1_src_in_i && report_newer && (report_ok || m1_catch)) begin
           rpt_new.backlog = m1_body_i.backlog;
           rpt_new.acked = m1_body_i.grant_cum;

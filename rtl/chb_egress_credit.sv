@@ -479,7 +479,7 @@ module chb_egress_credit
     // Message lane results, after the done lane so a new report wins
     if (m2_valid) begin
       rpt_valid_d[m2_ctx] = 1'b1;
-      if (m2_accept || issue_commit) begin
+      if (m2_accept || issue_commit || m2_far) begin
         wants_d[m2_ctx]   = wants_more(m2_rpt.backlog, m2_rpt.issued[15:0], m2_rpt.acked);
         unacked_d[m2_src][m2_cls] = (m2_rpt.issued[15:0] != m2_rpt.acked);
       end
