@@ -390,8 +390,10 @@ cover a whole round trip of grants (about 160), and a forged report that far ahe
 otherwise reserve 160 grants in one cycle.
 
 A report further ahead than the catch-up limit cannot be caught up. It stays bad and
-changes nothing in the context, and it starts a class resync of its context, counted as
-``far_resync`` (section Class resync). The case arises when several forged grants
+changes no count of the context, and it starts a class resync of its context, counted as
+``far_resync`` (section Class resync). It also sets the backlog of the kept report to
+zero, so the context is granted nothing until a report is kept again, which is after the
+adoption. The case arises when several forged grants
 together put the source more than the cap ahead. The class resync clears the credit
 held at the source for this class, and the adoption of its answer sets issued and the
 release position to the source's applied count, so the flow returns without software.
@@ -716,7 +718,7 @@ Requester:
 
 #. After reset every peer is in the quiet phase. When the quiet timer
    (``RESYNC.quiet``) expires, each peer below ``adapter_count`` gets a hello with the
-   fresh flag.
+   fresh flag. A silent source also enters the quiet phase (below).
 #. An offer in the hello phase is taken, whatever its epoch, and the peer enters the
    commit phase. Its commit is sent once it holds an answer slot (below).
 #. An answer for the committed epoch from a peer that holds a slot is taken once per
@@ -833,8 +835,11 @@ ignored.
 After the serve the source holds no credit for the class, so every cell it sent is at or
 behind ``tx_next``. Cells still in flight are dropped at the destination while the class
 resync runs, or as late once the context has moved, so only the resynced flow loses
-cells. Grants that the destination issues from its old kept report while the class
-resync runs are ignored at the source as stale while they count below its applied count.
+cells. The destination grants the context nothing from the far report on (section
+Reports). Every grant it issued before counts below the applied count that the far
+report showed, so one that reaches the source after its serve is ignored as stale. A
+grant issued after the report could count beyond the source's applied count at the
+serve, and the source would hold credit that the adoption neither issues nor reserves.
 
 Two limits of the adoption are known and not yet fixed:
 
@@ -852,9 +857,15 @@ Two limits of the adoption are known and not yet fixed:
 Silent source: ``SILENT.time`` paces a sweep. A source unheard for two whole periods
 while ``src_busy_o`` shows grants of it reserved or a packet of it open has the egress
 side of each class served as above, with the context flushed up to the kept report's
-``next_seq`` and by at least one sequence number. It is then put in the hello phase as a
+``next_seq`` and by at least one sequence number. It is then put in the quiet phase as a
 requester that is not fresh, and its hellos carry ``skip`` until the pair is
-synchronized. Its open packets are discarded by the gap. The source's serve of a commit
+synchronized. The quiet phase ends at a retry tick only after a whole retry period has
+passed in it, so the first hello is owed at the second tick. The engine reads no grant
+for a pair out of synchronization, so the hello leaves at least ``RESYNC.quiet`` after
+the last grant to the source, and every grant still in flight reaches the source before
+its serve. Otherwise the answer would carry an applied count behind such a grant, the
+adoption would set issued to it, and the cells the grant paid for would be dropped by
+the grant check. Its open packets are discarded by the gap. The source's serve of a commit
 that followed a hello with ``skip`` takes the next sequence number of each class, so
 after the adoption every context is at the number the source sends next, and its first
 cell is taken. Other serves take none.

@@ -481,9 +481,10 @@ The following rules hold. The source timeout of the first rule is not built yet:
   reserves the grants it never issued, so the flow goes on without a resync (credit
   note, section Reports). A report further ahead is dropped and counted, and it starts
   a resync of that flow's class with its source (credit note, section Class resync).
-  The source returns its credit of the class, and the destination takes its applied
-  count. The flow's cells in flight are dropped and counted as ``unsynced`` or as late,
-  and no other flow loses a cell.
+  The flow is granted nothing from that report until the destination has taken the
+  source's applied count, after the source has returned its credit of the class. The
+  flow's cells in flight are dropped and counted as ``unsynced`` or as late, and no
+  other flow loses a cell.
 
 Pair resync
 -----------
@@ -515,7 +516,11 @@ A source is silent when it holds reservations or an open packet at this adapter 
 control message has come from it for two whole periods of ``SILENT.time`` (0 turns
 this off). Its contexts move up to the next send sequence of its last report, and by at
 least one sequence number, so its open packets are discarded with a gap. Its
-reservations are released and the pair resyncs. The hellos of that resync ask the source's serve to take
+reservations are released and the pair leaves synchronization, so nothing more is
+granted to the source. The pair's first hello is owed at the second expiry of the retry
+timer after that, one to two periods of ``RESYNC.quiet + 1`` cycles later. Every grant
+still in the fabric therefore reaches the source before its serve and is counted in its
+answer. The hellos of that resync ask the source's serve to take
 one sequence number in every class, so the first cell the source sends after the resync
 is the one each context expects. ``SILENT.time`` must exceed the report refresh period (``ctrl.refresh``
 times ``adapter_count``), since a live source that holds credit, or whose packet is open

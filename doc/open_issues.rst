@@ -453,12 +453,6 @@ Weaknesses
   (``ecs_water:directed``, ``ecs_water:high_water``) and, for watermarks above the idle
   buffer, at the top (``sys_ci:low_water_12175``, ``sys_ci:low_water_65535``). The jumbo incast of design review R2 has not been run at the
   top level.
-* **Grant held past a silent source's serve.** Found by the credit model with the
-  silent source's hello sent at once, as the design does (``doc/protocol_models.rst``,
-  C6). A grant to the source still held in the fabric can reach it after its serve, so
-  the source holds credit that the destination has neither issued nor reserved, and its
-  cells are dropped by the grant check until a report catches the destination up. No
-  test reaches it yet.
 * **Spread of handed-back cells.** Each cell a link hands back leaves on another plane
   than its decision, so after h hand-backs of a flow its cells on the wire per live plane
   differ by up to 1 + 2h (``doc/voq_spray.rst``). The balance property holds for

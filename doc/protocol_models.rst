@@ -53,8 +53,9 @@ per grant:
   cap. The destination catches up with a report ahead of its grants issued by up to
   the cap whose ``credit_cum`` is within the report's own count, and reserves the
   difference. A report further ahead starts a class resync at the destination unless
-  one runs. A data cell whose count lies beyond the grant bytes issued is dropped on
-  arrival and becomes a gap.
+  one runs, and clears the kept report's backlog, so that nothing more is granted until
+  a report is kept after the adoption. A data cell whose count lies beyond the grant
+  bytes issued is dropped on arrival and becomes a gap.
 * A class resync sends a class commit with the destination's tag, one in flight at a
   time, which stands for the retry timer. A synchronized source returns its credit and
   answers with the tag, its next send sequence and its applied count. The destination
@@ -133,12 +134,14 @@ and drops the peer's data cells before they are stored. Cells stored before the 
 are released as the context moves.
 
 A silent source is found by its destination while the destination holds a reservation
-for it, is synchronized, and no message of the source is in flight (the fabric lost all
-of it for two periods). The destination serves its egress side, with the context moved
-past the highest sequence seen and by at least one sequence number, and resyncs the
-pair as a requester that is not fresh. The source is alive and goes on as before. The
-reservation check is left aside from this point until the adoption, since the source
-may still hold credit that only its serve returns.
+for it and is synchronized, also while the source's last messages are still in flight.
+The destination serves its egress side, with the context moved past the highest
+sequence seen and by at least one sequence number, and resyncs the pair as a requester
+that is not fresh. Like every other requester it waits a quiet time first, in which it
+grants nothing, so a grant sent before is applied at the source before its serve. The
+source is alive and goes on as before. The reservation check is left aside from this
+point until the adoption, since the source may still hold credit that only its serve
+returns.
 
 When both adapters resync at once, an adapter that receives the peer's hello while its
 own resync is open answers it only if it kept its state and the peer did not, or if both
@@ -265,7 +268,10 @@ The credit model leaves out:
   pacing, the source cap across classes, the low-buffer watermark and packing;
 * a flush merged into one still owed, since the model sends one flush per run;
 * a second cell beside three forged grants (the ``forged`` run with it passed 5.6
-  million states and was stopped at the time limit);
+  million states and was stopped at the time limit). With one cell of backlog the
+  destination grants at most one grant past the last kept report, so it cannot pass the
+  forged lead during a class resync, and the hold of grants after a far report changes
+  no outcome here. ``ecs_water:far_hold`` tests that hold;
 * the other classes of a pair that a resync started by a report also resyncs;
 * a flush during resync, and more than one resync per adapter;
 * a sequence number taken by the third and later pair serves of an adapter. A requester
@@ -273,9 +279,7 @@ The credit model leaves out:
   without a bound the responder's next send sequence would leave the model's range. The
   first two serves take one, which covers the first serve after a silent source;
 * a wait for an answer slot behind other peers, and the room the slots keep in the
-  answer queue;
-* the silent source's hello without a quiet time (C6). The model waits out every message
-  in flight, as for any other resync.
+  answer queue.
 
 The resequencer model leaves out:
 
@@ -311,8 +315,9 @@ Assumptions the design must keep
 --------------------------------
 
 * The quiet time of a resync covers a fabric round trip, so every message in flight when
-  it starts, and every answer to one, is gone before the hello (counterexample C1). The
-  resync that follows a silent source has no quiet time (C6).
+  it starts, and every answer to one, is gone before the hello (counterexample C1). This
+  holds for the resync that follows a silent source as well, whose pair grants nothing
+  from the start of its quiet time (C6).
 * A resync attempt is retried only once none of its offers, commits or answers can be in
   flight, which also takes a round trip (C2, C3).
 * A cell is delivered or dropped by the fabric before its flow has sent another
@@ -348,6 +353,9 @@ returned its credit, and the requester takes ``credit_cum`` as that count times
   one window each, not set.
 * The retry waits for a whole quiet time in which the attempt sent no hello or commit,
   and one with an adoption under way is not retried.
+* The quiet time after a silent source is timed by the retry timer. The first hello is
+  owed at its second tick after the pair leaves synchronization, where the model waits
+  until every message in flight at that moment is gone.
 * When both ends resync at once, the end that answers the other's hello stays in its
   own commit phase and can still send a commit that waits for a slot. The model moves
   it to a responder phase that drops the waiting commit.
@@ -356,9 +364,9 @@ returned its credit, and the requester takes ``credit_cum`` as that count times
 Results
 -------
 
-Measured by one ``make model`` run at ``nice -n 10`` with 2 verifier threads, each
-model run alone, on a machine shared with other jobs (1-minute load average 9 to 18
-on 8 cores). Compiling each verifier takes about 30 s more. ``make model`` passed.
+Measured by one ``make model`` run with 2 verifier threads, each model run alone, on a
+machine shared with other jobs (1-minute load average 19 to 41 on 8 cores). Compiling
+each verifier took up to a few minutes more at that load. ``make model`` passed.
 
 .. list-table::
    :header-rows: 1
@@ -372,32 +380,32 @@ on 8 cores). Compiling each verifier takes about 30 s more. ``make model`` passe
    * - credit, ``loop``
      - 187,620
      - 1,581,856
-     - 13 s
+     - 68 s
      - no error
    * - credit, ``resync_out``
      - 525,168
      - 4,729,475
-     - 36 s
+     - 151 s
      - no error
    * - credit, ``resync_in``
-     - 541,099
-     - 4,956,782
-     - 38 s
+     - 541,630
+     - 4,961,224
+     - 99 s
      - no error
    * - credit, ``forged``
-     - 607,019
-     - 5,019,493
-     - 47 s
+     - 487,482
+     - 3,981,912
+     - 81 s
      - no error
    * - credit, ``collision``
      - 716,312
      - 6,731,482
-     - 55 s
+     - 191 s
      - no error
    * - resequencer
      - 551,363
      - 4,857,997
-     - 40 s
+     - 115 s
      - no error
 
 Before the forged grants and class commits were let onto both planes, the five credit
@@ -408,7 +416,7 @@ now take one step, and only stored cells set evidence bits and the highest seen.
 
 To show that the checks can fail, we ran small changes of the models, each on a copy
 that is not kept. Each was caught. The first four credit rows were run on the credit
-model before its start states were split, the next two on its ``resync_in`` start, and
+model before its start states were split, the next three on its ``resync_in`` start, and
 the six resequencer rows on the model with its stored count.
 
 .. list-table::
@@ -429,6 +437,8 @@ the six resequencer rows on the model with its stored count.
      - context moved backwards, at the adoption after a silent source
    * - the same, with a context past the answer's next send left where it is
      - context never passes the sender
+   * - a silent source's hello sent at once, with no quiet time (C6)
+     - usable credit and cells in flight are reserved, after the adoption
    * - lookup compare without the write register
      - entry in its window
    * - no release of an insert equal to next expected at write time (R1)
@@ -449,12 +459,12 @@ dropped as late. The pending match is what keeps it.
 Counterexamples
 ---------------
 
-Each counterexample below was found by a model run. C1 to C5 led to the fix given, and
-C6 has none yet. Each must become a directed test. C1 to C3 are the runs ``resync:c1``
-to ``resync:c3`` of ``dv/unit/resync``, against a reference model of the credit units
+Each counterexample below was found by a model run and led to the fix given, and each
+is a directed test. C1 to C3 and C6 are the runs ``resync:c1`` to ``resync:c3`` and
+``resync:c6`` of ``dv/unit/resync``, against a reference model of the credit units
 (credit note, section Verification). C4 is ``reseq:report`` in the resequencer's unit
 test, since the report path to the resequencer is not built at the top level, and C5 is
-part of ``reseq:edges``. C6 has no test yet.
+part of ``reseq:edges``.
 
 .. list-table::
    :header-rows: 1
@@ -504,9 +514,12 @@ part of ``reseq:edges``. C6 has no test yet.
        with its applied count, and A adopts it. The old grant then reaches B, which
        applies it. B holds credit that A has neither issued nor reserved, and B's cells
        are dropped by the grant check until a report of B catches A up.
-     - none yet. The model waits a quiet time after finding a source silent
-     - hold a grant to the silent source until its serve; check that its credit is
-       reserved or the grant ignored, and that no cell is dropped by the grant check
+     - the pair of a silent source leaves synchronization at once and its hello
+       waits a quiet time
+     - grant a source on a plane slower than the resync messages until it is found
+       silent; check that the hello leaves a quiet time after the last grant, that no
+       grant is applied at the source after its serve, and that applied grants equal the
+       grants issued and the reservation covers the credit after the resync
 
 The plan's own case for R1, back-to-back ``m + 1`` and ``m`` with an arrival matching
 the cascade head, also needs a resequencer unit test once the hashed form is built.

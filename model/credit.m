@@ -428,11 +428,14 @@ begin
         node[d].resv := node[d].resv + (m.count - node[d].issued) * GrantUnits;
         node[d].issued := m.count;
       elsif m.count - node[d].issued > GrantCap then
-        -- Too far ahead to catch up: the class resyncs, unless it already does.
+        -- Too far ahead to catch up: the class resyncs, unless it already does. Nothing
+        -- more is granted until a report is kept, so no grant can count beyond the
+        -- source's applied count at its serve.
         if !node[d].class_busy then
           node[d].class_busy := true;
           node[d].class_tag := NextEpoch(node[d].class_tag);
         end;
+        node[d].rpt_backlog := 0;
         return;
       end;
     end;
@@ -561,14 +564,15 @@ ruleset n: Node do
     GoQuiet(n);
   end;
 
-  -- The fabric lost everything of the peer for two silent periods while grants of it
-  -- are reserved. The egress side is served with the context flushed past the highest
-  -- seen and by at least one sequence number, and the pair resyncs as not fresh. The
-  -- hello waits a quiet time, which the RTL does not (C6).
+  -- Nothing of the peer arrived for two silent periods while grants of it are reserved,
+  -- though its last messages may still be in flight. The egress side is served with the
+  -- context flushed past the highest seen and by at least one sequence number, and the
+  -- pair resyncs as not fresh. The pair leaves synchronization at once, so nothing more
+  -- is granted, and its hello waits a quiet time, so every grant in flight lands before
+  -- the peer's serve (C6).
   rule "source found silent"
     node[n].resync_left > 0 & Start = 2 & n = 0 & node[n].phase = Synced & node[n].synced
     & node[n].resv > 0 & node[n].rx_next < SeqLimit
-    & !exists p: Plane do chan[Peer(n)][p].count > 0 end
   ==>
   begin
     node[n].resync_left := 0;
