@@ -859,11 +859,11 @@ while ``src_busy_o`` shows grants of it reserved or a packet of it open has the 
 side of each class served as above, with the context flushed up to the kept report's
 ``next_seq`` and by at least one sequence number. It is then put in the quiet phase as a
 requester that is not fresh, and its hellos carry ``skip`` until the pair is
-synchronized. The quiet phase ends at a retry tick only after a whole retry period has
-passed in it, so the first hello is owed at the second tick. The engine reads no grant
-for a pair out of synchronization, so the hello leaves at least ``RESYNC.quiet`` after
-the last grant to the source, and every grant still in flight reaches the source before
-its serve. Otherwise the answer would carry an applied count behind such a grant, the
+synchronized. Its quiet phase ends ``RESYNC.quiet + 1`` cycles after the last source
+was found silent, timed by one counter for every such peer, and the first hello is owed
+then. The engine reads no grant for a pair out of synchronization, so the hello leaves
+at least ``RESYNC.quiet`` after the last grant to the source, and every grant still in
+flight reaches the source before its serve. Otherwise the answer would carry an applied count behind such a grant, the
 adoption would set issued to it, and the cells the grant paid for would be dropped by
 the grant check. Its open packets are discarded by the gap. The source's serve of a commit
 that followed a hello with ``skip`` takes the next sequence number of each class, so

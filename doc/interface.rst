@@ -517,10 +517,9 @@ control message has come from it for two whole periods of ``SILENT.time`` (0 tur
 this off). Its contexts move up to the next send sequence of its last report, and by at
 least one sequence number, so its open packets are discarded with a gap. Its
 reservations are released and the pair leaves synchronization, so nothing more is
-granted to the source. The pair's first hello is owed at the second expiry of the retry
-timer after that, one to two periods of ``RESYNC.quiet + 1`` cycles later. Every grant
-still in the fabric therefore reaches the source before its serve and is counted in its
-answer. The hellos of that resync ask the source's serve to take
+granted to the source. The pair's first hello is owed ``RESYNC.quiet + 1`` cycles after
+that, or as long after a later source found silent. Every grant still in the fabric
+therefore reaches the source before its serve and is counted in its answer. The hellos of that resync ask the source's serve to take
 one sequence number in every class, so the first cell the source sends after the resync
 is the one each context expects. ``SILENT.time`` must exceed the report refresh period (``ctrl.refresh``
 times ``adapter_count``), since a live source that holds credit, or whose packet is open

@@ -353,9 +353,9 @@ returned its credit, and the requester takes ``credit_cum`` as that count times
   one window each, not set.
 * The retry waits for a whole quiet time in which the attempt sent no hello or commit,
   and one with an adoption under way is not retried.
-* The quiet time after a silent source is timed by the retry timer. The first hello is
-  owed at its second tick after the pair leaves synchronization, where the model waits
-  until every message in flight at that moment is gone.
+* The quiet time after a silent source is ``RESYNC.quiet + 1`` cycles from the last
+  source found silent, where the model waits until every message in flight when the
+  pair left synchronization is gone.
 * When both ends resync at once, the end that answers the other's hello stays in its
   own commit phase and can still send a commit that waits for a slot. The model moves
   it to a responder phase that drops the waiting commit.

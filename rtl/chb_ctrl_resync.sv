@@ -107,7 +107,7 @@ module chb_ctrl_resync
   logic [NumAdapters-1:0] skipped_q;  // own contexts for the peer skipped a number when silent
   logic [NumAdapters-1:0] skip_req_q;  // the peer's last hello asks its serve to skip one
   logic [NumAdapters-1:0][EpochW-1:0] commit_epoch_q;
-  logic [NumAdapters-1:0] sent_q;  // hello, commit or silent source in this retry period
+  logic [NumAdapters-1:0] sent_q;  // hello or commit sent in this retry period
   logic [NumAdapters-1:0][NumClasses-1:0] taken_q;  // answers taken per class
   logic [NumAdapters-1:0][NumClasses-1:0] finished_q;  // adoptions finished per class
   logic [NumAdapters-1:0][EpochW-1:0] offer_epoch_q;
@@ -174,6 +174,21 @@ module chb_ctrl_resync
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) silent_cnt_q <= '0;
     else silent_cnt_q <= (silent_tick || silent_time_i == '0) ? '0 : silent_cnt_q + 1'b1;
+  end
+
+  // SILENT SOURCE QUIET
+  // The hello of a silent source waits RESYNC.quiet after the last source was found
+  // silent. Nothing is granted to the source in that time, so every grant still in flight
+  // lands before its serve. A later silent source restarts the wait of every such peer.
+  logic [15:0] hold_q;
+  logic hold_done;
+
+  assign hold_done = (hold_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) hold_q <= '0;
+    else if (silent_o) hold_q <= quiet_i;
+    else if (!hold_done) hold_q <= hold_q - 1'b1;
   end
 
   // MESSAGE DECODE
@@ -619,7 +634,7 @@ module chb_ctrl_resync
       if (tick) begin
         for (int p = 0; p < NumAdapters; p++) begin
           if ((AdapterW + 1)'(p) < peer_count && AdapterW'(p) != self &&
-              ((phase_q[p] == PhQuiet && !sent_q[p]) ||
+              ((phase_q[p] == PhQuiet && !skipped_q[p]) ||
                ((phase_q[p] == PhHello || phase_q[p] == PhCommit) && !sent_q[p] &&
                 !commit_wait_q[p] && taken_q[p] == finished_q[p]))) begin
             phase_q[p] <= PhHello;
@@ -631,6 +646,19 @@ module chb_ctrl_resync
         end
         sent_q <= '0;
         if (cr_busy_q && !cr_sent_q && !cr_taken_q) pend_q[cr_peer_q] <= 1'b1;
+      end
+
+      // Silent sources start once their quiet time is over.
+      for (int p = 0; p < NumAdapters; p++) begin
+        if ((AdapterW + 1)'(p) < peer_count && phase_q[p] == PhQuiet && skipped_q[p] &&
+            hold_done) begin
+          phase_q[p] <= PhHello;
+          tx_hello_q[p] <= 1'b1;
+          pend_q[p] <= 1'b1;
+          sent_q[p] <= 1'b1;
+          taken_q[p] <= '0;
+          finished_q[p] <= '0;
+        end
       end
 
       // Messages of the transmit stream leave their flags.
@@ -679,13 +707,11 @@ module chb_ctrl_resync
         reanswer_q[serve_cand_q] <= 1'b0;
         silent_q[serve_cand_q] <= 1'b0;
       end
-      // A silent source gets its hello after a whole retry period in which nothing was
-      // granted to it. Its pair leaves synchronization here and no grant is read for it
-      // after that, so every grant still in flight lands before the source's serve.
+      // The pair of a silent source leaves synchronization here, and no grant is read for
+      // it until the pair has resynced.
       if (silent_o) begin
         skipped_q[job_peer] <= 1'b1;
         phase_q[job_peer] <= PhQuiet;
-        sent_q[job_peer] <= 1'b1;
       end
       if (far_start) pend_q[far_src_i] <= 1'b1;
       if (serve_finish) begin
