@@ -458,8 +458,7 @@ Weaknesses
   one quiet time longer than before (``sys_ci:silent_resync`` resynced 5,776 cycles
   after the silent source was seen, against 1,102 without the wait). A source that
   resumes with heavy backlog meanwhile can fill its VOQ and drop at ingress, where
-  the drops are counted. With the wait timed from the next retry tick instead, one to
-  two quiet times, the same run dropped 136 packets at ingress.
+  the drops are counted.
 * **Spread of handed-back cells.** Each cell a link hands back leaves on another plane
   than its decision, so after h hand-backs of a flow its cells on the wire per live plane
   differ by up to 1 + 2h (``doc/voq_spray.rst``). The balance property holds for
