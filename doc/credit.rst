@@ -397,8 +397,10 @@ cover a whole round trip of grants (about 160), and a forged report that far ahe
 otherwise reserve 160 grants in one cycle.
 
 A report further ahead than the catch-up limit cannot be caught up. It stays bad and
-changes nothing in the context, and it starts a class resync of its context, counted as
-``far_resync`` (section Class resync). The case arises when several forged grants
+changes no count of the context, and it starts a class resync of its context, counted as
+``far_resync`` (section Class resync). It also sets the backlog of the kept report to
+zero, so the context is granted nothing until a report is kept again, which is after the
+adoption. The case arises when several forged grants
 together put the source more than the cap ahead. The class resync clears the credit
 held at the source for this class, and the adoption of its answer sets issued and the
 release position to the source's applied count, so the flow returns without software.
@@ -723,7 +725,7 @@ Requester:
 
 #. After reset every peer is in the quiet phase. When the quiet timer
    (``RESYNC.quiet``) expires, each peer below ``adapter_count`` gets a hello with the
-   fresh flag.
+   fresh flag. A silent source also enters the quiet phase (below).
 #. An offer in the hello phase is taken, whatever its epoch, and the peer enters the
    commit phase. Its commit is sent once it holds an answer slot (below).
 #. An answer for the committed epoch from a peer that holds a slot is taken once per
@@ -840,8 +842,11 @@ ignored.
 After the serve the source holds no credit for the class, so every cell it sent is at or
 behind ``tx_next``. Cells still in flight are dropped at the destination while the class
 resync runs, or as late once the context has moved, so only the resynced flow loses
-cells. Grants that the destination issues from its old kept report while the class
-resync runs are ignored at the source as stale while they count below its applied count.
+cells. The destination grants the context nothing from the far report on (section
+Reports). Every grant it issued before counts below the applied count that the far
+report showed, so one that reaches the source after its serve is ignored as stale. A
+grant issued after the report could count beyond the source's applied count at the
+serve, and the source would hold credit that the adoption neither issues nor reserves.
 
 Two limits of the adoption are known and not yet fixed:
 
@@ -859,9 +864,15 @@ Two limits of the adoption are known and not yet fixed:
 Silent source: ``SILENT.time`` paces a sweep. A source unheard for two whole periods
 while ``src_busy_o`` shows grants of it reserved or a packet of it open has the egress
 side of each class served as above, with the context flushed up to the kept report's
-``next_seq`` and by at least one sequence number. It is then put in the hello phase as a
+``next_seq`` and by at least one sequence number. It is then put in the quiet phase as a
 requester that is not fresh, and its hellos carry ``skip`` until the pair is
-synchronized. Its open packets are discarded by the gap. The source's serve of a commit
+synchronized. Its quiet phase ends ``RESYNC.quiet + 1`` cycles after the last source
+was found silent, timed by one counter for every such peer, and the first hello is owed
+then. The engine reads no grant for a pair out of synchronization, so the hello leaves
+at least ``RESYNC.quiet`` after the last grant to the source, and every grant still in
+flight reaches the source before its serve. Otherwise the answer would carry an applied count behind such a grant, the
+adoption would set issued to it, and the cells the grant paid for would be dropped by
+the grant check. Its open packets are discarded by the gap. The source's serve of a commit
 that followed a hello with ``skip`` takes the next sequence number of each class, so
 after the adoption every context is at the number the source sends next, and its first
 cell is taken. Other serves take none.
@@ -1253,6 +1264,10 @@ and are described with that unit.
        none, and cells at the last granted byte, one byte past it, on forged credit, on
        caught-up credit and of a context never granted, each passed or dropped as the
        grants issued say (3 drops)
+   * - ``ecs_water:far_hold``
+     - a report further ahead than a catch-up on one context of two that both have
+       demand: the context granted nothing after the report, so no grant reaches the
+       source's applied count, while the other context goes on being granted
    * - ``ecs_water:forged_pause``
      - with the grant check and every port paused: six cells of a forged grant dropped
        on arrival while six cells of another source's real grants pass, then the
@@ -1328,6 +1343,12 @@ pnr build.
        per peer and class, nothing ignored, and the counts of the answers taken
    * - ``resync_pnr:many_255``
      - the same in the pnr build (8 classes) with 255 peers
+   * - ``resync:c6``, ``resync_pnr:c6``
+     - model case C6: the destination grants every class of a source on a plane slower
+       than the resync messages (three quarters of the quiet time) until it finds the
+       source silent. The hello must leave a quiet time after the last grant, no grant
+       may be applied at the source after its serve, and the pair relations above hold
+       after the resync
    * - ``resync:far``
      - a report of the last class 40 grants too far ahead: one class resync started
        and counted, none for a report of another class while it runs or for one naming
