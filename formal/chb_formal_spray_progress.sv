@@ -2,7 +2,9 @@
 module chb_formal_spray_progress
   import chb_pkg::*;
 #(
-  parameter int unsigned Bound = 64
+  parameter int unsigned Bound = 64,
+  parameter bit HandBack = 1'b1,  // 0: every link open and no cell handed back
+  parameter int unsigned CoverWait = 12
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -17,7 +19,10 @@ module chb_formal_spray_progress
   input logic [NumPlanes-1:0] spray_mask_i,
   input logic [NumAdapters-1:0][NumPlanes-1:0] reach_i,
   input logic [NumPlanes-1:0][NumClasses-1:0] xoff_i,
-  input logic [NumPlanes-1:0] tx_ready_i,
+  input link_cfg_t link_cfg_i,
+  input logic init_done_i,
+  input logic [NumPlanes-1:0] ctrl_valid_i,
+  input logic [NumPlanes-1:0] ready_i,  // each link's PCS, or the link itself when tied off
   input logic [7:0] charge_i,
   input logic [SeqW-1:0] stamp_seq_i,
   input logic [VoqW-1:0] flow_i  // the flow watched, held while out of reset
@@ -62,6 +67,14 @@ module chb_formal_spray_progress
   stamp_t stamp;
   logic [NumPlanes-1:0] tx_valid;
   txcell_t tx_cell;
+  logic [NumPlanes-1:0] tx_ready;
+  logic [NumPlanes-1:0] tx_open;
+  logic [NumPlanes-1:0] ret_valid;
+  logic [NumPlanes-1:0] ret_ready;
+  txcell_t [NumPlanes-1:0] ret_cell;
+  txcell_t [NumPlanes-1:0] ret_hdr;
+  txcell_t link_cell;
+  logic [NumPlanes-1:0] ctrl_ready;
   logic [PushDelay:1] pipe_valid_q;
   logic [DeqLatency:1][VoqW-1:0] pipe_voq_q;
 
@@ -120,12 +133,72 @@ module chb_formal_spray_progress
     .stamp_i        (stamp),
     .tx_valid_o     (tx_valid),
     .tx_cell_o      (tx_cell),
-    .tx_ready_i     (tx_ready_i),
-    .tx_open_i      ('1),
-    .ret_valid_i    ('0),
-    .ret_ready_o    (),
-    .ret_cell_i     ('0)
+    .tx_ready_i     (tx_ready),
+    .tx_open_i      (tx_open),
+    .ret_valid_i    (ret_valid),
+    .ret_ready_o    (ret_ready),
+    .ret_cell_i     (ret_hdr)
   );
+
+  // LINK TRANSMITTERS
+  // The links are whole, so room, the long stall and every hand-back follow their own
+  // rules, and the PCS ready, xoff, the plane mask and control cells are free. Cells cross
+  // without payload, which no rule reads.
+  if (HandBack) begin : g_links
+    always_comb begin
+      link_cell = '0;
+      link_cell.hdr = tx_cell.hdr;
+      for (int l = 0; l < NumPlanes; l++) begin
+        ret_hdr[l] = '0;
+        ret_hdr[l].hdr = ret_cell[l].hdr;
+      end
+    end
+
+    for (genvar l = 0; l < NumPlanes; l++) begin : g_link
+      ctrl_cell_t ctrl_cell;
+
+      always_comb begin
+        ctrl_cell = '0;
+        ctrl_cell.msg_count = 4'd1;
+      end
+
+      chb_link_tx #(
+        .LinkId(l)
+      ) u_link_tx (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .cfg_i       (link_cfg_i),
+        .self_id_i   (self_id_i),
+        .init_done_i (init_done_i),
+        .data_valid_i(tx_valid[l]),
+        .data_ready_o(tx_ready[l]),
+        .data_cell_i (link_cell),
+        .ctrl_valid_i(ctrl_valid_i[l]),
+        .ctrl_ready_o(ctrl_ready[l]),
+        .ctrl_cell_i (ctrl_cell),
+        .ctrl_owed_o (),
+        .xoff_i      (xoff_i[l]),
+        .plane_live_i(spray_mask_i[l]),
+        .data_open_o (tx_open[l]),
+        .ret_valid_o (ret_valid[l]),
+        .ret_ready_i (ret_ready[l]),
+        .ret_cell_o  (ret_cell[l]),
+        .tx_valid_o  (),
+        .tx_start_o  (),
+        .tx_data_o   (),
+        .tx_ready_i  (ready_i[l])
+      );
+    end
+  end else begin : g_tied
+    // Restricted environment: the ready is free and no link stalls or hands back.
+    assign link_cell = '0;
+    assign ret_cell = '0;
+    assign ret_hdr = '0;
+    assign ctrl_ready = '0;
+    assign tx_ready = ready_i;
+    assign tx_open = '1;
+    assign ret_valid = '0;
+  end
 
   // FLOW STATE SEEN AT THE INPUTS
   // A flow is credited while the scheduler holds dequeue tokens for it.
@@ -172,7 +245,7 @@ module chb_formal_spray_progress
 
   assign dest = flow_i[VoqW-1:ClassW];
   assign cls = flow_i[ClassW-1:0];
-  assign live = spray_mask_i & reach_i[dest];
+  assign live = spray_mask_i & tx_open & reach_i[dest];
   assign used = u_spray.used_q[cls][dest];
   assign pref = u_spray.pref[cls];
 
@@ -215,7 +288,7 @@ module chb_formal_spray_progress
   end
 
   assign ready = nonempty_q[flow_i] && credited_q[flow_i] && plane_found &&
-      live == live_prev_q && age_q >= AgeW'(Settle) && !xoff_i[plane][cls] && tx_ready_i[plane] &&
+      live == live_prev_q && age_q >= AgeW'(Settle) && !xoff_i[plane][cls] && tx_ready[plane] &&
       !flush_valid && fair;
   assign leaves = deq_valid && deq_voq == flow_i;
   assign waiting = ready && !leaves;
@@ -239,7 +312,8 @@ module chb_formal_spray_progress
   // A link's flight count is either zero or set by a win at that link's own turn, so it
   // follows the fixed rotation. Decisions come only in the second cycle of a slot. Once
   // the live set has held for two cycles, the unit has registered it. With the hand-back
-  // ports tied off the spill entry stays empty, so it claims no link slot.
+  // ports tied off the spill entry stays empty, so it claims no link slot. The last two
+  // aids hold only then.
   localparam int unsigned Rotation = 2 * NumPlanes;
   localparam int unsigned FlightCycles = 10;
 
@@ -317,16 +391,24 @@ module chb_formal_spray_progress
 `ifdef FORMAL
   logic first_q = 1'b1;
   logic [VoqW-1:0] flow_q;
+  link_cfg_t link_cfg_q;
+  logic init_done_q;
+  logic rst_q;
 
   always_ff @(posedge clk_i) begin
     first_q <= 1'b0;
     flow_q <= flow_i;
+    link_cfg_q <= link_cfg_i;
+    init_done_q <= init_done_i;
+    rst_q <= rst_ni;
   end
 
   always_comb begin
     if (first_q) assume (!rst_ni);
     if (!first_q) assume (flow_i == flow_q);
     if (rst_ni) assume (tokens_fit);
+    if (rst_ni && rst_q) assume (link_cfg_i == link_cfg_q);
+    if (rst_ni && rst_q && init_done_q) assume (init_done_i);
   end
 
   always_ff @(posedge clk_i) begin
@@ -335,25 +417,34 @@ module chb_formal_spray_progress
       a_flight_ok : assert (flight_ok == '1);
       a_phase_ok : assert (phase_ok);
       a_live_ok : assert (live_ok);
+    end
+    if (rst_ni && !HandBack) begin
       a_spill_ok : assert (spill_ok);
       a_rank_ok : assert (rank_ok);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rst_ni) c_long_wait : cover (waiting && wait_q == WaitW'(12));
+    if (rst_ni) c_long_wait : cover (waiting && wait_q == WaitW'(CoverWait));
+    if (rst_ni && HandBack) begin
+      c_handback : cover ((ret_valid & ret_ready) != '0);
+      c_spill_in_wait : cover (waiting && u_spray.spill_push_q && u_spray.spill_link_q == plane);
+    end
   end
 `else
   a_flow_held : assume property (@(posedge clk_i) disable iff (!rst_ni) $stable(flow_i));
   a_tokens_fit : assume property (@(posedge clk_i) disable iff (!rst_ni) tokens_fit);
+  a_link_cfg_held : assume property (@(posedge clk_i) disable iff (!rst_ni) $stable(link_cfg_i));
+  a_init_held : assume property (@(posedge clk_i) disable iff (!rst_ni)
+      init_done_i |=> init_done_i);
 
   a_within_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
       waiting [* Bound] |=> !waiting);
   a_flight_ok : assert property (@(posedge clk_i) disable iff (!rst_ni) flight_ok == '1);
   a_phase_ok : assert property (@(posedge clk_i) disable iff (!rst_ni) phase_ok);
   a_live_ok : assert property (@(posedge clk_i) disable iff (!rst_ni) live_ok);
-  a_spill_ok : assert property (@(posedge clk_i) disable iff (!rst_ni) spill_ok);
-  a_rank_ok : assert property (@(posedge clk_i) disable iff (!rst_ni) rank_ok);
+  a_spill_ok : assert property (@(posedge clk_i) disable iff (!rst_ni) HandBack || spill_ok);
+  a_rank_ok : assert property (@(posedge clk_i) disable iff (!rst_ni) HandBack || rank_ok);
 `endif
 
 endmodule

@@ -12,6 +12,8 @@ rtl/chb_voq_mgr.sv
 rtl/chb_spray_arb.sv
 rtl/chb_spray_thresh.sv
 rtl/chb_spray.sv
+rtl/chb_link_crc.sv
+rtl/chb_link_tx.sv
 rtl/chb_credit_pkg.sv
 rtl/chb_credit_lane.sv
 rtl/chb_credit_report.sv

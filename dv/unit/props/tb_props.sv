@@ -6,7 +6,8 @@ module tb_props;
   localparam int MaxCycles = 40000;
   localparam int CellCycles = 16;
   localparam int LinkFifo = 2;
-  localparam int ProgressBound = 67;
+  localparam int ProgressBound = 72;
+  localparam int TiedBound = 67;
 
   logic clk;
   string harness;
@@ -265,7 +266,11 @@ module tb_props;
 
   logic prg_rst_n;
   spray_in_t prg_in;
-  logic [NumPlanes-1:0] prg_tx_ready;
+  link_cfg_t prg_link_cfg;
+  logic prg_init_done;
+  logic [NumPlanes-1:0] prg_ctrl_valid;
+  logic [NumPlanes-1:0] prg_pcs_ready;
+  int prg_stall[NumPlanes];  // PCS stall cycles left per link
   logic [VoqW-1:0] prg_flow;
 
   chb_formal_spray_progress #(
@@ -284,9 +289,43 @@ module tb_props;
     .spray_mask_i   (prg_in.spray_mask),
     .reach_i        (prg_in.reach),
     .xoff_i         (prg_in.xoff),
-    .tx_ready_i     (prg_tx_ready),
+    .link_cfg_i     (prg_link_cfg),
+    .init_done_i    (prg_init_done),
+    .ctrl_valid_i   (prg_ctrl_valid),
+    .ready_i        (prg_pcs_ready),
     .charge_i       (prg_in.charge),
     .stamp_seq_i    (prg_in.stamp_seq),
+    .flow_i         (prg_flow)
+  );
+
+  // The same harness with the hand-back ports tied off, behind link models
+  logic tie_rst_n;
+  spray_in_t tie_in;
+  logic [NumPlanes-1:0] tie_ready;
+
+  chb_formal_spray_progress #(
+    .Bound(TiedBound),
+    .HandBack(1'b0)
+  ) u_progress_tied (
+    .clk_i          (clk),
+    .rst_ni         (tie_rst_n),
+    .cfg_i          (tie_in.cfg),
+    .self_id_i      (tie_in.self_id),
+    .voq_upd_valid_i(tie_in.voq_upd_valid),
+    .voq_upd_i      (tie_in.voq_upd),
+    .elig_valid_i   (tie_in.elig_valid),
+    .elig_i         (tie_in.elig),
+    .flush_start_valid_i(tie_in.flush_valid),
+    .flush_start_voq_i  (tie_in.flush_voq),
+    .spray_mask_i   (tie_in.spray_mask),
+    .reach_i        (tie_in.reach),
+    .xoff_i         (tie_in.xoff),
+    .link_cfg_i     ('0),
+    .init_done_i    (1'b1),
+    .ctrl_valid_i   ('0),
+    .ready_i        (tie_ready),
+    .charge_i       (tie_in.charge),
+    .stamp_seq_i    (tie_in.stamp_seq),
     .flow_i         (prg_flow)
   );
 
@@ -297,7 +336,7 @@ module tb_props;
   } links_t;
 
   links_t bal_links;
-  links_t prg_links;
+  links_t tie_links;
 
   function automatic void links_reset(inout links_t l);
     for (int p = 0; p < NumPlanes; p++) begin
@@ -357,6 +396,23 @@ module tb_props;
     n.stamp_seq = SeqW'($urandom);
     return n;
   endfunction
+
+  // The PCS of a link stalls now and then, a few times a run past the long stall, and
+  // control cells wait until their link takes them.
+  task automatic progress_links();
+    logic [NumPlanes-1:0] ready;
+    logic [NumPlanes-1:0] ctrl;
+    prg_init_done <= since_reset > 4;
+    for (int p = 0; p < NumPlanes; p++) begin
+      if (prg_stall[p] > 0) prg_stall[p]--;
+      else if ($urandom_range(9999) < 3) prg_stall[p] = $urandom_range(40, 150);
+      else if ($urandom_range(999) < 4) prg_stall[p] = $urandom_range(1, 20);
+      ready[p] = prg_stall[p] == 0;
+      ctrl[p] = prg_ctrl_valid[p] ? !u_progress.ctrl_ready[p] : chance(1);
+    end
+    prg_pcs_ready <= ready;
+    prg_ctrl_valid <= ctrl;
+  endtask
 
   // REQUEST AND CREDIT UNIT, WITH THE SPRAY SCHEDULER
   logic crd_rst_n;
@@ -461,6 +517,7 @@ module tb_props;
   assign voq_rst_n = run_reset_n && harness == "voq";
   assign bal_rst_n = run_reset_n && harness == "spray_balance";
   assign prg_rst_n = run_reset_n && harness == "spray_progress";
+  assign tie_rst_n = run_reset_n && harness == "spray_progress_tied";
   assign crd_rst_n = run_reset_n && harness == "credit";
 
   task automatic all_reset();
@@ -470,9 +527,15 @@ module tb_props;
     bal_in <= spray_idle();
     prg_in <= spray_idle();
     bal_tx_ready <= '1;
-    prg_tx_ready <= '1;
     links_reset(bal_links);
-    links_reset(prg_links);
+    links_reset(tie_links);
+    tie_in <= spray_idle();
+    tie_ready <= '1;
+    prg_link_cfg <= '{keepalive_interval: 16'd500, ctrl_share: 5'd8};
+    prg_init_done <= 1'b0;
+    prg_ctrl_valid <= '0;
+    prg_pcs_ready <= '1;
+    for (int p = 0; p < NumPlanes; p++) prg_stall[p] = 0;
   endtask
 
   // ACTIVITY
@@ -498,9 +561,18 @@ module tb_props;
     end
     if (prg_rst_n) begin
       if (u_progress.leaves) seen["leave"]++;
+      if ((u_progress.ret_valid & u_progress.ret_ready) != '0) seen["handback"]++;
+      if (u_progress.u_spray.spill_push_q) seen["spill_push"]++;
       if (!seen.exists("longest_wait")) seen["longest_wait"] = 0;
       if (u_progress.waiting && longint'(u_progress.wait_q) > seen["longest_wait"]) begin
         seen["longest_wait"] = longint'(u_progress.wait_q);
+      end
+    end
+    if (tie_rst_n) begin
+      if (u_progress_tied.leaves) seen["leave"]++;
+      if (!seen.exists("longest_wait")) seen["longest_wait"] = 0;
+      if (u_progress_tied.waiting && longint'(u_progress_tied.wait_q) > seen["longest_wait"]) begin
+        seen["longest_wait"] = longint'(u_progress_tied.wait_q);
       end
     end
     if (crd_rst_n) begin
@@ -567,8 +639,21 @@ module tb_props;
           end
           if (n.elig_valid && chance(30)) n.elig = '{voq: prg_flow, tokens: 2'(1)};
           if (n.elig_valid && 32'(u_progress.u_spray.token_q[n.elig.voq[ClassW-1:0]][n.elig.voq[VoqW-1:ClassW]]) + 32'(n.elig.tokens) + 2 > DeqTokenMax) n.elig_valid = 1'b0;
-          prg_tx_ready <= links_step(prg_links, u_progress.tx_valid);
           prg_in <= n;
+          progress_links();
+        end
+        "spray_progress_tied": begin
+          spray_in_t n;
+          n = spray_step(tie_in, int'(prg_flow[ClassW-1:0]));
+          if (n.voq_upd_valid && chance(30)) begin
+            n.voq_upd.voq = prg_flow;
+            n.voq_upd.cells = (IcellW + 1)'(5);
+            n.voq_upd.backlog = '0;
+          end
+          if (n.elig_valid && chance(30)) n.elig = '{voq: prg_flow, tokens: 2'(1)};
+          if (n.elig_valid && 32'(u_progress_tied.u_spray.token_q[n.elig.voq[ClassW-1:0]][n.elig.voq[VoqW-1:ClassW]]) + 32'(n.elig.tokens) + 2 > DeqTokenMax) n.elig_valid = 1'b0;
+          tie_ready <= links_step(tie_links, u_progress_tied.tx_valid);
+          tie_in <= n;
         end
         "credit": credit_drive();
         default: $fatal(1, "unknown harness %s", harness);
@@ -595,6 +680,12 @@ module tb_props;
         require("fenced", 5);
       end
       "spray_progress": begin
+        require("leave", 100);
+        require("longest_wait", 16);
+        require("handback", 20);
+        require("spill_push", 20);
+      end
+      "spray_progress_tied": begin
         require("leave", 100);
         require("longest_wait", 16);
       end
