@@ -145,6 +145,10 @@ proofs at a time beside the tests, gave PASS for ``reseq-bmc`` (depth 14, 27 s),
 ``spray_progress-cover`` (5 s) and ``credit-cover`` (49 s), and TIMEOUT at the 600 s limit
 for ``credit-bmc`` (depth 21) and ``spray_progress-prove``.
 
+Until the links' hand-back was added to the progress harness, its restricted proof was
+the task ``spray_progress-prove``, and the runs above and below give it that name. Its
+cover task then had no links.
+
 The run of ``make -j2 formal`` on this landing, with two proofs at a time on a machine
 shared with other jobs (load average 40 to 65), took 12.5 minutes:
 
@@ -197,16 +201,51 @@ shared with other jobs (load average 40 to 65), took 12.5 minutes:
      - depth 24
      - 37 s
 
-Run alone by their make targets on the same machine, ``spray_progress-prove`` passed in
-12 s and ``spray_progress-cover`` in 23 s.
+After the links' hand-back was added to the progress harness, each of its tasks run by
+its make target on a machine shared with other jobs (load average 30 to 40) gave the
+results below. ``bmc``, ``prove`` and ``bound_cover`` were run again as the longest wait
+found grew, with the bound named in the reach column.
 
-On the landing that states the credit invariants, ``credit-bmc`` became ``credit-prove``
-(k-induction, depth 2). On a machine shared with other jobs (load average near 63), its
-base case passed in about 10 s and its induction query was still open when the run was
-stopped at 900 s, so the task ends in TIMEOUT at the 600 s limit. A trial with at most 4
-cells per VOQ in the harness was also still open after 11 minutes. ``credit-cover`` passed
-in 63 s by its make target, and ``make test TESTS=dv/unit/props`` passed every run in both
-simulators.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - task
+     - result
+     - reach
+     - time
+   * - ``spray_progress-tied_off``
+     - PASS
+     - unbounded (k-induction), bound 67
+     - 51 s
+   * - ``spray_progress-cover``
+     - PASS
+     - depth 20
+     - 377 s
+   * - ``spray_progress-bmc`` (outside CI)
+     - FAIL in step 77
+     - depth 84, bound 72
+     - 1,058 s
+   * - ``spray_progress-bmc``
+     - FAIL in step 79
+     - depth 92, bound 73
+     - 1,307 s
+   * - ``spray_progress-bmc``
+     - no failure in steps 0 to 81, stopped in step 82
+     - depth 92 (82 reached), bound 74
+     - 2,081 s, then stopped
+   * - ``spray_progress-prove`` (outside CI)
+     - TIMEOUT
+     - unbounded (abc pdr), bound 73
+     - 1,200 s limit
+   * - ``spray_progress-bound_cover`` (outside CI)
+     - PASS, reached in step 76
+     - cover of a wait of 71, depth 80
+     - 792 s
+   * - ``spray_progress-bound_cover``
+     - PASS, reached in step 79
+     - cover of a wait of 73, depth 84
+     - 1,599 s
 
 Cover tasks keep their traces as Yosys witness files and write no VCD (``vcd off``),
 because writing a VCD of a whole harness took 35 s to 2.5 minutes a trace, most of the
@@ -325,23 +364,21 @@ state on a win that the fence leaves unanswered fails it in step 24, so 26 keeps
 case in reach. Bitwuzla had not finished step 24 after 15 minutes on a loaded machine.
 On a machine shared with other jobs (load average near 25), ``make
 formal-spray_balance-bmc`` passed in 194 s and ``make formal-spray_balance-cover`` in
-8 s, reaching a fenced dequeue (``c_fenced``) in step 6, and ``make
-formal-spray_progress-prove`` and ``make formal-spray_progress-cover`` passed in 7 s and
-23 s.
+8 s, reaching a fenced dequeue (``c_fenced``) in step 6.
 
 Spray scheduler: progress
 -------------------------
 
 The harness watches one flow ``f`` of destination ``d`` and class ``c``, chosen freely
-and held. It counts consecutive cycles in which ``f`` waits, and the proof asserts that
-no wait reaches 67 cycles (``Bound``), so a waiting flow is dequeued within 67 cycles of
-the start of its wait. ``f`` waits in a cycle when all of these hold and it is not
+and held. It counts consecutive cycles in which ``f`` waits and asserts that no wait
+lasts more than ``Bound`` cycles. ``f`` waits in a cycle when all of these hold and it is not
 dequeued:
 
 * it holds a dequeue token and its last VOQ update showed cells, with no flush of it since;
-* its live set is not empty and has held for 2 cycles, as in the balance proof;
+* its live set (``spray_mask_i & tx_open_i & reach_i[d]``, as the unit forms it) is not
+  empty and has held for 2 cycles, as in the balance proof;
 * the lowest live plane that ``f`` has not used in its round is not in xoff for ``c`` and
-  has ``tx_ready_i`` high;
+  its link has room (``tx_ready_i``);
 * no flow of a higher class holds a token, and no other destination of ``c`` is preferred
   unless ``d`` is;
 * there is no flush notice in the cycle.
@@ -354,14 +391,74 @@ The plane's link compares requests once every 8 cycles (its turn) and names the 
 the next cycle. A win closes the link for 10 cycles, so the turn after a win is lost. The
 round-robin pointer of each link and class moves past every destination that wins. During
 a wait the flow requests at every turn of its plane, so each turn is won by ``f`` or by a
-destination between the pointer and ``d``, at most 3 of them, each costing two turns. Only
-the first turn of a wait can be lost otherwise: it may be closed by a win before the wait,
-or come in the first cycle of the wait, before the flow's request is registered, when any
-flow may win it and close the turn after it.
+destination between the pointer and ``d``, at most 3 of them, each costing two turns. The
+first turn of a wait can be lost otherwise: it may be closed by a win before the wait, or
+come in the first cycle of the wait, before the flow's request is registered, when any
+flow may win it and close the turn after it. A handed-back cell placed on the plane's
+link takes a turn as well, without closing the next one.
 
-The proof is by k-induction (smtbmc with Yices, depth 12). Besides the property, the
-harness asserts these facts of every reachable state, each also as concurrent SVA in the
-simulation:
+Environment
+~~~~~~~~~~~
+
+The four link transmitters (``chb_link_tx``) sit whole between the unit and the free
+inputs, as at the top level. The unit's ``tx_ready_i``, ``tx_open_i`` and hand-back ports
+are therefore driven by the links' own rules (``doc/link.rst``, Xoff and plane down): a
+queued cell is offered back only while its plane is down, its class has been in xoff for
+64 cycles or the PCS has stalled for 32, the offer comes from a register and is withdrawn
+when the cause has gone, and a first beat held in a stall is taken back. Free inputs are
+the PCS ready of every link, xoff, the plane mask (which is the links' ``plane_live_i``),
+control cells and the link configuration. The configuration is held after reset and
+``init_done_i`` stays high once it has risen. Cells cross between the unit and the links
+with their header alone, since no rule reads the payload. The script cuts the links'
+payload registers free and splits every multi-bit cell, which leaves about 600 state
+bits.
+
+Results
+~~~~~~~
+
+With the links' hand-back the longest wait found is 74 cycles. ``spray_progress-bmc``
+failed with a ``Bound`` of 72 in step 77 and with a ``Bound`` of 73 in step 79 (case
+F5). In the second trace the flow's live planes are 2 and 3, and the wait is counted on plane
+2 from cycle 5. The turns of link 2 go to a flow of class 1 in cycle 6, before the
+flow's request is registered, to destinations 0, 1 and 2 of the flow's class, each
+followed by a closed turn, and once, after the first closed turn, to a cell that link 1
+handed back after plane 1 left the mask. The flow wins the tenth turn, in cycle 78, the
+74th cycle of its wait. The handed-back cell costs the flow one turn of its link (8
+cycles), and the wait is 7 cycles over the restricted bound of 67.
+``spray_progress-bound_cover`` reaches a wait with 73 cycles counted before the
+current one in step 79, which shows again that a ``Bound`` of 73 fails.
+
+``spray_progress-bmc`` now checks a ``Bound`` of 74 with Yices. It was run with depth 92
+and stopped after 2,081 s, when steps 0 to 81 had passed and step 82 was still open, so
+the task has depth 82. A bounded proof covers only the waits that reach the bound within
+that many cycles from reset. A wait of 75 cycles would break it in its last cycle, so
+depth 82 covers only waits that begin by cycle 6, and the earliest a wait can begin is
+cycle 4. It is therefore not a proof of the bound, and whether a second handed-back cell
+can take a turn in a later wait is not known.
+
+``spray_progress-prove`` runs abc pdr on the same harness. With a ``Bound`` of 73,
+before that bound was found to fail, it reached no answer in its 1,200 s limit, and it
+was not run again with 74. An earlier trial with a ``Bound`` of 120 and without the aids below reached frame 43 in
+30 minutes without an answer. The rank invariant of the restricted proof (below) does
+not hold once a handed-back cell can take a turn, and a rank that bounds such turns must
+follow the room and the cell boundaries of the plane's link, which has not been written.
+So no bound is established for the design with its hand-back (README, Known issues).
+The simulation twin runs with the links in both simulators (``props:spray_progress`` and
+``props:spray_progress_s1``), with 113 to 183 handed-back cells a run, and saw waits of
+up to 56 cycles.
+
+``spray_progress-cover`` (depth 20) reaches a taken hand-back (step 15), a wait of 12
+cycles (step 17) and a handed-back cell pushed on the flow's plane during a wait (step
+18).
+
+Restricted proof with the hand-back ports tied off
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``spray_progress-tied_off`` builds the harness with ``HandBack`` 0: the link ready is a
+free input, every link is open and no cell is handed back. It proves a ``Bound`` of 67
+by k-induction (smtbmc with Yices, depth 12). It does not cover a wait behind handed-back
+cells, which case F5 shows to be longer. Besides the property, the harness asserts these
+facts of every reachable state, each also as concurrent SVA in the simulation:
 
 * ``a_flight_ok``: a link's flight count is zero or counts down from a win at that link's
   own turn, so it follows the fixed rotation;
@@ -370,39 +467,32 @@ simulation:
   a turn equal the stored ones;
 * ``a_live_ok``: once the flow's live set has held for two cycles, the unit has registered
   it;
-* ``a_spill_ok``: the spill entry for handed-back cells is empty and pushes nothing, since
-  no link hands a cell back, so no link slot is claimed;
-* ``a_rank_ok``: while ``f`` waits, the cycles waited plus the cycles left at worst are
-  below ``Bound``. The cycles left are the cycles to the next turn, one for the answer and
-  16 per destination between the pointer and ``d``, plus 8 when the next turn is closed,
-  or 16 and enough to count 2 destinations ahead when the flow's request at the next turn
-  is not yet known. They are 0 in the cycle ``f`` wins.
+* ``a_spill_ok`` (tied off only): the spill entry for handed-back cells is empty and
+  pushes nothing, so no link slot is claimed;
+* ``a_rank_ok`` (tied off only): while ``f`` waits, the cycles waited plus the cycles
+  left at worst are below ``Bound``. The cycles left are the cycles to the next turn, one
+  for the answer and 16 per destination between the pointer and ``d``, plus 8 when the
+  next turn is closed, or 16 and enough to count 2 destinations ahead when the flow's
+  request at the next turn is not yet known. They are 0 in the cycle ``f`` wins.
 
-With these the induction closes at a depth of 4 cycles. At ``Bound`` 65 the rank
-assertion fails in step 6 of the base case and at 66 the proof passes, so the bound of
-67 is one cycle above the least bound that this argument proves. On the current RTL
-``make formal-spray_progress-prove`` passes in 2 s and ``make
-formal-spray_progress-cover`` in 6 s. The simulation twin saw
-waits of up to 62 cycles (``spray_progress`` in Verilator and ``spray_progress_s1`` in
-the event-driven simulator), so the bound is close to the worst case. The cover task
-reaches a wait of 12 cycles (depth 40). A cover of a wait of 59 cycles at depth 80 was
-stopped after 7 minutes at step 40 on a machine with a load average near 65.
+The first three are asserted in every task. With these the induction closes at a depth
+of 4 cycles. At ``Bound`` 65 the rank assertion fails in step 6 of the base case and at
+66 the proof passes, so the bound of 67 is one cycle above the least bound that this
+argument proves. The simulation twin of the restricted harness is
+``props:spray_progress_tied``.
 
-Abstractions: the threshold unit is cut as in the balance proof. Flushes reach the unit
-8 cycles after they are chosen, as in the balance proof, every dequeue outside a flush's
-fence is answered and every departure stamped. The hand-back ports are tied off: every
-link is open (``tx_open_i``) and none hands a cell back. A handed-back cell takes the
-slot of the link it is placed on, so the bound does not cover a wait behind such cells.
+Abstractions in every task: the threshold unit is cut as in the balance proof. Flushes
+reach the unit 8 cycles after they are chosen, as in the balance proof, every dequeue
+outside a flush's fence is answered and every departure stamped.
 
 Earlier versions of this proof failed twice. While the round-robin pointer of a class
 was shared by all links, wins on other links could put ``f`` last at every decision of
 its own plane (case F2), and the scheduler now keeps a pointer per link and class. On
 that RTL abc pdr found a wait of 74 cycles (case F4), in which the harness counted cycles
 where a higher class holding tokens won the flow's plane, so the harness was at fault.
-Without the rank invariant abc pdr did not decide the property within 2,400 s, and
-k-induction with the first three aids alone reached no decision at depth 76 within 15
-minutes. The simulation twin runs in both simulators (``props:spray_progress`` and
-``props:spray_progress_s1``).
+Without the rank invariant abc pdr did not decide the tied-off property within 2,400 s,
+and k-induction with the first three aids alone reached no decision at depth 76 within 15
+minutes.
 
 Request and credit unit
 -----------------------
@@ -577,6 +667,17 @@ Cases found
        destinations 2 and 3 in cycles 152 and 168. The harness counted all 74 cycles as
        waiting. The scheduler requests on tokens alone, so the harness is at fault and
        now counts a higher class as competing while it holds a token.
+   * - F5
+     - Progress harness with the links (``spray_progress-bmc``, ``Bound`` 73). Flow 6
+       (destination 3, class 0) is queued and credited from cycle 5 with planes 2 and 3
+       live. Plane 1 leaves the mask in cycle 17, and link 1 hands back its queued cell
+       in cycle 18. Link 2's turns go to destination 1 class 1 (cycle 6), in cycle 21 to
+       the handed-back cell, and to destinations 0, 1 and 2 of class 0 (cycles 30, 46
+       and 62).
+     - a wait within the restricted bound of 67 cycles
+     - the flow wins link 2 in cycle 78, the 74th cycle of its wait. Every lost turn
+       follows the specification (a handed-back cell takes the slot of the link it is
+       placed on), so this is the bound with the hand-back, not a defect.
 
 Simulation
 ----------
@@ -590,10 +691,14 @@ the init walk, and the threshold unit is whole.
 
 ``make props-faults`` plants one fault per harness (listed in ``dv/unit/props/faults``)
 in a copy of its unit and checks in Verilator that the named property fires. All six
-faults are caught.
+faults were caught in the last full run. With the links in the progress harness, the
+progress fault (``dest0_never``) was run again alone and is caught by
+``a_within_bound``.
 
 Every run of ``dv/unit/props`` passes in both simulators on the current RTL and
-harnesses (``make test TESTS=dv/unit/props JOBS=1``, 16 runs). Run ``spray_progress_s1``
+harnesses (``make test TESTS=dv/unit/props JOBS=2``, 18 runs). The progress runs drive
+the link transmitters with PCS stalls past the long stall, control cells, xoff and plane
+changes, and need at least 20 handed-back cells and 20 of their pushes. Run ``spray_progress_s1``
 failed in the event-driven simulator by case F2 before the round-robin pointer per link,
 and run ``credit`` fired ``a_credit_never_negative`` by case F3 before the harness kept
 each cell's charge.
@@ -607,14 +712,20 @@ spray scheduler).
 Running
 -------
 
-``make formal`` (from ``formal/formal.mk``) runs every task of every ``formal/*.sby``,
-each in its own folder under ``build/formal``, and prints one line per task: name,
-result, reach and seconds. Anything but PASS fails the target, except a FAIL or a
-TIMEOUT that the README lists as a known issue (``formal:NAME-TASK``), which is printed
-as a known issue and never as a pass. An error always fails. Each task has a
-limit of 600 s (``FORMAL_TIMEOUT``), except ``credit-prove``, whose limit is 120 s
-(``BUDGET_credit-prove`` in ``formal/formal.mk``). CI runs ``make -j2 formal`` beside
-its other steps.
+``make formal`` (from ``formal/formal.mk``) runs every task of every ``formal/*.sby``
+except those in ``FORMAL_LONG``, each in its own folder under ``build/formal``, and
+prints one line per task: name, result, reach and seconds. Anything but PASS fails the
+target, except a FAIL or a TIMEOUT that the README lists as a known issue
+(``formal:NAME-TASK``), which is printed as a known issue and never as a pass. An error
+always fails. Each task has a limit of 600 s (``FORMAL_TIMEOUT``), except
+``credit-prove``, whose limit is 120 s (``BUDGET_credit-prove`` in ``formal/formal.mk``).
+CI runs ``make -j2 formal`` beside its other steps.
+
+The tasks of the progress proof with the links' hand-back (``spray_progress-bmc``,
+``spray_progress-prove`` and ``spray_progress-bound_cover``) take longer than CI allows
+and are in ``FORMAL_LONG``. ``make formal-long`` runs them with the same summary, with
+limits of 3,600 s for ``bmc``, 1,800 s for ``bound_cover`` and 1,200 s for ``prove``. CI runs the restricted
+``spray_progress-tied_off`` and the cover task ``spray_progress-cover`` only.
 
 What was not run
 ----------------
@@ -625,6 +736,8 @@ What was not run
 * A decided proof of the credit property, bounded or unbounded. The bounded proof stopped
   at the first departure (step 16), also with the sequence RAM and the time base cut, and
   the induction with the written invariants does not finish its two-step query.
-* A trace of the longest wait of the progress proof. The bound of 67 cycles is proved, and
-  the simulation reached 62.
+* An unbounded proof of the progress bound with the links' hand-back. The bound of 67
+  cycles is proved only with the hand-back ports tied off, a wait of 74 cycles is found
+  with them, and a bound of 74 is checked to depth 82 only.
+* ``make formal-long`` is not part of CI.
 * ``make props-faults`` is not part of CI.

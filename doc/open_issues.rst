@@ -465,9 +465,12 @@ Weaknesses
   decisions. The path from a link's hand-back through the spray's held cell into another
   link's queue crosses units and is timed only by a synthesis of the whole top, which was
   not run. The control-cell engine still places control cells on a link in a long stall,
-  where they wait for the PCS. The spray progress proof ties off the hand-back ports
-  (every link open, no cell handed back), so a flow's wait behind handed-back cells that
-  take its link's slot has no proven bound.
+  where they wait for the PCS. With the link transmitters driving the hand-back ports,
+  the progress proof finds a wait of 74 cycles, in which a handed-back cell takes one
+  turn of the flow's link (``doc/formal.rst``, case F5). A bound of 74 is checked only
+  to depth 82 and no unbounded proof was found, so a flow's wait behind handed-back cells
+  has no proven bound. The proved bound of 67 holds only with the hand-back ports tied
+  off.
 * **Strict preference and rounds.** A flow that is not preferred, with one or two planes
   left in its round, waits as long as a preferred flow keeps requesting those links
   (eight lost decisions in a row in ``spray:flush``). The specification allows it; no

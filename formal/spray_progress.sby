@@ -12,11 +12,11 @@ cover: mode cover
 cover: depth 20
 cover: vcd off
 bmc: mode bmc
-bmc: depth 92
+bmc: depth 82
 bmc: vcd off
 prove: mode prove
 bound_cover: mode cover
-bound_cover: depth 80
+bound_cover: depth 84
 bound_cover: vcd off
 
 [engines]
@@ -28,10 +28,10 @@ bound_cover: smtbmc yices
 
 [script]
 tied_off: read_slang -D FORMAL -D CHB_PROOF -I rtl --blackboxed-module chb_spray_thresh rtl/chb_pkg.sv rtl/chb_ram_1r1w.sv rtl/chb_spray_arb.sv rtl/chb_spray_thresh.sv rtl/chb_spray.sv rtl/chb_link_crc.sv rtl/chb_link_tx.sv formal/chb_formal_spray_progress.sv --top chb_formal_spray_progress -G Bound=67 -G HandBack=0
-cover: read_slang -D FORMAL -D CHB_PROOF -I rtl --blackboxed-module chb_spray_thresh rtl/chb_pkg.sv rtl/chb_ram_1r1w.sv rtl/chb_spray_arb.sv rtl/chb_spray_thresh.sv rtl/chb_spray.sv rtl/chb_link_crc.sv rtl/chb_link_tx.sv formal/chb_formal_spray_progress.sv --top chb_formal_spray_progress -G Bound=73
-bmc: read_slang -D FORMAL -D CHB_PROOF -I rtl --blackboxed-module chb_spray_thresh rtl/chb_pkg.sv rtl/chb_ram_1r1w.sv rtl/chb_spray_arb.sv rtl/chb_spray_thresh.sv rtl/chb_spray.sv rtl/chb_link_crc.sv rtl/chb_link_tx.sv formal/chb_formal_spray_progress.sv --top chb_formal_spray_progress -G Bound=73
-prove: read_slang -D FORMAL -D CHB_PROOF -I rtl --blackboxed-module chb_spray_thresh rtl/chb_pkg.sv rtl/chb_ram_1r1w.sv rtl/chb_spray_arb.sv rtl/chb_spray_thresh.sv rtl/chb_spray.sv rtl/chb_link_crc.sv rtl/chb_link_tx.sv formal/chb_formal_spray_progress.sv --top chb_formal_spray_progress -G Bound=73
-bound_cover: read_slang -D FORMAL -D CHB_PROOF -I rtl --blackboxed-module chb_spray_thresh rtl/chb_pkg.sv rtl/chb_ram_1r1w.sv rtl/chb_spray_arb.sv rtl/chb_spray_thresh.sv rtl/chb_spray.sv rtl/chb_link_crc.sv rtl/chb_link_tx.sv formal/chb_formal_spray_progress.sv --top chb_formal_spray_progress -G Bound=73 -G CoverWait=72
+cover: read_slang -D FORMAL -D CHB_PROOF -I rtl --blackboxed-module chb_spray_thresh rtl/chb_pkg.sv rtl/chb_ram_1r1w.sv rtl/chb_spray_arb.sv rtl/chb_spray_thresh.sv rtl/chb_spray.sv rtl/chb_link_crc.sv rtl/chb_link_tx.sv formal/chb_formal_spray_progress.sv --top chb_formal_spray_progress -G Bound=74
+bmc: read_slang -D FORMAL -D CHB_PROOF -I rtl --blackboxed-module chb_spray_thresh rtl/chb_pkg.sv rtl/chb_ram_1r1w.sv rtl/chb_spray_arb.sv rtl/chb_spray_thresh.sv rtl/chb_spray.sv rtl/chb_link_crc.sv rtl/chb_link_tx.sv formal/chb_formal_spray_progress.sv --top chb_formal_spray_progress -G Bound=74
+prove: read_slang -D FORMAL -D CHB_PROOF -I rtl --blackboxed-module chb_spray_thresh rtl/chb_pkg.sv rtl/chb_ram_1r1w.sv rtl/chb_spray_arb.sv rtl/chb_spray_thresh.sv rtl/chb_spray.sv rtl/chb_link_crc.sv rtl/chb_link_tx.sv formal/chb_formal_spray_progress.sv --top chb_formal_spray_progress -G Bound=74
+bound_cover: read_slang -D FORMAL -D CHB_PROOF -I rtl --blackboxed-module chb_spray_thresh rtl/chb_pkg.sv rtl/chb_ram_1r1w.sv rtl/chb_spray_arb.sv rtl/chb_spray_thresh.sv rtl/chb_spray.sv rtl/chb_link_crc.sv rtl/chb_link_tx.sv formal/chb_formal_spray_progress.sv --top chb_formal_spray_progress -G Bound=74 -G CoverWait=73
 prep -top chb_formal_spray_progress
 cutpoint -blackbox
 flatten

@@ -70,6 +70,7 @@ make test         # unit tests in both simulators, short system set in one each
 make elab         # design read for synthesis: no latch, loop, undriven or multiply driven net
 make coverage     # line, branch and cover point coverage of the last make test
 make formal       # proofs of the five properties at the proof size
+make formal-long  # progress proof tasks with the links' hand-back (outside CI)
 make mutants      # deliberate one-line faults, each run against its unit test
 make test-system  # every system run, short and full-length, in both simulators (outside CI)
 make model        # protocol models (outside CI)
@@ -122,7 +123,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | control message latency of a hot pair, 255 destinations pending | 412 cycles worst | 600 (stated bound) | same (`hot_pair`) |
 | host transmit, 1,500-byte and 64-byte packets | 127.7 bytes and 2.00 packets per cycle | 128 bytes, 2 packets | `make test TESTS=dv/unit/egress_sched` (`tput1500`, `tput64`) |
 | latest start after pause, behind jumbo packets | 37 cycles | 64 | same (`pause_jumbo`) |
-| spray progress bound, proved by induction | 67 cycles with the hand-back ports tied off (66 also proves, 65 fails) | a stated bound | `make formal` |
+| spray progress bound, flow dequeued within | with the links' hand-back: a wait of 74 cycles found, so 73 fails; 74 checked to depth 82 only, which covers waits that begin by cycle 6; no unbounded proof; with the hand-back ports tied off: 67 proved by induction (66 also proves, 65 fails) | a stated bound | `make formal-long` (`spray_progress-bmc`, `bound_cover`, `prove`), `make formal` (`spray_progress-tied_off`) |
 | credit message model (five start-state runs), resequencer pipeline model | 2,577,218 and 551,363 states, no error; longest run 55 s against the 300 s limit | | `make model` |
 | RTL line and branch coverage | 98.9 % and 93.8 %; 84 of 84 cover points | 90 % | `make coverage` |
 | mutants | 36 rows: 31 killed, 3 shown equivalent, 2 waived, 0 surviving, on the last landing's RTL; the rows were followed to their moved lines and not run again before this landing was submitted | 30, at most 2 waived | `make mutants` |
@@ -165,6 +166,7 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 | `sys:latency` | `start_latency` | Not run at full length on this landing's RTL; it has the seed of the short run, in which one packet's held credit was gone by its start. |
 | `sys:pull_jumbo` | `recovery` | 1,164.6 of 1,200 Gb/s (97.1 %) delivered from 20 us after the pull under 9,216-byte packets (Verilator), measured before this landing's spray and link changes and not run since. |
 | `formal:credit-prove` | | Undecided: the one-step induction query did not finish in 15 minutes with Yices or 24 with Bitwuzla, and abc pdr was still open after 30 minutes; the task has a 120 s limit in CI. |
+| `formal:spray_progress-prove` | | No progress bound is proved with the links' hand-back: abc pdr had no answer in its 1,200 s limit (run with a bound of 73, which fails), and the restricted proof's rank invariant does not hold once handed-back cells take link turns. The proved bound of 67 holds only with the hand-back ports tied off; with the links a wait of 74 cycles is found and 74 is checked to depth 82 only. Outside CI (`make formal-long`). |
 | `synth:segmenter` | | The segmenter misses 1,739 ps by 877 ps alone, from the request stage's table to the group queue's count; the whole block was not synthesized again. |
 | `synth:spray` | | The spray scheduler with plane rounds and the hand-back of blocked cells misses by 16 ps alone, from `ret_cell_i` to `ret_ready_o` (the class of an offered cell checked against the links in the same cycle); each change alone met. |
 | `pnr:units` | | `chb_egress_credit` misses hold at the fast corner by 2.6 ps on two input-to-output paths after layout; `chb_reasm` was stopped after the clock tree at -703.7 ps; `chb_reseq` and `chb_ctrl_resync` were laid out before two small late changes; `chb_segmenter`, `chb_spray`, `chb_req_credit` and `chb_ctrl_engine` were not laid out. |
