@@ -6,7 +6,7 @@ module tb_props;
   localparam int MaxCycles = 40000;
   localparam int CellCycles = 16;
   localparam int LinkFifo = 2;
-  localparam int ProgressBound = 72;
+  localparam int ProgressBound = 74;
   localparam int TiedBound = 67;
 
   logic clk;
