@@ -49,5 +49,6 @@ endif
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # HOOKS
+export POST_FLOORPLAN_TCL = $(SYN_DIR)/port_delays.tcl
 export POST_CTS_TCL = $(SYN_DIR)/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_checks.tcl
