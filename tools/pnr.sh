@@ -6,11 +6,16 @@ platform=$3
 threads=$4
 cores=$5
 budget=$6
-shift 6
+jobs=$7
+shift 7
 units=("$@")
 
 if [[ -z ${FLOW_HOME:-} || ! -f $FLOW_HOME/Makefile ]]; then
   echo "pnr: no OpenROAD-flow-scripts at FLOW_HOME" >&2
+  exit 1
+fi
+if [[ ! -x /usr/bin/time ]]; then
+  echo "pnr: no GNU time at /usr/bin/time to measure the runs" >&2
   exit 1
 fi
 root=$PWD
@@ -33,8 +38,7 @@ synthesize() {
 }
 
 # LAYOUT
-# The stock flow takes the netlist as it is (SYNTH_NETLIST_FILES). The ports' virtual
-# clock follows the clock tree (tools/pnr_clocks.tcl).
+# The stock flow takes the netlist as it is (SYNTH_NETLIST_FILES).
 layout() {
   local unit=$1
   local dir=$build/$unit
@@ -43,8 +47,7 @@ layout() {
   python3 syn/macro_lef.py "$platform/lef" "$dir/lef" $(basename -s .sv syn/models/*.sv) || return 1
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" UNIT="$unit" \
     UNIT_NETLIST="$dir/syn/$unit.v" MACRO_LEF_DIR="$dir/lef" WORK_HOME="$dir/flow" \
-    NUM_CORES="$cores" OPENROAD_EXE="$(command -v laypnr)" \
-    POST_FLOORPLAN_TCL="$root/tools/pnr_clocks.tcl" >"$dir/flow.log" 2>&1
+    NUM_CORES="$cores" OPENROAD_EXE="$(command -v laypnr)" >"$dir/flow.log" 2>&1
 }
 
 # EQUIVALENCE
@@ -99,27 +102,76 @@ prove() {
   (cd "$dir" && eqcheck --config job.yaml >eqcheck.log 2>&1)
 }
 
-# UNITS
-table=$build/pnr.tsv
-printf 'unit\tsynthesis\tlayout\tequivalence\t%s\n' "$(python3 syn/layout_report.py --header)" >"$table"
-status=0
-for unit in "${units[@]}"; do
-  start=$SECONDS
-  synth=failed
-  place=-
-  equal=-
-  figures=-
-  if synthesize "$unit"; then
+# ONE UNIT
+# Each step runs under GNU time, which gives the peak resident memory of its largest
+# process. The row lands in the unit's own folder, so units can run side by side.
+measured() {
+  local record=$1
+  shift
+  /usr/bin/time -o "$record" -f '%e %M' bash -c '"$@"' step "$@"
+}
+
+peak_mb() {
+  local record most=0 kb
+  for record in "$@"; do
+    [[ -s $record ]] || continue
+    kb=$(tail -n 1 "$record" | cut -d' ' -f2)
+    [[ $kb =~ ^[0-9]+$ ]] && ((kb > most)) && most=$kb
+  done
+  echo $(((most + 1023) / 1024))
+}
+
+run_unit() {
+  local unit=$1
+  local dir=$build/$unit
+  local start=$SECONDS
+  local synth=failed place=- equal=- figures=- pass=1
+  mkdir -p "$dir"
+  rm -f "$dir"/*.time "$dir/row.tsv"
+  if measured "$dir/synth.time" synthesize "$unit"; then
     synth=ok
-    if layout "$unit"; then place=ok; else place=failed; fi
-    figures=$(python3 syn/layout_report.py "$build/$unit/flow" "$unit") || status=1
-    prove "$unit"
-    rc=$?
+    if measured "$dir/layout.time" layout "$unit"; then place=ok; else place=failed; fi
+    figures=$(python3 syn/layout_report.py "$dir/flow" "$unit") || pass=0
+    measured "$dir/proof.time" prove "$unit"
+    local rc=$?
     if ((rc == 0)); then equal=proved; else equal="exit $rc"; fi
   fi
-  [[ $synth == ok && $place == ok && $equal == proved ]] || status=1
-  printf '%s\t%s\t%s\t%s\t%s\n' "$unit" "$synth" "$place" "$equal" "$figures" >>"$table"
+  [[ $synth == ok && $place == ok && $equal == proved ]] || pass=0
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$unit" "$synth" "$place" "$equal" "$figures" \
+    "$((SECONDS - start))" "$(peak_mb "$dir"/*.time)" >"$dir/row.tsv"
   echo "pnr: $unit done in $((SECONDS - start)) s" >&2
+  ((pass))
+}
+
+# UNITS
+# Up to PNR_JOBS units at once, each with PNR_CORES cores for layout.
+export -f synthesize layout prove measured peak_mb run_unit
+export build file_list platform threads cores budget root cell_libs
+status=0
+running=0
+for unit in "${units[@]}"; do
+  if ((running >= jobs)); then
+    wait -n || status=1
+    ((running--))
+  fi
+  run_unit "$unit" &
+  ((running++))
+done
+while ((running > 0)); do
+  wait -n || status=1
+  ((running--))
+done
+
+table=$build/pnr.tsv
+printf 'unit\tsynthesis\tlayout\tequivalence\t%s\tseconds\tpeak_mb\n' \
+  "$(python3 syn/layout_report.py --header)" >"$table"
+for unit in "${units[@]}"; do
+  if [[ -s $build/$unit/row.tsv ]]; then
+    cat "$build/$unit/row.tsv" >>"$table"
+  else
+    printf '%s\tno result\n' "$unit" >>"$table"
+    status=1
+  fi
 done
 
 column -t -s $'\t' "$table" | tee "$build/pnr.txt"

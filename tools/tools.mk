@@ -33,9 +33,10 @@ synth:
 # LAYOUT
 # Each unit of PNR_UNITS in the pnr build: synthesis, the stock OpenROAD-flow-scripts
 # with laypnr at the slow and fast corners, and eqcheck of the routed netlist against
-# the RTL. The target fails unless every unit passes.
+# the RTL, PNR_JOBS units at a time. The target fails unless every unit passes.
 PNR_BUILD ?= $(BUILD)/pnr
 PNR_CORES ?= 2
+PNR_JOBS ?= 1
 PNR_PROOF_SECONDS ?= 1800
 PNR_UNITS ?= chb_link_tx chb_link_rx chb_plane_health chb_regs chb_reseq chb_voq_mgr \
   chb_ctrl_resync
@@ -44,7 +45,7 @@ PNR_UNITS ?= chb_link_tx chb_link_rx chb_plane_health chb_regs chb_reseq chb_voq
 
 pnr:
 	bash tools/pnr.sh $(PNR_BUILD) $(SYN_UNIT_LIST) $(PLATFORM_DIR) $(SYN_THREADS) $(PNR_CORES) \
-	  $(PNR_PROOF_SECONDS) $(PNR_UNITS)
+	  $(PNR_PROOF_SECONDS) $(PNR_JOBS) $(PNR_UNITS)
 
 # NETLIST SIMULATION
 # A netlist from unknown state in Poppy. By default the netlist of make synth runs
