@@ -6,7 +6,8 @@
 # The port delays therefore count from the arrival of clk at one flop of the unit, which
 # the timer takes from the tree at each corner. The first flop by name is taken, so that
 # every run of a netlist picks the same one.
-read_sdc $::env(SDC_FILE)
+# The stage has no SDC_FILE, so the constraints are found beside this script.
+read_sdc [file join [file dirname [file normalize [info script]]] chb.sdc]
 
 set flops {}
 foreach cell [get_cells -filter "ref_name =~ DFF*" [all_registers -rise_clock clk -cells]] {
