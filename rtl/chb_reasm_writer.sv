@@ -138,8 +138,10 @@ module chb_reasm_writer
   logic [MaxStarts-1:0] p_free;
   parse_t [MaxStarts-1:0] p_next;
   logic [PlaneW-1:0] rr_q;
+  logic [NumPlanes-1:0] waiting_q;  // valid in the last cycle and not taken
   logic grant_found;
   logic [PlaneW-1:0] grant;
+  logic offer;
   logic accept;
   wcell_t b_out;
   logic b_out_more;
@@ -173,23 +175,33 @@ module chb_reasm_writer
   logic finish;
 
   // INPUT ARBITRATION
+  // The links are picked from the valids of the last cycle, which a link holds until its
+  // cell is taken. The ready of a link thus comes from registers, and the cells of the
+  // eight links, whose pins lie all around the unit, meet at a select that is known early.
+  // A cell on an idle link waits one cycle more.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) waiting_q <= '0;
+    else waiting_q <= cell_valid_i & ~cell_ready_o;
+  end
+
   always_comb begin
     grant_found = 1'b0;
     grant = rr_q;
     for (int i = 0; i < NumPlanes; i++) begin
       logic [PlaneW-1:0] link;
       link = rr_q + PlaneW'(i);
-      if (!grant_found && cell_valid_i[link]) begin
+      if (!grant_found && waiting_q[link]) begin
         grant_found = 1'b1;
         grant = link;
       end
     end
   end
 
-  assign accept = enable_i && p_free[0] && grant_found;
+  assign offer = enable_i && p_free[0] && grant_found;
+  assign accept = offer && cell_valid_i[grant];
 
   for (genvar l = 0; l < NumPlanes; l++) begin : g_ready
-    assign cell_ready_o[l] = accept && (grant == PlaneW'(l));
+    assign cell_ready_o[l] = offer && (grant == PlaneW'(l));
   end
 
   // HEADERS
@@ -273,8 +285,10 @@ module chb_reasm_writer
     end
   end
 
+  // The first stage loads on an offer, taken or not, because a stage without a valid cell
+  // holds no meaning and the load enable then depends on registers alone.
   always_ff @(posedge clk_i) begin
-    if (accept) begin
+    if (offer) begin
       p_q[0].hdr <= cell_i[grant].hdr;
       p_q[0].payload <= cell_i[grant].payload;
       p_q[0].fill <= '0;
@@ -472,6 +486,7 @@ module chb_reasm_writer
   `CHB_ASSERT(a_c_order, c_buf_valid_q[1] |-> c_buf_valid_q[0])
   `CHB_ASSERT(a_arr_hold, arr_valid_o && !arr_ready_i |=> arr_valid_o && $stable(arr_o))
   `CHB_ASSERT(a_single_accept, $onehot0(cell_ready_o))
+  `CHB_ASSERT(a_offer_held, offer |-> cell_valid_i[grant])
   `CHB_ASSERT(a_bank_order_total, strict_order(ahead_q))
   `CHB_COVER(c_split_write, writing && (pending & ~written) != '0)
   `CHB_COVER(c_five_granules, admit_now && c_cell.count == 3'd5)
