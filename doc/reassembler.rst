@@ -42,7 +42,10 @@ Both are registered. ``bank_free_o`` trails the bank counts by two cycles.
 Cell writer
 -----------
 
-The writer takes one cell a cycle from the eight link inputs in round-robin order. Four header
+The writer takes one cell a cycle from the eight link inputs in round-robin order. It picks among
+the links whose cell was already valid in the cycle before, so the ready of a link comes from
+registers, and a cell on an idle link is taken a cycle after it is first offered at the earliest.
+A link holds its cell until it is taken. Four header
 stages find one in-cell header each, the first at ``first_offset`` and every later one right after
 the packet before it. One header a stage is what the clock allows, because the place of each header
 depends on the length read from the one before. The write stage then admits the cell, writes its

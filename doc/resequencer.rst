@@ -405,8 +405,9 @@ links, and its header stages, write stage and arrival queue hold 8 cells (reasse
 note, section Receive rate). A data cell that is checked in cycle ``t`` has at most 7
 cells of other links ahead of it in the round robin and at most 8 cells in those stages,
 so it is taken once at most 8 arrivals have left the port. The port takes 8 waiting
-arrivals within 8 + 4 = 12 cycles whatever the other work does, so the cell leaves its
-link slot by ``t + 13``, inside the 16 cycles that the two data slots give.
+arrivals within 8 + 4 = 12 cycles whatever the other work does, and the writer sees a
+cell a cycle after it is offered, so the cell leaves its link slot by ``t + 14``, inside
+the 16 cycles that the two data slots give.
 
 This needs output space for every arrival, which holds while ``out_ready_i`` is high in
 every cycle. The reassembler's intake queue keeps it high (reassembler note, section
