@@ -39,7 +39,7 @@ PNR_CORES ?= 2
 PNR_JOBS ?= 1
 PNR_PROOF_SECONDS ?= 1800
 PNR_UNITS ?= chb_link_tx chb_link_rx chb_plane_health chb_regs chb_reseq chb_voq_mgr \
-  chb_ctrl_resync
+  chb_ctrl_resync chb_egress_credit
 
 .PHONY: pnr gate-sim
 
