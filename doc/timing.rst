@@ -57,12 +57,24 @@ one flop, a buffered route between two blocks and the skew between them.
      - a few cell inputs and a short wire
 
 Port delays are given against ``clk_io``, so that a port path is timed against a
-neighbour whose flop sits behind a tree equal to the block's own. Layout gives
-``clk_io`` the arrival of ``clk`` at the registers as its source latency. Against the
-ideal edge, every input bit would need the whole insertion delay of the tree (about
-160 ps at the slow corner) in hold buffers, and the first layout of ``chb_link_tx``
-ran out of them at 6,000 endpoints. Synthesis times a virtual clock from the edge at
-the registers too. With the port delays on ``clk`` it had counted them from the clock
+neighbour whose flop sits behind a tree equal to the block's own. Against the ideal
+edge, every input bit would need the whole insertion delay of the tree in hold
+buffers, and the first layout of ``chb_link_tx`` ran out of them at 6,000 endpoints.
+Synthesis times the virtual clock from the edge at the registers.
+
+Layout counts the port delays from the arrival of ``clk`` at one flop of the unit
+(``syn/port_delays.tcl``, after the floorplan), which the timer takes from the routed
+tree at each corner. A virtual clock has one latency for all corners, while the tree
+is about 200 ps deep at the fast corner and 380 ps at the slow one (``chb_egress_credit``
+after the clock tree). With ``clk_io`` following the tree, its latency ran from the
+soonest arrival at the fast corner to the latest at the slow one, so each corner timed
+its ports against a neighbour clocked as at the other. That cost about 25,000 hold
+buffers in ``chb_egress_credit`` and set hold at the fast corner against setup at the
+slow one on its paths from input to output. The first flop by name is the reference, so
+every run of a netlist takes the same one. The clock tree leaves about 45 ps (fast) and
+60 ps (slow) between its earliest and latest registers, so a port path can be up to that
+much better or worse against the reference than against another flop of the unit. The
+hold uncertainty covers 20 ps of it. With the port delays on ``clk`` it had counted them from the clock
 source, which gave every input path the depth of the estimated tree (about 50 ps) and
 took it from every output path. The row of ``chb_reseq`` below was taken that way, so
 an input path in it is about 50 ps better, and an output path worse, than a run with the
@@ -657,8 +669,11 @@ unit but ``chb_reseq``:
   in which the obstructions of a macro cover its whole outline (``chb_reseq`` below);
 * ``chb_reseq`` has a halo of 5 um around its macros and a utilization of 25%, to
   leave channels between its 88 register-file macros;
+* after the floorplan, ``syn/port_delays.tcl`` has the port delays count from a flop
+  of the unit (Constraints);
 * after the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with up to 40%
-  of buffers, because the stock repair stops at its limit on the port bits;
+  of buffers, because the stock repair stopped at its limit on the port bits while
+  the ports were timed against ``clk_io``;
 * after routing, ``syn/final_checks.tcl`` reports setup and hold at each corner on
   the extracted wires, and counts the signal nets of two pins or more that have no
   wire.
@@ -770,8 +785,20 @@ routed netlist (buffers and taps included).
      - 0
      - proved
      - setup missed at WC
+   * - ``chb_egress_credit``
+     - 4
+     - 175,294
+     - 54,328
+     - 83.8
+     - 18.8
+     - 414.5
+     - 10.9
+     - 0
+     - 0
+     - proved
+     - pass
 
-The column attempt tells which of three rounds of ``make pnr`` a row comes from. In the
+The column attempt tells which of four rounds of ``make pnr`` a row comes from. In the
 first, a unit took 8 to 20 minutes from synthesis to proof with 2 cores for layout, on a
 machine with a load of 15 to 60. The row of ``chb_plane_health`` is its second layout
 of that round, with the hold hook, and the row of ``chb_link_tx`` comes from a layout
@@ -849,10 +876,49 @@ it did not yet read the macros (exit 4).
   (``ev_o`` and ``done_valid_o``) and hold at BC by 53.2 ps on ``arr_ready_o`` and
   ``flush_ready_o``, so the wider halo and lower utilization stay. The output path of
   ``chb_reseq`` must be shortened in its RTL, and that is open.
-* The other units (``chb_segmenter``, ``chb_reasm``, ``chb_spray``,
-  ``chb_egress_sched``, ``chb_egress_credit``, ``chb_req_credit`` and
-  ``chb_ctrl_engine``, 110,000 to 355,000 cells each in synthesis) are not in
-  ``PNR_UNITS`` and have not been laid out.
+* The rows of the first three rounds were taken with the ports timed against
+  ``clk_io``, and those of the fourth with the port delays counted from a flop of the
+  unit (Constraints). A unit laid out again with the current scripts needs fewer hold
+  buffers, and its port paths at the slow corner move by up to the skew of its tree.
+
+The fourth round laid out ``chb_egress_credit`` on the RTL of commit 18801e5 with the
+current scripts, one call of ``make pnr`` on a machine with a load of 30 to 50. Its
+worst setup path at WC runs inside the unit, from the scheduler's rate sum
+(``u_sched.rate_sum_q``), and its two paths from input to output (below) meet setup and
+hold at both corners with room. In the layout before the port delay hook, on the same
+RTL, the repair after the clock tree inserted 25,239 hold buffers for 2,774 endpoints,
+and it now inserts 231 for 50 (and 729 for 5 after global routing). The run of each unit is given below, in the figures that
+``make pnr`` writes (wall time from synthesis to proof, and the peak resident memory of
+the largest process of any step).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 14 14 14 22
+
+   * - unit
+     - synthesis
+     - layout
+     - proof
+     - peak memory
+     - machine load
+   * - ``chb_egress_credit``
+     - 106 s
+     - 1,079 s
+     - 674 s
+     - 4.4 GB (proof)
+     - 30 to 50 on 8 cores
+
+* ``chb_egress_credit`` has two paths from input to output. ``rsy_op_ready_o`` is high
+  when ``rsy_op_valid_i`` is and ``report_valid_i`` is not, because a report takes the
+  message lane first. ``rsy_rel_ready_o`` is high when ``rsy_rel_valid_i`` is and
+  ``done_valid_i`` is not, for the same reason in the release lane. The ready of each
+  resync port thus depends on the valids of two ports. Timed against ``clk_io``, the
+  first layout missed hold at BC by 2.6 ps on both. There the hold buffers at BC had
+  to cover the latency of the slow corner's tree, and after the clock tree they left
+  1.4 ps of setup at WC on ``rsy_op_ready_o``. With the port delays on a flop of the
+  unit, both paths meet setup and hold at both corners (414.5 ps of setup at BC on
+  ``rsy_rel_ready_o`` is the least of the unit at that corner). They still spend both
+  port budgets in one cycle, which is a question for the design of the resync ports.
 
 Netlist simulation
 ------------------
