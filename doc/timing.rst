@@ -877,7 +877,7 @@ it did not yet read the macros (exit 4).
   ``flush_ready_o``, so the wider halo and lower utilization stay. The output path of
   ``chb_reseq`` must be shortened in its RTL, and that is open.
 * The rows of the first three rounds were taken with the ports timed against
-  ``clk_io``, and those of the fourth with the port delays counted from a flop of the
+  ``clk_io`` (the scripts of commit 6488677), and those of the fourth with the port delays counted from a flop of the
   unit (Constraints). A unit laid out again with the current scripts needs fewer hold
   buffers, and its port paths at the slow corner move by up to the skew of its tree.
 
