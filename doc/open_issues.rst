@@ -356,21 +356,24 @@ Timing and layout
    class ahead of the take would remove the path. First attempt.
 
 ``pnr:units``
-   ``make pnr`` lays the block out unit by unit (``doc/timing.rst``, Layout). On this
-   landing's RTL ``chb_reseq`` (73.6 ps setup at the slow corner, was -13.3 ps),
-   ``chb_ctrl_resync`` and ``chb_link_tx`` pass at both corners with no DRC violation and
-   no unrouted net, each routed netlist proved equal to its RTL. ``chb_reseq`` was laid
-   out before its loss-inference hold of a departed plane, and ``chb_ctrl_resync`` before
-   the hello's skip flag, both small changes made after those runs. ``chb_voq_mgr``,
-   ``chb_link_rx``, ``chb_plane_health`` and ``chb_regs`` keep their earlier passing
-   layouts, their RTL unchanged. ``chb_egress_credit`` routes clean and is proved but
-   misses hold at the fast corner by 2.6 ps on ``rsy_op_ready_o`` and
-   ``rsy_rel_ready_o``, input-to-output paths whose virtual clock starts at the fast
-   corner's clock latency (185.1 ps) and is checked at the slow corner's (355.4 ps). A
-   timing mode per corner would remove that spread and was not tried. ``chb_reasm`` was
-   stopped after the clock tree at -703.7 ps of setup at the slow corner on 3,133
-   endpoints (one attempt). ``chb_segmenter``, ``chb_spray``, ``chb_req_credit`` and
-   ``chb_ctrl_engine`` were not laid out.
+   ``make pnr`` lays the block out unit by unit (``doc/timing.rst``, Layout). Layout now
+   counts the port delays from a flop of the unit at each corner. ``chb_egress_credit``,
+   ``chb_reseq`` and ``chb_link_tx`` pass that way on this landing's RTL at both corners
+   with no DRC violation and no unrouted net, each routed netlist proved equal to its RTL.
+   ``chb_egress_credit`` had missed hold at the fast corner by 2.6 ps with the ports on
+   the virtual clock. ``chb_ctrl_resync``, ``chb_voq_mgr``, ``chb_link_rx``,
+   ``chb_plane_health`` and ``chb_regs`` passed in earlier rounds with the ports on the
+   virtual clock and have not been laid out with the current scripts, and
+   ``chb_ctrl_resync`` was laid out before the hello's skip flag. ``chb_spray`` routes clean and meets hold but misses
+   setup at the slow corner by 117.2 ps on ``ret_ready_o``, the path from input to
+   output that its synthesis shows, and its proof was undecided after 1,800 s (exit 2). ``chb_reasm``, with the
+   cell writer's link pick now taken from registers, ended the clock tree at -156.2 ps
+   of setup at the slow corner (it was stopped there at -703.7 ps before) and was not
+   routed to the end. Its worst paths cross a die of 667 um between scattered macros:
+   from one header stage of the writer to the next, to the buffer's free count and to
+   the write data of the buffer's RAM tiles, which needs a register in front of each
+   bank.
+   ``chb_segmenter``, ``chb_req_credit`` and ``chb_ctrl_engine`` were not laid out.
 
 ``gate-sim:top``
    The netlist test of the top (``syn/tb_gate.sv``) passes on the RTL but has not run on
@@ -380,6 +383,12 @@ Timing and layout
 Weaknesses
 ----------
 
+* **Readies that follow valids of other ports.** In ``chb_egress_credit``,
+  ``rsy_op_ready_o`` follows ``rsy_op_valid_i`` and ``report_valid_i``, and
+  ``rsy_rel_ready_o`` follows ``rsy_rel_valid_i`` and ``done_valid_i``, in the same cycle,
+  because reports and dones take their lanes first. Such a path spends the budgets of
+  both ports in one cycle. It meets timing in the unit's layout (``doc/timing.rst``,
+  Layout). Found in layout, not changed.
 * **Reassembler intake.** Bank choice and discard reclaim can no longer hold the cell
   writer while credit holds. The six-granule step is an argument checked at one fill
   (``reasm:crowded``, ``reasm:cut_chains``), not a proof. Rebuild's pace no longer

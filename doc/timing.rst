@@ -127,8 +127,9 @@ The rows of ``chb_reseq`` and ``chb_segmenter`` were taken on the branches that 
 changed them, the same way (two threads). That of ``chb_reseq`` was taken after its
 lookup lane was made to stop one item before arrivals on output space, and its worst
 path runs from the table's lookup key to a stash valid bit. The row of ``chb_reasm``
-was taken again after the intake queue was added in front of rebuild; its worst path
-is inside the cell writer.
+was taken again after the cell writer's link pick was moved to registers (commit
+29a79ed), in the run of ``make pnr`` that laid it out; its worst path is inside the
+cell writer.
 That of ``chb_segmenter`` was taken after its placement was planned a cycle ahead
 (Segmenter planning). The worst path of ``chb_egress_check`` runs from a link's header
 through the pick to the known bit of the context.
@@ -209,11 +210,11 @@ reports only the worst path of the block.
      - ``cfg_i[9]``
      - ``u_visits.g_flops.mem_q[110][4]/D``
    * - ``chb_reasm``
-     - 359,563
+     - 360,803
      - 242
-     - 195,241
-     - 6
-     - ``u_writer.p_q[6803]/QN``
+     - 195,355
+     - 37
+     - ``u_writer.p_q[6802]/QN``
      - ``u_writer.c_buf_q[1]/D``
    * - ``chb_regs``
      - 31,375
@@ -702,13 +703,13 @@ routed netlist (buffers and taps included).
      - proof
      - result
    * - ``chb_link_tx``
-     - 1
-     - 41,238
-     - 4,986
-     - 0.6
-     - 18.4
-     - 339.0
-     - 14.3
+     - 4
+     - 34,949
+     - 4,727
+     - 161.4
+     - 11.2
+     - 479.3
+     - 3.5
      - 0
      - 0
      - proved
@@ -774,16 +775,28 @@ routed netlist (buffers and taps included).
      - proved
      - pass
    * - ``chb_reseq``
-     - 3
-     - 77,792
-     - 31,633
-     - -13.3
-     - 52.3
-     - 281.9
-     - 13.4
+     - 4
+     - 85,681
+     - 32,377
+     - 91.8
+     - 55.5
+     - 388.6
+     - 13.3
      - 0
      - 0
      - proved
+     - pass
+   * - ``chb_spray``
+     - 4
+     - 334,069
+     - 50,474
+     - -117.2
+     - 14.5
+     - 241.0
+     - 5.0
+     - 0
+     - 0
+     - exit 2
      - setup missed at WC
    * - ``chb_egress_credit``
      - 4
@@ -801,8 +814,7 @@ routed netlist (buffers and taps included).
 The column attempt tells which of four rounds of ``make pnr`` a row comes from. In the
 first, a unit took 8 to 20 minutes from synthesis to proof with 2 cores for layout, on a
 machine with a load of 15 to 60. The row of ``chb_plane_health`` is its second layout
-of that round, with the hold hook, and the row of ``chb_link_tx`` comes from a layout
-made before the hook was added. The second round laid out ``chb_link_rx``,
+of that round, with the hold hook. The second round laid out ``chb_link_rx``,
 ``chb_regs`` and ``chb_reseq`` again, one at a time with 2 cores, after the changes
 below. ``chb_link_rx`` took 3 minutes, ``chb_regs`` 4 and ``chb_reseq`` 10 up to the
 end of detailed routing. The third round laid out ``chb_ctrl_resync``, ``chb_voq_mgr``
@@ -874,15 +886,21 @@ it did not yet read the macros (exit 4).
   common halo of 2 um and utilization of 45% (a die of 261 um against 349 um), also
   routed with no violation, but missed setup at WC by 14.3 ps
   (``ev_o`` and ``done_valid_o``) and hold at BC by 53.2 ps on ``arr_ready_o`` and
-  ``flush_ready_o``, so the wider halo and lower utilization stay. The output path of
-  ``chb_reseq`` must be shortened in its RTL, and that is open.
+  ``flush_ready_o``, so the wider halo and lower utilization stay. In the fourth round,
+  on later RTL and with the port delays on a flop of the unit, it meets setup at WC
+  with 91.8 ps.
 * The rows of the first three rounds were taken with the ports timed against
   ``clk_io`` (the scripts of commit 6488677), and those of the fourth with the port delays counted from a flop of the
   unit (Constraints). A unit laid out again with the current scripts needs fewer hold
   buffers, and its port paths at the slow corner move by up to the skew of its tree.
 
-The fourth round laid out ``chb_egress_credit`` on the RTL of commit 18801e5 with the
-current scripts, one call of ``make pnr`` on a machine with a load of 30 to 50. Its
+The fourth round laid out ``chb_egress_credit``, ``chb_spray``, ``chb_link_tx`` and
+``chb_reseq`` on the RTL of commit 18801e5 with the current scripts, on a machine with
+a load of 25 to 50. Each of the first two had a call of ``make pnr`` of its own, the
+other two shared one, and two layouts ran at once. ``chb_link_tx`` now has 161.4 ps of
+setup at WC (0.6 ps in the first round), with 6,289 fewer cells, and ``chb_reseq``
+91.8 ps (it had missed by 13.3 ps), its worst path now ending at the write data of its
+context RAM. Its
 worst setup path at WC runs inside the unit, from the scheduler's rate sum
 (``u_sched.rate_sum_q``), and its two paths from input to output (below) meet setup and
 hold at both corners with room. In the layout before the port delay hook, on the same
@@ -907,6 +925,24 @@ the largest process of any step).
      - 674 s
      - 4.4 GB (proof)
      - 30 to 50 on 8 cores
+   * - ``chb_link_tx``
+     - 39 s
+     - 389 s
+     - 60 s
+     - 0.8 GB (proof)
+     - 25 to 35 on 8 cores
+   * - ``chb_reseq``
+     - 52 s
+     - 473 s
+     - 111 s
+     - 1.6 GB (layout)
+     - 25 to 35 on 8 cores
+   * - ``chb_spray``
+     - 191 s
+     - 2,284 s
+     - 1,792 s, undecided
+     - 4.3 GB (layout)
+     - 25 to 50 on 8 cores
 
 * ``chb_egress_credit`` has two paths from input to output. ``rsy_op_ready_o`` is high
   when ``rsy_op_valid_i`` is and ``report_valid_i`` is not, because a report takes the
@@ -919,6 +955,45 @@ the largest process of any step).
   unit, both paths meet setup and hold at both corners (414.5 ps of setup at BC on
   ``rsy_rel_ready_o`` is the least of the unit at that corner). They still spend both
   port budgets in one cycle, which is a question for the design of the resync ports.
+* ``chb_spray`` (258,669 cells and 32 macros in synthesis, which misses by 16 ps) routes
+  with no DRC violation and no unrouted net, and meets hold at both corners (14.5 ps at
+  WC, 5.0 ps at BC), but misses setup at WC by 117.2 ps on ``ret_ready_o``. That is the
+  path from input to output that synthesis reports (``ret_cell_i`` through the check
+  that some open link is not in xoff for the class of the handed-back cell), and the
+  ready of the hand-back port must stop depending on the offered cell in its RTL. After
+  the clock tree the unit missed by 360 ps on 2,199 endpoints (``spill_q``), which the
+  later repairs closed. Its proof used the whole budget of 1,800 s and ended with exit 2,
+  8,559 compare points undecided, so it needs a larger ``PNR_PROOF_SECONDS``.
+* ``chb_reasm`` (360,803 cells with 242 macros in synthesis, +37 ps) has a die of
+  667 um. The macro placer spreads its 210 register files and the 32 RAM tiles of the
+  egress buffer over the die, and the cells of each stage lie in the rows between them.
+  Its third-round layout was stopped after the clock tree at -703.7 ps of setup at WC on
+  3,133 endpoints. Laid out again to global placement on the same RTL, it was timed on
+  estimated wires before any repair, and its worst paths spend most of their time in
+  wires of several hundred microns:
+
+  - from ``cell_valid_i`` through the pick of a link to the first header stage of the
+    cell writer (-889 ps) and to ``cell_ready_o`` (-691 ps), a path from input to
+    output whose select reached the cells of all eight links, with their pins around
+    the die. The writer now picks the link from the valids of the cycle before (commit
+    29a79ed), so the ready comes from registers and the select is known early;
+  - from the write stage of the writer (the granule count, the bank choice and the
+    write select) to the write data of the buffer's RAM tiles (-880 ps), with about
+    1,100 ps in repeaters. This needs a register in front of each bank, beside its
+    tiles, and a rule for a read that meets a held write, because the banks have one
+    port and reads go first. It is not done;
+  - in the second layout, on the new RTL, from one header stage of the writer to the
+    next (-664 ps) and from the enable register of the unit (``ready_q``) to the intake
+    (-777 ps), also across the die, and the RAM write data at up to -1,318 ps.
+
+  A placement that keeps the buffer's tiles together beside the writer, or a smaller
+  die, was not tried. The second layout, on the RTL of commit 29a79ed with the current
+  scripts, ended the clock tree at -156.2 ps of setup at WC on 831 endpoints (TNS
+  -15.0 ns), against -703.7 ps before. Its worst paths there run from one header stage
+  of the writer to the next (``u_writer.p_q``, -156 ps), to the buffer's free count
+  (``u_buffer.credit_q``, -112 ps), to the write stage (-74 ps) and to the RAM write
+  data (-66 ps), and ``cell_ready_o`` meets with 28.9 ps. That layout was not routed
+  to the end or proved.
 
 Netlist simulation
 ------------------
