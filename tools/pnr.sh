@@ -125,7 +125,9 @@ run_unit() {
   local unit=$1
   local dir=$build/$unit
   local start=$SECONDS
-  local synth=failed place=- equal=- figures=- pass=1
+  local synth=failed place=- equal=- pass=1
+  local figures
+  figures=$(python3 syn/layout_report.py --header | sed 's/[^\t]*/-/g')
   mkdir -p "$dir"
   rm -f "$dir"/*.time "$dir/row.tsv"
   if measured "$dir/synth.time" synthesize "$unit"; then
