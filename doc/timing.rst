@@ -751,13 +751,13 @@ routed netlist (buffers and taps included).
      - proved
      - pass
    * - ``chb_ctrl_resync``
-     - 3
-     - 84,985
-     - 11,275
-     - 54.8
-     - 33.3
-     - 289.8
-     - 13.9
+     - 4
+     - 90,117
+     - 12,119
+     - 159.0
+     - 15.5
+     - 408.0
+     - 7.0
      - 0
      - 0
      - proved
@@ -894,10 +894,10 @@ it did not yet read the macros (exit 4).
   unit (Constraints). A unit laid out again with the current scripts needs fewer hold
   buffers, and its port paths at the slow corner move by up to the skew of its tree.
 
-The fourth round laid out ``chb_egress_credit``, ``chb_spray``, ``chb_link_tx`` and
-``chb_reseq`` on the RTL of commit 18801e5 with the current scripts, on a machine with
-a load of 25 to 50. Each of the first two had a call of ``make pnr`` of its own, the
-other two shared one, and two layouts ran at once. ``chb_link_tx`` now has 161.4 ps of
+The fourth round laid out ``chb_egress_credit``, ``chb_spray``, ``chb_link_tx``,
+``chb_reseq`` and ``chb_ctrl_resync`` on the RTL of commit 18801e5 with the current
+scripts, on a machine with a load of 25 to 50. Each of the first two had a call of
+``make pnr`` of its own, the other three shared one, and two layouts ran at once. ``chb_link_tx`` now has 161.4 ps of
 setup at WC (0.6 ps in the first round), with 6,289 fewer cells, and ``chb_reseq``
 91.8 ps (it had missed by 13.3 ps), its worst path now ending at the write data of its
 context RAM. Its
@@ -936,6 +936,12 @@ the largest process of any step).
      - 473 s
      - 111 s
      - 1.6 GB (layout)
+     - 25 to 35 on 8 cores
+   * - ``chb_ctrl_resync``
+     - 49 s
+     - 479 s
+     - 146 s
+     - 2.1 GB (proof)
      - 25 to 35 on 8 cores
    * - ``chb_spray``
      - 191 s
