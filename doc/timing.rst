@@ -950,6 +950,13 @@ the largest process of any step).
      - 4.3 GB (layout)
      - 25 to 50 on 8 cores
 
+``chb_reasm`` took 222 s (2.1 GB) in synthesis and 50 minutes from the floorplan to
+the end of the clock tree, with 4.6 GB at the clock tree, at the same load. No unit
+above needed more than 4.6 GB, so ``make pnr PNR_JOBS=2`` (two units at once with
+``PNR_CORES`` cores each) fits in 12 GB. The order of ``PNR_UNITS`` is the order in
+which units start, so the longest (``chb_reasm``, then ``chb_spray`` and
+``chb_egress_credit``) should come first.
+
 * ``chb_egress_credit`` has two paths from input to output. ``rsy_op_ready_o`` is high
   when ``rsy_op_valid_i`` is and ``report_valid_i`` is not, because a report takes the
   message lane first. ``rsy_rel_ready_o`` is high when ``rsy_rel_valid_i`` is and
