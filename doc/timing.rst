@@ -715,13 +715,13 @@ routed netlist (buffers and taps included).
      - proved
      - pass
    * - ``chb_link_rx``
-     - 2
-     - 65,543
-     - 7,431
-     - 29.0
-     - 18.4
-     - 528.8
-     - 16.8
+     - 4
+     - 41,027
+     - 5,379
+     - 47.8
+     - 36.2
+     - 737.0
+     - 11.0
      - 0
      - 0
      - proved
@@ -895,9 +895,11 @@ it did not yet read the macros (exit 4).
   buffers, and its port paths at the slow corner move by up to the skew of its tree.
 
 The fourth round laid out ``chb_egress_credit``, ``chb_spray``, ``chb_link_tx``,
-``chb_reseq`` and ``chb_ctrl_resync`` on the RTL of commit 18801e5 with the current
-scripts, on a machine with a load of 25 to 50. Each of the first two had a call of
-``make pnr`` of its own, the other three shared one, and two layouts ran at once. ``chb_link_tx`` now has 161.4 ps of
+``chb_reseq``, ``chb_ctrl_resync`` and ``chb_link_rx`` on the RTL of commit 18801e5 with
+the current scripts, on a machine with a load of 25 to 50. Each of the first two had a
+call of ``make pnr`` of its own, the other four shared one, and two layouts ran at once.
+``chb_link_rx`` needs 24,516 fewer cells than in the second round, most of them hold
+buffers. ``chb_link_tx`` now has 161.4 ps of
 setup at WC (0.6 ps in the first round), with 6,289 fewer cells, and ``chb_reseq``
 91.8 ps (it had missed by 13.3 ps), its worst path now ending at the write data of its
 context RAM. Its
@@ -942,6 +944,12 @@ the largest process of any step).
      - 479 s
      - 146 s
      - 2.1 GB (proof)
+     - 25 to 35 on 8 cores
+   * - ``chb_link_rx``
+     - 6 s
+     - 132 s
+     - 14 s
+     - 0.7 GB
      - 25 to 35 on 8 cores
    * - ``chb_spray``
      - 191 s
