@@ -358,10 +358,10 @@ Timing and layout
 ``pnr:units``
    ``make pnr`` lays the block out unit by unit (``doc/timing.rst``, Layout). Layout now
    counts the port delays from a flop of the unit at each corner. ``chb_egress_credit``,
-   ``chb_reseq``, ``chb_link_tx``, ``chb_ctrl_resync`` and ``chb_link_rx`` pass that way
-   on this landing's RTL at both corners with no DRC violation and no unrouted net, each
-   routed netlist proved equal to its RTL. ``chb_egress_credit`` had missed hold at the
-   fast corner by 2.6 ps with the ports on the virtual clock. ``chb_voq_mgr``,
+   ``chb_reseq``, ``chb_link_tx``, ``chb_ctrl_resync``, ``chb_link_rx`` and ``chb_voq_mgr``
+   pass that way on this landing's RTL at both corners with no DRC violation and no
+   unrouted net, each routed netlist proved equal to its RTL. ``chb_egress_credit`` had
+   missed hold at the fast corner by 2.6 ps with the ports on the virtual clock.
    ``chb_plane_health`` and ``chb_regs`` passed in earlier rounds with the ports on the
    virtual clock and have not been laid out with the current scripts. ``chb_spray`` routes clean and meets hold but misses
    setup at the slow corner by 117.2 ps on ``ret_ready_o``, the path from input to

@@ -763,13 +763,13 @@ routed netlist (buffers and taps included).
      - proved
      - pass
    * - ``chb_voq_mgr``
-     - 3
-     - 137,458
-     - 121,810
-     - 60.4
-     - 18.3
-     - 425.6
-     - 6.7
+     - 4
+     - 103,168
+     - 119,015
+     - 69.5
+     - 15.9
+     - 688.2
+     - 7.9
      - 0
      - 0
      - proved
@@ -895,9 +895,10 @@ it did not yet read the macros (exit 4).
   buffers, and its port paths at the slow corner move by up to the skew of its tree.
 
 The fourth round laid out ``chb_egress_credit``, ``chb_spray``, ``chb_link_tx``,
-``chb_reseq``, ``chb_ctrl_resync`` and ``chb_link_rx`` on the RTL of commit 18801e5 with
-the current scripts, on a machine with a load of 25 to 50. Each of the first two had a
-call of ``make pnr`` of its own, the other four shared one, and two layouts ran at once.
+``chb_reseq``, ``chb_ctrl_resync``, ``chb_link_rx`` and ``chb_voq_mgr`` on the RTL of
+commit 18801e5 with the current scripts, on a machine with a load of 25 to 50. Each of
+the first two had a call of ``make pnr`` of its own, the other five shared one, and two
+layouts ran at once.
 ``chb_link_rx`` needs 24,516 fewer cells than in the second round, most of them hold
 buffers. ``chb_link_tx`` now has 161.4 ps of
 setup at WC (0.6 ps in the first round), with 6,289 fewer cells, and ``chb_reseq``
@@ -950,6 +951,12 @@ the largest process of any step).
      - 132 s
      - 14 s
      - 0.7 GB
+     - 25 to 35 on 8 cores
+   * - ``chb_voq_mgr``
+     - 20 s
+     - 452 s
+     - 70 s
+     - 2.2 GB (proof)
      - 25 to 35 on 8 cores
    * - ``chb_spray``
      - 191 s
