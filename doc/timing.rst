@@ -956,7 +956,7 @@ the largest process of any step).
      - 20 s
      - 452 s
      - 70 s
-     - 2.2 GB (proof)
+     - 2.2 GB (layout)
      - 25 to 35 on 8 cores
    * - ``chb_spray``
      - 191 s
