@@ -578,19 +578,18 @@ left in the flow's plane round (spray note, section Plane rounds).
      -
    * - link transmit, push to the first beat on the link
      - 2
-     - up to 16, while a keepalive or an owed control cell holds the link's next cell
+     - none on an idle link
    * - total
      - 33
      - up to 15 before the link
 
 The link's cell boundaries follow the spray's rotation, so a decision for a link meets
-that link's next boundary. A flow whose round is empty takes the link of the next slot
-with no wait. A flow with one link left in its round waits for that link's turn, which
-is the worst case, so a unicast packet takes at most 33 + 1 + 14 = 48 cycles unless a
-keepalive or a control cell holds its link's slot. ``make test TESTS=dv/unit/latency``
-puts each packet on a fresh VOQ, whose round is empty. The first copy of a multicast
-packet can take up to 53 cycles when its flow has one link left in its round, which the
-open issues list.
+that link's next boundary, and on an idle link a due keepalive or owed control cell
+lets the first data cell go ahead (link note, Cell slots). A flow whose round is empty
+takes the link of the next slot with no wait. A flow with one link left in its round
+waits for that link's turn, which is the worst case, so a unicast packet takes at most
+33 + 1 + 14 = 48 cycles. The first copy of a multicast packet can take up to 53 cycles
+when its flow has one link left in its round, which the open issues list.
 
 Registers
 ---------

@@ -30,8 +30,10 @@ that link. The scheduler serves link l in the 2-cycle slot that starts at cycle 
 slot start, so without PCS stalls a pushed data cell is chosen in the first cycle it is
 in the queue and its first beat moves 2 cycles after the push, on every link. With all
 links starting together it moved 3 to 17 cycles after the push, depending on the link.
-An owed control cell in that slot makes the data cell wait for the next boundary, and so
-does a keepalive that has already let one data cell go first.
+On an idle link neither a keepalive nor an owed control cell takes that slot (rules 2
+and 3 below), so the first cell of a packet goes at once. A keepalive that has already
+let one data cell go first, or control owed on a busy link, makes the data cell wait for
+the next boundary.
 A PCS stall shifts the boundary for good, and the wait can then be up to 15 cycles
 longer.
 
@@ -41,7 +43,8 @@ of these that applies wins:
 #. an idle cell while ``init_done_i`` is low;
 #. a keepalive cell, when one is due and either no data cell can go (rule 4) or the
    keepalive has already given one slot to data;
-#. a waiting control cell that is owed its slot;
+#. a waiting control cell that is owed its slot, unless a data cell can go (rule 4) and
+   the last slot other than a keepalive carried an idle cell;
 #. a queued data cell, unless its class is in xoff, ``plane_live_i`` is low or the cell
    is on offer to the spray scheduler (see Data queue);
 #. any waiting control cell;

@@ -475,13 +475,12 @@ Weaknesses
   left in its round, waits as long as a preferred flow keeps requesting those links
   (eight lost decisions in a row in ``spray:flush``). The specification allows it; no
   bound on that wait is stated.
-* **Start latency with few links left in the round.** A flow with one link left in its
-  plane round waits up to 14 cycles for that link's turn. A unicast 1,500-byte packet
-  then takes up to 48 cycles from its start to its first cell on a link, the whole
-  bound, and 53 for the first copy of a multicast packet, whose segmenter stages take 5
-  cycles more (interface specification, Latency). A keepalive or an owed control cell in
-  the link's next slot adds up to 16 to either. ``dv/unit/latency`` puts every packet on
-  a fresh VOQ, so its runs see neither case.
+* **Start latency of a multicast packet.** A flow with one link left in its plane round
+  waits up to 14 cycles for that link's turn. A unicast 1,500-byte packet then takes up
+  to 48 cycles from its start to its first cell on a link, the whole bound, and the
+  first copy of a multicast packet, whose segmenter stages take 5 cycles more, up to 53
+  (interface specification, Latency). This is a sum of the stages' figures. No run
+  measures the first copy of a multicast packet against the bound.
 * **Round state in flops.** The spray's round sets (``used_q``) are 16,384 flops at full
   size. Every slot reads one bit of every flow, so they are not read by index and cannot
   sit in a RAM behind the wrapper.

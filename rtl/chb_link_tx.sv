@@ -92,6 +92,8 @@ module chb_link_tx
   logic ka_pend_q;
   logic ka_yield_q;  // the pending keepalive gave one slot to data
   logic ka_send;
+  logic prev_busy_q;  // the last slot but keepalives carried data or control
+  logic ctrl_yield;
 
   assign ka_due = (cfg_i.keepalive_interval != '0)
       && (ka_count_q >= cfg_i.keepalive_interval - 16'd1);
@@ -134,10 +136,14 @@ module chb_link_tx
   // idle link does not wait a whole slot behind it.
   assign ka_send = ka_pend_q && (ka_yield_q || !data_ok);
 
+  // Owed control lets the first data cell on an idle link go ahead. Slots under load
+  // follow a data or control cell, so the control share is kept there.
+  assign ctrl_yield = data_ok && !prev_busy_q;
+
   always_comb begin
     if (!init_done_i) send = SendIdle;
     else if (ka_send) send = SendKeepalive;
-    else if (ctrl_valid_i && ctrl_owed) send = SendControl;
+    else if (ctrl_valid_i && ctrl_owed && !ctrl_yield) send = SendControl;
     else if (data_ok) send = SendData;
     else if (ctrl_valid_i) send = SendControl;
     else send = SendIdle;
@@ -263,6 +269,7 @@ module chb_link_tx
       ka_count_q <= '0;
       ka_pend_q <= 1'b0;
       ka_yield_q <= 1'b0;
+      prev_busy_q <= 1'b0;
     end else begin
       run_q <= 1'b1;
       if (run_q && (lead_q != '0)) lead_q <= lead_q - 4'd1;
@@ -289,6 +296,8 @@ module chb_link_tx
       ka_pend_q <= ka_due || (ka_pend_q && !(new_cell && (send == SendKeepalive)));
       if (new_cell && (send == SendKeepalive)) ka_yield_q <= 1'b0;
       else if (new_cell && init_done_i && ka_pend_q) ka_yield_q <= 1'b1;
+      if (new_cell && (send != SendKeepalive))
+        prev_busy_q <= (send == SendData) || (send == SendControl);
 
       if (withdraw) begin
         valid_q <= 1'b0;
@@ -381,7 +390,8 @@ module chb_link_tx
   `CHB_ASSERT(a_put_back_room, put_back |-> push_at != back_at || !push)
   `CHB_ASSERT(a_ctrl_ready_valid, ctrl_ready_o |-> ctrl_valid_i)
   `CHB_ASSERT(a_ctrl_owed_taken,
-              new_cell && ctrl_valid_i && ctrl_owed && init_done_i && !ka_send |-> ctrl_ready_o)
+              new_cell && ctrl_valid_i && ctrl_owed && init_done_i && !ka_send && !ctrl_yield
+              |-> ctrl_ready_o)
   // Beyond the owed slots and keepalives, a sendable data cell always has the slot.
   `CHB_ASSERT(a_data_not_displaced,
               new_cell && init_done_i && data_ok |-> (send == SendData) || (send == SendKeepalive)

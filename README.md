@@ -171,4 +171,5 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 | `formal:spray_progress-prove` | | No progress bound is proved with the links' hand-back: abc pdr had no answer in its 1,200 s limit (run with a bound of 73, which fails), and the restricted proof's rank invariant does not hold once handed-back cells take link turns. The proved bound of 67 holds only with the hand-back ports tied off; with the links a wait of 74 cycles is found and 74 is checked to depth 82 only. Outside CI (`make formal-long`). |
 | `synth:segmenter` | | The segmenter misses 1,739 ps by 456 ps alone, from the input buffer through parse's pieces of a beat to the replication buffer's store register; the whole block was not synthesized again. |
 | `pnr:units` | | `chb_spray` misses setup at the slow corner by 117.2 ps on `ret_ready_o` after layout, and its proof was undecided after 1,800 s; `chb_reasm` ended the clock tree at -156.2 ps on paths across its die (header stages, free count, RAM write data) and was not routed to the end; `chb_plane_health` and `chb_regs` were laid out only before the port delay hook; `chb_segmenter`, `chb_req_credit` and `chb_ctrl_engine` were not laid out. |
+| `bound:multicast_start` | | No run: by the stages' figures the first copy of a multicast packet whose flow has one link left in its plane round takes up to 53 cycles from start to first cell, against 48 (`doc/open_issues.rst`). |
 | `gate-sim:top` | | The netlist test of the top has not run on a netlist of the top. |
