@@ -120,7 +120,10 @@ A queued cell is blocked in any of these cases:
   ``tx_ready_i``, which we call a long stall. It ends when a beat moves.
 
 The older blocked entry is offered on ``ret_valid_o`` and ``ret_cell_o`` from registers,
-and it leaves the queue in a cycle with ``ret_ready_i`` high. An entry on offer cannot
+and it leaves the queue in a cycle with ``ret_ready_i`` high. With both entries blocked,
+an offer left standing for 16 cycles gives way to the other entry, and the two take turns
+until one is taken. The spray scheduler takes no cell whose class no link can carry, so a
+cell of another class behind such a cell is not held there. An entry on offer cannot
 start. The offer is withdrawn in the next cycle when the cause has gone, so a cell whose
 link can send it again stays. ``data_open_o`` is low during a long stall, and the spray
 scheduler then treats the link as outside the live set and makes no decision for it.

@@ -39,6 +39,7 @@ module chb_link_tx
   localparam int unsigned XoffHold = 64;
   localparam int unsigned StallHold = 32;
   localparam int unsigned HoldW = 7;
+  localparam int unsigned OfferTurn = 16;  // cycles an untaken offer stands before the other
   // The first cell is delayed so that the cell boundary follows the spray's turn for this
   // link: its push (slot start + 2 + DeqLatency + StampLatency) lands one cycle before the
   // cycle in which the next cell is chosen.
@@ -76,6 +77,9 @@ module chb_link_tx
   logic ret_any;
   logic ret_idx;
   logic ret_idx_q;
+  logic [4:0] offer_age_q;
+  logic offer_keep;
+  logic offer_swap;
   logic ret_valid_q;
   txcell_t head;
 
@@ -154,14 +158,22 @@ module chb_link_tx
 
   // HAND-BACK
   // A blocked entry is offered from a register, so the spray's take never depends on this
-  // cycle's choice of cell. The older blocked entry is offered first.
+  // cycle's choice of cell. The older blocked entry is offered first. An offer the spray
+  // leaves standing for OfferTurn cycles gives way to the other blocked entry, because the
+  // spray takes no cell whose class no link can carry, and the cell behind it may be one
+  // it would take.
   always_comb begin
     start_pop = '0;
     if (new_cell && (send == SendData)) start_pop[sel] = 1'b1;
     ret_pop = '0;
     if (ret_valid_q && ret_ready_i) ret_pop[ret_idx_q] = 1'b1;
     keep = used_q & ~start_pop & ~ret_pop;
-    ret_idx = (blocked[older] && keep[older]) ? older : !older;
+    offer_keep = ret_valid_q && blocked[ret_idx_q] && keep[ret_idx_q];
+    offer_swap = offer_keep && (offer_age_q == 5'(OfferTurn - 1))
+        && blocked[!ret_idx_q] && keep[!ret_idx_q];
+    if (offer_swap) ret_idx = !ret_idx_q;
+    else if (offer_keep) ret_idx = ret_idx_q;
+    else ret_idx = (blocked[older] && keep[older]) ? older : !older;
     ret_any = (blocked & keep) != '0;
   end
 
@@ -258,6 +270,7 @@ module chb_link_tx
       older_q <= 1'b0;
       xoff_wait_q <= '0;
       ret_valid_q <= 1'b0;
+      offer_age_q <= '0;
       ret_idx_q <= 1'b0;
       flag_count_q <= '0;
       stall_q <= '0;
@@ -283,6 +296,8 @@ module chb_link_tx
       else if (keep == 2'b00) older_q <= push_at[1];
       ret_valid_q <= ret_any;
       ret_idx_q <= ret_idx;
+      if (!offer_keep || offer_swap) offer_age_q <= '0;
+      else if (offer_age_q != 5'(OfferTurn - 1)) offer_age_q <= offer_age_q + 5'd1;
       if (ret_valid_q) flag_count_q <= gap_timeout_i;
       else if (flag_count_q != '0) flag_count_q <= flag_count_q - 16'd1;
       for (int k = 0; k < 2; k++) begin
