@@ -166,22 +166,30 @@ module chb_ctrl_grant_sched
   end
 
   // SOURCE CHOICE
+  // Each class has its own round robin over its sources, so the pick runs beside the
+  // class choice, which then selects one result. In series the two did not meet the clock
+  // after layout.
   logic [NumClasses-1:0][AdapterW-1:0] rr_q;
+  logic [NumClasses-1:0] class_src_found;
+  logic [NumClasses-1:0][AdapterW-1:0] class_src_pick;
+  logic [AdapterW-1:0] focus_src;
   logic src_found;
   logic [AdapterW-1:0] src_pick;
-  logic [NumAdapters-1:0] src_req;
 
-  assign src_req = focus_only_i ?
-      (grantable[pick_cls] & (NumAdapters'(1) << focus_ctx_i[CtxW-1:ClassW])) : grantable[pick_cls];
+  for (genvar c = 0; c < NumClasses; c++) begin : g_src_pick
+    chb_ctrl_pick #(
+      .Width(NumAdapters)
+    ) u_src_pick (
+      .req_i  (grantable[c]),
+      .start_i(rr_q[c] + 1'b1),
+      .valid_o(class_src_found[c]),
+      .index_o(class_src_pick[c])
+    );
+  end
 
-  chb_ctrl_pick #(
-    .Width(NumAdapters)
-  ) u_src_pick (
-    .req_i  (src_req),
-    .start_i(rr_q[pick_cls] + 1'b1),
-    .valid_o(src_found),
-    .index_o(src_pick)
-  );
+  assign focus_src = focus_ctx_i[CtxW-1:ClassW];
+  assign src_found = focus_only_i ? grantable[pick_cls][focus_src] : class_src_found[pick_cls];
+  assign src_pick  = focus_only_i ? focus_src : class_src_pick[pick_cls];
 
   // REQUEST
   logic decide;
