@@ -3,7 +3,6 @@ module tb_props;
   import chb_pkg::*;
 
   localparam int Cycles = 20000;
-  localparam int MaxCycles = 40000;
   localparam int CellCycles = 16;
   localparam int LinkFifo = 2;
   localparam int ProgressBound = 74;
@@ -12,6 +11,7 @@ module tb_props;
   logic clk;
   string harness;
   int seed;
+  int run_cycles;
   int flow;
   longint cyc;
   int since_reset;
@@ -592,6 +592,7 @@ module tb_props;
   initial begin
     if (!$value$plusargs("harness=%s", harness)) harness = "reseq";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = Cycles;
     void'($urandom(seed));
     if (!$value$plusargs("flow=%d", flow)) flow = $urandom_range(NumVoqs - 1);
     prg_flow = VoqW'(flow);
@@ -604,11 +605,11 @@ module tb_props;
     repeat (3) @(posedge clk);
     run_reset_n <= 1'b1;
 
-    for (int k = 0; k < Cycles; k++) begin
+    for (int k = 0; k < run_cycles; k++) begin
       @(posedge clk);
       cyc++;
       since_reset++;
-      if (cyc > MaxCycles) $fatal(1, "watchdog: run did not finish");
+      if (cyc > 2 * run_cycles) $fatal(1, "watchdog: run did not finish");
       if (k % 5000 == 4999) begin
         run_reset_n <= 1'b0;
         all_reset();
@@ -661,7 +662,7 @@ module tb_props;
       endcase
     end
 
-    $display("harness %s: %0d cycles of random legal stimulus", harness, Cycles);
+    $display("harness %s: %0d cycles of random legal stimulus", harness, run_cycles);
     foreach (seen[k]) $display("  %s %0d", k, seen[k]);
     case (harness)
       "reseq": begin
