@@ -96,7 +96,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | p99 delay above the ideal output-queued switch, 90 % load, per class | short run: class 7 at 3.07 to 3.11 us (Verilator) and a pass in the event-driven simulator; full length: 2.25 to 2.94 us in seven classes and 3.17 us in class 7 (Verilator), 2.06 to 2.89 us in six classes and 3.55 and 3.94 us in classes 6 and 7 (event-driven simulator), no loss | 3 us | `make test` (`sys_ci:load90`), `make test-system` (`sys:load90`) |
 | credit loop round trip, mean by Little's law | 652 to 697 cycles at equal delays, 2,084 to 2,550 at 2 us skew (Verilator, full length) | budget 707 and 2,907 (`doc/credit.rst`) | `make test-system` (`sys:a2a_*`) |
 | control cells per link at full load | 2.13 to 2.24 % of slots (Verilator, full length) | under 1 in 32 | same |
-| SOP in to first cell on a link, 1,500 bytes, empty system, credit held at the source | 35 to 38 cycles for all eight packets at different slot phases (both simulators, short run); with the real units from segmenter to link (both simulators), 35 to 36 cycles on a fresh VOQ and 35 to 50 on a VOQ whose plane round has 1 to 8 links left, every count at all 16 slot phases; 2 of the 176 packets of each run above 48, at 49 and 50 with one link left, and in the event-driven run with keepalives a fresh VOQ's packet at 51 behind a keepalive cell | 48 | `make test` (`sys_ci:latency`, `latency:keepalive`, `latency:no_keepalive`) |
+| SOP in to first cell on a link, 1,500 bytes, empty system, credit held at the source | with the real units from segmenter to link, 33 to 34 cycles on a fresh VOQ and 33 to 48 on a VOQ whose plane round has 1 to 8 links left, every count at all 16 slot phases, 176 packets a run (both simulators, with and without keepalives); at the ports of the whole adapter 33 to 36 cycles for eight packets of four adapters, and 33 to 47 cycles for 16 packets with 1 to 8 links left in the round (Verilator) | 48 | `make test` (`latency:keepalive`, `latency:no_keepalive`, `sys_ci:latency`, `sys_ci:latency_round`) |
 | last cell in to EOP out, same packets | 41 to 43 cycles (event-driven simulator, short run) | 64 plus the skew (0) | `make test` (`sys_ci:latency`) |
 | multicast at the top: every group kind, rewrites in flight, a refused copy, a plane pull, jumbo and short packets sharing beats | every copy once, byte-exact, in order, none outside its group, in the short and full-length runs of both simulators; copies refused only at the congested VOQ | | `make test` (`sys_ci:mc_*`), `make test-system` (`sys:mc_*`) |
 | rate delivered from 20 us after a plane is pulled at full load to the end of the run, the plane left out | short runs (Verilator): 101.8 % with 1e-5 corrupt cells and control loss, 100.4 % under 9,216-byte packets, 100.3 % after a control flood; full length before this landing's spray and link changes: 99.83 % with faults, 100.25 % with no fault, 100.69 % with the plane returned, 97.1 % under 9,216-byte packets | 99 % of the offered load | `make test` (`sys_ci:fault_pull`, `pull_jumbo`, `ctrl_flood`), `make test-system` (`sys:fault_pull`, `plane_pull`, `plane_rejoin`, `pull_jumbo`) |
@@ -152,9 +152,6 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 | `sys_ci:load90` | `p99` | The p99 delay above the ideal switch of classes 4 and 5 is 3.17 and 3.16 us in Verilator against 3 us, with no loss; the figure has sat at the target over the last landings, moving between classes from run to run. |
 | `sys_ci:a2a_skew_237` | `throughput` | 1,532.7 of 1,600 Gb/s (95.8 %) at 2 us skew with no loss; the destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
 | `sys_ci:grant_serve` | | Four packets of the silent peer with no cell out before its fourth serve were lost (counters 54 and 67), and the destination counted one bad report, as when the peer applies a grant that reached it after its serve (event-driven simulator). |
-| `sys_ci:latency_round` | `start_latency` | A packet whose VOQ has one link left in its plane round waits for that link's turn and takes 49 cycles at one slot phase (both simulators). |
-| `sys:latency_round_no_keepalive` | `start_latency` | The same wait for the one link left in the round with keepalives off. |
-| `sys_nopack_nomc:latency_round` | `start_latency` | The same wait in the build without packing and multicast, 49 cycles with one link left, and one packet with six links left at 51 (event-driven simulator). |
 | `sys:a2a_1500` | `throughput` | Passes in Verilator; 1,538.5 of 1,600 Gb/s (96.2 %) with no loss in the event-driven simulator. The destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
 | `sys:a2a_9216` | `throughput` | 1,552.4 Gb/s (97.0 %) in Verilator and 1,438.4 (89.9 %) in the event-driven simulator, with no loss. |
 | `sys:ctrl_loss` | `throughput` | Passes in Verilator; 1,569.0 of 1,600 Gb/s (98.1 %) with no loss in the event-driven simulator, the same shortfall of demand as `sys:a2a_1500` without control faults. |
