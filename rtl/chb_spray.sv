@@ -377,7 +377,10 @@ module chb_spray
   assign dep_o.charge = deq_rsp_i.meta.charge;
 
   // CELL BUFFER AND PUSH
-  // The cell waits here for its stamp, which comes back StampLatency cycles later.
+  // The cell waits here for its stamp, which comes back StampLatency cycles later. The
+  // buffer loads on every expected answer, so that the answer's valid, which also leaves
+  // as dep_valid_o, does not drive the enables of the whole cell. A fenced dequeue loads
+  // a cell that no stamp follows.
   logic [StampLatency:1] stamp_exp_q;
   logic [PlaneW-1:0] buf_link_q;
   icell_t buf_q;
@@ -391,12 +394,12 @@ module chb_spray
       buf_link_q  <= '0;
     end else begin
       stamp_exp_q <= {stamp_exp_q[StampLatency-1:1], deq_rsp_valid_i};
-      if (deq_rsp_valid_i) buf_link_q <= rsp_exp_link_q[DeqLatency];
+      if (rsp_exp_valid_q[DeqLatency]) buf_link_q <= rsp_exp_link_q[DeqLatency];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (deq_rsp_valid_i) buf_q <= deq_rsp_i;
+    if (rsp_exp_valid_q[DeqLatency]) buf_q <= deq_rsp_i;
   end
 
   assign buf_dest = buf_q.voq[VoqW-1:ClassW];
@@ -425,39 +428,47 @@ module chb_spray
   logic spill_push_q;
   logic [PlaneW-1:0] spill_link_q;
   logic [PlaneW-1:0] ret_rr_q;
+  logic [NumPlanes-1:0] ret_ready_q;
   logic [NumPlanes-1:0] ret_fit;
   logic [NumPlanes-1:0] ret_cand;
   logic [NumPlanes-1:0] ret_upper;
   logic [NumPlanes-1:0] ret_chosen;
+  logic [NumPlanes-1:0] ret_pick;
+  logic [NumPlanes-1:0] ret_take;
   logic [NumPlanes-1:0] spill_aim;
   logic [NumPlanes-1:0] spill_free;  // aimed links whose class is not in xoff
   logic [AdapterW-1:0] spill_dest;
   logic [ClassW-1:0] spill_cls;
   logic spill_take;
+  logic spill_empty_next;  // no cell in the entry next cycle, unless one is taken now
   txcell_t ret_cell;
 
-  // The xoff row of the class on each return port is registered a cycle ahead of the
-  // take, so the take waits only on a compare of the class with the one registered. An
-  // offer whose class has changed since is taken a cycle later.
-  logic [NumPlanes-1:0][ClassW-1:0] ret_cls;
-  logic [NumPlanes-1:0][ClassW-1:0] ret_cls_q;
-  logic [NumPlanes-1:0][NumPlanes-1:0] ret_clear_q;  // links not in xoff for that class
-
+  // The take is picked a cycle ahead from the registered offers and ret_ready_o is a
+  // register, so nothing passes from the links' offers back to them in one cycle. The
+  // link may change its offer in between, and the cell taken is the one it offers in the
+  // take cycle. Its class was then not checked, and it is placed like a cell whose class
+  // went into xoff after the take.
   always_comb begin
     for (int l = 0; l < NumPlanes; l++) begin
-      ret_cls[l] = ret_cell_i[l].hdr.cls[ClassW-1:0];
-      ret_fit[l] = ((spray_mask_i & tx_open_i & ret_clear_q[l]) != '0)
-          && (ret_cls[l] == ret_cls_q[l]);
+      logic [ClassW-1:0] cls;
+      logic [NumPlanes-1:0] clear;
+      cls = ret_cell_i[l].hdr.cls[ClassW-1:0];
+      for (int p = 0; p < NumPlanes; p++) clear[p] = !xoff_i[p][cls];
+      ret_fit[l] = (spray_mask_i & tx_open_i & clear) != '0;
       ret_upper[l] = PlaneW'(l) >= ret_rr_q;
     end
-    ret_cand = spill_valid_q ? '0 : (ret_valid_i & ret_fit);
+    ret_take = ret_valid_i & ret_ready_q;
+    spill_empty_next = !spill_valid_q || spill_push_q;
+    ret_cand = (spill_empty_next && (ret_take == '0)) ? (ret_valid_i & ret_fit) : '0;
     ret_chosen = ((ret_cand & ret_upper) != '0) ? (ret_cand & ret_upper) : ret_cand;
-    ret_ready_o = ret_chosen & (~ret_chosen + NumPlanes'(1));
+    ret_pick = ret_chosen & (~ret_chosen + NumPlanes'(1));
     ret_cell = '0;
     for (int l = 0; l < NumPlanes; l++) begin
-      if (ret_ready_o[l]) ret_cell = ret_cell | ret_cell_i[l];
+      if (ret_ready_q[l]) ret_cell = ret_cell | ret_cell_i[l];
     end
   end
+
+  assign ret_ready_o = ret_ready_q;
 
   // The cell takes the slot of the next link in the rotation that can carry it, in place
   // of a decision there, so it goes ahead of new cells. Room is judged as a decision
@@ -483,30 +494,20 @@ module chb_spray
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ret_cls_q <= '0;
-      ret_clear_q <= '1;
-    end else begin
-      ret_cls_q <= ret_cls;
-      for (int l = 0; l < NumPlanes; l++) begin
-        for (int p = 0; p < NumPlanes; p++) ret_clear_q[l][p] <= !xoff_i[p][ret_cls[l]];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
       spill_valid_q <= 1'b0;
       spill_push_q <= 1'b0;
       spill_link_q <= '0;
       ret_rr_q <= '0;
+      ret_ready_q <= '0;
     end else begin
       spill_push_q <= spill_take;
       if (spill_take) spill_link_q <= next_link;
-      if (ret_ready_o != '0) begin
+      ret_ready_q <= ret_pick;
+      for (int l = 0; l < NumPlanes; l++) begin
+        if (ret_pick[l]) ret_rr_q <= PlaneW'(l + 1);
+      end
+      if (ret_take != '0) begin
         spill_valid_q <= 1'b1;
-        for (int l = 0; l < NumPlanes; l++) begin
-          if (ret_ready_o[l]) ret_rr_q <= PlaneW'(l + 1);
-        end
       end else if (spill_push_q) begin
         spill_valid_q <= 1'b0;
       end
@@ -514,7 +515,7 @@ module chb_spray
   end
 
   always_ff @(posedge clk_i) begin
-    if (ret_ready_o != '0) spill_q <= ret_cell;
+    if (ret_take != '0) spill_q <= ret_cell;
   end
 
   // PUSH
@@ -546,7 +547,7 @@ module chb_spray
   `CHB_ASSERT(a_win_phase, arb_valid |-> phase_q)
   `CHB_ASSERT(a_push_bus, !(stamp_valid_i && spill_push_q))
   `CHB_ASSERT(a_spill_no_win, spill_push_q |-> !phase_q && link_q == spill_link_q ##1 !win_now)
-  `CHB_ASSERT(a_spill_taken_once, spill_push_q |-> spill_valid_q && ret_ready_o == '0)
+  `CHB_ASSERT(a_spill_taken_once, spill_push_q |-> spill_valid_q && ret_take == '0)
   `CHB_ASSERT_KNOWN(a_upd_known, voq_upd_valid_i)
   `CHB_ASSERT_KNOWN(a_elig_known, elig_valid_i)
   `CHB_ASSERT_KNOWN(a_rsp_known, deq_rsp_valid_i)
@@ -555,16 +556,13 @@ module chb_spray
   `CHB_ASSERT(
       a_token_room,
       elig_valid_i |-> 32'(token_q[elig_i.voq[ClassW-1:0]][elig_i.voq[VoqW-1:ClassW]]) + 32'(elig_i.tokens) <= DeqTokenMax)
-  for (genvar l = 0; l < NumPlanes; l++) begin : g_ret_check
-    logic [NumPlanes-1:0] clear_now;
-
-    for (genvar p = 0; p < NumPlanes; p++) begin : g_link
-      assign clear_now[p] = !xoff_q[p][ret_cls_q[l]];
-    end
-
-    `CHB_ASSERT(a_ret_clear_row,
-                ret_valid_i[l] && ret_cls[l] == ret_cls_q[l] |-> ret_clear_q[l] == clear_now)
-    `CHB_COVER(c_ret_class_moved, ret_valid_i[l] && !spill_valid_q && ret_cls[l] != ret_cls_q[l])
+  `CHB_ASSERT(a_ret_onehot, $onehot0(ret_ready_o))
+  `CHB_ASSERT(a_ret_entry_free, ret_ready_o != '0 |-> !spill_valid_q)
+  `CHB_ASSERT(a_ret_spaced, ret_take != '0 |=> ret_ready_o == '0)
+  for (genvar l = 0; l < NumPlanes; l++) begin : g_ret_cover
+    `CHB_COVER(c_ret_withdrawn, ret_ready_o[l] && !ret_valid_i[l])
+    `CHB_COVER(c_ret_class_moved,
+               ret_take[l] && ret_cell_i[l].hdr.cls != $past(ret_cell_i[l].hdr.cls))
   end
 
   `CHB_COVER(c_again, win_valid_q && !phase_q && pre_q[win_cls_q][win_dest_q])

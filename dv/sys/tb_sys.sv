@@ -124,7 +124,7 @@ module tb_sys;
     // Data cells that a link handed back to the spray, which may then leave on another
     // plane behind later cells of their flow.
     always @(posedge clk) begin
-      if (env != null && rst_n[a] && (u_adapter.u_spray.ret_ready_o != '0))
+      if (env != null && rst_n[a] && (u_adapter.u_spray.ret_take != '0))
         env.handed_back(a, u_adapter.u_spray.ret_cell.hdr);
     end
 
