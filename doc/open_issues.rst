@@ -442,6 +442,12 @@ Weaknesses
   flow that uses the plane is skipped by its gap timeout rather than by inference. A
   handed-back cell that waits longer than the flag window for a link to take its class
   can still be inferred lost.
+* **One offer per link.** A link offers only the older of its blocked data cells, and
+  the spray scheduler takes no cell whose class is in xoff on every live link. A cell of
+  another class that some link could carry therefore waits in its link behind such a cell
+  until that class leaves xoff somewhere. ``spill:all_blocked`` meets this in the
+  event-driven simulator: a cell of class 6 waits 301 cycles (bound 300) on a stalled link
+  behind a cell of class 4, which is in xoff on every link. Not changed.
 * **Egress length bound.** The egress scheduler charges a requested packet at the
   longest packet its queue has held since it was last empty, so a queue that mixes short
   and long packets and never empties gets fewer packets in flight (110 bytes per cycle

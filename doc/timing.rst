@@ -131,7 +131,10 @@ was taken again after the cell writer's link pick was moved to registers (commit
 29a79ed), in the run of ``make pnr`` that laid it out; its worst path is inside the
 cell writer.
 That of ``chb_segmenter`` was taken after its request stage and allocation were
-pipelined (Segmenter). The worst path of ``chb_egress_check`` runs from a link's header
+pipelined (Segmenter). That of ``chb_spray`` was taken on the RTL of commit 73876a6, in
+which ``ret_ready_o`` comes from a register. Its worst path runs from the slot's link
+number through the round-robin masks of the arbiter, and its paths from input to output
+are feed-throughs, the least of which has 540 ps of slack (``deq_rsp_i`` to ``dep_o``). The worst path of ``chb_egress_check`` runs from a link's header
 through the pick to the known bit of the context.
 
 At full size (8,192 table entries, 2,048 contexts) ``chb_reseq`` alone meets the clock
@@ -245,12 +248,12 @@ reports only the worst path of the block.
      - ``u_beats.rd_ptr_q/QN``
      - ``u_parse.rb_wdata_q[27]/D``
    * - ``chb_spray``
-     - 259,641
+     - 257,354
      - 32
-     - 44,998
-     - 34
-     - ``tx_open_i[5]``
-     - ``ret_ready_o[1]``
+     - 44,905
+     - 22
+     - ``link_q[1]/QN``
+     - ``u_arb.upper_q[32]/D``
    * - ``chb_voq_mgr``
      - 43,065
      - 104

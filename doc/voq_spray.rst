@@ -318,11 +318,17 @@ has been in xoff for 64 cycles, or its PCS has stalled for 32 cycles (``doc/link
 Xoff and plane down). Its sequence number belongs to the flow, so any live link can carry
 it, and nothing is dropped on the way.
 
-* The unit holds one handed-back cell. It takes one while empty, from the links that
-  offer one by a round robin over the links, and only a cell for whose class some link
-  is in the spray mask, not in a long stall (``tx_open_i``) and not in xoff. The xoff of
-  the class on a link's return port is looked up a cycle ahead of the take, so an offer
-  whose class differs from the one the port showed in the cycle before waits one cycle.
+* The unit holds one handed-back cell. The take is chosen one cycle ahead, in a cycle
+  in which the entry is empty or pushes its cell and nothing is taken, by a round robin
+  over the links that offer a cell. A link is chosen only when some link is in the spray
+  mask, not in a long stall (``tx_open_i``) and not in xoff for the class of its offer.
+  ``ret_ready_o`` comes from a register and is high for the chosen link in the next
+  cycle, and the cell on offer in that cycle is taken. No input of the unit reaches
+  ``ret_ready_o`` in the same cycle.
+* A link may change its offer in the cycle of the take, to its other queued cell or to
+  none (link note, section Xoff and plane down). A withdrawn offer is not taken, and the
+  unit chooses again. A changed offer is taken as it is, without the check of its class,
+  and its cell is placed like one whose class went into xoff after the take (below).
 * The cell is pushed in the slot of the next link in the rotation that is live for its
   destination (any link in the mask and open when the destination has none), has room as
   a decision would see it, and is not in xoff for its class. The push is made in the
@@ -336,11 +342,13 @@ it, and nothing is dropped on the way.
 * With no live link that is open, the cell waits in the unit and the others in their
   links, and they leave as soon as a link can take them.
 
-A cell handed back from a link that has room again is pushed in at most one rotation of
-slots (16 cycles), and then waits in the new link's queue at most two cell times. The
-unit bench in ``dv/unit/spill`` measured at most 145 cycles from a cell's push to its
-first beat on the wire, counting only cycles in which some link could carry it, where the
-resequencer's gap timeout is 2,300.
+Once a link that can carry it has room, a taken cell is pushed in at most one rotation
+of slots (16 cycles), and then waits in the new link's queue at most two cell times. The
+unit bench in ``dv/unit/spill`` (``make test TESTS=dv/unit/spill``) measured at most 222
+cycles from a cell's push to its first beat on the wire, counting only cycles in which
+some link could carry it, where the resequencer's gap timeout is 2,300. The run
+``all_blocked`` fails in the event-driven simulator with a wait of 301 cycles, because a
+link offers only its older blocked cell (README, Known issues).
 
 A link in a long stall leaves the live set that the plane rounds see (``tx_open_i`` low), as
 a plane that is down does, so flows are not held at it.

@@ -107,7 +107,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | spray scheduler, single flow over 8 and 7 planes | 0.5 and 0.4375 cells per cycle | 400 Gb/s | `make test TESTS=dv/unit/spray` (`single_flow`) |
 | spray scheduler, live links' slots used with one plane down, flows short of credit | 100 % | 99 % | `make test TESTS=dv/unit/spray` (`slots_down`, `slots_down_6`) |
 | spray scheduler, departed cells per plane of a flow flushed six times in its bursts | at most one apart | at most one apart | same (`flush_balance`) |
-| data cell that its link cannot send (class in xoff 5,200 cycles, plane down, PCS stalled 3,000 cycles), spray and eight links | every cell sent once on another link, none lost, at most 145 cycles from push to first beat while some link could carry it | no loss, within the gap timeout (2,300) | `make test TESTS=dv/unit/spill` |
+| data cell that its link cannot send (class in xoff 5,200 cycles, plane down, PCS stalled 3,000 cycles), spray and eight links | every cell sent once on another link, none lost, at most 222 cycles from push to first beat while some link could carry it; `all_blocked` waits 301 cycles against a bound of 300 in the event-driven simulator (Known issues) | no loss, within the gap timeout (2,300) | `make test TESTS=dv/unit/spill` |
 | reassembler, 64-byte packets sustained, and 1,500-byte packets | 1.46 packets and 214 bytes per cycle | 1.36 packets, 128 bytes | `make test TESTS=dv/unit/reasm` (`perf64`, `perf1500`) |
 | cell writer's turn after a cell arrives: 64 and 1,500 bytes, the fullest credit fill with free granules in few banks, the same fill with two banks read, 48 cut packets | within 8 cycles, no cell split | 16 (receive slots) | `make test TESTS=dv/unit/reasm` (`turn64`, `turn1500`, `crowded`, `split_credit`, `cut_chains`) |
 | cell writer's turn, packed 64- and 65-byte packets of three sources in every class and port at the full cell rate | 8 cycles, the resequencer's output never refused | 16 (receive slots) | `make test TESTS=dv/unit/reasm` (`turn_packed`, `turn_packed_65`) |
@@ -128,7 +128,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | RTL line and branch coverage | 98.9 % and 93.8 %; 84 of 84 cover points | 90 % | `make coverage` |
 | mutants | 36 rows: 31 killed, 3 shown equivalent, 2 waived, 0 surviving, on the last landing's RTL; the rows were followed to their moved lines and not run again before this landing was submitted | 30, at most 2 waived | `make mutants` |
 | whole block at the slow corner, full build | 2,106,382 cells, 2,968 macros, 3.34 mm2, -1,665 ps (segmenter placement) | no negative slack at 575 MHz | `make synth` (before the egress check and before this landing's timing changes, `doc/timing.rst`) |
-| units alone, pnr build, slow corner | on this landing's final RTL `chb_ctrl_resync` +3 ps and `chb_reseq` +16 ps, and on their branches `chb_link_tx` +54, `chb_reasm` +37, `chb_req_credit` +37, `chb_spray` +34 and `chb_egress_credit` +50 ps; `chb_segmenter` misses by 456 ps; the other units meet from earlier runs with their RTL unchanged | no negative slack at 575 MHz | the synthesis script on one unit (`doc/timing.rst`) |
+| units alone, pnr build, slow corner | on this landing's final RTL `chb_ctrl_resync` +3 ps and `chb_reseq` +16 ps, and on their branches `chb_link_tx` +54, `chb_reasm` +37, `chb_req_credit` +37, `chb_spray` +22 and `chb_egress_credit` +50 ps; `chb_segmenter` misses by 456 ps; the other units meet from earlier runs with their RTL unchanged | no negative slack at 575 MHz | the synthesis script on one unit (`doc/timing.rst`) |
 | resequencer alone, full build, slow corner | +26 ps, 87,335 cells, 256 macros, before this landing's intake and inference changes | no negative slack at 575 MHz | `make synth TOP=chb_reseq` |
 | layout, unit by unit, pnr build | `chb_egress_credit` (+83.8 ps setup at the slow corner, +10.9 ps hold at the fast one), `chb_reseq` (+91.8 ps), `chb_link_tx` (+161.4 ps), `chb_ctrl_resync` (+159.0 ps), `chb_link_rx` (+47.8 ps) and `chb_voq_mgr` (+69.5 ps) laid out on this landing's RTL with the port delays counted from a flop of the unit, and `chb_plane_health` and `chb_regs` from earlier rounds with the ports on the virtual clock, pass at both corners with no DRC violation, each routed netlist proved equal to its RTL; `chb_spray` misses setup by 117.2 ps on `ret_ready_o` and its proof was undecided after 1,800 s; `chb_reasm`, with its link pick from registers, ended the clock tree at -156.2 ps (was -703.7 ps) and was not routed to the end | every net routed, no DRC, no negative slack at both corners | `make pnr` (`doc/timing.rst`) |
 | CI script on a clean clone | on this landing's RTL, 8 cores: lint 26 s, elaboration 18 s, `make test` 928 s (582 runs passing, 8 listed target misses, none failing), coverage 10 s; the mutation and proof steps were still running when it was submitted; 2 cores not measured this landing (65 minutes on the last) | 90 minutes on 2 cores, about 25 on 8 | `.ci/run` |
@@ -167,6 +167,7 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 | `sys:a2a_skew_1500` | `throughput` | Passes in Verilator; 96.7 % at 2 us skew with no loss in the event-driven simulator. |
 | `sys:a2a_skew_9216` | `throughput` | 96.7 % in Verilator and 88.5 % in the event-driven simulator at 2 us skew, with no loss and the resequencer's stash never full. |
 | `sys:pull_jumbo` | `recovery` | 1,164.6 of 1,200 Gb/s (97.1 %) delivered from 20 us after the pull under 9,216-byte packets (Verilator), measured before this landing's spray and link changes and not run since. |
+| `spill:all_blocked` | | In the event-driven simulator a cell of a class that some link could carry waits 301 cycles (bound 300) behind an older cell on its stalled link whose class is in xoff on every link, because a link offers only its older blocked cell (`doc/open_issues.rst`, One offer per link); passes in Verilator. |
 | `formal:credit-prove` | | Undecided: the one-step induction query did not finish in 15 minutes with Yices or 24 with Bitwuzla, and abc pdr was still open after 30 minutes; the task has a 120 s limit in CI. |
 | `formal:spray_progress-prove` | | No progress bound is proved with the links' hand-back: abc pdr had no answer in its 1,200 s limit (run with a bound of 73, which fails), and the restricted proof's rank invariant does not hold once handed-back cells take link turns. The proved bound of 67 holds only with the hand-back ports tied off; with the links a wait of 74 cycles is found and 74 is checked to depth 82 only. Outside CI (`make formal-long`). |
 | `synth:segmenter` | | The segmenter misses 1,739 ps by 456 ps alone, from the input buffer through parse's pieces of a beat to the replication buffer's store register; the whole block was not synthesized again. |
