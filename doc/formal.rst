@@ -217,11 +217,11 @@ found grew, with the bound named in the reach column.
    * - ``spray_progress-tied_off``
      - PASS
      - unbounded (k-induction), bound 67
-     - 51 s
+     - 19 s
    * - ``spray_progress-cover``
      - PASS
      - depth 20
-     - 377 s
+     - 83 s
    * - ``spray_progress-bmc`` (outside CI)
      - FAIL in step 77
      - depth 84, bound 72
@@ -231,9 +231,9 @@ found grew, with the bound named in the reach column.
      - depth 92, bound 73
      - 1,307 s
    * - ``spray_progress-bmc``
-     - no failure in steps 0 to 81, stopped in step 82
-     - depth 92 (82 reached), bound 74
-     - 2,081 s, then stopped
+     - PASS, with ``ret_ready_o`` from a register
+     - depth 82, bound 74
+     - 1,204 s
    * - ``spray_progress-prove`` (outside CI)
      - TIMEOUT
      - unbounded (abc pdr), bound 73
@@ -362,9 +362,9 @@ departure.
 The proof is bounded at 26 cycles, with abc bmc3. A scheduler that moves a flow's plane
 state on a win that the fence leaves unanswered fails it in step 24, so 26 keeps that
 case in reach. Bitwuzla had not finished step 24 after 15 minutes on a loaded machine.
-On a machine shared with other jobs (load average near 25), ``make
-formal-spray_balance-bmc`` passed in 194 s and ``make formal-spray_balance-cover`` in
-8 s, reaching a fenced dequeue (``c_fenced``) in step 6.
+On a machine shared with other jobs (load average near 28), ``make
+formal-spray_balance-bmc`` passed in 56 s and ``make formal-spray_balance-cover`` in
+9 s, reaching a fenced dequeue (``c_fenced``) in step 6.
 
 Spray scheduler: progress
 -------------------------
@@ -428,9 +428,10 @@ cycles), and the wait is 7 cycles over the restricted bound of 67.
 ``spray_progress-bound_cover`` reaches a wait with 73 cycles counted before the
 current one in step 79, which shows again that a ``Bound`` of 73 fails.
 
-``spray_progress-bmc`` now checks a ``Bound`` of 74 with Yices. It was run with depth 92
-and stopped after 2,081 s, when steps 0 to 81 had passed and step 82 was still open, so
-the task has depth 82. A bounded proof covers only the waits that reach the bound within
+``spray_progress-bmc`` now checks a ``Bound`` of 74 with Yices to depth 82, and passes
+on the RTL in which the scheduler takes a handed-back cell on a registered
+``ret_ready_o`` (spray note, section Handed-back cells). The failures with 72 and 73
+were found before that change and were not run again. A bounded proof covers only the waits that reach the bound within
 that many cycles from reset. A wait of 75 cycles would break it in its last cycle, so
 depth 82 covers only waits that begin by cycle 6, and the earliest a wait can begin is
 cycle 4. It is therefore not a proof of the bound, and whether a second handed-back cell
@@ -444,10 +445,10 @@ not hold once a handed-back cell can take a turn, and a rank that bounds such tu
 follow the room and the cell boundaries of the plane's link, which has not been written.
 So no bound is established for the design with its hand-back (README, Known issues).
 The simulation twin runs with the links in both simulators (``props:spray_progress`` and
-``props:spray_progress_s1``), with 113 to 183 handed-back cells a run, and saw waits of
-up to 56 cycles.
+``props:spray_progress_s1``), with 108 to 153 handed-back cells a run, and saw waits of
+up to 62 cycles.
 
-``spray_progress-cover`` (depth 20) reaches a taken hand-back (step 15), a wait of 12
+``spray_progress-cover`` (depth 20) reaches a taken hand-back (step 16), a wait of 12
 cycles (step 17) and a handed-back cell pushed on the flow's plane during a wait (step
 18).
 

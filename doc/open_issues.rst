@@ -350,9 +350,9 @@ Timing and layout
    unrouted net, each routed netlist proved equal to its RTL. ``chb_egress_credit`` had
    missed hold at the fast corner by 2.6 ps with the ports on the virtual clock.
    ``chb_plane_health`` and ``chb_regs`` passed in earlier rounds with the ports on the
-   virtual clock and have not been laid out with the current scripts. ``chb_spray`` routes clean and meets hold but misses
-   setup at the slow corner by 117.2 ps on ``ret_ready_o``, the path from input to
-   output that its synthesis shows, and its proof was undecided after 1,800 s (exit 2). ``chb_reasm``, with the
+   virtual clock and have not been laid out with the current scripts. ``chb_spray``,
+   with its hand-back ready taken from a register, passes at both corners (114.0 ps of
+   setup at the slow corner) and its proof is decided in 393 s. ``chb_reasm``, with the
    cell writer's link pick now taken from registers, ended the clock tree at -156.2 ps
    of setup at the slow corner (it was stopped there at -703.7 ps before) and was not
    routed to the end. Its worst paths cross a die of 667 um between scattered macros:

@@ -530,17 +530,17 @@ routed netlist (buffers and taps included).
      - proved
      - pass
    * - ``chb_spray``
-     - 4
-     - 334,069
-     - 50,474
-     - -117.2
-     - 14.5
-     - 241.0
-     - 5.0
+     - 5
+     - 336,046
+     - 50,508
+     - 114.0
+     - 10.6
+     - 514.2
+     - 5.2
      - 0
      - 0
-     - exit 2
-     - setup missed at WC
+     - proved
+     - pass
    * - ``chb_egress_credit``
      - 4
      - 175,294
@@ -554,7 +554,7 @@ routed netlist (buffers and taps included).
      - proved
      - pass
 
-The column attempt tells which of four rounds of ``make pnr`` a row comes from. In the
+The column attempt tells which of five rounds of ``make pnr`` a row comes from. In the
 first, a unit took 8 to 20 minutes from synthesis to proof with 2 cores for layout, on a
 machine with a load of 15 to 60. The row of ``chb_plane_health`` is its second layout
 of that round, with the hold hook. The second round laid out ``chb_link_rx``,
@@ -701,17 +701,11 @@ the largest process of any step).
      - 70 s
      - 2.2 GB (layout)
      - 25 to 35 on 8 cores
-   * - ``chb_spray``
-     - 191 s
-     - 2,284 s
-     - 1,792 s, undecided
-     - 4.3 GB (layout)
-     - 25 to 50 on 8 cores
 
 ``chb_reasm`` took 222 s (2.1 GB) in synthesis and 50 minutes from the floorplan to
 the end of the clock tree, with 4.6 GB at the clock tree, at the same load. No unit
-above needed more than 4.6 GB, so ``make pnr PNR_JOBS=2`` (two units at once with
-``PNR_CORES`` cores each) fits in 12 GB. The order of ``PNR_UNITS`` is the order in
+needed more than 4.9 GB (``chb_spray`` in the fifth round), so ``make pnr PNR_JOBS=2``
+(two units at once with ``PNR_CORES`` cores each) fits in 12 GB. The order of ``PNR_UNITS`` is the order in
 which units start, so the longest (``chb_reasm``, then ``chb_spray`` and
 ``chb_egress_credit``) should come first.
 
@@ -726,15 +720,19 @@ which units start, so the longest (``chb_reasm``, then ``chb_spray`` and
   unit, both paths meet setup and hold at both corners (414.5 ps of setup at BC on
   ``rsy_rel_ready_o`` is the least of the unit at that corner). They still spend both
   port budgets in one cycle, which is a question for the design of the resync ports.
-* ``chb_spray`` (258,669 cells and 32 macros in synthesis, which misses by 16 ps) routes
-  with no DRC violation and no unrouted net, and meets hold at both corners (14.5 ps at
-  WC, 5.0 ps at BC), but misses setup at WC by 117.2 ps on ``ret_ready_o``. That is the
-  path from input to output that synthesis reports (``ret_cell_i`` through the check
-  that some open link is not in xoff for the class of the handed-back cell), and the
-  ready of the hand-back port must stop depending on the offered cell in its RTL. After
-  the clock tree the unit missed by 360 ps on 2,199 endpoints (``spill_q``), which the
-  later repairs closed. Its proof used the whole budget of 1,800 s and ended with exit 2,
-  8,559 compare points undecided, so it needs a larger ``PNR_PROOF_SECONDS``.
+* ``chb_spray`` was laid out alone in the fifth round, on the RTL of commit 73876a6 with
+  the current scripts, by ``make pnr PNR_UNITS=chb_spray PNR_PROOF_SECONDS=5400`` on a
+  machine with a load near 28. It took 177 s in synthesis (257,354 cells and 32 macros,
+  +22 ps), 1,456 s in layout and 393 s in its proof, with a peak of 4.9 GB in layout.
+  The unit takes a handed-back cell on a registered ``ret_ready_o`` (spray note, section
+  Handed-back cells), and its cell buffer loads on every expected answer, so
+  ``deq_rsp_valid_i`` drives ``dep_valid_o`` and little else. Its paths from input to
+  output are feed-throughs of the departure and of the stamp into ``tx_cell_o``. The
+  worst setup path at WC runs inside the unit, from the slot's link number (``link_q``)
+  through the arbiter's round-robin masks to ``u_arb.upper_q``, and the least hold at BC
+  is from ``deq_rsp_i`` into the cell buffer. The repair after the clock tree inserted
+  110 hold buffers for 29 endpoints, and that after global routing 4,574 for 598. The
+  proof ran with ``golden_x: free``.
 * ``chb_reasm`` (360,803 cells with 242 macros in synthesis, +37 ps) has a die of
   667 um. The macro placer spreads its 210 register files and the 32 RAM tiles of the
   egress buffer over the die, and the cells of each stage lie in the rows between them.

@@ -130,7 +130,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | whole block at the slow corner, full build | 2,106,382 cells, 2,968 macros, 3.34 mm2, -1,665 ps (segmenter placement) | no negative slack at 575 MHz | `make synth` (before the egress check and before this landing's timing changes, `doc/timing.rst`) |
 | units alone, pnr build, slow corner | on this landing's final RTL `chb_ctrl_resync` +3 ps and `chb_reseq` +16 ps, and on their branches `chb_link_tx` +54, `chb_reasm` +37, `chb_req_credit` +37, `chb_spray` +22 and `chb_egress_credit` +50 ps; `chb_segmenter` misses by 456 ps; the other units meet from earlier runs with their RTL unchanged | no negative slack at 575 MHz | the synthesis script on one unit (`doc/timing.rst`) |
 | resequencer alone, full build, slow corner | +26 ps, 87,335 cells, 256 macros, before this landing's intake and inference changes | no negative slack at 575 MHz | `make synth TOP=chb_reseq` |
-| layout, unit by unit, pnr build | `chb_egress_credit` (+83.8 ps setup at the slow corner, +10.9 ps hold at the fast one), `chb_reseq` (+91.8 ps), `chb_link_tx` (+161.4 ps), `chb_ctrl_resync` (+159.0 ps), `chb_link_rx` (+47.8 ps) and `chb_voq_mgr` (+69.5 ps) laid out on this landing's RTL with the port delays counted from a flop of the unit, and `chb_plane_health` and `chb_regs` from earlier rounds with the ports on the virtual clock, pass at both corners with no DRC violation, each routed netlist proved equal to its RTL; `chb_spray` misses setup by 117.2 ps on `ret_ready_o` and its proof was undecided after 1,800 s; `chb_reasm`, with its link pick from registers, ended the clock tree at -156.2 ps (was -703.7 ps) and was not routed to the end | every net routed, no DRC, no negative slack at both corners | `make pnr` (`doc/timing.rst`) |
+| layout, unit by unit, pnr build | `chb_egress_credit` (+83.8 ps setup at the slow corner, +10.9 ps hold at the fast one), `chb_reseq` (+91.8 ps), `chb_link_tx` (+161.4 ps), `chb_ctrl_resync` (+159.0 ps), `chb_link_rx` (+47.8 ps) and `chb_voq_mgr` (+69.5 ps) laid out on this landing's RTL with the port delays counted from a flop of the unit, `chb_spray` (+114.0 ps, +5.2 ps) laid out alone with its hand-back ready from a register, and `chb_plane_health` and `chb_regs` from earlier rounds with the ports on the virtual clock, pass at both corners with no DRC violation, each routed netlist proved equal to its RTL; `chb_reasm`, with its link pick from registers, ended the clock tree at -156.2 ps (was -703.7 ps) and was not routed to the end | every net routed, no DRC, no negative slack at both corners | `make pnr` (`doc/timing.rst`) |
 | CI script on a clean clone | on this landing's RTL, 8 cores: lint 26 s, elaboration 18 s, `make test` 928 s (582 runs passing, 8 listed target misses, none failing), coverage 10 s; the mutation and proof steps were still running when it was submitted; 2 cores not measured this landing (65 minutes on the last) | 90 minutes on 2 cores, about 25 on 8 | `.ci/run` |
 
 ## Known issues
@@ -171,5 +171,5 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 | `formal:credit-prove` | | Undecided: the one-step induction query did not finish in 15 minutes with Yices or 24 with Bitwuzla, and abc pdr was still open after 30 minutes; the task has a 120 s limit in CI. |
 | `formal:spray_progress-prove` | | No progress bound is proved with the links' hand-back: abc pdr had no answer in its 1,200 s limit (run with a bound of 73, which fails), and the restricted proof's rank invariant does not hold once handed-back cells take link turns. The proved bound of 67 holds only with the hand-back ports tied off; with the links a wait of 74 cycles is found and 74 is checked to depth 82 only. Outside CI (`make formal-long`). |
 | `synth:segmenter` | | The segmenter misses 1,739 ps by 456 ps alone, from the input buffer through parse's pieces of a beat to the replication buffer's store register; the whole block was not synthesized again. |
-| `pnr:units` | | `chb_spray` misses setup at the slow corner by 117.2 ps on `ret_ready_o` after layout, and its proof was undecided after 1,800 s; `chb_reasm` ended the clock tree at -156.2 ps on paths across its die (header stages, free count, RAM write data) and was not routed to the end; `chb_plane_health` and `chb_regs` were laid out only before the port delay hook; `chb_segmenter`, `chb_req_credit` and `chb_ctrl_engine` were not laid out. |
+| `pnr:units` | | `chb_reasm` ended the clock tree at -156.2 ps on paths across its die (header stages, free count, RAM write data) and was not routed to the end; `chb_plane_health` and `chb_regs` were laid out only before the port delay hook; `chb_segmenter`, `chb_req_credit` and `chb_ctrl_engine` were not laid out. |
 | `gate-sim:top` | | The netlist test of the top has not run on a netlist of the top. |
