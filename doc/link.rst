@@ -132,9 +132,10 @@ A cell already on the wire is completed, during a long stall too. A data cell wh
 first beat is held by a low ``tx_ready_i`` while ``plane_live_i`` is low or the stall is
 long is taken back: ``tx_valid_o`` falls in the next cycle and rises again one cycle
 later with the first beat of the next cell, and the cell returns to the queue as the
-older entry, to be offered like the others. It needs a free entry, so while
-both entries are used (the spray scheduler still has a push for this link on the way) the
-beat stays on offer and may still be taken. This is the one case in which a beat leaves
+older entry, to be offered like the others. It waits until both entries are free,
+because the spray scheduler may still have a push on the way into an entry that
+``data_ready_o`` showed free, and until then the beat stays on offer and may still be
+taken. This is the one case in which a beat leaves
 ``tx_valid_o`` before ``tx_ready_i``. Control, keepalive and idle cells stay and go when
 the PCS takes them.
 

@@ -87,7 +87,7 @@ module chb_link_tx
   assign data_ready_o = (used_q != 2'b11) && run_q;
   assign push = data_valid_i && data_ready_o;
   assign push_at = !used_q[0] ? 2'b01 : 2'b10;
-  assign put_room = (used_q == 2'b00) || ((used_q != 2'b11) && !push);
+  assign put_room = (used_q == 2'b00);
   assign back_at = (used_q == 2'b00) ? 2'b10 : ~used_q;
 
   // KEEPALIVE TIMER
@@ -256,8 +256,9 @@ module chb_link_tx
 
   // A data cell whose first beat has not been taken is withdrawn once the plane is down or
   // the PCS has stalled for StallHold cycles, and put back as the older entry to be handed
-  // back like a queued cell. It needs a free entry, so until one is free the beat stays on
-  // offer and may still be taken.
+  // back like a queued cell. It waits for both entries to be free, because the spray may
+  // have a push on the way into the one that data_ready_o last showed free. Until then the
+  // beat stays on offer and may still be taken.
   assign withdraw = valid_q && start_q && !built_q && !tx_ready_i && (!plane_live_i || stalled)
       && put_room;
   assign put_back = withdraw;
