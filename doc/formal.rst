@@ -407,7 +407,9 @@ queued cell is offered back only while its plane is down, its class has been in 
 64 cycles or the PCS has stalled for 32, the offer comes from a register and is withdrawn
 when the cause has gone, and a first beat held in a stall is taken back. Free inputs are
 the PCS ready of every link, xoff, the plane mask (which is the links' ``plane_live_i``),
-control cells and the link configuration. The configuration is held after reset and
+control cells and the link configuration. The links' gap timeout is a constant of 300
+cycles, because it only sets how long their data cells carry ``no_evidence``, which no
+rule reads. The configuration is held after reset and
 ``init_done_i`` stays high once it has risen. Cells cross between the unit and the links
 with their header alone, since no rule reads the payload. The script cuts the links'
 payload registers free and splits every multi-bit cell, which leaves about 600 state

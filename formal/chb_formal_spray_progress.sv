@@ -179,6 +179,7 @@ module chb_formal_spray_progress
         .ctrl_owed_o (),
         .xoff_i      (xoff_i[l]),
         .plane_live_i(spray_mask_i[l]),
+        .gap_timeout_i(16'd300),
         .data_open_o (tx_open[l]),
         .ret_valid_o (ret_valid[l]),
         .ret_ready_i (ret_ready[l]),
