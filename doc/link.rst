@@ -45,8 +45,8 @@ of these that applies wins:
    keepalive has already given one slot to data;
 #. a waiting control cell that is owed its slot, unless a data cell can go (rule 4) and
    the last slot other than a keepalive carried an idle cell;
-#. a queued data cell, unless its class is in xoff, ``plane_live_i`` is low or the cell
-   is on offer to the spray scheduler (see Data queue);
+#. a queued data cell, unless its class is in xoff, ``plane_live_i`` is low, the link is
+   in a long stall or the cell is on offer to the spray scheduler (see Data queue);
 #. any waiting control cell;
 #. an idle cell.
 

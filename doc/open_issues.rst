@@ -471,13 +471,6 @@ Weaknesses
   to depth 82 and no unbounded proof was found, so a flow's wait behind handed-back cells
   has no proven bound. The proved bound of 67 holds only with the hand-back ports tied
   off.
-* **Start taken back in a long stall.** A first beat taken back after a long PCS stall
-  goes back to the queue, but the cell is not yet on offer in the next cycle, so it
-  starts again there and is taken back once more, every two cycles, until the PCS
-  moves. It is then never handed back during the stall, and waits for the PCS on its
-  own link. A probe of ``props:spray_progress`` at seed 11 in the event-driven
-  simulator counted 31 of 32 take-backs within two cycles of the last on the same link.
-  Found by a probe, not changed.
 * **Strict preference and rounds.** A flow that is not preferred, with one or two planes
   left in its round, waits as long as a preferred flow keeps requesting those links
   (eight lost decisions in a row in ``spray:flush``). The specification allows it; no

@@ -126,7 +126,7 @@ module chb_link_tx
   // Entries offered back to the spray cannot start.
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      ok[k] = used_q[k] && plane_live_i && !xoff_q[entry_q[k].hdr.cls[ClassW-1:0]]
+      ok[k] = used_q[k] && plane_live_i && !stalled && !xoff_q[entry_q[k].hdr.cls[ClassW-1:0]]
           && !(ret_valid_q && (ret_idx_q == 1'(k)));
       blocked[k] = used_q[k] && (!plane_live_i || stalled || (xoff_wait_q[k] == HoldW'(XoffHold)));
     end
