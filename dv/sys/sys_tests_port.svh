@@ -70,7 +70,7 @@
   logic [SeqW-1:0] answer_tx_next[NumClasses];
   bit answer_seen[NumClasses];
   longint after_answer_late;  // cells of the silent source behind its answer
-  longint balance[NumPlanes];  // departed cells of the balanced flow per plane
+  longint balance[NumPlanes] = '{default: 0};  // departed cells of the balanced flow per plane
   int last_seq_on[NumPlanes];  // newest sequence of the held flow per link
   int held_seq = -1, newest_elsewhere = -1;
   longint held_left = -1;
@@ -178,6 +178,21 @@
                          most));
   endfunction
 
+  // The balanced flow sends its first cell after its live set has settled, so its rounds
+  // start there and its departures are counted from reset. A count from the start of the
+  // test would begin inside the round under way, one cell ahead on some planes.
+  always @(posedge clk) begin
+    if (env != null && env.test == "flush_balance" && rst_n[0]) begin
+      for (int p = 0; p < NumPlanes; p++) begin
+        cell_hdr_t h;
+        h = ltx_data[0][p][127:0];
+        if (ltx_valid[0][p] && ltx_ready[0][p] && ltx_start[0][p] && h.ctype == CellData && h.dest == 1 &&
+            h.cls == 0)
+          balance[p]++;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (env != null && port_watch && env.now >= watch_from) begin
       for (int a = 0; a < SysAdapters; a++) begin
@@ -187,8 +202,6 @@
             if (ltx_start[a][p]) begin
               tx_beats[a][p] = 0;
               h = ltx_data[a][p][127:0];
-              if (env.test == "flush_balance" && a == 0 && h.ctype == CellData && h.dest == 1 && h.cls == 0)
-                balance[p]++;
               if (env.test == "grant_serve" && a == PeerSrc && h.ctype == CellData && h.dest == GrantDst &&
                   h.cls == PeerClass) begin
                 peer_seq.push_back(h.seq);
@@ -237,7 +250,6 @@
     foreach (answers[a, b]) answers[a][b] = 0;
     foreach (first_answer[a, b]) first_answer[a][b] = -1;
     foreach (other_msgs[a]) other_msgs[a].delete();
-    foreach (balance[p]) balance[p] = 0;
     foreach (last_seq_on[p]) last_seq_on[p] = -1;
     foreach (tx_beats[a, p]) tx_beats[a][p] = CellBeats;
     foreach (rx_beats[a, p]) rx_beats[a][p] = CellBeats;
