@@ -106,7 +106,11 @@ It checks the adapter at two points.
   parsed into packets. This checks the in-cell headers, the bytes, the bad flags,
   sequence order per link and the balance of each flow over the planes (counts within
   one while every plane is live). The balance is counted from the start of traffic,
-  because packets sent during init may find a plane not yet reachable. The parser
+  because packets sent during init may find a plane not yet reachable. A cell may
+  follow later cells of its flow on a link only if the link handed it back (seen on the
+  link's return port) or it stood on offer there while they passed it, and a cell
+  sent without ``no_evidence`` is never followed on its link by an earlier cell of its
+  flow that stayed there. The parser
   also shows which packets each faulted cell touched and which packets never entered
   the fabric. ``credit_cum`` must grow by at least the
   cell's charge, since it also takes credit returned in reports.

@@ -352,7 +352,8 @@ plane to deliver a flow's cells in sending order. On the new plane that order no
 holds, so the old plane must hold the inference back until the cell has arrived:
 
 * Before the hand-back, the old plane has carried only earlier cells of the flow, because
-  a link's queue keeps push order within a class.
+  a link's queue keeps push order within a class. The one exception is a later cell that
+  passed the cell while it stood on offer, and that cell is flagged (below).
 * After it, the flow's rounds soon use the old plane again, once the xoff or stall ends
   or the plane returns. The link therefore flags every data cell that it starts while it
   offers a cell and for ``gap_timeout`` cycles after (``no_evidence``, link note, section

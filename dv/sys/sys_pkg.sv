@@ -229,12 +229,14 @@ package sys_pkg;
     logic [31:0] cum;
     longint on_plane[NumPlanes];
     int last_on_link[NumPlanes];
+    int last_evidence_on_link[NumPlanes];  // latest cell sent without no_evidence
     int handed;  // cells handed back by a link, each of which may move one cell between planes
     // Round restarts the balance check allows for: one for the round that was under way
     // when the count started, and one for each change of the source's live set by a long
     // stall since. Counted from the start of a round the spread is at most one.
     int live_changes;
     bit handed_seq[int];
+    logic [NumPlanes-1:0] offered_seq[int];  // links on which the cell stood on offer
     bit open, blind, mismatch, fault, imbalanced;
     int left, done;
     logic [31:0] tag;
@@ -248,6 +250,7 @@ package sys_pkg;
       dst = d;
       cls = c;
       foreach (last_on_link[p]) last_on_link[p] = -1;
+      foreach (last_evidence_on_link[p]) last_evidence_on_link[p] = -1;
     endfunction
   endclass
 
@@ -763,6 +766,15 @@ package sys_pkg;
       s.handed_seq[int'(h.seq)] = 1'b1;
     endfunction
 
+    // A cell on offer cannot start, so a later cell of its flow may pass it on its link.
+    // The passing cell must then carry no_evidence, since the cell on offer may still follow.
+    function void offered(int a, int link, cell_hdr_t h);
+      sys_stream s;
+      s = get_stream(a, h.dest, h.cls);
+      if (!s.offered_seq.exists(int'(h.seq))) s.offered_seq[int'(h.seq)] = '0;
+      s.offered_seq[int'(h.seq)][link] = 1'b1;
+    endfunction
+
     // CELL STREAM PARSER
     function sys_stream get_stream(int src, int dst, int cls);
       int unsigned k;
@@ -781,16 +793,33 @@ package sys_pkg;
       cell_hdr_t h;
       sys_stream s;
       int d;
+      bit behind, was_offered;
       h = frame[127:0];
       s = get_stream(a, h.dest, h.cls);
-      if (s.last_on_link[plane] >= 0 && !s.handed_seq.exists(int'(h.seq))) begin
-        d = (int'(h.seq) - s.last_on_link[plane] + SeqMod) % SeqMod;
-        if (d == 0 || d >= SeqMod / 2)
+      was_offered = s.offered_seq.exists(int'(h.seq)) && s.offered_seq[int'(h.seq)][plane];
+      if (!s.handed_seq.exists(int'(h.seq))) begin
+        behind = 1'b0;
+        if (s.last_on_link[plane] >= 0) begin
+          d = (int'(h.seq) - s.last_on_link[plane] + SeqMod) % SeqMod;
+          behind = d == 0 || d >= SeqMod / 2;
+        end
+        if (behind && !was_offered)
           fail($sformatf("flow %0d->%0d class %0d sent sequence %0d after %0d on link %0d", a,
                          h.dest, h.cls, h.seq, s.last_on_link[plane], plane));
+        if (!behind) s.last_on_link[plane] = h.seq;
+        if (s.last_evidence_on_link[plane] >= 0) begin
+          d = (int'(h.seq) - s.last_evidence_on_link[plane] + SeqMod) % SeqMod;
+          if (d == 0 || d >= SeqMod / 2)
+            fail($sformatf("flow %0d->%0d class %0d sent sequence %0d on link %0d behind %0d, sent without no_evidence",
+                           a, h.dest, h.cls, h.seq, plane, s.last_evidence_on_link[plane]));
+          else if (!h.no_evidence) s.last_evidence_on_link[plane] = h.seq;
+        end else if (!h.no_evidence) begin
+          s.last_evidence_on_link[plane] = h.seq;
+        end
+      end else begin
+        s.handed_seq.delete(int'(h.seq));
       end
-      if (!s.handed_seq.exists(int'(h.seq))) s.last_on_link[plane] = h.seq;
-      else s.handed_seq.delete(int'(h.seq));
+      s.offered_seq.delete(int'(h.seq));
       if (s.started) begin
         d = (int'(h.seq) - s.next_seq + SeqMod) % SeqMod;
         if (d >= SeqMod / 2) begin
@@ -912,6 +941,8 @@ package sys_pkg;
         s.open = 1'b0;
         s.pkt = null;
         foreach (s.last_on_link[p]) s.last_on_link[p] = -1;
+        foreach (s.last_evidence_on_link[p]) s.last_evidence_on_link[p] = -1;
+        s.offered_seq.delete();
       end
     endfunction
 

@@ -122,10 +122,17 @@ module tb_sys;
     end
 
     // Data cells that a link handed back to the spray, which may then leave on another
-    // plane behind later cells of their flow.
+    // plane behind later cells of their flow, and cells on offer that the spray left,
+    // which later cells of their flow may pass on their own link.
     always @(posedge clk) begin
-      if (env != null && rst_n[a] && (u_adapter.u_spray.ret_ready_o != '0))
-        env.handed_back(a, u_adapter.u_spray.ret_cell.hdr);
+      if (env != null && rst_n[a]) begin
+        for (int l = 0; l < NumPlanes; l++) begin
+          if (u_adapter.tx_ret_valid[l] && u_adapter.tx_ret_ready[l])
+            env.handed_back(a, u_adapter.tx_ret_cell[l].hdr);
+          else if (u_adapter.tx_ret_valid[l])
+            env.offered(a, l, u_adapter.tx_ret_cell[l].hdr);
+        end
+      end
     end
 
     sys_apb_master #(.Adapter(a)) u_apb (
