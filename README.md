@@ -152,6 +152,7 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 | `sys_ci:load90` | `p99` | The p99 delay above the ideal switch of classes 4 and 5 is 3.17 and 3.16 us in Verilator against 3 us, with no loss; the figure has sat at the target over the last landings, moving between classes from run to run. |
 | `sys_ci:a2a_skew_237` | `throughput` | 1,532.7 of 1,600 Gb/s (95.8 %) at 2 us skew with no loss; the destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
 | `sys_ci:grant_serve` | | Four packets of the silent peer with no cell out before its fourth serve were lost (counters 54 and 67), and the destination counted one bad report, as when the peer applies a grant that reached it after its serve (event-driven simulator). |
+| `sys_ci:pull_jumbo` | `recovery` | 1,169.8 of 1,200 Gb/s (97.5 %) delivered from 20 us after the pull under 9,216-byte packets in the short run (Verilator), with no loss; the run passed on the last landing at 100.4 %. Not analysed. |
 | `sys:a2a_1500` | `throughput` | Passes in Verilator; 1,538.5 of 1,600 Gb/s (96.2 %) with no loss in the event-driven simulator. The destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
 | `sys:a2a_9216` | `throughput` | 1,552.4 Gb/s (97.0 %) in Verilator and 1,438.4 (89.9 %) in the event-driven simulator, with no loss. |
 | `sys:ctrl_loss` | `throughput` | Passes in Verilator; 1,569.0 of 1,600 Gb/s (98.1 %) with no loss in the event-driven simulator, the same shortfall of demand as `sys:a2a_1500` without control faults. |
