@@ -343,22 +343,16 @@ Timing and layout
    before the segmenter's planning stage.
 
 ``pnr:units``
-   ``make pnr`` lays the block out unit by unit (``doc/timing.rst``, Layout). Layout now
-   counts the port delays from a flop of the unit at each corner. ``chb_egress_credit``,
-   ``chb_reseq``, ``chb_link_tx``, ``chb_ctrl_resync``, ``chb_link_rx`` and ``chb_voq_mgr``
-   pass that way on this landing's RTL at both corners with no DRC violation and no
-   unrouted net, each routed netlist proved equal to its RTL. ``chb_egress_credit`` had
-   missed hold at the fast corner by 2.6 ps with the ports on the virtual clock.
-   ``chb_plane_health`` and ``chb_regs`` passed in earlier rounds with the ports on the
-   virtual clock and have not been laid out with the current scripts. ``chb_spray``,
-   with its hand-back ready taken from a register, passes at both corners (114.0 ps of
-   setup at the slow corner) and its proof is decided in 393 s. ``chb_reasm``, with the
-   cell writer's link pick now taken from registers, ended the clock tree at -156.2 ps
-   of setup at the slow corner (it was stopped there at -703.7 ps before) and was not
-   routed to the end. Its worst paths cross a die of 667 um between scattered macros:
-   from one header stage of the writer to the next, to the buffer's free count and to
-   the write data of the buffer's RAM tiles, which needs a register in front of each
-   bank.
+   ``make pnr`` lays the block out unit by unit (``doc/timing.rst``, Layout), with the
+   port delays counted from a flop of the unit at each corner. On the final RTL of this
+   landing ``chb_link_tx``, ``chb_reseq``, ``chb_ctrl_resync``, ``chb_egress_credit``,
+   ``chb_plane_health`` and ``chb_regs`` pass at both corners with every net routed, no
+   DRC violation and each routed netlist proved equal to its RTL, and so do
+   ``chb_spray``, ``chb_link_rx`` and ``chb_voq_mgr`` from earlier rounds with their RTL
+   unchanged since. ``chb_reasm`` routed with no DRC violation but missed setup at the
+   slow corner by 5.3 ps (the cell writer to the write pins of a buffer RAM tile) and
+   hold at the fast corner by 1.1 ps, and its proof did not finish. A layout with its
+   repairs aimed past zero slack was not finished when this landing was submitted.
    ``chb_segmenter``, ``chb_req_credit`` and ``chb_ctrl_engine`` were not laid out.
 
 ``gate-sim:top``

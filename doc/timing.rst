@@ -446,13 +446,13 @@ routed netlist (buffers and taps included).
      - proof
      - result
    * - ``chb_link_tx``
-     - 4
-     - 34,949
-     - 4,727
-     - 161.4
-     - 11.2
-     - 479.3
-     - 3.5
+     - 6
+     - 34,769
+     - 4,634
+     - 96.6
+     - 12.1
+     - 427.1
+     - 7.4
      - 0
      - 0
      - proved
@@ -470,37 +470,37 @@ routed netlist (buffers and taps included).
      - proved
      - pass
    * - ``chb_plane_health``
-     - 1
-     - 43,030
-     - 5,088
-     - 201.9
-     - 5.4
-     - 627.3
-     - 13.9
+     - 6
+     - 27,963
+     - 3,739
+     - 203.3
+     - 9.5
+     - 693.0
+     - 1.9
      - 0
      - 0
      - proved
      - pass
    * - ``chb_regs``
-     - 2
-     - 43,592
-     - 5,693
-     - 58.2
-     - 11.5
-     - 310.9
-     - 9.4
+     - 6
+     - 36,940
+     - 5,155
+     - 145.1
+     - 16.0
+     - 445.4
+     - 8.3
      - 0
      - 0
      - proved
      - pass
    * - ``chb_ctrl_resync``
-     - 4
-     - 90,117
-     - 12,119
-     - 159.0
-     - 15.5
-     - 408.0
-     - 7.0
+     - 6
+     - 94,270
+     - 12,350
+     - 86.4
+     - 14.8
+     - 380.5
+     - 11.8
      - 0
      - 0
      - proved
@@ -518,13 +518,13 @@ routed netlist (buffers and taps included).
      - proved
      - pass
    * - ``chb_reseq``
-     - 4
-     - 85,681
-     - 32,377
-     - 91.8
-     - 55.5
-     - 388.6
-     - 13.3
+     - 6
+     - 82,931
+     - 32,183
+     - 63.2
+     - 36.8
+     - 372.6
+     - 13.5
      - 0
      - 0
      - proved
@@ -542,19 +542,31 @@ routed netlist (buffers and taps included).
      - proved
      - pass
    * - ``chb_egress_credit``
-     - 4
-     - 175,294
-     - 54,328
-     - 83.8
-     - 18.8
-     - 414.5
-     - 10.9
+     - 6
+     - 193,039
+     - 55,612
+     - 92.6
+     - 12.7
+     - 427.9
+     - 10.5
      - 0
      - 0
      - proved
      - pass
 
-The column attempt tells which of five rounds of ``make pnr`` a row comes from. In the
+The sixth round laid out the units that this landing's RTL or scripts changed, on the
+final RTL with the current scripts: ``chb_egress_credit``, ``chb_reseq``,
+``chb_ctrl_resync``, ``chb_plane_health`` and ``chb_regs`` in one call of ``make pnr``
+with three layouts at once (1,836 s, 793 s, 1,160 s, 259 s and 321 s from synthesis to
+proof, peak memory 4.5 GB for ``chb_egress_credit`` and at most 2.2 GB for the others),
+and ``chb_link_tx`` alone (331 s). ``chb_egress_credit`` had missed setup at WC by
+31.3 ps in a first layout of this round, from the DWRR pointer of its grant scheduler
+through the class choice and the round robin over 256 sources to ``u_sched.req_src_q``.
+The round robin of each class now runs beside the class choice, and the unit meets with
+92.6 ps. ``chb_spray`` was laid out in the fifth round on the RTL it has now, and
+``chb_link_rx`` and ``chb_voq_mgr`` in the fourth, with their RTL unchanged since.
+
+The column attempt tells which of six rounds of ``make pnr`` a row comes from. In the
 first, a unit took 8 to 20 minutes from synthesis to proof with 2 cores for layout, on a
 machine with a load of 15 to 60. The row of ``chb_plane_health`` is its second layout
 of that round, with the hold hook. The second round laid out ``chb_link_rx``,
@@ -763,6 +775,14 @@ which units start, so the longest (``chb_reasm``, then ``chb_spray`` and
   (``u_buffer.credit_q``, -112 ps), to the write stage (-74 ps) and to the RAM write
   data (-66 ps), and ``cell_ready_o`` meets with 28.9 ps. That layout was not routed
   to the end or proved.
+
+  In the sixth round, on the final RTL, a layout routed every net with no DRC violation
+  in 8,052 s (7.8 GB peak) and missed setup at WC by 5.3 ps, from ``u_writer.c_admitted_q``
+  to the write pins of a RAM tile of the buffer, and hold at BC by 1.1 ps, between two
+  entries of the reader's chunk queue. Its proof ended with exit 2 when the machine's disk
+  filled, so it is not counted. The reassembler's repairs now aim 20 ps past zero for
+  setup and 10 ps for hold (``syn/config.mk``), because routing moved the slack of both
+  paths by more than was left after repair.
 
 Netlist simulation
 ------------------

@@ -128,9 +128,9 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | RTL line and branch coverage | 98.9 % and 93.8 %; 84 of 84 cover points | 90 % | `make coverage` |
 | mutants | 36 rows: 31 killed, 3 shown equivalent, 2 waived, 0 surviving, on the last landing's RTL; the rows were followed to their moved lines and not run again before this landing was submitted | 30, at most 2 waived | `make mutants` |
 | whole block at the slow corner, full build | 2,106,382 cells, 2,968 macros, 3.34 mm2, -1,665 ps (segmenter placement) | no negative slack at 575 MHz | `make synth` (before the egress check and before this landing's timing changes, `doc/timing.rst`) |
-| units alone, pnr build, slow corner | on this landing's final RTL `chb_ctrl_resync` +3 ps and `chb_reseq` +16 ps, and on their branches `chb_link_tx` +54, `chb_reasm` +37, `chb_req_credit` +37, `chb_spray` +22 and `chb_egress_credit` +50 ps; `chb_segmenter` misses by 456 ps; the other units meet from earlier runs with their RTL unchanged | no negative slack at 575 MHz | the synthesis script on one unit (`doc/timing.rst`) |
+| units alone, pnr build, slow corner | on this landing's final RTL `chb_link_tx` +31 ps, `chb_reseq` +26, `chb_ctrl_resync` +5, `chb_reasm` +19, `chb_spray` +22, `chb_req_credit` +37 and `chb_egress_credit` 0 (meets); `chb_segmenter` misses by 456 ps; the other units meet from earlier runs with their RTL unchanged | no negative slack at 575 MHz | the synthesis script on one unit (`doc/timing.rst`) |
 | resequencer alone, full build, slow corner | +26 ps, 87,335 cells, 256 macros, before this landing's intake and inference changes | no negative slack at 575 MHz | `make synth TOP=chb_reseq` |
-| layout, unit by unit, pnr build | `chb_egress_credit` (+83.8 ps setup at the slow corner, +10.9 ps hold at the fast one), `chb_reseq` (+91.8 ps), `chb_link_tx` (+161.4 ps), `chb_ctrl_resync` (+159.0 ps), `chb_link_rx` (+47.8 ps) and `chb_voq_mgr` (+69.5 ps) laid out on this landing's RTL with the port delays counted from a flop of the unit, `chb_spray` (+114.0 ps, +5.2 ps) laid out alone with its hand-back ready from a register, and `chb_plane_health` and `chb_regs` from earlier rounds with the ports on the virtual clock, pass at both corners with no DRC violation, each routed netlist proved equal to its RTL; `chb_reasm`, with its link pick from registers, ended the clock tree at -156.2 ps (was -703.7 ps) and was not routed to the end | every net routed, no DRC, no negative slack at both corners | `make pnr` (`doc/timing.rst`) |
+| layout, unit by unit, pnr build | on this landing's final RTL `chb_link_tx` (+96.6 ps setup at the slow corner), `chb_reseq` (+63.2), `chb_ctrl_resync` (+86.4), `chb_egress_credit` (+92.6), `chb_plane_health` (+203.3) and `chb_regs` (+145.1), and from earlier rounds with their RTL unchanged `chb_spray` (+114.0), `chb_link_rx` and `chb_voq_mgr`, pass at both corners with no DRC violation, each routed netlist proved equal to its RTL; `chb_reasm` routed with no DRC violation at -5.3 ps setup (slow corner) and -1.1 ps hold (fast corner), its proof unfinished | every net routed, no DRC, no negative slack at both corners | `make pnr` (`doc/timing.rst`) |
 | CI script on a clean clone | on this landing's RTL, 8 cores: lint 26 s, elaboration 18 s, `make test` 928 s (582 runs passing, 8 listed target misses, none failing), coverage 10 s; the mutation and proof steps were still running when it was submitted; 2 cores not measured this landing (65 minutes on the last) | 90 minutes on 2 cores, about 25 on 8 | `.ci/run` |
 
 ## Known issues
@@ -168,6 +168,6 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 | `formal:credit-prove` | | Undecided: the one-step induction query did not finish in 15 minutes with Yices or 24 with Bitwuzla, and abc pdr was still open after 30 minutes; the task has a 120 s limit in CI. |
 | `formal:spray_progress-prove` | | No progress bound is proved with the links' hand-back: abc pdr had no answer in its 1,200 s limit (run with a bound of 73, which fails), and the restricted proof's rank invariant does not hold once handed-back cells take link turns. The proved bound of 67 holds only with the hand-back ports tied off; with the links a wait of 74 cycles is found and 74 is checked to depth 82 only. Outside CI (`make formal-long`). |
 | `synth:segmenter` | | The segmenter misses 1,739 ps by 456 ps alone, from the input buffer through parse's pieces of a beat to the replication buffer's store register; the whole block was not synthesized again. |
-| `pnr:units` | | `chb_reasm` ended the clock tree at -156.2 ps on paths across its die (header stages, free count, RAM write data) and was not routed to the end; `chb_plane_health` and `chb_regs` were laid out only before the port delay hook; `chb_segmenter`, `chb_req_credit` and `chb_ctrl_engine` were not laid out. |
+| `pnr:units` | | `chb_reasm` misses setup at the slow corner by 5.3 ps and hold at the fast corner by 1.1 ps after routing, and its proof did not finish; `chb_segmenter`, `chb_req_credit` and `chb_ctrl_engine` were not laid out. |
 | `bound:multicast_start` | | No run: by the stages' figures the first copy of a multicast packet whose flow has one link left in its plane round takes up to 53 cycles from start to first cell, against 48 (`doc/open_issues.rst`). |
 | `gate-sim:top` | | The netlist test of the top has not run on a netlist of the top. |
