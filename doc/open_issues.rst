@@ -13,39 +13,31 @@ The short set (``dv/sys_ci``) runs in ``make test``, each run in one simulator, 
 both simulators in ``make test-system``. On this landing's RTL ``make test`` passed every short
 run but those listed in the README, each a target miss with no loss.
 
-``sys_ci:a2a_64``
-   All-to-all at 64 bytes over four adapters delivers 1,582.0 of 1,600 Gb/s (98.9 %) in
-   Verilator, with no loss, no receive overrun and no control overrun, against 99 %. The
-   same run passes in the event-driven simulator, and the full-length run passes in both.
-   Where the missing 1.1 % goes in the short window was not analysed.
-
 ``sys_ci:single``
-   One flow delivers 394.6 of 400 Gb/s in Verilator with no loss (391.6 on the last
-   landing, when the source's VOQ had cells but no dequeue token in 19.7 % of its
-   cycles, so the flow waits for credit). The full-length run passes in both simulators.
+   One flow delivers 392.8 of 400 Gb/s in Verilator with no loss. On an earlier landing
+   the source's VOQ had cells but no dequeue token in 19.7 % of its cycles, so the flow
+   waits for credit. The full-length run passed in both simulators on the last landing.
 
 ``sys_ci:load90``
-   At 90 % load the p99 delay above the ideal switch of class 7 is 3.07 to 3.11 us in
-   Verilator against 3 us, with no loss, and the other classes are at 2.26 to 2.74 us.
-   The run passed at 2.95 us on the last landing. Runs of the RTL before the
-   resequencer's turns and the segmenter's planning stage at seeds 20 and 21 also missed
-   in one class, and the mean over the classes did not rise, so the figure sits at the
-   target rather than moving with one change. The full-length run misses in both
-   simulators (Full-length system runs).
+   At 90 % load the p99 delay above the ideal switch of classes 4 and 5 is 3.10 and
+   3.01 us in Verilator against 3 us, with no loss. The class that misses moves from run
+   to run and the mean over the classes has not risen, so the figure sits at the target
+   rather than moving with one change. The full-length run misses in both simulators
+   (Full-length system runs).
 
 ``sys_ci:a2a_skew_237``
    All-to-all at 237 bytes with plane delays spread from 0 to 1,150 cycles (2 us)
-   delivers 1,520 of 1,600 Gb/s (95.0 %) with no loss or refusal. A probe of the
-   destinations showed them wanting to grant in only 670 to 780 of 3,000 cycles, never
-   held back by the free buffer, the watermark or pacing, while in 94 to 96 % of the
-   cycles in which a VOQ held cells without a token its destination had no demand left
-   for that context. The loop is short of demand, not of grants: a destination hears of
-   new backlog up to one spacing (352 cycles) plus one control plane delay after it
-   arrives. A warm-up of 6,000 cycles instead of 1,500 gave 94.1 %. Third attempt at
-   this figure, with no RTL change (credit note, section on the 2 us skew shortfall).
+   delivers 1,526.1 of 1,600 Gb/s (95.4 %) with no loss or refusal. A probe of the
+   destinations on an earlier landing showed them wanting to grant in only 670 to 780 of
+   3,000 cycles, while in 94 to 96 % of the cycles in which a VOQ held cells without a
+   token its destination had no demand left for that context. The loop is short of
+   demand, not of grants (credit note, section on the 2 us skew shortfall).
 
-``sys_ci:fault_pull`` now passes: with 1e-5 corrupt cells, control-cell loss and plane 5
-pulled at full load it is back at 99 % of 1,600 Gb/s 5.83 us after the pull in Verilator.
+``sys_ci:pull_jumbo``
+   With plane 5 pulled at full load under 9,216-byte packets, 1,169.8 of 1,200 Gb/s
+   (97.5 %) is delivered from 20 us after the pull to the end of the short window, with
+   no loss, against 99 %. The run passed at 100.4 % on the last landing. Which of this
+   landing's changes moved it was not analysed.
 
 Full-length system runs
 -----------------------
@@ -322,7 +314,10 @@ Proofs, coverage and mutants
    invariant is missing or the query is only too slow is not known. The task has a limit
    of 120 s in ``make formal`` and ends as a time-out.
 
-Every cover point is hit in ``make test``. ``c_split_write`` (``chb_reasm_writer``, a
+Every cover point but ``c_ret_class_moved`` of ``chb_spray`` is hit in ``make test``. That
+one needs a link to turn its offer to its other blocked cell in the cycle in which the
+spray takes it, and no Verilator run, nor seeds 21 to 26 of three hand-back runs of
+``dv/unit/spill``, reached it. ``c_split_write`` (``chb_reasm_writer``, a
 cell written over two cycles) is reached only by cells beyond the credit figure
 (``reasm:split_beyond``), and ``reasm:split_credit`` checks that no cell within the
 figure is split (``doc/coverage.rst``). The cover point that the sizing of the

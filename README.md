@@ -90,8 +90,8 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 
 | figure | measured | target | measured by |
 |---|---|---|---|
-| all-to-all, four adapters, 400 Gb/s offered by each, at 64, 65, 237, 1,500 bytes and IMIX | at full length 1,599.8 to 1,602.9 Gb/s in Verilator and 9,216 bytes at 1,552.4 (97.0 %); in the event-driven simulator 64, 65, 237 bytes and IMIX pass, 1,500 bytes reach 1,538.5 (96.2 %) and 9,216 bytes 1,438.4 (89.9 %); no loss and no overrun in any; the short 64-byte run 1,596.2 (99.8 %) in Verilator on this landing's RTL; the full-length figures are from the last landing | 99 %, zero loss | `make test-system` (`sys:a2a_*`), `make test` (`sys_ci:a2a_64`) |
-| the same with plane delays spread over 2 us | 96.4 to 98.3 % in Verilator and 96.7 to 98.9 % in the event-driven simulator at 64 to 1,500 bytes and IMIX (1,500 bytes passes in Verilator and 237 bytes in the event-driven simulator), 9,216 bytes at 96.7 and 88.5 %; no loss in any; 95.0 % in the short 237-byte run | 99 %, zero loss | `make test-system` (`sys:a2a_skew_*`, `sys:skew`), `make test` (`sys_ci:a2a_skew_237`) |
+| all-to-all, four adapters, 400 Gb/s offered by each, at 64, 65, 237, 1,500 bytes and IMIX | at full length 1,599.8 to 1,602.9 Gb/s in Verilator and 9,216 bytes at 1,552.4 (97.0 %); in the event-driven simulator 64, 65, 237 bytes and IMIX pass, 1,500 bytes reach 1,538.5 (96.2 %) and 9,216 bytes 1,438.4 (89.9 %); no loss and no overrun in any; the short 64-byte run 1,594.3 (99.6 %) in Verilator on this landing's RTL; the full-length figures are from the last landing | 99 %, zero loss | `make test-system` (`sys:a2a_*`), `make test` (`sys_ci:a2a_64`) |
+| the same with plane delays spread over 2 us | 96.4 to 98.3 % in Verilator and 96.7 to 98.9 % in the event-driven simulator at 64 to 1,500 bytes and IMIX (1,500 bytes passes in Verilator and 237 bytes in the event-driven simulator), 9,216 bytes at 96.7 and 88.5 %; no loss in any; 95.4 % in the short 237-byte run | 99 %, zero loss | `make test-system` (`sys:a2a_skew_*`, `sys:skew`), `make test` (`sys_ci:a2a_skew_237`) |
 | one flow, 1,500-byte packets | passes at full length in both simulators on the last landing, 392.9 Gb/s in the short run (Verilator); 391.0 at 2 us skew in both | 400 Gb/s | `make test-system` (`sys:single`, `sys:single_skew`), `make test` (`sys_ci:single`) |
 | p99 delay above the ideal output-queued switch, 90 % load, per class | short run: class 7 at 3.07 to 3.11 us (Verilator) and a pass in the event-driven simulator; full length: 2.25 to 2.94 us in seven classes and 3.17 us in class 7 (Verilator), 2.06 to 2.89 us in six classes and 3.55 and 3.94 us in classes 6 and 7 (event-driven simulator), no loss | 3 us | `make test` (`sys_ci:load90`), `make test-system` (`sys:load90`) |
 | credit loop round trip, mean by Little's law | 652 to 697 cycles at equal delays, 2,084 to 2,550 at 2 us skew (Verilator, full length) | budget 707 and 2,907 (`doc/credit.rst`) | `make test-system` (`sys:a2a_*`) |
@@ -107,7 +107,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | spray scheduler, single flow over 8 and 7 planes | 0.5 and 0.4375 cells per cycle | 400 Gb/s | `make test TESTS=dv/unit/spray` (`single_flow`) |
 | spray scheduler, live links' slots used with one plane down, flows short of credit | 100 % | 99 % | `make test TESTS=dv/unit/spray` (`slots_down`, `slots_down_6`) |
 | spray scheduler, departed cells per plane of a flow flushed six times in its bursts | at most one apart | at most one apart | same (`flush_balance`) |
-| data cell that its link cannot send (class in xoff 5,200 cycles, plane down, PCS stalled 3,000 cycles), spray and eight links | every cell sent once on another link, none lost, at most 222 cycles from push to first beat while some link could carry it; `all_blocked` waits 301 cycles against a bound of 300 in the event-driven simulator (Known issues) | no loss, within the gap timeout (2,300) | `make test TESTS=dv/unit/spill` |
+| data cell that its link cannot send (class in xoff 5,200 cycles, plane down, PCS stalled 3,000 cycles), spray and eight links | every cell sent once on another link, none lost, at most 198 cycles from push to first beat while some link could carry it; in the hand-back runs 7 to 8 loss inferences a run held back by the `no_evidence` flag and no handed-back cell inferred lost | no loss, within the gap timeout (2,300) | `make test TESTS=dv/unit/spill` |
 | reassembler, 64-byte packets sustained, and 1,500-byte packets | 1.46 packets and 214 bytes per cycle | 1.36 packets, 128 bytes | `make test TESTS=dv/unit/reasm` (`perf64`, `perf1500`) |
 | cell writer's turn after a cell arrives: 64 and 1,500 bytes, the fullest credit fill with free granules in few banks, the same fill with two banks read, 48 cut packets | within 8 cycles, no cell split | 16 (receive slots) | `make test TESTS=dv/unit/reasm` (`turn64`, `turn1500`, `crowded`, `split_credit`, `cut_chains`) |
 | cell writer's turn, packed 64- and 65-byte packets of three sources in every class and port at the full cell rate | 8 cycles, the resequencer's output never refused | 16 (receive slots) | `make test TESTS=dv/unit/reasm` (`turn_packed`, `turn_packed_65`) |
@@ -125,13 +125,13 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | latest start after pause, behind jumbo packets | 37 cycles | 64 | same (`pause_jumbo`) |
 | spray progress bound, flow dequeued within | with the links' hand-back: a wait of 74 cycles found, so 73 fails; 74 checked to depth 82 only, which covers waits that begin by cycle 6; no unbounded proof; with the hand-back ports tied off: 67 proved by induction (66 also proves, 65 fails) | a stated bound | `make formal-long` (`spray_progress-bmc`, `bound_cover`, `prove`), `make formal` (`spray_progress-tied_off`) |
 | credit message model (five start-state runs), resequencer pipeline model | 2,577,218 and 551,363 states, no error; longest run 55 s against the 300 s limit | | `make model` |
-| RTL line and branch coverage | 98.9 % and 93.8 %; 84 of 84 cover points | 90 % | `make coverage` |
+| RTL line and branch coverage | 98.9 % and 93.9 %; 88 of 89 cover points | 90 % | `make coverage` |
 | mutants | 36 rows: 31 killed, 3 shown equivalent, 2 waived, 0 surviving, on the last landing's RTL; the rows were followed to their moved lines and not run again before this landing was submitted | 30, at most 2 waived | `make mutants` |
 | whole block at the slow corner, full build | 2,106,382 cells, 2,968 macros, 3.34 mm2, -1,665 ps (segmenter placement) | no negative slack at 575 MHz | `make synth` (before the egress check and before this landing's timing changes, `doc/timing.rst`) |
 | units alone, pnr build, slow corner | on this landing's final RTL `chb_link_tx` +31 ps, `chb_reseq` +26, `chb_ctrl_resync` +5, `chb_reasm` +19, `chb_spray` +22, `chb_req_credit` +37 and `chb_egress_credit` 0 (meets); `chb_segmenter` misses by 456 ps; the other units meet from earlier runs with their RTL unchanged | no negative slack at 575 MHz | the synthesis script on one unit (`doc/timing.rst`) |
 | resequencer alone, full build, slow corner | +26 ps, 87,335 cells, 256 macros, before this landing's intake and inference changes | no negative slack at 575 MHz | `make synth TOP=chb_reseq` |
 | layout, unit by unit, pnr build | on this landing's final RTL `chb_link_tx` (+96.6 ps setup at the slow corner), `chb_reseq` (+63.2), `chb_ctrl_resync` (+86.4), `chb_egress_credit` (+92.6), `chb_plane_health` (+203.3) and `chb_regs` (+145.1), and from earlier rounds with their RTL unchanged `chb_spray` (+114.0), `chb_link_rx` and `chb_voq_mgr`, pass at both corners with no DRC violation, each routed netlist proved equal to its RTL; `chb_reasm` routed with no DRC violation at -5.3 ps setup (slow corner) and -1.1 ps hold (fast corner), its proof unfinished | every net routed, no DRC, no negative slack at both corners | `make pnr` (`doc/timing.rst`) |
-| CI script on a clean clone | on this landing's RTL, 8 cores: lint 26 s, elaboration 18 s, `make test` 928 s (582 runs passing, 8 listed target misses, none failing), coverage 10 s; the mutation and proof steps were still running when it was submitted; 2 cores not measured this landing (65 minutes on the last) | 90 minutes on 2 cores, about 25 on 8 | `.ci/run` |
+| CI script on a clean clone | on this landing's RTL, 8 cores, beside three layouts: lint 89 s, elaboration 43 s, `make test` 2,229 s (607 runs passing, 8 listed target misses, none failing; 13,151 s of CPU), coverage as listed, proofs 9 passing and 1 listed; 2 cores not measured, and the CPU time of `make test` alone is above 90 minutes on 2 cores | 90 minutes on 2 cores, about 25 on 8 | `.ci/run` |
 
 ## Known issues
 
@@ -148,10 +148,9 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 |---|---|---|
 | `reasm:perf64_burst` | `burst_rate` | Packed 64-byte packets leave in bursts at 1.44 packets per cycle against 2, capped by two granule reads a cycle. |
 | `reasm:perf64_burst_nopack` | `burst_rate` | The same burst target missed without packing, at 1.8 packets per cycle. |
-| `sys_ci:single` | `throughput` | 392.9 of 400 Gb/s in Verilator with no loss; the source waits for credit in part of its cycles. |
-| `sys_ci:load90` | `p99` | The p99 delay above the ideal switch of classes 4 and 5 is 3.17 and 3.16 us in Verilator against 3 us, with no loss; the figure has sat at the target over the last landings, moving between classes from run to run. |
-| `sys_ci:a2a_skew_237` | `throughput` | 1,532.7 of 1,600 Gb/s (95.8 %) at 2 us skew with no loss; the destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
-| `sys_ci:grant_serve` | | Four packets of the silent peer with no cell out before its fourth serve were lost (counters 54 and 67), and the destination counted one bad report, as when the peer applies a grant that reached it after its serve (event-driven simulator). |
+| `sys_ci:single` | `throughput` | 392.8 of 400 Gb/s in Verilator with no loss; the source waits for credit in part of its cycles. |
+| `sys_ci:load90` | `p99` | The p99 delay above the ideal switch of classes 4 and 5 is 3.10 and 3.01 us in Verilator against 3 us, with no loss; the figure has sat at the target over the last landings, moving between classes from run to run. |
+| `sys_ci:a2a_skew_237` | `throughput` | 1,526.1 of 1,600 Gb/s (95.4 %) at 2 us skew with no loss; the destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
 | `sys_ci:pull_jumbo` | `recovery` | 1,169.8 of 1,200 Gb/s (97.5 %) delivered from 20 us after the pull under 9,216-byte packets in the short run (Verilator), with no loss; the run passed on the last landing at 100.4 %. Not analysed. |
 | `sys:a2a_1500` | `throughput` | Passes in Verilator; 1,538.5 of 1,600 Gb/s (96.2 %) with no loss in the event-driven simulator. The destinations lack the demand the waiting sources hold (`doc/credit.rst`). |
 | `sys:a2a_9216` | `throughput` | 1,552.4 Gb/s (97.0 %) in Verilator and 1,438.4 (89.9 %) in the event-driven simulator, with no loss. |
@@ -167,7 +166,9 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 | `sys:pull_jumbo` | `recovery` | 1,164.6 of 1,200 Gb/s (97.1 %) delivered from 20 us after the pull under 9,216-byte packets (Verilator), measured before this landing's spray and link changes and not run since. |
 | `formal:credit-prove` | | Undecided: the one-step induction query did not finish in 15 minutes with Yices or 24 with Bitwuzla, and abc pdr was still open after 30 minutes; the task has a 120 s limit in CI. |
 | `formal:spray_progress-prove` | | No progress bound is proved with the links' hand-back: abc pdr had no answer in its 1,200 s limit (run with a bound of 73, which fails), and the restricted proof's rank invariant does not hold once handed-back cells take link turns. The proved bound of 67 holds only with the hand-back ports tied off; with the links a wait of 74 cycles is found and 74 is checked to depth 82 only. Outside CI (`make formal-long`). |
+| `coverage:cover` | | Cover point `c_ret_class_moved` of the spray scheduler (a handed-back cell whose link turned its offer to its other blocked cell in the cycle of the take) is hit by no Verilator run; seeds 21 to 26 of three hand-back runs of `dv/unit/spill` did not reach it either. The other 88 cover points are hit. |
 | `synth:segmenter` | | The segmenter misses 1,739 ps by 456 ps alone, from the input buffer through parse's pieces of a beat to the replication buffer's store register; the whole block was not synthesized again. |
 | `pnr:units` | | `chb_reasm` misses setup at the slow corner by 5.3 ps and hold at the fast corner by 1.1 ps after routing, and its proof did not finish; `chb_segmenter`, `chb_req_credit` and `chb_ctrl_engine` were not laid out. |
 | `bound:multicast_start` | | No run: by the stages' figures the first copy of a multicast packet whose flow has one link left in its plane round takes up to 53 cycles from start to first cell, against 48 (`doc/open_issues.rst`). |
+| `ci:two_cores` | | The CI script was not timed on 2 cores. `make test` used 13,151 s of CPU on 8 cores with three layouts beside it, which on 2 cores would exceed the 90 minutes. |
 | `gate-sim:top` | | The netlist test of the top has not run on a netlist of the top. |
