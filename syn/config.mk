@@ -45,15 +45,6 @@ export MACRO_PLACE_HALO = 5 5
 export CORE_UTILIZATION = 25
 endif
 
-# The reassembler's write path from its cell writer to the buffer macros ended routing
-# 5 ps short of the clock, and a reader path 1 ps short of hold at the fast corner, with
-# repair aimed at zero slack. Its repair aims past zero by the change that routing made
-# to the wires.
-ifeq ($(UNIT),chb_reasm)
-export SETUP_SLACK_MARGIN = 20
-export HOLD_SLACK_MARGIN = 10
-endif
-
 # A unit has thousands of ports, more than every second track of a small die gives.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 

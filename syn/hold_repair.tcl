@@ -2,11 +2,7 @@
 # The stock repair after the clock tree stops at its buffer limit on units with
 # thousands of port bits, so hold is repaired again with a larger share of buffers.
 # Reaching that limit too is an error of repair_timing, which is caught so that the
-# flow goes on and the final checks report what is left. A unit may set a margin.
-set hold_margin 0
-if {[info exists ::env(HOLD_SLACK_MARGIN)]} {
-  set hold_margin $::env(HOLD_SLACK_MARGIN)
-}
-if {[catch {repair_timing -hold -hold_margin $hold_margin -max_buffer_percent 40} message]} {
+# flow goes on and the final checks report what is left.
+if {[catch {repair_timing -hold -hold_margin 0 -max_buffer_percent 40} message]} {
   puts "hold repair stopped: $message"
 }
