@@ -346,8 +346,9 @@ Timing and layout
    ``chb_spray``, ``chb_link_rx`` and ``chb_voq_mgr`` from earlier rounds with their RTL
    unchanged since. ``chb_reasm`` routed with no DRC violation but missed setup at the
    slow corner by 5.3 ps (the cell writer to the write pins of a buffer RAM tile) and
-   hold at the fast corner by 1.1 ps, and its proof did not finish. A layout with its
-   repairs aimed past zero slack was not finished when this landing was submitted.
+   hold at the fast corner by 1.1 ps, and its proof did not finish. A second layout with
+   its repairs aimed past zero slack met hold but missed setup by 81.7 ps on the same
+   path, which needs a register in front of each buffer bank (``doc/timing.rst``).
    ``chb_segmenter``, ``chb_req_credit`` and ``chb_ctrl_engine`` were not laid out.
 
 ``gate-sim:top``

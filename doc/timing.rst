@@ -780,9 +780,11 @@ which units start, so the longest (``chb_reasm``, then ``chb_spray`` and
   in 8,052 s (7.8 GB peak) and missed setup at WC by 5.3 ps, from ``u_writer.c_admitted_q``
   to the write pins of a RAM tile of the buffer, and hold at BC by 1.1 ps, between two
   entries of the reader's chunk queue. Its proof ended with exit 2 when the machine's disk
-  filled, so it is not counted. The reassembler's repairs now aim 20 ps past zero for
-  setup and 10 ps for hold (``syn/config.mk``), because routing moved the slack of both
-  paths by more than was left after repair.
+  filled, so it is not counted. A second layout with the reassembler's setup repair
+  aimed 20 ps and its hold repair 10 ps past zero met hold at both corners but missed
+  setup at WC by 81.7 ps (TNS -3.7 ns), from the writer's cell register
+  (``u_writer.c_buf_q``) to the write pins of a RAM tile, so those margins were taken
+  back. The write path needs the register in front of each bank described above.
 
 Netlist simulation
 ------------------
