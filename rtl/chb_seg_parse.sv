@@ -10,7 +10,8 @@ module chb_seg_parse
   // BEATS
   input logic in_valid_i,
   input logic [HostBits-1:0] in_data_i,
-  input host_rx_seg_t [HostSegs-1:0] in_seg_i,
+  input seg_piece_t [2:0] in_pieces_i,
+  input logic [1:0] in_count_i,
   output logic in_pop_o,
 
   // GROUPS
@@ -33,34 +34,18 @@ module chb_seg_parse
 
   localparam int unsigned ReplWidth = HostBits + 15;
 
-  typedef enum logic [1:0] {
-    EndOpen = 2'd0,
-    EndEop = 2'd1,
-    EndMissing = 2'd2
-  } end_e;
-
-  typedef struct packed {
-    logic sop;
-    logic [7:0] start;
-    logic [7:0] stop;
-    end_e kind;
-    logic err;
-    host_rx_meta_t meta;
-  } piece_t;
-
   // HOST PACKET STATE
-  logic hp_active_q, hp_active_d;
   logic hp_drop_q, hp_drop_d;
   logic hp_mcast_q, hp_mcast_d;
   logic [VoqW-1:0] hp_voq_q, hp_voq_d;
   logic [LenW-1:0] hp_len_q, hp_len_d;
   logic [PortW-1:0] hp_port_q, hp_port_d;
   logic [ClassIdW-1:0] hp_cls_q, hp_cls_d;
-  logic [RcvW-1:0] hp_rcv_q, hp_rcv_d;
+  logic [LenW-1:0] hp_left_q, hp_left_d;  // declared bytes not yet received
+  logic hp_over_q, hp_over_d;
 
   // BEAT PROGRESS
   logic [1:0] cur_q, cur_d;
-  logic beat_open_q, beat_open_d;
   logic [LenW-1:0] pad_left_q, pad_left_d;
 
   // MULTICAST
@@ -86,7 +71,7 @@ module chb_seg_parse
 
   logic rb_wr;
   logic [ReplW-1:0] rb_waddr;
-  logic [ReplWidth-1:0] rb_wdata;
+  logic [14:0] rb_wspan;  // first byte and byte count of the stored word
   logic rb_wr_q;
   logic [ReplW-1:0] rb_waddr_q;
   logic [ReplWidth-1:0] rb_wdata_q;
@@ -106,50 +91,17 @@ module chb_seg_parse
   seg_group_t group;
   logic advance;
 
-  piece_t [3:0] pieces;  // the fourth stays empty
+  seg_piece_t [3:0] pieces;  // the fourth stays empty
   logic [1:0] npieces;
-  logic open_in;
+  seg_count_t open_count;
 
   assign advance = !out_valid_q || out_ready_i;
-  assign open_in = (cur_q == 2'd0) ? hp_active_q : beat_open_q;
+  assign pieces = {seg_piece_t'('0), in_pieces_i};
+  assign npieces = in_count_i;
 
-  // PIECES OF THE HEAD BEAT
-  // A beat holds the end of the open packet and up to two starts, in lane order.
-  always_comb begin
-    logic open;
-    int unsigned n;
-    pieces = '0;
-    n = 0;
-    open = open_in;
-    for (int s = 0; s < HostSegs; s++) begin
-      if (in_seg_i[s].eop && open && n < 3) begin
-        pieces[n].stop = 8'(16 * (4 * s + int'(in_seg_i[s].eop_lane)) + int'(in_seg_i[s].eop_bytes) + 1);
-        pieces[n].kind = EndEop;
-        pieces[n].err = in_seg_i[s].err;
-        n++;
-        open = 1'b0;
-      end
-      if (in_seg_i[s].sop && n < 3) begin
-        if (open) begin
-          pieces[n].stop = 8'(16 * (4 * s + int'(in_seg_i[s].sop_lane)));
-          pieces[n].kind = EndMissing;
-          n++;
-        end
-        if (n < 3) begin
-          pieces[n].sop   = 1'b1;
-          pieces[n].start = 8'(16 * (4 * s + int'(in_seg_i[s].sop_lane)));
-          pieces[n].meta  = in_seg_i[s].meta;
-        end
-        open = 1'b1;
-      end
-    end
-    if (open && n < 3) begin
-      pieces[n].stop = 8'(HostBytes);
-      pieces[n].kind = EndOpen;
-      n++;
-    end
-    npieces = 2'(n);
-  end
+  // Only the first piece of a beat can continue a packet, so only its count is taken
+  // from the packet state. The counts of starts come with the beat.
+  assign open_count = piece_count(hp_left_q, hp_over_q, in_pieces_i[0].bytes);
 
   // WORK FOR THIS CYCLE
   always_comb begin
@@ -158,15 +110,16 @@ module chb_seg_parse
     logic [1:0] nops;
     logic [1:0] runt_n, dest_n, empty_n;
     seg_op_t op;
-    piece_t pc;
+    // The byte count of a piece is read before the loop, and only for the first piece.
+    /* verilator lint_off UNUSEDSIGNAL */
+    seg_piece_t pc;
+    /* verilator lint_on UNUSEDSIGNAL */
+    seg_count_t count;
     logic go;
     logic runt;
     logic pend;
     logic taken;
     logic [AdapterW-1:0] dest;
-    logic [7:0] nbytes;
-    logic [7:0] take;
-    logic [RcvW-1:0] rcv_new;
     logic have;
 
     op = '0;
@@ -177,20 +130,17 @@ module chb_seg_parse
     go = 1'b0;
     runt = 1'b0;
     dest = '0;
-    nbytes = '0;
-    take = '0;
-    rcv_new = '0;
+    count = '0;
 
-    hp_active_d = hp_active_q;
     hp_drop_d = hp_drop_q;
     hp_mcast_d = hp_mcast_q;
     hp_voq_d = hp_voq_q;
     hp_len_d = hp_len_q;
     hp_port_d = hp_port_q;
     hp_cls_d = hp_cls_q;
-    hp_rcv_d = hp_rcv_q;
+    hp_left_d = hp_left_q;
+    hp_over_d = hp_over_q;
     cur_d = cur_q;
-    beat_open_d = beat_open_q;
     pad_left_d = pad_left_q;
     mc_more_d = mc_more_q;
     mc_beats_d = mc_beats_q;
@@ -208,7 +158,7 @@ module chb_seg_parse
     dq_pop = 1'b0;
     rb_wr = 1'b0;
     rb_waddr = '0;
-    rb_wdata = '0;
+    rb_wspan = '0;
     group = '0;
     group.data = in_data_i;
     nops = '0;
@@ -267,17 +217,15 @@ module chb_seg_parse
 
             // a new packet, checked before any of its bytes
             if (pc.sop) begin
-              runt = (pc.meta.len < LenW'(MinPktBytes)) || (pc.meta.len > LenW'(MaxPktBytes));
+              runt = pc.runt;
               if (Multicast && pc.meta.mcast && !runt && !have) begin
                 lk_ask = !pend;
                 lk_ask_group = pc.meta.group;
                 go = 1'b0;
                 stop = 1'b1;
               end else begin
-                hp_active_d = 1'b1;
                 hp_drop_d = 1'b0;
                 hp_mcast_d = 1'b0;
-                hp_rcv_d = '0;
                 hp_len_d = pc.meta.len;
                 hp_port_d = pc.meta.port;
                 hp_cls_d = pc.meta.cls;
@@ -299,8 +247,7 @@ module chb_seg_parse
                     mc_more_d = !dq_last;
                     mc_beats_d = '0;
                   end
-                end else if (9'(pc.meta.dest) >= adapter_count_i ||
-                             32'(pc.meta.dest) >= NumAdapters) begin
+                end else if (pc.bad_dest) begin
                   hp_drop_d = 1'b1;
                   dest_n = dest_n + 1'b1;
                 end
@@ -310,19 +257,13 @@ module chb_seg_parse
 
             // bytes and end
             if (go) begin
-              nbytes = pc.stop - pc.start;
-              take   = '0;
-              if (hp_rcv_d < RcvW'(hp_len_d)) begin
-                take = (RcvW'(hp_len_d) - hp_rcv_d > RcvW'(nbytes)) ?
-                    nbytes : 8'(RcvW'(hp_len_d) - hp_rcv_d);
-              end
-              rcv_new = (hp_rcv_d + RcvW'(nbytes) < hp_rcv_d) ? '1 : hp_rcv_d + RcvW'(nbytes);
+              count = pc.sop ? pc.count : open_count;
 
               op = '0;
               op.sop = pc.sop;
-              op.src = pc.start[6:0];
-              op.bytes = take;
-              op.last = (take != '0) && (hp_rcv_d + RcvW'(take) == RcvW'(hp_len_d));
+              op.src = pc.src;
+              op.bytes = count.take;
+              op.last = count.last;
               op.voq = hp_voq_d;
               op.len = hp_len_d;
               op.port = hp_port_d;
@@ -331,13 +272,13 @@ module chb_seg_parse
                 op.endev = 1'b1;
                 if (pc.kind == EndMissing) op.cause = CauseMissingEop;
                 else if (pc.err) op.cause = CauseHostErr;
-                else if (rcv_new != RcvW'(hp_len_d)) op.cause = CauseLength;
+                else if (count.left != '0 || count.over) op.cause = CauseLength;
               end
 
-              if (Multicast && hp_mcast_d && take != '0) begin
+              if (Multicast && hp_mcast_d && count.take != '0) begin
                 rb_wr = 1'b1;
                 rb_waddr = pc.sop ? '0 : mc_beats_q;
-                rb_wdata = {in_data_i, pc.start[6:0], take};
+                rb_wspan = {pc.src, count.take};
                 mc_beats_d = rb_waddr + 1'b1;
               end
 
@@ -346,17 +287,17 @@ module chb_seg_parse
                 group.valid[nops] = 1'b1;
                 nops = nops + 1'b1;
               end
-              hp_rcv_d = rcv_new;
+              hp_left_d = count.left;
+              hp_over_d = count.over;
 
               if (pc.kind != EndOpen) begin
-                hp_active_d = 1'b0;
                 if (!hp_drop_d) begin
-                  pad_left_d = (rcv_new < RcvW'(hp_len_d)) ? LenW'(RcvW'(hp_len_d) - rcv_new) : '0;
+                  pad_left_d = count.left;
                   if (pad_left_d != '0) stop = 1'b1;
                   if (hp_mcast_d) begin
                     mc_cause_d = op.cause;
                     mc_pad_d   = pad_left_d;
-                    mc_full_d  = (rcv_new >= RcvW'(hp_len_d));
+                    mc_full_d  = (count.left == '0);
                     if (mc_more_d) begin
                       rp_active_d = 1'b1;
                       rp_eidx_d = '0;
@@ -370,11 +311,6 @@ module chb_seg_parse
           end
         end
 
-        if (k == cur_q) begin
-          beat_open_d = beat_open_q;
-        end else if (cur_q == 2'd0) begin
-          beat_open_d = hp_active_q;
-        end
         if (k >= npieces && !(stop && k < npieces)) begin
           in_pop_o = 1'b1;
           cur_d = '0;
@@ -435,7 +371,7 @@ module chb_seg_parse
   end else begin : g_no_dests
     // Every multicast packet is dropped as an empty group without the table.
     logic unused_lookup;
-    assign unused_lookup = ^{lk_bitmap_i, dq_pop};
+    assign unused_lookup = ^{lk_bitmap_i, dq_pop, adapter_count_i};
     assign dq_valid = 1'b0;
     assign dq_dest = '0;
     assign dq_last = 1'b1;
@@ -467,24 +403,25 @@ module chb_seg_parse
   end
 
   // The store into the replication buffer is registered, because its enable and the
-  // byte count of its word come out of the loop over the pieces of a beat.
+  // byte count of its word come out of the loop over the pieces of a beat. The beat is
+  // taken whenever one is in, so that its wide register waits for no decision of the loop.
   always_ff @(posedge clk_i) begin
-    if (rb_wr) rb_wdata_q <= rb_wdata;
+    if (in_valid_i) rb_wdata_q[ReplWidth-1:15] <= in_data_i;
+    if (rb_wr) rb_wdata_q[14:0] <= rb_wspan;
   end
 
   // STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hp_active_q <= 1'b0;
       hp_drop_q <= 1'b0;
       hp_mcast_q <= 1'b0;
       hp_voq_q <= '0;
       hp_len_q <= '0;
       hp_port_q <= '0;
       hp_cls_q <= '0;
-      hp_rcv_q <= '0;
+      hp_left_q <= '0;
+      hp_over_q <= 1'b0;
       cur_q <= '0;
-      beat_open_q <= 1'b0;
       pad_left_q <= '0;
       lk_wait_q <= 1'b0;
       lk_pend_q <= 1'b0;
@@ -504,16 +441,15 @@ module chb_seg_parse
       out_valid_q <= 1'b0;
       out_group_q <= '0;
     end else begin
-      hp_active_q <= hp_active_d;
       hp_drop_q <= hp_drop_d;
       hp_mcast_q <= hp_mcast_d;
       hp_voq_q <= hp_voq_d;
       hp_len_q <= hp_len_d;
       hp_port_q <= hp_port_d;
       hp_cls_q <= hp_cls_d;
-      hp_rcv_q <= hp_rcv_d;
+      hp_left_q <= hp_left_d;
+      hp_over_q <= hp_over_d;
       cur_q <= cur_d;
-      beat_open_q <= beat_open_d;
       pad_left_q <= pad_left_d;
       lk_wait_q <= lk_req_o && lk_grant_i;
       lk_pend_q <= lk_pend_d;
@@ -553,12 +489,6 @@ module chb_seg_parse
     end
   end
 
-  `CHB_ASSERT(
-      a_end_first,
-      in_valid_i |-> !(in_seg_i[0].sop && in_seg_i[0].eop && in_seg_i[0].eop_lane >= in_seg_i[0].sop_lane))
-  `CHB_ASSERT(
-      a_end_first_1,
-      in_valid_i |-> !(in_seg_i[1].sop && in_seg_i[1].eop && in_seg_i[1].eop_lane >= in_seg_i[1].sop_lane))
   for (genvar k = 0; k < 3; k++) begin : g_len_check
     `CHB_ASSERT(a_start_len, out_valid_o && out_group_q.op[k].sop |->
                 32'(out_group_q.op[k].len) <= MaxPktBytes)

@@ -30,7 +30,6 @@ package chb_seg_pkg;
   localparam int unsigned ReplW = $clog2(ReplBeats + 1);
   localparam int unsigned McBanks = (NumAdapters + 31) / 32;
   localparam int unsigned CrcChunks = (PayloadBytes + 15) / 16;
-  localparam int unsigned RcvW = LenW + 1;
 
   typedef enum logic [1:0] {
     CauseNone = 2'd0,
@@ -38,6 +37,34 @@ package chb_seg_pkg;
     CauseHostErr = 2'd2,
     CauseMissingEop = 2'd3
   } cause_e;
+
+  typedef enum logic [1:0] {
+    EndOpen = 2'd0,
+    EndEop = 2'd1,
+    EndMissing = 2'd2
+  } seg_end_e;
+
+  // Bytes of a piece of a beat against its packet's declared length
+  typedef struct packed {
+    logic [7:0] take;  // data bytes within the declared length
+    logic last;  // holds the packet's last declared byte
+    logic [LenW-1:0] left;  // declared bytes still missing after the piece
+    logic over;  // bytes beyond the declared length received
+  } seg_count_t;
+
+  // Part of a beat that belongs to one packet: the end of the open packet or a new one.
+  // A new packet's count is taken as the beat enters the input buffer.
+  typedef struct packed {
+    logic sop;
+    logic [6:0] src;  // first byte in the beat
+    logic [7:0] bytes;
+    seg_end_e kind;
+    logic err;
+    logic runt;  // declared length outside 64 to 9,216 bytes
+    logic bad_dest;  // unicast destination not below the adapter count
+    seg_count_t count;
+    host_rx_meta_t meta;
+  } seg_piece_t;
 
   // One step of work for a packet: its header and data bytes, pad, or its end.
   typedef struct packed {
@@ -165,6 +192,19 @@ package chb_seg_pkg;
       end
     end
     return {quot, 8'(bytes - base)};
+  endfunction
+
+  // Counts of a piece of the given bytes, with left declared bytes still missing before it.
+  function automatic seg_count_t piece_count(input logic [LenW-1:0] left, input logic over,
+                                             input logic [7:0] bytes);
+    seg_count_t count;
+    logic more;
+    more = left > LenW'(bytes);
+    count.take = more ? bytes : 8'(left);
+    count.last = (left != '0) && !more;
+    count.left = more ? left - LenW'(bytes) : '0;
+    count.over = over || (LenW'(bytes) > left);
+    return count;
   endfunction
 
   // New cells a packet opens at fill fill_at, and the fill it leaves behind.

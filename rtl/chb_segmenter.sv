@@ -41,7 +41,8 @@ module chb_segmenter
 
   typedef struct packed {
     logic [HostBits-1:0] data;
-    host_rx_seg_t [HostSegs-1:0] seg;
+    seg_piece_t [2:0] pieces;
+    logic [1:0] count;
   } beat_t;
 
   // The adapter enable acts elsewhere, not on the segmenter.
@@ -58,6 +59,9 @@ module chb_segmenter
   beat_t beat;
   logic beat_pop;
   logic [1:0] beat_count;
+  logic beat_push;
+  seg_piece_t [2:0] pieces;
+  logic [1:0] npieces;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) run_q <= 1'b0;
@@ -65,7 +69,20 @@ module chb_segmenter
   end
 
   assign host_ready_o = run_q && init_done_i && beat_ready;
-  assign beat_in = '{data: host_data_i, seg: host_seg_i};
+  assign beat_push = host_valid_i && host_ready_o;
+
+  // The pieces of a beat are stored with it, because parse has no time left to find them.
+  chb_seg_pieces u_pieces (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .adapter_count_i(glb_i.adapter_count),
+    .take_i         (beat_push),
+    .seg_i          (host_seg_i),
+    .pieces_o       (pieces),
+    .count_o        (npieces)
+  );
+
+  assign beat_in = '{data: host_data_i, pieces: pieces, count: npieces};
 
   chb_fifo #(
     .T    (beat_t),
@@ -74,7 +91,7 @@ module chb_segmenter
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .flush_i    (1'b0),
-    .in_valid_i (host_valid_i && host_ready_o),
+    .in_valid_i (beat_push),
     .in_ready_o (beat_ready),
     .in_data_i  (beat_in),
     .out_valid_o(beat_valid),
@@ -125,7 +142,8 @@ module chb_segmenter
     .adapter_count_i(glb_i.adapter_count),
     .in_valid_i     (beat_valid),
     .in_data_i      (beat.data),
-    .in_seg_i       (beat.seg),
+    .in_pieces_i    (beat.pieces),
+    .in_count_i     (beat.count),
     .in_pop_o       (beat_pop),
     .out_valid_o    (parse_valid),
     .out_ready_i    (parse_ready),
