@@ -117,7 +117,10 @@ module chb_seg_cellbuf
     logic [3:0] first_lane;
     logic [3:0] last_lane;
     logic [LaneBits-1:0] low;
-    logic [MarkW-1:0] count;
+    logic [Slots-1:0] fresh_head;  // the write starts a new cell in its buffer
+    logic [Slots-1:0] fresh_spill;
+    logic [Slots-1:0][MarkW-1:0] count;
+    logic [Slots-1:0] counted;
 
     carry_d = carry_q;
     slot_d = slot_q;
@@ -128,7 +131,10 @@ module chb_seg_cellbuf
     lane_addr = '0;
     lane_wdata = '0;
     last = '0;
+    fresh_head = '0;
+    fresh_spill = '0;
     count = '0;
+    counted = '0;
 
     for (int j = 0; j < Slots; j++) begin
       end_pos = 9'(w_q[j].pos) + 9'(w_q[j].total);
@@ -171,10 +177,10 @@ module chb_seg_cellbuf
       if (w_q[j].valid) carry_d[w_q[j].entry] = last[j];
 
       // a new cell starts its marks afresh
-      if (w_q[j].valid && w_q[j].total != '0 && w_q[j].pos == '0) begin
-        mark_cnt_d[w_q[j].buffer] = '0;
-      end
-      if (w_q[j].valid && spill_end != '0) mark_cnt_d[w_q[j].spill] = '0;
+      fresh_head[j] = w_q[j].valid && w_q[j].total != '0 && w_q[j].pos == '0;
+      fresh_spill[j] = w_q[j].valid && spill_end != '0;
+      if (fresh_head[j]) mark_cnt_d[w_q[j].buffer] = '0;
+      if (fresh_spill[j]) mark_cnt_d[w_q[j].spill] = '0;
 
       for (int k = 0; k < CellLanes; k++) begin
         if (lane_we[j][k]) slot_d[lane_addr[j][k]][k] = 2'(j);
@@ -183,15 +189,32 @@ module chb_seg_cellbuf
 
     // BAD MARKS
     // A header marked bad after it was written is kept as a byte position and set on
-    // read-out, because the lane RAMs take no byte mask.
+    // read-out, because the lane RAMs take no byte mask. A mark's count is read from the
+    // registers and from the buffers that the writes of the cycle start, side by side,
+    // so that the writes' byte sums do not run into the select of the count.
     for (int j = 0; j < Slots; j++) begin
+      logic fresh;
+      fresh = 1'b0;
+      for (int i = 0; i < Slots; i++) begin
+        if ((fresh_head[i] && w_q[i].buffer == p_q[j].buffer) ||
+            (fresh_spill[i] && w_q[i].spill == p_q[j].buffer)) begin
+          fresh = 1'b1;
+        end
+      end
+      count[j] = (32'(p_q[j].buffer) < NumBufs) ? mark_cnt_q[p_q[j].buffer] : '0;
+      if (fresh) count[j] = '0;
+      for (int i = 0; i < j; i++) begin
+        if (p_q[i].valid && p_q[i].buffer == p_q[j].buffer) begin
+          count[j] = count[i] + MarkW'(counted[i]);
+        end
+      end
       if (p_q[j].valid) begin
-        count = (32'(p_q[j].buffer) < NumBufs) ? mark_cnt_d[p_q[j].buffer] : '0;
-        if (32'(count) >= CellHeaders) begin
+        if (32'(count[j]) >= CellHeaders) begin
           mark_over = 1'b1;
         end else begin
-          mark_pos_d[p_q[j].buffer][count] = p_q[j].pos;
-          mark_cnt_d[p_q[j].buffer] = count + 1'b1;
+          counted[j] = 1'b1;
+          mark_pos_d[p_q[j].buffer][count[j]] = p_q[j].pos;
+          mark_cnt_d[p_q[j].buffer] = count[j] + 1'b1;
         end
       end
     end
