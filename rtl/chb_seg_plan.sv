@@ -9,7 +9,7 @@ module chb_seg_plan
   // GROUPS FROM ALLOCATION
   input logic in_valid_i,
   input seg_alloc_t in_i,
-  output logic in_pop_o,
+  output logic in_ready_o,
   input logic [NumEntries-1:0] ent_valid_i,
   input logic [NumEntries-1:0][VoqW-1:0] ent_voq_i,
   input logic [NumEntries-1:0] clear_i,  // closed by allocation this cycle
@@ -17,6 +17,7 @@ module chb_seg_plan
   // FLUSH
   input logic flush_valid_i,
   input logic [VoqW-1:0] flush_voq_i,
+  input logic [NumEntries-1:0] flush_hit_i,  // entries of the VOQ as the flush came in
 
   // GROUPS TO PLACEMENT
   output logic out_valid_o,
@@ -71,94 +72,234 @@ module chb_seg_plan
     endcase
   endfunction
 
-  assign take = in_valid_i && count_q != 2'(Depth);
-  assign in_pop_o = take;
+  // An op on its entry's cell from the fill it finds, as if it goes on
+  typedef struct packed {
+    logic match;  // a start's cell count fits the fill
+    logic spill;
+    logic full;
+    logic end_fill;
+    logic [7:0] sum;  // fill with the op's bytes
+    logic [7:0] wrap;  // the same less a cell, where the op spills
+  } op_fit_t;
 
-  // PLAN
-  always_comb begin
-    // Planning reads the sizes and ends of an op and leaves the rest to placement.
-    /* verilator lint_off UNUSEDSIGNAL */
-    seg_op_t op;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic [EntryW-1:0] e;
-    logic [7:0] f;
+  typedef enum logic [1:0] {
+    LeftKeep = 2'd0,
+    LeftZero = 2'd1,
+    LeftSum  = 2'd2,
+    LeftWrap = 2'd3
+  } left_e;
+
+  // The spill, full and close points are worked out from the op alone, so that the fill
+  // meets compares and one sum. Planning reads the sizes and ends of an op and leaves the
+  // rest to placement.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic op_fit_t fit_op(input logic [7:0] f, input seg_op_t op);
+    op_fit_t fit;
     logic [7:0] n;
     logic [8:0] spill_at;
     logic [8:0] close_at;
-    logic place;
-    logic spill;
-    logic full;
-    logic complete;
-    logic end_fill;
-    logic [7:0] after;
-    plan_open_t open_run;
+    n = op.bytes + (op.sop ? 8'(IchBytes) : 8'd0);
+    spill_at = CellEnd - 9'(n);
+    close_at = 9'(IchLastPos) - 9'(n);
+    fit.match = !Packing || count_matches(f, op.quot, op.rem, op.cells);
+    fit.spill = 9'(f) > spill_at;
+    fit.full = !fit.spill && n != '0 && 9'(f) == spill_at && !op.last;
+    fit.sum = f + n;
+    fit.wrap = 8'(9'(f) - spill_at);
+    fit.end_fill = !Packing || (!fit.spill && !fit.full && (9'(f) == spill_at || 9'(f) > close_at));
+    return fit;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [7:0] left_of(input left_e sel, input logic [7:0] f,
+                                         input logic [7:0] sum, input logic [7:0] wrap);
+    case (sel)
+      LeftZero: return '0;
+      LeftSum: return sum;
+      LeftWrap: return wrap;
+      default: return f;
+    endcase
+  endfunction
+
+  // The fill an op leaves on its entry, from the fill base it found. A wrap is the sum
+  // less a cell, taken modulo 256 as the fills are.
+  function automatic logic [7:0] reach(input left_e sel, input logic [7:0] base,
+                                       input logic [7:0] bytes);
+    case (sel)
+      LeftZero: return '0;
+      LeftSum: return base + bytes;
+      LeftWrap: return base + bytes - 8'(CellEnd);
+      default: return base;
+    endcase
+  endfunction
+
+  // INPUT QUEUE
+  // Two groups let allocation go on while planning takes the group ahead, with a ready
+  // that comes from the count alone. The fills of both groups are read side by side and
+  // the head is chosen after the read, because the chain of ops takes the rest of the cycle.
+  seg_alloc_t [1:0] slot_q;
+  logic slot_wr_q, slot_rd_q;
+  logic [1:0] slot_cnt_q;
+  seg_alloc_t head;
+  logic head_valid;
+  logic push;
+
+  assign in_ready_o = slot_cnt_q != 2'd2;
+  assign push = in_valid_i && in_ready_o;
+  assign head_valid = slot_cnt_q != '0;
+  assign head = slot_q[slot_rd_q];
+  assign take = head_valid && count_q != 2'(Depth);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_wr_q <= 1'b0;
+      slot_rd_q <= 1'b0;
+      slot_cnt_q <= '0;
+    end else begin
+      if (push) slot_wr_q <= !slot_wr_q;
+      if (take) slot_rd_q <= !slot_rd_q;
+      slot_cnt_q <= slot_cnt_q + 2'(push) - 2'(take);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) slot_q[slot_wr_q] <= in_i;
+  end
+
+  // PLAN
+  always_comb begin
+    logic [1:0][2:0][7:0] stored_at;  // fills of the entries of both groups waiting
+    logic [1:0][2:0] flushed_at;
+    logic [2:0][7:0] stored;  // fill of each op's entry before the group
+    logic [2:0][7:0] f;
+    op_fit_t [2:0] fit;
+    logic [1:0][7:0] n;  // bytes of ops 0 and 1, header included
+    logic [3:0][7:0] after0;  // fill after op 0, by the way it leaves it
+    logic [3:0][7:0] after1;  // fill after op 1 on its own entry
+    logic [3:0][3:0][7:0] after01;  // fill after ops 0 and 1 on one entry
+    op_fit_t [3:0] fit1_after0;
+    op_fit_t [3:0] fit2_after0;
+    op_fit_t [3:0] fit2_after1;
+    op_fit_t [3:0][3:0] fit2_after01;
+    left_e [2:0] sel;
+    logic [2:0] place;
+    logic [2:0] complete;
     logic [2:0][7:0] left;
+    plan_open_t open_run;
 
     fill_d = fill_q;
     open_d = open_q;
     plan = '0;
-    left = '0;
 
     // FLUSH
     // The flush comes before the group planned in this cycle and after the groups
-    // planned before it, whose starts of the VOQ placement then drops.
+    // planned before it, whose starts of the VOQ placement then drops. Its entries were
+    // matched a cycle earlier, to keep the compare off the chain of ops. An entry that
+    // allocation gave another VOQ since then has an empty cell in planning, so the
+    // match is the same.
     if (flush_valid_i) begin
       if (open_d.active && open_d.voq == flush_voq_i) open_d.dropped = 1'b1;
       for (int i = 0; i < NumEntries; i++) begin
-        if (ent_valid_i[i] && ent_voq_i[i] == flush_voq_i) fill_d[i] = '0;
+        if (flush_hit_i[i]) fill_d[i] = '0;
+      end
+    end
+    // The flush clears a fill after it is read, so that its fan-out comes late.
+    for (int k = 0; k < 3; k++) begin
+      for (int q = 0; q < 2; q++) begin
+        stored_at[q][k] = '0;
+        flushed_at[q][k] = 1'b0;
+        for (int i = 0; i < NumEntries; i++) begin
+          if (slot_q[q].entry[k] == EntryW'(i)) begin
+            stored_at[q][k] = stored_at[q][k] | fill_q[i];
+            flushed_at[q][k] = flushed_at[q][k] | flush_hit_i[i];
+          end
+        end
+      end
+      stored[k] = (flush_valid_i && flushed_at[slot_rd_q][k]) ? '0 : stored_at[slot_rd_q][k];
+    end
+
+    // LOOK-AHEAD
+    // An op finds the fill that the op before it on its entry leaves: that op's own fill,
+    // none, its sum or its wrap. Every such fill, up to two ops back, is a stored fill plus
+    // sizes of the ops alone, so the ops are fitted to each of them side by side and the
+    // fit is picked as the ops before are decided.
+    for (int k = 0; k < 2; k++) n[k] = head.op[k].bytes + (head.op[k].sop ? 8'(IchBytes) : 8'd0);
+    for (int c = 0; c < 4; c++) begin
+      after0[c] = reach(left_e'(c), stored[0], n[0]);
+      after1[c] = reach(left_e'(c), stored[1], n[1]);
+      fit1_after0[c] = fit_op(after0[c], head.op[1]);
+      fit2_after0[c] = fit_op(after0[c], head.op[2]);
+      fit2_after1[c] = fit_op(after1[c], head.op[2]);
+      for (int d = 0; d < 4; d++) begin
+        if (left_e'(d) == LeftZero) begin
+          after01[c][d] = '0;
+        end else if (left_e'(c) == LeftZero) begin
+          after01[c][d] = reach(left_e'(d), '0, n[1]);
+        end else begin
+          after01[c][d] = stored[0] + (reach(left_e'(c), '0, n[0]) + reach(left_e'(d), '0, n[1]));
+        end
+        fit2_after01[c][d] = fit_op(after01[c][d], head.op[2]);
       end
     end
 
     // OPS
-    // Each op takes its fill from the op before it on the same entry. The spill, full and
-    // close points are worked out from the op alone, so that an op adds compares to the
-    // chain and no sum.
+    f = '0;
+    fit = '0;
+    sel = '{default: LeftKeep};
+    place = '0;
+    complete = '0;
+    left = '0;
     open_run = open_d;
     for (int k = 0; k < 3; k++) begin
-      op = in_i.op[k];
-      e = in_i.entry[k];
-      n = op.bytes + (op.sop ? 8'(IchBytes) : 8'd0);
-      spill_at = CellEnd - 9'(n);
-      close_at = 9'(IchLastPos) - 9'(n);
+      seg_op_t op;
+      op = head.op[k];
 
-      f = '0;
-      for (int i = 0; i < NumEntries; i++) begin
-        if (e == EntryW'(i)) f = f | fill_d[i];
+      // the fill this op finds
+      f[k] = stored[k];
+      fit[k] = fit_op(stored[k], op);
+      if (k == 1 && head.entry[0] == head.entry[1]) begin
+        f[k] = after0[sel[0]];
+        fit[k] = fit1_after0[sel[0]];
       end
-      for (int j = 0; j < k; j++) begin
-        if (in_i.entry[j] == e) f = left[j];
+      if (k == 2 && head.entry[1] == head.entry[2]) begin
+        if (head.entry[0] == head.entry[1]) begin
+          f[k] = after01[sel[0]][sel[1]];
+          fit[k] = fit2_after01[sel[0]][sel[1]];
+        end else begin
+          f[k] = after1[sel[1]];
+          fit[k] = fit2_after1[sel[1]];
+        end
+      end else if (k == 2 && head.entry[0] == head.entry[2]) begin
+        f[k] = after0[sel[0]];
+        fit[k] = fit2_after0[sel[0]];
       end
 
       if (op.sop) begin
-        place = in_i.ok[k] && (!Packing || count_matches(f, op.quot, op.rem, op.cells));
-        complete = op.last && op.endev;
+        place[k] = head.ok[k] && fit[k].match;
+        complete[k] = op.last && op.endev;
       end else begin
-        place = open_run.active && !open_run.dropped;
-        complete = (open_run.last || op.last) && (open_run.endev || op.endev);
+        place[k] = open_run.active && !open_run.dropped;
+        complete[k] = (open_run.last || op.last) && (open_run.endev || op.endev);
       end
-      spill = 9'(f) > spill_at;
-      full = !spill && n != '0 && 9'(f) == spill_at && !op.last;
-      if (spill) after = 8'(9'(f) - spill_at);
-      else if (full) after = '0;
-      else after = f + n;
-      end_fill = !Packing || (!spill && !full && (9'(f) == spill_at || 9'(f) > close_at));
+      if (!head.valid[k] || !place[k]) sel[k] = LeftKeep;
+      else if ((complete[k] && fit[k].end_fill) || fit[k].full) sel[k] = LeftZero;
+      else if (fit[k].spill) sel[k] = LeftWrap;
+      else sel[k] = LeftSum;
+      left[k] = left_of(sel[k], f[k], fit[k].sum, fit[k].wrap);
 
-      plan[k].place = place;
-      plan[k].empty = (f == '0);
-      plan[k].spill = spill;
-      plan[k].full = full;
-      plan[k].end_fill = end_fill;
-      plan[k].fill = f;
-      plan[k].after = after;
-      if (!in_i.valid[k] || !place) left[k] = f;
-      else if (complete && end_fill) left[k] = '0;
-      else left[k] = after;
+      plan[k].place = place[k];
+      plan[k].empty = (f[k] == '0);
+      plan[k].spill = fit[k].spill;
+      plan[k].full = fit[k].full;
+      plan[k].end_fill = fit[k].end_fill;
+      plan[k].fill = f[k];
+      plan[k].after = fit[k].spill ? fit[k].wrap : fit[k].full ? '0 : fit[k].sum;
 
-      if (in_i.valid[k]) begin
+      if (head.valid[k]) begin
         if (op.sop) begin
           open_run = '0;
           open_run.active = 1'b1;
-          open_run.dropped = !place;
+          open_run.dropped = !place[k];
           open_run.voq = op.voq;
         end
         if (open_run.active) begin
@@ -171,7 +312,7 @@ module chb_seg_plan
 
     if (take) begin
       for (int k = 0; k < 3; k++) begin
-        if (in_i.valid[k]) fill_d[in_i.entry[k]] = left[k];
+        if (head.valid[k]) fill_d[head.entry[k]] = left[k];
       end
       open_d = open_run;
     end
@@ -223,7 +364,7 @@ module chb_seg_plan
         end
       end
       if (take) begin
-        mem_q[wr_q].grp <= in_i;
+        mem_q[wr_q].grp <= head;
         mem_q[wr_q].plan <= plan;
         cut_q[wr_q] <= '0;
         wr_q <= !wr_q;
@@ -234,12 +375,24 @@ module chb_seg_plan
   end
 
   `CHB_ASSERT(a_count_range, count_q <= 2'(Depth))
+  `CHB_ASSERT(a_slot_count, slot_cnt_q <= 2'd2)
+`ifndef SYNTHESIS
+  logic [NumEntries-1:0] flush_now;
+  logic [NumEntries-1:0] filled;
+  always_comb begin
+    for (int i = 0; i < NumEntries; i++) begin
+      flush_now[i] = ent_valid_i[i] && ent_voq_i[i] == flush_voq_i;
+      filled[i] = fill_q[i] != '0;
+    end
+  end
+  `CHB_ASSERT(a_flush_match, flush_valid_i |-> ((flush_now ^ flush_hit_i) & filled) == '0)
+`endif
   `CHB_ASSERT(a_pop_valid, out_pop_i |-> count_q != '0)
   for (genvar k = 0; k < 3; k++) begin : g_op_check
-    `CHB_ASSERT(a_op_size, in_valid_i && in_i.valid[k] |->
-                32'(in_i.op[k].bytes) + (in_i.op[k].sop ? IchBytes : 0) <= HostBytes + IchBytes)
+    `CHB_ASSERT(a_op_size, head_valid && head.valid[k] |->
+                32'(head.op[k].bytes) + (head.op[k].sop ? IchBytes : 0) <= HostBytes + IchBytes)
     `CHB_ASSERT(a_start_entry,
-                in_valid_i && in_i.valid[k] && in_i.op[k].sop && in_i.ok[k] |-> ent_valid_i[in_i.entry[k]])
+                head_valid && head.valid[k] && head.op[k].sop && head.ok[k] |-> ent_valid_i[head.entry[k]])
   end
 
 endmodule

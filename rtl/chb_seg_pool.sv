@@ -131,29 +131,6 @@ module chb_seg_pool
     .ent_moved_o    (ent_moved)
   );
 
-  // Two groups between the stages let allocation go on while planning takes the group
-  // ahead, with a ready that comes from the count alone.
-  logic plan_valid;
-  logic plan_pop;
-  seg_alloc_t plan_in;
-  logic [1:0] alloc_count;
-
-  chb_fifo #(
-      .T    (seg_alloc_t),
-      .Depth(2)
-  ) u_stage (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (alloc_valid),
-    .in_ready_o (alloc_room_out),
-    .in_data_i  (alloc_out),
-    .out_valid_o(plan_valid),
-    .out_ready_i(plan_pop),
-    .out_data_o (plan_in),
-    .count_o    (alloc_count)
-  );
-
   // PLANNING
   logic place_valid;
   logic place_pop;
@@ -163,14 +140,15 @@ module chb_seg_pool
   chb_seg_plan u_plan (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .in_valid_i   (plan_valid),
-    .in_i         (plan_in),
-    .in_pop_o     (plan_pop),
+    .in_valid_i   (alloc_valid),
+    .in_i         (alloc_out),
+    .in_ready_o   (alloc_room_out),
     .ent_valid_i  (ent_valid),
     .ent_voq_i    (ent_voq),
     .clear_i      (clear),
     .flush_valid_i(flush_valid_i),
     .flush_voq_i  (flush_voq_i),
+    .flush_hit_i  (flush_hit_i),
     .out_valid_o  (place_valid),
     .out_o        (place_in),
     .out_cut_o    (place_cut),
@@ -246,7 +224,6 @@ module chb_seg_pool
   assign pool_moved_o = ent_moved;
 
   `CHB_ASSERT(a_close_credit, 32'(cq_used_q) <= CloseDepth)
-  `CHB_ASSERT(a_stage_count, alloc_count <= 2'd2)
   // Buffers in use are the open cells plus the closes not yet read out, so a buffer is
   // always free when close credit is.
   `CHB_ASSERT(a_buffers_counted, NumBufs - 32'(u_place.free_cnt) <= $countones(open_cells)
