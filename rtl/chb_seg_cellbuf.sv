@@ -67,8 +67,8 @@ module chb_seg_cellbuf
 
   // ROTATE
   // The beat is turned so that its first data byte lands at the op's offset in the cell.
-  // The offsets come from planning and do not wait for placement to pick the ops that
-  // go on, which only the registered writes carry.
+  // The offsets and turns come from planning and do not wait for placement to pick the
+  // ops that go on, which only the registered writes carry.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rot_q <= '0;
@@ -79,13 +79,9 @@ module chb_seg_cellbuf
     end else begin
       for (int j = 0; j < Slots; j++) begin
         logic [PayloadBits-1:0] value;
-        logic [9:0] amount;
         value = rot_i[j].zero ? '0 : PayloadBits'(data_i);
-        amount = 10'(rot_i[j].pos) + (rot_i[j].ich_en ? 10'(IchBytes) : 10'd0) +
-                 10'(CellEnd) - 10'(rot_i[j].src);
-        if (amount >= 10'(CellEnd)) amount = amount - 10'(CellEnd);
-        if (amount >= 10'(CellEnd)) amount = amount - 10'(CellEnd);
-        value = (value << (8 * int'(amount))) | (value >> (PayloadBits - 8 * int'(amount)));
+        value = (value << (8 * int'(rot_i[j].turn))) |
+            (value >> (PayloadBits - 8 * int'(rot_i[j].turn)));
         if (rot_i[j].ich_en) begin
           value = (value & ~byte_mask(9'(rot_i[j].pos), 9'(rot_i[j].pos) + 9'(IchBytes))) |
               (PayloadBits'(rot_i[j].ich) << (8 * int'(rot_i[j].pos)));
@@ -372,6 +368,7 @@ module chb_seg_cellbuf
   end
   for (genvar j = 0; j < Slots; j++) begin : g_write_check
     `CHB_ASSERT(a_buffer_range, w_q[j].valid |-> 32'(w_q[j].buffer) < NumBufs)
+    `CHB_ASSERT(a_turn, rot_i[j].turn == beat_turn(rot_i[j].pos, rot_i[j].ich_en, rot_i[j].src))
     `CHB_ASSERT(a_op_size, w_q[j].valid |-> 32'(w_q[j].total) <= HostBytes + IchBytes)
     `CHB_ASSERT(a_op_start, w_q[j].valid |-> 32'(w_q[j].pos) <= CellEnd)
     `CHB_ASSERT(a_patch_range, p_q[j].valid |-> 32'(p_q[j].buffer) < NumBufs)

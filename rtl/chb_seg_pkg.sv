@@ -109,6 +109,7 @@ package chb_seg_pkg;
     logic end_fill;  // the cell closes when the packet completes in this op
     logic [7:0] fill;
     logic [7:0] after;  // fill once the op is placed, before any close at the end
+    logic [7:0] turn;  // bytes the beat is turned by in its cell, see beat_turn
   } seg_plan_t;
 
   typedef struct packed {
@@ -127,6 +128,7 @@ package chb_seg_pkg;
     logic [63:0] ich;
     logic [6:0] src;
     logic zero;
+    logic [7:0] turn;
   } seg_wr_t;
 
   typedef struct packed {
@@ -225,6 +227,27 @@ package chb_seg_pkg;
     cells = full + 7'(tail != 8'd0) - 7'(fill_at != 8'd0);
     left  = (tail > 8'(IchLastPos) || !Packing) ? 8'd0 : tail;
     return {cells, left};
+  endfunction
+
+  // Bytes by which a beat is turned within a cell, so that its byte src lands at offset
+  // pos, behind the in-cell header where there is one.
+  function automatic logic [7:0] beat_turn(input logic [7:0] pos, input logic ich_en,
+                                           input logic [6:0] src);
+    logic [9:0] amount;
+    amount = 10'(pos) + (ich_en ? 10'(IchBytes) : 10'd0) + 10'(PayloadBytes) - 10'(src);
+    if (amount >= 10'(PayloadBytes)) amount = amount - 10'(PayloadBytes);
+    if (amount >= 10'(PayloadBytes)) amount = amount - 10'(PayloadBytes);
+    return 8'(amount);
+  endfunction
+
+  // The same from the turn at offset 0, for an offset that comes late: one sum, then the
+  // multiple of the cell size taken off.
+  function automatic logic [7:0] turn_at(input logic [7:0] pos, input logic [7:0] turn_zero);
+    logic [8:0] sum;
+    sum = 9'(pos) + 9'(turn_zero);
+    if (sum >= 9'(2 * PayloadBytes)) return 8'(sum - 9'(2 * PayloadBytes));
+    if (sum >= 9'(PayloadBytes)) return 8'(sum - 9'(PayloadBytes));
+    return 8'(sum);
   endfunction
 
   // CRC-32C

@@ -278,6 +278,7 @@ module chb_seg_place
       rot[k].ich = ich;
       rot[k].src = op.src;
       rot[k].zero = op.zero;
+      rot[k].turn = plan.turn;
 
       if (in_valid_i && in_i.grp.valid[k] && 2'(k) >= idx_q) begin
         ok = in_i.grp.ok[k];

@@ -181,6 +181,12 @@ module chb_seg_plan
     op_fit_t [3:0] fit2_after0;
     op_fit_t [3:0] fit2_after1;
     op_fit_t [3:0][3:0] fit2_after01;
+    logic [2:0][7:0] turn_zero;  // each op's turn at offset 0
+    logic [2:0][7:0] turn;
+    logic [3:0][7:0] turn1_after0;
+    logic [3:0][7:0] turn2_after0;
+    logic [3:0][7:0] turn2_after1;
+    logic [3:0][3:0][7:0] turn2_after01;
     left_e [2:0] sel;
     logic [2:0] place;
     logic [2:0] complete;
@@ -224,12 +230,16 @@ module chb_seg_plan
     // sizes of the ops alone, so the ops are fitted to each of them side by side and the
     // fit is picked as the ops before are decided.
     for (int k = 0; k < 2; k++) n[k] = head.op[k].bytes + (head.op[k].sop ? 8'(IchBytes) : 8'd0);
+    for (int k = 0; k < 3; k++) turn_zero[k] = beat_turn('0, head.op[k].sop, head.op[k].src);
     for (int c = 0; c < 4; c++) begin
       after0[c] = reach(left_e'(c), stored[0], n[0]);
       after1[c] = reach(left_e'(c), stored[1], n[1]);
       fit1_after0[c] = fit_op(after0[c], head.op[1]);
       fit2_after0[c] = fit_op(after0[c], head.op[2]);
       fit2_after1[c] = fit_op(after1[c], head.op[2]);
+      turn1_after0[c] = turn_at(after0[c], turn_zero[1]);
+      turn2_after0[c] = turn_at(after0[c], turn_zero[2]);
+      turn2_after1[c] = turn_at(after1[c], turn_zero[2]);
       for (int d = 0; d < 4; d++) begin
         if (left_e'(d) == LeftZero) begin
           after01[c][d] = '0;
@@ -239,6 +249,7 @@ module chb_seg_plan
           after01[c][d] = stored[0] + (reach(left_e'(c), '0, n[0]) + reach(left_e'(d), '0, n[1]));
         end
         fit2_after01[c][d] = fit_op(after01[c][d], head.op[2]);
+        turn2_after01[c][d] = turn_at(after01[c][d], turn_zero[2]);
       end
     end
 
@@ -257,21 +268,26 @@ module chb_seg_plan
       // the fill this op finds
       f[k] = stored[k];
       fit[k] = fit_op(stored[k], op);
+      turn[k] = turn_at(stored[k], turn_zero[k]);
       if (k == 1 && head.entry[0] == head.entry[1]) begin
         f[k] = after0[sel[0]];
         fit[k] = fit1_after0[sel[0]];
+        turn[k] = turn1_after0[sel[0]];
       end
       if (k == 2 && head.entry[1] == head.entry[2]) begin
         if (head.entry[0] == head.entry[1]) begin
           f[k] = after01[sel[0]][sel[1]];
           fit[k] = fit2_after01[sel[0]][sel[1]];
+          turn[k] = turn2_after01[sel[0]][sel[1]];
         end else begin
           f[k] = after1[sel[1]];
           fit[k] = fit2_after1[sel[1]];
+          turn[k] = turn2_after1[sel[1]];
         end
       end else if (k == 2 && head.entry[0] == head.entry[2]) begin
         f[k] = after0[sel[0]];
         fit[k] = fit2_after0[sel[0]];
+        turn[k] = turn2_after0[sel[0]];
       end
 
       if (op.sop) begin
@@ -294,6 +310,7 @@ module chb_seg_plan
       plan[k].end_fill = fit[k].end_fill;
       plan[k].fill = f[k];
       plan[k].after = fit[k].spill ? fit[k].wrap : fit[k].full ? '0 : fit[k].sum;
+      plan[k].turn = turn[k];
 
       if (head.valid[k]) begin
         if (op.sop) begin
