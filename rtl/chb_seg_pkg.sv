@@ -212,19 +212,23 @@ package chb_seg_pkg;
   // New cells a packet opens at fill fill_at, and the fill it leaves behind.
   function automatic logic [14:0] cell_count(input logic [7:0] fill_at, input logic [6:0] quot,
                                              input logic [7:0] rem);
-    logic [8:0] sum;
+    return cells_from_sum(9'(fill_at) + 9'(rem), fill_at != 8'd0, quot);
+  endfunction
+
+  // The same from the fill plus the remainder, and whether the packet lands in an open cell.
+  function automatic logic [14:0] cells_from_sum(input logic [8:0] sum, input logic opened,
+                                                 input logic [6:0] quot);
     logic [6:0] full;
     logic [7:0] tail;
     logic [6:0] cells;
     logic [7:0] left;
-    sum  = 9'(fill_at) + 9'(rem);
     full = quot;
     tail = sum[7:0];
     if (sum >= 9'(PayloadBytes)) begin
       full = quot + 7'd1;
       tail = 8'(sum - 9'(PayloadBytes));
     end
-    cells = full + 7'(tail != 8'd0) - 7'(fill_at != 8'd0);
+    cells = full + 7'(tail != 8'd0) - 7'(opened);
     left  = (tail > 8'(IchLastPos) || !Packing) ? 8'd0 : tail;
     return {cells, left};
   endfunction

@@ -151,32 +151,67 @@ module chb_seg_request
   logic [2:0] lk_flush;
 
   always_comb begin
-    for (int i = 0; i < 3; i++) begin
-      logic [TableSize-1:0] match;
-      logic [TableSize-1:0] taken;
-      logic [7:0] tfill;
-      logic [7:0] pfill;
-      taken = '0;
-      for (int j = 0; j < 3; j++) begin
-        if (prev_went_q[j] && hd_lk_q.ahead[i][j]) taken = taken | prev_hot_q[j];
-      end
-      match = (taken != '0) ? taken : (hd_lk_q.tbl[i] & tbl_valid_q & ~fresh_q);
-      lk_idx[i] = '0;
-      lk_poison[i] = 1'b0;
-      tfill = '0;
-      pfill = '0;
+    logic [2:0][7:0] hot_fill;  // what each start of the cycle before took
+    logic [2:0][TableW-1:0] hot_idx;
+    logic [2:0] hot_poison;
+    logic [2:0] hot_any;
+    for (int j = 0; j < 3; j++) begin
+      hot_fill[j] = '0;
+      hot_idx[j] = '0;
+      hot_poison[j] = 1'b0;
       for (int t = 0; t < TableSize; t++) begin
-        if (match[t]) begin
-          lk_idx[i] = lk_idx[i] | TableW'(t);
-          tfill = tfill | tbl_fill_q[t];
-          lk_poison[i] = lk_poison[i] | tbl_poison_q[t];
+        if (prev_hot_q[j][t]) begin
+          hot_fill[j] = hot_fill[j] | tbl_fill_q[t];
+          hot_idx[j] = hot_idx[j] | TableW'(t);
+          hot_poison[j] = hot_poison[j] | tbl_poison_q[t];
         end
       end
+      hot_any[j] = prev_hot_q[j] != '0;
+    end
+
+    // The entries taken in the cycle before and those listed now are read side by side,
+    // and the choice between them comes last.
+    for (int i = 0; i < 3; i++) begin
+      logic [TableSize-1:0] listed;
+      logic took;
+      logic [7:0] took_fill;
+      logic [TableW-1:0] took_idx;
+      logic took_poison;
+      logic [TableW-1:0] tidx;
+      logic [7:0] tfill;
+      logic tpoison;
+      logic [7:0] pfill;
+      took = 1'b0;
+      took_fill = '0;
+      took_idx = '0;
+      took_poison = 1'b0;
+      for (int j = 0; j < 3; j++) begin
+        if (prev_went_q[j] && hd_lk_q.ahead[i][j] && hot_any[j]) begin
+          took = 1'b1;
+          took_fill = took_fill | hot_fill[j];
+          took_idx = took_idx | hot_idx[j];
+          took_poison = took_poison | hot_poison[j];
+        end
+      end
+      listed = hd_lk_q.tbl[i] & tbl_valid_q & ~fresh_q;
+      tidx = '0;
+      tfill = '0;
+      tpoison = 1'b0;
+      for (int t = 0; t < TableSize; t++) begin
+        if (listed[t]) begin
+          tidx = tidx | TableW'(t);
+          tfill = tfill | tbl_fill_q[t];
+          tpoison = tpoison | tbl_poison_q[t];
+        end
+      end
+      pfill = '0;
       for (int e = 0; e < NumEntries; e++) begin
         if (held[i][e]) pfill = pfill | pool_fill_i[e];
       end
-      lk_hit[i] = match != '0;
-      lk_fill[i] = lk_hit[i] ? tfill : pfill;
+      lk_hit[i] = took || listed != '0;
+      lk_idx[i] = took ? took_idx : tidx;
+      lk_poison[i] = took ? took_poison : tpoison;
+      lk_fill[i] = took ? took_fill : (listed != '0) ? tfill : pfill;
       lk_flush[i] = flush_valid_i && flush_voq_i == hd_q.op[i].voq;
     end
   end
@@ -210,12 +245,35 @@ module chb_seg_request
   // Every op is worked out as if the ops before it went on, so only the stall runs from
   // op to op. A group holds at most two starts, so a start that takes the fill of an
   // earlier start of its VOQ takes one that was worked out from a lookup.
+
+  // Cells and fill of start b behind start a of its VOQ, from a's fill. The fill that a
+  // leaves is its fill plus its remainder, less a cell where it wraps, cut to 8 bits, or
+  // none. Each case adds b's remainder in the same sum, so that no count waits for a's.
+  function automatic logic [14:0] count_behind(input logic [7:0] fill_a, input logic [7:0] rem_a,
+                                               input logic [6:0] quot_b, input logic [7:0] rem_b);
+    logic [8:0] sum_a;
+    logic [7:0] wrapped;  // a's remainder less a cell, modulo 256
+    logic [8:0] plain_sum;
+    logic [8:0] wrap_sum;
+    logic wrap_carry;  // the fill that a leaves passed 255 before the cut
+    logic [6:0] unused_cells;
+    logic [7:0] left_a;
+    sum_a = 9'(fill_a) + 9'(rem_a);
+    {unused_cells, left_a} = cells_from_sum(sum_a, 1'b0, '0);
+    if (left_a == 8'd0) return cell_count(8'd0, quot_b, rem_b);
+    wrapped = rem_a - 8'(PayloadBytes);
+    wrap_carry = 9'(fill_a) + 9'(wrapped) > 9'd255;
+    plain_sum = 9'(fill_a) + (9'(rem_a) + 9'(rem_b));
+    wrap_sum = 9'(fill_a) + (9'(wrapped) + 9'(rem_b)) - {wrap_carry, 8'd0};
+    if (sum_a >= 9'(PayloadBytes)) return cells_from_sum(wrap_sum, 1'b1, quot_b);
+    return cells_from_sum(plain_sum, 1'b1, quot_b);
+  endfunction
+
   logic [2:0] eligible;
   logic [2:0] start;
   logic [2:0] hit;
   logic [2:0][TableW-1:0] idx;
   logic [2:0][6:0] cells;
-  logic [2:0][7:0] left_lk;
   logic [2:0][7:0] left;
   logic [2:0] port;
   logic [2:0] own_stall;
@@ -229,26 +287,25 @@ module chb_seg_request
     logic [1:0] nstart;
     logic [7:0] fill_at;
     logic poison;
-    logic [6:0] unused_cells;
 
     nfresh = '0;
     nstart = '0;
     for (int i = 0; i < 3; i++) begin
       eligible[i] = hd_valid_q && out_room && hd_q.valid[i] && 2'(i) >= r_idx_q;
       start[i] = eligible[i] && hd_q.op[i].sop;
-      {unused_cells, left_lk[i]} = cell_count(Packing ? lk_fill[i] : 8'd0, hd_q.op[i].quot,
-                                              hd_q.op[i].rem);
 
       hit[i] = Packing && lk_hit[i];
       idx[i] = Packing ? lk_idx[i] : '0;
       fill_at = Packing ? lk_fill[i] : 8'd0;
       poison = lk_poison[i];
+      {cells[i], left[i]} = cell_count(fill_at, hd_q.op[i].quot, hd_q.op[i].rem);
       for (int j = 0; j < i; j++) begin
         if (Packing && start[j] && hd_lk_q.same[i][j]) begin
           hit[i] = 1'b1;
           idx[i] = idx[j];
-          fill_at = left_lk[j];
           poison = 1'b0;
+          {cells[i], left[i]} = count_behind(lk_fill[j], hd_q.op[j].rem, hd_q.op[i].quot,
+                                             hd_q.op[i].rem);
         end
       end
       if (Packing && !hit[i]) idx[i] = free_idx[nfresh[0]];
@@ -260,7 +317,6 @@ module chb_seg_request
         if (lk_flush[i]) own_stall[i] = 1'b1;
       end
 
-      {cells[i], left[i]} = cell_count(fill_at, hd_q.op[i].quot, hd_q.op[i].rem);
       port[i] = nstart[0];
       if (start[i]) begin
         nstart = nstart + 2'd1;
