@@ -127,6 +127,7 @@ module chb_seg_alloc
   // free entries first, lowest first, then the least recently used idle entries. A
   // start that misses takes the next one.
   logic [1:0][EntryW-1:0] cand;
+  logic [1:0][NumEntries-1:0] cand_hot;
   logic [1:0] cand_ok;
 
   always_comb begin
@@ -152,16 +153,18 @@ module chb_seg_alloc
       second = '0;
     end
 
-    cand[0] = free_count[0] ? encode(first_free) : encode(oldest);
+    cand_hot[0] = free_count[0] ? first_free : oldest;
     cand_ok[0] = free_count[0] || oldest != '0;
-    if (free_count[1]) cand[1] = encode(lowest(free & ~first_free));
-    else if (free_count[0]) cand[1] = encode(oldest);
-    else cand[1] = encode(second);
+    if (free_count[1]) cand_hot[1] = lowest(free & ~first_free);
+    else if (free_count[0]) cand_hot[1] = oldest;
+    else cand_hot[1] = second;
     cand_ok[1] = free_count[1] || (free_count[0] && oldest != '0) || second != '0;
+    for (int c = 0; c < 2; c++) cand[c] = encode(cand_hot[c]);
   end
 
   // CLOSES OF THE CANDIDATES AND ON TIME
-  // Worked out ahead of the ops, so that the ops only choose among them.
+  // Worked out ahead of the ops, so that the ops only choose among them. The entries are
+  // read by their one-hot vectors, which come sooner than their numbers.
   logic [1:0] cand_evict;
   seg_close_t [1:0] cand_close;
   logic [NumEntries-1:0] timed_vec;
@@ -169,18 +172,26 @@ module chb_seg_alloc
   seg_close_t timed_close;
 
   always_comb begin
-    logic [EntryW-1:0] t;
-    for (int c = 0; c < 2; c++) begin
-      cand_evict[c] = valid_q[cand[c]] && ent_fill_i[cand[c]] != '0;
-      cand_close[c] =
-          send_close(ent_buf_i[cand[c]], voq_q[cand[c]], ent_fill_i[cand[c]], ent_acc_i[cand[c]]);
-    end
+    logic [NumEntries-1:0] filled;
+    seg_close_t [NumEntries-1:0] closes;
     for (int i = 0; i < NumEntries; i++) begin
-      timed_vec[i] = expired_i[i] && valid_q[i] && ent_fill_i[i] != '0 && !busy[i];
+      filled[i] = valid_q[i] && ent_fill_i[i] != '0;
+      closes[i] = send_close(ent_buf_i[i], voq_q[i], ent_fill_i[i], ent_acc_i[i]);
+      timed_vec[i] = expired_i[i] && filled[i] && !busy[i];
     end
     timed_onehot = lowest(timed_vec);
-    t = encode(timed_onehot);
-    timed_close = send_close(ent_buf_i[t], voq_q[t], ent_fill_i[t], ent_acc_i[t]);
+    cand_evict = '0;
+    cand_close = '0;
+    timed_close = '0;
+    for (int i = 0; i < NumEntries; i++) begin
+      for (int c = 0; c < 2; c++) begin
+        if (cand_hot[c][i]) begin
+          cand_evict[c] = cand_evict[c] | filled[i];
+          cand_close[c] = cand_close[c] | closes[i];
+        end
+      end
+      if (timed_onehot[i]) timed_close = timed_close | closes[i];
+    end
   end
 
   // LOOKUP
@@ -423,6 +434,7 @@ module chb_seg_alloc
 
   `CHB_ASSERT(a_rsp_room, rsp_cnt_q <= (RspW + 1)'(RspDepth))
   `CHB_ASSERT(a_close_room, nclose <= close_room_i)
+  `CHB_ASSERT(a_cand_onehot, $onehot0(cand_hot[0]) && $onehot0(cand_hot[1]))
   // A victim is never an entry that an op in flight writes.
   `CHB_ASSERT(a_clear_idle, (clear_o & busy) == '0)
 `ifndef SYNTHESIS
