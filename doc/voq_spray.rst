@@ -344,11 +344,10 @@ it, and nothing is dropped on the way.
 
 Once a link that can carry it has room, a taken cell is pushed in at most one rotation
 of slots (16 cycles), and then waits in the new link's queue at most two cell times. The
-unit bench in ``dv/unit/spill`` (``make test TESTS=dv/unit/spill``) measured at most 222
-cycles from a cell's push to its first beat on the wire, counting only cycles in which
-some link could carry it, where the resequencer's gap timeout is 2,300. The run
-``all_blocked`` fails in the event-driven simulator with a wait of 301 cycles, because a
-link offers only its older blocked cell (README, Known issues).
+unit bench in ``dv/unit/spill`` (``make test TESTS=dv/unit/spill``) measured at most 198
+cycles from a cell's push to its first beat on the wire (run ``handback_mixed``, in the
+event-driven simulator), counting only cycles in which some link could carry it, where
+the resequencer's gap timeout is 2,300.
 
 A link in a long stall leaves the live set that the plane rounds see (``tx_open_i`` low), as
 a plane that is down does, so flows are not held at it.
@@ -370,10 +369,10 @@ holds, so the old plane must hold the inference back until the cell has arrived:
   inference mask for one gap timeout after it leaves.
 
 The flag window covers the handed-back cell's way to the destination while some link
-can carry its class: at most 16 cycles to its push, at most 110 cycles from push to its
-first beat, and the plane skew of 1,150 cycles, 1,276 cycles in all against the gap
-timeout of 2,300. A cell held longer because no link could take its class, or a skew
-beyond the specification, is not covered.
+can carry its class: at most 16 cycles to its push, the 198 cycles measured above from
+push to its first beat, and the plane skew of 1,150 cycles, 1,364 cycles in all against
+the gap timeout of 2,300. A cell held longer because no link could take its class, or a
+skew beyond the specification, is not covered.
 
 A handed-back cell leaves on another plane than its decision, while the flow's counts per
 plane are kept at the decision. The balance property holds for decisions. For cells on
