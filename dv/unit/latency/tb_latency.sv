@@ -10,6 +10,9 @@ module tb_latency;
   localparam int SlotPeriod = 2 * NumPlanes;  // one turn of the spray's link rotation
   localparam int Kinds = NumPlanes + 1;  // fresh VOQ, then 1 to NumPlanes links left
   localparam int CellsPerPkt = (PktBytes + IchBytes + PayloadBytes - 1) / PayloadBytes;
+  localparam int MaxCopies = 5;  // copies of one multicast packet below the adapter count
+  localparam int McAdapterCount = 250;  // group members from here up get no copy
+  localparam int McRspLatency = 3;  // group table read to its answer
 
   // CLOCK AND CONFIGURATION
   logic clk = 1'b0;
@@ -45,6 +48,8 @@ module tb_latency;
   logic voq_init_done;
   voq_ev_t voq_ev;
   seg_ev_t seg_ev;
+  logic mcg_req_valid;
+  mcg_req_t mcg_req;
   logic mcg_rsp_valid;
   logic [31:0] mcg_rsp_rdata;
 
@@ -116,8 +121,8 @@ module tb_latency;
     .flush_valid_i  (voq_flush_valid),
     .flush_voq_i    (voq_flush_voq),
     .credit_idle_i  (credit_idle),
-    .mcg_req_valid_i(1'b0),
-    .mcg_req_i      ('0),
+    .mcg_req_valid_i(mcg_req_valid),
+    .mcg_req_i      (mcg_req),
     .mcg_rsp_valid_o(mcg_rsp_valid),
     .mcg_rsp_rdata_o(mcg_rsp_rdata),
     .ev_o           (seg_ev)
@@ -277,8 +282,27 @@ module tb_latency;
   int sent[NumVoqs];
   logic [NumPlanes-1:0] round[NumVoqs];
   int granted[NumVoqs];
-  int first_seq;
-  int cell_link[CellsPerPkt];  // link of each cell of the packet, by sequence offset
+
+  // Copies of the packet in flight, the first of them on the watched VOQ
+  int copies;
+  logic [VoqW-1:0] copy_voq[MaxCopies];
+  int copy_seq[MaxCopies];  // sequence number of the copy's first cell
+  int cell_link[MaxCopies][CellsPerPkt];  // link of each cell of a copy, by sequence offset
+
+  // Group table: bitmaps of the groups used, the table's expected contents, reads in flight
+  bit [NumAdapters-1:0] group_map[int];
+  bit [NumAdapters-1:0] table_words[int];
+  int group_count;
+  logic [31:0] read_expect[$];
+  int read_due[$];
+  int reads_checked;
+  int table_errors;
+  int stray_cells;
+  int copy_total;
+
+  // Segmenter counters
+  int seg_pkts;
+  int seg_drops;
 
   // Per kind of packet
   int kind_count[Kinds];
@@ -286,6 +310,12 @@ module tb_latency;
   int kind_worst[Kinds];
   int kind_misses[Kinds];
   bit seen_phase[Kinds][SlotPeriod];
+
+  // Per group size: unicast, one member, several members
+  int size_count[3];
+  int size_best[3];
+  int size_worst[3];
+  int size_misses[3];
 
   // Stage times of the watched VOQ, each the first of its kind after the start.
   always @(posedge clk) begin
@@ -303,48 +333,103 @@ module tb_latency;
     end
   end
 
-  // Cells of the watched VOQ on the links, several of which may start in one cycle. The
-  // first to start is the first cell on a link, whatever its sequence number.
+  // Cells into the VOQ manager, each of a copy of the packet. A copy to a destination
+  // outside the group holds no credit and never reaches a link, so it is caught here.
+  always @(posedge clk) begin
+    bit known;
+    known = 1'b0;
+    for (int c = 0; c < copies; c++) if (icell.voq == copy_voq[c]) known = 1'b1;
+    if (rst_ni && icell_valid && icell_ready && !(watch && known)) begin
+      $display("ERROR: cycle %0d: cell into VOQ %0d, not of the packet sent", cyc, icell.voq);
+      stray_cells++;
+    end
+  end
+
+  // Cells of the packet's copies on the links, several of which may start in one cycle.
+  // The first cell of the first copy to start is its first cell on a link, whatever its
+  // sequence number.
   always @(posedge clk) begin
     int started;
     started = 0;
     for (int l = 0; l < NumPlanes; l++) begin
       cell_hdr_t hdr;
       int offset;
+      int owner;
       hdr = cell_hdr_t'(link_data[l]);
+      owner = -1;
       if (rst_ni && link_valid[l] && link_start[l] && hdr.ctype == CellData) begin
-        if (!watch || hdr.dest != AdapterIdW'(watch_voq[VoqW-1:ClassW])
-            || hdr.cls != ClassIdW'(watch_voq[ClassW-1:0])) begin
+        for (int c = 0; c < copies; c++) begin
+          if (watch && hdr.dest == AdapterIdW'(copy_voq[c][VoqW-1:ClassW])
+              && hdr.cls == ClassIdW'(copy_voq[c][ClassW-1:0]))
+            owner = c;
+        end
+        if (owner < 0) begin
           $display("ERROR: cycle %0d: data cell to %0d class %0d on link %0d, not of the packet sent",
                    cyc, hdr.dest, hdr.cls, l);
           errors++;
         end else begin
           started++;
-          offset = int'(SeqW'(hdr.seq - SeqW'(first_seq)));
-          if (offset >= CellsPerPkt || cell_link[offset] >= 0) begin
-            $display("ERROR: cycle %0d: cell %0d on link %0d is not a new cell of the packet",
-                     cyc, hdr.seq, l);
+          offset = int'(SeqW'(hdr.seq - SeqW'(copy_seq[owner])));
+          if (offset >= CellsPerPkt || cell_link[owner][offset] >= 0) begin
+            $display("ERROR: cycle %0d: cell %0d to %0d on link %0d is not a new cell of the packet",
+                     cyc, hdr.seq, hdr.dest, l);
             errors++;
           end else begin
-            cell_link[offset] = l;
+            cell_link[owner][offset] = l;
           end
           if (trace)
-            $display("cycle %0d: link %0d seq %0d fill %0d offset %0d", cyc, l, hdr.seq, hdr.fill,
-                     hdr.first_offset);
-          if (t_beat < 0) begin
+            $display("cycle %0d: link %0d dest %0d seq %0d fill %0d offset %0d", cyc, l, hdr.dest,
+                     hdr.seq, hdr.fill, hdr.first_offset);
+          if (owner == 0 && t_beat < 0) begin
             t_beat = cyc;
             beat_link = l;
           end
           if (hdr.plane != PlaneIdW'(l)
-              || (hdr.seq == SeqW'(first_seq)) != (hdr.first_offset == 8'd0)) begin
-            $display("ERROR: cell %0d of the packet has offset %0d and plane %0d on link %0d",
-                     hdr.seq, hdr.first_offset, hdr.plane, l);
+              || (hdr.seq == SeqW'(copy_seq[owner])) != (hdr.first_offset == 8'd0)) begin
+            $display("ERROR: cell %0d to %0d has offset %0d and plane %0d on link %0d", hdr.seq,
+                     hdr.dest, hdr.first_offset, hdr.plane, l);
             errors++;
           end
         end
       end
     end
     cells_out += started;
+  end
+
+  // Group table answers, each against the words written before its read
+  always @(posedge clk) begin
+    if (read_due.size() > 0 && read_due[0] == cyc) begin
+      if (!mcg_rsp_valid) begin
+        $display("ERROR: cycle %0d: group table answer missing", cyc);
+        table_errors++;
+      end else if (mcg_rsp_rdata !== read_expect[0]) begin
+        $display("ERROR: cycle %0d: group table read %h, expected %h", cyc, mcg_rsp_rdata,
+                 read_expect[0]);
+        table_errors++;
+      end
+      void'(read_due.pop_front());
+      void'(read_expect.pop_front());
+      reads_checked++;
+    end else if (rst_ni && mcg_rsp_valid) begin
+      $display("ERROR: cycle %0d: group table answer with no read", cyc);
+      table_errors++;
+    end
+    if (rst_ni && mcg_req_valid && !mcg_req.write) begin
+      int group;
+      group = int'(mcg_req.group);
+      read_due.push_back(cyc + McRspLatency);
+      read_expect.push_back(table_words.exists(group) ? table_words[group][32*mcg_req.word+:32] : '0);
+    end
+  end
+
+  // Copies that left the segmenter, and copies it dropped
+  always @(posedge clk) begin
+    if (rst_ni) begin
+      seg_pkts += int'(seg_ev.pkts);
+      seg_drops += int'(seg_ev.runt) + int'(seg_ev.bad_dest) + int'(seg_ev.len_mismatch)
+          + int'(seg_ev.missing_eop) + int'(seg_ev.host_err) + int'(seg_ev.adm_drop)
+          + int'(seg_ev.flush_cut) + int'(seg_ev.mc_empty);
+    end
   end
 
   // STIMULUS
@@ -367,9 +452,9 @@ module tb_latency;
     grant_valid = 1'b0;
   endtask
 
-  // One packet from lane 0, 16 bytes a lane and 8 lanes a beat. The start beat is taken
-  // in the cycle sop_cyc.
-  task automatic send_packet(int dest, int cls, int port);
+  // One packet from lane 0, 16 bytes a lane and 8 lanes a beat, to a group when group is
+  // not negative. The start beat is taken in the cycle sop_cyc.
+  task automatic send_packet(int dest, int cls, int port, int group);
     int lanes;
     int beats;
     lanes = (PktBytes + 15) / 16;
@@ -386,6 +471,8 @@ module tb_latency;
         host_seg[0].meta.port = PortW'(port);
         host_seg[0].meta.cls = ClassIdW'(cls);
         host_seg[0].meta.len = LenW'(PktBytes);
+        host_seg[0].meta.mcast = group >= 0;
+        host_seg[0].meta.group = McGroupW'(group >= 0 ? group : 0);
       end
       if (b == beats - 1) begin
         int last;
@@ -404,24 +491,34 @@ module tb_latency;
     host_seg = '0;
   endtask
 
-  // One packet on the VOQ {dest, cls}, started at a slot phase once its grants are held
-  task automatic measure(int index, int dest, int cls, int phase);
+  // One packet, started at a slot phase once every copy's VOQ holds its grants. A unicast
+  // packet has one destination and a group of -1. The copies of a multicast packet go to
+  // dests, in ascending order, and the first of them is measured.
+  task automatic measure(int index, int dests[$], int cls, int group, int phase);
     logic [VoqW-1:0] voq;
     int kind;
+    int size;
     int took;
     int limit;
     int at[7];
-    voq = VoqW'({AdapterW'(dest), ClassW'(cls)});
+    copies = dests.size();
+    for (int c = 0; c < copies; c++) begin
+      copy_voq[c] = VoqW'({AdapterW'(dests[c]), ClassW'(cls)});
+      granted[copy_voq[c]] += 2;
+      apply_grant(dests[c], cls, granted[copy_voq[c]]);
+    end
+    voq = copy_voq[0];
     watch_voq = voq;
-    granted[voq] += 2;
-    apply_grant(dest, cls, granted[voq]);
     tick(GrantLead - 1);
     @(negedge clk);
     while (cyc % SlotPeriod != phase) @(negedge clk);
 
     kind = sent[voq] == 0 ? 0 : NumPlanes - $countones(round[voq]);
-    first_seq = sent[voq];
-    cell_link = '{default: -1};
+    size = group < 0 ? 0 : copies == 1 ? 1 : 2;
+    for (int c = 0; c < copies; c++) begin
+      copy_seq[c] = sent[copy_voq[c]];
+      for (int i = 0; i < CellsPerPkt; i++) cell_link[c][i] = -1;
+    end
     t_cell = -1;
     t_upd = -1;
     t_elig = -1;
@@ -430,34 +527,37 @@ module tb_latency;
     t_beat = -1;
     cells_out = 0;
     watch = 1'b1;
-    send_packet(dest, cls, index % NumPorts);
-    limit = cyc + 2000;
-    while ((t_beat < 0 || cells_out < CellsPerPkt) && cyc < limit) tick(1);
-    if (t_beat < 0 || cells_out != CellsPerPkt) begin
-      $display("ERROR: packet %0d to %0d class %0d: %0d of %0d cells on the links", index, dest,
-               cls, cells_out, CellsPerPkt);
+    send_packet(group < 0 ? dests[0] : 0, cls, index % NumPorts, group);
+    limit = cyc + 2000 * copies;
+    while ((t_beat < 0 || cells_out < copies * CellsPerPkt) && cyc < limit) tick(1);
+    if (t_beat < 0 || cells_out != copies * CellsPerPkt) begin
+      $display("ERROR: packet %0d to %0d class %0d: %0d of %0d cells on the links, %0d copies",
+               index, dests[0], cls, cells_out, copies * CellsPerPkt, copies);
       errors++;
       watch = 1'b0;
       return;
     end
 
-    // Plane round, in sequence order, every plane live
-    for (int i = 0; i < CellsPerPkt; i++) begin
-      if (cell_link[i] < 0) continue;
-      if (round[voq][cell_link[i]]) begin
-        $display("ERROR: packet %0d: cell %0d on link %0d, which its VOQ used before in this round",
-                 index, first_seq + i, cell_link[i]);
-        errors++;
+    // Plane round of each copy's VOQ, in sequence order, every plane live
+    for (int c = 0; c < copies; c++) begin
+      for (int i = 0; i < CellsPerPkt; i++) begin
+        if (cell_link[c][i] < 0) continue;
+        if (round[copy_voq[c]][cell_link[c][i]]) begin
+          $display("ERROR: packet %0d: cell %0d to %0d on link %0d, which its VOQ used before in this round",
+                   index, copy_seq[c] + i, dests[c], cell_link[c][i]);
+          errors++;
+        end
+        round[copy_voq[c]][cell_link[c][i]] = 1'b1;
+        if (round[copy_voq[c]] == '1) round[copy_voq[c]] = '0;
       end
-      round[voq][cell_link[i]] = 1'b1;
-      if (round[voq] == '1) round[voq] = '0;
+      sent[copy_voq[c]] += CellsPerPkt;
     end
-    sent[voq] += CellsPerPkt;
 
     took = t_beat - sop_cyc;
-    $display("packet %0d: %0d cycles, %s, phase %0d, link %0d (cell %0d, update %0d, token %0d, dequeue %0d, push %0d, beat %0d after the start)",
-             index, took, kind_name(kind), sop_cyc % SlotPeriod, beat_link, t_cell - sop_cyc,
-             t_upd - sop_cyc, t_elig - sop_cyc, t_deq - sop_cyc, t_push - sop_cyc, took);
+    $display("packet %0d: %0d cycles, %s, %s, phase %0d, link %0d (cell %0d, update %0d, token %0d, dequeue %0d, push %0d, beat %0d after the start)",
+             index, took, size_name(size), kind_name(kind), sop_cyc % SlotPeriod, beat_link,
+             t_cell - sop_cyc, t_upd - sop_cyc, t_elig - sop_cyc, t_deq - sop_cyc,
+             t_push - sop_cyc, took);
     at = '{sop_cyc, t_cell, t_upd, t_elig, t_deq, t_push, t_beat};
     for (int i = 0; i < 6; i++) begin
       if (at[i+1] < at[i]) begin
@@ -479,15 +579,98 @@ module tb_latency;
     if (kind_count[kind] == 0 || took > kind_worst[kind]) kind_worst[kind] = took;
     kind_count[kind]++;
     seen_phase[kind][sop_cyc%SlotPeriod] = 1'b1;
+    if (size_count[size] == 0 || took < size_best[size]) size_best[size] = took;
+    if (size_count[size] == 0 || took > size_worst[size]) size_worst[size] = took;
+    size_count[size]++;
     if (took > Bound) begin
-      $display("TARGET MISS: start_latency at cycle %0d: packet %0d (%s) took %0d cycles from start to first cell on a link (bound %0d)",
-               cyc, index, kind_name(kind), took, Bound);
+      $display("TARGET MISS: start_latency at cycle %0d: packet %0d (%s, %s) took %0d cycles from start to first cell on a link (bound %0d)",
+               cyc, index, size_name(size), kind_name(kind), took, Bound);
       misses++;
       kind_misses[kind]++;
+      size_misses[size]++;
     end
+    copy_total += copies;
     tick(IdleGap);
     watch = 1'b0;
   endtask
+
+  // GROUP TABLE
+  // One access a cycle, from a negedge. The first write to a group clears its other words.
+  task automatic table_access(bit write, int group, int word);
+    mcg_req = '0;
+    mcg_req.write = write;
+    mcg_req.group = McGroupW'(group);
+    mcg_req.word = 3'(word);
+    if (write) begin
+      mcg_req.wdata = group_map[group][32*word+:32];
+      if (!table_words.exists(group)) table_words[group] = '0;
+      table_words[group][32*word+:32] = mcg_req.wdata;
+    end
+    mcg_req_valid = 1'b1;
+    @(negedge clk);
+    mcg_req_valid = 1'b0;
+  endtask
+
+  // A new group of the given members, at a group number spread over the table
+  function automatic int new_group(bit [NumAdapters-1:0] members);
+    int group;
+    group = (263 * group_count + 5) % McGroups;
+    group_count++;
+    group_map[group] = members;
+    return group;
+  endfunction
+
+  // Members of a group whose lowest member is first. A group of several adds members in
+  // words 4 and 7 of the bitmap, some of them at or above the adapter count.
+  function automatic bit [NumAdapters-1:0] members_of(int first, bit several, int variant);
+    bit [NumAdapters-1:0] members;
+    int others[$];
+    members = '0;
+    members[first] = 1'b1;
+    if (several) begin
+      case (variant % 3)
+        0: others = {246};
+        1: others = {140, 231, 252};
+        default: others = {140, 231, 232, 246, 252, 255};
+      endcase
+      foreach (others[i]) if (others[i] > first) members[others[i]] = 1'b1;
+    end
+    return members;
+  endfunction
+
+  // Destinations of a group's copies, below the adapter count and in ascending order
+  function automatic void copies_of(int group, output int dests[$]);
+    dests = {};
+    for (int d = 0; d < int'(glb.adapter_count) && d < NumAdapters; d++)
+      if (group_map[group][d]) dests.push_back(d);
+  endfunction
+
+  // Writes the words that hold members, each read back in the next cycle, then reads
+  // every word of every group and of one group never written.
+  task automatic program_groups();
+    int unused;
+    @(negedge clk);
+    foreach (group_map[g]) begin
+      for (int w = 0; w < NumAdapters / 32; w++) begin
+        if (group_map[g][32*w+:32] == '0) continue;
+        table_access(1'b1, g, w);
+        table_access(1'b0, g, w);
+      end
+    end
+    unused = McGroups - 1;
+    while (group_map.exists(unused)) unused--;
+    foreach (group_map[g]) for (int w = 0; w < NumAdapters / 32; w++) table_access(1'b0, g, w);
+    for (int w = 0; w < NumAdapters / 32; w++) table_access(1'b0, unused, w);
+    tick(McRspLatency + 1);
+  endtask
+
+  function automatic string size_name(int size);
+    case (size)
+      0: return "unicast";
+      1: return "group of one";
+      default: return "group of several";
+    endcase
+  endfunction
 
   function automatic string kind_name(int kind);
     if (kind == 0) return "fresh VOQ";
@@ -501,11 +684,17 @@ module tb_latency;
     int seed;
     int keepalive;
     int index;
+    bit multicast;
+    int dests[$];
+    int fresh_group[int];
+    int one_group[int];
+    int several_group[int];
     if (!$value$plusargs("packets=%d", packets)) packets = 64;
     if (!$value$plusargs("flows=%d", flows)) flows = SlotPeriod;
     if (!$value$plusargs("keepalive=%d", keepalive)) keepalive = 1024;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace = $test$plusargs("trace");
+    multicast = $test$plusargs("multicast");
 
     cyc = 0;
     errors = 0;
@@ -516,11 +705,21 @@ module tb_latency;
     count = 0;
     watch = 1'b0;
     watch_voq = '0;
+    copies = 0;
+    group_count = 0;
+    reads_checked = 0;
+    table_errors = 0;
+    stray_cells = 0;
+    copy_total = 0;
+    seg_pkts = 0;
+    seg_drops = 0;
     host_valid = 1'b0;
     host_data = '0;
     host_seg = '0;
     grant_valid = 1'b0;
     grant_msg = '0;
+    mcg_req_valid = 1'b0;
+    mcg_req = '0;
     self_id = '0;
     for (int v = 0; v < NumVoqs; v++) begin
       sent[v] = 0;
@@ -532,10 +731,14 @@ module tb_latency;
       kind_misses[k] = 0;
       for (int p = 0; p < SlotPeriod; p++) seen_phase[k][p] = 1'b0;
     end
+    for (int z = 0; z < 3; z++) begin
+      size_count[z] = 0;
+      size_misses[z] = 0;
+    end
 
     glb = '0;
     glb.enable = 1'b1;
-    glb.adapter_count = 9'd256;
+    glb.adapter_count = multicast ? 9'(McAdapterCount) : 9'd256;
     seg_cfg.pack_hold = 12'd16;
     seg_cfg.pack_idle = 12'd256;
     for (int c = 0; c < NumClasses; c++) voq_cfg.class_reserve[c] = (IcellW + 1)'(IngressCells / 32);
@@ -552,16 +755,45 @@ module tb_latency;
     ctrl_cfg.spacing = 8'd22;
     ctrl_cfg.resync_quiet = 16'd4600;
 
+    // Multicast groups. The first copies of the fresh packets go to 10 + 7k and those of
+    // flow f to 2 + 14f, and the other members are in neither set, so replayed copies
+    // leave the round of every measured VOQ alone.
+    if (multicast) begin
+      if (packets > 32) begin
+        $display("ERROR: at most 32 fresh multicast packets, %0d asked", packets);
+        errors++;
+        packets = 32;
+      end
+      if (flows > SlotPeriod) begin
+        $display("ERROR: at most %0d multicast flows, %0d asked", SlotPeriod, flows);
+        errors++;
+        flows = SlotPeriod;
+      end
+      for (int k = 0; k < packets; k++)
+        fresh_group[k] = new_group(members_of(10 + 7 * k, (k / SlotPeriod) % 2 == 1, k));
+      for (int f = 0; f < flows; f++) begin
+        one_group[f] = new_group(members_of(2 + 14 * f, 1'b0, 0));
+        several_group[f] = new_group(members_of(2 + 14 * f, 1'b1, f));
+      end
+    end
+
     tick(5);
     rst_ni = 1'b1;
+    if (multicast) program_groups();
     while (!voq_init_done) tick(1);
     tick(100);
 
-    // Fresh VOQs at random slot phases
+    // Fresh VOQs, at random slot phases for unicast packets and at every phase in turn
+    // for multicast packets, whose groups of one member come before those of several
     index = 0;
     for (int k = 0; k < packets && cyc <= MaxCycles; k++) begin
-      measure(index, 1 + (k % 127), k % NumClasses,
-              int'($unsigned($random(seed)) % SlotPeriod));
+      if (multicast) begin
+        copies_of(fresh_group[k], dests);
+        measure(index, dests, k % NumClasses, fresh_group[k], k % SlotPeriod);
+      end else begin
+        dests = {1 + (k % 127)};
+        measure(index, dests, k % NumClasses, -1, int'($unsigned($random(seed)) % SlotPeriod));
+      end
       index++;
     end
 
@@ -570,10 +802,21 @@ module tb_latency;
     // links left follow from where the flow's first packet met the rotation, so every
     // flow starts that packet at phase 0, and packet j of flow f at phase f + 5j. Over
     // SlotPeriod flows each count then meets every phase, against the links left as well
-    // as against the rotation.
+    // as against the rotation. A multicast flow alternates between its group of one and
+    // its group of several, both with the flow's VOQ as the first copy.
     for (int f = 0; f < flows && cyc <= MaxCycles; f++) begin
       for (int j = 0; j <= NumPlanes && cyc <= MaxCycles; j++) begin
-        measure(index, 255 - (f % 128), f % NumClasses, j == 0 ? 0 : (f + 5 * j) % SlotPeriod);
+        int phase;
+        phase = j == 0 ? 0 : (f + 5 * j) % SlotPeriod;
+        if (multicast) begin
+          int group;
+          group = (f + j) % 2 == 0 ? one_group[f] : several_group[f];
+          copies_of(group, dests);
+          measure(index, dests, f % NumClasses, group, phase);
+        end else begin
+          dests = {255 - (f % 128)};
+          measure(index, dests, f % NumClasses, -1, phase);
+        end
         index++;
       end
     end
@@ -581,6 +824,18 @@ module tb_latency;
     // RESULTS
     if (count != packets + flows * (NumPlanes + 1)) begin
       $display("ERROR: %0d of %0d packets measured", count, packets + flows * (NumPlanes + 1));
+      errors++;
+    end
+    tick(IdleGap);
+    if (seg_pkts != copy_total || seg_drops != 0) begin
+      $display("ERROR: the segmenter counted %0d copies sent and %0d dropped, %0d sent",
+               seg_pkts, seg_drops, copy_total);
+      errors++;
+    end
+    errors += table_errors + stray_cells;
+    if (multicast && (reads_checked == 0 || read_due.size() != 0)) begin
+      $display("ERROR: %0d group table reads checked, %0d unanswered", reads_checked,
+               read_due.size());
       errors++;
     end
     foreach (hist[t]) $display("LATENCY: %0d cycles, %0d packets", t, hist[t]);
@@ -596,11 +851,20 @@ module tb_latency;
         $display("LATENCY: %s, %0d packets at %0d of %0d phases: %0d to %0d cycles, %0d above %0d",
                  kind_name(k), kind_count[k], phases, SlotPeriod, kind_best[k], kind_worst[k],
                  kind_misses[k], Bound);
-      if (k > 0 && flows >= SlotPeriod && phases != SlotPeriod) begin
+      if (((k > 0 && flows >= SlotPeriod) || (k == 0 && multicast && packets >= SlotPeriod))
+          && phases != SlotPeriod) begin
         $display("ERROR: %s seen at %0d of %0d slot phases", kind_name(k), phases, SlotPeriod);
         errors++;
       end
     end
+    for (int z = 0; z < 3; z++) begin
+      if (size_count[z] > 0)
+        $display("LATENCY: %s, %0d packets: %0d to %0d cycles, %0d above %0d", size_name(z),
+                 size_count[z], size_best[z], size_worst[z], size_misses[z], Bound);
+    end
+    if (multicast)
+      $display("LATENCY: %0d copies of %0d multicast packets sent, %0d group table reads checked",
+               copy_total, count, reads_checked);
     if (count > 0)
       $display("LATENCY: start of packet to first cell on a link, %0d packets: %0d to %0d cycles, mean %0.1f, %0d above %0d",
                count, best, worst, real'(total) / count, misses, Bound);

@@ -169,6 +169,7 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 | `coverage:cover` | | Cover point `c_ret_class_moved` of the spray scheduler (a handed-back cell whose link turned its offer to its other blocked cell in the cycle of the take) is hit by no Verilator run; seeds 21 to 26 of three hand-back runs of `dv/unit/spill` did not reach it either. The other 88 cover points are hit. |
 | `synth:segmenter` | | The segmenter misses 1,739 ps by 456 ps alone, from the input buffer through parse's pieces of a beat to the replication buffer's store register; the whole block was not synthesized again. |
 | `pnr:units` | | `chb_reasm` misses setup at the slow corner by 5.3 ps and hold at the fast corner by 1.1 ps after routing (best of two layouts), and its proof did not finish; `chb_segmenter`, `chb_req_credit` and `chb_ctrl_engine` were not laid out. |
-| `bound:multicast_start` | | No run: by the stages' figures the first copy of a multicast packet whose flow has one link left in its plane round takes up to 53 cycles from start to first cell, against 48 (`doc/open_issues.rst`). |
+| `latency:mc_keepalive` | `start_latency` | The first copy of a multicast packet takes 38 to 53 cycles from its start to its first cell on a link against 48, above the bound in 11 of 176 packets, all on VOQs with 1 to 3 links left in the plane round (both simulators); its group lookup adds 5 cycles to the unicast path. |
+| `latency:mc_no_keepalive` | `start_latency` | The same without keepalive cells, with the same figures. |
 | `ci:two_cores` | | The CI script was not timed on 2 cores. `make test` used 13,151 s of CPU on 8 cores with three layouts beside it, which on 2 cores would exceed the 90 minutes. |
 | `gate-sim:top` | | The netlist test of the top has not run on a netlist of the top. |
