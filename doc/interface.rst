@@ -589,7 +589,7 @@ lets the first data cell go ahead (link note, Cell slots). A flow whose round is
 takes the link of the next slot with no wait. A flow with one link left in its round
 waits for that link's turn, which is the worst case, so a unicast packet takes at most
 33 + 1 + 14 = 48 cycles. ``make test TESTS=dv/unit/latency`` measures 33 to 48 cycles
-over the 176 packets of each of its runs, on fresh VOQs and on VOQs with every count of
+over the 176 packets of each of its unicast runs, on fresh VOQs and on VOQs with every count of
 links left in the round at every slot phase. The first copy of a multicast packet can take up to 53 cycles
 when its flow has one link left in its round, which the open issues list.
 

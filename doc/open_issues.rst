@@ -469,8 +469,11 @@ Weaknesses
   waits up to 14 cycles for that link's turn. A unicast 1,500-byte packet then takes up
   to 48 cycles from its start to its first cell on a link, the whole bound, and the
   first copy of a multicast packet, whose segmenter stages take 5 cycles more, up to 53
-  (interface specification, Latency). This is a sum of the stages' figures. No run
-  measures the first copy of a multicast packet against the bound.
+  (interface specification, Latency). The multicast runs of the latency bench
+  (``latency:mc_keepalive``, ``latency:mc_no_keepalive``) measure the first copy at 38
+  to 53 cycles in both simulators. With 1, 2 and 3 links left in the round it takes up
+  to 53, 51 and 49 cycles, and 5, 5 and 1 of the 16 packets of each count are above 48.
+  With 4 to 8 links left, and on a fresh VOQ, it stays within 44 cycles.
 * **Round state in flops.** The spray's round sets (``used_q``) are 16,384 flops at full
   size. Every slot reads one bit of every flow, so they are not read by index and cannot
   sit in a RAM behind the wrapper.

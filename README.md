@@ -96,7 +96,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | p99 delay above the ideal output-queued switch, 90 % load, per class | short run: class 7 at 3.07 to 3.11 us (Verilator) and a pass in the event-driven simulator; full length: 2.25 to 2.94 us in seven classes and 3.17 us in class 7 (Verilator), 2.06 to 2.89 us in six classes and 3.55 and 3.94 us in classes 6 and 7 (event-driven simulator), no loss | 3 us | `make test` (`sys_ci:load90`), `make test-system` (`sys:load90`) |
 | credit loop round trip, mean by Little's law | 652 to 697 cycles at equal delays, 2,084 to 2,550 at 2 us skew (Verilator, full length) | budget 707 and 2,907 (`doc/credit.rst`) | `make test-system` (`sys:a2a_*`) |
 | control cells per link at full load | 2.13 to 2.24 % of slots (Verilator, full length) | under 1 in 32 | same |
-| SOP in to first cell on a link, 1,500 bytes, empty system, credit held at the source | with the real units from segmenter to link, 33 to 34 cycles on a fresh VOQ and 33 to 48 on a VOQ whose plane round has 1 to 8 links left, every count at all 16 slot phases, 176 packets a run (both simulators, with and without keepalives); at the ports of the whole adapter 33 to 36 cycles for eight packets of four adapters, and 33 to 47 cycles for 16 packets with 1 to 8 links left in the round (Verilator) | 48 | `make test` (`latency:keepalive`, `latency:no_keepalive`, `sys_ci:latency`, `sys_ci:latency_round`) |
+| SOP in to first cell on a link, 1,500 bytes, empty system, credit held at the source | with the real units from segmenter to link, 33 to 34 cycles on a fresh VOQ and 33 to 48 on a VOQ whose plane round has 1 to 8 links left, every count at all 16 slot phases, 176 packets a run (both simulators, with and without keepalives); the first copy of a multicast packet on the same counts of links left, fresh VOQs included, each at all 16 slot phases, with groups of one member and of several, 176 packets a run: 38 to 39 cycles on a fresh VOQ and 38 to 53 with 1 to 8 links left (both simulators, with and without keepalives), every cell of the replayed copies sent and in its plane round; at the ports of the whole adapter 33 to 36 cycles for eight packets of four adapters, and 33 to 47 cycles for 16 packets with 1 to 8 links left in the round (Verilator) | 48 | `make test` (`latency:keepalive`, `latency:no_keepalive`, `latency:mc_keepalive`, `latency:mc_no_keepalive`, `sys_ci:latency`, `sys_ci:latency_round`) |
 | last cell in to EOP out, same packets | 41 to 43 cycles (event-driven simulator, short run) | 64 plus the skew (0) | `make test` (`sys_ci:latency`) |
 | multicast at the top: every group kind, rewrites in flight, a refused copy, a plane pull, jumbo and short packets sharing beats | every copy once, byte-exact, in order, none outside its group, in the short and full-length runs of both simulators; copies refused only at the congested VOQ | | `make test` (`sys_ci:mc_*`), `make test-system` (`sys:mc_*`) |
 | rate delivered from 20 us after a plane is pulled at full load to the end of the run, the plane left out | short runs (Verilator): 101.8 % with 1e-5 corrupt cells and control loss, 100.4 % under 9,216-byte packets, 100.3 % after a control flood; full length before this landing's spray and link changes: 99.83 % with faults, 100.25 % with no fault, 100.69 % with the plane returned, 97.1 % under 9,216-byte packets | 99 % of the offered load | `make test` (`sys_ci:fault_pull`, `pull_jumbo`, `ctrl_flood`), `make test-system` (`sys:fault_pull`, `plane_pull`, `plane_rejoin`, `pull_jumbo`) |
