@@ -449,7 +449,7 @@ counted as an empty group and no copy delivered, and group table reads answer ze
 Two-adapter runs
 ----------------
 
-Three runs write an adapter count of 2 to adapters 0 and 1. Adapters 2 and 3 keep the
+Four runs write an adapter count of 2 to adapters 0 and 1. Adapters 2 and 3 keep the
 count of 4, and the planes drop every data and control cell between them and the first
 two, so the system holds two adapters. These runs take no packet during reset. The plane
 model can also hold the transmit ready of one adapter's link low for as long as a test
@@ -492,6 +492,17 @@ asks.
        spread over the 16 phases of the link rotation. Start to first cell is checked
        against 48 cycles on every packet, and the first cell must be covered by the
        grants that reached the source before the start
+   * - ``latency_mc``
+     - as ``latency_round``, but each measured packet is multicast to a group of
+       adapter 0 whose only member is adapter 1, written and read back through the
+       group table window, so its one copy goes into the same VOQ. A start is placed
+       against the cell boundary, seen at the ports, of the link left in the round that
+       is followed by the longest span of the rotation without another link left. The
+       first 16 packets meet one link left, one at each of the 16 phases against that
+       boundary. Each other count, 2 to 8 links left, then takes the two phases that
+       were slowest with one link left, 30 packets in all. Start to the first cell of
+       the copy is checked against 48 cycles on every packet, with the same credit
+       check
 
 The peer of ``grant_serve`` is held at its links rather than cut off in the planes, so
 no cell is lost inside a plane. The cells it held at a silence arrive while the pair
@@ -501,12 +512,13 @@ behind it touched. The credit held in ``latency_round`` comes from the grant of 
 packet, as in ``latency``, because a destination grants only demand that a report has
 shown.
 
-The short set holds ``hand_back`` with mixed xoffs and stalls and ``latency_round`` in
-Verilator and ``grant_serve`` in the event-driven simulator. ``dv/sys_nopack_nomc`` runs
+The short set holds ``hand_back`` with mixed xoffs and stalls, ``latency_round`` and
+``latency_mc`` in Verilator and ``grant_serve`` in the event-driven simulator. ``dv/sys_nopack_nomc`` runs
 ``grant_serve`` and ``latency_round`` once in the event-driven simulator. ``dv/sys``
 holds for ``make test-system`` the runs of xoffs alone and stalls alone, ``hand_back_flat``
-(every plane at 40 cycles, xoffs of 64 to 100 cycles), ``latency_round`` with keepalives
-off and a second ``grant_serve`` seed.
+(every plane at 40 cycles, xoffs of 64 to 100 cycles), ``latency_round`` and
+``latency_mc`` with keepalives off and a second ``grant_serve`` seed. The builds without
+multicast do not run ``latency_mc``.
 
 CI set
 ------

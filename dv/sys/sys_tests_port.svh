@@ -85,11 +85,17 @@
   logic [NumPlanes-1:0] round_used;  // planes of the flow's current round, from its cells
   logic [15:0] round_grant;
   longint round_grant_at = -1;
+  longint link_start_at[NumPlanes] = '{default: -1};  // latest cell start of adapter 0 per link
 
   function automatic bit is_port_test();
     return env.test inside {"reset_answers", "xoff_hold", "plane_leave", "silent_resync", "rx_small",
                         "pack_idle0", "low_water", "flush_balance", "no_end_split", "hand_back",
-                        "grant_serve", "latency_round"};
+                        "grant_serve", "latency_round", "latency_mc"};
+  endfunction
+
+  // Runs that measure starts against the flow's plane round
+  function automatic bit is_round_test();
+    return env.test inside {"latency_round", "latency_mc"};
   endfunction
 
   // Runs that lose cells, reset an adapter or hold a cell for long keep the reset timing.
@@ -149,7 +155,7 @@
         end
       end else begin
         other_msgs[d].push_back(env.now);
-        if (msg.mtype == MsgGrant && d == 0 && h.src == 1 && msg.cls == 0 && env.test == "latency_round") begin
+        if (msg.mtype == MsgGrant && d == 0 && h.src == 1 && msg.cls == 0 && is_round_test()) begin
           grant_body_t grant;
           grant = msg.body;
           if (round_grant_at < 0 || env.count_ahead(grant.grant_cum, round_grant)) begin
@@ -207,8 +213,9 @@
                 peer_seq.push_back(h.seq);
                 peer_fill.push_back(h.fill);
               end
-              if (env.test == "latency_round" && a == 0 && h.ctype == CellData && h.dest == 1 && h.cls == 0)
+              if (is_round_test() && a == 0 && h.ctype == CellData && h.dest == 1 && h.cls == 0)
                 round_step(p);
+              if (a == 0) link_start_at[p] = env.now;
               if (env.test == "xoff_hold" && a == 0 && h.ctype == CellData && h.dest == 0 && h.cls == XoffClass) begin
                 if (p == XoffPlane && xoff_fall >= 0 && held_seq < 0) begin
                   held_seq = h.seq;
@@ -365,7 +372,7 @@
         quiet_dst = GrantDst;
         size = "1500";
       end
-      "latency_round": begin
+      "latency_round", "latency_mc": begin
         only_flow(0, 1, 0, 0, 400.0);
         isolate(SmallCount);
         env.src_dests[0].delete();
@@ -398,7 +405,7 @@
       reg_write(a, RegCtrlRefresh, RefreshStep);
       reg_write(a, RegResync, ServeQuiet);
     end
-    if (env.test == "latency_round") begin
+    if (is_round_test()) begin
       reg_read(a, RegCtrl, rdata);
       reg_write(a, RegCtrl, {RoundSpacing, rdata[23:0]});
       keepalive = 1;
@@ -1010,17 +1017,51 @@
 
   function automatic void round_step(int plane);
     logic [NumPlanes-1:0] next;
-    if (round_used[plane]) $display("RESULT latency_round plane=%0d taken twice in one round at cycle %0d", plane, env.now);
+    if (round_used[plane]) $display("RESULT %s plane=%0d taken twice in one round at cycle %0d", env.test, plane, env.now);
     next = round_used | (NumPlanes'(1) << plane);
     round_used = (next == '1) ? '0 : next;
   endfunction
 
+  // Moves the round to the planned count, the 64-byte packet's cell included, then sends
+  // that packet once the last grant has settled, and returns when its grant has arrived.
+  task automatic round_prime(int k, int want, output sys_pkt primer, output longint granted_at,
+                             output longint lag, output bit ok);
+    int filler;
+    longint limit, started, seen_at;
+    sys_pkt fill;
+    bit delivered;
+    ok = 1'b0;
+    filler = (3 * NumPlanes - want - 1 - $countones(round_used)) % NumPlanes;
+    if (filler > 0) begin
+      fill = lone(0, 1, 1, 0, filler * PayloadBytes - IchBytes);
+      env.inject[0].push_back(fill);
+      wait_delivered(fill, delivered);
+      repeat (RoundSettle) @(posedge clk);
+    end
+
+    // credit held, from a grant that nothing else asked for
+    while (env.now - round_grant_at < RoundSettle) @(posedge clk);
+    primer = lone(0, 1, 1, 0, PrimerBytes);
+    started = env.now;
+    seen_at = round_grant_at;
+    env.inject[0].push_back(primer);
+    limit = env.now + 6000;
+    while (round_grant_at == seen_at && env.now < limit) @(posedge clk);
+    if (round_grant_at == seen_at) begin
+      env.fail($sformatf("packet %0d: no grant reached adapter 0 after its 64-byte packet", k));
+      return;
+    end
+    granted_at = round_grant_at;
+    lag = primer.sop_in - started;
+    ok = 1'b1;
+  endtask
+
   task automatic test_latency_round();
-    int packets, want, filler, phase, left, retries;
-    longint limit, started, desired, lag, first, seen_at, granted_at;
+    int packets, want, phase, left, retries;
+    longint desired, lag, first, granted_at;
     longint worst[NumPlanes+1];
     logic [26:0] granted, shortfall;
-    sys_pkt fill, primer, p;
+    sys_pkt primer, p;
     bit ok;
     packets = round_plan.size();
     void'($value$plusargs("packets=%d", packets));
@@ -1030,30 +1071,8 @@
     port_watch_reset();
     for (int k = 0; k < packets; k++) begin
       want = round_plan[k%round_plan.size()];
-
-      // round moved to the planned count, the primer's cell included
-      filler = (3 * NumPlanes - want - 1 - $countones(round_used)) % NumPlanes;
-      if (filler > 0) begin
-        fill = lone(0, 1, 1, 0, filler * PayloadBytes - IchBytes);
-        env.inject[0].push_back(fill);
-        wait_delivered(fill, ok);
-        repeat (RoundSettle) @(posedge clk);
-      end
-
-      // credit held, from a grant that nothing else asked for
-      while (env.now - round_grant_at < RoundSettle) @(posedge clk);
-      primer = lone(0, 1, 1, 0, PrimerBytes);
-      started = env.now;
-      seen_at = round_grant_at;
-      env.inject[0].push_back(primer);
-      limit = env.now + 6000;
-      while (round_grant_at == seen_at && env.now < limit) @(posedge clk);
-      if (round_grant_at == seen_at) begin
-        env.fail($sformatf("packet %0d: no grant reached adapter 0 after its 64-byte packet", k));
-        continue;
-      end
-      granted_at = round_grant_at;
-      lag = primer.sop_in - started;
+      round_prime(k, want, primer, granted_at, lag, ok);
+      if (!ok) continue;
       phase = int'((k * 7 + env.seed) % CellBeats);
       desired = granted_at + RoundLead;
       while ((desired - env.release_at[0]) % CellBeats != phase) desired++;
@@ -1101,6 +1120,159 @@
         env.fail($sformatf("no measured packet had %0d links left in its round", n));
   endtask
 
+  // 12. START TO FIRST COPY OF A MULTICAST PACKET WITH PART OF THE PLANE ROUND USED
+  // As above, but the measured packet goes to a group whose one member is the peer, so its
+  // one copy joins the same VOQ. A start that just misses the turn of a link left in the
+  // round waits longest when the next link left is far off in the rotation. Each start is
+  // therefore placed against the cell boundary, seen at the ports, of the link left that
+  // is followed by the longest span without another. The first 16 packets have one link
+  // left and take every phase against it. Every other count then takes the two phases
+  // that were slowest there.
+  localparam int unsigned RoundGroup = 1234;  // the peer alone
+  localparam int unsigned RoundSlowPhases = 2;
+
+  // Link left in the round whose boundary is followed by the longest span without one
+  function automatic int round_anchor();
+    logic [NumPlanes-1:0] left;
+    int anchor, longest, span, gap;
+    left = ~round_used;
+    anchor = -1;
+    longest = -1;
+    for (int l = 0; l < NumPlanes; l++) begin
+      if (!left[l]) continue;
+      span = CellBeats;
+      for (int m = 0; m < NumPlanes; m++) begin
+        if (m == l || !left[m]) continue;
+        gap = int'(((link_start_at[m] - link_start_at[l]) % CellBeats + CellBeats) % CellBeats);
+        if (gap > 0 && gap < span) span = gap;
+      end
+      if (span > longest) begin
+        anchor = l;
+        longest = span;
+      end
+    end
+    return anchor;
+  endfunction
+
+  task automatic test_latency_mc();
+    int want, phase, seen_phase, left, retries, anchor, k;
+    int plan_left[$], plan_phase[$], slow[$];
+    longint desired, lag, first, granted_at, base, limit;
+    longint worst[NumPlanes+1];
+    longint by_phase[CellBeats];
+    logic [26:0] granted, shortfall;
+    sys_pkt primer, p, copy;
+    bit ok;
+    group_write(0, RoundGroup, 0, 32'h1 << 1);
+    group_check(0, RoundGroup, 0);
+    foreach (worst[n]) worst[n] = -1;
+    foreach (by_phase[i]) by_phase[i] = -1;
+    for (int i = 0; i < CellBeats; i++) begin
+      plan_left.push_back(1);
+      plan_phase.push_back(int'((i * 7 + env.seed) % CellBeats));
+    end
+    retries = 0;
+    env.win_start = env.now;
+    port_watch_reset();
+    k = 0;
+    forever begin
+      // the slowest phases with one link left, for every other count
+      if (k == CellBeats && plan_left.size() == CellBeats) begin
+        for (int r = 0; r < RoundSlowPhases; r++) begin
+          int pick;
+          pick = -1;
+          foreach (by_phase[i]) begin
+            bit taken;
+            taken = 1'b0;
+            foreach (slow[j]) if (slow[j] == i) taken = 1'b1;
+            if (!taken && by_phase[i] >= 0 && (pick < 0 || by_phase[i] > by_phase[pick])) pick = i;
+          end
+          if (pick < 0) pick = (slow.size() > 0) ? (slow[0] + 1) % CellBeats : 0;
+          slow.push_back(pick);
+        end
+        $display("RESULT latency_mc slowest_phases=%p by_phase=%p", slow, by_phase);
+        for (int n = 2; n <= NumPlanes; n++) begin
+          foreach (slow[i]) begin
+            plan_left.push_back(n);
+            plan_phase.push_back(slow[i]);
+          end
+        end
+      end
+      if (k >= plan_left.size()) break;
+      want = plan_left[k];
+      phase = plan_phase[k];
+      round_prime(k, want, primer, granted_at, lag, ok);
+      if (!ok) begin
+        k++;
+        continue;
+      end
+
+      // start placed against the anchor link, once the 64-byte packet's cell has left
+      limit = granted_at + 2000;
+      while (primer.first_cell < 0 && env.now < limit) @(posedge clk);
+      if (primer.first_cell < 0)
+        env.fail($sformatf("packet %0d: the 64-byte packet had not left 2,000 cycles after its grant", k));
+      anchor = round_anchor();
+      base = link_start_at[anchor];
+      desired = granted_at + RoundLead;
+      if (desired - lag <= env.now) desired = env.now + lag + 1;
+      while ((desired - base) % CellBeats != phase) desired++;
+      while (env.now < desired - lag) @(posedge clk);
+
+      // measured packet
+      left = NumPlanes - $countones(round_used);
+      p = mc_packet(0, RoundGroup, 0, 1500, int'(made));
+      made++;
+      env.inject[0].push_back(p);
+      limit = env.now + 1000;
+      while (p.sop_in < 0 && env.now < limit) @(posedge clk);
+      copy = p.copies[1];
+      if (copy == null) begin
+        env.fail($sformatf("packet %0d: multicast packet %s was not taken with a copy to adapter 1", k, p.name()));
+        k++;
+        continue;
+      end
+      wait_delivered(copy, ok);
+      if (!ok) begin
+        k++;
+        continue;
+      end
+      first = copy.first_cell - copy.sop_in;
+      seen_phase = int'((copy.sop_in - base) % CellBeats);
+      granted = granted_before(0, 1, copy.sop_in);
+      shortfall = copy.first_cum[26:0] - granted;
+      $display("RESULT latency_mc packet=%0d links_left=%0d planned=%0d anchor_link=%0d phase=%0d planned_phase=%0d grant_to_start=%0d sop_to_first_cell=%0d target=%0d",
+               k, left, want, anchor, seen_phase, phase, copy.sop_in - granted_at, first, StartTarget);
+      $display("RESULT latency_mc packet=%0d primer_start=%0d primer_first_cell=%0d grant_count=%0d grant_cycle=%0d start=%0d first_cell_credit_cum=%0d granted_before_start=%0d",
+               k, primer.sop_in, primer.first_cell, round_grant, granted_at, copy.sop_in, copy.first_cum, granted);
+      if (left != want) env.fail($sformatf("packet %0d met %0d links left in its round, %0d planned", k, left, want));
+      if (shortfall != 0 && !shortfall[26]) begin
+        retries++;
+        $display("RESULT latency_mc packet=%0d measured again: its first cell needed %0d bytes of grant that reached the source after its start",
+                 k, shortfall);
+        if (retries > RoundRetries) begin
+          env.fail($sformatf("packet %0d found its held credit gone %0d times", k, retries));
+          retries = 0;
+          k++;
+        end
+        repeat (RoundSettle) @(posedge clk);
+        continue;
+      end
+      if (first > worst[left]) worst[left] = first;
+      if (left == 1 && first > by_phase[seen_phase]) by_phase[seen_phase] = first;
+      retries = 0;
+      if (first > StartTarget)
+        env.miss("start_latency", $sformatf("multicast packet %0d with %0d links left in its round took %0d cycles from start to the first cell of its first copy, over %0d",
+                                            k, left, first, StartTarget));
+      repeat (RoundSettle) @(posedge clk);
+      k++;
+    end
+    env.win_end = env.now;
+    $display("RESULT latency_mc worst_by_links_left=%p", worst);
+    for (int n = 1; n <= NumPlanes; n++)
+      if (worst[n] < 0) env.fail($sformatf("no measured multicast packet had %0d links left in its round", n));
+  endtask
+
   // DISPATCH
   task automatic port_run();
     case (env.test)
@@ -1115,6 +1287,7 @@
       "hand_back": test_hand_back();
       "grant_serve": test_grant_serve();
       "latency_round": test_latency_round();
+      "latency_mc": test_latency_mc();
       default: run_window();
     endcase
   endtask
