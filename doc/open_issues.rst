@@ -39,6 +39,18 @@ run but those listed in the README, each a target miss with no loss.
    no loss, against 99 %. The run passed at 100.4 % on the last landing. Which of this
    landing's changes moved it was not analysed.
 
+``sys_ci:latency_mc``
+   The first copy of a 1,500-byte multicast packet, in a group whose one member is the
+   peer, takes 38 to 53 cycles from its start to its first cell on a link when its flow
+   has one link left in its plane round. The figure rises by one cycle a phase across
+   the 16 phases of the start against that link's cell boundary and is over 48 at 5 of
+   them. At the slowest phase the worst is 53, 51, 49, 47, 45, 43, 41 and 39 cycles with
+   1 to 8 links left, so 2 and 3 links left miss too. Every copy is delivered and the
+   counters are exact. Verilator and the event-driven simulator give the same figures,
+   and so does ``sys:latency_mc_no_keepalive`` with keepalives off. Unicast packets of
+   the same flow take at most 48 (``sys_ci:latency_round``), and the 5 cycles of the
+   group lookup come on top (Weaknesses, start latency of a multicast packet).
+
 Full-length system runs
 -----------------------
 
@@ -469,8 +481,8 @@ Weaknesses
   waits up to 14 cycles for that link's turn. A unicast 1,500-byte packet then takes up
   to 48 cycles from its start to its first cell on a link, the whole bound, and the
   first copy of a multicast packet, whose segmenter stages take 5 cycles more, up to 53
-  (interface specification, Latency). This is a sum of the stages' figures. No run
-  measures the first copy of a multicast packet against the bound.
+  (interface specification, Latency). ``sys_ci:latency_mc`` measures 53 at the ports
+  of the whole adapter.
 * **Round state in flops.** The spray's round sets (``used_q``) are 16,384 flops at full
   size. Every slot reads one bit of every flow, so they are not read by index and cannot
   sit in a RAM behind the wrapper.

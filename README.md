@@ -97,6 +97,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | credit loop round trip, mean by Little's law | 652 to 697 cycles at equal delays, 2,084 to 2,550 at 2 us skew (Verilator, full length) | budget 707 and 2,907 (`doc/credit.rst`) | `make test-system` (`sys:a2a_*`) |
 | control cells per link at full load | 2.13 to 2.24 % of slots (Verilator, full length) | under 1 in 32 | same |
 | SOP in to first cell on a link, 1,500 bytes, empty system, credit held at the source | with the real units from segmenter to link, 33 to 34 cycles on a fresh VOQ and 33 to 48 on a VOQ whose plane round has 1 to 8 links left, every count at all 16 slot phases, 176 packets a run (both simulators, with and without keepalives); at the ports of the whole adapter 33 to 36 cycles for eight packets of four adapters, and 33 to 47 cycles for 16 packets with 1 to 8 links left in the round (Verilator) | 48 | `make test` (`latency:keepalive`, `latency:no_keepalive`, `sys_ci:latency`, `sys_ci:latency_round`) |
+| SOP in to first cell on a link of the first copy of a multicast packet, 1,500 bytes, group of one destination, empty system, credit held at the source | at the ports of the whole adapter, 38 to 53 cycles with one link left in the round over all 16 phases against that link's cell boundary, 5 phases over 48; at the slowest phase, the worst with 1 to 8 links left is 53, 51, 49, 47, 45, 43, 41 and 39 cycles (30 packets a run, the same in both simulators and with keepalives off) | 48 | `make test` (`sys_ci:latency_mc`), `make test-system` (`sys:latency_mc_no_keepalive`) |
 | last cell in to EOP out, same packets | 41 to 43 cycles (event-driven simulator, short run) | 64 plus the skew (0) | `make test` (`sys_ci:latency`) |
 | multicast at the top: every group kind, rewrites in flight, a refused copy, a plane pull, jumbo and short packets sharing beats | every copy once, byte-exact, in order, none outside its group, in the short and full-length runs of both simulators; copies refused only at the congested VOQ | | `make test` (`sys_ci:mc_*`), `make test-system` (`sys:mc_*`) |
 | rate delivered from 20 us after a plane is pulled at full load to the end of the run, the plane left out | short runs (Verilator): 101.8 % with 1e-5 corrupt cells and control loss, 100.4 % under 9,216-byte packets, 100.3 % after a control flood; full length before this landing's spray and link changes: 99.83 % with faults, 100.25 % with no fault, 100.69 % with the plane returned, 97.1 % under 9,216-byte packets | 99 % of the offered load | `make test` (`sys_ci:fault_pull`, `pull_jumbo`, `ctrl_flood`), `make test-system` (`sys:fault_pull`, `plane_pull`, `plane_rejoin`, `pull_jumbo`) |
@@ -169,6 +170,7 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 | `coverage:cover` | | Cover point `c_ret_class_moved` of the spray scheduler (a handed-back cell whose link turned its offer to its other blocked cell in the cycle of the take) is hit by no Verilator run; seeds 21 to 26 of three hand-back runs of `dv/unit/spill` did not reach it either. The other 88 cover points are hit. |
 | `synth:segmenter` | | The segmenter misses 1,739 ps by 456 ps alone, from the input buffer through parse's pieces of a beat to the replication buffer's store register; the whole block was not synthesized again. |
 | `pnr:units` | | `chb_reasm` misses setup at the slow corner by 5.3 ps and hold at the fast corner by 1.1 ps after routing (best of two layouts), and its proof did not finish; `chb_segmenter`, `chb_req_credit` and `chb_ctrl_engine` were not laid out. |
-| `bound:multicast_start` | | No run: by the stages' figures the first copy of a multicast packet whose flow has one link left in its plane round takes up to 53 cycles from start to first cell, against 48 (`doc/open_issues.rst`). |
+| `sys_ci:latency_mc` | `start_latency` | The first copy of a multicast packet takes up to 53 cycles from start to first cell with one link left in its flow's plane round, 51 with two and 49 with three, against 48, in both simulators with no loss. The group lookup adds 5 cycles to a path whose unicast worst case is the whole bound (`doc/open_issues.rst`). |
+| `sys:latency_mc_no_keepalive` | `start_latency` | The same run with keepalives off, with the same figures (Verilator). |
 | `ci:two_cores` | | The CI script was not timed on 2 cores. `make test` used 13,151 s of CPU on 8 cores with three layouts beside it, which on 2 cores would exceed the 90 minutes. |
 | `gate-sim:top` | | The netlist test of the top has not run on a netlist of the top. |
