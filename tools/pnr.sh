@@ -75,7 +75,29 @@ prove() {
   # The stages of synthesis name the macros too, and read them from the same boxes.
   local stage
   for stage in "$dir"/in/stages/*.v; do
-    cat "$dir/in/ref.v.boxes" >>"$stage"
+    if gzip -t "$stage" 2>/dev/null; then
+      python3 - "$stage" "$dir/in/ref.v.boxes" <<'PACKED' || return 4
+import gzip, struct, sys, zlib
+# gatesyn packs the stages of a large unit with gzip, in its short form, and keeps the
+# length of the text that this form stands for in the header's time field. eqcheck reads
+# one gzip member only and refuses a stage whose text passes that length, so the boxes
+# go inside the one member and the length grows by theirs.
+path, boxes = sys.argv[1], open(sys.argv[2], "rb").read()
+raw = open(path, "rb").read()
+if raw[3] != 16:
+    sys.exit(f"{path}: a packed stage has a header other than the one expected")
+end = raw.index(b"\0", 10) + 1
+text = gzip.decompress(raw) + boxes
+length = struct.unpack("<I", raw[4:8])[0] + len(boxes)
+packer = zlib.compressobj(6, zlib.DEFLATED, -15)
+body = packer.compress(text) + packer.flush()
+with open(path, "wb") as handle:
+    handle.write(raw[:4] + struct.pack("<I", length) + raw[8:end] + body)
+    handle.write(struct.pack("<II", zlib.crc32(text), len(text) & 0xFFFFFFFF))
+PACKED
+    else
+      cat "$dir/in/ref.v.boxes" >>"$stage"
+    fi
   done
 
   # An x of the RTL may take any value only where the reference has one.
