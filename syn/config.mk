@@ -45,6 +45,12 @@ export MACRO_PLACE_HALO = 5 5
 export CORE_UTILIZATION = 25
 endif
 
+# Detailed routing took 10 ps of hold at the fast corner from a path of the segmenter that
+# the repair after global routing had left at 7.8 ps, so its repairs aim 15 ps past zero.
+ifeq ($(UNIT),chb_segmenter)
+export HOLD_SLACK_MARGIN = 15
+endif
+
 # A unit has thousands of ports, more than every second track of a small die gives.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
