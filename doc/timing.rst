@@ -402,7 +402,7 @@ synthesized as ``make synth-units`` does it, taken through the stock
 OpenROAD-flow-scripts flow on ASAP7 with ``syn/config.mk`` and ``syn/chb.sdc``, and
 its routed netlist is proved equal to its RTL. The ports of a unit take the port
 budgets of the block, as in ``make synth-units``. The settings are the same for every
-unit but ``chb_reseq``:
+unit but ``chb_reseq`` and ``chb_segmenter``:
 
 * the core is square, 45% full, with a margin of 2 um, and placement aims at a density
   of 0.60;
@@ -413,6 +413,9 @@ unit but ``chb_reseq``:
   in which the obstructions of a macro cover its whole outline (``chb_reseq`` below);
 * ``chb_reseq`` has a halo of 5 um around its macros and a utilization of 25%, to
   leave channels between its 88 register-file macros;
+* the timing repairs of ``chb_segmenter`` aim 15 ps past zero at hold, because
+  detailed routing took 10 ps of hold at the fast corner from a path that the repair
+  after global routing had left at 7.8 ps, and the unit missed hold by 2.2 ps;
 * after the floorplan, ``syn/port_delays.tcl`` has the port delays count from a flop
   of the unit (Constraints);
 * after the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with up to 40%
