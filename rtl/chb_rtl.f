@@ -6,6 +6,7 @@ rtl/chb_ram_1r1w.sv
 rtl/chb_rst_sync.sv
 rtl/chb_seg_crc.sv
 rtl/chb_seg_expand.sv
+rtl/chb_seg_lookup.sv
 rtl/chb_seg_parse.sv
 rtl/chb_seg_request.sv
 rtl/chb_seg_timers.sv

@@ -12,6 +12,7 @@ module chb_seg_expand
   input logic [NumAdapters-1:0] bitmap_i,
 
   // DESTINATIONS
+  output logic free_o,  // no bitmap loaded and no destination left
   output logic dest_valid_o,
   input logic dest_pop_i,
   output logic [AdapterW-1:0] dest_o,
@@ -47,6 +48,10 @@ module chb_seg_expand
   logic push;
   logic push_ready;
   dest_entry_t push_entry;
+  logic walk_push;
+  dest_entry_t walk_entry;
+  dest_entry_t first_entry;
+  logic [NumAdapters-1:0] others;  // destinations after the first
   dest_entry_t head;
   logic [1:0] unused_count;
 
@@ -55,6 +60,44 @@ module chb_seg_expand
   // to every bit. A new count reaches the mask one cycle later.
   always_comb begin
     for (int d = 0; d < NumAdapters; d++) dest_mask[d] = (9'(d) < count_q);
+  end
+
+  // LOWEST DESTINATION
+  // A tree of pairs, so the depth grows with the log of the bitmap width. It also tells
+  // whether a second destination is set.
+  function automatic logic [AdapterW+1:0] lowest_set(input logic [NumAdapters-1:0] bits);
+    logic [NumAdapters-1:0] any;
+    logic [NumAdapters-1:0] many;
+    logic [NumAdapters-1:0][AdapterW-1:0] index;
+    any   = bits;
+    many  = '0;
+    index = '0;
+    for (int level = 0; level < AdapterW; level++) begin
+      for (int n = 0; n < (NumAdapters >> (level + 1)); n++) begin
+        index[n] = any[2*n] ? index[2*n] : (index[2*n+1] | AdapterW'(1 << level));
+        many[n]  = many[2*n] | many[2*n+1] | (any[2*n] & any[2*n+1]);
+        any[n]   = any[2*n] | any[2*n+1];
+      end
+    end
+    return {any[0], many[0], index[0]};
+  endfunction
+
+  // FIRST DESTINATION
+  // It is worked out from the table's answer in the cycle the answer arrives and goes
+  // straight into the queue, so a start that parse took ahead of its destination finds
+  // it in the next cycle. The walk covers the rest of the bitmap.
+  always_comb begin
+    logic [NumAdapters-1:0] masked;
+    logic any;
+    logic many;
+    logic [AdapterW-1:0] index;
+    masked = bitmap_i & dest_mask;
+    {any, many, index} = lowest_set(masked);
+    first_entry = '0;
+    first_entry.empty = !any;
+    first_entry.last = !many;
+    first_entry.dest = index;
+    others = masked & ~(NumAdapters'(any) << index);
   end
 
   // WALK
@@ -72,8 +115,8 @@ module chb_seg_expand
     chunk_d = chunk_q;
     bits_d = bits_q;
     ahead_d = ahead_q;
-    push = 1'b0;
-    push_entry = '0;
+    walk_push = 1'b0;
+    walk_entry = '0;
 
     for (int c = 0; c < Chunks; c++) any[c] = (bitmap_q[c] != '0);
     first = '0;
@@ -93,12 +136,8 @@ module chb_seg_expand
     end
 
     if (loaded_q) begin
-      // start
-      if (any == '0) begin
-        push = 1'b1;
-        push_entry.empty = 1'b1;
-        push_entry.last = 1'b1;
-      end else begin
+      // start, after the first destination
+      if (any != '0) begin
         walk_d  = 1'b1;
         chunk_d = first;
         bits_d  = bitmap_q[first];
@@ -106,9 +145,9 @@ module chb_seg_expand
       end
     end else if (walk_q && push_ready) begin
       // one destination
-      push = 1'b1;
-      push_entry.dest = (Chunks > 1) ? AdapterW'({chunk_q, bit_index}) : AdapterW'(bit_index);
-      push_entry.last = (rest == '0) && (ahead_q == '0);
+      walk_push = 1'b1;
+      walk_entry.dest = (Chunks > 1) ? AdapterW'({chunk_q, bit_index}) : AdapterW'(bit_index);
+      walk_entry.last = (rest == '0) && (ahead_q == '0);
       if (rest != '0) begin
         bits_d = rest;
       end else if (ahead_q != '0) begin
@@ -134,7 +173,7 @@ module chb_seg_expand
     end else begin
       count_q  <= adapter_count_i;
       loaded_q <= load_i;
-      if (load_i) bitmap_q <= bitmap_i & dest_mask;
+      if (load_i) bitmap_q <= others;
       walk_q  <= walk_d;
       chunk_q <= chunk_d;
       bits_q  <= bits_d;
@@ -143,6 +182,9 @@ module chb_seg_expand
   end
 
   // OUTPUT QUEUE
+  assign push = load_i || walk_push;
+  assign push_entry = load_i ? first_entry : walk_entry;
+
   chb_fifo #(
     .T    (dest_entry_t),
     .Depth(2)
@@ -163,9 +205,10 @@ module chb_seg_expand
   assign dest_last_o = head.last;
   assign dest_empty_o = head.empty;
   assign idle = !loaded_q && !walk_q && !dest_valid_o;
+  assign free_o = idle && !load_i;
 
   `CHB_ASSERT(a_load_idle, load_i |-> idle)
-  `CHB_ASSERT(a_start_room, loaded_q |-> push_ready)
+  `CHB_ASSERT(a_load_room, load_i |-> push_ready && !walk_push)
   `CHB_ASSERT(a_pop_valid, dest_pop_i |-> dest_valid_o)
 
 endmodule

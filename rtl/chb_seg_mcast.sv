@@ -13,9 +13,11 @@ module chb_seg_mcast
   output logic [31:0] rsp_rdata_o,
 
   // PACKET LOOKUP
+  input logic lk_read_i,  // the table may be read at lk_group_i, for a lookup or not
   input logic lk_req_i,
   input logic [McGroupW-1:0] lk_group_i,
   output logic lk_grant_o,
+  output logic lk_valid_o,  // the bitmap of the lookup granted in the cycle before
   output logic [NumAdapters-1:0] lk_bitmap_o
 );
   `include "chb_assert.svh"
@@ -35,8 +37,10 @@ module chb_seg_mcast
 
   if (Multicast) begin : g_table
     logic [McGroups-1:0] group_valid_q;
-    logic sw_first_q;  // a write to a group never written since reset
-    logic found_q;
+    logic sw_first;  // a write to a group never written since reset
+    logic sw_mark;
+    logic [McGroupW-1:0] read_group_q;
+    logic found;
     logic ram_req;
     logic ram_we;
     logic [McGroupW-1:0] ram_addr;
@@ -49,12 +53,12 @@ module chb_seg_mcast
     // Software goes first so that its read answers after a fixed latency.
     always_comb begin
       lk_grant_o = lk_req_i && !sw_valid_q;
-      ram_req = sw_valid_q || lk_req_i;
+      ram_req = sw_valid_q || lk_read_i;
       ram_we = sw_valid_q && sw_q.write;
       ram_addr = sw_valid_q ? sw_q.group : lk_group_i;
       for (int b = 0; b < McBanks; b++) begin
         // A first write to a group clears its other words, which were never written.
-        bank_we[b] = ram_we && (sw_q.word == 3'(b) || sw_first_q);
+        bank_we[b] = ram_we && (sw_q.word == 3'(b) || sw_first);
         bank_wdata[b] = (sw_q.word == 3'(b)) ? sw_q.wdata[BankW-1:0] : '0;
       end
     end
@@ -74,27 +78,33 @@ module chb_seg_mcast
       );
     end
 
+    // WRITTEN GROUPS
+    // A group is marked as written when its write reaches the table, so an access finds
+    // the marks as they stood in its own cycle. The marks are looked up from registers
+    // alone: a write's in its own cycle, and a read's in the cycle its answer leaves the
+    // table, which keeps them off the paths from the ports to the table.
+    assign sw_mark = sw_valid_q && sw_q.write && 32'(sw_q.word) < McBanks;
+    assign sw_first = !group_valid_q[sw_q.group];
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         group_valid_q <= '0;
-        sw_first_q <= 1'b0;
-        found_q <= 1'b0;
+        read_group_q <= '0;
       end else begin
-        if (req_valid_i) sw_first_q <= !group_valid_q[req_i.group];
-        if (req_valid_i && req_i.write && 32'(req_i.word) < McBanks) begin
-          group_valid_q[req_i.group] <= 1'b1;
-        end
-        if (ram_req && !ram_we) found_q <= group_valid_q[ram_addr];
+        if (sw_mark) group_valid_q[sw_q.group] <= 1'b1;
+        if (ram_req && !ram_we) read_group_q <= ram_addr;
       end
     end
+
+    assign found = group_valid_q[read_group_q];
 
     always_comb begin
       word_rdata = '0;
       for (int b = 0; b < McBanks; b++) begin
         if (rd_word_q == 3'(b)) word_rdata = 32'(bank_rdata[b]);
       end
-      if (!found_q) word_rdata = '0;
-      lk_bitmap_o = found_q ? NumAdapters'(bank_rdata) : '0;
+      if (!found) word_rdata = '0;
+      lk_bitmap_o = found ? NumAdapters'(bank_rdata) : '0;
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -105,7 +115,7 @@ module chb_seg_mcast
     // Reads answer zero, so the table inputs go unused in this build.
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_inputs;
-    assign unused_inputs = ^{sw_q, lk_req_i, lk_group_i, rd_word_q};
+    assign unused_inputs = ^{sw_q, lk_read_i, lk_req_i, lk_group_i, rd_word_q};
     /* verilator lint_on UNUSEDSIGNAL */
     assign lk_grant_o = 1'b0;
     assign lk_bitmap_o = '0;
@@ -116,6 +126,8 @@ module chb_seg_mcast
   end
 
   // READ ANSWER
+  logic lk_valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sw_valid_q <= 1'b0;
@@ -123,14 +135,18 @@ module chb_seg_mcast
       rd_q <= 1'b0;
       rd_word_q <= '0;
       rsp_valid_q <= 1'b0;
+      lk_valid_q <= 1'b0;
     end else begin
       sw_valid_q <= req_valid_i;
       if (req_valid_i) sw_q <= req_i;
       rd_q <= sw_valid_q && !sw_q.write;
       if (sw_valid_q) rd_word_q <= sw_q.word;
       rsp_valid_q <= rd_q;
+      lk_valid_q <= lk_grant_o;
     end
   end
+
+  assign lk_valid_o = lk_valid_q;
 
   assign rsp_valid_o = rsp_valid_q;
   assign rsp_rdata_o = rsp_rdata_q;

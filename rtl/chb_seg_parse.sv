@@ -18,11 +18,10 @@ module chb_seg_parse
   input logic out_ready_i,
   output seg_group_t out_group_o,
 
-  // GROUP TABLE LOOKUP
-  output logic lk_req_o,
-  output logic [McGroupW-1:0] lk_group_o,
-  input logic lk_grant_i,
+  // GROUP TABLE ANSWER
+  input logic lk_valid_i,
   input logic [NumAdapters-1:0] lk_bitmap_i,
+  output logic list_free_o,
 
   // EVENTS
   output logic [1:0] ev_runt_o,
@@ -64,13 +63,13 @@ module chb_seg_parse
   logic [LenW-1:0] pad_left_q, pad_left_d;
 
   // MULTICAST
-  logic lk_wait_q;
-  logic lk_pend_q, lk_pend_d;
-  logic lk_keep;
-  logic lk_ask_q;
-  logic lk_ask;
-  logic [McGroupW-1:0] lk_ask_group_q;
-  logic [McGroupW-1:0] lk_ask_group;
+  logic ahead_q, ahead_d;  // a start taken ahead of its destination in the cycle before
+  logic [1:0] ahead_idx_q, ahead_idx_d;  // its op in the output group
+  logic [2:0] ahead_op;
+  logic [VoqW-1:0] hp_voq_now;
+  logic hp_drop_now;
+  logic hp_mcast_now;
+  logic mc_more_now;
   logic mc_more_q, mc_more_d;
   logic [ReplW-1:0] mc_beats_q, mc_beats_d;
   cause_e mc_cause_q, mc_cause_d;
@@ -161,8 +160,7 @@ module chb_seg_parse
     piece_t pc;
     logic go;
     logic runt;
-    logic pend;
-    logic taken;
+    logic ahead;
     logic [AdapterW-1:0] dest;
     logic [7:0] nbytes;
     logic [7:0] take;
@@ -170,21 +168,20 @@ module chb_seg_parse
     logic have;
 
     op = '0;
-    have = dq_valid;
-    pend = lk_pend_q || lk_ask_q;
-    taken = 1'b0;
+    have = dq_valid && !ahead_q;
     pc = '0;
     go = 1'b0;
     runt = 1'b0;
+    ahead = 1'b0;
     dest = '0;
     nbytes = '0;
     take = '0;
     rcv_new = '0;
 
     hp_active_d = hp_active_q;
-    hp_drop_d = hp_drop_q;
-    hp_mcast_d = hp_mcast_q;
-    hp_voq_d = hp_voq_q;
+    hp_drop_d = hp_drop_now;
+    hp_mcast_d = hp_mcast_now;
+    hp_voq_d = hp_voq_now;
     hp_len_d = hp_len_q;
     hp_port_d = hp_port_q;
     hp_cls_d = hp_cls_q;
@@ -192,7 +189,7 @@ module chb_seg_parse
     cur_d = cur_q;
     beat_open_d = beat_open_q;
     pad_left_d = pad_left_q;
-    mc_more_d = mc_more_q;
+    mc_more_d = mc_more_now;
     mc_beats_d = mc_beats_q;
     mc_cause_d = mc_cause_q;
     mc_pad_d = mc_pad_q;
@@ -203,9 +200,9 @@ module chb_seg_parse
     rp_wrap = 1'b0;
     rp_stop = 1'b0;
     in_pop_o = 1'b0;
-    lk_ask = 1'b0;
-    lk_ask_group = '0;
-    dq_pop = 1'b0;
+    ahead_d = 1'b0;
+    ahead_idx_d = ahead_idx_q;
+    dq_pop = ahead_q;
     rb_wr = 1'b0;
     rb_waddr = '0;
     rb_wdata = '0;
@@ -214,7 +211,7 @@ module chb_seg_parse
     nops = '0;
     runt_n = '0;
     dest_n = '0;
-    empty_n = '0;
+    empty_n = {1'b0, ahead_q && dq_empty};
     stop = 1'b0;
     k = cur_q;
 
@@ -264,16 +261,19 @@ module chb_seg_parse
           if (!stop && k < npieces) begin
             pc = pieces[k];
             go = 1'b1;
+            ahead = 1'b0;
 
             // a new packet, checked before any of its bytes
             if (pc.sop) begin
               runt = (pc.meta.len < LenW'(MinPktBytes)) || (pc.meta.len > LenW'(MaxPktBytes));
               if (Multicast && pc.meta.mcast && !runt && !have) begin
-                lk_ask = !pend;
-                lk_ask_group = pc.meta.group;
-                go = 1'b0;
-                stop = 1'b1;
-              end else begin
+                // Without its destination a start goes on only when the table answers in
+                // this cycle and its packet goes on past this beat.
+                ahead = lk_valid_i && pc.kind == EndOpen;
+                go = ahead;
+                stop = !ahead;
+              end
+              if (go) begin
                 hp_active_d = 1'b1;
                 hp_drop_d = 1'b0;
                 hp_mcast_d = 1'b0;
@@ -285,10 +285,14 @@ module chb_seg_parse
                 if (runt) begin
                   hp_drop_d = 1'b1;
                   runt_n = runt_n + 1'b1;
+                end else if (ahead) begin
+                  dest = '0;
+                  hp_mcast_d = 1'b1;
+                  mc_beats_d = '0;
+                  ahead_d = 1'b1;
+                  ahead_idx_d = nops;
                 end else if (pc.meta.mcast) begin
                   have   = 1'b0;
-                  pend   = 1'b0;
-                  taken  = 1'b1;
                   dq_pop = Multicast;
                   if (!Multicast || dq_empty) begin
                     hp_drop_d = 1'b1;
@@ -388,7 +392,6 @@ module chb_seg_parse
     ev_runt_o = runt_n;
     ev_bad_dest_o = dest_n;
     ev_mc_empty_o = empty_n;
-    lk_keep = lk_pend_q && !taken;
   end
 
   // REPLAY READS
@@ -411,12 +414,21 @@ module chb_seg_parse
     rp_dv_d = dv || rb_rd;
   end
 
-  // LOOKUP REQUEST
-  // The request is registered, because the loop that decides it is already deep, and is
-  // held until the table grants it.
-  assign lk_req_o   = lk_ask_q;
-  assign lk_group_o = lk_ask_group_q;
-  assign lk_pend_d  = lk_keep || (lk_req_o && lk_grant_i);
+  // DESTINATION OF A START TAKEN AHEAD
+  // The first destination reached the list in the cycle the start went on. It is put
+  // into the packet state here, and into the start's op at the output below.
+  always_comb begin
+    hp_voq_now = hp_voq_q;
+    hp_drop_now = hp_drop_q;
+    hp_mcast_now = hp_mcast_q;
+    mc_more_now = mc_more_q;
+    if (ahead_q) begin
+      hp_voq_now = {dq_dest, hp_cls_q[ClassW-1:0]};
+      hp_drop_now = dq_empty;
+      hp_mcast_now = !dq_empty;
+      mc_more_now = !dq_last;
+    end
+  end
 
   // DESTINATION LIST
   if (Multicast) begin : g_dests
@@ -424,8 +436,9 @@ module chb_seg_parse
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .adapter_count_i(adapter_count_i),
-      .load_i         (lk_wait_q),
+      .load_i         (lk_valid_i),
       .bitmap_i       (lk_bitmap_i),
+      .free_o         (list_free_o),
       .dest_valid_o   (dq_valid),
       .dest_pop_i     (dq_pop),
       .dest_o         (dq_dest),
@@ -436,6 +449,7 @@ module chb_seg_parse
     // Every multicast packet is dropped as an empty group without the table.
     logic unused_lookup;
     assign unused_lookup = ^{lk_bitmap_i, dq_pop};
+    assign list_free_o = 1'b0;
     assign dq_valid = 1'b0;
     assign dq_dest = '0;
     assign dq_last = 1'b1;
@@ -486,10 +500,8 @@ module chb_seg_parse
       cur_q <= '0;
       beat_open_q <= 1'b0;
       pad_left_q <= '0;
-      lk_wait_q <= 1'b0;
-      lk_pend_q <= 1'b0;
-      lk_ask_q <= 1'b0;
-      lk_ask_group_q <= '0;
+      ahead_q <= 1'b0;
+      ahead_idx_q <= '0;
       mc_more_q <= 1'b0;
       mc_beats_q <= '0;
       mc_cause_q <= CauseNone;
@@ -515,10 +527,8 @@ module chb_seg_parse
       cur_q <= cur_d;
       beat_open_q <= beat_open_d;
       pad_left_q <= pad_left_d;
-      lk_wait_q <= lk_req_o && lk_grant_i;
-      lk_pend_q <= lk_pend_d;
-      lk_ask_q <= lk_ask || (lk_ask_q && !lk_grant_i);
-      if (lk_ask) lk_ask_group_q <= lk_ask_group;
+      ahead_q <= ahead_d;
+      ahead_idx_q <= ahead_idx_d;
       mc_more_q <= mc_more_d;
       mc_beats_q <= mc_beats_d;
       mc_cause_q <= mc_cause_d;
@@ -533,22 +543,35 @@ module chb_seg_parse
       if (advance) begin
         out_valid_q <= (group.valid != '0);
         out_group_q <= group;
+      end else if (ahead_q) begin
+        out_valid_q <= out_valid_o;
+        out_group_q.valid <= out_group_o.valid;
+        for (int k = 0; k < 3; k++) begin
+          if (ahead_op[k]) out_group_q.op[k].voq <= out_group_o.op[k].voq;
+        end
       end
     end
   end
 
-  assign out_valid_o = out_valid_q;
+  assign out_valid_o = out_valid_q && (out_group_o.valid != '0);
 
   // A start's length is divided by the payload size behind the output register, where the
-  // divide has the cycle to itself. Only a start's quotient is read later.
+  // divide has the cycle to itself. Only a start's quotient is read later. The op of a
+  // start taken ahead gets its destination here in the cycle after, and is removed if its
+  // group has none. A group held at the output keeps the change.
   always_comb begin
     out_group_o = out_group_q;
     for (int k = 0; k < 3; k++) begin
+      ahead_op[k] = ahead_q && ahead_idx_q == 2'(k);
       out_group_o.op[k].quot = '0;
       out_group_o.op[k].rem  = '0;
       if (out_group_q.op[k].sop) begin
         {out_group_o.op[k].quot, out_group_o.op[k].rem} =
             div_payload((LenW + 1)'(out_group_q.op[k].len) + (LenW + 1)'(IchBytes));
+      end
+      if (ahead_op[k]) begin
+        out_group_o.op[k].voq[VoqW-1:ClassW] = dq_dest;
+        if (dq_empty) out_group_o.valid[k] = 1'b0;
       end
     end
   end
@@ -566,8 +589,12 @@ module chb_seg_parse
   `CHB_ASSERT(a_out_stable, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_group_o))
   `CHB_ASSERT(a_repl_room, rb_wr |-> 32'(rb_waddr) < ReplBeats)
   `CHB_ASSERT(a_repl_apart, rb_rd |-> !(rb_wr_q && rb_waddr_q == rb_raddr))
-  `CHB_ASSERT(a_lookup_pending, lk_wait_q |-> lk_pend_q)
-  `CHB_ASSERT(a_lookup_held, lk_req_o && !lk_grant_i |=> lk_req_o && $stable(lk_group_o))
-  `CHB_ASSERT(a_ask_once, lk_ask |-> !lk_ask_q && !lk_keep)
+  `CHB_ASSERT(a_ahead_dest, ahead_q |-> dq_valid && !rp_active_q && pad_left_q == '0)
+  `CHB_ASSERT(a_ahead_op, ahead_q |-> ahead_idx_q != 2'd3 && out_valid_q &&
+              out_group_q.valid[ahead_idx_q] && out_group_q.op[ahead_idx_q].sop)
+  `CHB_ASSERT(a_ahead_alone, ahead_d |-> !dq_pop)
+  `CHB_COVER(c_ahead_empty, ahead_q && dq_empty)
+  `CHB_COVER(c_ahead_held, ahead_q && !advance)
+  `CHB_COVER(c_ahead_more, ahead_q && !dq_last)
 
 endmodule

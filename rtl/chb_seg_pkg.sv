@@ -29,6 +29,7 @@ package chb_seg_pkg;
   localparam int unsigned ReplBeats = MaxPktBytes / HostBytes + 1;
   localparam int unsigned ReplW = $clog2(ReplBeats + 1);
   localparam int unsigned McBanks = (NumAdapters + 31) / 32;
+  localparam int unsigned McLookupDepth = 4;  // two starts in each beat of the input buffer
   localparam int unsigned CrcChunks = (PayloadBytes + 15) / 16;
   localparam int unsigned RcvW = LenW + 1;
 

@@ -113,10 +113,13 @@ module chb_segmenter
   logic parse_valid;
   logic parse_ready;
   seg_group_t parse_group;
+  logic lk_read;
   logic lk_req;
   logic [McGroupW-1:0] lk_group;
   logic lk_grant;
+  logic lk_valid;
   logic [NumAdapters-1:0] lk_bitmap;
+  logic list_free;
   logic [1:0] ev_runt, ev_bad_dest, ev_mc_empty;
 
   chb_seg_parse u_parse (
@@ -130,13 +133,27 @@ module chb_segmenter
     .out_valid_o    (parse_valid),
     .out_ready_i    (parse_ready),
     .out_group_o    (parse_group),
-    .lk_req_o       (lk_req),
-    .lk_group_o     (lk_group),
-    .lk_grant_i     (lk_grant),
+    .lk_valid_i     (lk_valid),
     .lk_bitmap_i    (lk_bitmap),
+    .list_free_o    (list_free),
     .ev_runt_o      (ev_runt),
     .ev_bad_dest_o  (ev_bad_dest),
     .ev_mc_empty_o  (ev_mc_empty)
+  );
+
+  // Group lookups start from the beats taken off the host bus, so that the first
+  // destination of a multicast start is known when parse takes the start.
+  chb_seg_lookup u_lookup (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .host_valid_i(host_valid_i),
+    .host_ready_i(host_ready_o),
+    .host_seg_i  (host_seg_i),
+    .list_free_i (list_free),
+    .lk_read_o   (lk_read),
+    .lk_req_o    (lk_req),
+    .lk_group_o  (lk_group),
+    .lk_grant_i  (lk_grant)
   );
 
   chb_seg_mcast u_mcast (
@@ -146,9 +163,11 @@ module chb_segmenter
     .req_i      (mcg_req_i),
     .rsp_valid_o(mcg_rsp_valid_o),
     .rsp_rdata_o(mcg_rsp_rdata_o),
+    .lk_read_i  (lk_read),
     .lk_req_i   (lk_req),
     .lk_group_i (lk_group),
     .lk_grant_o (lk_grant),
+    .lk_valid_o (lk_valid),
     .lk_bitmap_o(lk_bitmap)
   );
 
