@@ -5,7 +5,10 @@ module tb_segmenter;
 
   localparam int AdapterCount = 200;
   localparam int McRspLatency = 3;
-  localparam int LatencyShare = 21;  // start in to first cell out, the segmenter's share
+  localparam int LatencyShare = 16;  // start in to first cell out, the segmenter's share
+  // A lone packet's cell that an idle time of 0 closes goes through the timer close of
+  // allocation, a few cycles behind a cell that fills, so it has a bound of its own.
+  localparam int IdleCloseBound = 21;
 
   // DUT
   logic clk_i = 1'b0;
@@ -968,7 +971,7 @@ module tb_segmenter;
       send(make_pkt($urandom_range(64, 150), 0, 0), 0);
       batch_end();
       wait_cells(t0 + 1, 6000);
-      if (cells_seen == t0 + 1 && (last_cell_cyc - sop_cyc > LatencyShare || last_cell_voq != 0)) begin
+      if (cells_seen == t0 + 1 && (last_cell_cyc - sop_cyc > IdleCloseBound || last_cell_voq != 0)) begin
         $display("ERROR: idle 0 and hold %0d closed a lone packet's cell %0d cycles after its start",
                  holds[i], last_cell_cyc - sop_cyc);
         errors++;
@@ -1238,6 +1241,57 @@ module tb_segmenter;
     end
     batch_end();
     drain(800);
+
+    // lookups that meet runs of table reads in the cycle their starts are taken
+    bitmap = '0;
+    bitmap[17] = 1'b1;
+    set_group(12, bitmap);
+    for (int i = 0; i < 12; i++) begin
+      pkt_c p;
+      p = make_pkt(1500, 0, i % NumClasses);
+      p.mcast = 1'b1;
+      p.group = 12;
+      send(p, $urandom_range(0, 7));
+    end
+    batch_end();
+    tick(20);
+    repeat (3) begin
+      for (int i = 0; i < 30; i++) mcg_read(12, i % 8);
+      tick(15);
+    end
+    drain(800);
+
+    // two multicast starts a beat, queued for their lookups behind a jumbo packet's copies
+    bitmap = '0;
+    bitmap[3] = 1'b1;
+    bitmap[60] = 1'b1;
+    bitmap[130] = 1'b1;
+    bitmap[AdapterCount-1] = 1'b1;
+    set_group(11, bitmap);
+    for (int i = 0; i < 9; i++) begin
+      pkt_c p;
+      p = make_pkt((i == 0) ? 9216 : 64, 0, i % NumClasses);
+      p.mcast = 1'b1;
+      p.group = (i % 2 == 0) ? 11 : 12;
+      send(p, 0);
+    end
+    batch_end();
+    drain(1500);
+
+    // a good multicast start behind a multicast runt in its beat
+    for (int i = 0; i < 4; i++) begin
+      pkt_c p;
+      p = make_pkt(40, 0, 0);
+      p.mcast = 1'b1;
+      p.group = 12;
+      send(p, 0);
+      p = make_pkt(1500, 0, i % NumClasses);
+      p.mcast = 1'b1;
+      p.group = 11;
+      send(p, 0);
+      batch_end();
+      drain(200);
+    end
     final_checks(1);
     if (shared_beats == 0) begin
       $display("ERROR: no multicast packet started in the beat ending another");
