@@ -15,8 +15,9 @@
   localparam int unsigned GroupUnwritten = 3000;
   localparam int unsigned GroupMoving = 20;  // rewritten while its packets are in flight
   localparam int unsigned GroupRefuse = 9;  // adapters 1 to 3
-  localparam int unsigned LookupCycles = 5;  // a multicast start waits for its group
+  localparam int unsigned LookupCycles = 1;  // a multicast start behind copies waits for its group
   localparam int unsigned ReplayWaitCycles = 1;  // before the first replayed copy
+  localparam int unsigned OneBeatCycles = 2;  // more for a packet that lies in one beat
   localparam int unsigned RewritePeriod = 400;
   localparam int unsigned RefuseDest = 3;
   localparam int unsigned RefuseClass = 1;
@@ -331,10 +332,11 @@
     endcase
   endtask
 
-  // A multicast packet of b beats with n copies holds the bus for the lookup, its own b
-  // beats, a wait of a cycle and b cycles for each further copy. Packets that share a
-  // beat count it once each, since the next lookup waits until the copies are done. The
-  // ingress cell rate of one cell every 2 cycles caps the copies too.
+  // Behind the copies of the packet before it, a multicast packet of b beats with n
+  // copies holds the bus for the lookup, its own b beats, a wait of a cycle and b cycles
+  // for each further copy, and two cycles more when it lies in one beat. Packets that
+  // share a beat count it once each, since the next lookup waits until the copies are
+  // done. The ingress cell rate of one cell every 2 cycles caps the copies too.
   function automatic void mc_rate_check();
     longint cycles, shift, taken, stated_bytes, stated_cycles, beats;
     int cells;
@@ -355,7 +357,8 @@
       taken++;
       beats += p.beats;
       stated_bytes += longint'(copies) * p.wire_len;
-      stated_cycles += LookupCycles + ReplayWaitCycles + p.beats + (copies - 1) * p.beats;
+      stated_cycles += LookupCycles + ReplayWaitCycles + (p.beats == 1 ? OneBeatCycles : 0) +
+          p.beats + (copies - 1) * p.beats;
     end
 
     // Measured and stated rates
