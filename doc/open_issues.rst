@@ -39,6 +39,18 @@ run but those listed in the README, each a target miss with no loss.
    no loss, against 99 %. The run passed at 100.4 % on the last landing. Which of this
    landing's changes moved it was not analysed.
 
+``sys_ci:latency_mc``
+   The first copy of a 1,500-byte multicast packet, in a group whose one member is the
+   peer, takes 38 to 53 cycles from its start to its first cell on a link when its flow
+   has one link left in its plane round. The figure rises by one cycle a phase across
+   the 16 phases of the start against that link's cell boundary and is over 48 at 5 of
+   them. At the slowest phase the worst is 53, 51, 49, 47, 45, 43, 41 and 39 cycles with
+   1 to 8 links left, so 2 and 3 links left miss too. Every copy is delivered and the
+   counters are exact. Verilator and the event-driven simulator give the same figures,
+   and so does ``sys:latency_mc_no_keepalive`` with keepalives off. Unicast packets of
+   the same flow take at most 48 (``sys_ci:latency_round``), and the 5 cycles of the
+   group lookup come on top (Weaknesses, start latency of a multicast packet).
+
 Full-length system runs
 -----------------------
 
@@ -349,7 +361,8 @@ Timing and layout
    hold at the fast corner by 1.1 ps, and its proof did not finish. A second layout with
    its repairs aimed past zero slack met hold but missed setup by 81.7 ps on the same
    path, which needs a register in front of each buffer bank (``doc/timing.rst``).
-   ``chb_segmenter``, ``chb_req_credit`` and ``chb_ctrl_engine`` were not laid out.
+   ``chb_segmenter``, ``chb_req_credit``, ``chb_ctrl_engine``, ``chb_egress_sched`` and
+   ``chb_egress_check`` were not laid out.
 
 ``gate-sim:top``
    The netlist test of the top (``syn/tb_gate.sv``) passes on the RTL but has not run on
@@ -469,8 +482,12 @@ Weaknesses
   waits up to 14 cycles for that link's turn. A unicast 1,500-byte packet then takes up
   to 48 cycles from its start to its first cell on a link, the whole bound, and the
   first copy of a multicast packet, whose segmenter stages take 5 cycles more, up to 53
-  (interface specification, Latency). This is a sum of the stages' figures. No run
-  measures the first copy of a multicast packet against the bound.
+  (interface specification, Latency). The multicast runs of the latency bench
+  (``latency:mc_keepalive``, ``latency:mc_no_keepalive``) measure the first copy at 38
+  to 53 cycles in both simulators. With 1, 2 and 3 links left in the round it takes up
+  to 53, 51 and 49 cycles, and 5, 5 and 1 of the 16 packets of each count are above 48.
+  With 4 to 8 links left, and on a fresh VOQ, it stays within 44 cycles.
+  ``sys_ci:latency_mc`` measures up to 53 at the ports of the whole adapter.
 * **Round state in flops.** The spray's round sets (``used_q``) are 16,384 flops at full
   size. Every slot reads one bit of every flow, so they are not read by index and cannot
   sit in a RAM behind the wrapper.
