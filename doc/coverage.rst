@@ -425,16 +425,17 @@ value, stay waived with their reasons.
      - shown equivalent in 61 s
    * - 32
      - ``chb_seg_parse``
-     - shown equivalent in 867 s (800 s in the checker), beside a ``make -j2 formal``
+     - shown equivalent in 50 s on its present line, in ``mutants.py run --ids
+       7,21,25,32``, which killed rows 7, 21 and 25 in ``reset``, ``multicast`` and
+       ``multicast``
 
-Row 32 (``chb_seg_parse.sv``, the stop flag of the parse loop cleared instead of set)
-survives the segmenter tests. The flag is set where a multicast start waits for its group
-lookup. That branch changes no state and leaves the piece index where it is, so without
-the flag the later passes of the loop look at the same piece and make the same request.
-Yosys's check of the row had been stopped by a 30-minute limit with 405 of 11,682 signal
-pairs proven. Through the hook the check also proved it equal by hand, in 3 minutes at a
-lower load and in 15.6 minutes (857 s in the checker) at a load average near 65. The run
-of the three rows above was made at a load average of 40 to 65.
+Row 32 (``chb_seg_parse.sv``, the stop flag of the parse loop inverted) survives the
+segmenter tests. The flag is set where a multicast start waits for its destination. That
+branch changes no state and leaves the piece index where it is, so without the flag the
+later passes of the loop look at the same piece and wait again. Where the start is taken
+ahead of its destination instead, it is the last piece of its beat, so the flag the
+mutant sets there stops no later piece. The runs of rows 20 and 31 were made at a load
+average of 40 to 65.
 
 The split of ``chb_egress_credit`` moved row 9 (the reset branch of the reservation
 counters) into ``chb_egress_reserve.sv``, where it is kept with the same text and test,

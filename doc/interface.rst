@@ -162,14 +162,25 @@ packets. Without packing every packet starts a new cell, so small packets are li
 by the ingress cell rate of one cell every 2 cycles and the host sees ready low.
 
 A multicast packet is copied at ingress, and the host sees ready low while the copies
-are made. Its group is looked up in 5 cycles, in which no later packet is taken, and
-the lookup of a multicast packet that starts in the beat ending another waits until
-that packet's copies are done. The first copy is taken with the packet.
-The other copies are replayed one after the other, one cycle for each host beat that
-the packet touches, starting the cycle after the packet's last beat. A multicast
-packet that touches ``b`` beats and has ``n`` destinations therefore holds the bus for
-``6 + b + (n - 1) * b`` cycles, so 64-byte packets to 4 destinations, placed two to a
-beat, take 12 cycles each on average.
+are made. Its group is looked up in the cycle its start is taken from the bus, and the
+first copy is taken with the packet at no extra cycle. The lookup waits a cycle when a
+group table access had its ``MCG_CMD`` access phase in the cycle before, and when a
+multicast start with a length outside 64 to 9,216 bytes comes before it in its beat.
+The lookup of a multicast packet taken while the copies of an earlier one are made
+waits until they are done, and the packet then goes on a cycle after the last copy, or
+two cycles after it when the packet lies in one beat. The other copies are replayed one
+after the other, one cycle for each host beat that the packet touches, after a wait of
+a cycle behind the packet's last beat, or two cycles when it lies in one beat. Behind
+the copies of another multicast packet, a packet that touches ``b`` beats and has ``n``
+destinations (``n`` at least 2) therefore holds the bus for ``2 + n * b`` cycles, or
+``4 + n`` when ``b`` is 1, so 64-byte packets to 4 destinations, placed two to a beat,
+take 9 cycles each on average.
+
+A multicast packet is copied to the destinations of its group as the table stands when
+its lookup reads it. The lookup sees every table write whose ``MCG_CMD`` access phase
+came in an earlier cycle and none that came later. A group is written one 32-bit word at
+a time, so a packet whose lookup falls between the writes of a group's words sees the
+words written so far. Every copy of a packet follows the one lookup.
 
 Host errors
 ~~~~~~~~~~~
@@ -563,7 +574,7 @@ left in the flow's plane round (spray note, section Plane rounds).
    * - segmenter, from the host beat of the start to the first cell taken by the VOQ
        manager (its stages are listed in the segmenter note, section Performance)
      - 15
-     - 5 more for the first copy of a multicast packet
+     -
    * - VOQ manager, cell taken to its VOQ update
      - 3
      - up to 1, for the next slot
@@ -588,10 +599,11 @@ that link's next boundary, and on an idle link a due keepalive or owed control c
 lets the first data cell go ahead (link note, Cell slots). A flow whose round is empty
 takes the link of the next slot with no wait. A flow with one link left in its round
 waits for that link's turn, which is the worst case, so a unicast packet takes at most
-33 + 1 + 14 = 48 cycles. ``make test TESTS=dv/unit/latency`` measures 33 to 48 cycles
-over the 176 packets of each of its unicast runs, on fresh VOQs and on VOQs with every count of
-links left in the round at every slot phase. The first copy of a multicast packet can take up to 53 cycles
-when its flow has one link left in its round, which the open issues list.
+33 + 1 + 14 = 48 cycles. The first copy of a multicast packet takes the same cycles,
+unless its lookup waits a cycle for a group table access or a multicast runt in its
+beat (Host receive bus). ``make test TESTS=dv/unit/latency`` measures 33 to 48 cycles
+over the 176 packets of each of its runs, unicast and multicast, on fresh VOQs and on
+VOQs with every count of links left in the round at every slot phase.
 
 Registers
 ---------

@@ -39,18 +39,6 @@ run but those listed in the README, each a target miss with no loss.
    no loss, against 99 %. The run passed at 100.4 % on the last landing. Which of this
    landing's changes moved it was not analysed.
 
-``sys_ci:latency_mc``
-   The first copy of a 1,500-byte multicast packet, in a group whose one member is the
-   peer, takes 38 to 53 cycles from its start to its first cell on a link when its flow
-   has one link left in its plane round. The figure rises by one cycle a phase across
-   the 16 phases of the start against that link's cell boundary and is over 48 at 5 of
-   them. At the slowest phase the worst is 53, 51, 49, 47, 45, 43, 41 and 39 cycles with
-   1 to 8 links left, so 2 and 3 links left miss too. Every copy is delivered and the
-   counters are exact. Verilator and the event-driven simulator give the same figures,
-   and so does ``sys:latency_mc_no_keepalive`` with keepalives off. Unicast packets of
-   the same flow take at most 48 (``sys_ci:latency_round``), and the 5 cycles of the
-   group lookup come on top (Weaknesses, start latency of a multicast packet).
-
 Full-length system runs
 -----------------------
 
@@ -342,7 +330,7 @@ Timing and layout
 -----------------
 
 ``synth:segmenter``
-   The segmenter misses 1,739 ps alone by 456 ps (the synthesis script run on
+   The segmenter misses 1,739 ps alone by 490 ps (the synthesis script run on
    ``chb_segmenter`` alone, pnr build, two threads). Its worst paths run from the input
    buffer (``u_beats.rd_ptr_q``) through parse's pieces of a beat, which are worked out
    in series, to the store register of the replication buffer and to parse's output
@@ -478,16 +466,6 @@ Weaknesses
   left in its round, waits as long as a preferred flow keeps requesting those links
   (eight lost decisions in a row in ``spray:flush``). The specification allows it; no
   bound on that wait is stated.
-* **Start latency of a multicast packet.** A flow with one link left in its plane round
-  waits up to 14 cycles for that link's turn. A unicast 1,500-byte packet then takes up
-  to 48 cycles from its start to its first cell on a link, the whole bound, and the
-  first copy of a multicast packet, whose segmenter stages take 5 cycles more, up to 53
-  (interface specification, Latency). The multicast runs of the latency bench
-  (``latency:mc_keepalive``, ``latency:mc_no_keepalive``) measure the first copy at 38
-  to 53 cycles in both simulators. With 1, 2 and 3 links left in the round it takes up
-  to 53, 51 and 49 cycles, and 5, 5 and 1 of the 16 packets of each count are above 48.
-  With 4 to 8 links left, and on a fresh VOQ, it stays within 44 cycles.
-  ``sys_ci:latency_mc`` measures up to 53 at the ports of the whole adapter.
 * **Round state in flops.** The spray's round sets (``used_q``) are 16,384 flops at full
   size. Every slot reads one bit of every flow, so they are not read by index and cannot
   sit in a RAM behind the wrapper.

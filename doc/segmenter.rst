@@ -12,7 +12,9 @@ Pipeline
 
 A host beat goes through these stages in order:
 
-* an input buffer of two beats, which lets ``host_ready_o`` come from a register;
+* an input buffer of two beats, which lets ``host_ready_o`` come from a register, beside
+  the multicast group lookup (``chb_seg_lookup`` and ``chb_seg_mcast``), which starts
+  from the beat taken off the host bus;
 * parse (``chb_seg_parse``), which splits the beat into up to three pieces (the end
   of the open packet and up to two new packets), checks each new packet, cuts bytes
   beyond the declared length, adds pad, and replays multicast copies;
@@ -271,34 +273,74 @@ Multicast
 The group table holds a bitmap of ``NumAdapters`` destinations for each of the 4,096
 groups, in one ``chb_ram_1p`` per 32-bit word. A software write to a word of a group
 that was never written since reset clears the group's other words, and a group never
-written reads as zero, so no valid bit per word is needed. A software access is taken
-into a register and reaches the table in the next cycle, where it goes ahead of packet
-lookups, so a lookup may wait a cycle. A read answers 3 cycles after it is asked on
+written reads as zero, so no valid bit per word is needed. A group is marked as written
+when its first write reaches the table. A write looks its group's mark up in its own
+cycle and a read in the cycle its answer leaves the table, both from registers, so the
+paths from the ports to the table RAMs carry the address alone. A software access is
+taken into a register and reaches the table in the next cycle, where it goes ahead of
+packet lookups, so a lookup may wait a cycle. A read answers 3 cycles after it is asked on
 ``mcg_rsp_valid_o``. Accesses may come in every cycle, and a read sees every write asked
 before it.
 
 A multicast packet's copies go to its group's destinations below ``adapter_count`` in
-ascending order, each with the packet's class, and each is admitted on its own. The
-lookup answer is masked to the destinations below ``adapter_count`` as it was a cycle
-earlier and handed to the destination list (``chb_seg_expand``). The list walks the bitmap one 32-bit word at a time. In each cycle
-it takes the lowest set bit of the current word, and when the word runs out it moves to
-the next word that holds a destination, chosen from flags kept since the bitmap was
-loaded, so the walk gives one destination every cycle across word boundaries. The
-destinations wait in a queue of two. The packet's start takes the first of them, and
-each replayed copy takes the next at its last beat, so copies of a packet that lies in
-one beat follow each other every cycle. A copy takes a cycle for each beat that the
-packet touches. The first replay reads the buffer from the cycle after the packet's last
-beat, and a packet of one beat waits a cycle more, because a beat is stored a cycle
-after parse takes it and a read of the word being stored would return the old word. A
-multicast start is taken 5 cycles after it reaches
-parse (4 for an empty group), because the lookup request, the bitmap and each
-destination wait in registers and the walk starts a cycle after the bitmap. The
-first copy goes through as the packet arrives, and the packet is kept in the replication
-buffer of one jumbo packet plus one beat. When the packet has ended, the other copies are
-replayed from the buffer, one beat per cycle, while the host sees ready low. The beat
-that ends the packet stays in parse until the last copy is placed, so a packet that
-starts in that beat is not mixed into a copy's VOQ stream and does not overtake it. That
-packet may be multicast too. Its group is looked up once the copies are done.
+ascending order, each with the packet's class, and each is admitted on its own.
+
+Lookups start at the host port (``chb_seg_lookup``). Every start of a beat taken from
+the host that is multicast and not a runt (the rule of parse) asks for one lookup, in
+start order. The destination list (``chb_seg_expand``) holds the destinations of one
+packet, so a lookup is issued only while the list is empty and no lookup is in flight,
+and a software access of the same cycle goes first. When no group waits, the first such
+start of the beat being taken reads the table in that cycle, with its group straight
+from the port. The table's enable and address in that cycle follow the start and
+multicast flags alone, because the length check is slow from the port, so the table may
+be read for a multicast runt and the answer is then dropped. A good start that follows a
+multicast runt in its beat is therefore looked up from the queue, a cycle later. Any
+other start waits in a queue of four groups. The queue never overflows, because every
+start in it is held in the input buffer, at most two in each of its two beats. Its head
+is issued as soon as the list and the table are free.
+
+The answer comes out of the table in the next cycle. It is masked to the destinations
+below ``adapter_count`` as it was a cycle earlier, and in the same cycle a tree over the
+bitmap finds the lowest destination and whether another follows. That first destination
+(or an empty mark when there is none) is written into the list's queue of two. The list
+walks the rest of the bitmap one 32-bit word at a time, from the cycle after. In each
+cycle it takes the lowest set bit of the current word, and when the word runs out it
+moves to the next word that holds a destination, chosen from flags kept since the bitmap
+was loaded, so the walk gives one destination every cycle across word boundaries.
+
+Parse takes a multicast start once the start's first destination is in the queue. It
+also takes the start a cycle earlier, in the cycle the table answers, when the packet
+goes on past that beat. The start's op then leaves parse with its VOQ not yet known, and
+in the next cycle the destination is put into the op at parse's output and into the
+packet state. An op whose group has no destination is removed there and counted as an
+empty group, and a group held at the output keeps the change. A packet that lies in one
+beat waits for its destination, because its end decides at once whether copies are
+replayed.
+
+A multicast start taken from the host in cycle ``t`` with nothing waiting reads the
+table in ``t``, and parse takes it in ``t + 1`` as it would a unicast start, so the
+first copy takes no extra cycle. A lookup delayed by a software access or by a multicast
+runt ahead of it in its beat is a cycle late. A lookup that waits for the copies of an
+earlier packet is issued in the cycle after the last copy's last op, and its start goes
+on a cycle after that, or two cycles after for a packet that lies in one beat.
+
+Each replayed copy takes the next destination at its last beat, so copies of a packet
+that lies in one beat follow each other every cycle. A copy takes a cycle for each beat
+that the packet touches. The first replay reads the buffer from the cycle after the
+packet's last beat, and a packet of one beat waits a cycle more, because a beat is
+stored a cycle after parse takes it and a read of the word being stored would return
+the old word. The first copy goes through as the packet arrives, and the packet is kept
+in the replication buffer of one jumbo packet plus one beat. When the packet has ended,
+the other copies are replayed from the buffer, one beat per cycle, while the host sees
+ready low. The beat that ends the packet stays in parse until the last copy is placed,
+so a packet that starts in that beat is not mixed into a copy's VOQ stream and does not
+overtake it. That packet may be multicast too, and its lookup then waits until the
+copies are done.
+
+A packet's copies follow the group's contents as the lookup reads them. A software
+write reaches the table in the cycle after it is asked, so a lookup sees every write
+asked before its own cycle. Words of a group are written one at a time, so a lookup
+between the writes of one group sees the words written so far.
 
 Without multicast (``CHB_NO_MULTICAST``) every multicast packet is dropped as an empty
 group, and group table reads answer zero.
@@ -362,7 +404,7 @@ Performance
    * - the same, behind a smaller packet held open in its VOQ's cell
      - 16 cycles
    * - the same, first copy of a multicast packet
-     - 21 cycles
+     - 16 cycles
    * - 64-byte packets without packing
      - 147 Gb/s, one cell every 2 cycles
    * - 65-byte packets with packing, 8 VOQs
@@ -402,10 +444,10 @@ start to the cycle its first cell is on ``cell_o``:
      - 3
    * - CRC stage and output queue
      - 2
-   * - group lookup and destination walk, multicast only
-     - 5
 
-That is 16 cycles for a unicast packet and 21 for the first copy of a multicast packet.
+That is 16 cycles, also for the first copy of a multicast packet, whose group is read
+in the cycle its start is taken from the host and whose VOQ is filled in behind parse
+(see Multicast).
 A packet that lands behind a smaller packet held open in its VOQ's cell by the packing
 timers takes no longer, because its start is placed in that cell at once and the cell
 closes when the packet fills it. No cell can leave before its packet is admitted, so the
@@ -495,8 +537,11 @@ that a packet lost after a refusal or a flush falls in the window stated above.
        entries
    * - ``multicast``
      - group table reads and writes, copies with errors, empty groups, multicast
-       packets that start in the beat ending another, and a group with destinations on
-       both sides of every 32-bit word boundary and on both sides of ``adapter_count``
+       packets that start in the beat ending another, a group with destinations on
+       both sides of every 32-bit word boundary and on both sides of ``adapter_count``,
+       lookups that meet runs of table reads, two multicast starts a beat queued
+       behind a jumbo packet's copies until the lookup queue is full, and a multicast
+       start behind a multicast runt in its beat
    * - ``rate``
      - the rates above
    * - ``latency``
@@ -507,7 +552,7 @@ Timing
 
 Timing at 575 MHz has not been closed. Synthesis of the whole unit at the slow corner
 (the segmenter's run of ``make synth-units``, made alone with two threads) misses the
-1,739 ps clock by 0.46 ns (timing note, section Segmenter). Its worst paths run from the
+1,739 ps clock by 0.49 ns (timing note, section Segmenter). Its worst paths run from the
 input buffer through parse's pieces of a beat to the store register of the replication
 buffer and to parse's output register, because parse works out the pieces in series,
 each from the packet state that the piece before it leaves.

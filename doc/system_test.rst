@@ -395,10 +395,11 @@ the flow of that destination, and checks at fabric entry and on the host transmi
 that every copy arrives exactly once, byte-exact and in order with the unicast packets
 of its flow, and that no adapter outside the group receives one. A packet whose group
 holds no destination is expected in the empty-group counter, and every copy counts in
-the segmenter's counters on its own. The specification does not say at which cycle a
-packet's group is read relative to its start on the host bus, so a packet taken from
-2,000 cycles before a group write to 16 cycles after it may use either contents, as
-long as all its copies follow the same one.
+the segmenter's counters on its own. The specification reads a packet's group in the
+cycle its start is taken, or later while earlier copies are made, and the model does not
+follow those cycles. It lets a packet taken from 2,000 cycles before a group write to 16
+cycles after it use either contents, a wider window than the specification's, as long as
+all its copies follow the same one.
 
 .. list-table::
    :header-rows: 1
@@ -434,11 +435,10 @@ long as all its copies follow the same one.
        of the window; counters as in ``fault_pull``
    * - ``mc_rate_64``, ``mc_rate_1500``
      - adapter 0 alone offers 400 Gb/s of multicast to every adapter, so the host is held
-       off while copies are replayed. A start waits 5 cycles for its group and then
-       passes one beat a cycle for each copy, so a packet of ``B`` beats with ``N``
-       copies takes ``5 + N * B`` cycles, and the ingress cell rate of one cell every
-       2 cycles caps the copies too. The delivered copy rate must reach 90 % of the lower
-       of the two
+       off while copies are replayed. Each packet takes the cycles of the hold rule of
+       the interface specification (Host receive bus) for its beats and copies, and the
+       ingress cell rate of one cell every 2 cycles caps the copies too. The delivered
+       copy rate must reach 90 % of the lower of the two
 
 Each build option has a folder of its own that runs ``mc_mix`` in its build:
 ``dv/sys_nopack``, ``dv/sys_nomc`` and ``dv/sys_nopack_nomc``. Without packing the

@@ -241,12 +241,12 @@ reports only the worst path of the block.
      - ``u_table.l1_key_q[0]/QN``
      - ``u_table.stash_valid_q[43]/D``
    * - ``chb_segmenter``
-     - 382,121
+     - 383,316
      - 255
-     - 442,316
-     - -456
+     - 442,445
+     - -490
      - ``u_beats.rd_ptr_q/QN``
-     - ``u_parse.rb_wdata_q[27]/D``
+     - ``u_parse.rb_wdata_q[5]/D``
    * - ``chb_spray``
      - 257,354
      - 32
@@ -270,7 +270,7 @@ the worst path.
 
 * ``chb_segmenter``: parse works out the pieces of a beat in series, so its worst path
   runs from the input buffer (``u_beats.rd_ptr_q``) through the pieces to the store
-  register of the replication buffer (0.46 ns over). See Segmenter.
+  register of the replication buffer (0.49 ns over). See Segmenter.
 
 Registers held in flops
 -----------------------
@@ -328,16 +328,29 @@ Segmenter
 ---------
 
 The segmenter's run of ``make synth-units`` (the synthesis script on ``chb_segmenter``
-alone, two threads) misses the clock by 456 ps and took 11 minutes on a machine with a
-load of about 30. Its four worst paths, within 20 ps of each other, run from the read
-pointer of the input buffer (``u_beats.rd_ptr_q``) through parse's loop over the pieces
-of a beat (``chb_seg_parse``) to the store register of the replication buffer
-(``u_parse.rb_wdata_q``) and to parse's output register (``u_parse.out_group_q``). The
-worst path from a port is the group table's software access (``mcg_req_valid_i``) into
-its valid bits, at -154 ps. No path through the request stage, allocation or the group
-queue is among the worst paths reported, which does not show that they meet the clock,
-because synthesis reports only a few paths of a unit and does not aim at the clock while
-one misses by that much.
+alone, two threads) misses the clock by 490 ps and took under 3 minutes. Its four worst
+paths, within 14 ps of each other, run from the read pointer of the input buffer
+(``u_beats.rd_ptr_q``) through parse's loop over the pieces of a beat
+(``chb_seg_parse``) to the store register of the replication buffer
+(``u_parse.rb_wdata_q``) and to parse's output register (``u_parse.out_group_q``).
+The figure moves by about 100 ps with small changes of the RTL elsewhere while the loop
+misses by this much.
+
+The paths of the group lookup are not among the worst. The worst path from a port is
+``cell_ready_i`` into the head of the output queue, at +90 ps, and no path from
+``host_seg_i`` is among the four worst from ports, so the host port to the lookup queue
+and to the enables and addresses of the group table's RAMs has more slack than that.
+In the timing of the netlist as written, before the buffers of layout, where the
+loop's worst path misses by 817 ps, the host port reaches the group table's enables
+with +527 ps and the lookup queue with +221 ps, the table's answer reaches the first
+destination and the walk's bitmap with +326 ps, and the destination filled in at
+parse's output reaches the request stage with +182 ps. The flag of a start taken ahead
+of its destination (``u_parse.ahead_q``) also enters parse's loop, where its paths miss
+by 536 ps, 281 ps less than those from the input buffer.
+
+No path through the request stage, allocation or the group queue is among the worst
+paths reported, which does not show that they meet the clock, because synthesis reports
+only a few paths of a unit and does not aim at the clock while one misses by that much.
 
 Whole block
 -----------

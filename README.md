@@ -96,14 +96,14 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | p99 delay above the ideal output-queued switch, 90 % load, per class | short run: class 7 at 3.07 to 3.11 us (Verilator) and a pass in the event-driven simulator; full length: 2.25 to 2.94 us in seven classes and 3.17 us in class 7 (Verilator), 2.06 to 2.89 us in six classes and 3.55 and 3.94 us in classes 6 and 7 (event-driven simulator), no loss | 3 us | `make test` (`sys_ci:load90`), `make test-system` (`sys:load90`) |
 | credit loop round trip, mean by Little's law | 652 to 697 cycles at equal delays, 2,084 to 2,550 at 2 us skew (Verilator, full length) | budget 707 and 2,907 (`doc/credit.rst`) | `make test-system` (`sys:a2a_*`) |
 | control cells per link at full load | 2.13 to 2.24 % of slots (Verilator, full length) | under 1 in 32 | same |
-| SOP in to first cell on a link, 1,500 bytes, empty system, credit held at the source | with the real units from segmenter to link, 33 to 34 cycles on a fresh VOQ and 33 to 48 on a VOQ whose plane round has 1 to 8 links left, every count at all 16 slot phases, 176 packets a run (both simulators, with and without keepalives); the first copy of a multicast packet on the same counts of links left, fresh VOQs included, each at all 16 slot phases, with groups of one member and of several, 176 packets a run: 38 to 39 cycles on a fresh VOQ and 38 to 53 with 1 to 8 links left (both simulators, with and without keepalives), every cell of the replayed copies sent and in its plane round; at the ports of the whole adapter 33 to 36 cycles for eight packets of four adapters, and 33 to 47 cycles for 16 packets with 1 to 8 links left in the round (Verilator) | 48 | `make test` (`latency:keepalive`, `latency:no_keepalive`, `latency:mc_keepalive`, `latency:mc_no_keepalive`, `sys_ci:latency`, `sys_ci:latency_round`) |
-| SOP in to first cell on a link of the first copy of a multicast packet, 1,500 bytes, group of one destination, empty system, credit held at the source | at the ports of the whole adapter, 38 to 53 cycles with one link left in the round over all 16 phases against that link's cell boundary, 5 phases over 48; at the slowest phase, the worst with 1 to 8 links left is 53, 51, 49, 47, 45, 43, 41 and 39 cycles (30 packets a run, the same in both simulators and with keepalives off) | 48 | `make test` (`sys_ci:latency_mc`), `make test-system` (`sys:latency_mc_no_keepalive`) |
+| SOP in to first cell on a link, 1,500 bytes, empty system, credit held at the source | with the real units from segmenter to link, 33 to 34 cycles on a fresh VOQ and 33 to 48 on a VOQ whose plane round has 1 to 8 links left, every count at all 16 slot phases, 176 packets a run (both simulators, with and without keepalives); the first copy of a multicast packet on the same counts of links left, fresh VOQs included, each at all 16 slot phases, with groups of one member and of several, 176 packets a run: 33 to 34 cycles on a fresh VOQ and 33 to 48 with 1 to 8 links left (both simulators, with and without keepalives), every cell of the replayed copies sent and in its plane round; at the ports of the whole adapter 33 to 36 cycles for eight packets of four adapters, and 33 to 47 cycles for 16 packets with 1 to 8 links left in the round (Verilator) | 48 | `make test` (`latency:keepalive`, `latency:no_keepalive`, `latency:mc_keepalive`, `latency:mc_no_keepalive`, `sys_ci:latency`, `sys_ci:latency_round`) |
+| SOP in to first cell on a link of the first copy of a multicast packet, 1,500 bytes, group of one destination, empty system, credit held at the source | at the ports of the whole adapter, 33 to 48 cycles with one link left in the round over all 16 phases against that link's cell boundary; at the two slowest phases, the worst with 1 to 8 links left is 48, 46, 44, 42, 40, 38, 36 and 34 cycles (30 packets a run, the same in both simulators and with keepalives off) | 48 | `make test` (`sys_ci:latency_mc`), `make test-system` (`sys:latency_mc_no_keepalive`) |
 | last cell in to EOP out, same packets | 41 to 43 cycles (event-driven simulator, short run) | 64 plus the skew (0) | `make test` (`sys_ci:latency`) |
 | multicast at the top: every group kind, rewrites in flight, a refused copy, a plane pull, jumbo and short packets sharing beats | every copy once, byte-exact, in order, none outside its group, in the short and full-length runs of both simulators; copies refused only at the congested VOQ | | `make test` (`sys_ci:mc_*`), `make test-system` (`sys:mc_*`) |
 | rate delivered from 20 us after a plane is pulled at full load to the end of the run, the plane left out | short runs (Verilator): 101.8 % with 1e-5 corrupt cells and control loss, 100.4 % under 9,216-byte packets, 100.3 % after a control flood; full length before this landing's spray and link changes: 99.83 % with faults, 100.25 % with no fault, 100.69 % with the plane returned, 97.1 % under 9,216-byte packets | 99 % of the offered load | `make test` (`sys_ci:fault_pull`, `pull_jumbo`, `ctrl_flood`), `make test-system` (`sys:fault_pull`, `plane_pull`, `plane_rejoin`, `pull_jumbo`) |
-| multicast copies, 64-byte packets to 4 destinations, host held off 95.8 % of its cycles | 93.45 Gb/s at 12.00 cycles a packet (event-driven simulator) | 90 % of the 98.13 Gb/s the replay rule of `doc/interface.rst` gives | `make test` (`sys_ci:mc_rate_64`) |
+| multicast copies, 64-byte packets to 4 destinations, host held off 94.4 % of its cycles | 126.47 Gb/s at 8.98 cycles a packet (event-driven simulator) | 90 % of the 130.84 Gb/s the replay rule of `doc/interface.rst` gives | `make test` (`sys_ci:mc_rate_64`) |
 | builds without packing, without multicast and without both | one packet per cell; every multicast start counted as an empty group | as specified | `make test` (`sys_nopack`, `sys_nomc`, `sys_nopack_nomc`) |
-| segmenter, start of a 1,500-byte packet to first cell: unicast, behind a held packet, first multicast copy | 16, 16 and 21 cycles | 21 (share in `doc/interface.rst`) | `make test TESTS=dv/unit/segmenter` (`latency`) |
+| segmenter, start of a 1,500-byte packet to first cell: unicast, behind a held packet, first multicast copy | 16, 16 and 16 cycles | 16 (share in `doc/interface.rst`) | `make test TESTS=dv/unit/segmenter` (`latency`) |
 | packing of 64-byte packets, up to 32 and at 64 active VOQs | 476 to 484 and 296 to 301 Gb/s | stated in `doc/segmenter.rst` | same (`rate`) |
 | spray scheduler, single flow over 8 and 7 planes | 0.5 and 0.4375 cells per cycle | 400 Gb/s | `make test TESTS=dv/unit/spray` (`single_flow`) |
 | spray scheduler, live links' slots used with one plane down, flows short of credit | 100 % | 99 % | `make test TESTS=dv/unit/spray` (`slots_down`, `slots_down_6`) |
@@ -129,7 +129,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | RTL line and branch coverage | 98.9 % and 93.9 %; 88 of 89 cover points | 90 % | `make coverage` |
 | mutants | 36 rows on this landing's RTL: 31 killed, 3 shown equivalent, 2 waived, 0 surviving | 30, at most 2 waived | `make mutants` |
 | whole block at the slow corner, full build | 2,106,382 cells, 2,968 macros, 3.34 mm2, -1,665 ps (segmenter placement) | no negative slack at 575 MHz | `make synth` (before the egress check and before this landing's timing changes, `doc/timing.rst`) |
-| units alone, pnr build, slow corner | on this landing's final RTL `chb_link_tx` +31 ps, `chb_reseq` +26, `chb_ctrl_resync` +5, `chb_reasm` +19, `chb_spray` +22, `chb_req_credit` +37 and `chb_egress_credit` 0 (meets); `chb_segmenter` misses by 456 ps; the other units meet from earlier runs with their RTL unchanged | no negative slack at 575 MHz | the synthesis script on one unit (`doc/timing.rst`) |
+| units alone, pnr build, slow corner | on this landing's final RTL `chb_link_tx` +31 ps, `chb_reseq` +26, `chb_ctrl_resync` +5, `chb_reasm` +19, `chb_spray` +22, `chb_req_credit` +37 and `chb_egress_credit` 0 (meets); `chb_segmenter` misses by 490 ps; the other units meet from earlier runs with their RTL unchanged | no negative slack at 575 MHz | the synthesis script on one unit (`doc/timing.rst`) |
 | resequencer alone, full build, slow corner | +26 ps, 87,335 cells, 256 macros, before this landing's intake and inference changes | no negative slack at 575 MHz | `make synth TOP=chb_reseq` |
 | layout, unit by unit, pnr build | on this landing's final RTL `chb_link_tx` (+96.6 ps setup at the slow corner), `chb_reseq` (+63.2), `chb_ctrl_resync` (+86.4), `chb_egress_credit` (+92.6), `chb_plane_health` (+203.3) and `chb_regs` (+145.1), and from earlier rounds with their RTL unchanged `chb_spray` (+114.0), `chb_link_rx` and `chb_voq_mgr`, pass at both corners with no DRC violation, each routed netlist proved equal to its RTL; `chb_reasm` routed with no DRC violation at -5.3 ps setup (slow corner) and -1.1 ps hold (fast corner), its proof unfinished; `chb_segmenter`, `chb_req_credit`, `chb_ctrl_engine`, `chb_egress_sched` and `chb_egress_check` not laid out | every net routed, no DRC, no negative slack at both corners | `make pnr` (`doc/timing.rst`) |
 | CI script on a clean clone | on this landing's RTL, 8 cores, beside three layouts: lint 89 s, elaboration 43 s, `make test` 2,229 s (607 runs passing, 8 listed target misses, none failing; 13,151 s of CPU), coverage as listed, proofs 9 passing and 1 listed, mutants 36 rows with none surviving (run after the coverage step); 2 cores not measured, and the CPU time of `make test` alone is above 90 minutes on 2 cores | 90 minutes on 2 cores, about 25 on 8 | `.ci/run` |
@@ -167,12 +167,8 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 | `sys:pull_jumbo` | `recovery` | 1,164.6 of 1,200 Gb/s (97.1 %) delivered from 20 us after the pull under 9,216-byte packets (Verilator), measured before this landing's spray and link changes and not run since. |
 | `formal:credit-prove` | | Undecided: the one-step induction query did not finish in 15 minutes with Yices or 24 with Bitwuzla, and abc pdr was still open after 30 minutes; the task has a 120 s limit in CI. |
 | `formal:spray_progress-prove` | | No progress bound is proved with the links' hand-back: abc pdr had no answer in its 1,200 s limit (run with a bound of 73, which fails), and the restricted proof's rank invariant does not hold once handed-back cells take link turns. The proved bound of 67 holds only with the hand-back ports tied off; with the links a wait of 74 cycles is found and 74 is checked to depth 82 only. Outside CI (`make formal-long`). |
-| `coverage:cover` | | Cover point `c_ret_class_moved` of the spray scheduler (a handed-back cell whose link turned its offer to its other blocked cell in the cycle of the take) is hit by no Verilator run; seeds 21 to 26 of three hand-back runs of `dv/unit/spill` did not reach it either. The other 88 cover points are hit. |
-| `synth:segmenter` | | The segmenter misses 1,739 ps by 456 ps alone, from the input buffer through parse's pieces of a beat to the replication buffer's store register; the whole block was not synthesized again. |
+| `coverage:cover` | | Cover point `c_ret_class_moved` of the spray scheduler (a handed-back cell whose link turned its offer to its other blocked cell in the cycle of the take) is hit by no Verilator run; seeds 21 to 26 of three hand-back runs of `dv/unit/spill` did not reach it either. The other 94 cover points are hit. |
+| `synth:segmenter` | | The segmenter misses 1,739 ps by 490 ps alone, from the input buffer through parse's pieces of a beat to the replication buffer's store register; the whole block was not synthesized again. |
 | `pnr:units` | | `chb_reasm` misses setup at the slow corner by 5.3 ps and hold at the fast corner by 1.1 ps after routing (best of two layouts), and its proof did not finish; `chb_segmenter`, `chb_req_credit`, `chb_ctrl_engine`, `chb_egress_sched` and `chb_egress_check` were not laid out. |
-| `latency:mc_keepalive` | `start_latency` | The first copy of a multicast packet takes 38 to 53 cycles from its start to its first cell on a link against 48, above the bound in 11 of 176 packets, all on VOQs with 1 to 3 links left in the plane round (both simulators); its group lookup adds 5 cycles to the unicast path. |
-| `latency:mc_no_keepalive` | `start_latency` | The same without keepalive cells, with the same figures. |
-| `sys_ci:latency_mc` | `start_latency` | The first copy of a multicast packet takes up to 53 cycles from start to first cell with one link left in its flow's plane round, 51 with two and 49 with three, against 48, in both simulators with no loss. The group lookup adds 5 cycles to a path whose unicast worst case is the whole bound (`doc/open_issues.rst`). |
-| `sys:latency_mc_no_keepalive` | `start_latency` | The same run with keepalives off, with the same figures (Verilator). |
 | `ci:two_cores` | | The CI script was not timed on 2 cores. `make test` used 13,151 s of CPU on 8 cores with three layouts beside it, which on 2 cores would exceed the 90 minutes. |
 | `gate-sim:top` | | The netlist test of the top has not run on a netlist of the top. |
