@@ -330,7 +330,7 @@ Timing and layout
 -----------------
 
 ``synth:segmenter``
-   The segmenter misses 1,739 ps alone by 456 ps (the synthesis script run on
+   The segmenter misses 1,739 ps alone by 490 ps (the synthesis script run on
    ``chb_segmenter`` alone, pnr build, two threads). Its worst paths run from the input
    buffer (``u_beats.rd_ptr_q``) through parse's pieces of a beat, which are worked out
    in series, to the store register of the replication buffer and to parse's output
@@ -349,7 +349,8 @@ Timing and layout
    hold at the fast corner by 1.1 ps, and its proof did not finish. A second layout with
    its repairs aimed past zero slack met hold but missed setup by 81.7 ps on the same
    path, which needs a register in front of each buffer bank (``doc/timing.rst``).
-   ``chb_segmenter``, ``chb_req_credit`` and ``chb_ctrl_engine`` were not laid out.
+   ``chb_segmenter``, ``chb_req_credit``, ``chb_ctrl_engine``, ``chb_egress_sched`` and
+   ``chb_egress_check`` were not laid out.
 
 ``gate-sim:top``
    The netlist test of the top (``syn/tb_gate.sv``) passes on the RTL but has not run on
@@ -465,12 +466,6 @@ Weaknesses
   left in its round, waits as long as a preferred flow keeps requesting those links
   (eight lost decisions in a row in ``spray:flush``). The specification allows it; no
   bound on that wait is stated.
-* **Start latency of a multicast packet.** A flow with one link left in its plane round
-  waits up to 14 cycles for that link's turn. A unicast 1,500-byte packet then takes up
-  to 48 cycles from its start to its first cell on a link, the whole bound, and the
-  first copy of a multicast packet, whose segmenter stages take 5 cycles more, up to 53
-  (interface specification, Latency). This is a sum of the stages' figures. No run
-  measures the first copy of a multicast packet against the bound.
 * **Round state in flops.** The spray's round sets (``used_q``) are 16,384 flops at full
   size. Every slot reads one bit of every flow, so they are not read by index and cannot
   sit in a RAM behind the wrapper.

@@ -395,10 +395,11 @@ the flow of that destination, and checks at fabric entry and on the host transmi
 that every copy arrives exactly once, byte-exact and in order with the unicast packets
 of its flow, and that no adapter outside the group receives one. A packet whose group
 holds no destination is expected in the empty-group counter, and every copy counts in
-the segmenter's counters on its own. The specification does not say at which cycle a
-packet's group is read relative to its start on the host bus, so a packet taken from
-2,000 cycles before a group write to 16 cycles after it may use either contents, as
-long as all its copies follow the same one.
+the segmenter's counters on its own. The specification reads a packet's group in the
+cycle its start is taken, or later while earlier copies are made, and the model does not
+follow those cycles. It lets a packet taken from 2,000 cycles before a group write to 16
+cycles after it use either contents, a wider window than the specification's, as long as
+all its copies follow the same one.
 
 .. list-table::
    :header-rows: 1
@@ -434,11 +435,10 @@ long as all its copies follow the same one.
        of the window; counters as in ``fault_pull``
    * - ``mc_rate_64``, ``mc_rate_1500``
      - adapter 0 alone offers 400 Gb/s of multicast to every adapter, so the host is held
-       off while copies are replayed. A start waits 5 cycles for its group and then
-       passes one beat a cycle for each copy, so a packet of ``B`` beats with ``N``
-       copies takes ``5 + N * B`` cycles, and the ingress cell rate of one cell every
-       2 cycles caps the copies too. The delivered copy rate must reach 90 % of the lower
-       of the two
+       off while copies are replayed. Each packet takes the cycles of the hold rule of
+       the interface specification (Host receive bus) for its beats and copies, and the
+       ingress cell rate of one cell every 2 cycles caps the copies too. The delivered
+       copy rate must reach 90 % of the lower of the two
 
 Each build option has a folder of its own that runs ``mc_mix`` in its build:
 ``dv/sys_nopack``, ``dv/sys_nomc`` and ``dv/sys_nopack_nomc``. Without packing the
@@ -449,7 +449,7 @@ counted as an empty group and no copy delivered, and group table reads answer ze
 Two-adapter runs
 ----------------
 
-Three runs write an adapter count of 2 to adapters 0 and 1. Adapters 2 and 3 keep the
+Four runs write an adapter count of 2 to adapters 0 and 1. Adapters 2 and 3 keep the
 count of 4, and the planes drop every data and control cell between them and the first
 two, so the system holds two adapters. These runs take no packet during reset. The plane
 model can also hold the transmit ready of one adapter's link low for as long as a test
@@ -492,6 +492,17 @@ asks.
        spread over the 16 phases of the link rotation. Start to first cell is checked
        against 48 cycles on every packet, and the first cell must be covered by the
        grants that reached the source before the start
+   * - ``latency_mc``
+     - as ``latency_round``, but each measured packet is multicast to a group of
+       adapter 0 whose only member is adapter 1, written and read back through the
+       group table window, so its one copy goes into the same VOQ. A start is placed
+       against the cell boundary, seen at the ports, of the link left in the round that
+       is followed by the longest span of the rotation without another link left. The
+       first 16 packets meet one link left, one at each of the 16 phases against that
+       boundary. Each other count, 2 to 8 links left, then takes the two phases that
+       were slowest with one link left, 30 packets in all. Start to the first cell of
+       the copy is checked against 48 cycles on every packet, with the same credit
+       check
 
 The peer of ``grant_serve`` is held at its links rather than cut off in the planes, so
 no cell is lost inside a plane. The cells it held at a silence arrive while the pair
@@ -501,12 +512,13 @@ behind it touched. The credit held in ``latency_round`` comes from the grant of 
 packet, as in ``latency``, because a destination grants only demand that a report has
 shown.
 
-The short set holds ``hand_back`` with mixed xoffs and stalls and ``latency_round`` in
-Verilator and ``grant_serve`` in the event-driven simulator. ``dv/sys_nopack_nomc`` runs
+The short set holds ``hand_back`` with mixed xoffs and stalls, ``latency_round`` and
+``latency_mc`` in Verilator and ``grant_serve`` in the event-driven simulator. ``dv/sys_nopack_nomc`` runs
 ``grant_serve`` and ``latency_round`` once in the event-driven simulator. ``dv/sys``
 holds for ``make test-system`` the runs of xoffs alone and stalls alone, ``hand_back_flat``
-(every plane at 40 cycles, xoffs of 64 to 100 cycles), ``latency_round`` with keepalives
-off and a second ``grant_serve`` seed.
+(every plane at 40 cycles, xoffs of 64 to 100 cycles), ``latency_round`` and
+``latency_mc`` with keepalives off and a second ``grant_serve`` seed. The builds without
+multicast do not run ``latency_mc``.
 
 CI set
 ------
