@@ -329,14 +329,6 @@ mutants``, and rows 17 and 19 are waived (``doc/coverage.rst``).
 Timing and layout
 -----------------
 
-``synth:segmenter``
-   The segmenter misses 1,739 ps alone by 490 ps (the synthesis script run on
-   ``chb_segmenter`` alone, pnr build, two threads). Its worst paths run from the input
-   buffer (``u_beats.rd_ptr_q``) through parse's pieces of a beat, which are worked out
-   in series, to the store register of the replication buffer and to parse's output
-   register (timing note, section Segmenter). The whole-block figure (-1,665 ps) is from
-   before the segmenter's planning stage.
-
 ``pnr:units``
    ``make pnr`` lays the block out unit by unit (``doc/timing.rst``, Layout), with the
    port delays counted from a flop of the unit at each corner. On the final RTL of this

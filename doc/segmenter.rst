@@ -12,12 +12,13 @@ Pipeline
 
 A host beat goes through these stages in order:
 
-* an input buffer of two beats, which lets ``host_ready_o`` come from a register, beside
-  the multicast group lookup (``chb_seg_lookup`` and ``chb_seg_mcast``), which starts
-  from the beat taken off the host bus;
-* parse (``chb_seg_parse``), which splits the beat into up to three pieces (the end
-  of the open packet and up to two new packets), checks each new packet, cuts bytes
-  beyond the declared length, adds pad, and replays multicast copies;
+* an input buffer of two beats, which lets ``host_ready_o`` come from a register and
+  stores with each beat its pieces (``chb_seg_pieces``), beside the multicast group
+  lookup (``chb_seg_lookup`` and ``chb_seg_mcast``), which starts from the beat taken off
+  the host bus;
+* parse (``chb_seg_parse``), which takes the pieces of the beat in order (the end of the
+  open packet and up to two new packets), drops packets that fail their checks, cuts
+  bytes beyond the declared length, adds pad, and replays multicast copies;
 * request (``chb_seg_request``), which holds two groups, so that parse sees a ready
   from a count, and sends each new packet's admission request with the number of cells
   it will open;
@@ -26,18 +27,29 @@ A host beat goes through these stages in order:
 * allocation (``chb_seg_alloc``), which takes each start's admission answer, finds the
   entry of its VOQ in the pool of open cells or takes a new one, closes the cell of an
   entry it takes over, and closes cells on their timers (``chb_seg_timers``);
-* a queue of two groups, so that allocation sees a ready from a register;
-* planning (``chb_seg_plan``), which works out the fill each op finds and leaves in the
-  open cell of its entry, where it spills into a new cell, fills its cell or closes it
-  at the packet's end, and whether a start still opens the cells it asked for;
+* planning (``chb_seg_plan``), which takes groups through a queue of two, so that
+  allocation sees a ready from a register, and works out the fill each op finds and
+  leaves in the open cell of its entry, where it spills into a new cell, fills its cell
+  or closes it at the packet's end, whether a start still opens the cells it asked for,
+  and by how much the beat is turned to put the op's bytes at their offset;
 * a queue of two groups, so that planning sees a ready from a count;
 * placement (``chb_seg_place``), which takes the planned ops in order while buffers,
   close credit and return room last, takes buffers from a free list (``chb_seg_free``),
   closes cells, and gives back admitted cells it will not use (``chb_seg_ret``);
-* cell storage (``chb_seg_cellbuf``), where the beat is turned to each op's offset in
-  the cycle of placement, the bytes are written into lane RAMs, and closed cells wait
-  to be read out;
+* cell storage (``chb_seg_cellbuf``), where the beat is turned for each op in the cycle
+  of placement, the bytes are written into lane RAMs, and closed cells wait to be read
+  out;
 * the CRC stage (``chb_seg_crc``) and an output queue of two cells.
+
+The pieces of a beat are worked out as it enters the input buffer, which takes a cycle
+anyway, so parse does not wait for them. A piece holds its first byte, its byte count,
+how it ends (at an end, at a new start or past the beat) and the end's error flag. A
+new packet's piece also holds its checks (runt and destination) and its byte counts
+against the declared length: the bytes taken, whether its last declared byte is in the
+piece, and the declared bytes still missing after it. The input side tracks whether a
+packet is open between beats, as parse takes them. Only the first piece of a beat can
+continue a packet, so parse takes only that piece's counts from its own state, which
+holds the declared bytes still missing.
 
 Each cycle one group of up to three pieces moves between stages, so the unit takes two
 packet starts and 128 bytes per cycle. ``chb_seg_pool`` holds allocation, planning,
@@ -50,7 +62,12 @@ as if every op of the group went on. Placement never reorders or skips an op, it
 holds it back, and both stages apply a flush in the same cycle, so placement reaches
 the same fills later. Each op's spill, full and
 close points and a start's cell count are compares of the fill with values of the op
-alone, so an op adds compares and a select to the chain from op to op and no sum.
+alone. An op finds the fill that the op before it on its entry leaves, which is that
+op's own fill, none, its sum or its wrap. Up to two ops back, each of these is a fill
+read from the entries plus sizes of the ops alone, so every op is fitted to each fill
+it can find side by side, and the fit is picked once the ops before it are decided.
+Planning reads the fills of the entries of both groups waiting and picks the head's
+after the read.
 Placement keeps the buffers, the running totals of the open cells and the packet in
 progress, and stops a group at the first op whose buffers, closes or return do not
 fit. Its writes, bad marks and closes enter the cell buffer's first stage without a
@@ -66,7 +83,9 @@ own cycle. Allocation takes its match of entries with the request table and with
 flushed VOQ from the cycle before, and keeps an entry busy for a cycle after it was
 pinned or taken, which covers a VOQ that entered the table or an entry in that cycle.
 In the request stage and in allocation each op is worked out as if the ops before it
-went on, so only the stall runs from op to op. The group queue fills its output
+went on, so only the stall runs from op to op. A start behind an earlier start of its
+VOQ in the same group counts its cells from the earlier start's fill, with both
+remainders in one sum. The group queue fills its output
 registers only where they have room without the pop of the cycle, so allocation's pop
 only shifts them.
 
@@ -138,7 +157,8 @@ A new packet is checked at its start, in this order:
 #. a declared length below 64 or above 9,216 bytes drops it as a runt;
 #. a multicast packet whose group has no destination below ``adapter_count`` is
    dropped as an empty group;
-#. a unicast destination not below ``adapter_count`` drops it as a bad destination.
+#. a unicast destination not below ``adapter_count``, as it stands when the beat enters
+   the input buffer, drops it as a bad destination.
 
 A dropped packet leaves no trace but its counter. Its bytes are consumed up to its end.
 

@@ -130,8 +130,7 @@ path runs from the table's lookup key to a stash valid bit. The row of ``chb_rea
 was taken again after the cell writer's link pick was moved to registers (commit
 29a79ed), in the run of ``make pnr`` that laid it out; its worst path is inside the
 cell writer.
-That of ``chb_segmenter`` was taken after its request stage and allocation were
-pipelined (Segmenter). That of ``chb_spray`` was taken on the RTL of commit 73876a6, in
+That of ``chb_segmenter`` was taken on its current RTL (Segmenter). That of ``chb_spray`` was taken on the RTL of commit 73876a6, in
 which ``ret_ready_o`` comes from a register. Its worst path runs from the slot's link
 number through the round-robin masks of the arbiter, and its paths from input to output
 are feed-throughs, the least of which has 540 ps of slack (``deq_rsp_i`` to ``dep_o``). The worst path of ``chb_egress_check`` runs from a link's header
@@ -241,12 +240,12 @@ reports only the worst path of the block.
      - ``u_table.l1_key_q[0]/QN``
      - ``u_table.stash_valid_q[43]/D``
    * - ``chb_segmenter``
-     - 383,316
+     - 392,805
      - 255
-     - 442,445
-     - -490
-     - ``u_beats.rd_ptr_q/QN``
-     - ``u_parse.rb_wdata_q[5]/D``
+     - 443,342
+     - 9
+     - ``u_pool.u_plan.slot_q[1026]/QN``
+     - ``u_pool.u_plan.fill_q[142]/D``
    * - ``chb_spray``
      - 257,354
      - 32
@@ -265,12 +264,7 @@ reports only the worst path of the block.
 Paths that miss the clock
 -------------------------
 
-Each of these must be fixed in the RTL of its unit. The logic named is what lies on
-the worst path.
-
-* ``chb_segmenter``: parse works out the pieces of a beat in series, so its worst path
-  runs from the input buffer (``u_beats.rd_ptr_q``) through the pieces to the store
-  register of the replication buffer (0.49 ns over). See Segmenter.
+No unit misses the clock alone in the runs of Results by unit.
 
 Registers held in flops
 -----------------------
@@ -328,29 +322,31 @@ Segmenter
 ---------
 
 The segmenter's run of ``make synth-units`` (the synthesis script on ``chb_segmenter``
-alone, two threads) misses the clock by 490 ps and took under 3 minutes. Its four worst
-paths, within 14 ps of each other, run from the read pointer of the input buffer
-(``u_beats.rd_ptr_q``) through parse's loop over the pieces of a beat
-(``chb_seg_parse``) to the store register of the replication buffer
-(``u_parse.rb_wdata_q``) and to parse's output register (``u_parse.out_group_q``).
-The figure moves by about 100 ps with small changes of the RTL elsewhere while the loop
-misses by this much.
+alone, two threads) meets the clock with 9 ps of slack and took 76 s. Its worst path
+runs from a group waiting at planning (``u_pool.u_plan.slot_q``) through the fit of the
+group's three ops to an entry's fill (``u_pool.u_plan.fill_q``). Synthesis spends spare
+time on area, so the slack says little of the margin left for wires. The same script
+with a copy of ``syn/chb.sdc`` whose setup uncertainty is 100 ps instead of 50 ps meets
+with 42 ps of slack, its worst path in the cell buffer, from a write of the cycle
+(``u_cellbuf.w_q``) to the carry of a lane (``u_cellbuf.carry_q``). That run is a check
+of the margin and no make target.
 
-The paths of the group lookup are not among the worst. The worst path from a port is
-``cell_ready_i`` into the head of the output queue, at +90 ps, and no path from
-``host_seg_i`` is among the four worst from ports, so the host port to the lookup queue
-and to the enables and addresses of the group table's RAMs has more slack than that.
-In the timing of the netlist as written, before the buffers of layout, where the
-loop's worst path misses by 817 ps, the host port reaches the group table's enables
-with +527 ps and the lookup queue with +221 ps, the table's answer reaches the first
-destination and the walk's bitmap with +326 ps, and the destination filled in at
-parse's output reaches the request stage with +182 ps. The flag of a start taken ahead
-of its destination (``u_parse.ahead_q``) also enters parse's loop, where its paths miss
-by 536 ps, 281 ps less than those from the input buffer.
+The loops of the unit that run from op to op within a cycle are kept short as follows
+(segmenter note, section Pipeline):
 
-No path through the request stage, allocation or the group queue is among the worst
-paths reported, which does not show that they meet the clock, because synthesis reports
-only a few paths of a unit and does not aim at the clock while one misses by that much.
+* the pieces of a beat, a new packet's checks and its byte counts are stored with the
+  beat as it enters the input buffer, so parse meets one compare and subtract from its
+  own state;
+* planning fits each op to every fill it can find side by side and picks the fit as the
+  ops before it are decided, reads the fills of both waiting groups before it chooses
+  the head, and works out the turn of the beat for each op, which the cell buffer
+  applies;
+* the request stage counts a start behind an earlier start of its VOQ in one sum of
+  both remainders;
+* a flush reaches planning as the entries matched when it came in.
+
+The worst path from a port runs from ``host_seg_i`` to the group lookup queue
+(``u_lookup.count_q``), at +63 ps.
 
 Whole block
 -----------
