@@ -310,6 +310,9 @@ module chb_seg_parse
                   end
                 end
               end
+
+              // A piece that runs past the beat is its last, so the beat's work ends here.
+              if (pc.kind == EndOpen) stop = 1'b1;
               k = k + 1'b1;
             end
           end
