@@ -240,12 +240,12 @@ reports only the worst path of the block.
      - ``u_table.l1_key_q[0]/QN``
      - ``u_table.stash_valid_q[43]/D``
    * - ``chb_segmenter``
-     - 392,805
+     - 398,789
      - 255
-     - 443,342
-     - 9
+     - 443,767
+     - 2
      - ``u_pool.u_plan.slot_q[1026]/QN``
-     - ``u_pool.u_plan.fill_q[142]/D``
+     - ``u_pool.u_plan.fill_q[238]/D``
    * - ``chb_spray``
      - 257,354
      - 32
@@ -322,12 +322,12 @@ Segmenter
 ---------
 
 The segmenter's run of ``make synth-units`` (the synthesis script on ``chb_segmenter``
-alone, two threads) meets the clock with 9 ps of slack and took 76 s. Its worst path
+alone, two threads) meets the clock with 2 ps of slack and took 91 s. Its worst path
 runs from a group waiting at planning (``u_pool.u_plan.slot_q``) through the fit of the
 group's three ops to an entry's fill (``u_pool.u_plan.fill_q``). Synthesis spends spare
 time on area, so the slack says little of the margin left for wires. The same script
 with a copy of ``syn/chb.sdc`` whose setup uncertainty is 100 ps instead of 50 ps meets
-with 42 ps of slack, its worst path in the cell buffer, from a write of the cycle
+with 25 ps of slack, its worst path in the cell buffer, from a write of the cycle
 (``u_cellbuf.w_q``) to the carry of a lane (``u_cellbuf.carry_q``). That run is a check
 of the margin and no make target.
 
@@ -346,7 +346,7 @@ The loops of the unit that run from op to op within a cycle are kept short as fo
 * a flush reaches planning as the entries matched when it came in.
 
 The worst path from a port runs from ``host_seg_i`` to the group lookup queue
-(``u_lookup.count_q``), at +63 ps.
+(``u_lookup.count_q``), at +67 ps.
 
 Whole block
 -----------
