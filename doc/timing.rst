@@ -95,6 +95,13 @@ That is stricter than needed for a flop that drives a port directly, and looser 
 the top for a path that goes on through logic in the next unit, so paths between
 units are timed in full only by ``make synth``.
 
+The one-port wrapper (``chb_ram_1p``) builds an array of 32 bits or less from
+``fakeram7_256x32`` tiles, and a wider one from ``fakeram7_256x256`` tiles
+(``fakeram7_64x256`` below 256 words) with the spare bits tied off. The two-port
+wrapper (``chb_ram_1r1w``) uses ``fakeregfile_128x64`` tiles. In the models of
+``syn/models`` a tile registers its read data and holds it until its next read, so the
+read data of a wrapper holds until the next read of that wrapper.
+
 The slack is the synthesis estimate of the layout: wires of a rough placement, a
 clock tree and buffers at the ports, with the buffer trees of wide nets left to
 layout. It is not sign-off, which comes from the routed layout. Synthesis spends

@@ -22,19 +22,22 @@ module chb_ram_1p #(
 
   if (UseMacro) begin : g_macro
     // MACRO TILES
-    // Tiles of 256 words (64 for small arrays) by 256 bits; spare bits are tied off.
-    localparam int unsigned TileWords = (Words >= 256) ? 256 : 64;
+    // Arrays of 32 bits or less take 256x32 tiles. Wider ones take tiles of 256 words
+    // (64 for small arrays) by 256 bits, with their spare bits tied off.
+    localparam bit Narrow = Width <= 32;
+    localparam int unsigned TileWords = (Narrow || Words >= 256) ? 256 : 64;
+    localparam int unsigned TileWidth = Narrow ? 32 : 256;
     localparam int unsigned TileAddrW = $clog2(TileWords);
     localparam int unsigned Rows = (Words + TileWords - 1) / TileWords;
-    localparam int unsigned Cols = (Width + 255) / 256;
+    localparam int unsigned Cols = (Width + TileWidth - 1) / TileWidth;
     localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
 
-    logic [Rows-1:0][Cols*256-1:0] tile_rdata;
-    logic [Cols*256-1:0] wdata_wide;
+    logic [Rows-1:0][Cols*TileWidth-1:0] tile_rdata;
+    logic [Cols*TileWidth-1:0] wdata_wide;
     logic [RowW-1:0] row;
     logic [RowW-1:0] row_q;
 
-    assign wdata_wide = (Cols * 256)'(wdata_i);
+    assign wdata_wide = (Cols * TileWidth)'(wdata_i);
     assign row = (Rows > 1) ? RowW'(addr_i >> TileAddrW) : '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -44,14 +47,23 @@ module chb_ram_1p #(
 
     for (genvar r = 0; r < Rows; r++) begin : g_row
       for (genvar c = 0; c < Cols; c++) begin : g_col
-        if (TileWords == 256) begin : g_256
+        if (Narrow) begin : g_256x32
+          fakeram7_256x32 u_tile (
+            .clk    (clk_i),
+            .ce_in  (req_i && (row == RowW'(r))),
+            .we_in  (we_i),
+            .addr_in(TileAddrW'(addr_i)),
+            .wd_in  (wdata_wide[TileWidth*c+:TileWidth]),
+            .rd_out (tile_rdata[r][TileWidth*c+:TileWidth])
+          );
+        end else if (TileWords == 256) begin : g_256
           fakeram7_256x256 u_tile (
             .clk    (clk_i),
             .ce_in  (req_i && (row == RowW'(r))),
             .we_in  (we_i),
             .addr_in(TileAddrW'(addr_i)),
-            .wd_in  (wdata_wide[256*c+:256]),
-            .rd_out (tile_rdata[r][256*c+:256])
+            .wd_in  (wdata_wide[TileWidth*c+:TileWidth]),
+            .rd_out (tile_rdata[r][TileWidth*c+:TileWidth])
           );
         end else begin : g_64
           fakeram7_64x256 u_tile (
@@ -59,8 +71,8 @@ module chb_ram_1p #(
             .ce_in  (req_i && (row == RowW'(r))),
             .we_in  (we_i),
             .addr_in(TileAddrW'(addr_i)),
-            .wd_in  (wdata_wide[256*c+:256]),
-            .rd_out (tile_rdata[r][256*c+:256])
+            .wd_in  (wdata_wide[TileWidth*c+:TileWidth]),
+            .rd_out (tile_rdata[r][TileWidth*c+:TileWidth])
           );
         end
       end
