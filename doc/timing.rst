@@ -247,12 +247,12 @@ reports only the worst path of the block.
      - ``u_table.l1_key_q[0]/QN``
      - ``u_table.stash_valid_q[43]/D``
    * - ``chb_segmenter``
-     - 398,789
+     - 390,378
      - 255
-     - 443,767
-     - 2
-     - ``u_pool.u_plan.slot_q[1026]/QN``
-     - ``u_pool.u_plan.fill_q[238]/D``
+     - 134,718
+     - 59
+     - ``u_pool.u_alloc.voq_q[351]/QN``
+     - ``u_pool.u_place.ent_acc_q[511]/D``
    * - ``chb_spray``
      - 257,354
      - 32
@@ -329,14 +329,15 @@ Segmenter
 ---------
 
 The segmenter's run of ``make synth-units`` (the synthesis script on ``chb_segmenter``
-alone, two threads) meets the clock with 2 ps of slack and took 91 s. Its worst path
-runs from a group waiting at planning (``u_pool.u_plan.slot_q``) through the fit of the
-group's three ops to an entry's fill (``u_pool.u_plan.fill_q``). Synthesis spends spare
-time on area, so the slack says little of the margin left for wires. The same script
-with a copy of ``syn/chb.sdc`` whose setup uncertainty is 100 ps instead of 50 ps meets
-with 25 ps of slack, its worst path in the cell buffer, from a write of the cycle
-(``u_cellbuf.w_q``) to the carry of a lane (``u_cellbuf.carry_q``). That run is a check
-of the margin and no make target.
+alone, two threads) meets the clock with 59 ps of slack and took 70 s. Its worst path
+runs from the VOQ of a pool entry at allocation (``u_pool.u_alloc.voq_q``) through
+placement's match with a flushed VOQ to the running totals of an open cell
+(``u_pool.u_place.ent_acc_q``). Synthesis spends spare time on area, so the slack says
+little of the margin left for wires. The same script with a copy of ``syn/chb.sdc``
+whose setup uncertainty is 100 ps instead of 50 ps meets with 43 ps of slack, its worst
+path in the request stage, from the table entries taken in the cycle before
+(``u_request.prev_hot_q``) to an admission request (``u_request.req_q``). That run is a
+check of the margin and no make target.
 
 The loops of the unit that run from op to op within a cycle are kept short as follows
 (segmenter note, section Pipeline):
@@ -352,8 +353,8 @@ The loops of the unit that run from op to op within a cycle are kept short as fo
   both remainders;
 * a flush reaches planning as the entries matched when it came in.
 
-The worst path from a port runs from ``host_seg_i`` to the group lookup queue
-(``u_lookup.count_q``), at +67 ps.
+The worst path from a port runs from ``host_seg_i`` into the input buffer
+(``u_beats.mem_q``), at +214 ps.
 
 Whole block
 -----------

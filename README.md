@@ -129,7 +129,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | RTL line and branch coverage | 98.9 % and 93.9 %; 88 of 89 cover points | 90 % | `make coverage` |
 | mutants | 36 rows on this landing's RTL: 31 killed, 3 shown equivalent, 2 waived, 0 surviving | 30, at most 2 waived | `make mutants` |
 | whole block at the slow corner, full build | 2,106,382 cells, 2,968 macros, 3.34 mm2, -1,665 ps (segmenter placement) | no negative slack at 575 MHz | `make synth` (before the egress check and before this landing's timing changes, `doc/timing.rst`) |
-| units alone, pnr build, slow corner | on this landing's final RTL `chb_link_tx` +31 ps, `chb_reseq` +26, `chb_ctrl_resync` +5, `chb_reasm` +19, `chb_spray` +22, `chb_req_credit` +37 and `chb_egress_credit` 0 (meets); `chb_segmenter` +2 on its current RTL; the other units meet from earlier runs with their RTL unchanged | no negative slack at 575 MHz | the synthesis script on one unit (`doc/timing.rst`) |
+| units alone, pnr build, slow corner | on this landing's final RTL `chb_link_tx` +31 ps, `chb_reseq` +26, `chb_ctrl_resync` +5, `chb_reasm` +19, `chb_spray` +22, `chb_req_credit` +37 and `chb_egress_credit` 0 (meets); `chb_segmenter` +59 on its current RTL; the other units meet from earlier runs with their RTL unchanged | no negative slack at 575 MHz | the synthesis script on one unit (`doc/timing.rst`) |
 | resequencer alone, full build, slow corner | +26 ps, 87,335 cells, 256 macros, before this landing's intake and inference changes | no negative slack at 575 MHz | `make synth TOP=chb_reseq` |
 | layout, unit by unit, pnr build | on this landing's final RTL `chb_link_tx` (+96.6 ps setup at the slow corner), `chb_reseq` (+63.2), `chb_ctrl_resync` (+86.4), `chb_egress_credit` (+92.6), `chb_plane_health` (+203.3) and `chb_regs` (+145.1), and from earlier rounds with their RTL unchanged `chb_spray` (+114.0), `chb_link_rx` and `chb_voq_mgr`, pass at both corners with no DRC violation, each routed netlist proved equal to its RTL; `chb_reasm` routed with no DRC violation at -5.3 ps setup (slow corner) and -1.1 ps hold (fast corner), its proof unfinished; `chb_segmenter`, `chb_req_credit`, `chb_ctrl_engine`, `chb_egress_sched` and `chb_egress_check` not laid out | every net routed, no DRC, no negative slack at both corners | `make pnr` (`doc/timing.rst`) |
 | CI script on a clean clone | on this landing's RTL, 8 cores, beside three layouts: lint 89 s, elaboration 43 s, `make test` 2,229 s (607 runs passing, 8 listed target misses, none failing; 13,151 s of CPU), coverage as listed, proofs 9 passing and 1 listed, mutants 36 rows with none surviving (run after the coverage step); 2 cores not measured, and the CPU time of `make test` alone is above 90 minutes on 2 cores | 90 minutes on 2 cores, about 25 on 8 | `.ci/run` |
