@@ -31,7 +31,6 @@ package chb_seg_pkg;
   localparam int unsigned McBanks = (NumAdapters + 31) / 32;
   localparam int unsigned McLookupDepth = 4;  // two starts in each beat of the input buffer
   localparam int unsigned CrcChunks = (PayloadBytes + 15) / 16;
-  localparam int unsigned RcvW = LenW + 1;
 
   typedef enum logic [1:0] {
     CauseNone = 2'd0,
@@ -39,6 +38,34 @@ package chb_seg_pkg;
     CauseHostErr = 2'd2,
     CauseMissingEop = 2'd3
   } cause_e;
+
+  typedef enum logic [1:0] {
+    EndOpen = 2'd0,
+    EndEop = 2'd1,
+    EndMissing = 2'd2
+  } seg_end_e;
+
+  // Bytes of a piece of a beat against its packet's declared length
+  typedef struct packed {
+    logic [7:0] take;  // data bytes within the declared length
+    logic last;  // holds the packet's last declared byte
+    logic [LenW-1:0] left;  // declared bytes still missing after the piece
+    logic over;  // bytes beyond the declared length received
+  } seg_count_t;
+
+  // Part of a beat that belongs to one packet: the end of the open packet or a new one.
+  // A new packet's count is taken as the beat enters the input buffer.
+  typedef struct packed {
+    logic sop;
+    logic [6:0] src;  // first byte in the beat
+    logic [7:0] bytes;
+    seg_end_e kind;
+    logic err;
+    logic runt;  // declared length outside 64 to 9,216 bytes
+    logic bad_dest;  // unicast destination not below the adapter count
+    seg_count_t count;
+    host_rx_meta_t meta;
+  } seg_piece_t;
 
   // One step of work for a packet: its header and data bytes, pad, or its end.
   typedef struct packed {
@@ -83,6 +110,7 @@ package chb_seg_pkg;
     logic end_fill;  // the cell closes when the packet completes in this op
     logic [7:0] fill;
     logic [7:0] after;  // fill once the op is placed, before any close at the end
+    logic [7:0] turn;  // bytes the beat is turned by in its cell, see beat_turn
   } seg_plan_t;
 
   typedef struct packed {
@@ -101,6 +129,7 @@ package chb_seg_pkg;
     logic [63:0] ich;
     logic [6:0] src;
     logic zero;
+    logic [7:0] turn;
   } seg_wr_t;
 
   typedef struct packed {
@@ -168,24 +197,62 @@ package chb_seg_pkg;
     return {quot, 8'(bytes - base)};
   endfunction
 
+  // Counts of a piece of the given bytes, with left declared bytes still missing before it.
+  function automatic seg_count_t piece_count(input logic [LenW-1:0] left, input logic over,
+                                             input logic [7:0] bytes);
+    seg_count_t count;
+    logic more;
+    more = left > LenW'(bytes);
+    count.take = more ? bytes : 8'(left);
+    count.last = (left != '0) && !more;
+    count.left = more ? left - LenW'(bytes) : '0;
+    count.over = over || (LenW'(bytes) > left);
+    return count;
+  endfunction
+
   // New cells a packet opens at fill fill_at, and the fill it leaves behind.
   function automatic logic [14:0] cell_count(input logic [7:0] fill_at, input logic [6:0] quot,
                                              input logic [7:0] rem);
-    logic [8:0] sum;
+    return cells_from_sum(9'(fill_at) + 9'(rem), fill_at != 8'd0, quot);
+  endfunction
+
+  // The same from the fill plus the remainder, and whether the packet lands in an open cell.
+  function automatic logic [14:0] cells_from_sum(input logic [8:0] sum, input logic opened,
+                                                 input logic [6:0] quot);
     logic [6:0] full;
     logic [7:0] tail;
     logic [6:0] cells;
     logic [7:0] left;
-    sum  = 9'(fill_at) + 9'(rem);
     full = quot;
     tail = sum[7:0];
     if (sum >= 9'(PayloadBytes)) begin
       full = quot + 7'd1;
       tail = 8'(sum - 9'(PayloadBytes));
     end
-    cells = full + 7'(tail != 8'd0) - 7'(fill_at != 8'd0);
+    cells = full + 7'(tail != 8'd0) - 7'(opened);
     left  = (tail > 8'(IchLastPos) || !Packing) ? 8'd0 : tail;
     return {cells, left};
+  endfunction
+
+  // Bytes by which a beat is turned within a cell, so that its byte src lands at offset
+  // pos, behind the in-cell header where there is one.
+  function automatic logic [7:0] beat_turn(input logic [7:0] pos, input logic ich_en,
+                                           input logic [6:0] src);
+    logic [9:0] amount;
+    amount = 10'(pos) + (ich_en ? 10'(IchBytes) : 10'd0) + 10'(PayloadBytes) - 10'(src);
+    if (amount >= 10'(PayloadBytes)) amount = amount - 10'(PayloadBytes);
+    if (amount >= 10'(PayloadBytes)) amount = amount - 10'(PayloadBytes);
+    return 8'(amount);
+  endfunction
+
+  // The same from the turn at offset 0, for an offset that comes late: one sum, then the
+  // multiple of the cell size taken off.
+  function automatic logic [7:0] turn_at(input logic [7:0] pos, input logic [7:0] turn_zero);
+    logic [8:0] sum;
+    sum = 9'(pos) + 9'(turn_zero);
+    if (sum >= 9'(2 * PayloadBytes)) return 8'(sum - 9'(2 * PayloadBytes));
+    if (sum >= 9'(PayloadBytes)) return 8'(sum - 9'(PayloadBytes));
+    return 8'(sum);
   endfunction
 
   // CRC-32C
