@@ -331,18 +331,17 @@ Timing and layout
 
 ``pnr:units``
    ``make pnr`` lays the block out unit by unit (``doc/timing.rst``, Layout), with the
-   port delays counted from a flop of the unit at each corner. On the final RTL of this
-   landing ``chb_link_tx``, ``chb_reseq``, ``chb_ctrl_resync``, ``chb_egress_credit``,
-   ``chb_plane_health`` and ``chb_regs`` pass at both corners with every net routed, no
-   DRC violation and each routed netlist proved equal to its RTL, and so do
-   ``chb_spray``, ``chb_link_rx`` and ``chb_voq_mgr`` from earlier rounds with their RTL
-   unchanged since. ``chb_reasm`` routed with no DRC violation but missed setup at the
-   slow corner by 5.3 ps (the cell writer to the write pins of a buffer RAM tile) and
-   hold at the fast corner by 1.1 ps, and its proof did not finish. A second layout with
-   its repairs aimed past zero slack met hold but missed setup by 81.7 ps on the same
-   path, which needs a register in front of each buffer bank (``doc/timing.rst``).
-   ``chb_segmenter``, ``chb_req_credit``, ``chb_ctrl_engine``, ``chb_egress_sched`` and
-   ``chb_egress_check`` were not laid out.
+   port delays counted from a flop of the unit at each corner. ``chb_segmenter``,
+   ``chb_link_tx``, ``chb_reseq``, ``chb_ctrl_resync``, ``chb_egress_credit``,
+   ``chb_plane_health``, ``chb_regs``, ``chb_spray``, ``chb_link_rx`` and
+   ``chb_voq_mgr`` pass on their current RTL at both corners with every net routed, no
+   DRC violation and each routed netlist proved equal to its RTL. ``chb_reasm`` routed
+   with no DRC violation but missed setup at the slow corner by 5.3 ps (the cell writer
+   to the write pins of a buffer RAM tile) and hold at the fast corner by 1.1 ps, and
+   its proof did not finish. A second layout with its repairs aimed past zero slack met
+   hold but missed setup by 81.7 ps on the same path, which needs a register in front of
+   each buffer bank (``doc/timing.rst``). ``chb_req_credit``, ``chb_ctrl_engine``,
+   ``chb_egress_sched`` and ``chb_egress_check`` were not laid out.
 
 ``gate-sim:top``
    The netlist test of the top (``syn/tb_gate.sv``) passes on the RTL but has not run on

@@ -574,8 +574,21 @@ routed netlist (buffers and taps included).
      - proved
      - pass
 
-The sixth round laid out the units that this landing's RTL or scripts changed, on the
-final RTL with the current scripts: ``chb_egress_credit``, ``chb_reseq``,
+   * - ``chb_segmenter``
+     - 7
+     - 538,644
+     - 146,154
+     - 12.1
+     - 42.3
+     - 400.6
+     - 11.3
+     - 0
+     - 0
+     - proved
+     - pass
+
+The sixth round laid out the units whose RTL or scripts had changed since the fifth, on the
+RTL of that time with the current scripts: ``chb_egress_credit``, ``chb_reseq``,
 ``chb_ctrl_resync``, ``chb_plane_health`` and ``chb_regs`` in one call of ``make pnr``
 with three layouts at once (1,836 s, 793 s, 1,160 s, 259 s and 321 s from synthesis to
 proof, peak memory 4.5 GB for ``chb_egress_credit`` and at most 2.2 GB for the others),
@@ -586,7 +599,26 @@ The round robin of each class now runs beside the class choice, and the unit mee
 92.6 ps. ``chb_spray`` was laid out in the fifth round on the RTL it has now, and
 ``chb_link_rx`` and ``chb_voq_mgr`` in the fourth, with their RTL unchanged since.
 
-The column attempt tells which of six rounds of ``make pnr`` a row comes from. In the
+The seventh round laid out ``chb_segmenter``, the only unit whose RTL changed since the
+sixth, on the final RTL by ``make pnr PNR_UNITS=chb_segmenter PNR_CORES=4
+SYN_THREADS=3``: 84 s in synthesis, 1,037 s in layout and 295 s in its proof, with a
+peak of 11.0 GB in the proof. The wrapper ``chb_ram_1p`` also changed, but it maps the
+RAMs of ``chb_voq_mgr`` and ``chb_reasm`` to the same tiles as before, so their rows
+stand. The segmenter's worst setup path at WC ends in the cell buffer's lane carry
+(``u_cellbuf.carry_q``) and its least hold at BC is on the write data of the
+replication buffer's register files. Its multicast group table takes 128
+``fakeram7_256x32`` tiles (Measurement above), and the die is
+554 um square. A first layout of the unit on the same RTL, before parse ended a beat's
+work at a piece that runs past it, also passed (13.6 ps of setup at WC, 14.0 ps of hold
+at BC). Two trial layouts before the segmenter's timing changes, on 1,002 um dies with
+the table in ``fakeram7_256x256`` tiles, routed with no DRC violation but missed setup
+at WC by 383.4 and 345.6 ps, in parse, in the cell buffer's writes and reads across the
+spread register files, in planning and the request stage, and on the software access of
+the group table. The floorplan reports about 360 places where a power strap on M4 meets
+a macro's edge with no via to M5 (PDN-0110); every macro keeps inner straps for both
+nets, and no check of the power grid was run.
+
+The column attempt tells which of seven rounds of ``make pnr`` a row comes from. In the
 first, a unit took 8 to 20 minutes from synthesis to proof with 2 cores for layout, on a
 machine with a load of 15 to 60. The row of ``chb_plane_health`` is its second layout
 of that round, with the hold hook. The second round laid out ``chb_link_rx``,
