@@ -329,6 +329,13 @@ mutants``, and rows 17 and 19 are waived (``doc/coverage.rst``).
 Timing and layout
 -----------------
 
+``synth:block``
+   ``make synth`` of the whole block at full size misses the clock by 973 ps. Its worst
+   path runs from the port ``host_tx_pause_i`` into the egress credit scheduler's sum of
+   port rates (``u_egress_credit.u_sched.rate_sum_q``), which meets in
+   ``chb_egress_credit`` alone at the pnr size. Synthesis reports only the worst path,
+   so the other paths between units are not known (``doc/timing.rst``, Whole block).
+
 ``pnr:units``
    ``make pnr`` lays the block out unit by unit (``doc/timing.rst``, Layout), with the
    port delays counted from a flop of the unit at each corner. ``chb_segmenter``,

@@ -391,6 +391,12 @@ same constraints. It completes on the project's machine (23 GB).
      - 3,340,154
      - -1,665
      - 7.5 min, 8.2 GB, 4 threads
+   * - current RTL
+     - 2,357,423
+     - 3,192
+     - 3,128,296
+     - -973
+     - 10.4 min, 4 threads
 
 In the first two runs the worst path runs in the segmenter from ``u_beats.rd_ptr_q`` to
 the multicast destination list of parse (``u_parse.mc_dests_q``), and the 20 worst
@@ -409,6 +415,12 @@ the segmenter alone (-1,546 ps). Synthesis reports only the worst path of the bl
 paths between units that miss by less are not shown by this run. It needs about 8.2 GB
 and was stopped three times by the kernel for want of memory while other jobs held
 14 to 16 GB of the machine, so it must run with about 9 GB free.
+
+The run on the current RTL misses by 973 ps. Its worst path runs from the port
+``host_tx_pause_i`` into the egress credit scheduler's sum of port rates
+(``u_egress_credit.u_sched.rate_sum_q``), which meets in the unit alone at the pnr size.
+Synthesis reports only that path, so the block's other paths between units are not
+known from this run, and the path has not been fixed.
 
 Layout
 ------
