@@ -67,16 +67,16 @@ does.
      - target
      - measured by
    * - lines (Verilator line points)
-     - 98.8% (2,949 of 2,984)
+     - 98.7% (3,350 of 3,393)
      - 90%
-     - ``make coverage`` after ``make test``, run of the CI script on a clean clone of this landing (8 cores)
+     - ``make coverage`` after ``make test``, run of the CI script on a clean clone (8 cores)
    * - branches
-     - 95.5% (17,095 of 17,901)
+     - 94.4% (22,628 of 23,982)
      - 90%
      - same
    * - cover points hit
-     - 83 of 83
-     - 83
+     - 95 of 96 (``c_ret_class_moved`` missed, README known issues)
+     - 96
      - same
    * - RTL files with no test
      - none
@@ -225,8 +225,8 @@ write:
 
 The count comes from ``make coverage`` after ``make test TESTS=dv/unit/reasm``, in which
 all 37 runs of the folder passed in both simulators apart from the two burst runs listed
-as known issues. All 21 cover points of the reassembler were hit in that run, and the
-whole ``make test`` of the CI script on this landing hit all 83 cover points.
+as known issues. All 21 cover points of the reassembler were hit in that run, and in
+the whole ``make test`` of the CI script.
 
 What was not run
 ----------------
