@@ -42,6 +42,14 @@ module chb_ctrl_grant_sched
   logic req_strict_q;
 
   // PACING
+  // The sum of the rates of the ports not paused is built over three registers: the rate
+  // of each port with its pause, sums of four ports, and the total. A pause or a rate
+  // change reaches the pacing three cycles later.
+  localparam int unsigned QuarterW = 16;
+  localparam int unsigned Quarters = NumPorts / 4;
+
+  logic [NumPorts-1:0][13:0] port_rate_q;
+  logic [Quarters-1:0][QuarterW-1:0] quarter_q;
   logic [RateW-1:0] rate_sum_q;
   logic [RateW-1:0] rate_sum;
   logic signed [TokenW-1:0] tokens_q;
@@ -50,11 +58,24 @@ module chb_ctrl_grant_sched
 
   assign commit = done_valid_i && done_granted_i;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_rate_q <= '0;
+      quarter_q   <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        port_rate_q[p] <= pause_i[p] ? '0 : port_rate_i[p];
+      end
+      for (int q = 0; q < Quarters; q++) begin
+        quarter_q[q] <= QuarterW'(port_rate_q[4*q]) + QuarterW'(port_rate_q[4*q+1])
+                      + QuarterW'(port_rate_q[4*q+2]) + QuarterW'(port_rate_q[4*q+3]);
+      end
+    end
+  end
+
   always_comb begin
     rate_sum = '0;
-    for (int p = 0; p < NumPorts; p++) begin
-      if (!pause_i[p]) rate_sum = rate_sum + RateW'(port_rate_i[p]);
-    end
+    for (int q = 0; q < Quarters; q++) rate_sum = rate_sum + RateW'(quarter_q[q]);
   end
 
   assign tokens_sum = tokens_q + TokenW'(signed'({1'b0, rate_sum_q}));
