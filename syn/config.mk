@@ -51,6 +51,13 @@ ifeq ($(UNIT),chb_segmenter)
 export HOLD_SLACK_MARGIN = 15
 endif
 
+# The control-cell engine has 34,624 ports, a control cell in and out per link and the
+# reachability of every destination. Place_pins needs a die perimeter of 1,662 um for them
+# at one pin per track, so the unit gets a die of about 460 um instead of 250 um.
+ifeq ($(UNIT),chb_ctrl_engine)
+export CORE_UTILIZATION = 12
+endif
+
 # A unit has thousands of ports, more than every second track of a small die gives.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
