@@ -33,13 +33,17 @@ synth:
 # LAYOUT
 # Each unit of PNR_UNITS in the pnr build: synthesis, the stock OpenROAD-flow-scripts
 # with laypnr at the slow and fast corners, and eqcheck of the routed netlist against
-# the RTL, PNR_JOBS units at a time. The target fails unless every unit passes.
+# the RTL, PNR_JOBS units at a time. The target fails unless every unit passes. By
+# default every module that the top instantiates is laid out, the longest first.
 PNR_BUILD ?= $(BUILD)/pnr
-PNR_CORES ?= 2
-PNR_JOBS ?= 1
-PNR_PROOF_SECONDS ?= 1800
-PNR_UNITS ?= chb_link_tx chb_link_rx chb_plane_health chb_regs chb_reseq chb_voq_mgr \
-  chb_ctrl_resync chb_egress_credit
+PNR_CORES ?= 4
+PNR_JOBS ?= 2
+PNR_PROOF_SECONDS ?= 5400
+PNR_ALL_UNITS := $(shell grep -oP '^\s+\Kchb_\w+(?=\s+(\#|u_))' rtl/$(TOP).sv | sort -u)
+PNR_LONGEST := chb_reasm chb_segmenter chb_spray chb_egress_credit chb_egress_sched \
+  chb_req_credit chb_ctrl_engine
+PNR_UNITS ?= $(filter $(PNR_ALL_UNITS),$(PNR_LONGEST)) \
+  $(filter-out $(PNR_LONGEST),$(PNR_ALL_UNITS))
 
 .PHONY: pnr gate-sim
 
