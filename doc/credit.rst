@@ -475,7 +475,9 @@ classes share grants by deficit round robin, where a class keeps its turn for
 ``class_weight`` grants (0 counts as 1) while it has candidates. Inside a class sources
 are served round robin, starting after the source granted last. The pacing bucket counts
 in 1/64 byte. Each cycle it gains the sum of ``port_rate`` over ports whose
-``pause_i`` is low, up to one grant (131,072), and each grant takes 131,072 from it. At
+``pause_i`` is low, up to one grant (131,072), and each grant takes 131,072 from it.
+That sum is built over three registers, so a pause or a new rate reaches the bucket three
+cycles later. At
 400 Gb/s that is one grant every 23 cycles. The scheduler has one grant in flight at a
 time and issues at most one every 6 cycles. At the reset values the 16 port rates sum to
 6.4 Tb/s, which refills the bucket in under 2 cycles, so pacing never holds a grant back
