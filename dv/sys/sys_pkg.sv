@@ -389,6 +389,11 @@ package sys_pkg;
     longint src_mc_taken[SysAdapters];
     longint data_cells;
 
+    // PACING
+    int pace_dst = -1;  // destination whose data cells are logged as they enter the planes
+    longint pace_sent_at[$];
+    int pace_sent_bytes[$];
+
     function new();
       foreach (src_gbps[a]) begin
         src_gbps[a] = 400.0;
@@ -795,6 +800,10 @@ package sys_pkg;
       int d;
       bit behind, was_offered;
       h = frame[127:0];
+      if (int'(h.dest) == pace_dst) begin
+        pace_sent_at.push_back(t_start);
+        pace_sent_bytes.push_back(cell_charge(frame));
+      end
       s = get_stream(a, h.dest, h.cls);
       was_offered = s.offered_seq.exists(int'(h.seq)) && s.offered_seq[int'(h.seq)][plane];
       if (!s.handed_seq.exists(int'(h.seq))) begin
@@ -839,6 +848,32 @@ package sys_pkg;
       s.faults[h.seq] = fault;
       s.planes[h.seq] = plane;
       advance(s, 1'b0);
+    endfunction
+
+    // Packet bytes of a data cell, without its in-cell headers and pad
+    function int cell_charge(cell_t frame);
+      cell_hdr_t h;
+      ich_t ich;
+      int pos, n, bytes;
+      h = frame[127:0];
+      bytes = (h.first_offset == OffsetNone) ? int'(h.fill) : int'(h.first_offset);
+      pos = h.first_offset;
+      while (h.first_offset != OffsetNone && pos + IchBytes <= int'(h.fill)) begin
+        ich = frame[128+8*pos+:64];
+        pos += IchBytes;
+        n = (int'(ich.len) < int'(h.fill) - pos) ? int'(ich.len) : int'(h.fill) - pos;
+        bytes += n;
+        pos += n;
+      end
+      return bytes;
+    endfunction
+
+    // Logged bytes whose cells entered a plane in [first, last)
+    function longint pace_bytes(longint first, longint last);
+      longint sum;
+      sum = 0;
+      foreach (pace_sent_at[i]) if (pace_sent_at[i] >= first && pace_sent_at[i] < last) sum += pace_sent_bytes[i];
+      return sum;
     endfunction
 
     function void advance(sys_stream s, bit flush);

@@ -206,6 +206,153 @@
     return n;
   endfunction
 
+  // PACING
+  // Sources 0, 2 and 3 send to ports 0 and 2 of adapter 1, together above every paced
+  // rate, so the destination holds demand throughout and its grants follow the pacing
+  // bucket alone. The other ports carry no traffic. Each phase holds one pattern of paused
+  // ports, and the last one new port rates. The packet bytes that enter the planes toward
+  // the destination are compared with the grants the bucket allows over the phase.
+  //
+  // A cell leaves its source at least one control cell and control plane delay after the
+  // grant that paid for it was decided, and at most the loop budget's stages up to the
+  // grant's last bytes leaving. The bytes sent from the phase start plus the longest lag
+  // to its end plus the shortest were all granted in the phase, and every grant of the
+  // phase was sent between its start plus the shortest lag and its end plus the longest.
+  // The first is checked against the most the bucket allows, the second against the least.
+  localparam int unsigned PaceDst = 1;
+  localparam int unsigned PaceSources[3] = '{0, 2, 3};
+  localparam real PaceSourceGbps = 110.0;
+  localparam int unsigned PacePhases = 6;
+  localparam logic [NumPorts-1:0] PacePaused[PacePhases] = '{16'hFFFF, 16'h0000, 16'hFF00, 16'hAAAA, 16'h00F0,
+                                                             16'h0000};
+  localparam longint PaceFirstCycles = 4000;  // every port paused, which builds the backlog
+  localparam int unsigned PaceWeights[NumPorts] = '{1, 2, 3, 2, 4, 3, 5, 4, 6, 7, 5, 6, 4, 5, 3, 4};
+  localparam real PaceStepGbps = 5.0;  // rate per weight, 320 Gb/s over the ports
+  localparam real PaceNewGbps = 12.5;  // every port in the last phase, 200 Gb/s over the ports
+  localparam longint PaceBucket = 131072;  // one grant in 1/64 byte
+  // The bucket holds at most one grant and gives one more while it is not negative, one
+  // grant may be in flight at either end of the phase, and the rate sum may follow a
+  // change a few cycles late, so the grants of a phase are within 4 of the bucket's gain.
+  localparam int unsigned PaceSlackGrants = 4;
+  localparam int unsigned PaceLagFixed = 225;  // budget stages up to the grant's bytes leaving, less spacing and plane
+  // A source holds up to one cell payload of credit too small for its head cell, and may
+  // return such credit in each report, one control cell a spacing. Every source must keep
+  // backlog beyond the grants of one round trip at the highest phase rate (24 grants), so
+  // that demand never runs out at the destination.
+  localparam longint PaceBacklog = 65536;
+
+  longint pace_start[PacePhases], pace_end[PacePhases];
+  longint pace_units[PacePhases];  // rate sum of the ports not paused, 1/64 byte a cycle
+  longint pace_backlog[PacePhases];  // least backlog of a source at either end of the phase
+  longint pace_grants[PacePhases];
+  logic [31:0] pace_rate[NumPorts];
+
+  function automatic string pace_name(int i);
+    case (i)
+      0: return "all_paused";
+      1: return "none_paused";
+      2: return "upper_paused";
+      3: return "odd_paused";
+      4: return "group1_paused";
+      default: return "new_rates";
+    endcase
+  endfunction
+
+  task automatic pace_write_rates(bit changed);
+    for (int p = 0; p < NumPorts; p++) begin
+      pace_rate[p] = rate_units(changed ? PaceNewGbps : PaceStepGbps * real'(PaceWeights[p]));
+      reg_write(PaceDst, RegEcsRate + 16'(4 * p), pace_rate[p]);
+    end
+  endtask
+
+  function automatic longint pace_sum(logic [NumPorts-1:0] paused);
+    longint sum;
+    sum = 0;
+    for (int p = 0; p < NumPorts; p++) if (!paused[p]) sum += pace_rate[p];
+    return sum;
+  endfunction
+
+  // Bytes of packets that the source took and that have not entered the fabric
+  function automatic longint pace_least_backlog();
+    longint bytes[SysAdapters], least;
+    foreach (bytes[a]) bytes[a] = 0;
+    foreach (env.pkts[id]) begin
+      sys_pkt p = env.pkts[id];
+      if (p.dst == PaceDst && p.eop_in >= 0 && !p.seen) bytes[p.src] += p.decl_len;
+    end
+    least = -1;
+    foreach (PaceSources[i]) if (least < 0 || bytes[PaceSources[i]] < least) least = bytes[PaceSources[i]];
+    return least;
+  endfunction
+
+  task automatic test_pace();
+    longint len, low;
+    len = 12000;
+    void'($value$plusargs("phase=%d", len));
+    env.win_start = env.now;
+    env.win_end = env.now + env.warm + PaceFirstCycles + PacePhases * (len + 1000);
+    pace_write_rates(1'b0);
+    sources(1'b1);
+    repeat (env.warm) @(posedge clk);
+    for (int i = 0; i < PacePhases; i++) begin
+      if (i == PacePhases - 1) pace_write_rates(1'b1);
+      for (int p = 0; p < NumPorts; p++) env.held_port[PaceDst][p] = PacePaused[i][p];
+      pace_start[i] = env.now;
+      pace_units[i] = pace_sum(PacePaused[i]);
+      pace_backlog[i] = pace_least_backlog();
+      pace_grants[i] = loop_grants[PaceDst];
+      repeat (i == 0 ? PaceFirstCycles : len) @(posedge clk);
+      pace_end[i] = env.now;
+      pace_grants[i] = loop_grants[PaceDst] - pace_grants[i];
+      low = pace_least_backlog();
+      if (low < pace_backlog[i]) pace_backlog[i] = low;
+    end
+
+    // The backlog drains at the reset rates.
+    sources(1'b0);
+    for (int p = 0; p < NumPorts; p++) env.held_port[PaceDst][p] = 1'b0;
+    for (int p = 0; p < NumPorts; p++) reg_write(PaceDst, RegEcsRate + 16'(4 * p), rate_units(400.0));
+    env.win_end = env.now;
+  endtask
+
+  function automatic void pace_check();
+    longint lag_min, lag_max, narrow, wide, most, least, returned;
+    int low_delay, high_delay;
+    real grants;
+    low_delay = env.plane_delay[0];
+    high_delay = env.plane_delay[0];
+    foreach (env.plane_delay[p]) begin
+      if (env.plane_delay[p] < low_delay) low_delay = env.plane_delay[p];
+      if (env.plane_delay[p] > high_delay) high_delay = env.plane_delay[p];
+    end
+    lag_min = CellBeats + low_delay;
+    lag_max = PaceLagFixed + SpacingCycles + high_delay;
+    for (int i = 0; i < PacePhases; i++) begin
+      grants = real'(pace_units[i]) * real'(pace_end[i] - pace_start[i]) / real'(PaceBucket);
+      narrow = env.pace_bytes(pace_start[i] + lag_max, pace_end[i] + lag_min);
+      wide = env.pace_bytes(pace_start[i] + lag_min, pace_end[i] + lag_max);
+      most = longint'((grants + real'(PaceSlackGrants)) * real'(GrantBytes)) + $size(PaceSources) * PayloadBytes;
+      returned = $size(PaceSources) * PayloadBytes * ((pace_end[i] - pace_start[i] + lag_max - lag_min) / SpacingCycles + 2);
+      least = longint'((grants - real'(PaceSlackGrants)) * real'(GrantBytes)) - returned;
+      $display("RESULT pace phase=%s paused=%04h rate_sum=%0d cycles=%0d expected_gbps=%.2f sent_gbps_late=%.2f sent_gbps_early=%.2f bytes_late=%0d most=%0d bytes_early=%0d least=%0d grants_issued=%0d expected_grants=%.1f least_backlog=%0d",
+               pace_name(i), PacePaused[i], pace_units[i], pace_end[i] - pace_start[i],
+               gbps(pace_units[i] * (pace_end[i] - pace_start[i]) / 64, pace_end[i] - pace_start[i]),
+               gbps(narrow, pace_end[i] + lag_min - pace_start[i] - lag_max),
+               gbps(wide, pace_end[i] + lag_max - pace_start[i] - lag_min), narrow, most, wide, least,
+               pace_grants[i], grants, pace_backlog[i]);
+      if (narrow > most)
+        env.fail($sformatf("phase %s sent %0d bytes toward adapter %0d between %0d and %0d, more than the %0d its pacing allows",
+                           pace_name(i), narrow, PaceDst, pace_start[i] + lag_max, pace_end[i] + lag_min, most));
+      if (pace_units[i] == 0) continue;
+      if (pace_backlog[i] < PaceBacklog)
+        env.fail($sformatf("phase %s: a source held %0d bytes of backlog, under %0d, so its rate does not show the pacing alone",
+                           pace_name(i), pace_backlog[i], PaceBacklog));
+      else if (wide < least)
+        env.fail($sformatf("phase %s sent %0d bytes toward adapter %0d between %0d and %0d, fewer than the %0d its pacing gives",
+                           pace_name(i), wide, PaceDst, pace_start[i] + lag_min, pace_end[i] + lag_max, least));
+    end
+  endfunction
+
   // PERFORMANCE TESTS
   task automatic perf_setup(ref string size, output bit known);
     known = 1'b1;
@@ -242,6 +389,18 @@
         env.measure = 60000;
         size = "9216";
       end
+      "pace": begin
+        foreach (env.src_dests[a]) env.src_dests[a].delete();
+        foreach (PaceSources[i]) begin
+          env.src_dests[PaceSources[i]] = {PaceDst};
+          env.src_ports[PaceSources[i]] = {0, 2};
+          env.src_gbps[PaceSources[i]] = PaceSourceGbps;
+        end
+        env.port_gbps[0] = 400.0;
+        env.port_gbps[2] = 400.0;
+        env.pace_dst = PaceDst;
+        size = "1500";
+      end
       default: known = 1'b0;
     endcase
   endtask
@@ -272,8 +431,9 @@
     if (env.test == "a2a" || env.test == "skew" || env.test == "share" || env.test == "load90")
       report_slots(env.test == "share");
     if (env.test == "a2a" || env.test == "skew" || env.test == "share" || env.test == "load90" ||
-        env.test == "single")
+        env.test == "single" || env.test == "pace")
       report_loop();
+    if (env.test == "pace") pace_check();
     if (env.test == "seq_wrap") begin
       $display("RESULT seq_wrap dropped=%0d late_duplicates=%0d gap_skip=%0d duplicate_counts=%0d",
                env.faults_injected.exists("targeted_drop") ? env.faults_injected["targeted_drop"] : 0,

@@ -1017,6 +1017,7 @@ module tb_sys;
       "plane_pull": test_plane_pull();
       "flush": test_flush();
       "seq_wrap": test_seq_wrap();
+      "pace": test_pace();
       default:
       if (is_fault_test()) fault_run();
       else if (is_mcast_test()) mcast_run();
