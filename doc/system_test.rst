@@ -220,6 +220,24 @@ Every figure is printed on one line starting with ``RESULT``.
   outstanding for one source and the cycles a source spent at its cap. Per source we
   print the VOQ-cycles in which a VOQ held cells without a dequeue token (waiting for
   credit), and the idle link slots while a flow with a token pointed at that link.
+* Grant pacing (``pace``) is measured on the packet bytes of the data cells that enter
+  the planes toward the paced destination, without in-cell headers and pad. A phase of
+  ``T`` cycles whose ports not paused have rates summing to ``S`` (1/64 byte a cycle)
+  lets the bucket issue ``S * T / 131072`` grants, within 4. The bucket holds at most
+  one grant and gives one more while it is not negative, one grant may be in flight at
+  either end, and the sum may follow a pause or a rate write a few cycles late.
+* A cell leaves its source at least 66 cycles after the grant decision that paid for it
+  (the control cell on its link and a plane delay) and at most 627 cycles after it (the
+  stages of the loop budget in the credit loop note up to the grant's bytes leaving).
+  The bytes sent from the phase start plus 627 cycles to its end plus 66 must not pass
+  the grant bytes of 4 grants more, and those sent from the start plus 66 to the end
+  plus 627 must reach the grant bytes of 4 grants less. Each source may also hold one
+  cell payload of credit too small for its head cell, and return such credit in one
+  report a control spacing (352 cycles), which lowers the second bound. The second bound
+  is checked only while every source holds at least 64 KB of backlog toward the
+  destination, more than the grants of one round trip at 320 Gb/s. The grants the
+  scheduler issued in each phase are printed beside the bound, from a probe inside the
+  adapter, and are not checked.
 * Recovery after a plane pull, or after the end of a control flood, is the rate
   delivered on the host transmit buses of all adapters from 20 us (11,500 cycles) after
   the event to the end of the measurement window, which must reach 99 % of the offered
@@ -363,6 +381,14 @@ Tests
        run); on every link control gets at least 1 slot
        in 16 (less one) and at most 15 data or idle cells pass between two control
        cells; admission drops allowed and counted
+   * - ``pace``
+     - sources 0, 2 and 3 at 110 Gb/s each to ports 0 and 2 of adapter 1, 1,500 bytes,
+       with ``ECS_RATE`` of adapter 1 at 5 to 35 Gb/s per port, 320 Gb/s in all. Six
+       phases: every port paused for 4,000 cycles, then no port, ports 8 to 15, the odd
+       ports and ports 4 to 7 paused, and last every port rewritten to 12.5 Gb/s (200
+       Gb/s) with none paused, each phase ``+phase`` cycles long. The bytes sent toward
+       adapter 1 in each phase must stay within the bounds of the bucket (Measured
+       figures); zero loss
    * - ``seq_wrap``
      - one flow of 9,216-byte packets offered at 560 Gb/s to ports 0 to 3 of adapter 1
        (150 Gb/s each), plane delays 20 cycles, so that its sequence advances at the
@@ -534,8 +560,8 @@ A Verilator model is built only when a selected run needs it.
 
 * Verilator, whose runs count for coverage: ``a2a_64``, ``a2a_skew_237``, ``single``,
   ``load90``, ``share``, ``overload``, ``host_errors``, ``flush`` and the fault tests
-  ``fault_pull``, ``pull_jumbo``, ``flap``, ``forged``, ``grant_beyond`` and
-  ``flush_grant``.
+  ``fault_pull``, ``pull_jumbo``, ``flap``, ``forged``, ``grant_beyond``,
+  ``flush_grant`` and ``pace``.
 * Event-driven simulator: ``latency``, ``reset_one``, ``rand_init`` (the only run that
   starts every flop from a random two-state value), ``xoff``, ``pause``,
   ``pack_edge_228``, ``pack_edge_110``, ``ctrl_flood``, ``forged_far`` and

@@ -118,6 +118,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | pair resync of a reset adapter with every peer answering at once, 256 adapters | one hello and one commit per peer, every answer adopted, none ignored; 255 peers in about 152,000 cycles | every pair synchronized, no answer dropped | `make test TESTS=dv/unit/resync_pnr` (`many_255`) |
 | data cell's wait in a link receive slot, eight links at back-to-back cells, writer at its latest turn | at most 15 cycles | 16 | `make test TESTS=dv/unit/rxcheck` |
 | resequencer move of a fresh context across 4,096 numbers, and a cascade beside it | 6 cycles after the flush, one gap item; cascade 14 cycles | bound table of `doc/resequencer.rst` | `make test TESTS=dv/unit/reseq` (`move_flush`, `move_timer`) |
+| grant pacing into one destination with port rates summing to 320 Gb/s under pause patterns, then 200 Gb/s after a rate write | bytes sent within the bucket's bounds in every phase, in both simulators at 5,000-cycle phases and in Verilator at 12,000; the grants issued (probe inside the adapter) are within one of the bucket's gain in every phase (169 against 169.8 with no port paused, 64 against 63.7 with ports 8 to 15 paused), and one grant was issued in 4,000 cycles with every port paused | within 4 grants of the bucket's gain, by the bounds of `doc/system_test.rst` | `make test` (`sys_ci:pace`), `make test-system` (`sys:pace`) |
 | control flood at the top: full control cells on every link into one adapter, data at full rate | no data lost, 129 control overruns counted, 99 % back 3.6 us after the flood (event-driven simulator) | zero data loss, every overrun counted | `make test TESTS=dv/sys_ci` (`ctrl_flood`) |
 | forged grants past the catch-up step, a forged report, and a forged grant behind a paused port | class resync counted and the flow back; only the forged flow loses cells, each counted (both simulators) | no other flow loses a cell | `make test` (`sys_ci:forged`, `forged_far`, `forged_pause`) |
 | control flood: full control cells at twice the share, and on every slot | none dropped; every dropped cell counted as a control overrun | | `make test TESTS=dv/unit/ctrl_engine` (`flood`) |
