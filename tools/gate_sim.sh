@@ -17,8 +17,10 @@ mkdir -p "$build"
 # The kit's cell models without their timing, and the models of the RAM macros. Every
 # flop of the netlist starts unknown.
 log=$build/$top.log
+start=$SECONDS
 poppy sim --top "$top" --seed 1 -nospecify +incdir+rtl "$netlist" syn/models/*.sv \
   "$cells"/asap7sc7p5t_*_RVT_TT_*.v "$cells/empty.v" "${sources[@]}" >"$log" 2>&1
 rc=$?
-grep -E 'TEST PASSED|TEST FAILED|Error' "$log" | head -20
+echo "gate-sim: exit $rc after $((SECONDS - start)) s" >>"$log"
+grep -E 'RESULT|TEST PASSED|TEST FAILED|Error|gate-sim:' "$log" | head -20
 ((rc == 0)) && grep -q 'TEST PASSED' "$log"
