@@ -350,11 +350,6 @@ Timing and layout
    each buffer bank (``doc/timing.rst``). ``chb_req_credit``, ``chb_ctrl_engine``,
    ``chb_egress_sched`` and ``chb_egress_check`` were not laid out.
 
-``gate-sim:top``
-   The netlist test of the top (``syn/tb_gate.sv``) passes on the RTL but has not run on
-   a netlist of the top. The unit test ``regs:map`` passed on the synthesized and routed
-   netlists of ``chb_regs`` from unknown state.
-
 Weaknesses
 ----------
 

@@ -855,19 +855,57 @@ Netlist simulation
 
 ``make gate-sim`` runs a netlist from unknown state in the simulator, with the kit's
 RVT cell models without timing and the models of the RAM macros. Its default is the
-netlist of the top from ``make synth`` with ``syn/tb_gate.sv``, which holds the reset
-for 16 cycles from power-up, checks from the fourth cycle after its release that
-every control output (valids, readies, starts, ``pready_o``, ``pslverr_o`` and
-``irq_o``) is known on each cycle, and makes register accesses whose results the
-register note states (``ID``, ``IRQ_ENABLE``, a write to a read-only register and an
-unmapped address). The testbench passes on the RTL of the pnr build. It has not run
-on a netlist of the top, because ``make synth`` did not complete (Whole block).
+netlist of the top from ``make synth`` with ``syn/tb_gate.sv``.
 
-In its place, the unit test of the register block (``dv/unit/regs``, run ``map``,
-seed 1) passed on the netlist of ``chb_regs`` in the pnr build, both as synthesized and
-as routed by ``make pnr``, from unknown state, in both rounds of layout. Its checks
-compare with ``!==``, so an unknown value on a checked output fails it. That is a unit
-test and not a test of the top.
+The testbench holds the reset for 16 cycles from power-up and checks on every cycle from
+the fourth after its release that each control output (valids, readies, starts,
+``pready_o``, ``pslverr_o`` and ``irq_o``) is known. It then:
+
+* makes register accesses whose results the register note states (``ID``,
+  ``IRQ_ENABLE``, a write to a read-only register and an unmapped address);
+* makes the adapter number 0 in a system of one, sends keepalives every 64 cycles with
+  a clean interval of 64 cycles, and waits for init and for every plane to join;
+* sends five packets to its own adapter (1,500, 64, 237, 65 and 9,216 bytes, the 64- and
+  237-byte packets in one flow) and checks the sideband, every byte and the order within
+  the flow against values the testbench computes from what it sent, with host transmit
+  ready low in one cycle of seven;
+* reads the accepted packet counter, which must be 5, and the eight checks of every
+  link receiver, which must be 0.
+
+Each fabric link is looped back to its own receiver a cycle later. The receive checks
+ask only that a data or control cell be addressed to this adapter (interface note,
+section Receive checks), so an adapter can send to itself, and in a system of one it has
+no pair to resync. Reachability comes only from fabric cells, so the loop replaces an
+idle cell by a fabric cell that marks this adapter reachable, at most once in 256
+cycles on each link. The testbench drives its inputs and reads the outputs at the
+falling clock edge, because an input that changed at the rising edge would race the
+netlist's clock buffers.
+
+The testbench passed on the netlist of ``make synth`` on the current RTL (2,433,793
+cells, 3,192 macros). Every control output was known from the fourth cycle after reset,
+``STATUS`` read 0xFFFFFF03 after 1,984 cycles, and the five packets were delivered
+byte-exact within 956 cycles of the last being sent, the same figures as on the RTL. The
+run of about 3,600 cycles took 209 s and about 4.8 GB. The same testbench passed on the
+RTL in the simulator (full build with and without the RAM macro models, pnr build, and
+the full build from a two-state random start) and in Verilator (full build, seeds 1 to
+3 with random reset values).
+
+Two faults were placed on copies of the netlist, each run once:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - fault
+     - outcome
+   * - reset of ``u_egress_sched.u_out.out_valid_q``, which drives ``host_tx_valid_o``,
+       tied off
+     - passes. The flop was known at every check, because it is loaded with known
+       values while the clock runs in reset, so a missing reset on such a flop is not
+       seen at the ports
+   * - reset of ``u_regs.irq_status_q[0]`` tied off
+     - fails: ``irq_o`` unknown in the 6 cycles in which the testbench enables the
+       interrupt group
 
 Design read
 -----------
