@@ -47,9 +47,12 @@ PNR_UNITS ?= $(filter $(PNR_ALL_UNITS),$(PNR_LONGEST)) \
 
 .PHONY: pnr gate-sim
 
+# The netlist test of the top (gate-sim, below) runs after the layouts on the netlist of
+# make synth, and the target fails if it fails.
 pnr:
 	bash tools/pnr.sh $(PNR_BUILD) $(SYN_UNIT_LIST) $(PLATFORM_DIR) $(SYN_THREADS) $(PNR_CORES) \
-	  $(PNR_PROOF_SECONDS) $(PNR_JOBS) $(PNR_UNITS)
+	  $(PNR_PROOF_SECONDS) $(PNR_JOBS) $(PNR_UNITS); status=$$?; \
+	  $(MAKE) --no-print-directory gate-sim && exit $$status
 
 # NETLIST SIMULATION
 # A netlist from unknown state in Poppy. By default the netlist of make synth runs
