@@ -60,6 +60,7 @@ module chb_fabric_adapter
   logic rsq_flush_ready;
   logic rsq_rpt_ready;
   logic rsq_rpt_room;
+  logic rsq_rpt_valid;
   logic reasm_init_done;
 
   seg_ev_t seg_ev;
@@ -160,8 +161,11 @@ module chb_fabric_adapter
   logic [SeqW-1:0] rsy_rl_done_next;
   logic rsy_fl_valid;
   rsq_flush_t rsy_fl;
+  // The resequencer leaves its unsynced count at 0, and the gate's count takes its place.
+  /* verilator lint_off UNUSEDSIGNAL */
   rsq_ev_t rsq_core_ev;
-  logic [NumPlanes-1:0] unsynced_drop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [3:0] rsq_unsynced;
   logic [NumPlanes-1:0] reasm_cell_valid;
   logic [NumPlanes-1:0] reasm_cell_ready;
   logic [NumPlanes-1:0] check_cell_valid;
@@ -181,11 +185,14 @@ module chb_fabric_adapter
   logic [NumAdapters-1:0] src_busy;
   logic heard_valid;
   logic [AdapterW-1:0] heard_src;
+  logic pairs_synced;
 
   // EGRESS
   logic [NumPlanes-1:0] rx_data_valid;
   logic [NumPlanes-1:0] rx_data_ready;
   rxcell_t [NumPlanes-1:0] rx_data_cell;
+  logic [NumPlanes-1:0][AdapterW-1:0] rx_data_src;
+  logic [NumPlanes-1:0][ClassW-1:0] rx_data_cls;
   logic [NumPlanes-1:0] rx_data_beyond;
   logic [NumPlanes-1:0] rx_check_valid;
   rx_check_t [NumPlanes-1:0] rx_check;
@@ -224,8 +231,6 @@ module chb_fabric_adapter
   logic [NumPlanes-1:0] rx_live;
   logic ph_flush_valid;
   logic [AdapterW-1:0] ph_flush_dest;
-
-  assign init_done = voq_init_done & rsq_init_done & reasm_init_done;
 
   // SEGMENTER
   chb_segmenter u_segmenter (
@@ -426,6 +431,9 @@ module chb_fabric_adapter
       .bad_plane_o  (link_ev[l].bad_plane),
       .overrun_o    (link_ev[l].rx_overrun)
     );
+
+    assign rx_data_src[l] = AdapterW'(rx_data_cell[l].hdr.src);
+    assign rx_data_cls[l] = ClassW'(rx_data_cell[l].hdr.cls);
   end
 
   // CONTROL-CELL ENGINE
@@ -532,43 +540,53 @@ module chb_fabric_adapter
     .far_o         (ctrl_ev.far_resync)
   );
 
-  // The engine delivers one message a cycle, so at most one of these is valid.
-  assign heard_valid = report_valid || grant_valid || rsy_rx_valid;
-  assign heard_src = AdapterW'(report_valid ? report_msg.sender :
-                               grant_valid ? grant_msg.sender : rsy_rx_msg.sender);
+  // RESYNC GATE
+  chb_resync_gate u_resync_gate (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .adapter_count_i   (cfg.glb.adapter_count),
+    .pair_synced_i     (pair_synced),
+    .class_busy_i      (class_busy),
+    .class_src_i       (class_src),
+    .class_cls_i       (class_cls),
+    .rsy_ignored_i     (rsy_ignored),
+    .msg_ignored_i     (rsy_msg_ignored),
+    .pairs_synced_o    (pairs_synced),
+    .resync_ignored_o  (ctrl_ev.resync_ignored),
+    .report_valid_i    (report_valid),
+    .report_src_i      (AdapterW'(report_msg.sender)),
+    .grant_valid_i     (grant_valid),
+    .grant_src_i       (AdapterW'(grant_msg.sender)),
+    .rsy_valid_i       (rsy_rx_valid),
+    .rsy_src_i         (AdapterW'(rsy_rx_msg.sender)),
+    .heard_valid_o     (heard_valid),
+    .heard_src_o       (heard_src),
+    .cell_valid_i      (rx_data_valid),
+    .cell_src_i        (rx_data_src),
+    .cell_cls_i        (rx_data_cls),
+    .cell_ready_o      (rx_data_ready),
+    .check_cell_valid_o(check_cell_valid),
+    .check_cell_ready_i(check_cell_ready),
+    .unsynced_o        (rsq_unsynced),
+    .voq_init_done_i   (voq_init_done),
+    .rsq_init_done_i   (rsq_init_done),
+    .reasm_init_done_i (reasm_init_done),
+    .init_done_o       (init_done),
+    .rpt_kept_valid_i  (rpt_kept_valid),
+    .rsq_rpt_ready_i   (rsq_rpt_ready),
+    .rsq_rpt_valid_o   (rsq_rpt_valid)
+  );
 
-  assign ctrl_ev.resync_ignored = rsy_ignored | rsy_msg_ignored;
-
-  // Status: every pair below the adapter count synchronized
-  logic pairs_synced;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pairs_synced <= 1'b0;
-    end else begin
-      pairs_synced <= 1'b1;
-      for (int p = 0; p < NumAdapters; p++) begin
-        if ((p < 32'(cfg.glb.adapter_count) || cfg.glb.adapter_count == '0) && !pair_synced[p])
-          pairs_synced <= 1'b0;
-      end
-    end
-  end
-
-  // Data cells of a pair in resync, or of the class in class resync, are dropped before
-  // they take buffer or a handle.
-  always_comb begin
-    rsq_ev = rsq_core_ev;
-    rsq_ev.unsynced = '0;
-    for (int l = 0; l < NumPlanes; l++) begin
-      unsynced_drop[l] = rx_data_valid[l] &&
-          (!pair_synced[AdapterW'(rx_data_cell[l].hdr.src)] ||
-           (class_busy && AdapterW'(rx_data_cell[l].hdr.src) == class_src &&
-            ClassW'(rx_data_cell[l].hdr.cls) == class_cls));
-      rsq_ev.unsynced  = rsq_ev.unsynced + 4'(unsynced_drop[l]);
-    end
-    check_cell_valid = rx_data_valid & ~unsynced_drop;
-    rx_data_ready = check_cell_ready | unsynced_drop;
-  end
+  // Resequencer events with the gate's drops
+  assign rsq_ev = '{
+    duplicate: rsq_core_ev.duplicate,
+    late: rsq_core_ev.late,
+    out_of_window: rsq_core_ev.out_of_window,
+    ahead_drop: rsq_core_ev.ahead_drop,
+    unsynced: rsq_unsynced,
+    stash_full: rsq_core_ev.stash_full,
+    gap_skip: rsq_core_ev.gap_skip
+  };
 
   // Data cells whose credit count lies beyond the grants issued to their context are
   // dropped before they take buffer.
@@ -653,7 +671,7 @@ module chb_fabric_adapter
     .flush_valid_i(rsy_fl_valid),
     .flush_ready_o(rsq_flush_ready),
     .flush_i      (rsy_fl),
-    .rpt_valid_i  (rpt_kept_valid && rsq_rpt_ready),
+    .rpt_valid_i  (rsq_rpt_valid),
     .rpt_ready_o  (rsq_rpt_ready),
     .rpt_room_o   (rsq_rpt_room),
     .rpt_i        (rpt_kept),
@@ -775,10 +793,5 @@ module chb_fabric_adapter
     .reasm_ev_i     (reasm_ev),
     .ph_ev_i        (ph_ev)
   );
-
-  // ASSERTIONS
-  // The engine sends a report only while the resequencer's report queue has room for every
-  // report in flight, and the link receivers hold cells back until every init walk has ended.
-  `CHB_ASSERT(a_kept_report_taken, rpt_kept_valid |-> rsq_rpt_ready)
 
 endmodule

@@ -71,6 +71,7 @@ rtl/chb_ctrl_engine.sv
 rtl/chb_ctrl_resync_tx.sv
 rtl/chb_ctrl_resync_job.sv
 rtl/chb_ctrl_resync.sv
+rtl/chb_resync_gate.sv
 rtl/chb_regs.sv
 rtl/chb_voq_flush.sv
 rtl/chb_voq_cells.sv
