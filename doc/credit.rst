@@ -721,6 +721,10 @@ read reports and grants for it, deliver its reports and grants (others are count
 ``resync_ignored``), and pass its data cells to the reassembler (others are dropped
 before they take buffer and counted as ``unsynced``).
 
+The drop and ``STATUS.pairs_synced`` are in a small unit of their own,
+``chb_resync_gate``, between link receive and the grant check. The unit also gives the
+silent-source sweep the sender of each message that the engine delivers.
+
 Requester:
 
 #. After reset every peer is in the quiet phase. When the quiet timer

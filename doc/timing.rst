@@ -143,6 +143,12 @@ number through the round-robin masks of the arbiter, and its paths from input to
 are feed-throughs, the least of which has 540 ps of slack (``deq_rsp_i`` to ``dep_o``). The worst path of ``chb_egress_check`` runs from a link's header
 through the pick to the known bit of the context.
 
+``chb_resync_gate`` holds the logic that sat in the top outside every unit: the drop of
+data cells of unsynchronized pairs, the ``STATUS.pairs_synced`` register, the source
+heard by the silent-source sweep and a few gates between units. Its row was taken with
+the script of ``make synth-units`` on the unit alone (two threads, 2 s). All of its
+paths but the one into ``pairs_synced_q`` run from input to output.
+
 At full size (8,192 table entries, 2,048 contexts) ``chb_reseq`` alone meets the clock
 with 26 ps of slack (87,335 cells, 256 macros, area 82,911), measured by
 ``make synth TOP=chb_reseq SYN_THREADS=2``. Its worst path runs from the lane context through the
@@ -246,6 +252,13 @@ reports only the worst path of the block.
      - 26
      - ``u_table.l1_key_q[0]/QN``
      - ``u_table.stash_valid_q[43]/D``
+   * - ``chb_resync_gate``
+     - 2,503
+     - 0
+     - 295
+     - -14
+     - ``cell_src_i[22]``
+     - ``unsynced_o[1]``
    * - ``chb_segmenter``
      - 390,378
      - 255
@@ -271,7 +284,17 @@ reports only the worst path of the block.
 Paths that miss the clock
 -------------------------
 
-No unit misses the clock alone in the runs of Results by unit.
+Only ``chb_resync_gate`` misses in the runs of Results by unit, by 14 ps in the
+estimate. The path runs from a cell's source (``cell_src_i``) through the 256-way
+select of ``pair_synced_i`` and the drop of each link to the count of drops
+(``unsynced_o``). It spends both port budgets, which leaves 649 ps of the period for
+the select, the count and the ports' buffers after the setup uncertainty. The estimate
+needs the count about 38 ps earlier than layout does, for a buffer at the output, and
+the routed unit meets setup at WC with 27.6 ps (Layout). Six other ways of writing the
+select and the count came out between -46 and +3 ps in the estimate. A spread that
+wide with the text says little about the layout, so the plain form was kept.
+Registering the count would move the ``unsynced`` counter a cycle later than the drop,
+and was not done.
 
 Registers held in flops
 -----------------------
@@ -598,6 +621,18 @@ routed netlist (buffers and taps included).
      - 0
      - proved
      - pass
+   * - ``chb_resync_gate``
+     - 8
+     - 3,217
+     - 341
+     - 27.6
+     - 6.4
+     - 341.5
+     - 5.1
+     - 0
+     - 0
+     - proved
+     - pass
 
 The sixth round laid out the units whose RTL or scripts had changed since the fifth, on the
 RTL of that time with the current scripts: ``chb_egress_credit``, ``chb_reseq``,
@@ -630,7 +665,13 @@ the group table. The floorplan reports about 360 places where a power strap on M
 a macro's edge with no via to M5 (PDN-0110); every macro keeps inner straps for both
 nets, and no check of the power grid was run.
 
-The column attempt tells which of seven rounds of ``make pnr`` a row comes from. In the
+The eighth round laid out ``chb_resync_gate`` on the current RTL by ``make pnr
+PNR_UNITS=chb_resync_gate PNR_CORES=2 SYN_THREADS=2``: 2 s in synthesis, 97 s in layout
+and 7 s in its proof (``golden_x: free``), with a peak of 0.4 GB, on a die of 30 um.
+Its worst setup path at WC is the count of dropped cells described in Paths that miss
+the clock.
+
+The column attempt tells which of eight rounds of ``make pnr`` a row comes from. In the
 first, a unit took 8 to 20 minutes from synthesis to proof with 2 cores for layout, on a
 machine with a load of 15 to 60. The row of ``chb_plane_health`` is its second layout
 of that round, with the hold hook. The second round laid out ``chb_link_rx``,
