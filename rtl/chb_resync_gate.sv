@@ -52,7 +52,7 @@ module chb_resync_gate
   `include "chb_assert.svh"
 
   // STATUS
-  // Every pair below the adapter count synchronized, all 256 when the count is 0
+  // Every pair below the adapter count synchronized, every pair when the count is 0
   logic pairs_synced_d;
   logic pairs_synced_q;
 
