@@ -336,13 +336,6 @@ Timing and layout
    ``chb_egress_credit`` alone at the pnr size. Synthesis reports only the worst path,
    so the other paths between units are not known (``doc/timing.rst``, Whole block).
 
-``synth:units``
-   The synthesis estimate of ``chb_resync_gate`` misses the clock by 14 ps, from
-   ``cell_src_i`` through the select of ``pair_synced_i`` and the drop of each link to
-   the count of dropped cells (``unsynced_o``). The path runs from input to output, so
-   it spends both port budgets. The routed unit meets setup at the slow corner with
-   27.6 ps (``doc/timing.rst``, Paths that miss the clock).
-
 ``pnr:units``
    ``make pnr`` lays the block out unit by unit (``doc/timing.rst``, Layout), with the
    port delays counted from a flop of the unit at each corner. ``chb_segmenter``,

@@ -147,7 +147,7 @@ through the pick to the known bit of the context.
 data cells of unsynchronized pairs, the ``STATUS.pairs_synced`` register, the source
 heard by the silent-source sweep and a few gates between units. Its row was taken with
 the script of ``make synth-units`` on the unit alone (two threads, 2 s). All of its
-paths but the one into ``pairs_synced_q`` run from input to output.
+paths but those into ``pairs_synced_q`` and the count of drops run from input to output.
 
 At full size (8,192 table entries, 2,048 contexts) ``chb_reseq`` alone meets the clock
 with 26 ps of slack (87,335 cells, 256 macros, area 82,911), measured by
@@ -253,12 +253,12 @@ reports only the worst path of the block.
      - ``u_table.l1_key_q[0]/QN``
      - ``u_table.stash_valid_q[43]/D``
    * - ``chb_resync_gate``
-     - 2,503
+     - 2,136
      - 0
-     - 295
-     - -14
-     - ``cell_src_i[22]``
-     - ``unsynced_o[1]``
+     - 253
+     - 4
+     - ``cell_src_i[11]``
+     - ``cell_ready_o[1]``
    * - ``chb_segmenter``
      - 390,378
      - 255
@@ -284,17 +284,13 @@ reports only the worst path of the block.
 Paths that miss the clock
 -------------------------
 
-Only ``chb_resync_gate`` misses in the runs of Results by unit, by 14 ps in the
-estimate. The path runs from a cell's source (``cell_src_i``) through the 256-way
-select of ``pair_synced_i`` and the drop of each link to the count of drops
-(``unsynced_o``). It spends both port budgets, which leaves 649 ps of the period for
-the select, the count and the ports' buffers after the setup uncertainty. The estimate
-needs the count about 38 ps earlier than layout does, for a buffer at the output, and
-the routed unit meets setup at WC with 27.6 ps (Layout). Six other ways of writing the
-select and the count came out between -46 and +3 ps in the estimate. A spread that
-wide with the text says little about the layout, so the plain form was kept.
-Registering the count would move the ``unsynced`` counter a cycle later than the drop,
-and was not done.
+No unit misses the clock alone in the runs of Results by unit. The count of drops of
+``chb_resync_gate`` (``unsynced_o``) had missed by 14 ps in the estimate, from a cell's
+source through the 256-way select of ``pair_synced_i`` to the count, a path from input
+to output through both port budgets. The count now goes out of a register, so the
+``unsynced`` counter counts a drop a cycle after it. The unit's worst path is now the
+ready of a dropped cell (``cell_src_i`` to ``cell_ready_o``), which must stay in the
+cycle of the drop.
 
 Registers held in flops
 -----------------------

@@ -31,7 +31,7 @@ module chb_resync_gate
   input logic [NumPlanes-1:0][AdapterW-1:0] cell_src_i,
   input logic [NumPlanes-1:0][ClassW-1:0] cell_cls_i,
   output logic [NumPlanes-1:0] cell_ready_o,
-  output logic [3:0] unsynced_o,  // cells dropped in the cycle, up to one per link
+  output logic [3:0] unsynced_o,  // cells dropped in the cycle before, up to one per link
 
   // DATA CELLS TO THE GRANT CHECK
   output logic [NumPlanes-1:0] check_cell_valid_o,
@@ -80,19 +80,30 @@ module chb_resync_gate
   // DROP OF UNSYNCED CELLS
   // Data cells of a pair in resync, or of the class in class resync, are dropped before
   // they take buffer or a handle.
+  // The count of drops goes out a cycle later, so that it does not follow the select of
+  // the pair's state from input to output.
   logic [NumPlanes-1:0] unsynced_drop;
+  logic [3:0] unsynced_count;
+  logic [3:0] unsynced_q;
 
   always_comb begin
-    unsynced_o = '0;
+    unsynced_count = '0;
     for (int l = 0; l < NumPlanes; l++) begin
       unsynced_drop[l] = cell_valid_i[l] &&
           (!pair_synced_i[cell_src_i[l]] ||
            (class_busy_i && cell_src_i[l] == class_src_i && cell_cls_i[l] == class_cls_i));
-      unsynced_o = unsynced_o + 4'(unsynced_drop[l]);
+      unsynced_count = unsynced_count + 4'(unsynced_drop[l]);
     end
     check_cell_valid_o = cell_valid_i & ~unsynced_drop;
     cell_ready_o = check_cell_ready_i | unsynced_drop;
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) unsynced_q <= '0;
+    else unsynced_q <= unsynced_count;
+  end
+
+  assign unsynced_o = unsynced_q;
 
   // READINESS
   assign init_done_o = voq_init_done_i & rsq_init_done_i & reasm_init_done_i;

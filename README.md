@@ -130,7 +130,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | RTL line and branch coverage | 98.7 % and 94.4 %; 95 of 96 cover points | 90 % | `make coverage` |
 | mutants | 36 rows on this landing's RTL: 31 killed, 3 shown equivalent, 2 waived, 0 surviving | 30, at most 2 waived | `make mutants` |
 | whole block at the slow corner, full build | 2,357,423 cells, 3,192 macros, 3.13 mm2, -973 ps (from `host_tx_pause_i` into the egress credit scheduler's rate sum) | no negative slack at 575 MHz | `make synth` (`doc/timing.rst`) |
-| units alone, pnr build, slow corner | on this landing's final RTL `chb_link_tx` +31 ps, `chb_reseq` +26, `chb_ctrl_resync` +5, `chb_reasm` +19, `chb_spray` +22, `chb_req_credit` +37 and `chb_egress_credit` 0 (meets); `chb_segmenter` +59 on its current RTL; `chb_resync_gate` -14 in the estimate, on a path from input to output that meets after layout; the other units meet from earlier runs with their RTL unchanged | no negative slack at 575 MHz | the synthesis script on one unit (`doc/timing.rst`) |
+| units alone, pnr build, slow corner | on this landing's final RTL `chb_link_tx` +31 ps, `chb_reseq` +26, `chb_ctrl_resync` +5, `chb_reasm` +19, `chb_spray` +22, `chb_req_credit` +37 and `chb_egress_credit` 0 (meets); `chb_segmenter` +59 on its current RTL; `chb_resync_gate` +4 (its count of drops now registered); the other units meet from earlier runs with their RTL unchanged | no negative slack at 575 MHz | the synthesis script on one unit (`doc/timing.rst`) |
 | resequencer alone, full build, slow corner | +26 ps, 87,335 cells, 256 macros, before this landing's intake and inference changes | no negative slack at 575 MHz | `make synth TOP=chb_reseq` |
 | netlist of the top from unknown state, full build | every control output known from the fourth cycle after reset; five packets looped back through the eight links to the adapter itself, byte-exact and in order, 956 cycles after the last was sent; 2,433,793 cells, about 3,600 cycles in 209 s | one top-level test passes, control outputs known after reset | `make gate-sim` (`doc/timing.rst`) |
 | layout, unit by unit, pnr build | `chb_segmenter` on the final RTL (+12.1 ps setup at the slow corner, +11.3 ps hold at the fast corner), and on their current RTL `chb_link_tx` (+96.6 ps setup), `chb_reseq` (+63.2), `chb_ctrl_resync` (+86.4), `chb_egress_credit` (+92.6), `chb_plane_health` (+203.3), `chb_regs` (+145.1), `chb_spray` (+114.0), `chb_resync_gate` (+27.6), `chb_link_rx` and `chb_voq_mgr`, pass at both corners with no DRC violation, each routed netlist proved equal to its RTL; `chb_reasm` routed with no DRC violation at -5.3 ps setup (slow corner) and -1.1 ps hold (fast corner), its proof unfinished; `chb_req_credit`, `chb_ctrl_engine`, `chb_egress_sched` and `chb_egress_check` not laid out | every net routed, no DRC, no negative slack at both corners | `make pnr` (`doc/timing.rst`) |
@@ -171,6 +171,5 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 | `formal:spray_progress-prove` | | No progress bound is proved with the links' hand-back: abc pdr had no answer in its 1,200 s limit (run with a bound of 73, which fails), and the restricted proof's rank invariant does not hold once handed-back cells take link turns. The proved bound of 67 holds only with the hand-back ports tied off; with the links a wait of 74 cycles is found and 74 is checked to depth 82 only. Outside CI (`make formal-long`). |
 | `coverage:cover` | | Cover point `c_ret_class_moved` of the spray scheduler (a handed-back cell whose link turned its offer to its other blocked cell in the cycle of the take) is hit by no Verilator run; seeds 21 to 26 of three hand-back runs of `dv/unit/spill` did not reach it either. The other 95 cover points are hit. |
 | `synth:block` | | The whole block misses 1,739 ps by 973 ps at full size, from `host_tx_pause_i` into the egress credit scheduler's sum of port rates, a path that meets in the unit alone at the pnr size; the block's other paths between units are not reported. |
-| `synth:units` | | `chb_resync_gate` misses the clock by 14 ps in the synthesis estimate, from a cell's source through the select of its pair's sync bit to the count of dropped cells, a path from input to output through both port budgets. Its routed layout meets with 27.6 ps. |
 | `pnr:units` | | `chb_reasm` misses setup at the slow corner by 5.3 ps and hold at the fast corner by 1.1 ps after routing (best of two layouts), and its proof did not finish; `chb_req_credit`, `chb_ctrl_engine`, `chb_egress_sched` and `chb_egress_check` were not laid out. |
 | `ci:two_cores` | | The CI script was not timed on 2 cores. It used 249 minutes of CPU on 8 cores (`make test` alone 10,937 s), which on 2 cores would exceed the 90 minutes. |
