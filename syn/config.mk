@@ -51,6 +51,13 @@ ifeq ($(UNIT),chb_segmenter)
 export HOLD_SLACK_MARGIN = 15
 endif
 
+# The grant scheduler of the egress credit unit crowds the middle of its die. Its layout
+# on the three-register rate sum left 3,598 global routing overflows, mostly on M6, and
+# 73 DRC violations after detailed routing, so its cells are spread more evenly.
+ifeq ($(UNIT),chb_egress_credit)
+export PLACE_DENSITY = 0.50
+endif
+
 # The control-cell engine has 34,624 ports, a control cell in and out per link and the
 # reachability of every destination. Place_pins needs a die perimeter of 1,662 um for them
 # at one pin per track, so the unit gets a die of about 460 um instead of 250 um.
