@@ -93,6 +93,7 @@ report_cell_usage > $out_dir/cells.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_checks -path_count 20 -format end > $out_dir/endpoints.txt
 report_checks -path_count 5 > $out_dir/paths.txt
+report_checks -path_count 20000 -slack_max 0 -format end > $out_dir/endpoints_all.txt
 report_memories > $out_dir/memories.txt
 write_register_record $out_dir/registers.tsv
 write_netlist $out_dir/$top.v
@@ -153,6 +154,46 @@ foreach group [lsort [array names group_bits]] {
 if {$wide eq ""} {
   set wide -
 }
+
+# ENDPOINT GROUPS
+# Endpoints below zero in endpoints_all.txt, grouped by the unit that starts the path and
+# the register that ends it, indexes taken out, so that paths between units stand apart.
+# That timing has no buffers on wide nets, so its slacks rank groups and no more.
+proc unit_of {pin} {
+  regsub -all {\[\d+\]} $pin {[]} pin
+  if {[regexp {^((?:g_\w+\[\]\.)?u_\w+)\.} $pin -> unit]} {
+    return $unit
+  }
+  if {[regexp {^[^./$]+$} $pin]} {
+    return port
+  }
+  return top
+}
+
+array set group_worst {}
+array set group_count {}
+array set group_start {}
+foreach {-> end_pin end_slack start_pin} [regexp -all -inline -line \
+    {^Endpoint (\S+), slack (-?[\d.]+), from (\S+)$} [read_text $out_dir/endpoints_all.txt]] {
+  regsub -all {\[\d+\]} $end_pin {[]} register
+  regsub {(\$_\w+)?/[^/]+$} $register {} register
+  set key "[unit_of $start_pin] -> $register"
+  if {![info exists group_worst($key)] || $end_slack < $group_worst($key)} {
+    set group_worst($key) $end_slack
+    set group_start($key) $start_pin
+  }
+  incr group_count($key)
+}
+set rows {}
+foreach key [array names group_worst] {
+  lappend rows [list $group_worst($key) $group_count($key) $key $group_start($key)]
+}
+set handle [open $out_dir/endpoint_groups.txt w]
+puts $handle "worst\tendpoints\tstart unit -> end register\tworst start"
+foreach row [lsort -real -index 0 $rows] {
+  puts $handle [join $row "\t"]
+}
+close $handle
 
 set handle [open $out_dir/summary.tsv w]
 puts $handle [join [list $top $cells $macro_count $area [format %.0f $slack] $start $end \
