@@ -192,7 +192,30 @@ module chb_link_tx
 
   // HEADER
   // Each kind of header takes its CRC before the choice of cell, which would otherwise
-  // lead from the ports through the CRC into the first beat.
+  // lead from the ports through the CRC into the first beat. The CRC is taken as one XOR
+  // tree per bit, because the bit loop of crc16_header was built as a chain of about 30
+  // gates behind the entry select and missed the clock in the whole block.
+  localparam int unsigned HdrBits = BeatBits - 16;
+
+  function automatic logic [15:0][HdrBits-1:0] header_matrix();
+    logic [15:0][HdrBits-1:0] matrix;
+    for (int j = 0; j < HdrBits; j++) begin
+      logic [15:0] column;
+      column = crc16_header(HdrBits'(1) << j) ^ crc16_header('0);
+      for (int i = 0; i < 16; i++) matrix[i][j] = column[i];
+    end
+    return matrix;
+  endfunction
+
+  localparam logic [15:0][HdrBits-1:0] HeaderMatrix = header_matrix();
+  localparam logic [15:0] HeaderBase = crc16_header('0);
+
+  function automatic logic [15:0] header_crc(input logic [HdrBits-1:0] bits);
+    logic [15:0] crc;
+    for (int i = 0; i < 16; i++) crc[i] = HeaderBase[i] ^ (^(bits & HeaderMatrix[i]));
+    return crc;
+  endfunction
+
   cell_hdr_t data_hdr;
   cell_hdr_t ctrl_hdr;
   cell_hdr_t keepalive_hdr;
@@ -202,7 +225,7 @@ module chb_link_tx
   always_comb begin
     data_hdr = head.hdr;
     data_hdr.no_evidence = flag_now;
-    data_hdr.hcrc = crc16_header(data_hdr[BeatBits-1:16]);
+    data_hdr.hcrc = header_crc(data_hdr[BeatBits-1:16]);
 
     ctrl_hdr = '0;
     ctrl_hdr.src = self_id_i;
@@ -210,19 +233,19 @@ module chb_link_tx
     ctrl_hdr.ctype = CellControl;
     ctrl_hdr.dest = ctrl_cell_i.dest;
     ctrl_hdr.msg_count = ctrl_cell_i.msg_count;
-    ctrl_hdr.hcrc = crc16_header(ctrl_hdr[BeatBits-1:16]);
+    ctrl_hdr.hcrc = header_crc(ctrl_hdr[BeatBits-1:16]);
 
     keepalive_hdr = '0;
     keepalive_hdr.src = self_id_i;
     keepalive_hdr.plane = PlaneIdW'(LinkId);
     keepalive_hdr.ctype = CellKeepalive;
-    keepalive_hdr.hcrc = crc16_header(keepalive_hdr[BeatBits-1:16]);
+    keepalive_hdr.hcrc = header_crc(keepalive_hdr[BeatBits-1:16]);
 
     idle_hdr = '0;
     idle_hdr.src = self_id_i;
     idle_hdr.plane = PlaneIdW'(LinkId);
     idle_hdr.ctype = CellIdle;
-    idle_hdr.hcrc = crc16_header(idle_hdr[BeatBits-1:16]);
+    idle_hdr.hcrc = header_crc(idle_hdr[BeatBits-1:16]);
   end
 
   always_comb begin
