@@ -145,8 +145,15 @@ module chb_ctrl_resync
   logic [ClassW-1:0] cs_last_cls_q;
   logic [EpochW-1:0] cs_last_tag_q;
 
+  // The pair with itself counts as synchronized. The strap is decoded into flops, because
+  // the drop of data cells by pair, and the counter behind it, otherwise start at the port.
+  // Link receive holds data cells until the init walks end, long after the flops take it.
+  logic [NumAdapters-1:0] self_hot_q;
+
+  always_ff @(posedge clk_i) self_hot_q <= NumAdapters'(1) << self;
+
   for (genvar p = 0; p < NumAdapters; p++) begin : g_synced
-    assign pair_synced_o[p] = (phase_q[p] == PhSynced) || (AdapterW'(p) == self);
+    assign pair_synced_o[p] = (phase_q[p] == PhSynced) || self_hot_q[p];
   end
 
   // QUIET AND RETRY TIMER
