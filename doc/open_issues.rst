@@ -330,11 +330,12 @@ Timing and layout
 -----------------
 
 ``synth:block``
-   ``make synth`` of the whole block at full size misses the clock by 973 ps. Its worst
-   path runs from the port ``host_tx_pause_i`` into the egress credit scheduler's sum of
-   port rates (``u_egress_credit.u_sched.rate_sum_q``), which meets in
-   ``chb_egress_credit`` alone at the pnr size. Synthesis reports only the worst path,
-   so the other paths between units are not known (``doc/timing.rst``, Whole block).
+   ``make synth`` of the whole block at full size missed the clock by 327 ps on commit
+   abd5f6e, inside ``chb_link_tx`` from the queue entries through the header CRC to the
+   first beat, and by 96 ps from ``adapter_id_i`` to the counter of unsynced drops. Both
+   paths were changed. The whole block has not been synthesized since, because three
+   runs were stopped by the kernel for want of memory, so the paths that remain are not
+   known (``doc/timing.rst``, Whole block).
 
 ``pnr:units``
    ``make pnr`` lays the block out unit by unit (``doc/timing.rst``, Layout), with the

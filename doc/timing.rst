@@ -170,12 +170,12 @@ reports only the worst path of the block.
      - ``u_tx.link_valid_q[7]/QN``
      - ``u_tx.rpt_done_q/D``
    * - ``chb_ctrl_resync``
-     - 68,363
+     - 76,826
      - 0
-     - 9,974
-     - 10
-     - ``rx_msg_q[122]/QN``
-     - ``phase_q[276]/D``
+     - 11,220
+     - 7
+     - ``glb_i[5]``
+     - ``finished_q[1462]/D``
    * - ``chb_egress_credit``
      - 129,543
      - 112
@@ -205,12 +205,12 @@ reports only the worst path of the block.
      - ``check_valid_i[6]``
      - ``a_known_q/D``
    * - ``chb_link_tx``
-     - 23,078
+     - 26,675
      - 0
-     - 3,550
-     - 22
-     - ``u_fifo.rd_ptr_q/QN``
-     - ``data_q[14]/D``
+     - 4,009
+     - 3
+     - ``tx_ready_i``
+     - ``data_q[127]/D``
    * - ``chb_plane_health``
      - 20,975
      - 0
@@ -391,12 +391,18 @@ same constraints. It completes on the project's machine (23 GB).
      - 3,340,154
      - -1,665
      - 7.5 min, 8.2 GB, 4 threads
-   * - current RTL
+   * - rate sum over one register (commit b773da5)
      - 2,357,423
      - 3,192
      - 3,128,296
      - -973
      - 10.4 min, 4 threads
+   * - rate sum over three registers (commit abd5f6e)
+     - 2,433,793
+     - 3,192
+     - 3,134,902
+     - -327
+     - 27 min, 8.5 GB, 4 threads
 
 In the first two runs the worst path runs in the segmenter from ``u_beats.rd_ptr_q`` to
 the multicast destination list of parse (``u_parse.mc_dests_q``), and the 20 worst
@@ -416,11 +422,36 @@ paths between units that miss by less are not shown by this run. It needs about 
 and was stopped three times by the kernel for want of memory while other jobs held
 14 to 16 GB of the machine, so it must run with about 9 GB free.
 
-The run on the current RTL misses by 973 ps. Its worst path runs from the port
-``host_tx_pause_i`` into the egress credit scheduler's sum of port rates
-(``u_egress_credit.u_sched.rate_sum_q``), which meets in the unit alone at the pnr size.
-Synthesis reports only that path, so the block's other paths between units are not
-known from this run, and the path has not been fixed.
+The run of commit b773da5 missed by 973 ps, from the port ``host_tx_pause_i`` into the
+egress credit scheduler's sum of port rates (``u_egress_credit.u_sched.rate_sum_q``).
+That sum is now built over three registers.
+
+The run of commit abd5f6e misses by 327 ps. Its worst paths run inside ``chb_link_tx``,
+from the queue entries (``entry_q``) through the header CRC to the first beat
+(``data_q``). The loop of the CRC was built there as a chain of about 35 gates, against
+about 25 in the unit alone, where the same path meets with 31 ps, and the launching flops
+start 139 ps down the block's clock tree. The worst path from a port runs from
+``adapter_id_i`` to the counter of data cells dropped for an unsynchronized pair
+(``u_regs.counter_q``, slot 52) at -96 ps. It passes the compare with the strap that marks
+the pair of the adapter with itself (``chb_ctrl_resync``), the pick of each link's source
+in the pair mask, the count of the eight drops and the counter's sum. Output paths meet
+with at least 114 ps (``penable_i`` to ``prdata_o``).
+
+Two changes followed:
+
+* ``chb_link_tx`` takes each bit of the header CRC as the parity of the header bits that
+  reach it. In the unit alone the header path has left the four worst paths from register
+  to register, the worst of which now has 320 ps (``rest_q`` to ``data_q``), and the unit
+  meets with 3 ps on a path from ``tx_ready_i``.
+* ``chb_ctrl_resync`` decodes the strap into flops (``self_hot_q``), so the pair mask
+  comes from registers. Link receive holds data cells until the init walks end, long
+  after these flops have taken the strap. The unit alone meets with 7 ps (76,826 cells).
+
+The whole block has not been synthesized since these changes, so whether it meets the
+clock is not known. Three runs of ``make synth`` on them were stopped by the kernel for
+want of memory after 7, 8 and 14 minutes, and three on commit abd5f6e after 2 to 10
+minutes, while other jobs held 15 to 20 GB of the machine. The run that completed needed
+8.5 GB at its peak.
 
 Layout
 ------

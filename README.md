@@ -128,8 +128,8 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | credit message model (five start-state runs), resequencer pipeline model | 2,577,218 and 551,363 states, no error; longest run 55 s against the 300 s limit | | `make model` |
 | RTL line and branch coverage | 98.7 % and 94.4 %; 95 of 96 cover points | 90 % | `make coverage` |
 | mutants | 36 rows on this landing's RTL: 31 killed, 3 shown equivalent, 2 waived, 0 surviving | 30, at most 2 waived | `make mutants` |
-| whole block at the slow corner, full build | 2,357,423 cells, 3,192 macros, 3.13 mm2, -973 ps (from `host_tx_pause_i` into the egress credit scheduler's rate sum) | no negative slack at 575 MHz | `make synth` (`doc/timing.rst`) |
-| units alone, pnr build, slow corner | on this landing's final RTL `chb_link_tx` +31 ps, `chb_reseq` +26, `chb_ctrl_resync` +5, `chb_reasm` +19, `chb_spray` +22, `chb_req_credit` +37 and `chb_egress_credit` 0 (meets); `chb_segmenter` +59 on its current RTL; the other units meet from earlier runs with their RTL unchanged | no negative slack at 575 MHz | the synthesis script on one unit (`doc/timing.rst`) |
+| whole block at the slow corner, full build | on commit abd5f6e 2,433,793 cells, 3,192 macros, 3.13 mm2, -327 ps (link transmit's header CRC); not run since the header CRC and strap changes, three runs stopped for want of memory | no negative slack at 575 MHz | `make synth` (`doc/timing.rst`) |
+| units alone, pnr build, slow corner | on this landing's final RTL `chb_link_tx` +3 ps, `chb_reseq` +26, `chb_ctrl_resync` +7, `chb_reasm` +19, `chb_spray` +22, `chb_req_credit` +37 and `chb_egress_credit` 0 (meets); `chb_segmenter` +59 on its current RTL; the other units meet from earlier runs with their RTL unchanged | no negative slack at 575 MHz | the synthesis script on one unit (`doc/timing.rst`) |
 | resequencer alone, full build, slow corner | +26 ps, 87,335 cells, 256 macros, before this landing's intake and inference changes | no negative slack at 575 MHz | `make synth TOP=chb_reseq` |
 | layout, unit by unit, pnr build | `chb_segmenter` on the final RTL (+12.1 ps setup at the slow corner, +11.3 ps hold at the fast corner), and on their current RTL `chb_link_tx` (+96.6 ps setup), `chb_reseq` (+63.2), `chb_ctrl_resync` (+86.4), `chb_egress_credit` (+92.6), `chb_plane_health` (+203.3), `chb_regs` (+145.1), `chb_spray` (+114.0), `chb_link_rx` and `chb_voq_mgr`, pass at both corners with no DRC violation, each routed netlist proved equal to its RTL; `chb_reasm` routed with no DRC violation at -5.3 ps setup (slow corner) and -1.1 ps hold (fast corner), its proof unfinished; `chb_req_credit`, `chb_ctrl_engine`, `chb_egress_sched` and `chb_egress_check` not laid out | every net routed, no DRC, no negative slack at both corners | `make pnr` (`doc/timing.rst`) |
 | CI script on a clean clone | 2,204 s on 8 cores with nothing beside it: lint 28 s, elaboration 23 s, `make test` 1,503 s (612 runs passing, 8 listed target misses, none failing; 10,937 s of CPU), coverage as listed, mutants 630 s (36 rows, 31 killed, 3 shown equivalent, 2 waived, none surviving), proofs 9 passing and 1 listed; 249 minutes of CPU in all, so 2 cores were not measured | 90 minutes on 2 cores, about 25 on 8 | `.ci/run` |
@@ -168,7 +168,7 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 | `formal:credit-prove` | | Undecided: the one-step induction query did not finish in 15 minutes with Yices or 24 with Bitwuzla, and abc pdr was still open after 30 minutes; the task has a 120 s limit in CI. |
 | `formal:spray_progress-prove` | | No progress bound is proved with the links' hand-back: abc pdr had no answer in its 1,200 s limit (run with a bound of 73, which fails), and the restricted proof's rank invariant does not hold once handed-back cells take link turns. The proved bound of 67 holds only with the hand-back ports tied off; with the links a wait of 74 cycles is found and 74 is checked to depth 82 only. Outside CI (`make formal-long`). |
 | `coverage:cover` | | Cover point `c_ret_class_moved` of the spray scheduler (a handed-back cell whose link turned its offer to its other blocked cell in the cycle of the take) is hit by no Verilator run; seeds 21 to 26 of three hand-back runs of `dv/unit/spill` did not reach it either. The other 95 cover points are hit. |
-| `synth:block` | | The whole block misses 1,739 ps by 973 ps at full size, from `host_tx_pause_i` into the egress credit scheduler's sum of port rates, a path that meets in the unit alone at the pnr size; the block's other paths between units are not reported. |
+| `synth:block` | | Not shown to meet. On commit abd5f6e the whole block missed 1,739 ps by 327 ps (link transmit's header CRC) and by 96 ps from `adapter_id_i` to the unsynced-drop counter; both paths were changed, and the whole block has not been synthesized since, because three runs were stopped by the kernel for want of memory. |
 | `pnr:units` | | `chb_reasm` misses setup at the slow corner by 5.3 ps and hold at the fast corner by 1.1 ps after routing (best of two layouts), and its proof did not finish; `chb_req_credit`, `chb_ctrl_engine`, `chb_egress_sched` and `chb_egress_check` were not laid out. |
 | `ci:two_cores` | | The CI script was not timed on 2 cores. It used 249 minutes of CPU on 8 cores (`make test` alone 10,937 s), which on 2 cores would exceed the 90 minutes. |
 | `gate-sim:top` | | The netlist test of the top has not run on a netlist of the top. |
