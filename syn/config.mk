@@ -54,8 +54,11 @@ endif
 # The control-cell engine has 34,624 ports, a control cell in and out per link and the
 # reachability of every destination. Place_pins needs a die perimeter of 1,662 um for them
 # at one pin per track, so the unit gets a die of about 460 um instead of 250 um.
+# Its repairs aim 15 ps past zero at hold, because a layout missed hold by 5.5 ps on the
+# write data of its receive queue and by 5.1 ps on the message stage behind its ports.
 ifeq ($(UNIT),chb_ctrl_engine)
 export CORE_UTILIZATION = 12
+export HOLD_SLACK_MARGIN = 15
 endif
 
 # A unit has thousands of ports, more than every second track of a small die gives.
