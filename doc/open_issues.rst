@@ -347,8 +347,9 @@ Timing and layout
    to the write pins of a buffer RAM tile) and hold at the fast corner by 1.1 ps, and
    its proof did not finish. A second layout with its repairs aimed past zero slack met
    hold but missed setup by 81.7 ps on the same path, which needs a register in front of
-   each buffer bank (``doc/timing.rst``). ``chb_req_credit``, ``chb_ctrl_engine``,
-   ``chb_egress_sched`` and ``chb_egress_check`` were not laid out.
+   each buffer bank (``doc/timing.rst``). ``chb_ctrl_engine`` passes on its current RTL
+   at both corners. ``chb_req_credit``, ``chb_egress_sched`` and ``chb_egress_check``
+   were not laid out.
 
 ``gate-sim:top``
    The netlist test of the top (``syn/tb_gate.sv``) passes on the RTL but has not run on

@@ -163,12 +163,12 @@ reports only the worst path of the block.
      - worst path from
      - to
    * - ``chb_ctrl_engine``
-     - 119,208
+     - 122,105
      - 29
-     - 26,303
-     - 28
-     - ``u_tx.link_valid_q[7]/QN``
-     - ``u_tx.rpt_done_q/D``
+     - 27,095
+     - 1
+     - ``rpt_pend_dest_i[1]``
+     - ``u_tx.urg_dest_q[373]/D``
    * - ``chb_ctrl_resync``
      - 68,363
      - 0
@@ -431,7 +431,7 @@ synthesized as ``make synth-units`` does it, taken through the stock
 OpenROAD-flow-scripts flow on ASAP7 with ``syn/config.mk`` and ``syn/chb.sdc``, and
 its routed netlist is proved equal to its RTL. The ports of a unit take the port
 budgets of the block, as in ``make synth-units``. The settings are the same for every
-unit but ``chb_reseq`` and ``chb_segmenter``:
+unit but ``chb_reseq``, ``chb_segmenter`` and ``chb_ctrl_engine``:
 
 * the core is square, 45% full, with a margin of 2 um, and placement aims at a density
   of 0.60;
@@ -445,6 +445,8 @@ unit but ``chb_reseq`` and ``chb_segmenter``:
 * the timing repairs of ``chb_segmenter`` aim 15 ps past zero at hold, because
   detailed routing took 10 ps of hold at the fast corner from a path that the repair
   after global routing had left at 7.8 ps, and the unit missed hold by 2.2 ps;
+* ``chb_ctrl_engine`` has a utilization of 12%, because its 34,624 ports need a die
+  of about 460 um, and its timing repairs aim 15 ps past zero at hold (below);
 * after the floorplan, ``syn/port_delays.tcl`` has the port delays count from a flop
   of the unit (Constraints);
 * after the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with up to 40%
@@ -586,6 +588,18 @@ routed netlist (buffers and taps included).
      - proved
      - pass
 
+   * - ``chb_ctrl_engine``
+     - 8
+     - 228,832
+     - 34,728
+     - 62.3
+     - 14.8
+     - 366.6
+     - 2.9
+     - 0
+     - 0
+     - proved
+     - pass
    * - ``chb_segmenter``
      - 7
      - 538,644
@@ -630,7 +644,7 @@ the group table. The floorplan reports about 360 places where a power strap on M
 a macro's edge with no via to M5 (PDN-0110); every macro keeps inner straps for both
 nets, and no check of the power grid was run.
 
-The column attempt tells which of seven rounds of ``make pnr`` a row comes from. In the
+The column attempt tells which of eight rounds of ``make pnr`` a row comes from. In the
 first, a unit took 8 to 20 minutes from synthesis to proof with 2 cores for layout, on a
 machine with a load of 15 to 60. The row of ``chb_plane_health`` is its second layout
 of that round, with the hold hook. The second round laid out ``chb_link_rx``,
@@ -849,6 +863,40 @@ which units start, so the longest (``chb_reasm``, then ``chb_spray`` and
   setup at WC by 81.7 ps (TNS -3.7 ns), from the writer's cell register
   (``u_writer.c_buf_q``) to the write pins of a RAM tile, so those margins were taken
   back. The write path needs the register in front of each bank described above.
+
+The eighth round laid out ``chb_ctrl_engine`` alone, by ``make pnr
+PNR_UNITS=chb_ctrl_engine PNR_JOBS=1 PNR_CORES=3 SYN_THREADS=3``. Its 34,624 ports give
+it a die of about 460 um at 12% utilization (``syn/config.mk``). A first layout, on the
+RTL before this round, routed with no DRC violation and was proved, but missed setup at
+WC by 441.5 ps (15,967 endpoints) and hold at BC by 1.5 ps. Its failing paths were:
+
+* from ``rx_valid_i`` through the receive queue's link pick and cell select, and then
+  about 650 ps of repeaters, to the write data of the queue's register-file tiles;
+* from ``u_tx.link_valid_q`` through the live test of every destination, the round
+  robin over 256 destinations and the read of ``pair_synced_i`` to ``u_tx.rpt_done_q``
+  and ``u_tx.gnt_done_q`` (about 40 cells, -403 ps), a path that synthesis had put at
+  28 ps;
+* from ``reach_i`` through the link pick to the enables of the 14,432 bits of
+  ``u_tx.link_cell_q``, which global routing left at -449 ps.
+
+The receive queue now registers the picked cell before its tiles, and the transmit side
+chooses the urgent head and the next normal destination a cycle ahead, registers the
+answers of the credit units before it counts them, and writes a new cell into every free
+cell buffer, so that the link choice drives only the valid flags (Control-cell engine
+in Credit loop). Synthesis of the unit gives 122,105 cells and meets with 1 ps, because
+it sizes every path to the clock. A run of the same script that aimed at 91% of the
+period also met, with 33 ps to spare, which puts the unit's margin before wires at about
+150 ps. That run is not part of ``make pnr``.
+
+On that RTL a first layout (2,043 s, peak 3.5 GB, 221,721 cells) met setup at both corners, with
+56.3 ps at WC from ``reach_i`` through the placement's link pick to
+``u_tx.link_valid_q``, but missed hold by 5.1 ps at WC on the message registers behind
+the credit units' ports and by 5.5 ps at BC on the write data of the receive queue. The
+unit's hold repairs now aim 15 ps past zero. The second layout, in the row above, took
+59 s in synthesis, 2,116 s in layout and 156 s in its proof, with a peak of 3.6 GB. It
+routed every net with no DRC violation, met setup at WC with 62.3 ps on the same path
+and hold at BC with 2.9 ps, and its routed netlist was proved equal to the RTL. The
+repairs added 34,021 hold buffers against 26,572 in the first layout.
 
 Netlist simulation
 ------------------

@@ -121,7 +121,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | control flood at the top: full control cells on every link into one adapter, data at full rate | no data lost, 129 control overruns counted, 99 % back 3.6 us after the flood (event-driven simulator) | zero data loss, every overrun counted | `make test TESTS=dv/sys_ci` (`ctrl_flood`) |
 | forged grants past the catch-up step, a forged report, and a forged grant behind a paused port | class resync counted and the flow back; only the forged flow loses cells, each counted (both simulators) | no other flow loses a cell | `make test` (`sys_ci:forged`, `forged_far`, `forged_pause`) |
 | control flood: full control cells at twice the share, and on every slot | none dropped; every dropped cell counted as a control overrun | | `make test TESTS=dv/unit/ctrl_engine` (`flood`) |
-| control message latency of a hot pair, 255 destinations pending | 412 cycles worst | 600 (stated bound) | same (`hot_pair`) |
+| control message latency of a hot pair, 255 destinations pending | 436 cycles worst | 600 (stated bound) | same (`hot_pair`) |
 | host transmit, 1,500-byte and 64-byte packets | 127.7 bytes and 2.00 packets per cycle | 128 bytes, 2 packets | `make test TESTS=dv/unit/egress_sched` (`tput1500`, `tput64`) |
 | latest start after pause, behind jumbo packets | 37 cycles | 64 | same (`pause_jumbo`) |
 | spray progress bound, flow dequeued within | with the links' hand-back: a wait of 74 cycles found, so 73 fails; 74 checked to depth 82 only, which covers waits that begin by cycle 6; no unbounded proof; with the hand-back ports tied off: 67 proved by induction (66 also proves, 65 fails) | a stated bound | `make formal-long` (`spray_progress-bmc`, `bound_cover`, `prove`), `make formal` (`spray_progress-tied_off`) |
@@ -131,7 +131,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | whole block at the slow corner, full build | 2,357,423 cells, 3,192 macros, 3.13 mm2, -973 ps (from `host_tx_pause_i` into the egress credit scheduler's rate sum) | no negative slack at 575 MHz | `make synth` (`doc/timing.rst`) |
 | units alone, pnr build, slow corner | on this landing's final RTL `chb_link_tx` +31 ps, `chb_reseq` +26, `chb_ctrl_resync` +5, `chb_reasm` +19, `chb_spray` +22, `chb_req_credit` +37 and `chb_egress_credit` 0 (meets); `chb_segmenter` +59 on its current RTL; the other units meet from earlier runs with their RTL unchanged | no negative slack at 575 MHz | the synthesis script on one unit (`doc/timing.rst`) |
 | resequencer alone, full build, slow corner | +26 ps, 87,335 cells, 256 macros, before this landing's intake and inference changes | no negative slack at 575 MHz | `make synth TOP=chb_reseq` |
-| layout, unit by unit, pnr build | `chb_segmenter` on the final RTL (+12.1 ps setup at the slow corner, +11.3 ps hold at the fast corner), and on their current RTL `chb_link_tx` (+96.6 ps setup), `chb_reseq` (+63.2), `chb_ctrl_resync` (+86.4), `chb_egress_credit` (+92.6), `chb_plane_health` (+203.3), `chb_regs` (+145.1), `chb_spray` (+114.0), `chb_link_rx` and `chb_voq_mgr`, pass at both corners with no DRC violation, each routed netlist proved equal to its RTL; `chb_reasm` routed with no DRC violation at -5.3 ps setup (slow corner) and -1.1 ps hold (fast corner), its proof unfinished; `chb_req_credit`, `chb_ctrl_engine`, `chb_egress_sched` and `chb_egress_check` not laid out | every net routed, no DRC, no negative slack at both corners | `make pnr` (`doc/timing.rst`) |
+| layout, unit by unit, pnr build | `chb_segmenter` on the final RTL (+12.1 ps setup at the slow corner, +11.3 ps hold at the fast corner), `chb_ctrl_engine` on its current RTL (+62.3 ps setup at the slow corner, +2.9 ps hold at the fast corner), and on their current RTL `chb_link_tx` (+96.6 ps setup), `chb_reseq` (+63.2), `chb_ctrl_resync` (+86.4), `chb_egress_credit` (+92.6), `chb_plane_health` (+203.3), `chb_regs` (+145.1), `chb_spray` (+114.0), `chb_link_rx` and `chb_voq_mgr`, pass at both corners with no DRC violation, each routed netlist proved equal to its RTL; `chb_reasm` routed with no DRC violation at -5.3 ps setup (slow corner) and -1.1 ps hold (fast corner), its proof unfinished; `chb_req_credit`, `chb_egress_sched` and `chb_egress_check` not laid out | every net routed, no DRC, no negative slack at both corners | `make pnr` (`doc/timing.rst`) |
 | CI script on a clean clone | 2,204 s on 8 cores with nothing beside it: lint 28 s, elaboration 23 s, `make test` 1,503 s (612 runs passing, 8 listed target misses, none failing; 10,937 s of CPU), coverage as listed, mutants 630 s (36 rows, 31 killed, 3 shown equivalent, 2 waived, none surviving), proofs 9 passing and 1 listed; 249 minutes of CPU in all, so 2 cores were not measured | 90 minutes on 2 cores, about 25 on 8 | `.ci/run` |
 
 ## Known issues
@@ -169,6 +169,6 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 | `formal:spray_progress-prove` | | No progress bound is proved with the links' hand-back: abc pdr had no answer in its 1,200 s limit (run with a bound of 73, which fails), and the restricted proof's rank invariant does not hold once handed-back cells take link turns. The proved bound of 67 holds only with the hand-back ports tied off; with the links a wait of 74 cycles is found and 74 is checked to depth 82 only. Outside CI (`make formal-long`). |
 | `coverage:cover` | | Cover point `c_ret_class_moved` of the spray scheduler (a handed-back cell whose link turned its offer to its other blocked cell in the cycle of the take) is hit by no Verilator run; seeds 21 to 26 of three hand-back runs of `dv/unit/spill` did not reach it either. The other 95 cover points are hit. |
 | `synth:block` | | The whole block misses 1,739 ps by 973 ps at full size, from `host_tx_pause_i` into the egress credit scheduler's sum of port rates, a path that meets in the unit alone at the pnr size; the block's other paths between units are not reported. |
-| `pnr:units` | | `chb_reasm` misses setup at the slow corner by 5.3 ps and hold at the fast corner by 1.1 ps after routing (best of two layouts), and its proof did not finish; `chb_req_credit`, `chb_ctrl_engine`, `chb_egress_sched` and `chb_egress_check` were not laid out. |
+| `pnr:units` | | `chb_reasm` misses setup at the slow corner by 5.3 ps and hold at the fast corner by 1.1 ps after routing (best of two layouts), and its proof did not finish; `chb_req_credit`, `chb_egress_sched` and `chb_egress_check` were not laid out. |
 | `ci:two_cores` | | The CI script was not timed on 2 cores. It used 249 minutes of CPU on 8 cores (`make test` alone 10,937 s), which on 2 cores would exceed the 90 minutes. |
 | `gate-sim:top` | | The netlist test of the top has not run on a netlist of the top. |
