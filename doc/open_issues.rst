@@ -330,27 +330,26 @@ Timing and layout
 -----------------
 
 ``synth:block``
-   ``make synth`` of the whole block at full size missed the clock by 327 ps on commit
-   abd5f6e, inside ``chb_link_tx`` from the queue entries through the header CRC to the
-   first beat, and by 96 ps from ``adapter_id_i`` to the counter of unsynced drops. Both
-   paths were changed. The whole block has not been synthesized since, because three
-   runs were stopped by the kernel for want of memory, so the paths that remain are not
-   known (``doc/timing.rst``, Whole block).
+   ``make synth`` of the whole block at full size misses the clock by 198 ps on commit
+   334bc19, in the VOQ manager's admission decision (``u_voq_mgr.u_admit.req_q`` to the
+   class counts ``priv_q``, ``shr_q`` and ``shr_total_q``). The decision takes the
+   reserve left to a request's class, the fit of both lanes and the new counts in one
+   cycle, and its counts are 15 bits wide at full size against 11 in the pnr build,
+   where the unit meets. From ports, ``host_tx_ready_i`` into the egress scheduler's
+   round-robin base misses by 21 ps and ``link_rx_data_i`` into the payload CRC check
+   by 9 ps. Synthesis shows four paths of each kind, so smaller misses are not known.
+   None of them was changed, and the control-cell engine's timing changes came after
+   that run (``doc/timing.rst``, Whole block).
 
 ``pnr:units``
-   ``make pnr`` lays the block out unit by unit (``doc/timing.rst``, Layout), with the
-   port delays counted from a flop of the unit at each corner. ``chb_segmenter``,
-   ``chb_link_tx``, ``chb_reseq``, ``chb_ctrl_resync``, ``chb_egress_credit``,
-   ``chb_plane_health``, ``chb_regs``, ``chb_spray``, ``chb_resync_gate``,
-   ``chb_link_rx`` and ``chb_voq_mgr`` pass on their current RTL at both corners with
-   every net routed, no DRC violation and each routed netlist proved equal to its RTL. ``chb_reasm`` routed
-   with no DRC violation but missed setup at the slow corner by 5.3 ps (the cell writer
-   to the write pins of a buffer RAM tile) and hold at the fast corner by 1.1 ps, and
-   its proof did not finish. A second layout with its repairs aimed past zero slack met
-   hold but missed setup by 81.7 ps on the same path, which needs a register in front of
-   each buffer bank (``doc/timing.rst``). ``chb_ctrl_engine`` passes on its current RTL
-   at both corners. ``chb_req_credit``, ``chb_egress_sched`` and ``chb_egress_check``
-   were not laid out.
+   ``chb_reasm`` misses in ``make pnr``: its last layout routed every net with no DRC
+   violation but missed setup at the slow corner by 5.3 ps (the cell writer to the write
+   pins of a buffer RAM tile, across a die of 667 um) and hold at the fast corner by
+   1.1 ps, and its proof did not finish. A trial with a write register in front of each
+   buffer bank missed setup by 91.9 ps, from the writer's cell register through the byte
+   shift and bank select to those registers, and was not kept. Splitting the byte shift
+   into its own stage, or a placement that keeps the buffer's tiles beside the writer,
+   was not tried. The other 15 units pass (``doc/timing.rst``, Layout).
 
 Weaknesses
 ----------
@@ -449,8 +448,7 @@ Weaknesses
   than its decision, so after h hand-backs of a flow its cells on the wire per live plane
   differ by up to 1 + 2h (``doc/voq_spray.rst``). The balance property holds for
   decisions. The path from a link's hand-back through the spray's held cell into another
-  link's queue crosses units and is timed only by a synthesis of the whole top, which was
-  not run. The control-cell engine still places control cells on a link in a long stall,
+  link's queue crosses units and is timed only by the synthesis of the whole top. The control-cell engine still places control cells on a link in a long stall,
   where they wait for the PCS. With the link transmitters driving the hand-back ports,
   the progress proof finds a wait of 74 cycles, in which a handed-back cell takes one
   turn of the flow's link (``doc/formal.rst``, case F5). A bound of 74 is checked only

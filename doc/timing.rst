@@ -380,591 +380,290 @@ Whole block
 
 ``make synth`` synthesizes the whole block at full size (16K ingress cells, 16K egress
 granules, 8K resequencer entries) with the macros, at the same corner and with the
-same constraints. It completes on the project's machine (23 GB).
+same constraints. It needs about 8.5 GB at its peak and was stopped by the kernel for
+want of memory whenever other jobs held more than about 15 GB of the machine's 24 GB.
+
+The last run, on commit 334bc19 (the RTL of this landing but the control-cell engine's
+timing changes), took 39 minutes with 4 threads on a loaded machine: 2,426,521 cells,
+3,192 macros, 3,134,262 um2, and it misses the clock by 198 ps. The estimate reports the
+latest paths of each kind:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 14 14 14 14
+   :widths: 40 40 20
 
-   * - RTL
-     - cells
-     - macros
-     - area
-     - slack
-     - run
-   * - before the pipelined segmenter pool
-     - 1,905,194
-     - 2,907
-     - 3,292,262
-     - -10,568
-     - 19 min, 6.2 GB, 2 threads
-   * - multicast search in one stage
-     - 2,057,605
-     - 2,939
-     - 3,325,277
-     - -9,703
-     - 16 min, 8.2 GB, 4 threads
-   * - registered flush and parse stage, before the egress check
-     - 2,106,382
-     - 2,968
-     - 3,340,154
-     - -1,665
-     - 7.5 min, 8.2 GB, 4 threads
-   * - rate sum over one register (commit b773da5)
-     - 2,357,423
-     - 3,192
-     - 3,128,296
-     - -973
-     - 10.4 min, 4 threads
-   * - rate sum over three registers (commit abd5f6e)
-     - 2,433,793
-     - 3,192
-     - 3,134,902
-     - -327
-     - 27 min, 8.5 GB, 4 threads
+   * - from
+     - to
+     - slack (ps)
+   * - ``u_voq_mgr.u_admit.req_q``
+     - ``u_voq_mgr.u_admit.priv_q``, ``shr_q``, ``shr_total_q``
+     - -198 to -164
+   * - ``host_tx_ready_i``
+     - ``u_egress_sched.u_arb.base_q``
+     - -21
+   * - ``link_rx_data_i``
+     - ``g_link[*].u_link_rx.pay_bad_q``
+     - -9 to -3
+   * - ``psel_i``
+     - ``prdata_o``
+     - 201
 
-In the first two runs the worst path runs in the segmenter from ``u_beats.rd_ptr_q`` to
-the multicast destination list of parse (``u_parse.mc_dests_q``), and the 20 worst
-endpoints of the second run are the closes of the pool's allocation stage
-(``u_pool.u_alloc.close_q``). Once one path misses by that much, synthesis aims at what
-it can reach for the whole block, so these runs say little about the paths of the other
-units, which meet the clock alone (``make synth-units``).
-
-The last run took the RTL with the flush registered at the segmenter's port, the stage
-between parse and the request stage, the separate receive slots and control receive
-queue, and the credit loop changes, but not yet the arrival check of the egress credit
-scheduler (``chb_egress_check``) or the split of ``chb_egress_credit``. Its worst path
-is the segmenter pool's placement, from ``u_segmenter.u_pool.u_stage.rd_ptr_q`` to
-``u_segmenter.u_pool.u_place.open_q[38]``, at -1,665 ps, the same path that misses in
-the segmenter alone (-1,546 ps). Synthesis reports only the worst path of the block, so
-paths between units that miss by less are not shown by this run. It needs about 8.2 GB
-and was stopped three times by the kernel for want of memory while other jobs held
-14 to 16 GB of the machine, so it must run with about 9 GB free.
-
-The run of commit b773da5 missed by 973 ps, from the port ``host_tx_pause_i`` into the
-egress credit scheduler's sum of port rates (``u_egress_credit.u_sched.rate_sum_q``).
-That sum is now built over three registers.
-
-The run of commit abd5f6e misses by 327 ps. Its worst paths run inside ``chb_link_tx``,
-from the queue entries (``entry_q``) through the header CRC to the first beat
-(``data_q``). The loop of the CRC was built there as a chain of about 35 gates, against
-about 25 in the unit alone, where the same path meets with 31 ps, and the launching flops
-start 139 ps down the block's clock tree. The worst path from a port runs from
-``adapter_id_i`` to the counter of data cells dropped for an unsynchronized pair
-(``u_regs.counter_q``, slot 52) at -96 ps. It passes the compare with the strap that marks
-the pair of the adapter with itself (``chb_ctrl_resync``), the pick of each link's source
-in the pair mask, the count of the eight drops and the counter's sum. Output paths meet
-with at least 114 ps (``penable_i`` to ``prdata_o``).
-
-Two changes followed:
-
-* ``chb_link_tx`` takes each bit of the header CRC as the parity of the header bits that
-  reach it. In the unit alone the header path has left the four worst paths from register
-  to register, the worst of which now has 320 ps (``rest_q`` to ``data_q``), and the unit
-  meets with 3 ps on a path from ``tx_ready_i``.
-* ``chb_ctrl_resync`` decodes the strap into flops (``self_hot_q``), so the pair mask
-  comes from registers. Link receive holds data cells until the init walks end, long
-  after these flops have taken the strap. The unit alone meets with 7 ps (76,826 cells).
-
-The whole block has not been synthesized since these changes, so whether it meets the
-clock is not known. Three runs of ``make synth`` on them were stopped by the kernel for
-want of memory after 7, 8 and 14 minutes, and three on commit abd5f6e after 2 to 10
-minutes, while other jobs held 15 to 20 GB of the machine. The run that completed needed
-8.5 GB at its peak.
+The first is the admission decision of the VOQ manager: the class reserve left to the
+request's class, the shared head, the fit of both lanes and the counts that take the
+admitted cells, all in one cycle. At full size the counts are 15 bits wide against 11
+in the pnr build, where the unit meets. The second runs from the port through the
+egress scheduler's port pick to its round-robin base, and the third from the port
+through the payload CRC of a beat to the check of the link's cell. Synthesis reports
+four paths of each kind, so paths that miss by less are not known. None of the three
+has been changed. The control-cell engine's changes of this landing were not in the
+run, and the block has not been synthesized since.
 
 Layout
 ------
 
 The block is far past 40,000 cells, so ``make pnr`` lays it out unit by unit, in the
-pnr build (1K-cell buffers) with the RAM macros. Each unit of ``PNR_UNITS`` is
-synthesized as ``make synth-units`` does it, taken through the stock
-OpenROAD-flow-scripts flow on ASAP7 with ``syn/config.mk`` and ``syn/chb.sdc``, and
-its routed netlist is proved equal to its RTL. The ports of a unit take the port
-budgets of the block, as in ``make synth-units``. The settings are the same for every
-unit but ``chb_reseq``, ``chb_segmenter`` and ``chb_ctrl_engine``:
+pnr build (1K-cell buffers) with the RAM macros. By default it takes every module that
+the top instantiates, two at a time with four cores each, the longest first. Each unit
+is synthesized as ``make synth-units`` does it, taken through the stock
+OpenROAD-flow-scripts flow on ASAP7 with ``syn/config.mk`` and ``syn/chb.sdc``, and its
+routed netlist is proved equal to its RTL. The top holds only instances and wires, so
+the layouts cover all of its logic, and the paths between units are timed by
+``make synth``. At the end ``make pnr`` runs the netlist test of the top (Netlist
+simulation) on the netlist of ``make synth``. The target fails if any unit or that test
+fails.
 
-* the core is square, 45% full, with a margin of 2 um, and placement aims at a density
-  of 0.60;
-* pins may take every track, because a unit has up to about 4,000 ports;
-* the flow runs at the slow corner (WC) and reads the fast corner (BC) as well, and
-  the RAM macros, with a halo of 2 um, take their one Liberty corner at both;
-* the macros are read through views that ``syn/macro_lef.py`` writes for each unit,
-  in which the obstructions of a macro cover its whole outline (``chb_reseq`` below);
-* ``chb_reseq`` has a halo of 5 um around its macros and a utilization of 25%, to
-  leave channels between its 88 register-file macros;
-* the timing repairs of ``chb_segmenter`` aim 15 ps past zero at hold, because
-  detailed routing took 10 ps of hold at the fast corner from a path that the repair
-  after global routing had left at 7.8 ps, and the unit missed hold by 2.2 ps;
-* ``chb_ctrl_engine`` has a utilization of 12%, because its 34,624 ports need a die
-  of about 460 um, and its timing repairs aim 15 ps past zero at hold (below);
-* after the floorplan, ``syn/port_delays.tcl`` has the port delays count from a flop
-  of the unit (Constraints);
-* after the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with up to 40%
-  of buffers, because the stock repair stopped at its limit on the port bits while
-  the ports were timed against ``clk_io``;
-* after routing, ``syn/final_checks.tcl`` reports setup and hold at each corner on
-  the extracted wires, and counts the signal nets of two pins or more that have no
-  wire.
+The ports of a unit take the port budgets of the block. After the floorplan,
+``syn/port_delays.tcl`` counts the port delays from a flop of the unit (Constraints).
+After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with up to 40% of
+buffers. After routing, ``syn/final_checks.tcl`` reports setup and hold at each corner
+on the extracted wires and counts the signal nets that have no wire.
+``syn/layout_report.py`` reads those reports and the flow's metrics, and fails where a
+report is missing. A unit passes with every net routed, no DRC violation left by the
+router, no negative setup or hold slack at either corner, and an equivalence proof of
+its routed netlist that ends with exit 0.
 
-``syn/layout_report.py`` reads those reports and the flow's metrics, prints the
-figures of a unit, and fails where a report is missing. A unit passes with every net
-routed, no DRC violation left by the router, no negative setup or hold slack at
-either corner, and an equivalence proof of its routed netlist (exit 0 only). Slack is
-in ps, area in square microns without fill, and cells count every standard cell of the
-routed netlist (buffers and taps included).
+Every unit takes the same settings: a square core, 45% full, a margin of 2 um, a
+placement density of 0.60, pins on every track, and the RAM macros with a halo of 2 um,
+read through views (``syn/macro_lef.py``) whose obstructions cover the whole outline,
+because the router had left wires on the free strip at the pin edge of the register
+files. The exceptions, each for a fault that a layout showed:
+
+* ``chb_reseq`` has a halo of 5 um and a utilization of 25%, for routing channels
+  between its 88 register-file macros;
+* ``chb_ctrl_engine`` has a utilization of 12% (a die of about 460 um), because its
+  34,624 ports need a perimeter of 1,662 um, and its hold repairs aim 15 ps past zero;
+* ``chb_segmenter``'s hold repairs aim 15 ps past zero, because detailed routing took
+  10 ps of hold from a path that the repair after global routing had left at 7.8 ps;
+* ``chb_egress_credit`` places at a density of 0.50, because a layout at 0.60 left
+  3,598 overflows in global routing in the middle of the die and 73 DRC violations.
+
+The table gives the last layout of each unit. Slack is in ps, area in square microns
+with the macros, and cells count every standard cell of the routed netlist.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 7 8 7 7 7 7 7 6 7 8 12
+   :widths: 17 17 9 8 7 7 7 7 7 6
 
    * - unit
-     - attempt
+     - RTL
      - cells
      - area
      - setup WC
      - hold WC
      - setup BC
      - hold BC
-     - DRC
-     - unrouted
      - proof
      - result
-   * - ``chb_link_tx``
-     - 6
-     - 34,769
-     - 4,634
-     - 96.6
-     - 12.1
-     - 427.1
-     - 7.4
-     - 0
-     - 0
-     - proved
-     - pass
-   * - ``chb_link_rx``
-     - 4
-     - 41,027
-     - 5,379
-     - 47.8
-     - 36.2
-     - 737.0
-     - 11.0
-     - 0
-     - 0
-     - proved
-     - pass
-   * - ``chb_plane_health``
-     - 6
-     - 27,963
-     - 3,739
-     - 203.3
-     - 9.5
-     - 693.0
-     - 1.9
-     - 0
-     - 0
-     - proved
-     - pass
-   * - ``chb_regs``
-     - 6
-     - 36,940
-     - 5,155
-     - 145.1
-     - 16.0
-     - 445.4
-     - 8.3
-     - 0
-     - 0
-     - proved
-     - pass
-   * - ``chb_ctrl_resync``
-     - 6
-     - 94,270
-     - 12,350
-     - 86.4
-     - 14.8
-     - 380.5
-     - 11.8
-     - 0
-     - 0
-     - proved
-     - pass
-   * - ``chb_voq_mgr``
-     - 4
-     - 103,168
-     - 119,015
-     - 69.5
-     - 15.9
-     - 688.2
-     - 7.9
-     - 0
-     - 0
-     - proved
-     - pass
-   * - ``chb_reseq``
-     - 6
-     - 82,931
-     - 32,183
-     - 63.2
-     - 36.8
-     - 372.6
-     - 13.5
-     - 0
-     - 0
-     - proved
-     - pass
-   * - ``chb_spray``
-     - 5
-     - 336,046
-     - 50,508
-     - 114.0
-     - 10.6
-     - 514.2
-     - 5.2
-     - 0
-     - 0
-     - proved
-     - pass
-   * - ``chb_egress_credit``
-     - 6
-     - 193,039
-     - 55,612
-     - 92.6
-     - 12.7
-     - 427.9
-     - 10.5
-     - 0
-     - 0
-     - proved
-     - pass
-
-   * - ``chb_ctrl_engine``
-     - 8
-     - 228,832
-     - 34,728
-     - 62.3
-     - 14.8
-     - 366.6
-     - 2.9
-     - 0
-     - 0
-     - proved
-     - pass
    * - ``chb_segmenter``
-     - 7
+     - b773da5
      - 538,644
      - 146,154
      - 12.1
      - 42.3
      - 400.6
      - 11.3
-     - 0
-     - 0
+     - proved
+     - pass
+   * - ``chb_spray``
+     - 73876a6
+     - 336,046
+     - 50,508
+     - 114.0
+     - 10.6
+     - 514.2
+     - 5.2
+     - proved
+     - pass
+   * - ``chb_voq_mgr``
+     - 18801e5
+     - 103,168
+     - 119,015
+     - 69.5
+     - 15.9
+     - 688.2
+     - 7.9
+     - proved
+     - pass
+   * - ``chb_req_credit``
+     - b773da5
+     - 192,143
+     - 55,006
+     - 110.1
+     - 16.7
+     - 415.5
+     - 10.0
+     - proved
+     - pass
+   * - ``chb_link_tx``
+     - 334bc19
+     - 36,033
+     - 4,691
+     - 230.7
+     - 12.2
+     - 454.1
+     - 4.3
+     - proved
+     - pass
+   * - ``chb_link_rx``
+     - 18801e5
+     - 41,027
+     - 5,379
+     - 47.8
+     - 36.2
+     - 737.0
+     - 11.0
+     - proved
+     - pass
+   * - ``chb_ctrl_engine``
+     - 53369bc
+     - 228,832
+     - 34,728
+     - 62.3
+     - 14.8
+     - 366.6
+     - 2.9
+     - proved
+     - pass
+   * - ``chb_ctrl_resync``
+     - 334bc19
+     - 88,724
+     - 12,124
+     - 183.0
+     - 26.8
+     - 664.0
+     - 12.8
      - proved
      - pass
    * - ``chb_resync_gate``
-     - 8
-     - 3,217
-     - 341
-     - 27.6
-     - 6.4
-     - 341.5
-     - 5.1
-     - 0
-     - 0
+     - 6548840
+     - 2,797
+     - 296
+     - 71.1
+     - 14.4
+     - 369.6
+     - 9.9
+     - proved
+     - pass
+   * - ``chb_egress_check``
+     - b773da5
+     - 8,324
+     - 5,131
+     - 86.8
+     - 47.0
+     - 380.6
+     - 10.9
+     - proved
+     - pass
+   * - ``chb_egress_credit``
+     - f2160ea
+     - 194,874
+     - 56,007
+     - 91.0
+     - 31.1
+     - 431.6
+     - 9.2
+     - proved
+     - pass
+   * - ``chb_reseq``
+     - 18801e5
+     - 82,931
+     - 32,183
+     - 63.2
+     - 36.8
+     - 372.6
+     - 13.5
+     - proved
+     - pass
+   * - ``chb_reasm``
+     - 61b0924
+     - 
+     - 
+     - -5.3
+     - 
+     - 
+     - -1.1
+     - not finished
+     - miss
+   * - ``chb_egress_sched``
+     - b773da5
+     - 173,114
+     - 22,149
+     - 85.8
+     - 16.2
+     - 635.6
+     - 5.0
+     - proved
+     - pass
+   * - ``chb_plane_health``
+     - 18801e5
+     - 27,963
+     - 3,739
+     - 203.3
+     - 9.5
+     - 693.0
+     - 1.9
+     - proved
+     - pass
+   * - ``chb_regs``
+     - 18801e5
+     - 36,940
+     - 5,155
+     - 145.1
+     - 16.0
+     - 445.4
+     - 8.3
      - proved
      - pass
 
-The sixth round laid out the units whose RTL or scripts had changed since the fifth, on the
-RTL of that time with the current scripts: ``chb_egress_credit``, ``chb_reseq``,
-``chb_ctrl_resync``, ``chb_plane_health`` and ``chb_regs`` in one call of ``make pnr``
-with three layouts at once (1,836 s, 793 s, 1,160 s, 259 s and 321 s from synthesis to
-proof, peak memory 4.5 GB for ``chb_egress_credit`` and at most 2.2 GB for the others),
-and ``chb_link_tx`` alone (331 s). ``chb_egress_credit`` had missed setup at WC by
-31.3 ps in a first layout of this round, from the DWRR pointer of its grant scheduler
-through the class choice and the round robin over 256 sources to ``u_sched.req_src_q``.
-The round robin of each class now runs beside the class choice, and the unit meets with
-92.6 ps. ``chb_spray`` was laid out in the fifth round on the RTL it has now, and
-``chb_link_rx`` and ``chb_voq_mgr`` in the fourth, with their RTL unchanged since.
+Every layout in the table routed every net with no DRC violation. The RTL column is
+the commit whose RTL the layout ran on. The RTL of every unit is unchanged since that
+commit. The rows of ``chb_segmenter``, ``chb_spray``, ``chb_voq_mgr``, ``chb_link_rx``,
+``chb_reseq``, ``chb_plane_health``, ``chb_regs`` and ``chb_reasm`` come from layouts
+run with earlier versions of the scripts, and were not run again with the current ones.
+The layout of commit b773da5's ``chb_link_rx``, ``chb_plane_health``, ``chb_regs``,
+``chb_reseq`` and ``chb_voq_mgr`` also passed in one call of ``make pnr`` with the
+current settings of those units. No call of ``make pnr`` has taken all sixteen units
+at once.
 
-The seventh round laid out ``chb_segmenter``, the only unit whose RTL changed since the
-sixth, on the final RTL by ``make pnr PNR_UNITS=chb_segmenter PNR_CORES=4
-SYN_THREADS=3``: 84 s in synthesis, 1,037 s in layout and 295 s in its proof, with a
-peak of 11.0 GB in the proof. The wrapper ``chb_ram_1p`` also changed, but it maps the
-RAMs of ``chb_voq_mgr`` and ``chb_reasm`` to the same tiles as before, so their rows
-stand. The segmenter's worst setup path at WC ends in the cell buffer's lane carry
-(``u_cellbuf.carry_q``) and its least hold at BC is on the write data of the
-replication buffer's register files. Its multicast group table takes 128
-``fakeram7_256x32`` tiles (Measurement above), and the die is
-554 um square. A first layout of the unit on the same RTL, before parse ended a beat's
-work at a piece that runs past it, also passed (13.6 ps of setup at WC, 14.0 ps of hold
-at BC). Two trial layouts before the segmenter's timing changes, on 1,002 um dies with
-the table in ``fakeram7_256x256`` tiles, routed with no DRC violation but missed setup
-at WC by 383.4 and 345.6 ps, in parse, in the cell buffer's writes and reads across the
-spread register files, in planning and the request stage, and on the software access of
-the group table. The floorplan reports about 360 places where a power strap on M4 meets
-a macro's edge with no via to M5 (PDN-0110); every macro keeps inner straps for both
+The proofs ran in mode ``replace`` with the stages of synthesis as hints. Where the
+reference holds an x constant, the proof lets an x of the RTL take any value
+(``golden_x: dont_care``), and otherwise not. The macros are black boxes in the
+reference and in the stages, so a proof compares them at their pins.
+
+``chb_reasm`` misses. Its last layout on its current RTL routed every net with no DRC
+violation but missed setup at WC by 5.3 ps, from ``u_writer.c_admitted_q`` to the write
+pins of a RAM tile of the egress buffer, and hold at BC by 1.1 ps between two entries
+of the reader's chunk queue, and its proof did not finish before the disk filled. The
+macro placer spreads the buffer's 32 RAM tiles and the unit's 210 register files over
+a die of 667 um, so the write data of the buffer crosses the die. A trial with a write
+register in front of each bank, held while a read takes the bank, moved the miss to the
+path from the writer's cell register to those registers (-91.9 ps at WC, hold met at
+both corners, 2 hours of layout) and was not kept. A placement that keeps the buffer's
+tiles beside the writer was not tried.
+
+``chb_segmenter``'s floorplan reports about 360 places where a power strap on M4 meets
+a macro's edge with no via to M5 (PDN-0110). Every macro keeps inner straps for both
 nets, and no check of the power grid was run.
-
-The eighth round laid out ``chb_resync_gate`` on the current RTL by ``make pnr
-PNR_UNITS=chb_resync_gate PNR_CORES=2 SYN_THREADS=2``: 2 s in synthesis, 97 s in layout
-and 7 s in its proof (``golden_x: free``), with a peak of 0.4 GB, on a die of 30 um.
-Its worst setup path at WC is the count of dropped cells described in Paths that miss
-the clock.
-
-The column attempt tells which of eight rounds of ``make pnr`` a row comes from. In the
-first, a unit took 8 to 20 minutes from synthesis to proof with 2 cores for layout, on a
-machine with a load of 15 to 60. The row of ``chb_plane_health`` is its second layout
-of that round, with the hold hook. The second round laid out ``chb_link_rx``,
-``chb_regs`` and ``chb_reseq`` again, one at a time with 2 cores, after the changes
-below. ``chb_link_rx`` took 3 minutes, ``chb_regs`` 4 and ``chb_reseq`` 10 up to the
-end of detailed routing. The third round laid out ``chb_ctrl_resync``, ``chb_voq_mgr``
-and ``chb_reseq``, one at a time with 2 cores, on the RTL of commit 4b82405 (the last
-change to ``rtl/`` before that round). The rows come from one call of ``make pnr``
-with these three units and the scripts as they are now, which took 290 s, 386 s and
-196 s from synthesis to proof, and gave the same figures as the first layouts of the
-round. The area of ``chb_voq_mgr`` and ``chb_reseq`` includes their macros (104 and 88).
-
-Every proof ran in mode ``replace`` with the stages of synthesis as hints and ended
-with exit 0. The references of ``chb_link_tx`` and ``chb_link_rx`` hold an x
-constant, so their proofs let an x of the RTL take any value (``golden_x:
-dont_care``). Those of ``chb_regs`` and ``chb_plane_health`` hold none and ran with
-``golden_x: free``. In the third round the references of ``chb_ctrl_resync`` and
-``chb_reseq`` hold an x constant and that of ``chb_voq_mgr`` none. The macros are
-black boxes in the reference and in the stages of synthesis, so a proof compares them
-at their pins and says nothing of their contents. In the first layout of
-``chb_voq_mgr`` with the new macro views, the reference could not be written because
-it did not yet read the macros (exit 4).
-
-* ``chb_link_rx`` missed hold at the fast corner by 51.6 ps in the first round, on
-  outputs only (``data_cell_o``), and the first layout of ``chb_plane_health`` missed
-  by 46.2 ps on ``ev_o`` and ``reach_o``. The virtual clock of the ports takes one
-  latency for both corners, that of the slow corner's tree (about 160 ps against about
-  100 ps at BC), so at BC an output is checked against a neighbour whose clock comes
-  later than its own would. The stock hold repair after the clock tree stopped at its
-  buffer limit on the input bits, and ``syn/hold_repair.tcl`` repairs hold once more
-  with up to 40% of buffers. In the second round that repair added 17,051 hold buffers
-  to the 8,000 of the stock repair, and ``chb_link_rx`` met hold at both corners. The
-  buffers cost area (65,543 cells and 7,431 um2, against 47,868 and 5,616 in the first
-  round). Port delays per corner were not needed to meet hold and were not made.
-* ``chb_regs`` missed setup at the slow corner by 32.9 ps in the first round, from
-  ``paddr_i`` to ``prdata_o``. The read data was decoded from the address in the access
-  phase, so the path spent both port budgets (1,040 ps of 1,739 ps). The read data
-  and the error flag are now decoded in the setup phase and registered at its end
-  (register note), which keeps accesses free of wait states. In the second round the
-  worst setup path at WC is the command strobe ``mcg_req_valid_o`` (58.2 ps), and
-  ``prdata_o`` meets with 81.3 ps.
-* ``chb_reseq`` (35,912 cells and 88 register-file macros after synthesis) was stopped
-  in the first round after 36 minutes, with 5,098 DRC violations after the sixth pass
-  of detailed routing, and global routing had reported wires short of tracks between
-  the macros. With the wider halo and the lower utilization the die is 349 um square,
-  and global routing found no edge short of tracks. Detailed routing still ended after
-  four passes with 9,022 violations and unrouted nets, which the router placed at
-  fixed shapes. Nearly all of them (8,991) lie within 0.5 um of a macro, on the edge
-  that holds its pins (M4 spacing, end-of-line and shorts against the pins and the
-  obstruction of the macro), so more room between the macros did not cure them.
-* The first layout of ``chb_voq_mgr`` in the third round (72 register-file macros and
-  32 RAM macros) showed the same fault, and it was stopped in detailed routing at 5,461
-  violations. Of the 6,691 left after the fifth pass, 6,378 lay within 0.5 um of a
-  register-file macro and 7 at the RAM macros. 5,416 of them were on M4 within 0.2 um
-  of the pin edge, and 3,417 of these at the 78 pins of each macro (of 210) that lie
-  next to a supply rail. Both kinds of macro have their pins on M4 at one edge and
-  wide supply rails on M4 that end 0.048 um inside it. The M4 obstruction of the RAM
-  macros covers their whole outline, but that of the register file starts 0.1 um
-  inside the pin edge. The router took that strip as free, and its wires there came
-  within the 0.072 um that the rails need as wide metal. ``syn/macro_lef.py``
-  therefore writes views in which every obstruction covers the outline, as the RAM
-  macros have it, and layout reads these. The pins stay reachable from the edge, as
-  those of the RAM macros are.
-* With those views ``chb_voq_mgr`` routed with no violation (57 s of detailed
-  routing), and so did ``chb_reseq`` with its halo of 5 um and utilization of 25%.
-  ``chb_reseq`` misses setup at WC by 13.3 ps on outputs (``ev_o``) and by 6.0 ps on
-  write data of its context RAM. The output path runs from a read of a table macro,
-  whose clock arrives 277 ps after the source against 137 ps for the virtual clock of
-  the ports, through about 25 cells. A second layout with a higher price of area in
-  the timing repair gave the same figures, and its repair log kept the default price,
-  so the flow had not taken the setting up and it was dropped. A third, with the
-  common halo of 2 um and utilization of 45% (a die of 261 um against 349 um), also
-  routed with no violation, but missed setup at WC by 14.3 ps
-  (``ev_o`` and ``done_valid_o``) and hold at BC by 53.2 ps on ``arr_ready_o`` and
-  ``flush_ready_o``, so the wider halo and lower utilization stay. In the fourth round,
-  on later RTL and with the port delays on a flop of the unit, it meets setup at WC
-  with 91.8 ps.
-* The rows of the first three rounds were taken with the ports timed against
-  ``clk_io`` (the scripts of commit 6488677), and those of the fourth with the port delays counted from a flop of the
-  unit (Constraints). A unit laid out again with the current scripts needs fewer hold
-  buffers, and its port paths at the slow corner move by up to the skew of its tree.
-
-The fourth round laid out ``chb_egress_credit``, ``chb_spray``, ``chb_link_tx``,
-``chb_reseq``, ``chb_ctrl_resync``, ``chb_link_rx`` and ``chb_voq_mgr`` on the RTL of
-commit 18801e5 with the current scripts, on a machine with a load of 25 to 50. Each of
-the first two had a call of ``make pnr`` of its own, the other five shared one, and two
-layouts ran at once.
-``chb_link_rx`` needs 24,516 fewer cells than in the second round, most of them hold
-buffers. ``chb_link_tx`` now has 161.4 ps of
-setup at WC (0.6 ps in the first round), with 6,289 fewer cells, and ``chb_reseq``
-91.8 ps (it had missed by 13.3 ps), its worst path now ending at the write data of its
-context RAM. Its
-worst setup path at WC runs inside the unit, from the scheduler's rate sum
-(``u_sched.rate_sum_q``), and its two paths from input to output (below) meet setup and
-hold at both corners with room. In the layout before the port delay hook, on the same
-RTL, the repair after the clock tree inserted 25,239 hold buffers for 2,774 endpoints,
-and it now inserts 231 for 50 (and 729 for 5 after global routing). The run of each unit is given below, in the figures that
-``make pnr`` writes (wall time from synthesis to proof, and the peak resident memory of
-the largest process of any step).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 14 14 14 14 22
-
-   * - unit
-     - synthesis
-     - layout
-     - proof
-     - peak memory
-     - machine load
-   * - ``chb_egress_credit``
-     - 106 s
-     - 1,079 s
-     - 674 s
-     - 4.4 GB (proof)
-     - 30 to 50 on 8 cores
-   * - ``chb_link_tx``
-     - 39 s
-     - 389 s
-     - 60 s
-     - 0.8 GB (proof)
-     - 25 to 35 on 8 cores
-   * - ``chb_reseq``
-     - 52 s
-     - 473 s
-     - 111 s
-     - 1.6 GB (layout)
-     - 25 to 35 on 8 cores
-   * - ``chb_ctrl_resync``
-     - 49 s
-     - 479 s
-     - 146 s
-     - 2.1 GB (proof)
-     - 25 to 35 on 8 cores
-   * - ``chb_link_rx``
-     - 6 s
-     - 132 s
-     - 14 s
-     - 0.7 GB
-     - 25 to 35 on 8 cores
-   * - ``chb_voq_mgr``
-     - 20 s
-     - 452 s
-     - 70 s
-     - 2.2 GB (layout)
-     - 25 to 35 on 8 cores
-
-``chb_reasm`` took 222 s (2.1 GB) in synthesis and 50 minutes from the floorplan to
-the end of the clock tree, with 4.6 GB at the clock tree, at the same load. No unit
-needed more than 4.9 GB (``chb_spray`` in the fifth round), so ``make pnr PNR_JOBS=2``
-(two units at once with ``PNR_CORES`` cores each) fits in 12 GB. The order of ``PNR_UNITS`` is the order in
-which units start, so the longest (``chb_reasm``, then ``chb_spray`` and
-``chb_egress_credit``) should come first.
-
-* ``chb_egress_credit`` has two paths from input to output. ``rsy_op_ready_o`` is high
-  when ``rsy_op_valid_i`` is and ``report_valid_i`` is not, because a report takes the
-  message lane first. ``rsy_rel_ready_o`` is high when ``rsy_rel_valid_i`` is and
-  ``done_valid_i`` is not, for the same reason in the release lane. The ready of each
-  resync port thus depends on the valids of two ports. Timed against ``clk_io``, the
-  first layout missed hold at BC by 2.6 ps on both. There the hold buffers at BC had
-  to cover the latency of the slow corner's tree, and after the clock tree they left
-  1.4 ps of setup at WC on ``rsy_op_ready_o``. With the port delays on a flop of the
-  unit, both paths meet setup and hold at both corners (414.5 ps of setup at BC on
-  ``rsy_rel_ready_o`` is the least of the unit at that corner). They still spend both
-  port budgets in one cycle, which is a question for the design of the resync ports.
-* ``chb_spray`` was laid out alone in the fifth round, on the RTL of commit 73876a6 with
-  the current scripts, by ``make pnr PNR_UNITS=chb_spray PNR_PROOF_SECONDS=5400`` on a
-  machine with a load near 28. It took 177 s in synthesis (257,354 cells and 32 macros,
-  +22 ps), 1,456 s in layout and 393 s in its proof, with a peak of 4.9 GB in layout.
-  The unit takes a handed-back cell on a registered ``ret_ready_o`` (spray note, section
-  Handed-back cells), and its cell buffer loads on every expected answer, so
-  ``deq_rsp_valid_i`` drives ``dep_valid_o`` and little else. Its paths from input to
-  output are feed-throughs of the departure and of the stamp into ``tx_cell_o``. The
-  worst setup path at WC runs inside the unit, from the slot's link number (``link_q``)
-  through the arbiter's round-robin masks to ``u_arb.upper_q``, and the least hold at BC
-  is from ``deq_rsp_i`` into the cell buffer. The repair after the clock tree inserted
-  110 hold buffers for 29 endpoints, and that after global routing 4,574 for 598. The
-  proof ran with ``golden_x: free``.
-* ``chb_reasm`` (360,803 cells with 242 macros in synthesis, +37 ps) has a die of
-  667 um. The macro placer spreads its 210 register files and the 32 RAM tiles of the
-  egress buffer over the die, and the cells of each stage lie in the rows between them.
-  Its third-round layout was stopped after the clock tree at -703.7 ps of setup at WC on
-  3,133 endpoints. Laid out again to global placement on the same RTL, it was timed on
-  estimated wires before any repair, and its worst paths spend most of their time in
-  wires of several hundred microns:
-
-  - from ``cell_valid_i`` through the pick of a link to the first header stage of the
-    cell writer (-889 ps) and to ``cell_ready_o`` (-691 ps), a path from input to
-    output whose select reached the cells of all eight links, with their pins around
-    the die. The writer now picks the link from the valids of the cycle before (commit
-    29a79ed), so the ready comes from registers and the select is known early;
-  - from the write stage of the writer (the granule count, the bank choice and the
-    write select) to the write data of the buffer's RAM tiles (-880 ps), with about
-    1,100 ps in repeaters. This needs a register in front of each bank, beside its
-    tiles, and a rule for a read that meets a held write, because the banks have one
-    port and reads go first. It is not done;
-  - in the second layout, on the new RTL, from one header stage of the writer to the
-    next (-664 ps) and from the enable register of the unit (``ready_q``) to the intake
-    (-777 ps), also across the die, and the RAM write data at up to -1,318 ps.
-
-  A placement that keeps the buffer's tiles together beside the writer, or a smaller
-  die, was not tried. The second layout, on the RTL of commit 29a79ed with the current
-  scripts, ended the clock tree at -156.2 ps of setup at WC on 831 endpoints (TNS
-  -15.0 ns), against -703.7 ps before. Its worst paths there run from one header stage
-  of the writer to the next (``u_writer.p_q``, -156 ps), to the buffer's free count
-  (``u_buffer.credit_q``, -112 ps), to the write stage (-74 ps) and to the RAM write
-  data (-66 ps), and ``cell_ready_o`` meets with 28.9 ps. That layout was not routed
-  to the end or proved.
-
-  In the sixth round, on the final RTL, a layout routed every net with no DRC violation
-  in 8,052 s (7.8 GB peak) and missed setup at WC by 5.3 ps, from ``u_writer.c_admitted_q``
-  to the write pins of a RAM tile of the buffer, and hold at BC by 1.1 ps, between two
-  entries of the reader's chunk queue. Its proof ended with exit 2 when the machine's disk
-  filled, so it is not counted. A second layout with the reassembler's setup repair
-  aimed 20 ps and its hold repair 10 ps past zero met hold at both corners but missed
-  setup at WC by 81.7 ps (TNS -3.7 ns), from the writer's cell register
-  (``u_writer.c_buf_q``) to the write pins of a RAM tile, so those margins were taken
-  back. The write path needs the register in front of each bank described above.
-
-The eighth round laid out ``chb_ctrl_engine`` alone, by ``make pnr
-PNR_UNITS=chb_ctrl_engine PNR_JOBS=1 PNR_CORES=3 SYN_THREADS=3``. Its 34,624 ports give
-it a die of about 460 um at 12% utilization (``syn/config.mk``). A first layout, on the
-RTL before this round, routed with no DRC violation and was proved, but missed setup at
-WC by 441.5 ps (15,967 endpoints) and hold at BC by 1.5 ps. Its failing paths were:
-
-* from ``rx_valid_i`` through the receive queue's link pick and cell select, and then
-  about 650 ps of repeaters, to the write data of the queue's register-file tiles;
-* from ``u_tx.link_valid_q`` through the live test of every destination, the round
-  robin over 256 destinations and the read of ``pair_synced_i`` to ``u_tx.rpt_done_q``
-  and ``u_tx.gnt_done_q`` (about 40 cells, -403 ps), a path that synthesis had put at
-  28 ps;
-* from ``reach_i`` through the link pick to the enables of the 14,432 bits of
-  ``u_tx.link_cell_q``, which global routing left at -449 ps.
-
-The receive queue now registers the picked cell before its tiles, and the transmit side
-chooses the urgent head and the next normal destination a cycle ahead, registers the
-answers of the credit units before it counts them, and writes a new cell into every free
-cell buffer, so that the link choice drives only the valid flags (Control-cell engine
-in Credit loop). Synthesis of the unit gives 122,105 cells and meets with 1 ps, because
-it sizes every path to the clock. A run of the same script that aimed at 91% of the
-period also met, with 33 ps to spare, which puts the unit's margin before wires at about
-150 ps. That run is not part of ``make pnr``.
-
-On that RTL a first layout (2,043 s, peak 3.5 GB, 221,721 cells) met setup at both corners, with
-56.3 ps at WC from ``reach_i`` through the placement's link pick to
-``u_tx.link_valid_q``, but missed hold by 5.1 ps at WC on the message registers behind
-the credit units' ports and by 5.5 ps at BC on the write data of the receive queue. The
-unit's hold repairs now aim 15 ps past zero. The second layout, in the row above, took
-59 s in synthesis, 2,116 s in layout and 156 s in its proof, with a peak of 3.6 GB. It
-routed every net with no DRC violation, met setup at WC with 62.3 ps on the same path
-and hold at BC with 2.9 ps, and its routed netlist was proved equal to the RTL. The
-repairs added 34,021 hold buffers against 26,572 in the first layout.
 
 Netlist simulation
 ------------------
