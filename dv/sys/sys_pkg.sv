@@ -13,6 +13,8 @@ package sys_pkg;
   localparam int unsigned BinCycles = 16;
   localparam longint FloodDrain = 256;  // a full control receive queue empties within this
   localparam int unsigned MaxSkewCycles = 1150;  // 2 us
+  localparam longint SplitWindow = 600;  // a build's second cell enters a plane within this
+  localparam int unsigned MalformedKinds = 6;
   // Sorting in the Verilator model treats int queues as unsigned, so delay excesses
   // are kept offset by this bias and are never negative while sorted.
   localparam int ExcessBias = 1 << 30;
@@ -374,6 +376,29 @@ package sys_pkg;
     logic [15:0] sent_grant;  // newest grant of the watched flow that entered a plane
     bit sent_grant_seen;
     longint forged_credit_cells;  // watched cells beyond every grant the destination sent
+    bit ctrl_fault_plane[NumPlanes];  // planes whose control cells are dropped and corrupted
+    int ctrl_hold_to = -1;  // adapter whose control cells the planes hold back
+    int burst_to = -1;  // adapter that gets control bursts
+    int burst_every = 1;  // slots from one burst cell to the next on each plane
+    bit burst_full;  // stale reports beside the grants, one malformed message a cell
+    bit burst_bad_plane[NumPlanes];  // planes that corrupt some of their burst cells
+    longint burst_made[NumPlanes];
+    longint burst_good, burst_bad, burst_malformed;  // burst cells delivered and their malformed messages
+    int burst_at[longint];  // burst cells by the cycle of their first beat
+
+    // CONTROL MESSAGES AT FABRIC ENTRY
+    bit msg_check;
+    longint msg_from = -1;  // report numbers are followed from the start of traffic
+    bit report_nums[int unsigned][int];  // by stream_key(source, destination, class)
+    string grant_counts[int unsigned][int];  // counts without sync and where they were sent, by stream_key(receiver, sender, class)
+    int sync_counts[int unsigned][$];
+    logic [15:0] rx_grant_last[int unsigned];  // newest grant delivered, by stream_key(receiver, sender, class)
+    longint rx_grant_total[int unsigned];  // the same count, unwrapped
+    longint msg_cells[MaxMsgs+1];  // control cells entering the planes, by message count
+    longint full_at[int unsigned];  // last full cell, by stream_key(source, destination, 0)
+    longint split_cells;  // cells of one or two messages soon after a full cell to their destination
+    longint cells_credit_checked;
+    longint repeated_grants;  // grant counts sent again without sync
 
     // MULTICAST
     int mc_permille[SysAdapters];  // share of a source's packets that are multicast
@@ -403,6 +428,7 @@ package sys_pkg;
         tol_until[a] = -1;
       end
       foreach (plane_delay[p]) plane_delay[p] = 50;
+      foreach (ctrl_fault_plane[p]) ctrl_fault_plane[p] = 1'b1;
       foreach (port_gbps[p]) port_gbps[p] = 120.0;
     endfunction
 
@@ -1200,8 +1226,12 @@ package sys_pkg;
     // FABRIC EXIT
     function void rx_cell(int d, int plane, cell_t frame);
       cell_hdr_t h;
+      bit good;
       h = frame[127:0];
-      if (h.ctype == CellControl && h.msg_count <= MaxMsgs) track_counts(d, frame);
+      good = h.hcrc == hdr_crc(h) && frame[8*(HeaderBytes+PayloadBytes)+:32] == pay_crc(frame);
+      // Counts of a corrupted cell would set the counts that stale messages are forged from.
+      if (h.ctype == CellControl && h.msg_count <= MaxMsgs && good) track_counts(d, frame);
+      if (h.ctype == CellControl && h.msg_count <= MaxMsgs && h.dest == d && good) grants_delivered(d, frame);
       if (h.ctype == CellData && h.src == watch_src && h.dest == watch_dst && h.cls == watch_cls && real_grant_seen &&
           longint'(real_grant) * GrantBytes < longint'(h.credit_cum))
         forged_credit_cells++;
@@ -1286,6 +1316,7 @@ package sys_pkg;
       ctrl_msg_t msg;
       grant_body_t grant;
       h = frame[127:0];
+      if (msg_check) entry_messages(a, frame);
       if (h.ctype != CellControl || a != watch_dst || h.dest != watch_src || h.msg_count > MaxMsgs) return;
       for (int m = 0; m < h.msg_count; m++) begin
         msg = frame[128+128*m+:128];
@@ -1344,11 +1375,280 @@ package sys_pkg;
       return make_cell(h, payload);
     endfunction
 
+    // CONTROL MESSAGE CHECKS
+    // The newest grant count that reached each source on its links. A source applies no
+    // other grant, so its credit_cum never passes this count's bytes.
+    function void grants_delivered(int d, cell_t frame);
+      cell_hdr_t h;
+      ctrl_msg_t msg;
+      grant_body_t grant;
+      int unsigned k;
+      h = frame[127:0];
+      for (int m = 0; m < h.msg_count; m++) begin
+        msg = frame[128+128*m+:128];
+        if (msg.mtype != MsgGrant || msg.sender != h.src || msg.cls >= NumClasses) continue;
+        grant = msg.body;
+        k = stream_key(d, msg.sender, msg.cls);
+        if (!rx_grant_last.exists(k)) begin
+          rx_grant_last[k] = '0;
+          rx_grant_total[k] = 0;
+        end
+        if (count_ahead(grant.grant_cum, rx_grant_last[k])) begin
+          rx_grant_total[k] += longint'(16'(grant.grant_cum - rx_grant_last[k]));
+          rx_grant_last[k] = grant.grant_cum;
+        end
+      end
+    endfunction
+
+    function longint grant_bytes_at(int src, int dst, int cls);
+      int unsigned k;
+      k = stream_key(src, dst, cls);
+      return rx_grant_total.exists(k) ? rx_grant_total[k] * GrantBytes : 0;
+    endfunction
+
+    // Every cell that enters a plane: credit within the grants delivered, one report and
+    // one grant per class in a control cell, and each report number of a VOQ once.
+    function void entry_messages(int a, cell_t frame);
+      cell_hdr_t h;
+      ctrl_msg_t msg;
+      grant_body_t grant;
+      report_body_t report;
+      bit has_report[NumClasses], has_grant[NumClasses];
+      int unsigned k, pair;
+      h = frame[127:0];
+      if (h.hcrc != hdr_crc(h) || h.dest >= SysAdapters) return;
+      if (h.ctype == CellData && h.cls < NumClasses) begin
+        cells_credit_checked++;
+        if (longint'(h.credit_cum) > grant_bytes_at(a, h.dest, h.cls))
+          fail($sformatf("flow %0d->%0d class %0d sequence %0d has credit_cum %0d, beyond the %0d grant bytes delivered to its source",
+                         a, h.dest, h.cls, h.seq, h.credit_cum, grant_bytes_at(a, h.dest, h.cls)));
+        return;
+      end
+      if (h.ctype != CellControl || h.msg_count == 0 || h.msg_count > MaxMsgs) return;
+
+      // Pair resync fills cells with answers, so cells are counted from the start of traffic.
+      pair = stream_key(a, h.dest, 0);
+      if (msg_from >= 0 && now >= msg_from) begin
+        msg_cells[h.msg_count]++;
+        if (h.msg_count == MaxMsgs) full_at[pair] = now;
+        else if (h.msg_count <= 2 && full_at.exists(pair) && now - full_at[pair] <= SplitWindow) split_cells++;
+      end
+      foreach (has_report[c]) begin
+        has_report[c] = 1'b0;
+        has_grant[c] = 1'b0;
+      end
+      for (int m = 0; m < h.msg_count; m++) begin
+        msg = frame[128+128*m+:128];
+        if (msg.cls >= NumClasses) continue;
+        if (msg.mtype == MsgReport) begin
+          report = msg.body;
+          if (has_report[msg.cls])
+            fail($sformatf("adapter %0d control cell to %0d holds two reports of class %0d", a, h.dest, msg.cls));
+          has_report[msg.cls] = 1'b1;
+          k = stream_key(a, h.dest, msg.cls);
+          if (rx_grant_last.exists(k) ? count_ahead(report.grant_cum, rx_grant_last[k]) : report.grant_cum != 0)
+            fail($sformatf("adapter %0d report %0d of VOQ %0d class %0d acknowledges %0d grants, beyond those delivered",
+                           a, report.report_seq, h.dest, msg.cls, report.grant_cum));
+          if (longint'(report.credit_cum) > grant_bytes_at(a, h.dest, msg.cls))
+            fail($sformatf("adapter %0d report %0d of VOQ %0d class %0d has credit_cum %0d, beyond the %0d grant bytes delivered",
+                           a, report.report_seq, h.dest, msg.cls, report.credit_cum, grant_bytes_at(a, h.dest, msg.cls)));
+          if (msg_from >= 0 && now >= msg_from) begin
+            if (report_nums[k].exists(int'(report.report_seq)))
+              fail($sformatf("adapter %0d sent report %0d of VOQ %0d class %0d twice", a, report.report_seq, h.dest,
+                             msg.cls));
+            report_nums[k][int'(report.report_seq)] = 1'b1;
+          end
+        end else if (msg.mtype == MsgGrant) begin
+          grant = msg.body;
+          if (has_grant[msg.cls])
+            fail($sformatf("adapter %0d control cell to %0d holds two grants of class %0d", a, h.dest, msg.cls));
+          has_grant[msg.cls] = 1'b1;
+          k = stream_key(h.dest, a, msg.cls);
+          if (grant.sync) begin
+            sync_counts[k].push_back(int'(grant.grant_cum));
+          end else begin
+            // A grant issued as the engine reads its context may go out again in the next
+            // message without sync, which the specification leaves open, so a repeat is
+            // printed and counted, not failed.
+            if (grant_counts[k].exists(int'(grant.grant_cum))) begin
+              repeated_grants++;
+              $display("RESULT ctrl_msgs cycle=%0d adapter %0d sent grant count %0d to %0d class %0d again without sync, first %s, now in slot %0d of %0d on link %0d",
+                       now, a, grant.grant_cum, h.dest, msg.cls, grant_counts[k][int'(grant.grant_cum)], m,
+                       h.msg_count, h.plane);
+            end else begin
+              grant_counts[k][int'(grant.grant_cum)] = $sformatf("in slot %0d of %0d on link %0d at cycle %0d", m,
+                                                                 h.msg_count, h.plane, now);
+            end
+          end
+        end
+      end
+    endfunction
+
+    // Report numbers of a VOQ run without a gap, and a sync grant repeats a count already
+    // sent to its context.
+    function void msg_final_check();
+      longint reports, gaps, syncs;
+      reports = 0;
+      gaps = 0;
+      syncs = 0;
+      foreach (report_nums[k]) begin
+        int first, last;
+        void'(report_nums[k].first(first));
+        void'(report_nums[k].last(last));
+        reports += report_nums[k].num();
+        for (int n = first; n <= last; n++) begin
+          if (!report_nums[k].exists(n)) begin
+            gaps++;
+            fail($sformatf("adapter %0d never sent report %0d of VOQ %0d class %0d, between %0d and %0d", k >> 16,
+                           n, (k >> 8) & 8'hFF, k & 8'hFF, first, last));
+          end
+        end
+      end
+      foreach (sync_counts[k]) begin
+        foreach (sync_counts[k][i]) begin
+          syncs++;
+          if (sync_counts[k][i] != 0 && !(grant_counts.exists(k) && grant_counts[k].exists(sync_counts[k][i])))
+            fail($sformatf("adapter %0d sent a sync grant of count %0d to %0d class %0d that no grant message carried",
+                           (k >> 8) & 8'hFF, sync_counts[k][i], k >> 16, k & 8'hFF));
+        end
+      end
+      $display("RESULT ctrl_msgs reports=%0d report_gaps=%0d sync_grants=%0d repeated_grants=%0d data_cells_credit_checked=%0d full_cells=%0d split_cells=%0d",
+               reports, gaps, syncs, repeated_grants, cells_credit_checked, msg_cells[MaxMsgs], split_cells);
+      for (int n = 1; n <= MaxMsgs; n++)
+        if (msg_cells[n] > 0) $display("RESULT ctrl_msgs cells_with_messages=%0d cells=%0d", n, msg_cells[n]);
+    endfunction
+
+    // CONTROL BURSTS
+    function bit bursting(int d);
+      return d == burst_to;
+    endfunction
+
+    // A message that the engine must drop and count as malformed, one of six kinds.
+    function ctrl_msg_t malformed_msg(int kind, int s, int d);
+      ctrl_msg_t msg;
+      grant_body_t grant;
+      report_body_t report;
+      resync_body_t resync;
+      msg = '0;
+      msg.sender = 8'(s);
+      case (kind % MalformedKinds)
+        0: msg.mtype = msg_type_e'(4'd9);
+        1: begin
+          msg.mtype = MsgResyncReq;
+          resync = '0;
+          msg.body = resync;
+        end
+        2: begin
+          msg.mtype = MsgGrant;
+          msg.sender = 8'((s + 1) % SysAdapters);
+          grant = '0;
+          grant.grant_cum = 16'd1;
+          msg.body = grant;
+        end
+        3: begin
+          msg.mtype = MsgGrant;
+          msg.cls = 3'd1;
+          grant = '0;
+          grant.grant_cum = stale_grant(d, s, 1);
+          grant.reserved[0] = 1'b1;
+          msg.body = grant;
+        end
+        4: begin
+          msg.mtype = MsgReport;
+          msg.cls = 3'd2;
+          report = '0;
+          report.report_seq = stale_report(d, s, 2);
+          report.backlog = 24'hFF_FFFF;
+          msg.body = report;
+        end
+        default: begin
+          msg.mtype = MsgResyncReq;
+          msg.cls = 3'd1;
+          resync = '0;
+          resync.step = StepHello;
+          msg.body = resync;
+        end
+      endcase
+      return msg;
+    endfunction
+
+    function logic [15:0] stale_grant(int d, int s, int cls);
+      int unsigned k;
+      k = stream_key(d, s, cls);
+      return (last_grant.exists(k) ? last_grant[k] : 16'd0) - 16'd1000;
+    endfunction
+
+    function logic [15:0] stale_report(int d, int s, int cls);
+      int unsigned k;
+      k = stream_key(d, s, cls);
+      return (last_report.exists(k) ? last_report[k] : 16'd0) - 16'd1000;
+    endfunction
+
+    // A burst cell of plane p holds a stale grant of every class. A rated burst adds 1 to
+    // 6 malformed messages by plane, and a full one five stale reports and one malformed
+    // message, so every cell the engine takes moves the malformed count by a known step.
+    function cell_t burst_cell(int plane, int d, output int malformed);
+      cell_hdr_t h;
+      logic [PayloadBits-1:0] payload;
+      ctrl_msg_t msgs[$];
+      ctrl_msg_t msg;
+      grant_body_t grant;
+      report_body_t report;
+      int s;
+      s = (d + 1 + plane) % SysAdapters;
+      malformed = burst_full ? 1 : 1 + plane % MalformedKinds;
+      for (int c = 0; c < NumClasses; c++) begin
+        if (c < malformed) msgs.push_back(malformed_msg(plane + c, s, d));
+        msg = '0;
+        msg.mtype = MsgGrant;
+        msg.sender = 8'(s);
+        msg.cls = 3'(c);
+        grant = '0;
+        grant.grant_cum = stale_grant(d, s, c);
+        msg.body = grant;
+        msgs.push_back(msg);
+      end
+      if (burst_full) begin
+        for (int c = 0; c < MaxMsgs - NumClasses - 1; c++) begin
+          msg = '0;
+          msg.mtype = MsgReport;
+          msg.sender = 8'(s);
+          msg.cls = 3'(c);
+          report = '0;
+          report.report_seq = stale_report(d, s, c);
+          msg.body = report;
+          msgs.push_back(msg);
+        end
+      end
+      h = '0;
+      h.ctype = CellControl;
+      h.dest = 8'(d);
+      h.src = 8'(s);
+      h.plane = 3'(plane);
+      h.first_offset = OffsetNone;
+      h.msg_count = 4'(msgs.size());
+      payload = '0;
+      foreach (msgs[m]) payload[128*m+:128] = msgs[m];
+      return make_cell(h, payload);
+    endfunction
+
+    function void burst_delivered(int plane, longint started, bit bad, int malformed);
+      if (!burst_at.exists(started)) burst_at[started] = 0;
+      burst_at[started]++;
+      if (bad) begin
+        burst_bad++;
+        return;
+      end
+      burst_good++;
+      burst_malformed += malformed;
+    endfunction
+
     // A grant the test holds back in its plane, so that it arrives after a flush.
     function bit hold_grant(int d, cell_t frame);
       cell_hdr_t h;
       ctrl_msg_t msg;
       h = frame[127:0];
+      if (d == ctrl_hold_to && h.ctype == CellControl) return 1'b1;
       if (d != hold_grant_to || h.ctype != CellControl || h.msg_count > MaxMsgs) return 1'b0;
       for (int m = 0; m < h.msg_count; m++) begin
         msg = frame[128+128*m+:128];
@@ -1481,6 +1781,7 @@ package sys_pkg;
         else foreach (p.copies[d]) if (p.copies[d] != null && !p.copies[d].unused()) tally(p.copies[d]);
       end
       mc_final_check();
+      if (msg_check) msg_final_check();
     endfunction
 
     function void tally(sys_pkt p);

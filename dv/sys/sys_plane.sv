@@ -46,6 +46,11 @@ module sys_plane
   bit out_cut[SysAdapters];  // a cell was cut short on the receive link by the pull
   bit await_start[SysAdapters];  // transmit beats are discarded until a start after a pull
   bit out_flood[SysAdapters];
+  bit out_burst[SysAdapters];
+  bit out_burst_bad[SysAdapters];
+  int out_malformed[SysAdapters];
+  longint out_started[SysAdapters];
+  longint burst_slots[SysAdapters];  // slots since the burst began
 
   // CELL BUILDING
   function automatic cell_t local_cell(cell_type_e ctype, int dest);
@@ -101,6 +106,7 @@ module sys_plane
       return;
     end
     if (h.ctype == CellControl) begin
+      if (!env.ctrl_fault_plane[Plane]) r = 1000000000;
       if (r < env.ctrl_drop_ppb) begin
         env.injected("control_drop");
         return;
@@ -255,10 +261,38 @@ module sys_plane
       queue[d].push_back(late);
     end
     mature(d);
+
+    // Control cells held back leave the queue without taking a slot, so the planes stay
+    // in step.
+    while (matured[d] > 0 && !queue[d][0].data && env.hold_grant(d, queue[d][0].frame)) begin
+      e = queue[d].pop_front();
+      env.held_q[Plane][d].push_back(e.frame);
+      matured[d]--;
+    end
+
     // A link held down sends nothing after the cell in progress, and its cells wait.
+    // Burst cells go ahead of every other cell, so that all planes, which run in step,
+    // deliver them in the same cycles.
+    if (!env.bursting(d)) burst_slots[d] = 0;
     if (out_beat[d] >= CellBeats && !env.link_down[Plane][d]) begin
       out_flood[d] = 1'b0;
-      if (local_q[d].size() > 0) begin
+      out_burst[d] = 1'b0;
+      if (env.bursting(d) && burst_slots[d]++ % env.burst_every == 0) begin
+        out_cell[d] = env.burst_cell(Plane, d, out_malformed[d]);
+        out_burst_bad[d] = env.burst_bad_plane[Plane] && env.burst_made[Plane] % 16 == 7;
+        env.burst_made[Plane]++;
+        if (out_burst_bad[d]) begin
+          int flip;
+          flip = 128 + int'($urandom % (CellBits - 128));
+          out_cell[d][flip] = !out_cell[d][flip];
+          env.cell_pay_bad[d]++;
+          env.injected("burst_payload");
+        end
+        out_beat[d] = 0;
+        out_queued[d] = 1'b0;
+        out_burst[d] = 1'b1;
+        out_started[d] = env.now;
+      end else if (local_q[d].size() > 0) begin
         out_cell[d] = local_q[d].pop_front();
         out_beat[d] = 0;
         out_queued[d] = 1'b0;
@@ -266,14 +300,10 @@ module sys_plane
         e = queue[d].pop_front();
         matured[d]--;
         if (e.data) depth[d][e.cls]--;
-        if (!e.data && env.hold_grant(d, e.frame)) begin
-          env.held_q[Plane][d].push_back(e.frame);
-        end else begin
-          out_cell[d] = e.frame;
-          out_beat[d] = 0;
-          out_entry[d] = e;
-          out_queued[d] = 1'b1;
-        end
+        out_cell[d] = e.frame;
+        out_beat[d] = 0;
+        out_entry[d] = e;
+        out_queued[d] = 1'b1;
       end else if (env.flooding(d)) begin
         out_cell[d] = env.flood_cell(Plane, d);
         out_beat[d] = 0;
@@ -291,7 +321,8 @@ module sys_plane
       rx_data_o[d] <= out_cell[d][BeatBits*out_beat[d]+:BeatBits];
       out_beat[d]++;
       if (out_beat[d] == CellBeats) begin
-        env.rx_cell(d, Plane, out_cell[d]);
+        if (out_burst[d]) env.burst_delivered(Plane, out_started[d], out_burst_bad[d], out_malformed[d]);
+        else env.rx_cell(d, Plane, out_cell[d]);
         if (out_queued[d]) env.real_cell(d, out_cell[d]);
         if (out_flood[d]) env.flood_sent[d]++;
         else if (env.in_flood_drain(d, out_cell[d])) env.ctrl_during[d]++;

@@ -31,6 +31,13 @@
   localparam int unsigned PulledPlane = 5;
   localparam int unsigned FlapPlane = 3;
   localparam int unsigned JoinSlack = 200;  // keepalive arrival, link up and status poll
+  localparam int unsigned MalformedCount = 32;
+  localparam int unsigned BurstAdapter = 2;
+  localparam int unsigned RatedBursts = 12;
+  localparam int unsigned RatedSlots = 8;  // one cell per link every 128 cycles, the engine's own rate
+  localparam longint FullCycles = 1024;
+  localparam longint BurstDrain = 256;
+  localparam longint ReleaseGap = 64;
 
   typedef enum int {
     PlaneDown,
@@ -55,7 +62,7 @@
 
   function automatic bit is_fault_test();
     return env.test inside {"fault_pull", "pull_jumbo", "flap", "forged", "grant_beyond", "flush_grant",
-                        "ctrl_flood", "forged_far", "forged_pause"};
+                        "ctrl_flood", "forged_far", "forged_pause", "ctrl_burst", "ctrl_pack"};
   endfunction
 
   // PLANE EVENT COUNTERS
@@ -206,6 +213,28 @@
         env.measure = 20000;
         size = "1500";
       end
+      "ctrl_burst": begin
+        set_all_to_all(300.0, 4, 4);
+        env.ctrl_drop_ppb = 10000000;
+        env.ctrl_bad_ppb = 10000000;
+        env.burst_bad_plane[2] = 1'b1;
+        env.burst_bad_plane[5] = 1'b1;
+        env.msg_check = 1'b1;
+        env.measure = 10000;
+        size = "imix";
+      end
+      "ctrl_pack": begin
+        set_all_to_all(300.0, 4, 1);
+        for (int a = 0; a < SysAdapters; a++) begin
+          env.src_classes[a].delete();
+          for (int c = 0; c < 5 + a; c++) env.src_classes[a].push_back(c);
+        end
+        env.ctrl_drop_ppb = 50000000;
+        env.ctrl_bad_ppb = 50000000;
+        env.msg_check = 1'b1;
+        env.measure = 15000;
+        size = "imix";
+      end
       "flush_grant": begin
         set_all_to_all(200.0, 4, 1);
         for (int a = 1; a < SysAdapters; a++) env.src_ports[a] = {1, 2, 3};
@@ -233,6 +262,8 @@
       "ctrl_flood": test_ctrl_flood();
       "forged_far": test_forged_far();
       "forged_pause": test_forged_pause();
+      "ctrl_burst": test_ctrl_burst();
+      "ctrl_pack": test_ctrl_pack();
       default: ;
     endcase
   endtask
@@ -653,6 +684,125 @@
     env.count_floor[FloodAdapter]["ctrl_overrun"] = 1'b1;
   endtask
 
+  // CONTROL BURSTS
+  // Every plane delivers burst cells to one adapter in the same slots, first one cell a
+  // link every 8 slots, which the engine must take without overrun, then one in every
+  // slot. Real control cells to the adapter are held in the planes meanwhile, so that
+  // every control cell it receives in a burst is a burst cell.
+  longint burst_base[4];
+
+  task automatic read_burst_counts(output longint v[4]);
+    read_count(BurstAdapter, MalformedCount, v[0]);
+    read_count(BurstAdapter, CtrlOverrunCount, v[1]);
+    read_count(BurstAdapter, GrantStaleCount, v[2]);
+    read_count(BurstAdapter, ReportStaleCount, v[3]);
+  endtask
+
+  task automatic run_burst(int every, bit full, longint cycles);
+    env.burst_every = every;
+    env.burst_full = full;
+    env.burst_good = 0;
+    env.burst_bad = 0;
+    env.burst_malformed = 0;
+    env.burst_at.delete();
+    env.burst_to = BurstAdapter;
+    repeat (cycles) @(posedge clk);
+    env.burst_to = -1;
+    repeat (BurstDrain) @(posedge clk);
+  endtask
+
+  task automatic test_ctrl_burst();
+    longint start[4], after[4], overruns, malformed, ceiling, misaligned, rated_cells, full_taken;
+    int held;
+    bit more;
+    env.win_start = env.now + env.warm;
+    env.win_end = env.win_start + env.measure;
+    sources(1'b1);
+    repeat (env.warm + 1000) @(posedge clk);
+    env.ctrl_hold_to = BurstAdapter;
+    repeat (BurstDrain) @(posedge clk);
+    read_burst_counts(burst_base);
+    env.injected("control burst");
+
+    // rated bursts, aligned on every link, no overrun
+    start = burst_base;
+    run_burst(RatedSlots, 1'b0, RatedBursts * RatedSlots * CellBeats);
+    read_burst_counts(after);
+    misaligned = 0;
+    foreach (env.burst_at[t]) if (env.burst_at[t] != NumPlanes) misaligned++;
+    rated_cells = env.burst_good;
+    malformed = after[0] - start[0];
+    overruns = after[1] - start[1];
+    $display("RESULT ctrl_burst phase=rated cells=%0d corrupted=%0d slots=%0d slots_short=%0d malformed=%0d expected_malformed=%0d overruns=%0d",
+             env.burst_good, env.burst_bad, env.burst_at.num(), misaligned, malformed, env.burst_malformed, overruns);
+    if (env.burst_good < RatedBursts * (NumPlanes - 1))
+      env.fail($sformatf("only %0d rated burst cells were delivered", env.burst_good));
+    if (env.burst_at.num() > RatedBursts + 1 || misaligned != 0)
+      env.fail($sformatf("the rated burst cells started in %0d cycles, %0d of them not on every link", env.burst_at.num(),
+                         misaligned));
+    if (overruns != 0)
+      env.fail($sformatf("%0d control overruns in bursts of one cell a link every %0d cycles", overruns,
+                         RatedSlots * CellBeats));
+    if (malformed != env.burst_malformed)
+      env.fail($sformatf("%0d malformed messages counted, %0d sent in the %0d rated burst cells", malformed,
+                         env.burst_malformed, env.burst_good));
+
+    // a burst in every slot of every link: each cell taken whole or counted as an overrun
+    start = after;
+    run_burst(1, 1'b1, FullCycles);
+    read_burst_counts(after);
+    malformed = after[0] - start[0];
+    overruns = after[1] - start[1];
+    full_taken = env.burst_good - overruns;
+    ceiling = FullCycles / FloodCellCycles + CtrlRxDepth + 2;
+    $display("RESULT ctrl_burst phase=full cells=%0d corrupted=%0d malformed=%0d overruns=%0d taken=%0d most_taken=%0d stale_grants=%0d stale_reports=%0d",
+             env.burst_good, env.burst_bad, malformed, overruns, full_taken, ceiling, after[2] - burst_base[2],
+             after[3] - burst_base[3]);
+    if (overruns + malformed != env.burst_good)
+      env.fail($sformatf("%0d full burst cells delivered, but %0d overruns and %0d cells taken (one malformed message each)",
+                         env.burst_good, overruns, malformed));
+    if (full_taken > ceiling)
+      env.fail($sformatf("%0d full burst cells taken in %0d cycles, more than the engine's rate allows (%0d)", full_taken,
+                         FullCycles, ceiling));
+    if (after[2] - burst_base[2] < NumClasses * (rated_cells + malformed))
+      env.fail($sformatf("%0d stale grants counted, fewer than the %0d in the burst cells taken",
+                         after[2] - burst_base[2], NumClasses * (rated_cells + malformed)));
+    if (after[3] - burst_base[3] < (MaxMsgs - NumClasses - 1) * malformed)
+      env.fail($sformatf("%0d stale reports counted, fewer than the %0d in the burst cells taken",
+                         after[3] - burst_base[3], (MaxMsgs - NumClasses - 1) * malformed));
+    env.expect_more(BurstAdapter, "msg_malformed", after[0] - burst_base[0]);
+    env.expect_more(BurstAdapter, "ctrl_overrun", after[1] - burst_base[1]);
+
+    // held control cells back one at a time, below the engine's rate
+    env.ctrl_hold_to = -1;
+    held = 0;
+    more = 1'b1;
+    while (more) begin
+      more = 1'b0;
+      for (int p = 0; p < NumPlanes; p++) begin
+        if (env.held_q[p][BurstAdapter].size() == 0) continue;
+        env.forge_q[p][BurstAdapter].push_back(env.held_q[p][BurstAdapter].pop_front());
+        held++;
+        more = 1'b1;
+        repeat (ReleaseGap) @(posedge clk);
+      end
+    end
+    $display("RESULT ctrl_burst held_cells_released=%0d cycle=%0d", held, env.now);
+    while (env.now < env.win_end) @(posedge clk);
+    sources(1'b0);
+  endtask
+
+  // Sources with 5 to 8 classes, so that the messages of a pair fill a cell, end on its
+  // last slot or spill into a second one, with control cells lost and corrupted on two
+  // planes.
+  task automatic test_ctrl_pack();
+    env.win_start = env.now + env.warm;
+    env.win_end = env.win_start + env.measure;
+    sources(1'b1);
+    while (env.now < env.win_end) @(posedge clk);
+    sources(1'b0);
+  endtask
+
   // FORGED CREDIT
   // A class resync loses cells of its own flow alone, each counted.
   function automatic void tolerate_class(int src, int dst, int cls, longint end_cycle);
@@ -799,7 +949,8 @@
       env.count_floor[a]["tx_down_drop"] = 1'b1;
       // Packets in flight at a pull may be refused at admission too, and each refusal
       // outside the tolerance fails on its own at fabric entry.
-      if (!(env.test inside {"forged", "grant_beyond", "ctrl_flood", "forged_far", "forged_pause"})) begin
+      if (!(env.test inside {"forged", "grant_beyond", "ctrl_flood", "forged_far", "forged_pause", "ctrl_burst",
+                             "ctrl_pack"})) begin
         env.count_floor[a]["pkts"] = 1'b1;
         env.count_floor[a]["ingress_drop"] = 1'b1;
       end
@@ -835,6 +986,9 @@
       end
     end
     if (env.test == "ctrl_flood") flood_check();
+    if (env.test == "ctrl_pack" && (env.msg_cells[MaxMsgs] == 0 || env.split_cells == 0))
+      env.fail($sformatf("%0d full control cells and %0d second cells of a build entered the planes, so packing was not stressed",
+                         env.msg_cells[MaxMsgs], env.split_cells));
     if (env.test inside {"forged_far", "forged_pause"}) forged_credit_check();
     check_plane_counts();
   endtask

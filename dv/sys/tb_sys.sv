@@ -239,6 +239,7 @@ module tb_sys;
   localparam logic [15:0] RegRsq = 16'h0128;
   localparam logic [15:0] RegCtrl = 16'h0118;
   localparam logic [31:0] ShareCtrl = 32'h00A0_0308;  // reset values with the spacing off
+  localparam logic [31:0] PackCtrl = 32'h40A0_0308;  // reset values with a spacing of 1,024 cycles
   localparam logic [15:0] RegPhClean = 16'h013C;
   localparam logic [15:0] RegResync = 16'h014C;
   localparam logic [15:0] RegEcsRate = 16'h0200;
@@ -318,6 +319,7 @@ module tb_sys;
     if (env.test == "overload") reg_write(a, RegVoqLimit, OverloadVoqLimit);
     // The share run needs control offered above its share, so its cells are not spaced.
     if (env.test == "share") reg_write(a, RegCtrl, ShareCtrl);
+    if (env.test == "ctrl_pack") reg_write(a, RegCtrl, PackCtrl);
     port_configure(a);
     for (int p = 0; p < NumPorts; p++) begin
       reg_write(a, RegEcsRate + 16'(4 * p), rate_units(env.port_gbps[p]));
@@ -969,6 +971,7 @@ module tb_sys;
     if ($value$plusargs("bubble=%d", v)) foreach (env.bubble_permille[p]) env.bubble_permille[p] = v;
     if ($value$plusargs("tx_stall=%d", v)) env.tx_stall_permille = v;
     if ($value$plusargs("first_transfer=%d", v)) env.first_transfer = v != 0;
+    if ($value$plusargs("msg_check=%d", v)) env.msg_check = v != 0;
     perf_plusargs();
   endtask
 
@@ -1010,6 +1013,7 @@ module tb_sys;
     // Destinations become reachable with the next fabric cell of each plane.
     repeat (env.settle) @(posedge clk);
     env.spray_restart();
+    env.msg_from = env.now;
 
     case (env.test)
       "latency": test_latency();
