@@ -353,6 +353,16 @@ Timing and layout
 Weaknesses
 ----------
 
+* **Grant messages sent again, and a sync bit set after a new grant.** The message
+  checks at fabric entry (``sys:ctrl_pack``, ``sys_ci:ctrl_burst``) see a grant count go
+  out a second time without ``sync`` about once in a short run, in every run that has
+  the checks on. A receiver counts the repeat as a stale grant and nothing else changes.
+  The credit note says that each context with a new grant gets one grant message, but not
+  what happens to a grant issued while the engine reads its context, so the repeat is
+  printed and not failed. In ``sys:ctrl_pack`` a sync grant also carried a count that no
+  grant message had carried, which the definition of ``sync`` rules out. The sync bit only
+  keeps a repeated count out of ``grant_stale``, so no credit is lost. Not analysed in the
+  RTL.
 * **Readies that follow valids of other ports.** In ``chb_egress_credit``,
   ``rsy_op_ready_o`` follows ``rsy_op_valid_i`` and ``report_valid_i``, and
   ``rsy_rel_ready_o`` follows ``rsy_rel_valid_i`` and ``done_valid_i``, in the same cycle,

@@ -121,6 +121,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | grant pacing into one destination with port rates summing to 320 Gb/s under pause patterns, then 200 Gb/s after a rate write | bytes sent within the bucket's bounds in every phase, in both simulators at 5,000-cycle phases and in Verilator at 12,000; the grants issued (probe inside the adapter) are within one of the bucket's gain in every phase (169 against 169.8 with no port paused, 64 against 63.7 with ports 8 to 15 paused), and one grant was issued in 4,000 cycles with every port paused | within 4 grants of the bucket's gain, by the bounds of `doc/system_test.rst` | `make test` (`sys_ci:pace`), `make test-system` (`sys:pace`) |
 | control flood at the top: full control cells on every link into one adapter, data at full rate | no data lost, 129 control overruns counted, 99 % back 3.6 us after the flood (event-driven simulator) | zero data loss, every overrun counted | `make test TESTS=dv/sys_ci` (`ctrl_flood`) |
 | forged grants past the catch-up step, a forged report, and a forged grant behind a paused port | class resync counted and the flow back; only the forged flow loses cells, each counted (both simulators) | no other flow loses a cell | `make test` (`sys_ci:forged`, `forged_far`, `forged_pause`) |
+| control bursts at the top, real control cells to adapter 2 held in the planes: one cell a link every 128 cycles on all eight links in step, then a cell in every slot for 1,024 cycles, 1 % control loss and corruption | rated bursts: 94 cells in 12 slots, each slot on all eight links in one cycle, no overrun, 279 malformed messages counted against 279 sent; full burst: 504 cells, 432 control overruns and 72 cells taken whole, the most the engine's rate allows being 74; no data lost, every report number of a VOQ sent once and in order, every data cell within the grants delivered to its source (event-driven simulator) | no overrun at the engine's rate, every cell taken whole or counted | `make test` (`sys_ci:ctrl_burst`) |
 | control flood: full control cells at twice the share, and on every slot | none dropped; every dropped cell counted as a control overrun | | `make test TESTS=dv/unit/ctrl_engine` (`flood`) |
 | control message latency of a hot pair, 255 destinations pending | 412 cycles worst | 600 (stated bound) | same (`hot_pair`) |
 | host transmit, 1,500-byte and 64-byte packets | 127.7 bytes and 2.00 packets per cycle | 128 bytes, 2 packets | `make test TESTS=dv/unit/egress_sched` (`tput1500`, `tput64`) |
@@ -167,6 +168,7 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 | `sys:a2a_skew_1500` | `throughput` | Passes in Verilator; 96.7 % at 2 us skew with no loss in the event-driven simulator. |
 | `sys:a2a_skew_9216` | `throughput` | 96.7 % in Verilator and 88.5 % in the event-driven simulator at 2 us skew, with no loss and the resequencer's stash never full. |
 | `sys:pull_jumbo` | `recovery` | 1,164.6 of 1,200 Gb/s (97.1 %) delivered from 20 us after the pull under 9,216-byte packets (Verilator), measured before this landing's spray and link changes and not run since. |
+| `sys:ctrl_pack` | | A sync grant of count 17 from adapter 1 to adapter 2 in class 6 entered a plane although no grant message had carried that count, so a grant was issued since the context's last grant message and the sync bit should have been clear (credit note, section Messages). Event-driven simulator on this landing's RTL, no data lost. The run is kept out of the short set while it fails. |
 | `formal:credit-prove` | | Undecided: the one-step induction query did not finish in 15 minutes with Yices or 24 with Bitwuzla, and abc pdr was still open after 30 minutes; the task has a 120 s limit in CI. |
 | `formal:spray_progress-prove` | | No progress bound is proved with the links' hand-back: abc pdr had no answer in its 1,200 s limit (run with a bound of 73, which fails), and the restricted proof's rank invariant does not hold once handed-back cells take link turns. The proved bound of 67 holds only with the hand-back ports tied off; with the links a wait of 74 cycles is found and 74 is checked to depth 82 only. Outside CI (`make formal-long`). |
 | `coverage:cover` | | Cover point `c_ret_class_moved` of the spray scheduler (a handed-back cell whose link turned its offer to its other blocked cell in the cycle of the take) is hit by no Verilator run; seeds 21 to 26 of three hand-back runs of `dv/unit/spill` did not reach it either. The other 95 cover points are hit. |
