@@ -520,6 +520,85 @@ holds for ``make test-system`` the runs of xoffs alone and stalls alone, ``hand_
 ``latency_mc`` with keepalives off and a second ``grant_serve`` seed. The builds without
 multicast do not run ``latency_mc``.
 
+Egress buffer runs
+------------------
+
+Four runs load the reassembler's egress buffer from the host transmit side. No register
+shows the buffer's free counts, so these runs read them as probes at the ports of two
+units: ``free_granules_o`` and ``bank_free_o`` of the reassembler, and
+``free_granules_i`` of the egress credit scheduler, which grants against it. Neither
+reassembler count may ever exceed its idle value. Once every packet has left, every
+adapter must read ``EgressGranules`` (16,384) free granules and a ``bank_free_o`` of
+``6 * (EgressGranules / 8 - 8)`` (12,240) within 2,000 cycles. Any other run that loses
+no cell can take the same end check with ``+buffer_idle``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - run
+     - stimulus and pass condition
+   * - ``egress_lone``
+     - one-cell packets of 64 to 228 bytes on an otherwise empty system, host ready
+       always high, 16 rounds (``+rounds``). An even round sends one packet from every
+       source, each to a different adapter, and an odd round one packet in every class
+       from one source to one adapter, so that eight cells are written at once. Each
+       round waits for its packets, which must arrive within 6,000 cycles, each in one
+       cell. The time from the cell's arrival to the end of the packet on the host bus
+       is printed
+   * - ``egress_stall``
+     - sources 0, 2 and 3 send 160 Gb/s each to adapter 1, 64 to 300 bytes at random,
+       to 16 ports in classes 1 to 7. Adapter 1 holds host transmit ready low until the
+       count the egress credit scheduler grants against is at most 396 granules (the
+       low-buffer watermark and one grant, below which only the focus is granted), which
+       must happen within 30,000 cycles, and for 1,000 cycles more. Ready is then held
+       high, the sources stay on for 1,000 cycles, and source 0 sends a one-cell packet
+       of class 0 every 256 cycles for 4,096 cycles. The buffer must be empty within
+       40,000 cycles of the release. ``+fills`` repeats the fill and drain
+   * - ``egress_pause``
+     - as ``egress_stall``, 64 to 1,500 bytes, with ports 0 to 11 of adapter 1 paused
+       instead of ready held low. They get 90 % of the packets, and every port rate is
+       200 Gb/s, so that grant pacing stays above the load while they are paused. The
+       unpaused ports must deliver packets during the pause
+   * - ``egress_a2a``
+     - all-to-all at 400 Gb/s per source, 64 to 300 bytes at random, 16 ports and 8
+       classes. Every adapter holds host transmit ready low for stretches of 200 to
+       1,500 cycles, 1,000 to 3,000 cycles apart, and high in between
+
+Every packet must be delivered byte-exact and in order, and the counters are exact, so
+no cell may be dropped for buffer or handle and no link may overrun. The short set runs
+all four in Verilator, ``egress_stall`` and ``egress_pause`` with 64 to 120 bytes and
+500 cycles of warm-up, and ``egress_a2a`` over a 6,000-cycle window. ``dv/sys`` holds
+longer versions: 48 rounds of ``egress_lone``, two fills each of ``egress_stall`` and
+``egress_pause``, and a 30,000-cycle window of ``egress_a2a``.
+
+The short runs gave the figures below in both simulators (``make test``, ``sys_ci:egress_*``,
+and the same lines in the event-driven simulator). The longer versions in ``dv/sys`` have
+not been run yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - run
+     - measured
+   * - ``egress_lone``
+     - 96 packets delivered, 29 to 39 cycles from the cell's arrival to the end of the
+       packet on the host bus
+   * - ``egress_stall``
+     - grant limit reached 14,872 to 15,063 cycles after ready fell, with at least 500 of
+       16,384 granules free and a least ``bank_free_o`` of 318 to 330. The host bus carried
+       537 Gb/s over the first 2,048 cycles after the release, and the buffer was empty
+       about 15,700 cycles after it
+   * - ``egress_pause``
+     - grant limit reached after 16,437 to 16,487 cycles, at least 495 granules free. The
+       unpaused ports delivered 115 to 120 kB during the pause, and the host bus carried
+       533 Gb/s after the release
+   * - ``egress_a2a``
+     - 14,340 and 14,308 packets delivered, 322 to 420 Gb/s per adapter with the stalls.
+       The least free count of any adapter was 14,653 granules, so the stalls filled
+       about a tenth of the buffer
+
 CI set
 ------
 
@@ -533,9 +612,9 @@ run of the ``dv/sys_*`` folders in both simulators, three at a time (``SYSTEM_JO
 A Verilator model is built only when a selected run needs it.
 
 * Verilator, whose runs count for coverage: ``a2a_64``, ``a2a_skew_237``, ``single``,
-  ``load90``, ``share``, ``overload``, ``host_errors``, ``flush`` and the fault tests
+  ``load90``, ``share``, ``overload``, ``host_errors``, ``flush``, the fault tests
   ``fault_pull``, ``pull_jumbo``, ``flap``, ``forged``, ``grant_beyond`` and
-  ``flush_grant``.
+  ``flush_grant``, and the egress buffer runs.
 * Event-driven simulator: ``latency``, ``reset_one``, ``rand_init`` (the only run that
   starts every flop from a random two-state value), ``xoff``, ``pause``,
   ``pack_edge_228``, ``pack_edge_110``, ``ctrl_flood``, ``forged_far`` and

@@ -118,7 +118,7 @@ module sys_host_sink
     end
 
     // READY AND PAUSE
-    ready_o <= ($urandom % 1000) < env.ready_permille;
+    ready_o <= !env.ready_held[Adapter] && ($urandom % 1000) < env.ready_permille;
     for (int p = 0; p < NumPorts; p++) begin
       if (env.held_port[Adapter][p]) begin
         if (!pause_o[p]) pause_since[p] = env.now;

@@ -327,6 +327,8 @@ package sys_pkg;
     longint del_flow_bytes[int unsigned];
     longint del_dst_bytes[SysAdapters];
     longint del_pkts, del_bytes_all;
+    longint out_total[SysAdapters];  // host transmit bytes of the whole run
+    longint port_bytes[SysAdapters][NumPorts];  // bytes of delivered packets by egress port
     longint lat_sum, lat_count;
     longint bin_bytes[$];
     int excess[NumClasses][$];
@@ -368,6 +370,7 @@ package sys_pkg;
     longint flood_sent[SysAdapters];  // flood cells delivered
     longint ctrl_during[SysAdapters];  // other control cells delivered in the flood and its drain
     bit held_port[SysAdapters][NumPorts];  // ports paused by the test
+    bit ready_held[SysAdapters];  // host transmit ready held low by the test
     int watch_src = -1, watch_dst, watch_cls;  // flow whose cells on forged credit are counted
     logic [15:0] real_grant;  // newest grant of the watched flow that a destination sent
     bit real_grant_seen;
@@ -1339,6 +1342,7 @@ package sys_pkg;
     function void out_bytes(int d, int n);
       while (bin_bytes.size() <= now / BinCycles) bin_bytes.push_back(0);
       bin_bytes[now/BinCycles] += n;
+      out_total[d] += n;
       if (in_window(now)) del_dst_bytes[d] += n;
     endfunction
 
@@ -1387,6 +1391,7 @@ package sys_pkg;
       // statistics
       del_pkts++;
       del_bytes_all += p.decl_len;
+      port_bytes[d][p.port] += p.decl_len;
       if (win_start >= 0 && p.sop_in >= win_start && p.sop_in < win_end) begin
         lat_sum += now - p.sop_in;
         lat_count++;

@@ -796,6 +796,7 @@ module tb_sys;
 
   `include "sys_tests_mcast.svh"
   `include "sys_tests_port.svh"
+  `include "sys_tests_egress.svh"
 
   task automatic setup_test(ref string size);
     bit known;
@@ -940,6 +941,7 @@ module tb_sys;
         if (is_fault_test()) fault_setup(size);
         else if (is_mcast_test()) mcast_setup(size);
         else if (is_port_test()) port_setup(size);
+        else if (is_egress_test()) egress_setup(size);
         else begin
           perf_setup(size, known);
           if (!known) env.fail({"unknown test ", env.test});
@@ -969,6 +971,8 @@ module tb_sys;
     if ($value$plusargs("bubble=%d", v)) foreach (env.bubble_permille[p]) env.bubble_permille[p] = v;
     if ($value$plusargs("tx_stall=%d", v)) env.tx_stall_permille = v;
     if ($value$plusargs("first_transfer=%d", v)) env.first_transfer = v != 0;
+    if ($value$plusargs("size_min=%d", v)) env.size_min = v;
+    if ($value$plusargs("size_max=%d", v)) env.size_max = v;
     perf_plusargs();
   endtask
 
@@ -1010,6 +1014,7 @@ module tb_sys;
     // Destinations become reachable with the next fabric cell of each plane.
     repeat (env.settle) @(posedge clk);
     env.spray_restart();
+    if (is_egress_test() || $test$plusargs("buffer_idle")) buffer_watch_start();
 
     case (env.test)
       "latency": test_latency();
@@ -1021,9 +1026,11 @@ module tb_sys;
       if (is_fault_test()) fault_run();
       else if (is_mcast_test()) mcast_run();
       else if (is_port_test()) port_run();
+      else if (is_egress_test()) egress_run();
       else run_window();
     endcase
     drain();
+    egress_check();
     for (int a = 0; a < SysAdapters; a++) read_counters(a);
     if (env.first_transfer) check_first_transfers();
 

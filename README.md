@@ -124,6 +124,7 @@ the pnr build unit by unit, because the block is far past 40,000 cells.
 | control message latency of a hot pair, 255 destinations pending | 412 cycles worst | 600 (stated bound) | same (`hot_pair`) |
 | host transmit, 1,500-byte and 64-byte packets | 127.7 bytes and 2.00 packets per cycle | 128 bytes, 2 packets | `make test TESTS=dv/unit/egress_sched` (`tput1500`, `tput64`) |
 | latest start after pause, behind jumbo packets | 37 cycles | 64 | same (`pause_jumbo`) |
+| egress buffer held at its grant limit by a host held off (ready low, or 12 of 16 ports paused) and then drained, one adapter fed by three sources at 480 Gb/s of 64 to 120 bytes | limit reached 14,872 to 16,487 cycles after the hold with at least 495 of 16,384 granules free, 533 to 538 Gb/s on the host bus after the release, no loss, no buffer or handle drop and no overrun, free counts back to 16,384 and 12,240 (both simulators) | no loss | `make test` (`sys_ci:egress_stall`, `egress_pause`) |
 | spray progress bound, flow dequeued within | with the links' hand-back: a wait of 74 cycles found, so 73 fails; 74 checked to depth 82 only, which covers waits that begin by cycle 6; no unbounded proof; with the hand-back ports tied off: 67 proved by induction (66 also proves, 65 fails) | a stated bound | `make formal-long` (`spray_progress-bmc`, `bound_cover`, `prove`), `make formal` (`spray_progress-tied_off`) |
 | credit message model (five start-state runs), resequencer pipeline model | 2,577,218 and 551,363 states, no error; longest run 55 s against the 300 s limit | | `make model` |
 | RTL line and branch coverage | 98.7 % and 94.4 %; 95 of 96 cover points | 90 % | `make coverage` |
