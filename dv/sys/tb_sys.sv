@@ -798,6 +798,7 @@ module tb_sys;
 
   `include "sys_tests_mcast.svh"
   `include "sys_tests_port.svh"
+  `include "sys_tests_egress.svh"
 
   task automatic setup_test(ref string size);
     bit known;
@@ -942,6 +943,7 @@ module tb_sys;
         if (is_fault_test()) fault_setup(size);
         else if (is_mcast_test()) mcast_setup(size);
         else if (is_port_test()) port_setup(size);
+        else if (is_egress_test()) egress_setup(size);
         else begin
           perf_setup(size, known);
           if (!known) env.fail({"unknown test ", env.test});
@@ -972,6 +974,8 @@ module tb_sys;
     if ($value$plusargs("tx_stall=%d", v)) env.tx_stall_permille = v;
     if ($value$plusargs("first_transfer=%d", v)) env.first_transfer = v != 0;
     if ($value$plusargs("msg_check=%d", v)) env.msg_check = v != 0;
+    if ($value$plusargs("size_min=%d", v)) env.size_min = v;
+    if ($value$plusargs("size_max=%d", v)) env.size_max = v;
     perf_plusargs();
   endtask
 
@@ -1014,6 +1018,7 @@ module tb_sys;
     repeat (env.settle) @(posedge clk);
     env.spray_restart();
     env.msg_from = env.now;
+    if (is_egress_test() || $test$plusargs("buffer_idle")) buffer_watch_start();
 
     case (env.test)
       "latency": test_latency();
@@ -1026,9 +1031,11 @@ module tb_sys;
       if (is_fault_test()) fault_run();
       else if (is_mcast_test()) mcast_run();
       else if (is_port_test()) port_run();
+      else if (is_egress_test()) egress_run();
       else run_window();
     endcase
     drain();
+    egress_check();
     for (int a = 0; a < SysAdapters; a++) read_counters(a);
     if (env.first_transfer) check_first_transfers();
 
