@@ -330,16 +330,14 @@ Timing and layout
 -----------------
 
 ``synth:block``
-   ``make synth`` of the whole block at full size misses the clock by 198 ps on commit
-   334bc19, in the VOQ manager's admission decision (``u_voq_mgr.u_admit.req_q`` to the
-   class counts ``priv_q``, ``shr_q`` and ``shr_total_q``). The decision takes the
-   reserve left to a request's class, the fit of both lanes and the new counts in one
+   ``make synth`` of the whole block at full size misses the clock by 162 ps, in the VOQ
+   manager's admission decision (``u_voq_mgr.u_admit.req_q`` to the class counts
+   ``priv_q`` and ``shr_q`` and the reservation counts ``pend_cnt_q``). The decision takes
+   the reserve left to a request's class, the fit of both lanes and the new counts in one
    cycle, and its counts are 15 bits wide at full size against 11 in the pnr build,
-   where the unit meets. From ports, ``host_tx_ready_i`` into the egress scheduler's
-   round-robin base misses by 21 ps and ``link_rx_data_i`` into the payload CRC check
-   by 9 ps. Synthesis shows four paths of each kind, so smaller misses are not known.
-   None of them was changed, and the control-cell engine's timing changes came after
-   that run (``doc/timing.rst``, Whole block).
+   where the unit meets. From a port, ``host_tx_ready_i`` into the egress scheduler's
+   round-robin base misses by 10 ps. Synthesis shows four paths of each kind, so smaller
+   misses are not known. Neither path was changed (``doc/timing.rst``, Whole block).
 
 ``pnr:units``
    ``chb_reasm`` misses in ``make pnr``: its last layout routed every net with no DRC

@@ -383,10 +383,9 @@ granules, 8K resequencer entries) with the macros, at the same corner and with t
 same constraints. It needs about 8.5 GB at its peak and was stopped by the kernel for
 want of memory whenever other jobs held more than about 15 GB of the machine's 24 GB.
 
-The last run, on commit 334bc19 (the RTL of this landing but the control-cell engine's
-timing changes), took 39 minutes with 4 threads on a loaded machine: 2,426,521 cells,
-3,192 macros, 3,134,262 um2, and it misses the clock by 198 ps. The estimate reports the
-latest paths of each kind:
+The last run, on commit 40cd8b0 (the RTL of this landing), took 14 minutes with 4
+threads: 2,423,102 cells, 3,192 macros, 3,133,605 um2, and it misses the clock by
+162 ps. The estimate reports the latest paths of each kind:
 
 .. list-table::
    :header-rows: 1
@@ -396,27 +395,24 @@ latest paths of each kind:
      - to
      - slack (ps)
    * - ``u_voq_mgr.u_admit.req_q``
-     - ``u_voq_mgr.u_admit.priv_q``, ``shr_q``, ``shr_total_q``
-     - -198 to -164
+     - ``u_voq_mgr.u_admit.priv_q``, ``pend_cnt_q``, ``shr_q``
+     - -162 to -149
    * - ``host_tx_ready_i``
      - ``u_egress_sched.u_arb.base_q``
-     - -21
+     - -10
    * - ``link_rx_data_i``
-     - ``g_link[*].u_link_rx.pay_bad_q``
-     - -9 to -3
-   * - ``psel_i``
+     - ``g_link[*].u_link_rx.crc_q``, ``pay_bad_q``
+     - 4
+   * - ``penable_i``
      - ``prdata_o``
-     - 201
+     - 175
 
 The first is the admission decision of the VOQ manager: the class reserve left to the
 request's class, the shared head, the fit of both lanes and the counts that take the
 admitted cells, all in one cycle. At full size the counts are 15 bits wide against 11
 in the pnr build, where the unit meets. The second runs from the port through the
-egress scheduler's port pick to its round-robin base, and the third from the port
-through the payload CRC of a beat to the check of the link's cell. Synthesis reports
-four paths of each kind, so paths that miss by less are not known. None of the three
-has been changed. The control-cell engine's changes of this landing were not in the
-run, and the block has not been synthesized since.
+egress scheduler's port pick to its round-robin base. Synthesis reports four paths of
+each kind, so paths that miss by less are not known. Neither path has been changed.
 
 Layout
 ------
@@ -485,7 +481,7 @@ with the macros, and cells count every standard cell of the routed netlist.
      - proved
      - pass
    * - ``chb_spray``
-     - 73876a6
+     - 7f8112e
      - 336,046
      - 50,508
      - 114.0
@@ -495,7 +491,7 @@ with the macros, and cells count every standard cell of the routed netlist.
      - proved
      - pass
    * - ``chb_voq_mgr``
-     - 18801e5
+     - 7f8112e
      - 103,168
      - 119,015
      - 69.5
@@ -525,7 +521,7 @@ with the macros, and cells count every standard cell of the routed netlist.
      - proved
      - pass
    * - ``chb_link_rx``
-     - 18801e5
+     - 7f8112e
      - 41,027
      - 5,379
      - 47.8
@@ -585,7 +581,7 @@ with the macros, and cells count every standard cell of the routed netlist.
      - proved
      - pass
    * - ``chb_reseq``
-     - 18801e5
+     - 7f8112e
      - 82,931
      - 32,183
      - 63.2
@@ -615,7 +611,7 @@ with the macros, and cells count every standard cell of the routed netlist.
      - proved
      - pass
    * - ``chb_plane_health``
-     - 18801e5
+     - 7f8112e
      - 27,963
      - 3,739
      - 203.3
@@ -625,7 +621,7 @@ with the macros, and cells count every standard cell of the routed netlist.
      - proved
      - pass
    * - ``chb_regs``
-     - 18801e5
+     - 7f8112e
      - 36,940
      - 5,155
      - 145.1
@@ -636,14 +632,12 @@ with the macros, and cells count every standard cell of the routed netlist.
      - pass
 
 Every layout in the table routed every net with no DRC violation. The RTL column is
-the commit whose RTL the layout ran on. The RTL of every unit is unchanged since that
-commit. The rows of ``chb_segmenter``, ``chb_spray``, ``chb_voq_mgr``, ``chb_link_rx``,
-``chb_reseq``, ``chb_plane_health``, ``chb_regs`` and ``chb_reasm`` come from layouts
-run with earlier versions of the scripts, and were not run again with the current ones.
-The layout of commit b773da5's ``chb_link_rx``, ``chb_plane_health``, ``chb_regs``,
-``chb_reseq`` and ``chb_voq_mgr`` also passed in one call of ``make pnr`` with the
-current settings of those units. No call of ``make pnr`` has taken all sixteen units
-at once.
+the commit on which the layout ran, and the RTL of every unit is unchanged since. Each
+row but that of ``chb_reasm`` comes from ``make pnr`` with the current scripts and
+settings, run on a few units at a time, so no single call has taken all sixteen units.
+The layout of a unit is deterministic: ``chb_spray``, ``chb_voq_mgr``, ``chb_link_rx``,
+``chb_reseq``, ``chb_plane_health`` and ``chb_regs``, laid out again on unchanged RTL,
+gave the figures of their earlier layouts to the cell.
 
 The proofs ran in mode ``replace`` with the stages of synthesis as hints. Where the
 reference holds an x constant, the proof lets an x of the RTL take any value

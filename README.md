@@ -134,11 +134,11 @@ top on the netlist of `make synth`, so `make synth` runs first.
 | credit message model (five start-state runs), resequencer pipeline model | 2,577,218 and 551,363 states, no error; longest run 55 s against the 300 s limit | | `make model` |
 | RTL line and branch coverage | 98.7 % and 94.4 %; 95 of 96 cover points | 90 % | `make coverage` |
 | mutants | 36 rows on this landing's RTL: 31 killed, 3 shown equivalent, 2 waived, 0 surviving | 30, at most 2 waived | `make mutants` |
-| whole block at the slow corner, full build | on commit 334bc19 2,426,521 cells, 3,192 macros, 3.13 mm2, -198 ps (the VOQ manager's admission at full size); not run since the control-cell engine's timing changes | no negative slack at 575 MHz | `make synth` (`doc/timing.rst`) |
+| whole block at the slow corner, full build | 2,423,102 cells, 3,192 macros, 3.13 mm2, -162 ps (the VOQ manager's admission at full size) | no negative slack at 575 MHz | `make synth` (`doc/timing.rst`) |
 | units alone, pnr build, slow corner | on this landing's final RTL `chb_link_tx` +3 ps, `chb_reseq` +26, `chb_ctrl_resync` +7, `chb_reasm` +19, `chb_spray` +22, `chb_req_credit` +37 and `chb_egress_credit` 0 (meets); `chb_segmenter` +59 on its current RTL; `chb_resync_gate` +4 (its count of drops now registered); `chb_ctrl_engine` +1; the other units meet from earlier runs with their RTL unchanged | no negative slack at 575 MHz | the synthesis script on one unit (`doc/timing.rst`) |
 | resequencer alone, full build, slow corner | +26 ps, 87,335 cells, 256 macros, before this landing's intake and inference changes | no negative slack at 575 MHz | `make synth TOP=chb_reseq` |
 | netlist of the top from unknown state, full build | every control output known from the fourth cycle after reset; five packets looped back through the eight links to the adapter itself, byte-exact and in order, 956 cycles after the last was sent; 2,433,793 cells, about 3,600 cycles in 209 s | one top-level test passes, control outputs known after reset | `make gate-sim` (`doc/timing.rst`) |
-| layout, unit by unit, pnr build | 15 of the 16 units pass at both corners with every net routed, no DRC violation and the routed netlist proved equal to its RTL, each on its current RTL; least setup at the slow corner 12.1 ps (`chb_segmenter`), least hold at the fast corner 1.9 ps (`chb_plane_health`); `chb_reasm` misses setup by 5.3 ps at the slow corner and hold by 1.1 ps at the fast corner, its proof unfinished; no single call took all 16 | every net routed, no DRC, no negative slack at both corners | `make pnr` (`doc/timing.rst`, Layout) |
+| layout, unit by unit, pnr build | 15 of the 16 units pass at both corners with every net routed, no DRC violation and the routed netlist proved equal to its RTL, each on its current RTL; least setup at the slow corner 12.1 ps (`chb_segmenter`), least hold at the fast corner 1.9 ps (`chb_plane_health`); `chb_reasm` misses setup by 5.3 ps at the slow corner and hold by 1.1 ps at the fast corner, its proof unfinished; the units ran a few at a time, not in one call | every net routed, no DRC, no negative slack at both corners | `make pnr` (`doc/timing.rst`, Layout) |
 | CI script on a clean clone | 2,204 s on 8 cores with nothing beside it: lint 28 s, elaboration 23 s, `make test` 1,503 s (612 runs passing, 8 listed target misses, none failing; 10,937 s of CPU), coverage as listed, mutants 630 s (36 rows, 31 killed, 3 shown equivalent, 2 waived, none surviving), proofs 9 passing and 1 listed; 249 minutes of CPU in all, so 2 cores were not measured | 90 minutes on 2 cores, about 25 on 8 | `.ci/run` |
 
 ## Known issues
@@ -172,10 +172,11 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 | `sys:a2a_skew_1500` | `throughput` | Passes in Verilator; 96.7 % at 2 us skew with no loss in the event-driven simulator. |
 | `sys:a2a_skew_9216` | `throughput` | 96.7 % in Verilator and 88.5 % in the event-driven simulator at 2 us skew, with no loss and the resequencer's stash never full. |
 | `sys:pull_jumbo` | `recovery` | 1,164.6 of 1,200 Gb/s (97.1 %) delivered from 20 us after the pull under 9,216-byte packets (Verilator), measured before this landing's spray and link changes and not run since. |
-| `sys:ctrl_pack` | | A sync grant of count 17 from adapter 1 to adapter 2 in class 6 entered a plane although no grant message had carried that count, so a grant was issued since the context's last grant message and the sync bit should have been clear (credit note, section Messages). Event-driven simulator on this landing's RTL, no data lost. The run is kept out of the short set while it fails. |
+| `sys:ctrl_pack` | | A sync grant of count 17 from adapter 1 to adapter 2 in class 6 entered a plane although no grant message had carried that count, so a grant was issued since the context's last grant message and the sync bit should have been clear (credit note, section Messages). Seen in the event-driven simulator on the RTL before the control-cell engine's timing changes, no data lost; one run on those changes passed. The cause was not found, and the run was not repeated on the merged RTL. |
+| `sys_ci:ctrl_flood` | `recovery` | Passes in Verilator, as CI runs it. In the event-driven simulator, with the control-cell engine's timing changes, 1,560.5 of 1,600 Gb/s (97.5 %) delivered from 20 us after the flood (seed 48, `+msg_check=1`), with no loss and the overruns within bounds; 100.8 % before those changes. One seed, not analysed. |
 | `formal:credit-prove` | | Undecided: the one-step induction query did not finish in 15 minutes with Yices or 24 with Bitwuzla, and abc pdr was still open after 30 minutes; the task has a 120 s limit in CI. |
 | `formal:spray_progress-prove` | | No progress bound is proved with the links' hand-back: abc pdr had no answer in its 1,200 s limit (run with a bound of 73, which fails), and the restricted proof's rank invariant does not hold once handed-back cells take link turns. The proved bound of 67 holds only with the hand-back ports tied off; with the links a wait of 74 cycles is found and 74 is checked to depth 82 only. Outside CI (`make formal-long`). |
 | `coverage:cover` | | Cover point `c_ret_class_moved` of the spray scheduler (a handed-back cell whose link turned its offer to its other blocked cell in the cycle of the take) is hit by no Verilator run; seeds 21 to 26 of three hand-back runs of `dv/unit/spill` did not reach it either. The other 95 cover points are hit. |
-| `synth:block` | | The whole block misses 1,739 ps by 198 ps at full size (commit 334bc19), in the VOQ manager's admission decision (`u_voq_mgr.u_admit.req_q` to `priv_q`), which meets at the pnr size; also from `host_tx_ready_i` into the egress scheduler's round-robin base (-21 ps) and from `link_rx_data_i` into the payload CRC check (-9 ps). Synthesis shows four paths of each kind, so smaller misses are not known. Not run since the control-cell engine's changes. |
+| `synth:block` | | The whole block misses 1,739 ps by 162 ps at full size, in the VOQ manager's admission decision (`u_voq_mgr.u_admit.req_q` to `priv_q`), which meets at the pnr size, and by 10 ps from `host_tx_ready_i` into the egress scheduler's round-robin base. Synthesis shows four paths of each kind, so smaller misses are not known. |
 | `pnr:units` | | `chb_reasm` misses setup at the slow corner by 5.3 ps (buffer write data across a 667 um die) and hold at the fast corner by 1.1 ps, and its proof did not finish (best of three layouts; a write register in front of each bank moved the miss to -91.9 ps and was not kept). The 15 other units pass. |
 | `ci:two_cores` | | The CI script was not timed on 2 cores. It used 249 minutes of CPU on 8 cores (`make test` alone 10,937 s), which on 2 cores would exceed the 90 minutes. |
