@@ -682,10 +682,7 @@ A Verilator model is built only when a selected run needs it.
 * Verilator, whose runs count for coverage: ``a2a_64``, ``a2a_skew_237``, ``single``,
   ``load90``, ``share``, ``overload``, ``host_errors``, ``flush`` and the fault tests
   ``fault_pull``, ``pull_jumbo``, ``flap``, ``forged``, ``grant_beyond``,
-  ``flush_grant``, ``pace`` and ``ctrl_burst``.
-  ``load90``, ``share``, ``overload``, ``host_errors``, ``flush``, the fault tests
-  ``fault_pull``, ``pull_jumbo``, ``flap``, ``forged``, ``grant_beyond`` and
-  ``flush_grant``, and the egress buffer runs.
+  ``flush_grant``, ``pace`` and ``ctrl_burst``, and the egress buffer runs.
 * Event-driven simulator: ``latency``, ``reset_one``, ``rand_init`` (the only run that
   starts every flop from a random two-state value), ``xoff``, ``pause``,
   ``pack_edge_228``, ``pack_edge_110``, ``ctrl_flood``, ``forged_far`` and
