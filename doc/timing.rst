@@ -722,7 +722,10 @@ Design read
 ``make elab`` reads each of the six builds as synthesis would and fails on a latch, a
 combinational loop, or an undriven or multiply driven net. It also warns of a read whose
 index can pass the end of its array, where simulation gives X and the netlist any value.
-All six builds read without a warning.
+Each build reads with one group of warnings, on ten lines of ``chb_reseq`` where the
+two-bit case number ``pick`` selects one of three cases (``*_by_case[pick]``). The
+number is set from three constants only, so the read never passes the end, but it has
+no guard and the read warns.
 
 Arrays whose depth is not a power of two are read through a guard of the form
 ``(index < Depth) ? array[index] : '0``. These are the segmenter's buffer arrays (48
