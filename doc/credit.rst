@@ -587,21 +587,6 @@ the placement of a cell reads their current values. A plane that comes up is thu
 for a start one cycle later, and a build that starts in the cycle after the last plane
 to its destination went down is dropped at placement (below).
 
-The choice of a build is spread over two cycles ahead of its start, to keep it short
-beside the 256 destinations:
-
-* The urgent head is read in one cycle and its wait, spacing and live planes are checked
-  in the next, so it can start in the cycle after that. A head that has just left the
-  queue clears both stages, and the new head waits two cycles.
-* The round robin picks a normal destination from the ready flags of two cycles before.
-  The start checks that the picked destination is still ready (flag set, spacing over,
-  a live plane with a free buffer), and otherwise no normal build starts in that cycle.
-
-An urgent build thus starts at the earliest one cycle after its head has waited
-``hold`` cycles, and two cycles after it became the head. A normal destination is picked
-at the earliest two cycles after it becomes ready, and the round robin may pass over one
-that became ready in the last two cycles until its next turn.
-
 Messages coalesce per destination. When the first cell of a build is placed, its
 destination starts a spacing of ``spacing * 16`` cycles, during which no further build
 for it starts. Messages pended meanwhile wait and go together in the next cell, and
@@ -620,10 +605,8 @@ To build a cell the engine reads the request and credit unit for reports to ``d`
 the egress scheduler for grants to ``d`` at the same time. Each answers with a stream of
 messages on its ``*_msg_valid`` port, one a cycle at most and not necessarily
 back to back, and marks the last. An empty read is answered with one message of type 0
-marked last. At most one read per unit is open. The answers are registered before they
-are counted, so the first cell of a build is placed two cycles after its last answer.
-With no messages no cell is sent. Up to 14 messages go in one cell, and a 15th or 16th
-message goes in a second cell at once.
+marked last. At most one read per unit is open. With no messages no cell is sent. Up to
+14 messages go in one cell, and a 15th or 16th message goes in a second cell at once.
 
 A cell goes to a plane whose buffer is free, which is live to the destination and
 whose link owes control its next slot (``tx_owed_i``), so it leaves in the next owed
@@ -641,9 +624,7 @@ Control cells of all links go into one control receive queue of ``CtrlRxDepth`` 
 (one per link, 8 in the full build). In every cycle in which a link receiver presents a
 control cell, the queue takes one cell, choosing the links round robin, so a cell leaves
 its link within 8 cycles and a link's control slots never fill behind the engine. A
-cell is written into the queue a cycle after it is taken and can be read in the cycle
-after that, and while it waits for the write it counts toward the queue's fill. A cell
-that finds the queue full is dropped whole and counted as a control overrun
+cell that finds the queue full is dropped whole and counted as a control overrun
 (counter 43). Its messages are recovered like lost control cells, by refresh and credit
 sync. The queue keeps the source, the message count and the 14 message slots of each
 cell.
@@ -1384,7 +1365,7 @@ pnr build.
 
 Model cases C4 and C5 concern the resequencer's report input and its late range, and
 are covered by its own tests. Every run passes in both simulators. The hot pair runs
-measured a latency of at most 436 cycles against the bound of 600 (``hold`` 32, spacing
+measured a latency of at most 412 cycles against the bound of 600 (``hold`` 32, spacing
 off), with a mean near 190.
 
 The control share of link slots at full load needs the links and data traffic of the

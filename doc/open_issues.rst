@@ -347,7 +347,12 @@ Timing and layout
    buffer bank missed setup by 91.9 ps, from the writer's cell register through the byte
    shift and bank select to those registers, and was not kept. Splitting the byte shift
    into its own stage, or a placement that keeps the buffer's tiles beside the writer,
-   was not tried. The other 15 units pass (``doc/timing.rst``, Layout).
+   was not tried. ``chb_ctrl_engine`` misses setup at the slow corner by 441.5 ps and
+   hold at the fast corner by 1.5 ps, in the receive queue's writes and the transmit
+   side's message decision. A change that registered those writes and chose the
+   destinations a cycle ahead passed layout, but let links send up to 19 cells between
+   two control cells in ``sys_ci:share`` against the share of one in 16, and was taken
+   back. The other 14 units pass (``doc/timing.rst``, Layout).
 
 Weaknesses
 ----------

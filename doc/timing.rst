@@ -531,15 +531,15 @@ with the macros, and cells count every standard cell of the routed netlist.
      - proved
      - pass
    * - ``chb_ctrl_engine``
-     - 53369bc
-     - 228,832
-     - 34,728
-     - 62.3
-     - 14.8
-     - 366.6
-     - 2.9
+     - b773da5
+     - 233,671
+     - 35,110
+     - -441.5
+     - 3.9
+     - 295.9
+     - -1.5
      - proved
-     - pass
+     - miss
    * - ``chb_ctrl_resync``
      - 334bc19
      - 88,724
@@ -633,7 +633,7 @@ with the macros, and cells count every standard cell of the routed netlist.
 
 Every layout in the table routed every net with no DRC violation. The RTL column is
 the commit on which the layout ran, and the RTL of every unit is unchanged since. Each
-row but that of ``chb_reasm`` comes from ``make pnr`` with the current scripts and
+row but those of ``chb_reasm`` and ``chb_ctrl_engine`` comes from ``make pnr`` with the current scripts and
 settings, run on a few units at a time, so no single call has taken all sixteen units.
 The layout of a unit is deterministic: ``chb_spray``, ``chb_voq_mgr``, ``chb_link_rx``,
 ``chb_reseq``, ``chb_plane_health`` and ``chb_regs``, laid out again on unchanged RTL,
@@ -654,6 +654,16 @@ register in front of each bank, held while a read takes the bank, moved the miss
 path from the writer's cell register to those registers (-91.9 ps at WC, hold met at
 both corners, 2 hours of layout) and was not kept. A placement that keeps the buffer's
 tiles beside the writer was not tried.
+
+``chb_ctrl_engine`` misses. On its current RTL it routed every net with no DRC violation
+and was proved equal, but missed setup at WC by 441.5 ps and hold at BC by 1.5 ps, from
+``rx_valid_i`` through the control receive queue's link pick to the write data of its
+register-file tiles across the wide die, and from ``u_tx.link_valid_q`` through about 40
+cells to ``u_tx.rpt_done_q`` and ``u_tx.gnt_done_q``. A change that registered the
+queue's writes and chose the transmit side's destinations a cycle ahead passed layout
+at both corners (62.3 ps of setup at WC, 2.9 ps of hold at BC, with the hold repairs
+aimed 15 ps past zero), but on it ``sys_ci:share`` found links that sent up to 19 cells
+between two control cells against the share of one in 16, so it was taken back.
 
 ``chb_segmenter``'s floorplan reports about 360 places where a power strap on M4 meets
 a macro's edge with no via to M5 (PDN-0110). Every macro keeps inner straps for both

@@ -123,12 +123,16 @@ module chb_ctrl_tx
   logic urg_pop;
   logic [AdapterW-1:0] head;
   logic [TimeW-1:0] head_age;
+  logic head_ripe;
+  logic [NumPlanes-1:0] head_live;
 
   assign push_rpt = rpt_pend_valid_i && rpt_pend_urgent_i && !in_urg_q[rpt_pend_dest_i];
   assign push_gnt = gnt_pend_valid_i && gnt_pend_urgent_i && !in_urg_q[gnt_pend_src_i]
                   && !(push_rpt && rpt_pend_dest_i == gnt_pend_src_i);
   assign head = urg_dest_q[urg_rd_q];
   assign head_age = now_q - urg_time_q[urg_rd_q];
+  assign head_ripe = (urg_count_q != '0) && (head_age >= TimeW'(hold_i)) && !recent_q[head];
+  assign head_live = live_q[head];
 
   // RECENT DESTINATIONS
   // A destination that was sent a cell waits out the spacing before its next one, so that
@@ -163,17 +167,9 @@ module chb_ctrl_tx
   );
 
   // NORMAL CHOICE
-  // The round robin picks from the ready flags of the cycle before, and the pick is used
-  // in the cycle after. A start checks that the picked destination is still ready, so a
-  // stale pick only costs a cycle.
   logic [NumAdapters-1:0] dest_ready;
-  logic [NumAdapters-1:0] dest_ready_q;
   logic norm_found;
   logic [AdapterW-1:0] norm_pick;
-  logic norm_found_q;
-  logic [AdapterW-1:0] norm_pick_q;
-  logic [NumAdapters-1:0] norm_hot_q;
-  logic norm_ready;
 
   always_comb begin
     for (int d = 0; d < NumAdapters; d++) begin
@@ -184,27 +180,11 @@ module chb_ctrl_tx
   chb_ctrl_pick #(
     .Width(NumAdapters)
   ) u_norm_pick (
-    .req_i  (dest_ready_q),
+    .req_i  (dest_ready),
     .start_i(norm_last_q + 1'b1),
     .valid_o(norm_found),
     .index_o(norm_pick)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dest_ready_q <= '0;
-      norm_found_q <= 1'b0;
-      norm_pick_q <= '0;
-      norm_hot_q <= '0;
-    end else begin
-      dest_ready_q <= dest_ready;
-      norm_found_q <= norm_found;
-      norm_pick_q <= norm_pick;
-      norm_hot_q <= NumAdapters'(norm_found) << norm_pick;
-    end
-  end
-
-  assign norm_ready = norm_found_q && ((norm_hot_q & dest_ready) != '0);
 
   // BUILDER
   state_e state_q;
@@ -229,88 +209,23 @@ module chb_ctrl_tx
   logic gnt_done_next;
   logic rsy_done_next;
 
-  // URGENT HEAD
-  // The head is read in one cycle, checked in the next and may start a build in the
-  // third. A pop clears both stages, so a new head waits two cycles. A spacing that starts
-  // for the head in the checking cycle counts already.
-  logic [AdapterW-1:0] head_q;
-  logic [TimeW-1:0] head_time_q;
-  logic head_valid_q;
-  logic head_ripe_q;
-  logic [NumPlanes-1:0] head_live_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q <= '0;
-      head_time_q <= '0;
-      head_valid_q <= 1'b0;
-      head_ripe_q <= 1'b0;
-      head_live_q <= '0;
-    end else begin
-      head_q <= head;
-      head_time_q <= urg_time_q[urg_rd_q];
-      head_valid_q <= (urg_count_q != '0) && !urg_pop;
-      head_ripe_q <= head_valid_q && !urg_pop && (now_q - head_time_q >= TimeW'(hold_i))
-                   && !recent_q[head_q] && !(recent_push && build_dest_q == head_q);
-      head_live_q <= spray_mask_i & reach_i[head_q];
-    end
-  end
-
   // An urgent head that is ripe blocks normal service until a link is free for it.
   // A normal build may need two cells, so it starts only with three live buffers free and
   // one is always left for an urgent cell.
-  assign demote = (state_q == Idle) && head_ripe_q && (head_live_q == '0);
-  assign start_urgent = (state_q == Idle) && head_ripe_q && ((head_live_q & link_free) != '0);
-  assign start_normal = (state_q == Idle) && !head_ripe_q && norm_ready && (free_count >= 3);
+  assign demote = (state_q == Idle) && head_ripe && (head_live == '0);
+  assign start_urgent = (state_q == Idle) && head_ripe && ((head_live & link_free) != '0);
+  assign start_normal = (state_q == Idle) && !head_ripe && norm_found && (free_count >= 3);
   assign urg_pop = demote || start_urgent;
 
-  // MESSAGE STAGE
-  // Messages are registered before they are counted, because the buffer slot of each
-  // depends on the types of the others that arrive with it.
-  logic rpt_valid_q;
-  logic rpt_last_q;
-  ctrl_msg_t rpt_msg_q;
-  logic gnt_valid_q;
-  logic gnt_last_q;
-  ctrl_msg_t gnt_msg_q;
-  logic rsy_valid_q;
-  logic rsy_last_q;
-  ctrl_msg_t rsy_msg_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rpt_valid_q <= 1'b0;
-      rpt_last_q <= 1'b0;
-      gnt_valid_q <= 1'b0;
-      gnt_last_q <= 1'b0;
-      rsy_valid_q <= 1'b0;
-      rsy_last_q <= 1'b0;
-    end else begin
-      rpt_valid_q <= rpt_msg_valid_i;
-      rpt_last_q <= rpt_msg_valid_i && rpt_msg_last_i;
-      gnt_valid_q <= gnt_msg_valid_i;
-      gnt_last_q <= gnt_msg_valid_i && gnt_msg_last_i;
-      rsy_valid_q <= rsy_msg_valid_i;
-      rsy_last_q <= rsy_msg_valid_i && rsy_msg_last_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    rpt_msg_q <= rpt_msg_i;
-    gnt_msg_q <= gnt_msg_i;
-    rsy_msg_q <= rsy_msg_i;
-  end
-
-  assign rpt_take = rpt_valid_q && rpt_msg_q.mtype != MsgNone;
-  assign gnt_take = gnt_valid_q && gnt_msg_q.mtype != MsgNone;
-  assign rsy_take = rsy_valid_q && rsy_msg_q.mtype != MsgNone;
+  assign rpt_take = rpt_msg_valid_i && rpt_msg_i.mtype != MsgNone;
+  assign gnt_take = gnt_msg_valid_i && gnt_msg_i.mtype != MsgNone;
+  assign rsy_take = rsy_msg_valid_i && rsy_msg_i.mtype != MsgNone;
   assign count_next = count_q + CountW'(rpt_take) + CountW'(gnt_take) + CountW'(rsy_take);
-  assign rpt_done_next = rpt_done_q || rpt_last_q;
-  assign gnt_done_next = gnt_done_q || gnt_last_q;
-  assign rsy_done_next = rsy_done_q || rsy_last_q;
+  assign rpt_done_next = rpt_done_q || (rpt_msg_valid_i && rpt_msg_last_i);
+  assign gnt_done_next = gnt_done_q || (gnt_msg_valid_i && gnt_msg_last_i);
+  assign rsy_done_next = rsy_done_q || (rsy_msg_valid_i && rsy_msg_last_i);
   // Credit messages of a pair in resync are not read, so they wait for the pair.
-  assign start_synced = start_urgent ? pair_synced_i[head_q]
-                      : ((norm_hot_q & pair_synced_i) != '0);
+  assign start_synced = pair_synced_i[start_urgent?head : norm_pick];
 
   // PLACEMENT
   logic [NumPlanes-1:0] build_live;
@@ -324,23 +239,31 @@ module chb_ctrl_tx
   // The plane rotation is offset by the adapter number. Adapters reset together would
   // otherwise pick the same plane in step, and their cells to one destination would queue
   // on one of its links.
-  // The rotation keeps the cyclic order of the planes, so the pick runs on plane numbers
-  // and only its start and the stored last plane are offset.
   logic [LinkW-1:0] link_offset;
+  logic [NumPlanes-1:0] build_avail_rot;
+  logic [LinkW-1:0] link_pick_rel;
 
   assign link_offset = LinkW'(self_id_i);
   assign build_live  = spray_mask_i & reach_i[build_dest_q];
   assign build_owed  = build_live & link_free & tx_owed_i;
   assign build_avail = (build_owed != '0) ? build_owed : (build_live & link_free);
 
+  always_comb begin
+    for (int l = 0; l < NumPlanes; l++) begin
+      build_avail_rot[l] = build_avail[LinkW'(LinkW'(l) + link_offset)];
+    end
+  end
+
   chb_ctrl_pick #(
     .Width(NumPlanes)
   ) u_link_pick (
-    .req_i  (build_avail),
-    .start_i(link_last_q + 1'b1 + link_offset),
+    .req_i  (build_avail_rot),
+    .start_i(link_last_q + 1'b1),
     .valid_o(link_found),
-    .index_o(link_pick)
+    .index_o(link_pick_rel)
   );
+
+  assign link_pick = link_pick_rel + link_offset;
 
   always_comb begin
     if (second_q) cell_msgs = 4'(count_q - CountW'(MaxMsgs));
@@ -420,11 +343,11 @@ module chb_ctrl_tx
       // A pend for the head in the cycle it leaves is covered by the read that follows.
       if (urg_pop) begin
         urg_rd_q <= urg_rd_q + 1'b1;
-        in_urg_q[head_q] <= 1'b0;
+        in_urg_q[head] <= 1'b0;
       end
       if (rpt_pend_valid_i && !rpt_pend_urgent_i) norm_q[rpt_pend_dest_i] <= 1'b1;
       if (gnt_pend_valid_i && !gnt_pend_urgent_i) norm_q[gnt_pend_src_i] <= 1'b1;
-      if (demote) norm_q[head_q] <= 1'b1;
+      if (demote) norm_q[head] <= 1'b1;
       if (rsy_pend_valid_i) norm_q[rsy_pend_dest_i] <= 1'b1;
       // A pair that finishes its resync is visited for the credit messages it held back.
       for (int d = 0; d < NumAdapters; d++) begin
@@ -436,21 +359,21 @@ module chb_ctrl_tx
         Idle: begin
           if (start_urgent || start_normal) begin
             state_q <= Collect;
-            build_dest_q <= start_urgent ? head_q : norm_pick_q;
+            build_dest_q <= start_urgent ? head : norm_pick;
             rpt_rd_valid_o <= start_synced;
-            rpt_rd_dest_o <= start_urgent ? head_q : norm_pick_q;
+            rpt_rd_dest_o <= start_urgent ? head : norm_pick;
             gnt_rd_valid_o <= start_synced;
-            gnt_rd_src_o <= start_urgent ? head_q : norm_pick_q;
+            gnt_rd_src_o <= start_urgent ? head : norm_pick;
             rsy_rd_valid_o <= 1'b1;
-            rsy_rd_dest_o <= start_urgent ? head_q : norm_pick_q;
+            rsy_rd_dest_o <= start_urgent ? head : norm_pick;
             count_q <= '0;
             rpt_done_q <= !start_synced;
             gnt_done_q <= !start_synced;
             rsy_done_q <= 1'b0;
             second_q <= 1'b0;
             // The reads take the messages of both levels, so the normal flag goes too.
-            norm_q[start_urgent ? head_q : norm_pick_q] <= 1'b0;
-            if (start_normal) norm_last_q <= norm_pick_q;
+            norm_q[start_urgent ? head : norm_pick] <= 1'b0;
+            if (start_normal) norm_last_q <= norm_pick;
           end
         end
         Collect: begin
@@ -468,7 +391,7 @@ module chb_ctrl_tx
             state_q <= Idle;
           end else if (link_found) begin
             link_valid_q[link_pick] <= 1'b1;
-            link_last_q <= link_pick - link_offset;
+            link_last_q <= link_pick_rel;
             if (!second_q && count_q > CountW'(MaxMsgs)) second_q <= 1'b1;
             else state_q <= Idle;
           end
@@ -484,16 +407,12 @@ module chb_ctrl_tx
 
   // Message and cell storage needs no reset, since the counts and valid flags cover it.
   always_ff @(posedge clk_i) begin
-    if (state_q == Collect && rpt_take) buf_q[count_q] <= rpt_msg_q;
-    if (state_q == Collect && gnt_take) buf_q[count_q+CountW'(rpt_take)] <= gnt_msg_q;
+    if (state_q == Collect && rpt_take) buf_q[count_q] <= rpt_msg_i;
+    if (state_q == Collect && gnt_take) buf_q[count_q+CountW'(rpt_take)] <= gnt_msg_i;
     if (state_q == Collect && rsy_take) begin
-      buf_q[count_q+CountW'(rpt_take)+CountW'(gnt_take)] <= rsy_msg_q;
+      buf_q[count_q+CountW'(rpt_take)+CountW'(gnt_take)] <= rsy_msg_i;
     end
-    // Every free cell buffer takes the cell and only the valid flag follows the link
-    // choice, which comes late from the plane masks. A free buffer is not read.
-    for (int l = 0; l < NumPlanes; l++) begin
-      if (state_q == Place && link_free[l]) link_cell_q[l] <= new_cell;
-    end
+    if (state_q == Place && build_live != '0 && link_found) link_cell_q[link_pick] <= new_cell;
   end
 
   assign tx_valid_o = link_valid_q;
@@ -511,13 +430,10 @@ module chb_ctrl_tx
   `CHB_ASSERT(a_urgent_bounded, urg_count_q <= (AdapterW + 1)'(NumAdapters))
   `CHB_ASSERT(a_streams_in_build,
               rpt_msg_valid_i || gnt_msg_valid_i || rsy_msg_valid_i |-> state_q == Collect)
-  `CHB_ASSERT(a_staged_in_build, rpt_valid_q || gnt_valid_q || rsy_valid_q |-> state_q == Collect)
   `CHB_ASSERT(a_buffer_room, state_q == Collect |-> count_next <= CountW'(BufSlots))
   `CHB_ASSERT(a_place_in_live, state_q == Place && link_found |-> build_live[link_pick])
-  `CHB_ASSERT(a_head_held, head_valid_q || head_ripe_q |-> head_q == head && urg_count_q != '0)
-  `CHB_ASSERT(a_norm_pick_ready, start_normal |-> dest_ready[norm_pick_q])
   `CHB_ASSERT(a_start_not_recent,
-              start_urgent || start_normal |-> !recent_q[start_urgent ? head_q : norm_pick_q])
+              start_urgent || start_normal |-> !recent_q[start_urgent ? head : norm_pick])
   `CHB_ASSERT(a_place_owed_first,
               state_q == Place && link_found && build_owed != '0 |-> tx_owed_i[link_pick])
   `CHB_ASSERT_KNOWN(a_rpt_pend_known, rpt_pend_valid_i)

@@ -135,10 +135,10 @@ top on the netlist of `make synth`, so `make synth` runs first.
 | RTL line and branch coverage | 98.7 % and 94.4 %; 95 of 96 cover points | 90 % | `make coverage` |
 | mutants | 36 rows on this landing's RTL: 31 killed, 3 shown equivalent, 2 waived, 0 surviving | 30, at most 2 waived | `make mutants` |
 | whole block at the slow corner, full build | 2,423,102 cells, 3,192 macros, 3.13 mm2, -162 ps (the VOQ manager's admission at full size) | no negative slack at 575 MHz | `make synth` (`doc/timing.rst`) |
-| units alone, pnr build, slow corner | on this landing's final RTL `chb_link_tx` +3 ps, `chb_reseq` +26, `chb_ctrl_resync` +7, `chb_reasm` +19, `chb_spray` +22, `chb_req_credit` +37 and `chb_egress_credit` 0 (meets); `chb_segmenter` +59 on its current RTL; `chb_resync_gate` +4 (its count of drops now registered); `chb_ctrl_engine` +1; the other units meet from earlier runs with their RTL unchanged | no negative slack at 575 MHz | the synthesis script on one unit (`doc/timing.rst`) |
+| units alone, pnr build, slow corner | on this landing's final RTL `chb_link_tx` +3 ps, `chb_reseq` +26, `chb_ctrl_resync` +7, `chb_reasm` +19, `chb_spray` +22, `chb_req_credit` +37 and `chb_egress_credit` 0 (meets); `chb_segmenter` +59 on its current RTL; `chb_resync_gate` +4 (its count of drops now registered);  the other units meet from earlier runs with their RTL unchanged | no negative slack at 575 MHz | the synthesis script on one unit (`doc/timing.rst`) |
 | resequencer alone, full build, slow corner | +26 ps, 87,335 cells, 256 macros, before this landing's intake and inference changes | no negative slack at 575 MHz | `make synth TOP=chb_reseq` |
 | netlist of the top from unknown state, full build | every control output known from the fourth cycle after reset; five packets looped back through the eight links to the adapter itself, byte-exact and in order, 956 cycles after the last was sent; 2,433,793 cells, about 3,600 cycles in 209 s | one top-level test passes, control outputs known after reset | `make gate-sim` (`doc/timing.rst`) |
-| layout, unit by unit, pnr build | 15 of the 16 units pass at both corners with every net routed, no DRC violation and the routed netlist proved equal to its RTL, each on its current RTL; least setup at the slow corner 12.1 ps (`chb_segmenter`), least hold at the fast corner 1.9 ps (`chb_plane_health`); `chb_reasm` misses setup by 5.3 ps at the slow corner and hold by 1.1 ps at the fast corner, its proof unfinished; the units ran a few at a time, not in one call | every net routed, no DRC, no negative slack at both corners | `make pnr` (`doc/timing.rst`, Layout) |
+| layout, unit by unit, pnr build | 14 of the 16 units pass at both corners with every net routed, no DRC violation and the routed netlist proved equal to its RTL, each on its current RTL; least setup at the slow corner 12.1 ps (`chb_segmenter`), least hold at the fast corner 1.9 ps (`chb_plane_health`); `chb_reasm` misses setup by 5.3 ps and hold by 1.1 ps, its proof unfinished; `chb_ctrl_engine` misses setup by 441.5 ps and hold by 1.5 ps; the units ran a few at a time, not in one call | every net routed, no DRC, no negative slack at both corners | `make pnr` (`doc/timing.rst`, Layout) |
 | CI script on a clean clone | 2,204 s on 8 cores with nothing beside it: lint 28 s, elaboration 23 s, `make test` 1,503 s (612 runs passing, 8 listed target misses, none failing; 10,937 s of CPU), coverage as listed, mutants 630 s (36 rows, 31 killed, 3 shown equivalent, 2 waived, none surviving), proofs 9 passing and 1 listed; 249 minutes of CPU in all, so 2 cores were not measured | 90 minutes on 2 cores, about 25 on 8 | `.ci/run` |
 
 ## Known issues
@@ -178,5 +178,5 @@ reasoning, are in [doc/open_issues.rst](doc/open_issues.rst).
 | `formal:spray_progress-prove` | | No progress bound is proved with the links' hand-back: abc pdr had no answer in its 1,200 s limit (run with a bound of 73, which fails), and the restricted proof's rank invariant does not hold once handed-back cells take link turns. The proved bound of 67 holds only with the hand-back ports tied off; with the links a wait of 74 cycles is found and 74 is checked to depth 82 only. Outside CI (`make formal-long`). |
 | `coverage:cover` | | Cover point `c_ret_class_moved` of the spray scheduler (a handed-back cell whose link turned its offer to its other blocked cell in the cycle of the take) is hit by no Verilator run; seeds 21 to 26 of three hand-back runs of `dv/unit/spill` did not reach it either. The other 95 cover points are hit. |
 | `synth:block` | | The whole block misses 1,739 ps by 162 ps at full size, in the VOQ manager's admission decision (`u_voq_mgr.u_admit.req_q` to `priv_q`), which meets at the pnr size, and by 10 ps from `host_tx_ready_i` into the egress scheduler's round-robin base. Synthesis shows four paths of each kind, so smaller misses are not known. |
-| `pnr:units` | | `chb_reasm` misses setup at the slow corner by 5.3 ps (buffer write data across a 667 um die) and hold at the fast corner by 1.1 ps, and its proof did not finish (best of three layouts; a write register in front of each bank moved the miss to -91.9 ps and was not kept). The 15 other units pass. |
+| `pnr:units` | | `chb_reasm` misses setup at the slow corner by 5.3 ps (buffer write data across a 667 um die) and hold at the fast corner by 1.1 ps, and its proof did not finish (best of three layouts; a write register in front of each bank moved the miss to -91.9 ps and was not kept). `chb_ctrl_engine` misses setup by 441.5 ps and hold by 1.5 ps, in its receive queue's writes and its transmit side's message decision; a change that passed its layout broke the control share of `sys_ci:share` and was taken back. The 14 other units pass. |
 | `ci:two_cores` | | The CI script was not timed on 2 cores. It used 249 minutes of CPU on 8 cores (`make test` alone 10,937 s), which on 2 cores would exceed the 90 minutes. |
