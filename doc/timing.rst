@@ -169,12 +169,12 @@ reports only the worst path of the block.
      - worst path from
      - to
    * - ``chb_ctrl_engine``
-     - 122,105
+     - 119,208
      - 29
-     - 27,095
-     - 1
-     - ``rpt_pend_dest_i[1]``
-     - ``u_tx.urg_dest_q[373]/D``
+     - 26,303
+     - 28
+     - ``u_tx.link_valid_q[7]/QN``
+     - ``u_tx.rpt_done_q/D``
    * - ``chb_ctrl_resync``
      - 76,826
      - 0
@@ -383,7 +383,8 @@ granules, 8K resequencer entries) with the macros, at the same corner and with t
 same constraints. It needs about 8.5 GB at its peak and was stopped by the kernel for
 want of memory whenever other jobs held more than about 15 GB of the machine's 24 GB.
 
-The last run, on commit 40cd8b0 (the RTL of this landing), took 14 minutes with 4
+The last run, on commit 40cd8b0 (the RTL of this landing with the control-cell engine's
+timing change that was later taken back), took 14 minutes with 4
 threads: 2,423,102 cells, 3,192 macros, 3,133,605 um2, and it misses the clock by
 162 ps. The estimate reports the latest paths of each kind:
 
