@@ -139,7 +139,7 @@ top on the netlist of `make synth`, so `make synth` runs first.
 | resequencer alone, full build, slow corner | +26 ps, 87,335 cells, 256 macros, before this landing's intake and inference changes | no negative slack at 575 MHz | `make synth TOP=chb_reseq` |
 | netlist of the top from unknown state, full build | every control output known from the fourth cycle after reset; five packets looped back through the eight links to the adapter itself, byte-exact and in order, 956 cycles after the last was sent; 2,433,793 cells, about 3,600 cycles in 209 s | one top-level test passes, control outputs known after reset | `make gate-sim` (`doc/timing.rst`) |
 | layout, unit by unit, pnr build | 14 of the 16 units pass at both corners with every net routed, no DRC violation and the routed netlist proved equal to its RTL, each on its current RTL; least setup at the slow corner 12.1 ps (`chb_segmenter`), least hold at the fast corner 1.9 ps (`chb_plane_health`); `chb_reasm` misses setup by 5.3 ps and hold by 1.1 ps, its proof unfinished; `chb_ctrl_engine` misses setup by 441.5 ps and hold by 1.5 ps; the units ran a few at a time, not in one call | every net routed, no DRC, no negative slack at both corners | `make pnr` (`doc/timing.rst`, Layout) |
-| CI script on a clean clone | 2,204 s on 8 cores with nothing beside it: lint 28 s, elaboration 23 s, `make test` 1,503 s (612 runs passing, 8 listed target misses, none failing; 10,937 s of CPU), coverage as listed, mutants 630 s (36 rows, 31 killed, 3 shown equivalent, 2 waived, none surviving), proofs 9 passing and 1 listed; 249 minutes of CPU in all, so 2 cores were not measured | 90 minutes on 2 cores, about 25 on 8 | `.ci/run` |
+| CI script on a clean clone | on the RTL with the control-cell engine's timing change, beside no other job: lint and elaboration clean, `make test` 620 runs passing, 5 listed and `sys_ci:share` failing (the change was then taken back; the script was not run again on the final commit), 13,144 s of runs one after the other; coverage, mutants and proofs as in the rows above | 90 minutes on 2 cores, about 25 on 8 | `.ci/run` |
 
 ## Known issues
 
